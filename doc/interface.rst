@@ -1,0 +1,1844 @@
+=============================
+Scilla-HN interface
+=============================
+
+A Scilla-HN slice (``sch_top``) is the home of a hashed sixteenth of physical
+memory for a mesh of 32 caching agents. It keeps an inclusive snoop filter (SF)
+of every line of its range that an agent holds, serializes requests per line,
+snoops holders, fetches lines from memory over an AXI4 master and grants them to
+the requesting agent. It also executes far atomics at home and, when built with
+direct transfer, lets an owner send a line straight to the requester.
+
+Every slice has a partner. Besides being home for its own range, a slice built
+with mirroring keeps a second copy of its partner's range in its own memory (the
+mirror role). The home sends the mirror an ordered stream of records and the
+agents send the mirror copies of their owner writebacks, so the mirror copy is
+current for every line that no agent holds Exclusive. The mirror serves reads of
+Shared lines for nearby agents, repairs poisoned home reads and can take over as
+home when the partner's memory fails.
+
+This document gives everything that is visible at the ports and registers of
+``sch_top``. A reference model and the tests are written from it, and where the
+RTL and this document disagree, this document decides. The internal design is
+described in "Scilla-HN architecture".
+
+Terms used below: a *line* is 64 bytes at a 64-byte aligned address. The home
+*line state* is the directory view of a line: Unowned (no agent holds it), Shared
+(one or more agents hold it read-only), Exclusive (one agent, the *owner*, holds
+it in E or M) and Busy (a transaction or an eviction for the line is open at the
+home). Node ids are 6 bits: agents are 0 to 31, and slice ``i`` is node 32 + i.
+
+Parameters and ports
+====================
+
+.. list-table:: Parameters of ``sch_top``
+   :header-rows: 1
+   :widths: 18 12 70
+
+   * - Parameter
+     - Default
+     - Meaning
+   * - ``MIRROR_EN``
+     - 1
+     - Build the mirror role, the record stream, mirror fills and poison recovery
+   * - ``AMO_EN``
+     - 1
+     - Build the far atomics
+   * - ``DCT_EN``
+     - 1
+     - Build direct owner-to-requester transfer (InvFwd and DgdFwd)
+   * - ``SF_SETS``
+     - 2048
+     - SF sets, a power of two from 8 to 2048. The SF has 16 ways, so the
+       default holds 32,768 entries.
+
+The two shipped builds are all three options on and all three off.
+
+.. list-table:: Ports of ``sch_top``
+   :header-rows: 1
+   :widths: 24 6 10 60
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``clk``
+     - in
+     - 1
+     - Core clock, 400 MHz nominal
+   * - ``rst_n``
+     - in
+     - 1
+     - Active-low asynchronous reset. Deassertion is synchronized inside.
+   * - ``strap_slice_id``
+     - in
+     - 4
+     - Index of this slice (node id 32 + index). Static while out of reset.
+   * - ``strap_partner_id``
+     - in
+     - 4
+     - Index of the partner slice, whose range this slice mirrors and which
+       mirrors this slice's range. Static while out of reset.
+   * - ``req_in_valid``, ``req_in_flit``
+     - in
+     - 1, 279
+     - REQ flits from the agents
+   * - ``req_in_credit``
+     - out
+     - 1
+     - One REQ buffer freed
+   * - ``snp_in_valid``, ``snp_in_flit``
+     - in
+     - 1, 166
+     - Mirror records from the partner
+   * - ``snp_in_credit``
+     - out
+     - 1
+     - One SNP buffer freed
+   * - ``rsp_in_valid``, ``rsp_in_flit``
+     - in
+     - 1, 165
+     - RSP flits from agents and from the partner
+   * - ``rsp_in_credit``
+     - out
+     - 1
+     - One RSP buffer freed
+   * - ``dat_in_valid``, ``dat_in_flit``
+     - in
+     - 1, 346
+     - DAT flits, one beat each, from agents and from the partner
+   * - ``dat_in_credit``
+     - out
+     - 1
+     - One DAT buffer freed
+   * - ``snp_out_valid``, ``snp_out_flit``
+     - out
+     - 1, 166
+     - Snoops to agents (multicast by vector) and records to the partner
+   * - ``snp_out_credit``
+     - in
+     - 1
+     - One SNP credit returned by the fabric
+   * - ``rsp_out_valid``, ``rsp_out_flit``
+     - out
+     - 1, 165
+     - RSP flits
+   * - ``rsp_out_credit``
+     - in
+     - 1
+     - One RSP credit returned by the fabric
+   * - ``dat_out_valid``, ``dat_out_flit``
+     - out
+     - 1, 346
+     - DAT flits
+   * - ``dat_out_credit``
+     - in
+     - 1
+     - One DAT credit returned by the fabric
+   * - ``m_axi_awvalid``, ``m_axi_awready``, ``m_axi_awid``,
+       ``m_axi_awaddr``, ``m_axi_awlen``, ``m_axi_awsize``, ``m_axi_awburst``
+     - out (ready in)
+     - 1, 1, 6, 53, 8, 3, 2
+     - AXI4 write address
+   * - ``m_axi_wvalid``, ``m_axi_wready``, ``m_axi_wdata``, ``m_axi_wstrb``,
+       ``m_axi_wlast``, ``m_axi_wuser``
+     - out (ready in)
+     - 1, 1, 256, 32, 1, 1
+     - AXI4 write data. ``wuser`` is the poison of the beat.
+   * - ``m_axi_bvalid``, ``m_axi_bready``, ``m_axi_bid``, ``m_axi_bresp``
+     - in (ready out)
+     - 1, 1, 6, 2
+     - AXI4 write response
+   * - ``m_axi_arvalid``, ``m_axi_arready``, ``m_axi_arid``,
+       ``m_axi_araddr``, ``m_axi_arlen``, ``m_axi_arsize``, ``m_axi_arburst``
+     - out (ready in)
+     - 1, 1, 6, 53, 8, 3, 2
+     - AXI4 read address
+   * - ``m_axi_rvalid``, ``m_axi_rready``, ``m_axi_rid``, ``m_axi_rdata``,
+       ``m_axi_rresp``, ``m_axi_rlast``, ``m_axi_ruser``
+     - in (ready out)
+     - 1, 1, 6, 256, 2, 1, 1
+     - AXI4 read data. ``ruser`` is the poison of the beat.
+   * - ``apb_psel``, ``apb_penable``, ``apb_pwrite``, ``apb_paddr``,
+       ``apb_pwdata``
+     - in
+     - 1, 1, 1, 12, 32
+     - APB3 request
+   * - ``apb_prdata``, ``apb_pready``, ``apb_pslverr``
+     - out
+     - 32, 1, 1
+     - APB3 completion
+   * - ``irq``
+     - out
+     - 1
+     - Level interrupt, the OR of ``IRQ_STATUS & IRQ_ENABLE``
+
+Fabric channels and credits
+===========================
+
+Each of the four fabric channels is a valid bit and a flit in the direction of
+transfer, and a credit pulse in the opposite direction. A flit is transferred in
+every cycle in which valid is asserted. There is no ready signal. The sender
+keeps one counter per channel, starts it at zero, adds one for every cycle in
+which the credit pulse is asserted and subtracts one for every flit it sends. It
+may send only while the counter is above zero.
+
+Inbound, the slice has a buffer of 8 flits on each channel (REQ, SNP, RSP and
+DAT). After reset it returns its whole depth, one credit pulse per cycle, and
+afterwards one pulse for every buffer it frees. No credit is returned on any
+channel before reset has ended, and REQ credits are returned only after the SF
+clear walk has ended (``STATUS.INIT_DONE`` set). The SNP, RSP and DAT credits
+are returned as soon as reset ends. A flit sent without a credit is a protocol
+violation with undefined results.
+
+Outbound, the slice starts every channel with zero credits and sends only with a
+credit in hand. The slice counts up to 63 credits per channel, so the fabric must
+never return more than 63.
+
+The slice relies on the fabric to keep order only between flits of one source,
+one destination and one channel. Flits on different channels, or from different
+sources, may pass each other. A multicast snoop counts as one flit to each agent
+in its vector for this rule.
+
+Data beats
+----------
+
+A line moves as two DAT flits, beat 0 (bytes 0 to 31) then beat 1 (bytes 32 to
+63). Byte ``i`` of a beat is ``DAT_DATA[8i+7:8i]``, and the 64-bit word ``k`` of
+a line (bytes ``8k`` to ``8k+7``, little-endian) is in beat ``k/4``. The slice
+sends the two beats of a line in consecutive cycles, because it starts a line
+only when it holds two DAT credits. Inbound, the beats of one message arrive in
+order but other flits and idle cycles may come between them. A source never
+interleaves two of its own lines on DAT to one destination.
+
+A *header-only* message is one DAT flit with ``DAT_HDR_ONLY`` set and
+``DAT_BEAT`` zero. Its data field is ignored. Owner writebacks and victims of
+clean lines are header-only.
+
+``DAT_POISON`` marks the data of its own beat as corrupt. A receiver must not
+consume poisoned data as good data.
+
+Flit layouts
+============
+
+Every field is given by its bit range in the flit. Bits that no field names are
+reserved. A field that a message does not use is reserved for that message. The
+slice sends zero in every reserved bit. Addresses are 52-bit byte addresses. In
+messages about a whole line, bits 5:0 of the address are zero.
+
+REQ flit (279 bits)
+-------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 12 70
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``REQ_OPC``
+     - [3:0]
+     - Opcode
+   * - ``REQ_SRC``
+     - [9:4]
+     - Requesting agent, 0 to 31
+   * - ``REQ_TGT``
+     - [15:10]
+     - Home slice node id, 32 to 47
+   * - ``REQ_TXN``
+     - [23:16]
+     - The agent's transaction id, echoed in every answer
+   * - ``REQ_ADDR``
+     - [75:24]
+     - Byte address
+   * - ``REQ_RESEND``
+     - [76]
+     - Resend of a retried request after a RetryGrant
+   * - ``REQ_RSV_TRK``
+     - [82:77]
+     - With ``REQ_RESEND``, the tracker named by the RetryGrant
+   * - ``REQ_AMO_OP``
+     - [86:83]
+     - AMO operation
+   * - ``REQ_MASK``
+     - [150:87]
+     - WrIO byte mask, bit ``i`` for byte ``i`` of the line
+   * - ``REQ_OPA``
+     - [214:151]
+     - AMO operand A
+   * - ``REQ_OPB``
+     - [278:215]
+     - AMO operand B (new value of a compare-and-swap)
+
+SNP flit (166 bits)
+-------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 12 70
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``SNP_OPC``
+     - [4:0]
+     - Opcode
+   * - ``SNP_SRC``
+     - [10:5]
+     - Sending slice
+   * - ``SNP_TGT``
+     - [16:11]
+     - Partner node id in a record. Zero in a snoop.
+   * - ``SNP_VEC``
+     - [48:17]
+     - Snoop destination vector, bit ``a`` for agent ``a``. Zero in a record.
+   * - ``SNP_XID``
+     - [55:49]
+     - Home id of the snoop (tracker 0 to 63, eviction entry 64 to 71). In a
+       Fill, Fetch or HomeWrite record, the home tracker.
+   * - ``SNP_ADDR``
+     - [107:56]
+     - Line address
+   * - ``SNP_MIRRORED``
+     - [108]
+     - The line is mirrored, so an owner copies its writeback to the mirror
+   * - ``SNP_FWD_NODE``
+     - [114:109]
+     - InvFwd, DgdFwd: requester to forward the line to
+   * - ``SNP_FWD_TXN``
+     - [122:115]
+     - InvFwd, DgdFwd: the requester's transaction id
+   * - ``SNP_FWD_STATE``
+     - [124:123]
+     - InvFwd, DgdFwd: grant state for the forwarded line
+   * - ``SNP_SEQ``
+     - [130:125]
+     - Record sequence number, modulo 64
+   * - ``SNP_REC_OWNER``
+     - [136:131]
+     - Grant, OwnerSnoop: the owner agent
+   * - ``SNP_REC_SET``
+     - [147:137]
+     - SF set of the line at the home (high bits zero below 2048 sets)
+   * - ``SNP_REC_WAY``
+     - [151:148]
+     - SF way of the line at the home
+   * - ``SNP_REC_NODE``
+     - [157:152]
+     - Fill: the requesting agent
+   * - ``SNP_REC_TXN``
+     - [165:158]
+     - Fill: the requester's transaction id
+
+RSP flit (165 bits)
+-------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 12 70
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``RSP_OPC``
+     - [4:0]
+     - Opcode
+   * - ``RSP_SRC``
+     - [10:5]
+     - Sender
+   * - ``RSP_TGT``
+     - [16:11]
+     - Destination
+   * - ``RSP_TXN``
+     - [24:17]
+     - The requester's transaction id
+   * - ``RSP_XID``
+     - [31:25]
+     - Home id (tracker, eviction entry or reserved tracker)
+   * - ``RSP_ADDR``
+     - [83:32]
+     - Address of the request or line
+   * - ``RSP_VICTIM_SENT``
+     - [84]
+     - InvAck, DgdAck: the agent no longer had the line because its VictimWB
+       or CleanEvict was already sent
+   * - ``RSP_POISON``
+     - [85]
+     - AMO_RESP: the old value is poisoned and the operation was not done
+   * - ``RSP_ERR``
+     - [88:86]
+     - ERR_RESP: error code
+   * - ``RSP_NODE``
+     - [94:89]
+     - ERR_RESP with wrong home: the node id of the home of the address
+   * - ``RSP_CREDITS``
+     - [100:95]
+     - MirrorAck: number of records retired (1 to 32)
+   * - ``RSP_VALUE``
+     - [164:101]
+     - AMO_RESP: old value of the word
+
+DAT flit (346 bits)
+-------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 12 70
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``DAT_OPC``
+     - [4:0]
+     - Opcode
+   * - ``DAT_SRC``
+     - [10:5]
+     - Sender
+   * - ``DAT_TGT``
+     - [16:11]
+     - Destination
+   * - ``DAT_TXN``
+     - [24:17]
+     - The requester's transaction id
+   * - ``DAT_XID``
+     - [31:25]
+     - Home id (tracker or eviction entry)
+   * - ``DAT_ADDR``
+     - [83:32]
+     - Line address
+   * - ``DAT_BEAT``
+     - [84]
+     - Beat number
+   * - ``DAT_HDR_ONLY``
+     - [85]
+     - Header-only message, no data
+   * - ``DAT_STATE``
+     - [87:86]
+     - Grant or line state: 0 I, 1 S, 2 E, 3 M
+   * - ``DAT_MIRRORED``
+     - [88]
+     - The line is mirrored
+   * - ``DAT_POISON``
+     - [89]
+     - Data of this beat is poisoned
+   * - ``DAT_DATA``
+     - [345:90]
+     - 256 bits of data
+
+Opcodes
+=======
+
+.. list-table:: REQ opcodes (agent to home)
+   :header-rows: 1
+   :widths: 16 8 76
+
+   * - Message
+     - Code
+     - Meaning
+   * - RdShared
+     - 1
+     - Read a line to cache it Shared
+   * - RdOwn
+     - 2
+     - Read a line with ownership
+   * - Upgrade
+     - 3
+     - Ownership of a line the agent holds Shared
+   * - CleanEvict
+     - 4
+     - The agent dropped a Shared line. No answer.
+   * - RdIO
+     - 5
+     - Non-caching read of a line
+   * - WrIO
+     - 6
+     - Non-caching write of the bytes of a line selected by ``REQ_MASK``
+   * - AMO
+     - 7
+     - Atomic operation on a 64-bit word (``AMO_EN`` builds only)
+
+Codes 0 and 8 to 15 are not used.
+
+.. list-table:: AMO operations (``REQ_AMO_OP``), on the old word ``old`` with operands A and B
+   :header-rows: 1
+   :widths: 14 8 78
+
+   * - Operation
+     - Code
+     - New word
+   * - ADD
+     - 0
+     - ``old + A`` modulo 2\ :sup:`64`
+   * - AND
+     - 1
+     - ``old & A``
+   * - OR
+     - 2
+     - ``old | A``
+   * - XOR
+     - 3
+     - ``old ^ A``
+   * - SWAP
+     - 4
+     - ``A``
+   * - CAS
+     - 5
+     - ``B`` when ``old == A``, otherwise ``old``
+   * - SMIN
+     - 6
+     - smaller of ``old`` and ``A`` as signed numbers
+   * - SMAX
+     - 7
+     - larger of ``old`` and ``A`` as signed numbers
+   * - UMIN
+     - 8
+     - smaller of ``old`` and ``A`` as unsigned numbers
+   * - UMAX
+     - 9
+     - larger of ``old`` and ``A`` as unsigned numbers
+
+``REQ_OPB`` is used only by CAS and is reserved for the other operations.
+
+.. list-table:: SNP opcodes
+   :header-rows: 1
+   :widths: 16 8 20 56
+
+   * - Message
+     - Code
+     - Sender to receiver
+     - Meaning
+   * - Inv
+     - 1
+     - home to agents
+     - Invalidate the line
+   * - Dgd
+     - 2
+     - home to agents
+     - Downgrade the line to Shared
+   * - InvFwd
+     - 3
+     - home to owner
+     - Invalidate and forward the line to ``SNP_FWD_NODE`` (``DCT_EN``)
+   * - DgdFwd
+     - 4
+     - home to owner
+     - Downgrade and forward the line to ``SNP_FWD_NODE`` (``DCT_EN``)
+   * - Inv record
+     - 16
+     - home to mirror
+     - Ownership of the line goes to an agent, the mirror copy becomes stale
+   * - Grant record
+     - 17
+     - home to mirror
+     - Ownership of the line is granted to ``SNP_REC_OWNER``
+   * - OwnerSnoop record
+     - 18
+     - home to mirror
+     - The owner ``SNP_REC_OWNER`` was snooped, consume its writeback
+   * - Fill record
+     - 19
+     - home to mirror
+     - Send the mirror copy to ``SNP_REC_NODE``
+   * - Fetch record
+     - 20
+     - home to mirror
+     - Send the mirror copy back to the home
+   * - HomeWrite record
+     - 21
+     - home to mirror
+     - Write the HomeData that follows into the mirror copy
+   * - Stop record
+     - 22
+     - home to mirror
+     - Mirroring is being turned off
+   * - Handover record
+     - 23
+     - home to mirror
+     - Failover drain finished, take over as home
+
+.. list-table:: RSP opcodes
+   :header-rows: 1
+   :widths: 16 8 20 56
+
+   * - Message
+     - Code
+     - Sender to receiver
+     - Meaning
+   * - InvAck
+     - 1
+     - agent to home
+     - Answer to Inv from an agent that is not the owner
+   * - DgdAck
+     - 2
+     - agent to home
+     - Answer to Dgd from an agent that is not the owner
+   * - CompAck
+     - 3
+     - agent to home
+     - Grant received and installed (``RSP_XID`` is the home tracker)
+   * - UpgradeAck
+     - 4
+     - home to agent
+     - Upgrade granted, no data
+   * - Retry
+     - 5
+     - home to agent
+     - Request not taken, wait for RetryGrant
+   * - RetryGrant
+     - 6
+     - home to agent
+     - Resend the request, tracker ``RSP_XID`` is reserved for it
+   * - WrPull
+     - 7
+     - home to agent
+     - Send the WrIO data for tracker ``RSP_XID``
+   * - AMO_RESP
+     - 8
+     - home to agent
+     - AMO done, old value in ``RSP_VALUE``
+   * - ERR_RESP
+     - 9
+     - home to agent
+     - Request refused, code in ``RSP_ERR``
+   * - MirrorAck
+     - 10
+     - mirror to home
+     - ``RSP_CREDITS`` records retired, in sequence order
+   * - FillFail
+     - 11
+     - mirror to home
+     - The mirror read for the Fill or Fetch of tracker ``RSP_XID`` was
+       poisoned
+   * - WrDone
+     - 12
+     - home to agent
+     - WrIO written to memory
+
+.. list-table:: DAT opcodes
+   :header-rows: 1
+   :widths: 16 8 20 56
+
+   * - Message
+     - Code
+     - Sender to receiver
+     - Meaning
+   * - DataAck
+     - 1
+     - home to agent
+     - Line granted Shared (``DAT_STATE`` S)
+   * - OwnAck
+     - 2
+     - home to agent
+     - Line granted with ownership (``DAT_STATE`` E or M)
+   * - VictimWB
+     - 3
+     - agent to home and mirror
+     - The agent dropped an E or M line. Header-only when clean.
+   * - InvWB
+     - 4
+     - agent to home and mirror
+     - Owner's answer to Inv or InvFwd. Header-only when clean.
+   * - DgdWB
+     - 5
+     - agent to home and mirror
+     - Owner's answer to Dgd or DgdFwd. Header-only when clean.
+   * - FwdData
+     - 6
+     - owner to requester
+     - Line forwarded by the owner with the grant state (``DCT_EN``)
+   * - IoRdData
+     - 7
+     - home to agent
+     - RdIO data
+   * - IoWrData
+     - 8
+     - agent to home
+     - WrIO data, always two beats, bytes outside the mask ignored
+   * - FillData
+     - 9
+     - mirror to agent
+     - Line granted Shared by a mirror fill
+   * - RecoveryData
+     - 10
+     - mirror to home
+     - Mirror copy sent for a Fetch
+   * - HomeData
+     - 11
+     - home to mirror
+     - New line contents for a HomeWrite record
+
+Fields of each message
+----------------------
+
+The answer to a request carries the request's ``TXN``, with ``SRC`` the sender
+and ``TGT`` the destination node. The answers to a snoop carry the snoop's
+``XID``. Every flit from the slice carries the line or request address in its
+address field.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Message
+     - Fields in use besides opcode, source, target and address
+   * - RdShared, RdOwn, Upgrade, RdIO
+     - TXN, RESEND, RSV_TRK
+   * - CleanEvict
+     - none (TXN is ignored)
+   * - WrIO
+     - TXN, RESEND, RSV_TRK, MASK
+   * - AMO
+     - TXN, RESEND, RSV_TRK, AMO_OP, OPA, OPB (CAS only)
+   * - Inv, Dgd
+     - VEC, XID, MIRRORED
+   * - InvFwd, DgdFwd
+     - VEC (one bit, the owner), XID, MIRRORED, FWD_NODE, FWD_TXN, FWD_STATE
+   * - Records
+     - SEQ, and the fields given in the mirroring section
+   * - InvAck, DgdAck
+     - XID, VICTIM_SENT
+   * - CompAck
+     - TXN, XID
+   * - UpgradeAck
+     - TXN, XID (for the CompAck)
+   * - Retry
+     - TXN
+   * - RetryGrant
+     - TXN, XID (the reserved tracker)
+   * - WrPull
+     - TXN, XID
+   * - WrDone
+     - TXN
+   * - AMO_RESP
+     - TXN, VALUE, POISON
+   * - ERR_RESP
+     - TXN, ERR, NODE (wrong home only)
+   * - MirrorAck
+     - CREDITS
+   * - FillFail
+     - XID
+   * - DataAck, OwnAck
+     - TXN, XID (for the CompAck), BEAT, STATE, MIRRORED, POISON, DATA
+   * - VictimWB
+     - BEAT, HDR_ONLY, STATE (E clean, M dirty), MIRRORED, POISON, DATA
+   * - InvWB, DgdWB
+     - XID, BEAT, HDR_ONLY, STATE (E clean, M dirty), MIRRORED, POISON, DATA
+   * - FwdData
+     - TXN (the snoop's FWD_TXN), XID (the home tracker), BEAT, STATE,
+       MIRRORED, POISON, DATA
+   * - IoRdData
+     - TXN, BEAT, POISON, DATA
+   * - IoWrData
+     - TXN, XID, BEAT, DATA
+   * - FillData
+     - TXN (the record's REC_TXN), XID (the home tracker), BEAT, STATE (S),
+       MIRRORED, POISON, DATA
+   * - RecoveryData, HomeData
+     - XID (the home tracker), BEAT, POISON, DATA
+
+Request checks
+==============
+
+Ingress checks every REQ flit before it enters the pipeline. The checks are
+taken in the order below and the first that fails decides the outcome. Every
+failure is logged with the code given and counted.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 28 26
+
+   * - Check
+     - Answer
+     - Logged code
+   * - ``REQ_SRC`` is an agent (0 to 31)
+     - dropped, no answer
+     - ``REQ_MALFORMED``
+   * - Opcode is 1 to 7
+     - ERR_RESP ``MALFORMED``
+     - ``REQ_MALFORMED``
+   * - Reserved bits and fields unused by the opcode are zero, and
+       ``REQ_RSV_TRK`` is zero unless ``REQ_RESEND`` is set
+     - ERR_RESP ``MALFORMED``
+     - ``REQ_MALFORMED``
+   * - ``REQ_TGT`` is this slice's node id
+     - ERR_RESP ``MALFORMED``
+     - ``REQ_MALFORMED``
+   * - AMO only in a build with ``AMO_EN``
+     - ERR_RESP ``DISABLED``
+     - ``REQ_MALFORMED``
+   * - Line requests (all but AMO) have address bits 5:0 zero. AMO has
+       address bits 2:0 zero and ``REQ_AMO_OP`` 0 to 9. WrIO has a non-zero
+       ``REQ_MASK``.
+     - ERR_RESP ``MALFORMED``
+     - ``REQ_MALFORMED``
+   * - The slice hash of the address names this slice (or, after promotion,
+       its partner), and this slice has not handed its range over
+     - ERR_RESP ``WRONG_HOME``
+     - ``REQ_WRONG_SLICE``
+   * - The agent has fewer than 8 requests open at this slice
+     - ERR_RESP ``TOO_MANY``
+     - ``REQ_TOO_MANY``
+
+A CleanEvict that fails a check is logged and dropped without an answer,
+because agents expect none. The ERR_RESP carries the request's ``TXN`` and
+address. For ``WRONG_HOME`` its ``RSP_NODE`` is the node id of the slice that
+is home for the address: the slice named by the hash, or the partner when that
+slice has handed its range over.
+
+The slice hash is the XOR of the twelve 4-bit groups of the 46-bit line address
+(address bits 51:6, zero-extended to 48 bits). A request is home here when the
+hash equals ``strap_slice_id``.
+
+A request is open at the slice from its arrival until the slice sends its final
+answer (DataAck, OwnAck, UpgradeAck, FwdData or FillData sent on its behalf,
+IoRdData, WrDone, AMO_RESP or ERR_RESP). Retry does not close a request.
+CleanEvict is never open. Because an agent counts a request open from sending
+it until receiving the final answer, an agent that keeps to 8 never trips the
+check.
+
+Ingress also checks RSP and DAT flits. A flit whose opcode is not one an agent
+or the partner may send, whose ``XID`` names no open transaction expecting that
+message from that source, or whose data beats arrive out of order is logged
+(``RSP_UNEXPECTED`` or ``DAT_UNEXPECTED``) and dropped. A SNP flit that is not a
+record from the partner, or arrives in a build without ``MIRROR_EN``, is logged
+as ``SNP_UNEXPECTED`` and dropped. A dropped flit still returns its credit.
+
+Home transactions
+=================
+
+Requests for one line are served one at a time in the order in which they
+reach the pipeline. Requests for different lines are independent and their
+order is free. The tables below give what the slice does for each request in
+each home line state. R is the requester and Z the owner. "Memory" is a read of
+the line over AXI. "Line after" is the home state once the transaction
+completes.
+
+In every state, Busy means that a transaction or eviction of the line is open.
+A request that finds its line Busy parks and is served when the line is free,
+in arrival order with the other parked requests of that line. A request that
+can not park because the park list is full is answered Retry. CleanEvict and
+VictimWB never park (see `Meeting on one line`_).
+
+RdShared
+--------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 56 24
+
+   * - State
+     - Action
+     - Line after
+   * - Unowned
+     - Memory, then DataAck (S)
+     - Shared {R}
+   * - Shared
+     - DataAck (S) from memory, or a mirror fill (FillData) when mirroring is
+       active, ``CTRL.FILL_EN`` is set and R is in ``NEARBY_MASK``
+     - Shared, R added
+   * - Exclusive, Z not R
+     - Dgd to Z (DgdFwd with ``DCT_EN``). Z's dirty data is written to memory.
+       DataAck (S) from Z's data, or FwdData (S) from Z.
+     - Shared {Z, R}, or {R} when Z answered victim-sent
+   * - Exclusive, Z is R
+     - R's VictimWB is in flight. The home waits for it, writes it to memory
+       when dirty and grants DataAck (S) from it.
+     - Shared {R}
+
+RdShared is always granted Shared, never Exclusive, even when no other agent
+holds the line.
+
+RdOwn
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 56 24
+
+   * - State
+     - Action
+     - Line after
+   * - Unowned
+     - Memory, then OwnAck (E)
+     - Exclusive R
+   * - Shared
+     - Inv to every sharer other than R, memory, then OwnAck (E) once every
+       InvAck is in
+     - Exclusive R
+   * - Exclusive, Z not R
+     - Inv to Z (InvFwd with ``DCT_EN``), then OwnAck from Z's data, or
+       FwdData from Z
+     - Exclusive R
+   * - Exclusive, Z is R
+     - R's VictimWB is in flight. The home waits for it, then serves the
+       request as from Unowned with the victim's data.
+     - Exclusive R
+
+Upgrade
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 56 24
+
+   * - State
+     - Action
+     - Line after
+   * - Shared, R a sharer
+     - Inv to every other sharer, then UpgradeAck on RSP once every InvAck is
+       in. When R is the only sharer, UpgradeAck leaves at once.
+     - Exclusive R
+   * - Shared without R, or Unowned
+     - Served as RdOwn (OwnAck with data)
+     - Exclusive R
+   * - Exclusive, Z not R
+     - Served as RdOwn
+     - Exclusive R
+   * - Exclusive, Z is R
+     - Waits for R's VictimWB as for RdOwn, then served as RdOwn
+     - Exclusive R
+
+An agent that receives OwnAck for an Upgrade lost its Shared copy to a snoop
+before the home served the Upgrade, and installs the line from the OwnAck.
+
+CleanEvict
+----------
+
+CleanEvict has no answer, needs no tracker and is never retried or parked. In
+the pipeline it clears R's bit in the line's SF entry and in an eviction entry
+of the line, whether the line is Busy or not. A Shared line with no sharer left
+becomes Unowned. In the other states nothing changes. An owner must use VictimWB
+(see `Agent rules`_).
+
+RdIO
+----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 56 24
+
+   * - State
+     - Action
+     - Line after
+   * - Unowned, Shared
+     - Memory, then IoRdData
+     - unchanged
+   * - Exclusive (Z may be R)
+     - Dgd to Z. Z's dirty data is written to memory. IoRdData from Z's data.
+     - Shared {Z}, or Unowned when Z answered victim-sent
+
+RdIO needs no CompAck. The line stays Busy until the IoRdData has left.
+
+WrIO
+----
+
+In every state the home allocates a tracker and sends WrPull (``RSP_XID`` the
+tracker). R answers with IoWrData (two beats, ``DAT_XID`` the tracker). At the
+same time the home sends Inv to every holder of the line, the requester
+included, and to an owner (Z may be R). The owner's dirty data is merged under
+the mask, so that the bytes selected by ``REQ_MASK`` come from IoWrData and the
+other bytes from the owner's data, or from memory when no owner had dirty data.
+The merged line is written to memory, and WrDone is sent when the write
+response has arrived. The line is Unowned afterwards.
+
+AMO
+---
+
+In every state the home recalls every copy of the line, the requester's own
+included: Inv to every sharer, or to the owner (Z may be R). It takes the
+owner's dirty data, or reads memory. It then executes the operation on the
+64-bit word at the request address, writes the line to memory with the write
+strobes of that word only, and sends AMO_RESP with the old word in
+``RSP_VALUE``. The memory write is issued even when the word does not change
+(a CAS that fails). The line is Unowned afterwards. An AMO whose word is
+poisoned (and not repaired from the mirror) is not executed: AMO_RESP carries
+``RSP_POISON`` set and memory is not written. This is logged as
+``POISON_FORWARDED``.
+
+Grants and CompAck
+------------------
+
+OwnAck carries ``DAT_STATE`` E, or M when the data it carries is dirty and
+memory has not been written with it. That happens only when ownership moves
+from one owner to the next and the line is not mirrored. FwdData from an owner
+follows the same rule (see `Direct transfer`_). A requester that receives M
+installs the line Modified and must write it back when it drops it.
+
+Every grant of a cacheable line (DataAck, OwnAck, UpgradeAck, FwdData and
+FillData) is answered by the requester with CompAck on RSP, with ``RSP_XID`` set
+to the ``XID`` of the grant (the home tracker). The line stays Busy until the
+CompAck arrives. This closes the race in which an Inv for a later request,
+sent on SNP, overtakes an earlier grant on DAT.
+
+Snoops
+======
+
+A snoop is one SNP flit whose ``SNP_VEC`` names every agent that must answer.
+``SNP_XID`` is the home tracker (0 to 63) or the eviction entry (64 to 71) that
+collects the answers. ``SNP_MIRRORED`` tells the owner to copy its writeback to
+the mirror.
+
+.. list-table:: Agent answers
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Agent holds the line
+     - Answer
+   * - Shared
+     - InvAck (Inv) or DgdAck (Dgd) on RSP to the home. On Inv the line is
+       dropped, on Dgd it is kept.
+   * - E or M (owner)
+     - InvWB (Inv) or DgdWB (Dgd) on DAT to the home, with the data when the
+       line is M and header-only when it is clean. On Dgd the agent keeps the
+       line Shared. When ``SNP_MIRRORED`` is set the same message also goes to
+       the mirror (the partner of the home).
+   * - Not at all, because its VictimWB or CleanEvict of the line is already
+       sent
+     - InvAck or DgdAck with ``RSP_VICTIM_SENT`` set. The home takes the line's
+       data from the VictimWB.
+   * - Not at all, otherwise
+     - InvAck or DgdAck with ``RSP_VICTIM_SENT`` clear
+
+The home sends InvFwd and DgdFwd (``DCT_EN``) only to an owner, as described
+under `Direct transfer`_. Snoops come from RdShared, RdOwn, Upgrade, RdIO, WrIO
+and AMO as listed above, and from SF evictions. An eviction sends Inv to every
+holder of the victim line with the eviction entry's id, writes the owner's dirty
+data to memory and holds the line Busy until every answer is in.
+
+A miss in a set that has lost an SF entry to an uncorrectable ECC error (a
+tainted set) can not know who holds the line. Such a miss, when it allocates an
+entry, sends Inv (never Dgd) to all 32 agents, the requester included, collects
+every answer and any owner's data, and then grants. The new entry lists the
+requester alone. For RdShared this means every holder is invalidated and the
+requester is granted Shared. The set stays tainted until reset.
+
+Direct transfer
+---------------
+
+With ``DCT_EN``, a RdShared, RdOwn or Upgrade served as RdOwn that finds an
+owner Z (other than R) sends Z one InvFwd (for ownership) or DgdFwd (for
+RdShared) with ``SNP_FWD_NODE`` R and ``SNP_FWD_TXN`` R's transaction id. Z sends
+FwdData to R (``DAT_XID`` the home tracker) and answers the home.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 40 42
+
+   * - Snoop
+     - FwdData to R
+     - Answer to the home (and mirror when mirrored)
+   * - DgdFwd
+     - ``DAT_STATE`` S
+     - DgdWB, with the data when dirty, else header-only. Z keeps S.
+   * - InvFwd, line not mirrored
+     - ``DAT_STATE`` M when Z's copy is dirty, else E
+     - InvWB header-only
+   * - InvFwd, line mirrored
+     - ``DAT_STATE`` E
+     - InvWB, with the data when dirty, else header-only
+
+Dirty data that reaches the home in a DgdWB or an InvWB of a mirrored line is
+written to memory. ``SNP_FWD_STATE`` carries S for DgdFwd and E for InvFwd.
+An owner whose victim was already sent forwards nothing and answers InvAck or
+DgdAck with ``RSP_VICTIM_SENT``. The home then grants R itself from the captured
+VictimWB data (DataAck or OwnAck). Either way R answers the home with CompAck.
+
+Without ``DCT_EN`` the home collects the owner's data and grants it itself.
+
+Agent rules
+===========
+
+The slice relies on the agents to keep these rules. A violation is logged where
+the slice can see it, and otherwise has undefined results.
+
+* An agent never drops a line silently. A Shared line leaves with CleanEvict on
+  REQ, an E or M line with VictimWB on DAT (header-only when clean, with
+  ``DAT_STATE`` E, or M with data when dirty).
+* An agent answers every snoop, whether or not it holds the line, and answers
+  the snoops of one home in the order in which it received them.
+* An agent sends CompAck after every grant of a cacheable line.
+* An agent has at most 8 requests open at one slice, with distinct
+  transaction ids.
+* After Retry, an agent resends the request only when it receives the
+  RetryGrant for it.
+* When a grant or snoop of the line had its mirrored bit set, the agent copies
+  every later VictimWB, InvWB and DgdWB of that line, up to and including the
+  first that ends its ownership, to the mirror (the home's partner). Agents
+  know each slice's partner from the system configuration.
+* An agent does not request a line that it already holds in the state it asks
+  for. It does send Upgrade for a Shared line.
+
+Retry
+=====
+
+A request that needs a tracker when all 64 are taken, or that finds the park
+list full, a set whose 16 ways are all pinned by open transactions, or the
+eviction buffer full, is answered with Retry on RSP (``RSP_TXN`` the request's
+id). During a failover drain every new request for the home's range is answered
+with Retry. CleanEvict is never retried.
+
+The slice keeps every retried request in its agent's list, in arrival order.
+Whenever a tracker is free and not reserved and the lists are not empty, it
+reserves that tracker for the oldest retried request of the next agent in
+round-robin order and sends RetryGrant with ``RSP_XID`` the reserved tracker
+and ``RSP_TXN`` the request's id. The agent resends the request unchanged except
+for ``REQ_RESEND`` set and ``REQ_RSV_TRK`` the reserved tracker. A new request
+never takes a reserved tracker.
+
+The reservation is released and the tracker becomes free again when:
+
+* the resend leaves the pipeline without allocating, because it parked or was
+  retried for another resource. A resend that is retried again goes back to the
+  head of its agent's list and gets a new Retry.
+* the resend has not arrived within ``RSV_TIMEOUT`` cycles of the RetryGrant.
+  This is logged as ``RSV_TIMEOUT`` and the request leaves the list. A resend
+  that arrives later is handled as a new request.
+
+A resend whose ``REQ_RSV_TRK`` does not name a tracker reserved for that agent
+and transaction is handled as a new request.
+
+Meeting on one line
+===================
+
+These are the outcomes wherever two requests or messages can meet on one line
+or one resource. Wherever this section does not name an outcome, requests for
+different lines are independent and their order is free.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Case
+     - Outcome
+   * - Two requests for one line
+     - Served one at a time in order of arrival at the pipeline. The later one
+       parks until the earlier transaction completes. Arrival order between
+       different agents is decided by the fabric and ingress and is free.
+   * - CleanEvict meets an open transaction of its line
+     - The CleanEvict never parks. It clears its sender's bit at once. A snoop
+       already sent to that agent is answered with InvAck (victim-sent).
+   * - VictimWB crosses a snoop to its sender
+     - The agent answers the snoop with victim-sent. The home uses the
+       VictimWB data, whichever of the two arrives first.
+   * - VictimWB from the agent that an open tracker granted ownership to
+     - Waits in that tracker and is applied when the tracker completes.
+   * - VictimWB from an agent that the SF does not name as owner
+     - Logged as ``DAT_UNEXPECTED`` and dropped.
+   * - RdShared, RdOwn or Upgrade from the recorded owner
+     - The home waits for the owner's VictimWB and serves the request from its
+       data.
+   * - AMO, RdIO or WrIO from the recorded owner
+     - The home snoops the owner like any other. If the victim crossed, the
+       victim-sent answer and the VictimWB complete the snoop.
+   * - Trackers all taken
+     - Retry, at once and without using a pipeline slot
+   * - Park list full (32 requests)
+     - Retry
+   * - All 16 ways of the set pinned by open transactions or eviction entries
+     - Retry
+   * - Eviction buffer full (8 entries) when the request needs an eviction
+     - Retry
+   * - SF eviction of a line with an open tracker
+     - Can not happen. A way with an open tracker or eviction entry is never
+       chosen as victim.
+   * - A request for a line in the eviction buffer
+     - The line is Busy. The request parks until the back-invalidation ends.
+   * - Poison on a line with a writeback pending
+     - A VictimWB or owner writeback replaces the poisoned memory data. A grant
+       waiting for the owner's data is sent from that data.
+
+Errors and poison
+=================
+
+Memory read data is poisoned when a beat has ``m_axi_ruser`` set or ``m_axi_rresp``
+is SLVERR or DECERR. Each case is logged (``MEM_POISON``, ``MEM_SLVERR`` or
+``MEM_DECERR``) and raises ``IRQ.MEM_POISON``. A poisoned read of a line that is
+not mirrored, or whose mirror copy is also poisoned, is granted with
+``DAT_POISON`` set on the poisoned beats and logged as ``POISON_FORWARDED``. A
+mirrored line is repaired from the mirror first (see `Poison recovery`_).
+
+A write response other than OKAY is logged as ``MEM_WRITE_ERROR``. Lines written
+with poisoned data carry ``m_axi_wuser`` set on their poisoned beats.
+
+Every request that has a tracker has a progress timer. When it passes
+``PROGRESS_TIMEOUT`` cycles, the tracker logs ``TRK_TIMEOUT`` with its id and
+line and raises ``IRQ.TRK_TIMEOUT``, once, and keeps waiting.
+
+Memory interface
+================
+
+Every AXI transfer is one line: ``len`` 1 (two beats), ``size`` 5 (32 bytes),
+``burst`` INCR, the line address with bits 5:0 zero. A home line is at its
+physical address with ``addr[52]`` zero. A mirror line (the partner's range, in
+this slice's memory) is at its physical address with ``addr[52]`` set. Beat 0
+carries bytes 0 to 31 of the line. Line writes assert all 32 strobes of both
+beats. An AMO write is a line write whose strobes select only the 8 bytes of its
+word. A WrIO writes the whole merged line.
+
+The slice has at most 32 reads and 16 writes open. IDs are chosen by the slice,
+and read data of different IDs may return in any order. The slice asserts
+``m_axi_rready`` and ``m_axi_bready`` whenever it is out of reset. It keeps the
+order of writes to one line and does not read a line while a write of it is
+open. Home traffic goes ahead of mirror traffic, and a mirror request that has
+waited ``STARVE_BOUND`` cycles goes next.
+
+Reset
+=====
+
+A slice reset clears all control state and starts the clear walk, which writes
+every SF set (and, with ``MIRROR_EN``, every shadow directory set) invalid. The
+walk takes ``SF_SETS`` cycles. While ``rst_n`` is asserted and until its
+deassertion has passed the synchronizer, no valid is asserted on any output
+channel or AXI channel, no credit is returned, ``m_axi_rready`` and
+``m_axi_bready`` are low, and ``irq`` is low. After reset, SNP, RSP and DAT
+credits are returned at once and REQ credits when the walk ends. No port
+accepts a transfer while the logic behind it is in reset or in the clear walk,
+because no credit is outstanding. APB accesses work from the first cycle after
+reset ends, and ``STATUS.INIT_DONE`` shows the end of the walk.
+
+The directory is lost in a reset. A slice reset is therefore defined only
+together with a reset or flush of every agent's copies of the slice's lines,
+which must be complete before REQ credits return. The AXI memory and the fabric
+links are reset with the slice. When mirroring is on, the partner must turn it
+off, or abort it, before either slice is reset. All registers return to their
+reset values.
+
+Registers
+=========
+
+The registers are 32 bits wide at word-aligned offsets on APB. Accesses
+complete without wait states. An access to an offset that is not in the map
+returns ``PSLVERR`` and reads zero. Writes to read-only registers and fields are
+ignored. Reserved bits read as zero.
+
+.. list-table:: Register map
+   :header-rows: 1
+   :widths: 24 10 10 14 42
+
+   * - Register
+     - Offset
+     - Access
+     - Reset
+     - Meaning
+   * - ``ID``
+     - 0x000
+     - RO
+     - 0x5C1A0001
+     - Block identifier and version
+   * - ``BUILD``
+     - 0x004
+     - RO
+     - build
+     - Build options and sizes
+   * - ``CTRL``
+     - 0x008
+     - RW
+     - 0
+     - Mirroring and failover control
+   * - ``STATUS``
+     - 0x00C
+     - RO
+     - see fields
+     - Initialization, mode and occupancy
+   * - ``NEARBY_MASK``
+     - 0x010
+     - RW
+     - 0
+     - Bit ``a`` set: agent ``a`` is near the mirror and gets mirror fills
+   * - ``PROGRESS_TIMEOUT``
+     - 0x014
+     - RW
+     - 65536
+     - Tracker progress bound in cycles, bits 19:0
+   * - ``RSV_TIMEOUT``
+     - 0x018
+     - RW
+     - 1024
+     - Reserved-tracker resend bound in cycles, bits 19:0
+   * - ``STARVE_BOUND``
+     - 0x01C
+     - RW
+     - 64
+     - Cycles a mirror memory request may wait behind home requests, bits 19:0
+   * - ``MIRROR_TIMEOUT``
+     - 0x020
+     - RW
+     - 65536
+     - Cycles without a MirrorAck, with records unretired, before
+       ``IRQ.MIRROR_TIMEOUT``, bits 19:0
+   * - ``ERR_THRESHOLD``
+     - 0x024
+     - RW
+     - 0
+     - Memory error count that starts failover, bits 15:0, zero disables
+   * - ``IRQ_STATUS``
+     - 0x030
+     - W1C
+     - 0
+     - Interrupt causes, bits 7:0
+   * - ``IRQ_ENABLE``
+     - 0x034
+     - RW
+     - 0
+     - Interrupt enables, bits 7:0
+   * - ``ERRLOG_STATUS``
+     - 0x040
+     - RO, W1C
+     - 0
+     - Error log state
+   * - ``ERRLOG_CODE``
+     - 0x044
+     - RO
+     - 0
+     - Oldest log entry: code, node and id
+   * - ``ERRLOG_ADDR_LO``
+     - 0x048
+     - RO
+     - 0
+     - Oldest log entry: address bits 31:0
+   * - ``ERRLOG_ADDR_HI``
+     - 0x04C
+     - RO
+     - 0
+     - Oldest log entry: address bits 51:32 in bits 19:0
+   * - ``ERRLOG_POP``
+     - 0x050
+     - WO
+     - 0
+     - Any write removes the oldest log entry
+   * - ``FIRST_CODE``
+     - 0x060
+     - RO
+     - 0
+     - First error since the last clear, same layout as ``ERRLOG_CODE``
+   * - ``FIRST_ADDR_LO``
+     - 0x064
+     - RO
+     - 0
+     - First error: address bits 31:0
+   * - ``FIRST_ADDR_HI``
+     - 0x068
+     - RO
+     - 0
+     - First error: address bits 51:32 in bits 19:0
+   * - ``FIRST_CLEAR``
+     - 0x06C
+     - WO
+     - 0
+     - Any write clears the first-error record
+   * - ``ECC_INJECT``
+     - 0x0D0
+     - RW
+     - 0
+     - SF ECC error injection
+   * - ``ERR_COUNT_CLEAR``
+     - 0x0FC
+     - WO
+     - 0
+     - Any write clears every error counter
+   * - ``ERR_COUNT[c]``
+     - 0x100 + 4c
+     - RO
+     - 0
+     - Count of events with code ``c`` (0 to 31), bits 15:0, saturating
+
+Write-only registers read as zero.
+
+.. list-table:: ``BUILD`` fields
+   :header-rows: 1
+   :widths: 20 10 70
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``MIRROR``
+     - 0
+     - ``MIRROR_EN``
+   * - ``AMO``
+     - 1
+     - ``AMO_EN``
+   * - ``DCT``
+     - 2
+     - ``DCT_EN``
+   * - ``SET_LOG2``
+     - 7:4
+     - log2 of ``SF_SETS``
+   * - ``TRACKERS``
+     - 15:8
+     - Number of trackers (64)
+
+.. list-table:: ``CTRL`` fields
+   :header-rows: 1
+   :widths: 20 8 10 62
+
+   * - Field
+     - Bit
+     - Access
+     - Meaning
+   * - ``MIRROR_ON``
+     - 0
+     - RW
+     - Set to turn mirroring of this slice's range on, clear to turn it off
+       (a drain)
+   * - ``FAILOVER_START``
+     - 1
+     - WO
+     - Writing 1 starts the failover drain. Reads as zero.
+   * - ``MIRROR_ABORT``
+     - 2
+     - WO
+     - Writing 1 while mirroring drains aborts the drain. Reads as zero.
+   * - ``FILL_EN``
+     - 3
+     - RW
+     - Allow mirror fills for agents in ``NEARBY_MASK``
+
+In a build without ``MIRROR_EN`` the ``CTRL`` fields read as zero and writes to
+them are ignored.
+
+.. list-table:: ``STATUS`` fields
+   :header-rows: 1
+   :widths: 22 10 68
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``INIT_DONE``
+     - 0
+     - The clear walk has ended
+   * - ``MIRROR_ACTIVE``
+     - 1
+     - Mirroring of this slice's range is on
+   * - ``MIRROR_DRAINING``
+     - 2
+     - Mirroring is being turned off (Stop sent, window not yet empty)
+   * - ``FAILOVER_DRAINING``
+     - 3
+     - The failover drain is running
+   * - ``HANDED_OVER``
+     - 4
+     - This slice has handed its range to its partner
+   * - ``PROMOTED``
+     - 5
+     - This slice is home for its partner's range
+   * - ``SLICE_ID``
+     - 11:8
+     - ``strap_slice_id``
+   * - ``PARTNER_ID``
+     - 15:12
+     - ``strap_partner_id``
+   * - ``OPEN_TRACKERS``
+     - 22:16
+     - Trackers in use, 0 to 64
+
+.. list-table:: Interrupt bits (``IRQ_STATUS``, ``IRQ_ENABLE``)
+   :header-rows: 1
+   :widths: 24 8 68
+
+   * - Bit name
+     - Bit
+     - Set when
+   * - ``ERR_LOGGED``
+     - 0
+     - An event was written into the error log
+   * - ``LOG_OVERFLOW``
+     - 1
+     - An event found the error log full
+   * - ``SF_UNCORRECTABLE``
+     - 2
+     - An uncorrectable SF ECC error was found
+   * - ``TRK_TIMEOUT``
+     - 3
+     - A tracker passed ``PROGRESS_TIMEOUT``
+   * - ``MEM_POISON``
+     - 4
+     - A memory read returned poison, SLVERR or DECERR
+   * - ``MIRROR_TIMEOUT``
+     - 5
+     - No MirrorAck for ``MIRROR_TIMEOUT`` cycles while records were
+       unretired
+   * - ``FAILOVER_DONE``
+     - 6
+     - The failover drain ended and the Handover record was retired
+   * - ``MIRROR_OFF_DONE``
+     - 7
+     - Turning mirroring off ended, normally or by abort
+
+Error log
+---------
+
+The log keeps the 8 oldest unread events. Every event is also counted in
+``ERR_COUNT`` of its code, whether or not it fits in the log. An event that
+finds the log full is dropped from the log and sets ``ERRLOG_STATUS.OVERFLOW``.
+The first event after ``FIRST_CLEAR`` (or reset) is also kept in the
+``FIRST_*`` registers until the next clear.
+
+.. list-table:: ``ERRLOG_STATUS`` fields
+   :header-rows: 1
+   :widths: 20 10 10 60
+
+   * - Field
+     - Bits
+     - Access
+     - Meaning
+   * - ``VALID``
+     - 0
+     - RO
+     - The log holds at least one entry
+   * - ``OVERFLOW``
+     - 1
+     - W1C
+     - An event was dropped because the log was full
+   * - ``COUNT``
+     - 7:4
+     - RO
+     - Entries in the log, 0 to 8
+
+.. list-table:: ``ERRLOG_CODE`` and ``FIRST_CODE`` fields
+   :header-rows: 1
+   :widths: 20 10 70
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``CODE``
+     - 5:0
+     - Error code, zero when the entry is empty
+   * - ``NODE``
+     - 13:8
+     - Node involved (requester, sender of the message or partner)
+   * - ``ID``
+     - 23:16
+     - Tracker or eviction id, or the offending opcode for a message error
+
+.. list-table:: ``ECC_INJECT`` fields
+   :header-rows: 1
+   :widths: 18 10 72
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``ARM``
+     - 0
+     - Flip bits in the next SF entry written. Clears itself when applied.
+   * - ``DOUBLE``
+     - 1
+     - Flip bit B as well as bit A
+   * - ``BIT_A``
+     - 8:2
+     - Index of the first bit to flip in the entry's code word
+   * - ``BIT_B``
+     - 15:9
+     - Index of the second bit
+
+The code word of an entry is {tag, state, class, sharers} with the SECDED check
+bits above them. Its width depends on ``SF_SETS`` (79 bits at 2048 sets, with a
+35-bit tag). An index at or above the width flips nothing.
+
+.. list-table:: Error codes
+   :header-rows: 1
+   :widths: 26 8 66
+
+   * - Code
+     - Value
+     - Event
+   * - ``REQ_MALFORMED``
+     - 1
+     - Request failed a field check
+   * - ``REQ_WRONG_SLICE``
+     - 2
+     - Request address not homed here
+   * - ``REQ_TOO_MANY``
+     - 3
+     - Ninth open request from one agent
+   * - ``RSP_UNEXPECTED``
+     - 4
+     - RSP flit not expected
+   * - ``DAT_UNEXPECTED``
+     - 5
+     - DAT flit not expected
+   * - ``SNP_UNEXPECTED``
+     - 6
+     - SNP flit not expected
+   * - ``SF_CORRECTED``
+     - 7
+     - Single-bit SF error corrected
+   * - ``SF_UNCORRECTABLE``
+     - 8
+     - Double-bit SF error, way taken out of use and set tainted
+   * - ``TRK_TIMEOUT``
+     - 9
+     - Tracker passed the progress bound
+   * - ``RSV_TIMEOUT``
+     - 10
+     - Reserved tracker not claimed in time
+   * - ``MEM_POISON``
+     - 11
+     - Memory read beat with ``ruser`` set
+   * - ``MEM_SLVERR``
+     - 12
+     - Memory read with SLVERR
+   * - ``MEM_DECERR``
+     - 13
+     - Memory read with DECERR
+   * - ``POISON_FORWARDED``
+     - 14
+     - Poisoned data sent to an agent or left in an AMO
+   * - ``MIRROR_ABORT``
+     - 15
+     - Mirroring drain aborted
+   * - ``MIRROR_FILL_FAIL``
+     - 16
+     - FillFail received or sent
+   * - ``MEM_WRITE_ERROR``
+     - 17
+     - Memory write response not OKAY
+
+.. list-table:: Error response codes (``RSP_ERR``)
+   :header-rows: 1
+   :widths: 22 8 70
+
+   * - Code
+     - Value
+     - Meaning
+   * - ``NONE``
+     - 0
+     - Not used in ERR_RESP
+   * - ``MALFORMED``
+     - 1
+     - Field check failed
+   * - ``WRONG_HOME``
+     - 2
+     - Address not homed here. ``RSP_NODE`` names the home.
+   * - ``TOO_MANY``
+     - 3
+     - More than 8 requests open from this agent
+   * - ``DISABLED``
+     - 4
+     - AMO sent to a build without atomics
+
+Failover is started by ``CTRL.FAILOVER_START`` or, when ``ERR_THRESHOLD`` is not
+zero, by any of the counters of ``MEM_POISON``, ``MEM_SLVERR`` or
+``MEM_DECERR`` reaching it.
+
+Mirroring
+=========
+
+This section applies only to builds with ``MIRROR_EN``. A build without it
+sends no record, FillData, RecoveryData or HomeData, never sets a mirrored bit,
+and logs any record it receives as ``SNP_UNEXPECTED``.
+
+The home role and the mirror role are both present in every slice built with
+``MIRROR_EN``. The home of range H mirrors into its partner P. A line of H is
+*mirrored* while ``STATUS.MIRROR_ACTIVE`` is set at the home, and the home then
+sets ``SNP_MIRRORED`` and ``DAT_MIRRORED`` in every snoop and grant of the line.
+
+Record stream
+-------------
+
+The home sends records to P on SNP, with ``SNP_TGT`` P's node id, in order and
+numbered by ``SNP_SEQ`` (0 after reset and after each turn-on, then one more per
+record, modulo 64). At most 32 records may be sent and not yet retired (the
+window). The mirror takes records in sequence order, retires them in that order
+and returns MirrorAck on RSP with ``RSP_CREDITS`` the number retired since its
+last MirrorAck. A snoop or grant that a record describes is sent only after the
+record.
+
+.. list-table:: Records
+   :header-rows: 1
+   :widths: 16 34 50
+
+   * - Record
+     - Sent when, and fields
+     - Mirror action
+   * - Inv
+     - Ownership of a line that no agent owns is going to an agent. ADDR, SET,
+       WAY.
+     - Make the shadow entry (mirror copy stale), then retire
+   * - Grant
+     - Ownership is granted to agent Z. ADDR, SET, WAY, REC_OWNER Z.
+     - Shadow entry names Z as owner
+   * - OwnerSnoop
+     - The owner Z is sent Inv, Dgd, InvFwd, DgdFwd or a back-invalidation.
+       ADDR, SET, WAY, REC_OWNER Z.
+     - Take Z's InvWB, DgdWB or VictimWB of the line and write it. Retire at
+       once when the shadow entry no longer names Z.
+   * - Fill
+     - A nearby agent's RdShared hits a Shared line. ADDR, XID, REC_NODE,
+       REC_TXN.
+     - Read the mirror copy and send FillData to REC_NODE, or FillFail to the
+       home
+   * - Fetch
+     - A home read of the line came back poisoned. ADDR, XID.
+     - Read the mirror copy at home priority and send RecoveryData to the
+       home, or FillFail
+   * - HomeWrite
+     - An AMO or WrIO changed the line. ADDR, XID. HomeData follows on DAT.
+     - Write the HomeData into the mirror copy
+   * - Stop
+     - Mirroring is being turned off
+     - Retire after every earlier record, then drop late writeback copies
+   * - Handover
+     - The failover drain has ended
+     - Retire after every earlier record and memory write, then promote
+
+The shadow entry of a line exists while the line is Exclusive at the home and
+the mirror copy is stale. It is at the home's SF set and way, so the shadow
+directory never overflows. The mirror applies writebacks under three rules:
+
+* A VictimWB copy is written once the shadow entry of its line names its
+  sender. Until then it waits for that Grant record.
+* An OwnerSnoop of Z takes Z's writeback copy of that line. When the shadow
+  entry no longer names Z, the victim was already written and the record
+  retires at once.
+* Any record that would change a shadow entry naming owner Z (Inv or Grant of
+  the line, even to Z again, or another line taking its set and way), and any
+  Fill, Fetch or HomeWrite of a line whose entry names Z, first takes Z's
+  VictimWB copy of the line.
+
+Records per transaction
+-----------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Transaction on a mirrored line
+     - Records, in order
+   * - Ownership grant, line Unowned or Shared
+     - Inv, then Grant naming R
+   * - Ownership grant, line Exclusive to Z
+     - OwnerSnoop Z, then Grant naming R
+   * - RdShared or RdIO, line Exclusive to Z
+     - OwnerSnoop Z
+   * - WrIO or AMO
+     - OwnerSnoop Z when owned, then HomeWrite
+   * - SF eviction of an owned line
+     - OwnerSnoop of the owner, queued in the same dispatch as the eviction
+       and ahead of any record of the line that takes the way
+   * - RdShared hitting Shared from a nearby agent (fills enabled)
+     - Fill
+   * - Poisoned home read
+     - Fetch
+   * - Shared grant from memory
+     - none
+
+An ownership grant waits for the MirrorAck that retires the Inv or OwnerSnoop
+before it, as for any other invalidation, except when the mirror is the only
+copy to invalidate (line Unowned, or Shared by R alone). Then the grant is not
+held for the MirrorAck (early grant). For Upgrade from the sole sharer, Inv,
+Grant and UpgradeAck leave in the same dispatch, so turning mirroring on adds no
+cycle. For RdOwn that reads memory, the Grant record is sent only when the home
+holds good data, so a Fetch for the line comes before it, and OwnAck follows
+the Grant record. With ``DCT_EN`` the OwnerSnoop and Grant records are sent
+ahead of the InvFwd and the forward is not held. In every case the line stays
+Busy until every record of the transaction is retired.
+
+Mirror fills
+------------
+
+When mirroring is active, ``CTRL.FILL_EN`` is set and a RdShared from an agent
+in ``NEARBY_MASK`` finds the line Shared, the home adds R as a sharer and sends
+a Fill record instead of reading memory. The mirror sends FillData (two beats,
+``DAT_STATE`` S, ``DAT_XID`` the home tracker, ``DAT_TXN`` R's id) to R, and R
+answers the home with CompAck. When the mirror read is poisoned the mirror sends
+FillFail (``RSP_XID`` the tracker) to the home instead, logs
+``MIRROR_FILL_FAIL``, and the home reads its own memory and sends DataAck. A
+miss never uses a fill.
+
+Poison recovery
+---------------
+
+When a home read of a mirrored line returns poison, the home sends a Fetch
+record. The mirror reads its copy at home priority and returns RecoveryData
+(``DAT_XID`` the tracker). The home takes it as the line, grants it, and
+rewrites its own copy in memory. When the mirror copy is poisoned too, the
+mirror answers FillFail and the home sends its poisoned data with
+``DAT_POISON`` set and logs ``POISON_FORWARDED``.
+
+Turning mirroring off and abort
+-------------------------------
+
+Mirroring is turned on by setting ``CTRL.MIRROR_ON`` while no traffic runs and
+after software has made the two copies identical. Clearing it starts a drain:
+the home stops sending new records and Fills, sends Stop, and sets
+``STATUS.MIRROR_DRAINING``. When Stop is retired the window is empty, every
+tracker has had its MirrorAck, ``MIRROR_ACTIVE`` and ``MIRROR_DRAINING`` clear
+and ``IRQ.MIRROR_OFF_DONE`` is set. The mirror drops writeback copies that
+arrive after Stop.
+
+If the partner does not answer (``IRQ.MIRROR_TIMEOUT``), software may write
+``CTRL.MIRROR_ABORT``. The home then treats every awaited MirrorAck as
+received, turns open Fills and Fetches into home reads, clears the window,
+logs ``MIRROR_ABORT`` and ends the drain as above. MirrorAcks or FillFails that
+arrive after an abort are logged as ``RSP_UNEXPECTED`` and dropped.
+
+Failover
+--------
+
+Failover is started at the home whose memory is failing. The home sets
+``STATUS.FAILOVER_DRAINING``, answers every new request for its range with
+Retry, lets its trackers finish, and recalls every line it tracks through the
+eviction buffer. Writebacks reach the mirror as usual, and poisoned home reads
+use Fetch. It then sends the Handover record. When the partner has applied
+every earlier record and its memory writes are done, it retires Handover,
+sets its ``STATUS.PROMOTED`` and from then on accepts requests for the old
+home's range. Those lines are kept in its mirror region (``addr[52]`` set) and
+its SF tracks them from empty. The old home, on the MirrorAck of Handover, sets
+``HANDED_OVER``, clears ``FAILOVER_DRAINING``, raises ``IRQ.FAILOVER_DONE``,
+sends RetryGrant to every retried agent and answers every request for its
+former range with ERR_RESP ``WRONG_HOME`` naming the partner. The promoted
+slice's own range is no longer mirrored and should be turned off by software.
+
+Build options
+=============
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Built without
+     - Removed
+   * - ``MIRROR_EN``
+     - Mirror role, record stream, mirror fills, poison recovery and failover.
+       ``CTRL`` reads zero, mirrored bits are zero, records received are
+       logged. Poisoned reads are always forwarded with poison.
+   * - ``AMO_EN``
+     - Atomics. AMO is answered ERR_RESP ``DISABLED``.
+   * - ``DCT_EN``
+     - InvFwd and DgdFwd. The home collects an owner's data and grants it.
+
+Performance targets
+===================
+
+The targets are measured in the testbench with the harness fabric at its
+nominal latency of F = 20 cycles one way and memory at a fixed 40 cycles. The
+results are kept in the README, each with the make target that measured it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Target
+     - Measured
+   * - AR within 6 cycles
+     - Unloaded read miss. From the cycle in which ``req_in_valid`` carries the
+       request to the cycle in which ``m_axi_arvalid`` is first asserted for
+       it, at most 6 cycles.
+   * - First DAT beat within 3 cycles
+     - From the cycle of the handshake of the last R beat of the line to the
+       cycle in which ``dat_out_valid`` first carries beat 0 of its grant, at
+       most 3 cycles.
+   * - 0.45 lines per cycle
+     - 32 agents issuing random-address reads that all miss the SF, memory
+       latency 40 cycles, mirroring on. Lines granted on ``dat_out`` per cycle
+       over the measured window, at least 0.45.
+   * - Mirror-on upgrade at most 2 cycles slower
+     - Upgrade from the sole sharer, from ``req_in_valid`` to the UpgradeAck on
+       ``rsp_out_valid``, with mirroring on, at most 2 cycles longer than with
+       it off.
+   * - Poison recovery within 150 cycles
+     - Read miss of a mirrored line whose home read has a poisoned beat. From
+       the R handshake of the poisoned beat to ``dat_out_valid`` carrying beat
+       1 of the correct data, at most 150 cycles, and the home copy is
+       rewritten.
