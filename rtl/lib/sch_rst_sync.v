@@ -1,0 +1,24 @@
+// Reset synchronizer, asynchronous assert and two-flop synchronous release
+
+module sch_rst_sync (
+    clk,
+    rst_n_in,
+    rst_n_out
+);
+  input clk;
+  input rst_n_in;
+  output rst_n_out;
+
+  reg [1:0] stages;
+
+  always @(posedge clk or negedge rst_n_in) begin
+    if (!rst_n_in) begin
+      stages <= 2'b00;
+    end else begin
+      stages <= {stages[0], 1'b1};
+    end
+  end
+
+  assign rst_n_out = stages[1];
+
+endmodule
