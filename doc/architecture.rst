@@ -1,0 +1,569 @@
+=========================
+Scilla-HN architecture
+=========================
+
+A slice runs in one clock domain at 400 MHz (2.5 ns) with one active-low
+asynchronous reset. It is the home of its hashed sixteenth of memory and, when
+built with mirroring, the mirror of its partner's sixteenth. The two roles share
+the four fabric channels, the AXI4 master and the APB registers. This document
+explains how the slice is built. What is seen at its ports and registers is
+specified in "Scilla-HN interface", and this document does not repeat the
+message formats.
+
+Block diagram
+=============
+
+::
+
+                 +-------------+     +------------------+     +---------+
+   REQ in ------>|             |---->| sch_pipe S0..S4  |---->| sch_trk |
+   RSP in ------>| sch_ingress |     +--+------+-----+--+     +----+----+
+   DAT in ------>|  checks,    |        |      |     |             |
+   SNP in --+    |  retry list |     sch_sf  sch_snp sch_mout      |
+            |    +------+------+   (+evict)    |     |             |
+            |           |                      |     |             |
+            |           v                      v     v             v
+            |      +----------+          +-------------+     +-----------+
+            |      | sch_dbuf |<-------->|  sch_egress |---->| SNP out   |
+            |      | 64 lines |          +-------------+     | RSP out   |
+            |      +----+-----+                ^             | DAT out   |
+            |           |                      |             +-----------+
+            |      +----+-----+   +---------+  |
+            +----->| sch_min  |-->| sch_mem |<-+------> AXI4 master
+                   | (mirror) |   +---------+
+                   +----------+
+                                  sch_amo (on sch_dbuf lines)
+                                  sch_ras <----> APB, irq
+
+Units
+=====
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Unit
+     - Job
+   * - ``sch_ingress``
+     - Registers the four input channels, checks every flit, returns credits,
+       takes tracker credits at S0 and keeps the retry list
+   * - ``sch_pipe``
+     - Five-stage request pipeline: SF and CAM lookups, park list, victim
+       choice and the S4 decision and dispatch
+   * - ``sch_sf``
+     - Snoop filter (16 ways, banked, SECDED, pseudo-LRU) and the 8-entry
+       eviction buffer
+   * - ``sch_trk``
+     - 64 trackers with ack counting, owner-writeback capture and progress
+       timers
+   * - ``sch_snp``
+     - Builds multicast snoops and routes acks and owner data back by id
+   * - ``sch_dbuf``
+     - 64-line data buffer with byte masks and per-line poison
+   * - ``sch_mem``
+     - AXI4 master, 32 reads and 16 writes open, home ahead of mirror
+   * - ``sch_amo``
+     - The ten 64-bit operations, two pipelined stages
+   * - ``sch_mout``
+     - Home side of mirroring: the record stream, its sequence numbers and
+       window, early grant
+   * - ``sch_min``
+     - Mirror role: stream queue, per-source queues, ordering engine, shadow
+       directory, fills, fetches and promotion
+   * - ``sch_egress``
+     - The three output channel senders with their credit counters
+   * - ``sch_ras``
+     - Error log and counters, interrupts, failover control and the APB
+       registers
+
+Home transaction flow
+=====================
+
+Ingress and the retry list
+--------------------------
+
+``sch_ingress`` registers each channel in a port register, checks opcodes,
+fields, the address hash and transaction ids, and returns a credit for every
+buffer it frees. A bad message is logged through ``sch_ras`` and dropped, and a
+bad request also gets an error response so the agent does not wait forever.
+
+REQ in never backs up behind the trackers. Every header that may need a tracker
+takes a tracker credit at S0, and a header that finds none is answered Retry at
+S0 without taking a pipe slot. CleanEvicts and victims need no credit and are
+never retried.
+
+Retried transactions wait in the retry list, one queue per agent in arrival
+order. Because an agent may have at most 8 requests open at one slice, the list
+needs 256 entries. Whenever an unreserved tracker is free and the list is not
+empty, we reserve that tracker for the oldest retried transaction of the next
+agent in round-robin order and send a RetryGrant naming it. New requests can
+not take a reserved tracker. The reservation belongs to that agent and
+transaction, and it goes back to the free pool when the resend leaves S4
+without allocating (it parked, or it was retried for another resource and goes
+back to the head of its agent's queue), or when the resend has not arrived
+within ``RSV_TIMEOUT`` cycles, which is logged.
+
+Pipeline
+--------
+
+``sch_pipe`` takes one header per cycle through five stages.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Stage
+     - Work
+   * - S0
+     - Choose a source: woken parked headers first, then granted retries,
+       then internal walk and eviction jobs, then new headers
+   * - S1
+     - Read the SF bank of the set. Search the tracker CAM, the eviction
+       buffer, the park list and the headers in S2 to S4 for the same line.
+   * - S2
+     - SF row returns, SECDED check and correction
+   * - S3
+     - Hit and way, state decode, victim choice among the unpinned ways
+   * - S4
+     - Decide: allocate a tracker, park, retry or answer. Write the SF.
+       Dispatch to ``sch_trk``, ``sch_snp``, ``sch_mem`` and ``sch_mout``.
+
+Only S4 writes the SF, and it writes the state that the transaction will leave
+behind. A RdOwn writes Exclusive for its requester in S4 while its
+invalidations are still out, because the open tracker keeps the line Busy and
+every later request for the line parks until the tracker completes. No tracker
+writes the SF when it completes.
+
+The pipeline has exactly three stalls and bypasses, and no others.
+
+1. Same line. S1 notes every open tracker, eviction entry, parked header and
+   older header in S2 to S4 of the same line. Completions of trackers and
+   eviction entries, and the S4 outcome of every older header, are forwarded
+   to the headers in S1 to S3. In S4 a header parks behind the youngest holder
+   that still exists, in arrival order. A header whose holders have all gone
+   is decided as if it had matched nothing.
+2. Same set. The S4 result for a set (new row, pseudo-LRU bits and any way it
+   pins) is forwarded to headers in S1 to S3 of that set. A header that would
+   enter S3 in the cycle an older header of the same set is in S4 waits one
+   cycle in S2, so that no two headers choose a way from the same row.
+3. Posted writes. Each SF bank has a one-row write buffer. S4 writes into it,
+   and it drains in any cycle in which S1 does not read that bank. A lookup
+   takes the buffered row when it holds the lookup's set. S1 stalls for one
+   cycle only when S4 must write a bank whose buffer is still full.
+
+There is no replay. A tracker or eviction entry that completes wakes the head
+of its park list, which returns to S0 with priority. The rest of the list
+follows the tracker that the head allocates, or the next head wakes if the
+first allocates none. A full park list (32 entries), a set whose 16 ways are all
+pinned by open trackers or eviction entries, or a full eviction buffer answers
+Retry.
+
+A CleanEvict never parks. In S4 it clears its sender's bit wherever the line is
+tracked, Busy or not. A VictimWB never needs a park entry either: only the
+agent that a tracker granted ownership to can send one while the tracker is
+open, so every tracker has one parked-victim slot of its own.
+
+A request from the agent that the SF names as owner means that the agent's
+VictimWB is in flight. For RdShared, RdOwn and Upgrade the tracker waits for
+that victim and serves the request from its data. AMO, RdIO and WrIO from the
+owner snoop the owner instead. If the victim did cross, the owner answers
+"victim already sent" and the tracker captures the victim, exactly as for any
+other snoop. We limit the wait to the three cacheable requests because an
+agent may legally issue an IO request or an atomic to a line it still owns, and
+a tracker that waited for a victim that is never sent would hang.
+
+Trackers and ids
+----------------
+
+``sch_trk`` holds 64 trackers. Each keeps the line, its set and way, the
+requester and its transaction id, an ack counter, the owner-writeback capture,
+a data buffer line, CompAck and MirrorAck flags and a progress timer. Tracker
+ids 0 to 63 and eviction entry ids 64 to 71 form one 7-bit id space, carried by
+snoops and returned by their answers, so ``sch_snp`` routes every answer with a
+single decode. When a timer passes ``PROGRESS_TIMEOUT``, the tracker logs its
+id, line and state, raises the interrupt, and keeps waiting.
+
+Every grant of a cacheable line is answered with CompAck, and the tracker keeps
+the line Busy until it arrives. Without it an Inv for a later writer, sent on
+SNP, could overtake the earlier grant on DAT, and the agent would install stale
+data after acking the invalidation ("Design of a Shared Coherent Cache for a
+Multiple Channel Architecture", section 5.4).
+
+Snoops and victim crossing
+--------------------------
+
+``sch_snp`` sends one multicast flit per sharer vector and routes acks and owner
+data back to the tracker or eviction entry by id. A VictimWB that arrives while
+a tracker of its line waits on that owner is captured as the owner's data,
+whichever of the victim and the "victim already sent" ack arrives first.
+
+Direct transfer
+---------------
+
+With ``DCT_EN``, a request that finds an owner sends it InvFwd or DgdFwd. The
+owner sends the line straight to the requester with the grant state and answers
+the home as it would a plain snoop. For a downgrade, or for a mirrored line,
+that answer carries the dirty data so that memory and the mirror stay current.
+For an invalidation of a line that is not mirrored the answer is header-only,
+and the forwarded data of a dirty line therefore carries M in its state field.
+The requester installs the line Modified and owns the writeback. An owner whose
+victim had already left answers "victim already sent" and forwards nothing, and
+the tracker grants from the captured victim. Without ``DCT_EN`` the home
+collects the owner's data and grants it itself.
+
+IO reads and writes, atomics
+----------------------------
+
+An IO read returns the line without changing its state, after downgrading an
+owner. An IO write pulls its data, invalidates every copy, merges the owner's
+dirty data under the byte mask and writes memory. ``sch_amo`` executes the ten
+64-bit operations (add, and, or, xor, swap, compare-swap, signed and unsigned
+min and max) in two pipelined stages on the word in the data buffer line, after
+the tracker has recalled every copy. The result is written to memory with the
+strobes of that word, and the old value returns on RSP.
+
+Snoop filter
+============
+
+``sch_sf`` has 16 ways by 2,048 sets (256 in the layout build, fewer in tests).
+An entry holds the tag (every line address bit above the set index, 35 bits at
+2,048 sets, so the partner's lines fit after failover), the state, a 32-bit
+sharer vector and a 2-bit sharer class (one holder, two, three or more), all
+under SECDED. The class is written in S4 so that victim choice in S3 is a
+priority pick over 16 ways with no popcount.
+
+The array is split into 8 banks by the low set bits. Each bank is a
+single-port RAM whose row holds all 16 ways of one set.
+
+ECC and taint
+-------------
+
+A single-bit error is corrected in S2 and written back by the S4 write of the
+same header (S4 always writes when S3 reported an error). A double-bit error is
+logged and raises an interrupt, and the way is marked BROKEN: it is pinned out
+of use and its set is tainted. The lost entry could have named any line of the
+set, perhaps held Exclusive, so a miss in a tainted set that allocates an entry
+sends Inv (never Dgd) to all 32 agents, collects every answer and any owner's
+data, and only then grants. The new entry therefore lists every holder that
+remains, which is the requester alone. For a RdShared this means we invalidate
+all copies and grant Shared to the requester. A Dgd would leave sharers that no
+entry lists. The taint lasts until reset.
+
+Victim choice and the eviction buffer
+-------------------------------------
+
+Victim choice skips ways pinned by open trackers or eviction entries (found by
+a set-index CAM) and BROKEN ways, and prefers an invalid way, then the lowest
+sharer class, then tree pseudo-LRU. The victim moves into the 8-entry eviction
+buffer, the way takes the new line in the same S4 write, and the buffer
+back-invalidates the victim's holders (writing the owner's data to memory)
+while lookups still find the victim there. When the victim is an owned line and
+mirroring is on, the OwnerSnoop record for it is queued in the same S4 dispatch,
+ahead of any record of the line that takes the way. The mirror must see the
+owner's snoop before the way changes hands, or rule 3 below would have the new
+record wait for a victim that the mirror can not place.
+
+Because agents never drop lines silently, the SF is exact and evictions happen
+only on set conflicts. The eviction buffer is not on the throughput path.
+
+Clear walk
+----------
+
+After reset a walk writes every set invalid, one per cycle, in the SF and in
+the shadow directory. REQ credits are returned only when the walk ends.
+
+Data buffer
+===========
+
+``sch_dbuf`` holds 64 lines as 128 beats of 256 bits in one 1R1W RAM (the
+PDK's register-file macro), with a 64-bit byte mask and a poison bit per line
+in flops. The macro has no write mask, so a byte merge is a read, a merge and a
+write back.
+
+DAT in must never deadlock behind the buffer. At most 56 lines may wait on
+DAT-in data (snoop writebacks, pulled IO data and recovery data). The other
+eight can always be taken by memory reads and victims, which drain without DAT
+in. A victim that parks behind an open tracker holds its line until that
+tracker completes, and completion needs only RSP in.
+
+A read whose memory data comes back poisoned frees its buffer line, and sends
+the Fetch only after taking a new line that counts toward the 56-line cap. The
+recovery data arrives on DAT in, and a Fetch sent without such a line could
+leave that data with nowhere to land.
+
+Memory master
+=============
+
+``sch_mem`` is the AXI4 master with 32 reads and 16 writes open. It keeps
+same-line write order and holds a read of a line while a write of that line is
+open. Home requests go ahead of mirror requests, and a mirror request that has
+waited ``STARVE_BOUND`` cycles goes next. Recovery reads for the partner go at
+home priority, because their latency is part of a target. A beat with RUSER
+poison, or an error response, marks the data buffer line poisoned and is
+logged. An idle ``sch_mem`` loads its AR register straight from S4 so that a
+miss reaches AR in 6 cycles.
+
+Mirroring
+=========
+
+Record stream
+-------------
+
+The home keeps the mirror consistent with a stream of records that ``sch_mout``
+sends on SNP in order, numbered, with an end-to-end window of 32 unretired
+records. ``sch_mout`` queues 16 records. A snoop or grant to an agent is sent
+only after its record is in that queue. The mirror retires a record when it has
+finished it, and MirrorAck returns the retirements as window credits.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 42 42
+
+   * - Record
+     - Sent when
+     - Mirror action
+   * - Inv
+     - ownership goes to an agent
+     - makes the shadow entry, returns MirrorAck
+   * - Grant
+     - ownership is granted to agent Z
+     - the shadow entry names Z as owner
+   * - OwnerSnoop
+     - owner Z gets Inv, Dgd or a back-invalidation
+     - consumes Z's writeback (or its crossing victim) and writes it
+   * - Fill
+     - a nearby agent's RdShared hits the SF in Shared
+     - reads the mirror copy and sends it to the agent
+   * - Fetch
+     - a home read came back poisoned
+     - reads the mirror copy and sends it to the home
+   * - HomeWrite
+     - an AMO result or IO write changed the line
+     - takes the home's data and writes it
+   * - Stop
+     - mirroring is being turned off
+     - acknowledges, then drops late copies
+   * - Handover
+     - the failover drain has finished
+     - promotes
+
+A Shared grant from memory leaves the mirror copy valid and sends no record.
+Every ownership grant of a mirrored line waits for the mirror's MirrorAck as it
+would for any sharer, except when the mirror is the only copy to invalidate
+(the line is Unowned, or Shared by the requester alone). Then the grant leaves
+without waiting, and the tracker keeps the line Busy until the MirrorAck
+arrives. This is the early grant of the FT2 protocol ("Fault-Tolerant
+Distributed Shared Memory on a Broadcast-based Interconnection Architecture",
+section 4.4). For an Upgrade from the sole sharer the grant and its records
+leave in the same S4 dispatch, so mirroring costs the upgrade no cycle.
+
+For a RdOwn of a mirrored line that reads memory, the Grant record is queued
+only once the home holds good data. If the read came back poisoned, the Fetch
+goes first and the Grant record follows the recovery. The OwnAck still follows
+the Grant record. Were the Grant queued in S4, the mirror could see the new
+owner named before the Fetch and, under rule 3, hold the Fetch for a victim
+from an owner that does not have the line yet.
+
+Mirror receiver
+---------------
+
+``sch_min`` holds the stream queue (32 records, the size of the window), a
+queue per source (the 32 agents and the partner home) built as linked lists in
+one 64-entry descriptor pool with their data in a 64-line mirror data pool, and
+the shadow directory. As in the receiver with linked-list queues of
+"Fault-Tolerant Distributed Shared Memory on a Broadcast-based Interconnection
+Architecture", section 3.3, the engine can take an entry from anywhere in a
+source's list, by source and line, oldest first, so no message waits behind an
+unrelated one from the same agent. The shadow directory has the SF's geometry,
+and the home's records name the set and way, so it never overflows. An entry
+holds the tag, the owner and ECC, and exists while the line is Exclusive at the
+home and the mirror copy is stale.
+
+Ordering engine
+---------------
+
+The ordering engine takes records in sequence order under three rules.
+
+1. A VictimWB is matched to the grant that gave ownership. It is written as
+   soon as the shadow entry of its line names its sender, and until then it
+   waits in its list for that Grant record.
+2. An OwnerSnoop of Z for line L takes Z's InvWB, DgdWB or VictimWB of L. If
+   the shadow entry no longer names Z, the victim has already been written and
+   the record finishes at once.
+3. Any other record that would change an entry naming owner Z (an Inv or Grant
+   of the same line, even to Z again, or another line taking the same set and
+   way), and any Fill, Fetch or HomeWrite of a line whose entry names Z, first
+   takes Z's VictimWB of that line. The home lets such a record follow only
+   after it has absorbed that victim, so the victim's copy is on its way to the
+   mirror as well.
+
+Rule 3 is what keeps a Fill or Fetch from reading a copy made stale by a victim
+copy still in the fabric. The data pool never blocks DAT in for good. A
+writeback waits only for a record that is queued at the home, in flight or in
+the stream queue (at most 16 + 32 = 48), and every other writeback is written at
+once and drains through ``sch_mem`` without needing DAT in.
+
+Mirror fills
+------------
+
+The home directs every fill, so the directory stays exact and early grant stays
+safe. When mirroring is on and a RdShared from an agent in the nearby mask hits
+the SF in Shared, the home adds the sharer in S4 and sends a Fill record instead
+of reading its own memory, and the mirror sends the data with the home's
+tracker id. A miss always reads home memory, so the AR target holds with
+mirroring on. The requester's CompAck goes to the home as usual. A poisoned
+mirror read answers FillFail and the home reads its own memory.
+
+Poison recovery
+---------------
+
+A poisoned home read of a mirrored line sends a Fetch record. The mirror reads
+its copy at home priority and returns it on DAT, and the home replaces the line,
+grants it and rewrites its own copy. A line that is not mirrored, or whose
+mirror copy is poisoned too, goes out with its poison bit set and is logged.
+
+Failover
+--------
+
+Failover is a drain and a handover, started by software or by the error
+threshold at the home whose memory is failing. The home answers new requests
+for its range with Retry, drains its trackers, walks its SF through the
+eviction buffer to recall every line (writebacks reach the mirror as usual, and
+home reads use Fetch), and then sends Handover. Once the mirror has applied
+every earlier record and its memory writes are done, it promotes: its hash
+check accepts the partner's range, partner lines map to its mirror region, and
+its own SF (with full tags) starts empty for them. The old home then grants
+every retried agent and answers each request for its former range with an error
+response naming the new home. Mirroring of the survivor's own range is turned
+off by the drain below.
+
+Turning mirroring off
+---------------------
+
+Turning mirroring off is a drain. The home stops sending new records and Fills,
+sends Stop and waits until its window is empty, so every tracker gets the
+MirrorAck it waits for. The mirror finishes every record before Stop and then
+sinks and drops late writeback copies. If the partner does not answer within
+``MIRROR_TIMEOUT`` (it was reset, or is broken), software can abort. The home
+then counts every awaited MirrorAck as received, turns open Fills and Fetches
+into home reads, clears the window and logs the abort. Turning mirroring on
+needs both copies initialized by software first, and is not allowed while
+traffic runs.
+
+Memory map and reset
+====================
+
+A home line is at its physical address on AXI, and a mirror line at its
+physical address with the top AXI address bit (bit 52) set. A slice reset clears
+all control state, starts the SF and shadow directory walks, and returns no
+credit until reset ends (no REQ credit until the walks end). APB works from the
+first cycle after reset. The fabric links and the memory port are reset with
+the slice. The directory is lost, so a reset is defined only together with a
+reset or flush of every agent's copies of the slice's lines. The partner must
+turn mirroring off, or abort it, before either partner is reset.
+
+Build options and sizes
+=======================
+
+``MIRROR_EN``, ``AMO_EN`` and ``DCT_EN`` are parameters of ``sch_top``. The
+shipped builds are all three on and all three off. ``SF_SETS`` is 2,048 for
+``make synth``, 256 for ``make pnr`` and smaller in tests.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Structure
+     - Size
+     - Notes
+   * - Trackers
+     - 64
+     - ids 0 to 63
+   * - Eviction buffer
+     - 8
+     - ids 64 to 71
+   * - Park list
+     - 32
+     -
+   * - Retry list
+     - 256
+     - 32 agents by 8 open requests
+   * - SF
+     - 16 ways by ``SF_SETS``
+     - 8 banks, one posted row each
+   * - Data buffer
+     - 64 lines
+     - at most 56 waiting on DAT in
+   * - AXI reads, writes open
+     - 32, 16
+     -
+   * - Input buffers per channel
+     - 8
+     - returned as credits after reset
+   * - Mirror window, ``sch_mout`` queue
+     - 32, 16
+     -
+   * - ``sch_min`` stream queue, descriptors, data pool
+     - 32, 64, 64
+     -
+
+Budgets
+=======
+
+F is the harness fabric's one-way latency. Every figure below is computed at
+the nominal F = 20 cycles and a memory latency of 40 cycles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Target
+     - Budget
+   * - 0.45 lines per cycle on DAT out, random read misses from 32 agents,
+       mirroring on
+     - A read holds its tracker for the port register (1), S0 to S4 (5), the
+       AR register (1), memory (40), two beats (2), data out (3) and the grant
+       and CompAck crossings (2F), in all 52 + 2F = 92 cycles. 64 trackers then
+       give 64 / 92 = 0.70 lines per cycle, and 0.45 holds up to F = 45. A read
+       that is retried once holds its reserved tracker idle for one more round
+       trip of 2F + 9 = 49 cycles, so at worst 64 / 141 = 0.454 when every read
+       is retried, just above the target. At 0.45 lines per cycle about 20 of
+       the 32 AXI reads are open (0.45 times 44 cycles). The pipe sees 0.9
+       headers per cycle (reads plus the CleanEvicts of the lines they
+       displace), and posted SF writes keep bank stalls near zero. DAT out runs
+       at 0.9 flits per cycle. Shared grants send no records.
+   * - AR within 6 cycles
+     - Port register in cycle 1, which is S0. S1 to S4 in cycles 2 to 5. The AR
+       register is loaded from S4 when ``sch_mem`` is idle, so ARVALID is high
+       in cycle 6, with no slack. If a stage must be split, AR launches
+       speculatively from S3 on an SF and CAM miss and is cancelled when S4
+       parks or retries.
+   * - First beat within 3 cycles of the last memory beat
+     - The last beat is written at its handshake cycle T, beat 0 is read at
+       T + 1 (a 1R1W macro returns old data for a same-cycle read), the read
+       data is registered into DAT out at the end of T + 2, and
+       ``dat_out_valid`` is high at T + 3. No slack.
+   * - Mirror-on upgrade at most 2 cycles slower
+     - Early grant sends the UpgradeAck in the same S4 dispatch as its
+       records, so 0 extra cycles while ``sch_mout`` has room and window
+       credit.
+   * - Poison recovery within 150 cycles
+     - Record out 3, fabric F, stream head and read issue 5, memory 40, two
+       beats and DAT out 4, fabric F, merge and data out 5, in all 57 + 2F = 97
+       cycles. The limit holds up to F = 46.
+
+The throughput test runs with an SF at least as large as the agents' caches
+together, so evictions come only from set conflicts. With agents dropping
+lines silently, every miss would evict, and 8 eviction entries held for 2F + 5
+cycles each would cap the slice at 8 / 45 = 0.18 lines per cycle.
+
+Each stage must fit 2.5 ns at the slow corner. The 64-entry tracker CAM (S1),
+SECDED over 16 entries (S2), the class and pseudo-LRU victim pick (S3), and the
+64-bit AMO adder and comparators (the two ``sch_amo`` stages) are placed so that
+no two of them share a stage.
+
+Protocol models
+===============
+
+The protocol models and their results are described in "Scilla-HN protocol
+models".
