@@ -1,0 +1,224 @@
+====================
+Design review
+====================
+
+The architecture was reviewed before design work by reviewers who had only the
+requirements and the plan. They worked concrete cases through it and reported
+the faults they could show. Rows 1 to 15 come from the first review and rows 16
+to 21 from a second review of the revised plan. Every fix is in "Scilla-HN
+architecture" and, where it can be seen at the ports, in "Scilla-HN interface".
+
+No covering test has been written or run yet. The status column says so for
+every row, and gives the name the test is meant to have.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 10 28 16 12
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+     - Status
+   * - 1
+     - A header parks in S4 behind a holder that no longer needs the line: an
+       older header of the line that was retried or answered without a
+       tracker (CleanEvict then RdOwn back to back), a tracker that completed
+       between the header's S1 and S4, or an eviction entry. Nothing wakes it
+       and the line hangs.
+     - deadlock
+     - Holders are checked again in S4, with completions and older S4
+       outcomes forwarded to S1 to S3. A header with no holder left is
+       decided as unmatched. Eviction entries wake their park lists.
+     - pipeline model, ``pipe_park_holder_gone`` (three directed cases)
+     - not yet written
+   * - 2
+     - A RetryGrant reserves a tracker for a resend that then parks or is
+       retried again, and the reservation is never released. After 64 such
+       events every request is retried for ever. A Retry caused by a full
+       eviction buffer is never granted, because only tracker frees trigger
+       grants.
+     - deadlock
+     - A reservation belongs to one agent and transaction and is released
+       when the resend does not allocate or does not arrive in time. Grants
+       are issued whenever an unreserved tracker is free.
+     - ``top_retry_storm`` (lock-line contention, full eviction buffer)
+     - not yet written
+   * - 3
+     - Z's victim of a mirrored line reaches the home and the line goes
+       Unowned. A Fill or Fetch of the line, or another line taking its way,
+       reaches the mirror before Z's victim copy. The mirror serves stale data
+       or keeps a stale copy.
+     - data corruption
+     - Ordering rule 3: a record that changes or reads a line whose shadow
+       entry names Z first takes Z's victim.
+     - message model, ``mirror_victim_held_in_fabric``
+     - not yet written
+   * - 4
+     - Z's victim crosses an Inv. The mirror writes the victim on arrival,
+       then the OwnerSnoop waits for a writeback from Z that never comes.
+       MirrorAcks stop and both slices hang.
+     - deadlock
+     - Ordering rule 2: an OwnerSnoop finishes at once when the shadow entry
+       no longer names Z.
+     - message model, ``mirror_victim_crosses_inv``
+     - not yet written
+   * - 5
+     - A grant on RSP overtakes an earlier snoop on SNP at an agent, so the
+       agent's victim sits ahead of the snoop's writeback in its mirror
+       queue. With FIFO source queues and a 16-entry victim side table, 17
+       such victims deadlock the mirror and then the home.
+     - deadlock
+     - Source queues are linked lists from which the engine takes any entry
+       by source and line. The side table is gone.
+     - ``mirror_worked_timeline``, ``mirror_soak_stream_delayed``
+     - not yet written
+   * - 6
+     - Victims of lines granted long ago were not counted in the mirror data
+       pool's bound, so the pool could fill and block DAT in for both roles.
+     - deadlock
+     - Such victims are written on arrival and drain through memory. Only
+       writebacks waiting for a record (at most 48) stay, so 64 lines
+       suffice.
+     - ``mirror_soak_memory_starved``
+     - not yet written
+   * - 7
+     - RdOwn of a line pins way 3 in S4 while a miss of the same set in S3
+       picks way 3 from the forwarded row without the new pin. The line is
+       evicted with an open tracker and two agents write it.
+     - data corruption
+     - The S4 forward carries the pinned way, and a same-set header waits one
+       cycle in S2.
+     - pipeline model, ``pipe_same_set_victim``
+     - not yet written
+   * - 8
+     - Mirroring is turned off, failover ends or the partner is reset while
+       trackers wait for MirrorAcks or a Fill. Their lines stay Busy for
+       ever.
+     - hang
+     - Turning off is a drain with a Stop record. Software can abort a drain
+       that the partner does not answer, which completes the awaited acks and
+       turns Fills and Fetches into home reads.
+     - ``mirror_off_mid_traffic``, ``mirror_partner_reset``
+     - not yet written
+   * - 9
+     - A double-bit error in an SF entry loses an Exclusive owner. A later
+       RdOwn misses and grants the line to a second writer.
+     - data corruption
+     - The way is pinned out of use and its set tainted. A miss in a tainted
+       set snoops all agents before it is granted.
+     - ``sf_ecc_double_exclusive``
+     - not yet written
+   * - 10
+     - A slice reset in mid-traffic empties the SF while agents still hold M
+       lines of its range.
+     - data corruption
+     - The reset is defined only together with a reset or flush of the
+       agents' copies of the slice's lines.
+     - ``top_reset_mid_traffic`` (harness flushes those copies)
+     - not yet written
+   * - 11
+     - With more requests open than trackers every read is retried once. A
+       header used a pipe slot to learn that, and the reserved tracker idles
+       for a fabric round trip.
+     - throughput
+     - S0 takes tracker credits and answers Retry without a pipe slot. The
+       budget with every read retried once is 0.454 lines per cycle at
+       F = 20.
+     - ``perf_read_throughput`` with oversubscribing agents
+     - not yet written
+   * - 12
+     - S1 stalling on every S4 write to its bank caps the pipe at 0.889
+       headers per cycle, below the 0.9 needed for reads plus CleanEvicts.
+     - throughput
+     - A one-row posted write buffer per bank, forwarded to lookups.
+     - ``perf_read_throughput``, pipeline model
+     - not yet written
+   * - 13
+     - With agents dropping Shared lines silently the SF fills and every miss
+       evicts. Eight eviction entries of 2F + 5 cycles each cap throughput at
+       0.18 lines per cycle at F = 20.
+     - throughput
+     - Agents never drop lines silently, so evictions come only from set
+       conflicts. The eviction buffer keeps its 8 entries.
+     - ``perf_read_throughput``, ``sf_eviction_stress``
+     - not yet written
+   * - 14
+     - Mirror fills of Unowned lines send a nearby agent's read miss to the
+       partner, so no AR is issued within 6 cycles and the tracker is held
+       longer.
+     - latency target
+     - Fills only for RdShared that hits the SF in Shared.
+     - ``perf_ar_latency`` with mirroring on and a nearby requester
+     - not yet written
+   * - 15
+     - S3 needs sixteen 32-bit popcounts and a four-level minimum tree, about
+       3.2 ns against 2.5, and AR has no slack for an extra stage.
+     - timing
+     - A 2-bit sharer class is stored in each entry so victim choice is a
+       priority pick. AR may launch speculatively from S3 if a stage must be
+       split.
+     - ``make synth`` timing report, ``perf_ar_latency``
+     - not yet run
+   * - 16
+     - With direct transfer, owner Z holds the line dirty and gets InvFwd for
+       a line that is not mirrored. It answers the home header-only and
+       forwards the data with state E. The requester later drops the line
+       with a header-only victim and the write is lost.
+     - data corruption
+     - Forwarded data of a dirty line whose writeback did not reach memory
+       carries M. The requester installs Modified and writes it back.
+     - ``dct_dirty_forward_writeback``
+     - not yet written
+   * - 17
+     - S4 evicts an owned mirrored line and gives its way to a new line. If
+       the new line's Inv or Grant record reaches the mirror before the
+       victim's OwnerSnoop, rule 3 holds it for a VictimWB of the old owner
+       that is never sent, and the stream stops.
+     - deadlock
+     - The evicted line's OwnerSnoop is queued in the same S4 dispatch, ahead
+       of any record of the line taking the way.
+     - message model, ``mirror_evict_owned_way_reuse``
+     - not yet written
+   * - 18
+     - RdOwn of a mirrored line reads memory and queues the Grant record in
+       S4. The read comes back poisoned and the Fetch follows the Grant. The
+       shadow entry now names the requester, so rule 3 holds the Fetch for a
+       victim from an agent that has not received the line.
+     - deadlock
+     - The Grant record is queued only when the home holds good data, so a
+       Fetch comes before it. The OwnAck still follows the record.
+     - ``mirror_poison_rdown_recovery``
+     - not yet written
+   * - 19
+     - A RdShared misses in a tainted set and sends Dgd to all agents. The
+       owner of the lost entry keeps a Shared copy that the new entry does
+       not list. A later RdOwn does not invalidate it, and the agent reads
+       stale data.
+     - data corruption
+     - A miss in a tainted set that allocates always sends Inv to all 32
+       agents, so the new entry lists every remaining holder. A RdShared
+       then grants Shared to the requester alone.
+     - ``sf_ecc_tainted_rdshared``
+     - not yet written
+   * - 20
+     - A poisoned read keeps its buffer line and sends a Fetch. The recovery
+       data arrives on DAT in into a line outside the 56-line cap, so a
+       burst of recoveries takes the lines held back for reads and victims,
+       and DAT in stalls behind lines that need DAT in to drain.
+     - deadlock
+     - The poisoned read frees its line and sends the Fetch only after
+       taking a line that counts toward the 56-line cap.
+     - ``dbuf_poison_recovery_burst``
+     - not yet written
+   * - 21
+     - An agent issues WrIO (or AMO or RdIO) to a line it holds M. The home
+       sees a request from the recorded owner and waits for a VictimWB that
+       the agent never sends. The line hangs.
+     - hang
+     - Only RdShared, RdOwn and Upgrade from the recorded owner wait for its
+       victim. AMO, RdIO and WrIO snoop the owner, and a crossing victim is
+       covered by the victim-already-sent answer.
+     - ``top_io_from_owner``
+     - not yet written
