@@ -270,7 +270,7 @@ Clear walk
 ----------
 
 After reset a walk writes every set invalid, one per cycle, in the SF and in
-the shadow directory. REQ credits are returned only when the walk ends.
+the shadow directory. REQ and SNP credits are returned only when the walk ends.
 
 Data buffer
 ===========
@@ -455,8 +455,8 @@ Memory map and reset
 
 A home line is at its physical address on AXI, and a mirror line at its
 physical address with the top AXI address bit (bit 52) set. A slice reset clears
-all control state, starts the SF and shadow directory walks, and returns no
-credit until reset ends (no REQ credit until the walks end). APB works from the
+all control state and starts the SF and shadow directory walks. It returns no
+credit until reset ends, and no REQ or SNP credit until the walks end. APB works from the
 first cycle after reset. The fabric links and the memory port are reset with
 the slice. The directory is lost, so a reset is defined only together with a
 reset or flush of every agent's copies of the slice's lines. The partner must

@@ -186,9 +186,9 @@ may send only while the counter is above zero.
 Inbound, the slice has a buffer of 8 flits on each channel (REQ, SNP, RSP and
 DAT). After reset it returns its whole depth, one credit pulse per cycle, and
 afterwards one pulse for every buffer it frees. No credit is returned on any
-channel before reset has ended, and REQ credits are returned only after the SF
-clear walk has ended (``STATUS.INIT_DONE`` set). The SNP, RSP and DAT credits
-are returned as soon as reset ends. A flit sent without a credit is a protocol
+channel before reset has ended. REQ and SNP credits are returned only after the
+clear walk has ended (``STATUS.INIT_DONE`` set), and RSP and DAT credits as soon
+as reset ends. A flit sent without a credit is a protocol
 violation with undefined results.
 
 Outbound, the slice starts every channel with zero credits and sends only with a
@@ -672,8 +672,8 @@ Fields of each message
 
 The answer to a request carries the request's ``TXN``, with ``SRC`` the sender
 and ``TGT`` the destination node. The answers to a snoop carry the snoop's
-``XID``. Every flit from the slice carries the line or request address in its
-address field.
+``XID``. Every flit about a request or a line carries its address. Stop,
+Handover and MirrorAck carry none.
 
 .. list-table::
    :header-rows: 1
@@ -790,8 +790,9 @@ The slice hash is the XOR of the twelve 4-bit groups of the 46-bit line address
 hash equals ``strap_slice_id``.
 
 A request is open at the slice from its arrival until the slice sends its final
-answer (DataAck, OwnAck, UpgradeAck, FwdData or FillData sent on its behalf,
-IoRdData, WrDone, AMO_RESP or ERR_RESP). Retry does not close a request.
+answer (DataAck, OwnAck, UpgradeAck, IoRdData, WrDone, AMO_RESP or ERR_RESP), or
+the InvFwd, DgdFwd or Fill record that makes another node send the grant. Retry
+does not close a request.
 CleanEvict is never open. Because an agent counts a request open from sending
 it until receiving the final answer, an agent that keeps to 8 never trips the
 check.
@@ -906,9 +907,10 @@ CleanEvict
 
 CleanEvict has no answer, needs no tracker and is never retried or parked. In
 the pipeline it clears R's bit in the line's SF entry and in an eviction entry
-of the line, whether the line is Busy or not. A Shared line with no sharer left
-becomes Unowned. In the other states nothing changes. An owner must use VictimWB
-(see `Agent rules`_).
+of the line, whether the line is Busy or not. A line with no holder left
+becomes Unowned, and a line in which R has no bit does not change. An owner
+must drop its line with VictimWB instead (see `Agent rules`_), because a
+CleanEvict from the owner would clear its bit and lose any dirty data.
 
 RdIO
 ----
@@ -950,7 +952,7 @@ owner's dirty data, or reads memory. It then executes the operation on the
 64-bit word at the request address, writes the line to memory with the write
 strobes of that word only, and sends AMO_RESP with the old word in
 ``RSP_VALUE``. The memory write is issued even when the word does not change
-(a CAS that fails). The line is Unowned afterwards. An AMO whose word is
+(a CAS that fails). The line is Unowned afterwards. An AMO whose line is
 poisoned (and not repaired from the mirror) is not executed: AMO_RESP carries
 ``RSP_POISON`` set and memory is not written. This is logged as
 ``POISON_FORWARDED``.
@@ -1187,13 +1189,14 @@ Reset
 
 A slice reset clears all control state and starts the clear walk, which writes
 every SF set (and, with ``MIRROR_EN``, every shadow directory set) invalid. The
-walk takes ``SF_SETS`` cycles. While ``rst_n`` is asserted and until its
+walk takes at most ``SF_SETS`` cycles. While ``rst_n`` is asserted and until its
 deassertion has passed the synchronizer, no valid is asserted on any output
 channel or AXI channel, no credit is returned, ``m_axi_rready`` and
-``m_axi_bready`` are low, and ``irq`` is low. After reset, SNP, RSP and DAT
-credits are returned at once and REQ credits when the walk ends. No port
+``m_axi_bready`` are low, and ``irq`` is low. After reset, RSP and DAT credits
+are returned at once. REQ and SNP credits are returned when the walk ends,
+because the SF and the shadow directory behind them are being cleared. No port
 accepts a transfer while the logic behind it is in reset or in the clear walk,
-because no credit is outstanding. APB accesses work from the first cycle after
+because no credit is outstanding for it. APB accesses work from the first cycle after
 reset ends, and ``STATUS.INIT_DONE`` shows the end of the walk.
 
 The directory is lost in a reset. A slice reset is therefore defined only
@@ -1664,16 +1667,17 @@ record.
      - Take Z's InvWB, DgdWB or VictimWB of the line and write it. Retire at
        once when the shadow entry no longer names Z.
    * - Fill
-     - A nearby agent's RdShared hits a Shared line. ADDR, XID, REC_NODE,
-       REC_TXN.
+     - A nearby agent's RdShared hits a Shared line. ADDR, SET, WAY, XID,
+       REC_NODE, REC_TXN.
      - Read the mirror copy and send FillData to REC_NODE, or FillFail to the
        home
    * - Fetch
-     - A home read of the line came back poisoned. ADDR, XID.
+     - A home read of the line came back poisoned. ADDR, SET, WAY, XID.
      - Read the mirror copy at home priority and send RecoveryData to the
        home, or FillFail
    * - HomeWrite
-     - An AMO or WrIO changed the line. ADDR, XID. HomeData follows on DAT.
+     - An AMO or WrIO changed the line. ADDR, SET, WAY, XID. HomeData
+       follows on DAT, matched by XID.
      - Write the HomeData into the mirror copy
    * - Stop
      - Mirroring is being turned off
@@ -1684,7 +1688,9 @@ record.
 
 The shadow entry of a line exists while the line is Exclusive at the home and
 the mirror copy is stale. It is at the home's SF set and way, so the shadow
-directory never overflows. The mirror applies writebacks under three rules:
+directory never overflows. The mirror finds the entry of a line by its set and
+tag, and the way of an Inv or Grant record places a new entry. In a record for
+a line that has no SF entry at the home, WAY is zero. The mirror applies writebacks under three rules:
 
 * A VictimWB copy is written once the shadow entry of its line names its
   sender. Until then it waits for that Grant record.
