@@ -1,0 +1,16 @@
+# Team tool commands, included by the top-level Makefile
+
+# Simulation hook used by the test runner and the mutant runs
+SIM_SV := tools/hooks/sim_sv.sh
+
+# Elaboration check: no latch, combinational loop, undriven or multiply driven net
+ELAB_CHECK := gatesyn lint --rules chip --no-latches --top {top} {gparams} -f {filelist}
+
+# Any warning in the elaboration check fails it
+ELAB_FAIL_ON := ^(Warning|ERROR)
+
+TOOL_VERSIONS := gatesyn laypnr poppy eqcheck
+
+.PHONY: tool-versions
+tool-versions:
+	@for tool in $(TOOL_VERSIONS); do $$tool --version; done
