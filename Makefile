@@ -1,0 +1,45 @@
+# Scilla-HN build and test
+
+SHELL := bash
+BUILD := build
+JOBS ?= $(shell nproc)
+TOP := sch_top
+
+BUILDS := default minimal
+PARAMS_default := MIRROR_EN=1 AMO_EN=1 DCT_EN=1
+PARAMS_minimal := MIRROR_EN=0 AMO_EN=0 DCT_EN=0
+BUILD_ARGS := $(foreach b,$(BUILDS),--build '$(b) rtl/sch_$(b).f $(PARAMS_$(b))')
+
+include tools/tools.mk
+ifneq ($(wildcard dv/top/top.mk),)
+include dv/top/top.mk
+endif
+
+VERILATOR_LINT := verilator --lint-only -Wall -Irtl/include rtl/waivers.vlt --top-module {top} {gparams} -f {filelist}
+# Modules that a build leaves out of its hierarchy are not slang warnings
+SLANG_LINT := slang -Weverything -Wno-unused-def -Werror -Irtl/include --top {top} {gparams} -f {filelist}
+
+.PHONY: all lint elab test mutants model clean
+
+all: lint elab test
+
+lint:
+	python3 scripts/check_tops.py --out $(BUILD)/lint --top $(TOP) --jobs $(JOBS) $(BUILD_ARGS) \
+	  --check 'verilator=$(VERILATOR_LINT)' --check 'slang=$(SLANG_LINT)'
+
+elab:
+	python3 scripts/check_tops.py --out $(BUILD)/elab --top $(TOP) --jobs $(JOBS) $(BUILD_ARGS) \
+	  --check 'elab=$(ELAB_CHECK)' --fail-on 'elab=$(ELAB_FAIL_ON)'
+
+test:
+	python3 scripts/run_tests.py --out $(BUILD)/test --jobs $(JOBS) --make '$(MAKE)' \
+	  --sim 'sim=$(SIM_SV)' --sim 'verilator=scripts/sim_verilator.sh'
+
+mutants:
+	python3 scripts/mutants.py run --enabled --sim '$(SIM_SV)' --out $(BUILD)/mutants --jobs $(JOBS)
+
+model:
+	$(MAKE) -C model
+
+clean:
+	rm -rf $(BUILD)

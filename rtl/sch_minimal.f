@@ -1,0 +1,8 @@
++incdir+rtl/include
+rtl/lib/sch_fifo.v
+rtl/lib/sch_ram_1r1w.v
+rtl/lib/sch_ram_sp.v
+rtl/lib/sch_rr_arb.v
+rtl/lib/sch_rst_sync.v
+rtl/lib/sch_secded_dec.v
+rtl/lib/sch_secded_enc.v

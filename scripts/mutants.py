@@ -1,0 +1,511 @@
+#!/usr/bin/env python3
+"""Draw one-line RTL faults into dv/mutants/table.tsv and run them against the unit tests.
+
+draw    adds rows picked with shuf, about half of them on control lines
+enable  marks the rows of one unit for CI, in the change where its tests first pass
+prune   removes rows whose line is gone from the RTL
+run     applies each selected row to a copy of rtl/ and dv/ and runs its tests
+
+A row is killed when one of its tests fails in the simulator. A build error or
+a wall-clock time-out is reported as such and is never a kill.
+"""
+
+import argparse
+import concurrent.futures
+import csv
+import glob
+import os
+import re
+import shutil
+import subprocess
+import sys
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import run_tests  # noqa: E402
+
+TABLE = os.path.join("dv", "mutants", "table.tsv")
+COLUMNS = ["id", "unit", "file", "line", "old", "new", "test", "enabled"]
+SOURCES = ["rtl/hn/*.v", "rtl/lib/*.v"]
+
+CONTROL_NAME_RE = re.compile(
+    r"state|valid|ready|_en\b|^en\b|enable|busy|done|stall|hold|grant|req|ack|credit|cnt|count|full|empty|ptr|ok")
+SKIP_RE = re.compile(r"^(module|endmodule|input|output|inout|parameter|localparam|function|endfunction|"
+                     r"task|endtask|generate|endgenerate|genvar|integer|begin|end|`|//|case|casez|endcase|default)\b")
+RESET_IF_RE = re.compile(r"\bif\s*\(\s*(!|~)\s*rst_n\s*\)")
+KEYWORDS = {"if", "else", "begin", "end", "case", "assign", "wire", "reg", "logic", "signed", "for", "posedge",
+            "negedge", "or", "and", "not"}
+
+
+# Table
+
+def read_table(path=TABLE):
+    if not os.path.isfile(path):
+        return []
+    with open(path, newline="") as handle:
+        reader = csv.DictReader(handle, delimiter="\t", quoting=csv.QUOTE_NONE)
+        if reader.fieldnames != COLUMNS:
+            raise SystemExit(f"{path}: header must be {' '.join(COLUMNS)}")
+        return list(reader)
+
+
+def write_table(rows, path=TABLE):
+    os.makedirs(os.path.dirname(path), exist_ok=True)
+    with open(path, "w", newline="") as handle:
+        writer = csv.DictWriter(handle, fieldnames=COLUMNS, delimiter="\t", quoting=csv.QUOTE_NONE,
+                                lineterminator="\n", escapechar=None)
+        writer.writeheader()
+        for row in rows:
+            writer.writerow(row)
+
+
+# Where an expression sits in a line
+
+def split_comment(text):
+    index = text.find("//")
+    return (text, "") if index < 0 else (text[:index].rstrip(), text[index:])
+
+
+def balanced_end(text, start):
+    depth = 0
+    for index in range(start, len(text)):
+        if text[index] == "(":
+            depth += 1
+        elif text[index] == ")":
+            depth -= 1
+            if depth == 0:
+                return index
+    return -1
+
+
+def expression_region(code):
+    """Return (kind, start, end) of the expression in a statement, or None."""
+    match = re.match(r"^(end\s+)?(else\s+)?if\s*\(", code)
+    if match:
+        open_at = match.end() - 1
+        close_at = balanced_end(code, open_at)
+        if close_at < 0:
+            return None
+        return "if", open_at + 1, close_at
+    if not code.endswith(";"):
+        return None
+    match = re.search(r"(?<![<>=!])<=(?!=)", code)
+    if match and not code.startswith("assign"):
+        return "assign", match.end(), len(code) - 1
+    for index, char in enumerate(code):
+        if char == "=" and code[index - 1:index] not in ("=", "!", "<", ">") and code[index + 1:index + 2] != "=":
+            return "assign", index + 1, len(code) - 1
+    return None
+
+
+def outside_brackets(text, start, end):
+    """Positions in [start, end) that are not inside [...] or {...}."""
+    depth = 0
+    positions = []
+    for index in range(start, end):
+        char = text[index]
+        if char in "[{":
+            depth += 1
+        elif char in "]}":
+            depth -= 1
+        elif depth == 0:
+            positions.append(index)
+    return set(positions)
+
+
+# Fault operators, each returns the new statement or None
+
+def op_negate(code, region):
+    kind, start, end = region
+    if kind != "if":
+        return None
+    return code[:start] + "!(" + code[start:end] + ")" + code[end:]
+
+
+def op_swap_eq(code, region):
+    _, start, end = region
+    for match in re.finditer(r"(?<![=!])(==|!=)(?!=)", code[start:end]):
+        at = start + match.start()
+        new = "!=" if match.group(1) == "==" else "=="
+        return code[:at] + new + code[at + 2:]
+    return None
+
+
+def op_swap_logic(code, region):
+    _, start, end = region
+    for match in re.finditer(r"&&|\|\|", code[start:end]):
+        at = start + match.start()
+        new = "||" if match.group(0) == "&&" else "&&"
+        return code[:at] + new + code[at + 2:]
+    return None
+
+
+def op_off_by_one(code, region):
+    _, start, end = region
+    allowed = outside_brackets(code, start, end)
+    for match in re.finditer(r"(\d+)'([dhb])([0-9a-fA-F_]+)|(?<!['\w])(\d+)(?![\w'])", code[start:end]):
+        at = start + match.start()
+        if at not in allowed:
+            continue
+        if match.group(4) is not None:
+            literal = str(int(match.group(4)) + 1)
+        else:
+            base = {"d": 10, "h": 16, "b": 2}[match.group(2)]
+            value = int(match.group(3).replace("_", ""), base) + 1
+            digits = {10: str(value), 16: format(value, "x"), 2: format(value, "b")}[base]
+            literal = f"{match.group(1)}'{match.group(2)}{digits}"
+        return code[:at] + literal + code[start + match.end():]
+    return None
+
+
+def op_flip_reset(code, region, in_reset):
+    kind, start, end = region
+    if kind != "assign" or not in_reset:
+        return None
+    value = code[start:end].strip()
+    if not re.fullmatch(r"[\w'{} ]+", value):
+        return None
+    return code[:start] + " ~(" + value + ")" + code[end:]
+
+
+def op_tie(code, region, constant):
+    _, start, end = region
+    allowed = outside_brackets(code, start, end)
+    for match in re.finditer(r"\b([a-z_][A-Za-z0-9_]*)((?:\[[^\]]*\])*)", code[start:end]):
+        at = start + match.start()
+        name = match.group(1)
+        if at not in allowed or name in KEYWORDS or code[start + match.end():].lstrip().startswith("("):
+            continue
+        if at > 0 and code[at - 1] in "'$`.":
+            continue
+        return code[:at] + constant + code[start + match.end():]
+    return None
+
+
+def op_swap_add_sub(code, region):
+    _, start, end = region
+    allowed = outside_brackets(code, start, end)
+    for match in re.finditer(r" ([+-]) ", code[start:end]):
+        at = start + match.start() + 1
+        if at not in allowed:
+            continue
+        new = "-" if match.group(1) == "+" else "+"
+        return code[:at] + new + code[at + 1:]
+    return None
+
+
+def op_lt_to_le(code, region):
+    _, start, end = region
+    for match in re.finditer(r"(?<![<])<(?![<=])", code[start:end]):
+        at = start + match.start()
+        return code[:at] + "<=" + code[at + 1:]
+    return None
+
+
+def mutations(text, in_reset):
+    """All (operator, new text) that apply to one stripped line."""
+    code, comment = split_comment(text)
+    if not code or "\t" in text or SKIP_RE.match(code) or (code.split()[0] in ("wire", "reg") and "=" not in code):
+        return []
+    region = expression_region(code)
+    if region is None:
+        return []
+    candidates = {
+        "negate-condition": op_negate(code, region),
+        "swap-eq-ne": op_swap_eq(code, region),
+        "swap-and-or": op_swap_logic(code, region),
+        "off-by-one": op_off_by_one(code, region),
+        "flip-reset": op_flip_reset(code, region, in_reset),
+        "tie-0": op_tie(code, region, "1'b0"),
+        "tie-1": op_tie(code, region, "1'b1"),
+        "swap-add-sub": op_swap_add_sub(code, region),
+        "lt-to-le": op_lt_to_le(code, region),
+    }
+    tail = (" " + comment) if comment else ""
+    return [(name, new + tail) for name, new in candidates.items() if new and new != code]
+
+
+def is_control(text, in_reset):
+    code, _ = split_comment(text)
+    if code.startswith(("if", "else if", "end else if")) or in_reset:
+        return True
+    target = re.split(r"<=|=", code.replace("assign", "", 1), maxsplit=1)[0]
+    return bool(CONTROL_NAME_RE.search(target.strip()))
+
+
+def reset_lines(lines):
+    """Indexes of lines in the reset arm of an if (!rst_n)."""
+    inside = set()
+    active = False
+    depth = 0
+    for index, line in enumerate(lines):
+        code, _ = split_comment(line.strip())
+        if RESET_IF_RE.search(code):
+            active = True
+            depth = 0
+            if code.endswith("begin"):
+                depth = 1
+            elif not code.endswith(")"):
+                inside.add(index)
+                active = False
+            continue
+        if not active:
+            continue
+        if code.startswith("else") and depth <= 1:
+            active = False
+            continue
+        if depth == 0:
+            if code == "begin":
+                depth = 1
+                continue
+            inside.add(index)
+            active = False
+            continue
+        depth += len(re.findall(r"\bbegin\b", code)) - len(re.findall(r"\bend\b", code))
+        if depth <= 0:
+            active = False
+            continue
+        inside.add(index)
+    return inside
+
+
+# Units and tests
+
+def unit_for(path):
+    module = os.path.splitext(os.path.basename(path))[0]
+    for name in (module, module[4:] if module.startswith("sch_") else None):
+        if name and os.path.isfile(os.path.join("dv", "unit", name, "tests.txt")):
+            return name
+    for files in sorted(glob.glob(os.path.join("dv", "unit", "*", "files.f"))):
+        with open(files) as handle:
+            if path in (line.strip() for line in handle):
+                return os.path.basename(os.path.dirname(files))
+    return "-"
+
+
+def unit_tests(unit, which):
+    path = os.path.join("dv", "unit", unit, "tests.txt")
+    if unit == "-" or not os.path.isfile(path):
+        return []
+    tests = run_tests.read_tests(path)
+    if which == "all":
+        return tests
+    wanted = which.split(",")
+    return [t for t in tests if t[0] in wanted]
+
+
+# Commands
+
+def shuf(items, count):
+    if not items or count <= 0:
+        return []
+    proc = subprocess.run(["shuf", "-n", str(count)], input="\n".join(items) + "\n",
+                          stdout=subprocess.PIPE, text=True, check=True)
+    return [line for line in proc.stdout.splitlines() if line]
+
+
+def command_draw(args):
+    rows = read_table()
+    taken = {(row["file"], row["line"]) for row in rows}
+    control, data, options = [], [], {}
+    sources = sorted(set(p for pattern in args.sources for p in glob.glob(pattern)))
+    for path in sources:
+        with open(path) as handle:
+            lines = handle.read().splitlines()
+        resets = reset_lines(lines)
+        for index, line in enumerate(lines):
+            key = f"{path}:{index + 1}"
+            if (path, str(index + 1)) in taken:
+                continue
+            found = mutations(line.strip(), index in resets)
+            if not found:
+                continue
+            options[key] = (line.strip(), found)
+            (control if is_control(line.strip(), index in resets) else data).append(key)
+
+    half = args.count // 2
+    picked = shuf(control, half)
+    picked += shuf(data, args.count - len(picked))
+    if len(picked) < args.count:
+        rest = [k for k in control if k not in picked]
+        picked += shuf(rest, args.count - len(picked))
+
+    next_id = 1 + max([int(row["id"][1:]) for row in rows] or [0])
+    for key in picked:
+        path, line = key.rsplit(":", 1)
+        old, found = options[key]
+        # The two ties count as one operator, so they are not drawn twice as often
+        groups = sorted({name.split("-")[0] if name.startswith("tie") else name for name, _ in found})
+        operator = shuf(groups, 1)[0]
+        if operator == "tie":
+            operator = shuf([name for name, _ in found if name.startswith("tie")], 1)[0]
+        new = dict(found)[operator]
+        rows.append({"id": f"m{next_id:03d}", "unit": unit_for(path), "file": path, "line": line,
+                     "old": old, "new": new, "test": "all", "enabled": "no"})
+        print(f"m{next_id:03d} {operator:16s} {key}: {old}  ->  {new}")
+        next_id += 1
+    write_table(rows)
+    print(f"{len(picked)} rows added to {TABLE}")
+    return 0
+
+
+def command_enable(args):
+    rows = read_table()
+    count = 0
+    for row in rows:
+        if row["unit"] == args.unit:
+            row["enabled"] = "yes"
+            count += 1
+    write_table(rows)
+    print(f"{count} rows of {args.unit} enabled")
+    return 0 if count else 1
+
+
+def locate(row):
+    """Line index of the row's old text, or None when it is gone."""
+    if not os.path.isfile(row["file"]):
+        return None, []
+    with open(row["file"]) as handle:
+        lines = handle.read().splitlines()
+    index = int(row["line"]) - 1
+    if 0 <= index < len(lines) and lines[index].strip() == row["old"]:
+        return index, lines
+    matches = [i for i, line in enumerate(lines) if line.strip() == row["old"]]
+    return (matches[0], lines) if len(matches) == 1 else (None, lines)
+
+
+def command_prune(args):
+    rows = read_table()
+    kept = []
+    for row in rows:
+        index, _ = locate(row)
+        if index is None:
+            print(f"{row['id']} removed: its line is gone from {row['file']}")
+        else:
+            kept.append(row)
+    write_table(kept)
+    return 0
+
+
+def baseline(unit, hook, out, timeout):
+    """Reason the unmutated tests of a unit fail, or None."""
+    work = os.path.join(out, "baseline", unit)
+    reason, _ = run_tests.build_unit(hook, os.path.join("dv", "unit", unit), unit, work,
+                                     os.path.join(work, "build.log"), timeout, os.getcwd())
+    if reason:
+        return reason
+    for name, plusargs in unit_tests(unit, "all"):
+        reason, _ = run_tests.run_test(hook, "sim", os.path.join("dv", "unit", unit), unit, work, name,
+                                       plusargs, os.path.join(work, f"{name}.log"), timeout, os.getcwd())
+        if reason:
+            return f"{name}: {reason}"
+    return None
+
+
+def run_mutant(row, hook, out, timeout):
+    index, lines = locate(row)
+    if index is None:
+        return "LINE-GONE", f"{row['file']}:{row['line']} no longer reads the old text"
+    tests = unit_tests(row["unit"], row["test"])
+    if not tests:
+        return "NO-TEST", f"unit '{row['unit']}' has no test named by '{row['test']}'"
+
+    # Mutated copy of the sources and testbenches
+    tree = os.path.abspath(os.path.join(out, row["id"], "tree"))
+    if os.path.isdir(tree):
+        shutil.rmtree(tree)
+    for folder in ("rtl", "dv"):
+        shutil.copytree(folder, os.path.join(tree, folder))
+    indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"]
+    with open(os.path.join(tree, row["file"]), "w") as handle:
+        handle.write("\n".join(lines) + "\n")
+
+    unit_dir = os.path.join("dv", "unit", row["unit"])
+    work = os.path.join(tree, "work")
+    reason, _ = run_tests.build_unit(hook, unit_dir, row["unit"], work, os.path.join(work, "build.log"),
+                                     timeout, tree)
+    if reason:
+        return "BUILD-ERROR", reason
+    timed_out = []
+    for name, plusargs in tests:
+        log_path = os.path.join(work, f"{name}.log")
+        reason, _ = run_tests.run_test(hook, "sim", unit_dir, row["unit"], work, name, plusargs, log_path,
+                                       timeout, tree)
+        if reason in ("wall-clock time-out", "simulator could not be started"):
+            timed_out.append(name)
+        elif reason:
+            return "KILLED", f"{name}: {reason}"
+    if timed_out:
+        return "TIMEOUT", "wall-clock time-out in " + ", ".join(timed_out)
+    return "SURVIVED", "every test passed"
+
+
+def command_run(args):
+    rows = read_table()
+    if args.enabled:
+        rows = [row for row in rows if row["enabled"] == "yes"]
+    if args.id:
+        rows = [row for row in rows if row["id"] in args.id]
+    if not rows:
+        print("no mutant rows selected")
+        return 0
+    known = run_tests.load_known_issues(os.path.join("dv", "known_issues.txt"))
+    hook = os.path.abspath(args.sim)
+    out = os.path.abspath(args.out)
+
+    # Baseline first: a kill counts only against tests that pass unmutated
+    units = sorted({row["unit"] for row in rows if row["unit"] != "-"})
+    broken = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for unit, reason in zip(units, pool.map(lambda u: baseline(u, hook, out, args.timeout), units)):
+            if reason:
+                broken[unit] = reason
+                print(f"BASELINE-FAIL {unit}: {reason}")
+
+        runnable = [row for row in rows if row["unit"] not in broken]
+        outcomes = dict(zip((row["id"] for row in runnable),
+                            pool.map(lambda r: run_mutant(r, hook, out, args.timeout), runnable)))
+    for row in rows:
+        if row["unit"] in broken:
+            outcomes[row["id"]] = ("BASELINE-FAIL", broken[row["unit"]])
+
+    counts = {}
+    bad = 0
+    for row in rows:
+        status, detail = outcomes[row["id"]]
+        counts[status] = counts.get(status, 0) + 1
+        listed = known.get(f"mutant/{row['id']}")
+        if status != "KILLED" and not listed:
+            bad += 1
+        note = f" (known issue: {listed})" if listed and status != "KILLED" else ""
+        print(f"{status:13s} {row['id']} {row['unit']} {row['file']}:{row['line']}: {detail}{note}")
+        if status == "BUILD-ERROR":
+            print(f"              {row['id']} does not build and should leave the table")
+    print(", ".join(f"{count} {status.lower()}" for status, count in sorted(counts.items())))
+    print(f"mutants: {counts.get('KILLED', 0)} killed of {len(rows)}, {bad} unexplained")
+    return 1 if bad else 0
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__, formatter_class=argparse.RawDescriptionHelpFormatter)
+    sub = parser.add_subparsers(dest="command", required=True)
+    draw = sub.add_parser("draw")
+    draw.add_argument("--count", type=int, default=30)
+    draw.add_argument("--sources", nargs="+", default=SOURCES)
+    enable = sub.add_parser("enable")
+    enable.add_argument("unit")
+    sub.add_parser("prune")
+    run = sub.add_parser("run")
+    run.add_argument("--sim", required=True, help="simulator hook, as for the test runner")
+    run.add_argument("--out", default="build/mutants")
+    run.add_argument("--enabled", action="store_true", help="only rows enabled for CI")
+    run.add_argument("--id", nargs="+")
+    run.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    run.add_argument("--timeout", type=int, default=300, help="wall-clock seconds per build or test")
+    args = parser.parse_args()
+    return {"draw": command_draw, "enable": command_enable, "prune": command_prune, "run": command_run}[
+        args.command](args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())

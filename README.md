@@ -1,0 +1,71 @@
+# Scilla-HN
+
+Scilla-HN is a directory home-node slice for a 32-agent coherent mesh. Each slice is home for a hashed sixteenth of physical memory and can keep a mirror copy of its partner slice's range in its own memory. It is written in Verilog-2005, talks to memory through an AXI4 master and to software through APB, and targets 400 MHz on ASAP7.
+
+```
+ REQ in ──► sch_ingress ──► sch_pipe (S0..S4) ──► sch_trk ──► sch_egress ──► SNP / RSP / DAT out
+ RSP in ──►  checks,           │   ▲     │          │   ▲         ▲
+ DAT in ──►  retry list        ▼   │     ▼          ▼   │         │
+ SNP in ─┐                  sch_sf   sch_snp ───── sch_dbuf ◄── sch_mem ◄──► AXI4 master
+         │                  evict    sch_amo ──────┘               ▲
+         └─────────────────► sch_min (mirror role) ───────────────┘
+                             sch_mout (stream to partner) ──► sch_egress
+                             sch_ras ◄──► APB, irq
+```
+
+## Features
+
+The slice is specified with these features. The known-issues list below names the ones that are not built yet.
+
+- 64 transaction trackers and a 32,768-entry inclusive snoop filter (16 ways by 2,048 sets) with full sharer vectors, SECDED per entry and an 8-entry eviction buffer
+- Four credited fabric channels with 52-bit addresses, 64-byte lines and a 256-bit data path
+- Far atomics (nine 64-bit operations) and direct owner-to-requester transfer
+- Mirroring into a partner slice with early grant, mirror fills, poison recovery and failover
+- Two shipped builds: default (`MIRROR_EN=1 AMO_EN=1 DCT_EN=1`) and minimal (all three 0)
+
+## Build and test
+
+The CI command, which `.ci/run` calls after installing what is missing:
+
+```
+make -k lint elab test
+```
+
+| Target | What it does |
+|---|---|
+| `make lint` | Verilator `-Wall` and slang on each shipped build. Until `sch_top` exists every module in the build's file list is linted on its own. Any warning fails. |
+| `make elab` | The synthesis tool's elaboration check on each shipped build, which fails on a latch, a combinational loop, or an undriven or multiply driven net. |
+| `make test` | Every unit test in `dv/unit/*/tests.txt` on the team simulator and on Verilator, then the top-level tests and the register header check. |
+| `make mutants` | The mutant rows of `dv/mutants/table.tsv` that are enabled for CI. |
+| `make model` | The protocol models (outside CI). |
+
+The file lists of the two builds are `rtl/sch_default.f` and `rtl/sch_minimal.f`, one file per line after `+incdir+rtl/include`. Lint waivers go inline in the RTL or in `rtl/waivers.vlt`, each with its reason. Generated files go to `build/`. The tool versions and which tool runs each step are in [tools/README.rst](tools/README.rst).
+
+### Adding a unit
+
+A unit testbench lives in `dv/unit/<unit>/` as `tb_<unit>.sv`, with `files.f` (paths from the repository root, RTL first, then checkers, then the testbench) and `tests.txt` (one line per test, the test name and then its plusargs). A test prints exactly one line `TEST PASSED <name>` or `TEST FAILED <name>: <reason>` and calls `$finish`. The runner finds new units by themselves. Their RTL is added by hand to the file lists of the builds that contain it.
+
+A failing test that may land is listed in `dv/known_issues.txt` as `<unit>/<test>`, a tab and the reason (`<unit>/<test>@verilator` or `@sim` limits it to one simulator). The runner reports such a test as known and prints a reminder once it passes again.
+
+### Mutants
+
+`python3 scripts/mutants.py draw --count 30` draws lines with `shuf` over `rtl/hn/*.v` and `rtl/lib/*.v`, about half of them control lines, and gives each one fault from a fixed list of operators. The table is committed before any run. When the tests of a unit first pass, `python3 scripts/mutants.py enable <unit>` adds its rows to CI and `make mutants` joins the CI command. A row is killed when its test fails in the simulator; a build error or a wall-clock time-out is reported and never counts as a kill. A surviving row fails the run unless it is listed in `dv/known_issues.txt` as `mutant/<id>` with its reason. `python3 scripts/mutants.py prune` drops rows whose line is gone.
+
+## Results
+
+| Target (from the specification) | Result | Measured by |
+|---|---|---|
+| Random read misses from 32 agents, memory at 40 cycles, mirroring on: at least 0.45 lines per cycle | not measured yet | `make test` |
+| Unloaded read miss reaches AXI AR within 6 cycles | not measured yet | `make test` |
+| First data beat leaves within 3 cycles of the last memory beat | not measured yet | `make test` |
+| Mirror-on upgrade from the sole sharer at most 2 cycles slower | not measured yet | `make test` |
+| Poisoned read of a mirrored line corrected within 150 cycles | not measured yet | `make test` |
+| 400 MHz at the slow corner on ASAP7 | not measured yet | `make synth`, `make pnr` (not set up) |
+
+## Known issues
+
+- The units sch_pipe, sch_sf, sch_trk, sch_snp, sch_mem, sch_amo, sch_mout, sch_min, sch_ras, sch_egress and sch_top are not built yet, so no feature works end to end.
+- Only the library cells and the units whose files are committed are linted and checked, each on its own, because `sch_top` does not exist yet.
+- No unit test has passed yet, so no mutant row is drawn or enabled and `make mutants` is not part of CI.
+- The C++ two-slice harness and the transaction-level model are not written yet, so no target above is measured.
+- `make synth`, `make pnr`, coverage and formal proofs are not set up yet.
