@@ -1,10 +1,5 @@
 #!/usr/bin/env python3
-"""Run one or more checkers over the tops of each shipped build.
-
-While the file list holds no top module, every module in the list is checked
-on its own with default parameters, so units are checked as they land. Once the
-top exists, only the top is checked, with the build's parameters.
-"""
+"""Run checkers on each build's top, or on every module while the top is missing."""
 
 import argparse
 import concurrent.futures

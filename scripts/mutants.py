@@ -1,14 +1,5 @@
 #!/usr/bin/env python3
-"""Draw one-line RTL faults into dv/mutants/table.tsv and run them against the unit tests.
-
-draw    adds rows picked with shuf, about half of them on control lines
-enable  marks the rows of one unit for CI, in the change where its tests first pass
-prune   removes rows whose line is gone from the RTL
-run     applies each selected row to a copy of rtl/ and dv/ and runs its tests
-
-A row is killed when one of its tests fails in the simulator. A build error or
-a wall-clock time-out is reported as such and is never a kill.
-"""
+"""One-line RTL faults: draw them into the table and run them against the unit tests."""
 
 import argparse
 import concurrent.futures
@@ -487,15 +478,15 @@ def command_run(args):
 
 
 def main():
-    parser = argparse.ArgumentParser(description=__doc__, formatter_class=argparse.RawDescriptionHelpFormatter)
+    parser = argparse.ArgumentParser(description=__doc__)
     sub = parser.add_subparsers(dest="command", required=True)
-    draw = sub.add_parser("draw")
+    draw = sub.add_parser("draw", help="add rows drawn with shuf, about half on control lines")
     draw.add_argument("--count", type=int, default=30)
     draw.add_argument("--sources", nargs="+", default=SOURCES)
-    enable = sub.add_parser("enable")
+    enable = sub.add_parser("enable", help="put a unit's rows into CI once its tests pass")
     enable.add_argument("unit")
-    sub.add_parser("prune")
-    run = sub.add_parser("run")
+    sub.add_parser("prune", help="remove rows whose line is gone")
+    run = sub.add_parser("run", help="apply rows to copies and run their tests")
     run.add_argument("--sim", required=True, help="simulator hook, as for the test runner")
     run.add_argument("--out", default="build/mutants")
     run.add_argument("--enabled", action="store_true", help="only rows enabled for CI")

@@ -1,11 +1,5 @@
 #!/usr/bin/env python3
-"""Run every unit test on each simulator, then the top-level tests and the header check.
-
-Each unit testbench is built once per simulator and each line of its tests.txt
-is run against that build. A test passes only when its last result line reads
-TEST PASSED with the test's name and the simulator exits with status 0.
-Failures listed in dv/known_issues.txt are reported but do not fail the run.
-"""
+"""Unit and top-level test runner."""
 
 import argparse
 import os
