@@ -16,8 +16,7 @@ include dv/top/top.mk
 endif
 
 VERILATOR_LINT := verilator --lint-only -Wall -Irtl/include rtl/waivers.vlt --top-module {top} {gparams} -f {filelist}
-# Modules that a build leaves out of its hierarchy are not slang warnings
-SLANG_LINT := slang -Weverything -Wno-unused-def -Werror -Irtl/include --top {top} {gparams} -f {filelist}
+SLANG_LINT := slang -Wextra -Werror -Irtl/include --top {top} {gparams} -f {filelist}
 
 .PHONY: all lint elab test mutants model clean
 

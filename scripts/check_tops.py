@@ -32,7 +32,12 @@ def module_of(path):
     return names[0]
 
 
-def plan_jobs(builds, top):
+def read_options(path):
+    with open(path) as handle:
+        return [l.strip() for l in handle if l.strip().startswith("+")]
+
+
+def plan_jobs(builds, top, out_dir):
     """Return (build, module, params, file list) for every check target."""
     jobs = []
     seen = set()
@@ -48,12 +53,17 @@ def plan_jobs(builds, top):
             jobs.append((name, top, params, file_list))
             continue
 
-        # Per-module mode, one check per module across builds
-        for module in modules:
+        # Per-module mode: the other files are libraries, so their own warnings stay out of this check
+        for module, source in zip(modules, sources):
             if module in seen:
                 continue
             seen.add(module)
-            jobs.append((name, module, [], file_list))
+            module_list = os.path.join(out_dir, name, f"{module}.f")
+            os.makedirs(os.path.dirname(module_list), exist_ok=True)
+            with open(module_list, "w") as handle:
+                lines = read_options(file_list) + [source] + [f"-v {s}" for s in sources if s != source]
+                handle.write("\n".join(lines) + "\n")
+            jobs.append((name, module, [], module_list))
     return jobs
 
 
@@ -116,7 +126,7 @@ def main():
     fail_on = dict(spec.split("=", 1) for spec in args.fail_on)
 
     try:
-        jobs = plan_jobs(builds, args.top)
+        jobs = plan_jobs(builds, args.top, args.out)
     except (OSError, ValueError) as exc:
         print(f"FAIL {exc}")
         return 1
