@@ -1,0 +1,351 @@
+=========================
+Top-level test plan
+=========================
+
+The top-level testbench runs two partner slices (slice 0 and slice 1, each the
+other's partner) under a C++ harness built with Verilator or the team
+simulator's Verilator-compatible front end. Around the slices it runs 32 caching
+agents, a fabric model, one AXI4 memory per slice and an APB driver per slice. A
+transaction-level reference model, written from "Scilla-HN interface", checks
+every value that an agent observes and the memory images after the traffic has
+drained. Everything here follows that document; where it leaves a choice open,
+the harness takes the most natural reading and the choice is listed under
+`Open points`_.
+
+``make top-build`` builds the harness into ``build/top`` and ``make top-test``
+runs every test of ``dv/top/tests.txt``. Each test prints exactly one line,
+``TEST PASSED <name>`` or ``TEST FAILED <name>: <reason>``, and a failing test
+exits non-zero. ``make top-cov`` builds the same harness with Verilator's line
+and user coverage and runs the list again.
+
+Harness
+=======
+
+Builds
+------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Build
+     - Parameters of ``sch_top``
+   * - ``min64``
+     - ``MIRROR_EN=0``, ``AMO_EN=0``, ``DCT_EN=0``, ``SF_SETS=64``. Every test
+       except the throughput test.
+   * - ``min256``
+     - As ``min64`` with ``SF_SETS=256``, so that the SF (4,096 entries) is
+       larger than the agents' caches together (2,048 lines) in the throughput
+       test.
+
+The builds with mirroring, atomics and direct transfer will be added as further
+entries of the same table. The agents already copy writebacks to the mirror
+when a grant or snoop says the line is mirrored, answer InvFwd and DgdFwd, and
+can send AMO requests.
+
+Every build compiles with ``--assert``, ``--x-assign unique`` and
+``--x-initial unique``, and every run passes ``+verilator+rand+reset+2``, so
+flops start from random values. The bound checkers of the units under
+``dv/checkers`` are compiled in, and so is ``dv/top/sch_top_if_chk.sv``, which is
+bound to ``sch_top``. An assertion failure ends the test with a failure.
+
+Interface checker
+-----------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Property
+     - Rule
+   * - Inbound credits
+     - The slice never has more than 8 credits outstanding per channel, and the
+       testbench sends only against a credit.
+   * - Outbound credits
+     - The slice sends only while its credit count is above zero.
+   * - REQ credits after the walk
+     - No REQ credit within ``SF_SETS`` cycles of reset release.
+   * - Quiet in reset
+     - While ``rst_n`` is low: no valid on SNP, RSP, DAT, AW, W or AR, no
+       credit, ``rready``, ``bready`` and ``irq`` low.
+   * - DAT beats
+     - Beat 1 of a line follows beat 0 in the next cycle with the same header.
+   * - AXI stability
+     - AW, W and AR hold valid and payload until ready.
+   * - AXI shape
+     - ``len`` 1, ``size`` 5, INCR, line-aligned addresses, ``wlast`` on the
+       second beat, strobes all, none or one aligned 8-byte word.
+   * - Always ready
+     - ``rready`` and ``bready`` high from 4 cycles after reset release.
+   * - APB
+     - ``pready`` in every access phase (no wait states).
+
+The harness adds two checks in C++ on every outbound flit: a build without
+mirroring never sends a record, and every bit outside the fields that the
+message uses is zero. The memory model fails a test when the slice reads a line
+while a write of it is open, or has more than 32 reads or 16 writes open.
+
+Agents
+------
+
+Each agent has its own MESI cache (``+agent_sets``, ``+agent_ways``) and keeps
+the agent rules of the interface: CleanEvict for a Shared victim, VictimWB for
+E or M (header-only when clean), CompAck after every grant, snoops of one home
+answered in the order received, at most 8 open requests per slice, resend after
+RetryGrant with ``REQ_RESEND`` and ``REQ_RSV_TRK``, and ``RSP_VICTIM_SENT`` when
+a snoop finds the line gone because its victim or CleanEvict was sent. Loads and
+stores are 8-byte words. Store data has bit 7 of every byte clear and IO write
+data has it set, with a per-line tag in the low bits, so that an IO write can
+always be told apart from any other value of the same bytes. An agent never
+stores into a line that arrived poisoned, it only drops it.
+
+Fabric
+------
+
+The fabric keeps order per source, destination and channel only. Each message
+takes the nominal latency F (``+fabric_latency``, 20 by default) plus a random
+jitter (``+fabric_jitter``), and never overtakes the message ahead of it on the
+same pair. A snoop is delivered to every agent of its vector. At the slice ports
+the credit protocol of the interface is kept in both directions. Inbound flits
+go only against credits that the slice returned. Outbound, the fabric returns 8
+credits per channel after reset (from ``+credit_delay`` cycles after release)
+and one for every freed buffer, some of them late (``+credit_bp``). Agents
+refuse a channel in a random share of cycles (``+agent_stall``). A test can hold
+the traffic of one source, destination and channel, which is how a victim is
+made to cross a snoop.
+
+Memory and registers
+--------------------
+
+Each slice has its own image. A line never written holds a fixed function of its
+address. Read latency is fixed (``+mem_latency``, 40) or has a random part, read
+data of different IDs interleave, every ready has random backpressure
+(``+mem_bp``), write strobes and ``wuser`` are honoured, and a test can poison
+the next read of a line per beat or answer it with SLVERR or DECERR. A random
+share of read beats can be poisoned (``+mem_poison``, per mille).
+
+The APB driver checks ``ID`` and ``BUILD`` after reset, sets ``PROGRESS_TIMEOUT``
+and ``IRQ_ENABLE``, and waits for ``STATUS.INIT_DONE``. On ``irq`` it reads
+``IRQ_STATUS``, pops every error log entry into the reference model and clears
+the status.
+
+Reference model
+===============
+
+Agents perform loads and stores on their own cached copies, at one cycle each.
+The model keeps the latest value of every line, updated at every store. Because
+a grant is sent only after every other copy has been invalidated, and the line
+stays Busy until the CompAck, the rule "one writer or any number of readers"
+holds at every cycle across the 32 caches, and the model checks it on every
+state change. With that rule, a load is legal only if it returns the latest
+store, and a grant is legal only if it carries the latest value.
+
+IO operations are not performed in one agent's cache, so they get a window. An
+IO write is open from its request to its WrDone. A value that an agent receives
+(a grant or IO read data) is legal if it is the latest value with some of the
+open IO writes applied in some order. The writes that it needs are then
+committed in that order, and an IO write not yet seen by anyone is committed at
+its WrDone. IO read data is legal if it matches the value current at any point
+between the request and the data, in the same sense. Beats that arrive poisoned
+are not compared.
+
+After the traffic drains (every agent flushes its cache, the fabric and memories
+are idle and ``STATUS.OPEN_TRACKERS`` reads zero), every line that was touched
+must hold the model value in its home memory, except beats stored as poisoned.
+
+Errors are checked by count. The model keeps, per slice and code, a lower and an
+upper bound on the events the slice must log, and fails a test on a log entry
+beyond the upper bound and on an ``ERR_COUNT`` outside the bounds at the end.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Code
+     - Expected
+   * - ``MEM_POISON``, ``MEM_SLVERR``, ``MEM_DECERR``
+     - At least one per memory read with a poisoned or erroneous beat, at most
+       one per such beat
+   * - ``POISON_FORWARDED``
+     - At least one per grant or IO read data that an agent received with a
+       poisoned beat, at most one per poisoned memory beat
+   * - ``SF_CORRECTED``, ``SF_UNCORRECTABLE``
+     - One to four after an ``ECC_INJECT`` of one or two bits
+   * - ``REQ_MALFORMED``
+     - Exactly one per AMO sent to a build without atomics
+   * - any other
+     - None
+
+Every request must complete within ``+request_bound`` cycles of its first send
+(20,000 unless a test sets it). No fault is injected that may stall a request,
+so a ``TRK_TIMEOUT`` log entry fails the test. A cycle watchdog (``+cycles``)
+fails a test that hangs.
+
+Tests
+=====
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 52 30
+
+   * - Test
+     - Stimulus and check
+     - Cover points required
+   * - ``rdshared_u``, ``_s``, ``_e``
+     - RdShared to a line that is Unowned, Shared by two agents, or Modified at
+       another agent. Requester ends Shared, a Modified owner ends Shared.
+     - ``snoop.dgd.M`` (E case)
+   * - ``rdown_u``, ``_s``, ``_e``
+     - RdOwn and a store in the same three states, then a read by a third agent.
+       Every other copy ends Invalid.
+     - ``snoop.inv.S``, ``snoop.inv.M``
+   * - ``upgrade_sole``
+     - Upgrade from the only sharer. No other agent is snooped.
+     - ``upgrade.ack``
+   * - ``upgrade_shared``
+     - Upgrade from one of four sharers. The other three end Invalid.
+     - ``upgrade.ack``, ``snoop.inv.S``
+   * - ``upgrade_lost``
+     - Agent 0's Upgrade is held in the fabric while agent 1 upgrades the same
+       line, so agent 0 is invalidated first and must get OwnAck with data.
+     - ``upgrade.served_as_rdown``
+   * - ``clean_evict``
+     - A CleanEvict is taken, then another agent's RdOwn must not snoop the
+       evicting agent.
+     - ``agent.clean_evict``
+   * - ``victim_clean``, ``victim_dirty``
+     - VictimWB header-only from E, and with data from M, then a read by another
+       agent and the final memory image.
+     - ``agent.victim_clean``, ``agent.victim_dirty``
+   * - ``rdio``
+     - RdIO of an Unowned line and of a Modified line (owner downgraded to
+       Shared).
+     - ``snoop.dgd.M``
+   * - ``wrio_full``, ``wrio_partial``
+     - WrIO over a Modified line of another agent (owner data merged under the
+       mask) and over a line that the writer itself holds.
+     - none
+   * - ``owner_request``
+     - The owner's VictimWB is held while the same agent sends RdShared. The
+       request must wait for the victim and return the agent's own data.
+     - none
+   * - ``victim_cross``
+     - A VictimWB crosses another agent's RdOwn invalidation. The snoop is
+       answered with victim-sent and the grant carries the victim data.
+     - ``snoop.victim_sent_answer``
+   * - ``sf_evict_open``
+     - Sixteen lines fill one SF set, a tracker is kept open on one of them by
+       holding its owner's answer, and a seventeenth line of the set is read.
+       The open line must never be back-invalidated.
+     - ``snoop.back_invalidate``
+   * - ``retry_storm``
+     - 256 read misses against 64 trackers with memory at 1,200 cycles, then
+       stores from all 32 agents to two hot lines.
+     - ``port.retry``, ``port.retry_grant``
+   * - ``poison_read``
+     - A read with beat 1 poisoned (DataAck must poison beat 1 only), an RdIO
+       with both beats poisoned, and a read answered with SLVERR.
+     - ``poison.forwarded_to_agent``, ``irq.bit4``, ``errlog.entry``
+   * - ``poison_wb_pending``
+     - Poisoned memory reads of lines whose owner holds dirty data, once with
+       the owner's victim held in the fabric. The grant must carry the owner's
+       data without poison.
+     - none
+   * - ``ecc_double_excl``
+     - ``ECC_INJECT`` flips two bits of the entry written by an RdOwn. The next
+       RdOwn of the line must snoop all 32 agents and get the first owner's
+       data.
+     - ``irq.bit2``, ``errlog.entry``
+   * - ``ecc_single``
+     - One bit flipped, corrected, and the owner still downgraded by a read.
+     - ``errlog.entry``
+   * - ``amo_disabled``
+     - An AMO to a build without atomics is answered ERR_RESP ``DISABLED`` and
+       logged as ``REQ_MALFORMED``.
+     - ``port.err_resp_expected``
+   * - ``random_*``
+     - Random loads, stores, evictions, RdIO and WrIO from 32 agents on fixed
+       seeds: a 64-line pool, a hot 8-line pool, heavy backpressure on every
+       port and memory channel, a high IO share, random poison, a 4,096-line
+       pool that forces SF evictions, and a slow fabric.
+     - none (summary printed)
+   * - ``reset_traffic``
+     - Slice 0 is reset in mid-traffic while slice 1 keeps running. The agents
+       drop every copy of slice 0's lines, the fabric links and memory port of
+       slice 0 are reset with it, the model restarts those lines from memory,
+       and the first APB access comes in the first cycle after release.
+     - ``reset.apb_first_cycle``
+   * - ``first_cycle``
+     - The fabric returns its credits in the first cycle after reset release,
+       at start and after a reset of slice 1 in mid-traffic, together with an
+       APB access in that cycle.
+     - ``reset.apb_first_cycle``
+   * - ``latency``
+     - Eight unloaded read misses. Request on ``req_in_valid`` to
+       ``m_axi_arvalid`` at most 6 cycles, last R beat to the first DAT beat at
+       most 3 cycles.
+     - none
+   * - ``throughput``
+     - 32 agents issue random-address reads to slice 0 that all miss the SF,
+       memory at 40 cycles, F = 20. DataAck and OwnAck lines on slice 0's data
+       port per cycle over a 10,000-cycle window after 2,000 cycles of warm-up
+       must be at least 0.45. This runs with mirroring off. The figure with
+       mirroring on, which is the target as specified, is measured once the
+       default build is added.
+     - none
+
+Cover points
+============
+
+The harness counts named cover points and prints them with ``+cov=1`` or when a
+test fails. A directed test fails when one of its required points was not hit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Point
+     - Counted when
+   * - ``req.<message>.home_<U|S|E>``
+     - A request enters a slice while the agents' copies give the line that
+       home state
+   * - ``park.same_line_arrival``
+     - A request enters a slice while an earlier request of its line has no
+       final answer yet
+   * - ``port.retry_out``, ``port.retry``, ``port.retry_grant``, ``req.resend``
+     - Retry sent, Retry and RetryGrant received, resend entering the slice
+   * - ``snoop.<inv|dgd|fwd>.<state>``
+     - A snoop reaches an agent holding the line in that state
+   * - ``snoop.back_invalidate``, ``port.back_invalidate_xid``
+     - A snoop with an eviction id (64 to 71) reaches an agent, or leaves a
+       slice
+   * - ``snoop.victim_sent_answer``
+     - An agent answers a snoop with victim-sent
+   * - ``agent.victim_clean``, ``agent.victim_dirty``, ``agent.clean_evict``
+     - Evictions by kind
+   * - ``poison.memory_beat``, ``poison.memory_write``, ``poison.forwarded_to_agent``, ``port.dat_out_poison``
+     - Poison read from memory, written to memory, delivered to an agent, sent
+       on DAT out
+   * - ``irq.bit<n>``, ``errlog.code<n>``, ``errlog.overflow``
+     - Interrupt causes seen and error log entries read
+
+Open points
+===========
+
+These readings of "Scilla-HN interface" are the harness's own and are listed so
+that the specification can settle them.
+
+* An agent keeps its victim-sent mark for a line until it answers a snoop of
+  the line or is granted the line again. The interface does not say how long
+  the mark lives, and a broadcast snoop of a tainted set can reach an agent
+  whose victim was taken long before.
+* ``MEM_POISON`` is expected once per poisoned read and at most once per
+  poisoned beat. The interface says each case is logged but not whether per
+  beat or per line. ``POISON_FORWARDED`` is bounded the same way.
+* The fabric returns its first outbound credits 4 cycles after reset release
+  by default. Whether a credit in the first cycles, while the slice's reset
+  synchronizer still runs, must be counted is not stated. The ``first_cycle``
+  test returns them in the first cycle.
+* The SF set of a line is taken to be the low ``log2(SF_SETS)`` bits of the line
+  address (the tag is all bits above the set index). Only ``sf_evict_open``
+  relies on it.

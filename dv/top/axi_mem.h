@@ -1,0 +1,94 @@
+// AXI4 slave memory of one slice, with latency, backpressure and error injection
+#pragma once
+
+#include "common.h"
+
+class RefModel;
+class Coverage;
+
+class AxiMem {
+ public:
+  struct Drive {
+    bool awready = false, wready = false, arready = false;
+    bool rvalid = false, rlast = false, ruser = false;
+    int rid = 0, rresp = 0;
+    LineData rline;  // beat data is taken from rbeat of this line
+    int rbeat = 0;
+    bool bvalid = false;
+    int bid = 0, bresp = 0;
+  };
+  struct Sample {
+    bool awvalid, wvalid, arvalid, rready, bready;
+    int awid, arid;
+    u64 awaddr, araddr;
+    u32 wstrb;
+    bool wlast, wuser;
+    LineData wbeat;  // bytes 0..31 hold the beat
+  };
+
+  AxiMem(int slice, const Config& config, RefModel& ref, Coverage& cov, u64 seed);
+
+  Drive drive(bool in_reset);
+  void commit(const Sample& sample, const Drive& driven);
+  void reset();
+  bool idle() const;
+
+  bool read_line(u64 axi_line, LineData& data, bool poison[2]) const;
+  LineData line_or_initial(u64 axi_line) const;
+
+  // Injection for directed tests: next read of the line poisons these beats
+  void poison_next_read(u64 axi_line, int beat_mask) { poison_once[axi_line] = beat_mask; }
+  void error_next_read(u64 axi_line, int resp) { error_once[axi_line] = resp; }
+  int latency;
+  int latency_rand;
+  int ready_bp;
+  int poison_rate;
+  bool hold_reads = false;
+
+  u64 reads = 0, writes = 0;
+  std::function<void(u64 axi_line, u64 cycle)> on_ar;
+  std::function<void(u64 axi_line, u64 cycle)> on_last_r;
+
+ private:
+  struct Read {
+    int id;
+    u64 line;
+    u64 ready;
+    int beat = 0;
+    int poison_mask = 0;
+    int resp = 0;
+  };
+  struct Write {
+    int id;
+    u64 line;
+  };
+  struct WriteBeat {
+    u32 strb;
+    bool last, user;
+    LineData data;
+  };
+  struct Response {
+    int id;
+    u64 ready;
+    int resp;
+    u64 line;
+  };
+
+  int slice;
+  const Config& cfg;
+  RefModel& ref;
+  Coverage& cov;
+  Rng rng;
+  std::map<u64, LineData> image;
+  std::map<u64, std::array<bool, 2>> poisoned;
+  std::map<u64, int> poison_once;
+  std::map<u64, int> error_once;
+  std::deque<Read> reads_open;
+  int current_read = -1;  // index of the read whose beat is on the bus
+  std::deque<Write> aw_queue;
+  std::deque<WriteBeat> w_queue;
+  std::deque<Response> b_queue;
+  std::map<u64, int> writes_open_per_line;
+  int writes_open = 0;
+  bool ready_aw = false, ready_w = false, ready_ar = false;
+};

@@ -1,0 +1,504 @@
+#include "env.h"
+
+#include "Vtb_pair.h"
+#include "verilated.h"
+
+#define SP(slice, name) (*((slice) ? &top->s1_##name : &top->s0_##name))
+
+template <std::size_t N>
+static void to_port(VlWide<N>& port, const Flit& flit) {
+  for (std::size_t i = 0; i < N; ++i) port[i] = flit.w[i];
+}
+template <std::size_t N>
+static void from_port(const VlWide<N>& port, Flit& flit) {
+  flit = Flit();
+  for (std::size_t i = 0; i < N; ++i) flit.w[i] = port[i];
+}
+
+Env::Env(const Config& config, VerilatedContext* context)
+    : cfg(config), rng(config.seed), ref(cfg), fabric(cfg, rng), ctx(context) {
+  top = new Vtb_pair(ctx);
+  for (int a = 0; a < AGENTS; ++a)
+    agents.emplace_back(new Agent(a, cfg, fabric, ref, cov, cfg.seed * 1000003ULL + (u64)a * 7919ULL));
+  for (int s = 0; s < SLICES_IN_TB; ++s) mem[s].reset(new AxiMem(s, cfg, ref, cov, cfg.seed * 31ULL + (u64)s));
+  fabric.on_deliver_slice = [this](int src, int dst, int channel, const Flit& flit) {
+    (void)src;
+    if (channel == CH_REQ) count_request(dst - SLICE_NODE_BASE, flit);
+    if (on_slice_in) on_slice_in(dst - SLICE_NODE_BASE, channel, flit);
+  };
+}
+
+Env::~Env() {
+  top->final();
+  delete top;
+}
+
+bool Env::all_idle() const {
+  for (auto& agent : agents)
+    if (!agent->idle() || !agent->tx_empty()) return false;
+  if (!fabric.empty()) return false;
+  for (int s = 0; s < SLICES_IN_TB; ++s)
+    if (!mem[s]->idle()) return false;
+  return true;
+}
+
+void Env::drive_slice(int s) {
+  bool reset = in_reset[s];
+  SP(s, rst_n) = reset ? 0 : 1;
+  u64 since = reset ? 0 : tb_cycle - release_cycle[s];
+  Fabric::SliceDrive drive = fabric.drive_slice(s, reset, since);
+  SP(s, req_in_valid) = drive.valid[CH_REQ];
+  to_port(SP(s, req_in_flit), drive.flit[CH_REQ]);
+  SP(s, snp_in_valid) = drive.valid[CH_SNP];
+  to_port(SP(s, snp_in_flit), drive.flit[CH_SNP]);
+  SP(s, rsp_in_valid) = drive.valid[CH_RSP];
+  to_port(SP(s, rsp_in_flit), drive.flit[CH_RSP]);
+  SP(s, dat_in_valid) = drive.valid[CH_DAT];
+  to_port(SP(s, dat_in_flit), drive.flit[CH_DAT]);
+  SP(s, snp_out_credit) = drive.out_credit[CH_SNP];
+  SP(s, rsp_out_credit) = drive.out_credit[CH_RSP];
+  SP(s, dat_out_credit) = drive.out_credit[CH_DAT];
+
+  AxiMem::Drive& axi = mem_drive[s];
+  axi = mem[s]->drive(reset);
+  SP(s, m_axi_awready) = axi.awready;
+  SP(s, m_axi_wready) = axi.wready;
+  SP(s, m_axi_arready) = axi.arready;
+  SP(s, m_axi_rvalid) = axi.rvalid;
+  SP(s, m_axi_rid) = (CData)axi.rid;
+  SP(s, m_axi_rresp) = (CData)axi.rresp;
+  SP(s, m_axi_rlast) = axi.rlast;
+  SP(s, m_axi_ruser) = axi.ruser;
+  for (int i = 0; i < 8; ++i) {
+    u32 word = 0;
+    for (int k = 0; k < 4; ++k) word |= (u32)axi.rline.b[axi.rbeat * BEAT_BYTES_TB + 4 * i + k] << (8 * k);
+    SP(s, m_axi_rdata)[i] = axi.rvalid ? word : 0;
+  }
+  SP(s, m_axi_bvalid) = axi.bvalid;
+  SP(s, m_axi_bid) = (CData)axi.bid;
+  SP(s, m_axi_bresp) = (CData)axi.bresp;
+
+  // APB
+  Apb& bus = apb[s];
+  if (reset) {
+    bus.phase = 0;
+  } else if (bus.phase == 0 && !bus.ops.empty()) {
+    bus.phase = 1;
+  }
+  const Apb::Op* op = bus.phase ? &bus.ops.front() : nullptr;
+  SP(s, apb_psel) = op != nullptr;
+  SP(s, apb_penable) = bus.phase == 2;
+  SP(s, apb_pwrite) = op && op->write;
+  SP(s, apb_paddr) = op ? (SData)op->addr : 0;
+  SP(s, apb_pwdata) = op && op->write ? op->data : 0;
+}
+
+// Message type by the line state that the agents' copies give at arrival
+void Env::count_request(int slice, const Flit& flit) {
+  static const char* names[] = {"none", "rdshared", "rdown", "upgrade", "clean_evict", "rdio", "wrio", "amo"};
+  int opcode = (int)flit.get(REQ_OPC_LSB, REQ_OPC_W);
+  u64 line = flit.get(REQ_ADDR_LSB, ADDR_W) >> LINE_OFS_W;
+  (void)slice;
+  if (opcode < 1 || opcode > 7) return;
+  cov.hit(std::string("req.") + names[opcode] + ".home_" + ref.home_view(line));
+  if (flit.bit(REQ_RESEND_LSB)) cov.hit("req.resend");
+  if (opcode == REQ_CLEAN_EVICT) return;
+  int& open = open_at_home[line];
+  if (open > 0) cov.hit("park.same_line_arrival");
+  open++;
+}
+
+void Env::count_answer(int channel, const Flit& flit) {
+  u64 line = 0;
+  bool final_answer = false;
+  if (channel == CH_RSP) {
+    int opcode = (int)flit.get(RSP_OPC_LSB, RSP_OPC_W);
+    line = flit.get(RSP_ADDR_LSB, ADDR_W) >> LINE_OFS_W;
+    final_answer = opcode == RSP_UPGRADE_ACK || opcode == RSP_WR_DONE || opcode == RSP_AMO_RESP ||
+                   opcode == RSP_ERR_RESP || opcode == RSP_RETRY;
+  } else if (channel == CH_DAT) {
+    int opcode = (int)flit.get(DAT_OPC_LSB, DAT_OPC_W);
+    line = flit.get(DAT_ADDR_LSB, ADDR_W) >> LINE_OFS_W;
+    final_answer = flit.bit(DAT_BEAT_LSB) && (opcode == DAT_DATA_ACK || opcode == DAT_OWN_ACK || opcode == DAT_IO_RD_DATA);
+  }
+  if (!final_answer) return;
+  auto found = open_at_home.find(line);
+  if (found != open_at_home.end() && --found->second <= 0) open_at_home.erase(found);
+}
+
+// Fields each outbound message may use; every other bit must be zero
+static bool reserved_clear(int channel, const Flit& flit, std::string& what) {
+  Flit allowed;
+  auto field = [&](int lsb, int width) { allowed.set(lsb, width, ~0ULL); };
+  int width = 0;
+  int opcode = 0;
+  if (channel == CH_SNP) {
+    width = SNP_W;
+    opcode = (int)flit.get(SNP_OPC_LSB, SNP_OPC_W);
+    field(SNP_OPC_LSB, SNP_OPC_W);
+    field(SNP_SRC_LSB, NODE_W);
+    field(SNP_ADDR_LSB, ADDR_W);
+    if (opcode >= REC_INV) return true;
+    field(SNP_VEC_LSB, AGENTS);
+    field(SNP_XID_LSB, XID_W);
+    field(SNP_MIRRORED_LSB, 1);
+    if (opcode == SNP_INV_FWD || opcode == SNP_DGD_FWD) {
+      field(SNP_FWD_NODE_LSB, NODE_W);
+      field(SNP_FWD_TXN_LSB, TXN_W);
+      field(SNP_FWD_STATE_LSB, DAT_STATE_W);
+    }
+  } else if (channel == CH_RSP) {
+    width = RSP_W;
+    opcode = (int)flit.get(RSP_OPC_LSB, RSP_OPC_W);
+    field(RSP_OPC_LSB, RSP_OPC_W);
+    field(RSP_SRC_LSB, NODE_W);
+    field(RSP_TGT_LSB, NODE_W);
+    field(RSP_ADDR_LSB, ADDR_W);
+    field(RSP_TXN_LSB, TXN_W);
+    if (opcode == RSP_UPGRADE_ACK || opcode == RSP_RETRY_GRANT || opcode == RSP_WR_PULL) field(RSP_XID_LSB, XID_W);
+    if (opcode == RSP_AMO_RESP) {
+      field(RSP_VALUE_LSB, WORD_W);
+      field(RSP_POISON_LSB, 1);
+    }
+    if (opcode == RSP_ERR_RESP) {
+      field(RSP_ERR_LSB, RSP_ERR_W);
+      field(RSP_NODE_LSB, NODE_W);
+    }
+    if (opcode >= RSP_MIRROR_ACK && opcode != RSP_WR_DONE) return true;
+  } else if (channel == CH_DAT) {
+    width = DAT_W;
+    opcode = (int)flit.get(DAT_OPC_LSB, DAT_OPC_W);
+    field(DAT_OPC_LSB, DAT_OPC_W);
+    field(DAT_SRC_LSB, NODE_W);
+    field(DAT_TGT_LSB, NODE_W);
+    field(DAT_ADDR_LSB, ADDR_W);
+    field(DAT_BEAT_LSB, 1);
+    field(DAT_POISON_LSB, 1);
+    field(DAT_DATA_LSB, DATA_W);
+    if (opcode == DAT_DATA_ACK || opcode == DAT_OWN_ACK) {
+      field(DAT_TXN_LSB, TXN_W);
+      field(DAT_XID_LSB, XID_W);
+      field(DAT_STATE_LSB, DAT_STATE_W);
+      field(DAT_MIRRORED_LSB, 1);
+    } else if (opcode == DAT_IO_RD_DATA) {
+      field(DAT_TXN_LSB, TXN_W);
+    } else {
+      return true;
+    }
+  }
+  for (int bit = 0; bit < width; ++bit) {
+    if (flit.bit(bit) && !allowed.bit(bit)) {
+      what = std::string(channel_name(channel)) + " opcode " + std::to_string(opcode) + " sets reserved bit " +
+             std::to_string(bit);
+      return false;
+    }
+  }
+  return true;
+}
+
+void Env::observe_out(int s, int channel, const Flit& flit) {
+  count_answer(channel, flit);
+  std::string what;
+  if (!reserved_clear(channel, flit, what)) tb_fail("slice " + std::to_string(s) + ": " + what);
+  if (channel == CH_DAT) {
+    int opcode = (int)flit.get(DAT_OPC_LSB, DAT_OPC_W);
+    if ((opcode == DAT_DATA_ACK || opcode == DAT_OWN_ACK) && !flit.bit(DAT_BEAT_LSB)) dat_grants_out[s]++;
+    if (flit.bit(DAT_POISON_LSB)) cov.hit("port.dat_out_poison");
+  }
+  if (channel == CH_RSP) {
+    int opcode = (int)flit.get(RSP_OPC_LSB, RSP_OPC_W);
+    if (opcode == RSP_RETRY) cov.hit("port.retry_out");
+  }
+  if (channel == CH_SNP) {
+    int xid = (int)flit.get(SNP_XID_LSB, XID_W);
+    if (xid >= EVICT_XID_BASE) cov.hit("port.back_invalidate_xid");
+    // A build without mirroring sends no record
+    if (!cfg.mirror_en && flit.get(SNP_OPC_LSB, SNP_OPC_W) >= (u64)REC_INV) tb_fail("record sent by a build without mirroring");
+  }
+  if (on_slice_out) on_slice_out(s, channel, flit);
+}
+
+void Env::sample_slice(int s) {
+  bool reset = in_reset[s];
+  Flit flit;
+  if (!reset) {
+    if (SP(s, snp_out_valid)) {
+      from_port(SP(s, snp_out_flit), flit);
+      observe_out(s, CH_SNP, flit);
+      fabric.slice_sent(s, CH_SNP, flit);
+    }
+    if (SP(s, rsp_out_valid)) {
+      from_port(SP(s, rsp_out_flit), flit);
+      observe_out(s, CH_RSP, flit);
+      fabric.slice_sent(s, CH_RSP, flit);
+    }
+    if (SP(s, dat_out_valid)) {
+      from_port(SP(s, dat_out_flit), flit);
+      observe_out(s, CH_DAT, flit);
+      fabric.slice_sent(s, CH_DAT, flit);
+    }
+    if (SP(s, req_in_credit)) fabric.slice_credit(s, CH_REQ);
+    if (SP(s, snp_in_credit)) fabric.slice_credit(s, CH_SNP);
+    if (SP(s, rsp_in_credit)) fabric.slice_credit(s, CH_RSP);
+    if (SP(s, dat_in_credit)) fabric.slice_credit(s, CH_DAT);
+  }
+
+  AxiMem::Sample& axi = mem_sample[s];
+  axi.awvalid = SP(s, m_axi_awvalid);
+  axi.wvalid = SP(s, m_axi_wvalid);
+  axi.arvalid = SP(s, m_axi_arvalid);
+  axi.rready = SP(s, m_axi_rready);
+  axi.bready = SP(s, m_axi_bready);
+  axi.awid = SP(s, m_axi_awid);
+  axi.arid = SP(s, m_axi_arid);
+  axi.awaddr = SP(s, m_axi_awaddr);
+  axi.araddr = SP(s, m_axi_araddr);
+  axi.wstrb = SP(s, m_axi_wstrb);
+  axi.wlast = SP(s, m_axi_wlast);
+  axi.wuser = SP(s, m_axi_wuser);
+  for (int i = 0; i < 8; ++i) {
+    u32 word = SP(s, m_axi_wdata)[i];
+    for (int k = 0; k < 4; ++k) axi.wbeat.b[4 * i + k] = (u8)(word >> (8 * k));
+  }
+  apb_ready[s] = SP(s, apb_pready);
+  apb_rdata[s] = SP(s, apb_prdata);
+  apb_err[s] = SP(s, apb_pslverr);
+  irq_seen[s] = SP(s, irq);
+}
+
+void Env::commit_slice(int s) {
+  if (!in_reset[s]) mem[s]->commit(mem_sample[s], mem_drive[s]);
+  Apb& bus = apb[s];
+  if (bus.phase == 1) {
+    bus.phase = 2;
+  } else if (bus.phase == 2 && apb_ready[s]) {
+    Apb::Op op = bus.ops.front();
+    bus.ops.pop_front();
+    bus.phase = 0;
+    if (op.done) op.done(apb_rdata[s], apb_err[s]);
+  }
+  if (!in_reset[s] && irq_seen[s] && !irq_busy[s]) service_irq(s);
+}
+
+void Env::step() {
+  for (int s = 0; s < SLICES_IN_TB; ++s) drive_slice(s);
+  top->clk = 0;
+  top->eval();
+  for (int s = 0; s < SLICES_IN_TB; ++s) sample_slice(s);
+  top->clk = 1;
+  top->eval();
+  ctx->timeInc(1);
+  for (int s = 0; s < SLICES_IN_TB; ++s) commit_slice(s);
+  fabric.deliver_agents([this](int agent, int channel, const Flit& flit) {
+    return agents[(size_t)agent]->receive(channel, flit);
+  });
+  for (auto& agent : agents) agent->tick();
+  tb_cycle++;
+  if (tb_cycle >= cfg.max_cycles && !tb_failed())
+    tb_fail("cycle watchdog expired at " + std::to_string(tb_cycle) + " cycles");
+}
+
+void Env::run(u64 cycles) {
+  for (u64 i = 0; i < cycles && !tb_failed(); ++i) step();
+}
+
+bool Env::wait_until(const std::function<bool()>& done, u64 limit, const std::string& what) {
+  u64 end = tb_cycle + limit;
+  while (!done()) {
+    if (tb_failed()) return false;
+    if (tb_cycle >= end) {
+      tb_fail("timed out waiting for " + what);
+      return false;
+    }
+    step();
+  }
+  return true;
+}
+
+void Env::apb_read(int slice, u32 addr, std::function<void(u32, bool)> done) {
+  apb[slice].ops.push_back({false, addr, 0, std::move(done)});
+}
+
+void Env::apb_write(int slice, u32 addr, u32 data, std::function<void(u32, bool)> done) {
+  apb[slice].ops.push_back({true, addr, data, std::move(done)});
+}
+
+u32 Env::read_reg(int slice, u32 addr, bool* slverr) {
+  bool finished = false;
+  u32 value = 0;
+  apb_read(slice, addr, [&](u32 data, bool error) {
+    finished = true;
+    value = data;
+    if (slverr) *slverr = error;
+  });
+  wait_until([&] { return finished; }, 2000, "APB read");
+  return value;
+}
+
+void Env::write_reg(int slice, u32 addr, u32 data) {
+  bool finished = false;
+  apb_write(slice, addr, data, [&](u32, bool) { finished = true; });
+  wait_until([&] { return finished; }, 2000, "APB write");
+}
+
+void Env::service_irq(int s) {
+  irq_busy[s] = true;
+  apb_read(s, REG_IRQ_STATUS, [this, s](u32 status, bool) {
+    for (int bit = 0; bit < IRQ_W; ++bit)
+      if ((status >> bit) & 1) cov.hit("irq.bit" + std::to_string(bit));
+    drain_log(s, status);
+  });
+}
+
+void Env::drain_log(int s, u32 status) {
+  apb_read(s, REG_ERRLOG_STATUS, [this, s, status](u32 log_status, bool) {
+    if (log_status & (1u << ERRLOG_STATUS_VALID_BIT)) {
+      auto entry = std::make_shared<std::array<u32, 3>>();
+      apb_read(s, REG_ERRLOG_CODE, [entry](u32 value, bool) { (*entry)[0] = value; });
+      apb_read(s, REG_ERRLOG_ADDR_LO, [entry](u32 value, bool) { (*entry)[1] = value; });
+      apb_read(s, REG_ERRLOG_ADDR_HI, [entry](u32 value, bool) { (*entry)[2] = value; });
+      apb_write(s, REG_ERRLOG_POP, 1, [this, s, status, entry](u32, bool) {
+        u32 code_word = (*entry)[0];
+        u64 addr = (u64)(*entry)[1] | ((u64)((*entry)[2] & 0xfffff) << 32);
+        ref.on_log_entry(s, (int)((code_word >> ERRLOG_CODE_LSB) & 0x3f), (int)((code_word >> ERRLOG_NODE_LSB) & 0x3f),
+                         (int)((code_word >> ERRLOG_ID_LSB) & 0xff), addr);
+        cov.hit("errlog.entry");
+        cov.hit("errlog.code" + std::to_string((code_word >> ERRLOG_CODE_LSB) & 0x3f));
+        drain_log(s, status);
+      });
+      return;
+    }
+    if (log_status & (1u << ERRLOG_STATUS_OVERFLOW_BIT)) {
+      cov.hit("errlog.overflow");
+      apb_write(s, REG_ERRLOG_STATUS, 1u << ERRLOG_STATUS_OVERFLOW_BIT);
+    }
+    apb_write(s, REG_IRQ_STATUS, status, [this, s](u32, bool) { irq_busy[s] = false; });
+  });
+}
+
+void Env::setup_registers(int s) {
+  write_reg(s, REG_PROGRESS_TIMEOUT, (u32)cfg.progress_timeout);
+  write_reg(s, REG_IRQ_ENABLE, 0xff);
+}
+
+void Env::start(bool check_build) {
+  // Reset with the harness quiet. Start high so the assertion of reset is an
+  // edge that the asynchronous reset logic sees before the first clock.
+  top->clk = 0;
+  top->s0_rst_n = 1;
+  top->s1_rst_n = 1;
+  top->eval();
+  for (int s = 0; s < SLICES_IN_TB; ++s) in_reset[s] = true;
+  for (int s = 0; s < SLICES_IN_TB; ++s) drive_slice(s);
+  top->eval();
+  run(8);
+  for (int s = 0; s < SLICES_IN_TB; ++s) {
+    in_reset[s] = false;
+    release_cycle[s] = tb_cycle;
+  }
+  for (int s = 0; s < SLICES_IN_TB; ++s) {
+    u32 id = read_reg(s, REG_ID);
+    if (id != (u32)REG_ID_VALUE) tb_fail("ID register reads " + std::to_string(id));
+    u32 build = read_reg(s, REG_BUILD);
+    sf_sets = 1 << ((build >> BUILD_SET_LOG2_LSB) & 0xf);
+    if (check_build) {
+      if (((build >> BUILD_MIRROR_BIT) & 1) != (cfg.mirror_en ? 1u : 0u)) tb_fail("BUILD.MIRROR does not match the build");
+      if (((build >> BUILD_AMO_BIT) & 1) != (cfg.amo_en ? 1u : 0u)) tb_fail("BUILD.AMO does not match the build");
+      if (((build >> BUILD_DCT_BIT) & 1) != (cfg.dct_en ? 1u : 0u)) tb_fail("BUILD.DCT does not match the build");
+      if (((build >> BUILD_TRACKERS_LSB) & 0xff) != (u32)TRACKERS) tb_fail("BUILD.TRACKERS is not 64");
+      if (sf_sets != cfg.sf_sets) tb_fail("BUILD.SET_LOG2 gives " + std::to_string(sf_sets) + " sets");
+    }
+    setup_registers(s);
+  }
+  for (int s = 0; s < SLICES_IN_TB; ++s)
+    wait_until([&] { return (read_reg(s, REG_STATUS) >> STATUS_INIT_DONE_BIT) & 1; }, 20000, "STATUS.INIT_DONE");
+}
+
+void Env::reset_slice(int s, int cycles, bool apb_in_first_cycle) {
+  tb_trace("reset of slice %d", s);
+  in_reset[s] = true;
+  fabric.reset_slice(s);
+  mem[s]->reset();
+  apb[s].ops.clear();
+  apb[s].phase = 0;
+  irq_busy[s] = false;
+  for (auto& agent : agents) agent->drop_slice(s);
+  ref.slice_reset(s, [this, s](u64 line) { return mem[s]->line_or_initial(line); });
+  ref.reset_errors(s);
+  run((u64)cycles);
+  in_reset[s] = false;
+  release_cycle[s] = tb_cycle;
+  if (apb_in_first_cycle) {
+    bool finished = false;
+    u64 started = tb_cycle;
+    apb_read(s, REG_ID, [&](u32 value, bool error) {
+      finished = true;
+      if (value != (u32)REG_ID_VALUE || error) tb_fail("APB read in the first cycle after reset failed");
+    });
+    wait_until([&] { return finished; }, 50, "first APB access after reset");
+    if (tb_cycle - started > 3) tb_fail("first APB access after reset took wait states");
+    cov.hit("reset.apb_first_cycle");
+  }
+  setup_registers(s);
+}
+
+bool Env::drain() {
+  for (auto& agent : agents) agent->generating = false;
+  if (!wait_until([&] {
+        for (auto& agent : agents)
+          if (!agent->idle()) return false;
+        return true;
+      },
+      (u64)cfg.request_bound * 2, "agents to finish their requests"))
+    return false;
+  // Flush every copy
+  if (!wait_until([&] {
+        bool empty = true;
+        for (auto& agent : agents) {
+          agent->flush_step();
+          if (!agent->cache_empty() || !agent->idle()) empty = false;
+        }
+        return empty;
+      },
+      100000, "agents to flush"))
+    return false;
+  if (!wait_until([&] { return all_idle(); }, 100000, "fabric and memory to drain")) return false;
+  for (int s = 0; s < SLICES_IN_TB; ++s) {
+    if (!wait_until([&] { return ((read_reg(s, REG_STATUS) >> STATUS_OPEN_TRACKERS_LSB) & 0x7f) == 0 && all_idle(); },
+                    100000, "trackers to close"))
+      return false;
+  }
+  run(50);
+  for (int s = 0; s < SLICES_IN_TB; ++s)
+    wait_until([&] { return apb[s].idle() && !irq_busy[s] && !irq_seen[s]; }, 5000, "interrupt service");
+  return !tb_failed();
+}
+
+void Env::finish_checks() {
+  if (tb_failed()) return;
+  for (int s = 0; s < SLICES_IN_TB; ++s) {
+    std::vector<u32> counts;
+    for (int code = 0; code < ERR_COUNTERS; ++code) counts.push_back(read_reg(s, (u32)(REG_ERR_COUNT_BASE + 4 * code)) & 0xffff);
+    ref.check_counts(s, counts);
+  }
+  ref.final_check([this](u64 line, LineData& data, bool poison[2]) {
+    return mem[home_slice_of(line)]->read_line(line, data, poison);
+  });
+}
+
+u64 Env::random_line(int slice, int set) {
+  u64 line = rng.next() & ((1ULL << 34) - 1);
+  if (set >= 0) line = (line & ~(u64)(sf_sets - 1)) | (u64)set;
+  int target = slice < 0 ? rng.range(0, 1) : slice;
+  // Bits 11:8 are above any test set index, so fixing the hash there keeps the set
+  int hash = home_slice_of(line) ^ target;
+  line ^= (u64)hash << 8;
+  return line;
+}
+
+u64 Env::line_in_set(int slice, int set, int index) {
+  u64 line = ((u64)(index + 1) << 12) | (u64)set;
+  int hash = home_slice_of(line) ^ slice;
+  line ^= (u64)hash << 8;
+  return line;
+}

@@ -1,0 +1,94 @@
+// Testbench environment: two slices, 32 agents, fabric, memories and APB
+#pragma once
+
+#include <memory>
+
+#include "agent.h"
+#include "axi_mem.h"
+#include "common.h"
+#include "coverage.h"
+#include "fabric.h"
+#include "refmodel.h"
+
+class Vtb_pair;
+class VerilatedContext;
+
+class Apb {
+ public:
+  struct Op {
+    bool write;
+    u32 addr;
+    u32 data;
+    std::function<void(u32, bool)> done;
+  };
+  std::deque<Op> ops;
+  int phase = 0;  // 0 idle, 1 setup, 2 access
+  bool idle() const { return ops.empty() && phase == 0; }
+};
+
+class Env {
+ public:
+  Env(const Config& config, VerilatedContext* context);
+  ~Env();
+
+  void step();
+  void run(u64 cycles);
+  bool wait_until(const std::function<bool()>& done, u64 limit, const std::string& what);
+
+  // Registers
+  void apb_read(int slice, u32 addr, std::function<void(u32, bool)> done);
+  void apb_write(int slice, u32 addr, u32 data, std::function<void(u32, bool)> done = nullptr);
+  u32 read_reg(int slice, u32 addr, bool* slverr = nullptr);
+  void write_reg(int slice, u32 addr, u32 data);
+
+  // Phases of a test
+  void start(bool check_build = true);
+  void setup_registers(int slice);
+  void reset_slice(int slice, int cycles, bool apb_in_first_cycle);
+  bool drain();
+  void finish_checks();
+  bool all_idle() const;
+
+  // Addresses homed at a slice (or either slice when slice < 0)
+  u64 random_line(int slice, int set = -1);
+  u64 line_in_set(int slice, int set, int index);
+
+  Config cfg;
+  Rng rng;
+  RefModel ref;
+  Coverage cov;
+  Fabric fabric;
+  std::vector<std::unique_ptr<Agent>> agents;
+  std::unique_ptr<AxiMem> mem[SLICES_IN_TB];
+  Apb apb[SLICES_IN_TB];
+  int sf_sets = 0;
+  std::vector<u64> pool;
+
+  // Port monitors
+  std::function<void(int slice, int channel, const Flit& flit)> on_slice_out;
+  std::function<void(int slice, int channel, const Flit& flit)> on_slice_in;
+  u64 dat_grants_out[SLICES_IN_TB] = {};
+
+ private:
+  void drive_slice(int slice);
+  void sample_slice(int slice);
+  void commit_slice(int slice);
+  void service_irq(int slice);
+  void drain_log(int slice, u32 status);
+  void observe_out(int slice, int channel, const Flit& flit);
+
+  Vtb_pair* top;
+  VerilatedContext* ctx;
+  bool in_reset[SLICES_IN_TB] = {true, true};
+  u64 release_cycle[SLICES_IN_TB] = {};
+  bool irq_busy[SLICES_IN_TB] = {};
+  bool irq_seen[SLICES_IN_TB] = {};
+  AxiMem::Drive mem_drive[SLICES_IN_TB];
+  AxiMem::Sample mem_sample[SLICES_IN_TB];
+  bool apb_ready[SLICES_IN_TB] = {};
+  u32 apb_rdata[SLICES_IN_TB] = {};
+  bool apb_err[SLICES_IN_TB] = {};
+  std::map<u64, int> open_at_home;
+  void count_request(int slice, const Flit& flit);
+  void count_answer(int channel, const Flit& flit);
+};

@@ -1,0 +1,63 @@
+// Mesh model: per (source, destination, channel) order, random delay, credits at slice ports
+#pragma once
+
+#include "common.h"
+
+class Fabric {
+ public:
+  struct Message {
+    u64 ready;
+    u64 sent;
+    Flit flit;
+  };
+  struct Queue {
+    int src, dst, channel;
+    u64 last_ready = 0;
+    std::deque<Message> messages;
+  };
+  // What a slice port sees in one cycle
+  struct SliceDrive {
+    bool valid[CHANNELS] = {};
+    Flit flit[CHANNELS];
+    bool out_credit[CHANNELS] = {};
+  };
+  using AgentSink = std::function<bool(int agent, int channel, const Flit& flit)>;
+  using Observer = std::function<void(int src, int dst, int channel, const Flit& flit)>;
+
+  Fabric(const Config& config, Rng& rng);
+
+  void send(int src, int dst, int channel, const Flit& flit);
+  void hold(int src, int dst, int channel, bool on);
+  void hold_credits(int slice, int channel, bool on);
+  bool empty() const;
+  size_t in_flight() const;
+
+  // Per cycle, before the clock edge
+  SliceDrive drive_slice(int slice, bool in_reset, u64 cycles_out_of_reset);
+  // Per cycle, values sampled before the edge
+  void slice_sent(int slice, int channel, const Flit& flit);
+  void slice_credit(int slice, int channel);
+  void deliver_agents(const AgentSink& sink);
+  void reset_slice(int slice);
+
+  Observer on_deliver_slice;  // flit entering a slice port
+  int out_depth;
+  int out_credit_delay;
+  u64 delivered[CHANNELS] = {};
+
+ private:
+  Queue& queue(int src, int dst, int channel);
+  u64 delay();
+
+  const Config& cfg;
+  Rng& rng;
+  std::map<u32, Queue> queues;
+  std::vector<Queue*> by_dst[NODES][CHANNELS];
+  std::set<u32> held;
+  bool credit_held[SLICES_IN_TB][CHANNELS] = {};
+  int in_credits[SLICES_IN_TB][CHANNELS] = {};
+  int out_to_return[SLICES_IN_TB][CHANNELS] = {};
+  int out_outstanding[SLICES_IN_TB][CHANNELS] = {};
+  std::multiset<u64> out_release[SLICES_IN_TB][CHANNELS];
+  bool out_initial_pending[SLICES_IN_TB] = {true, true};
+};

@@ -1,0 +1,246 @@
+#include "refmodel.h"
+
+#include <algorithm>
+
+RefModel::RefModel(const Config& config) : cfg(config) {}
+
+RefModel::LineRecord& RefModel::record(u64 line) {
+  auto found = lines.find(line);
+  if (found != lines.end()) return found->second;
+  LineRecord& created = lines[line];
+  created.golden = initial_line(line);
+  created.history.push_back({0, created.golden});
+  touched.insert(line);
+  return created;
+}
+
+void RefModel::commit(u64 line, LineData data) {
+  LineRecord& entry = record(line);
+  entry.golden = data;
+  entry.history.push_back({tb_cycle, data});
+  // Old versions matter only to IO reads still open
+  if (entry.history.size() > 64) entry.history.erase(entry.history.begin(), entry.history.begin() + 32);
+}
+
+bool RefModel::match(const LineData& expected, const LineData& seen, const bool poison[2]) const {
+  for (int i = 0; i < LINE_BYTES; ++i) {
+    if (poison[i / BEAT_BYTES_TB]) continue;
+    if (expected.b[i] != seen.b[i]) return false;
+  }
+  return true;
+}
+
+static LineData apply_write(const LineData& base, const RefModel::PendingWrite& write) {
+  LineData out = base;
+  for (int i = 0; i < LINE_BYTES; ++i)
+    if ((write.mask >> i) & 1) out.b[i] = write.data.b[i];
+  return out;
+}
+
+// Find an order of the open IO writes that explains the value seen, and commit
+// the writes that it needs. bases[0] is the present value.
+bool RefModel::resolve(u64 line, const std::vector<LineData>& bases, const LineData& seen, const bool poison[2]) {
+  LineRecord& entry = record(line);
+  for (const LineData& base : bases)
+    if (match(base, seen, poison)) return true;
+
+  std::vector<int> order(entry.pending.size());
+  for (size_t i = 0; i < order.size(); ++i) order[i] = (int)i;
+  size_t count = order.size();
+  if (count == 0 || count > 5) return false;
+  // Every ordered subset, smallest first, on top of the present value
+  for (size_t size = 1; size <= count; ++size) {
+    std::vector<bool> pick(count, false);
+    std::fill(pick.begin(), pick.begin() + size, true);
+    do {
+      std::vector<int> chosen;
+      for (size_t i = 0; i < count; ++i)
+        if (pick[i]) chosen.push_back((int)i);
+      do {
+        LineData value = bases[0];
+        for (int index : chosen) value = apply_write(value, entry.pending[index]);
+        if (match(value, seen, poison)) {
+          for (int index : chosen) commit(line, apply_write(entry.golden, entry.pending[index]));
+          std::vector<PendingWrite> rest;
+          for (size_t i = 0; i < count; ++i)
+            if (!pick[i]) rest.push_back(entry.pending[i]);
+          entry.pending = rest;
+          return true;
+        }
+      } while (std::next_permutation(chosen.begin(), chosen.end()));
+    } while (std::prev_permutation(pick.begin(), pick.end()));
+  }
+  return false;
+}
+
+void RefModel::on_store(int agent, u64 line, int offset, u64 value) {
+  LineRecord& entry = record(line);
+  if (entry.holder[agent] != ST_M && entry.holder[agent] != ST_E) {
+    char text[160];
+    snprintf(text, sizeof text, "agent %d stored to line 0x%llx in state %s", agent, (unsigned long long)line,
+             state_name(entry.holder[agent]));
+    tb_fail(text);
+  }
+  LineData next = entry.golden;
+  for (int i = 0; i < 8; ++i) next.b[offset + i] = (u8)(value >> (8 * i));
+  commit(line, next);
+}
+
+void RefModel::check_load(int agent, u64 line, int offset, u64 value) {
+  LineRecord& entry = record(line);
+  u64 expected = 0;
+  for (int i = 0; i < 8; ++i) expected |= (u64)entry.golden.b[offset + i] << (8 * i);
+  loads_checked++;
+  if (expected != value) {
+    char text[200];
+    snprintf(text, sizeof text, "agent %d load line 0x%llx offset %d: expected 0x%016llx, seen 0x%016llx", agent,
+             (unsigned long long)line, offset, (unsigned long long)expected, (unsigned long long)value);
+    tb_fail(text);
+  }
+}
+
+void RefModel::check_install(int agent, u64 line, const LineData& data, const bool poison[2], const char* what) {
+  installs_checked++;
+  if (poison[0] || poison[1]) poisoned_seen++;
+  LineRecord& entry = record(line);
+  if (resolve(line, {entry.golden}, data, poison)) return;
+  char text[400];
+  snprintf(text, sizeof text, "agent %d %s line 0x%llx: expected %s, seen %s (poison %d%d, %zu IO writes open)", agent,
+           what, (unsigned long long)line, hex_line(entry.golden).c_str(), hex_line(data).c_str(), poison[0],
+           poison[1], entry.pending.size());
+  tb_fail(text);
+}
+
+void RefModel::check_io_read(int agent, u64 line, u64 issued, const LineData& data, const bool poison[2]) {
+  io_reads_checked++;
+  if (poison[0] || poison[1]) poisoned_seen++;
+  LineRecord& entry = record(line);
+  // Legal: the value at issue, any value made while the read was open, or an open IO write
+  std::vector<LineData> bases{entry.golden};
+  for (size_t i = 0; i < entry.history.size(); ++i) {
+    bool current_at_issue = i + 1 == entry.history.size() || entry.history[i + 1].cycle > issued;
+    if (entry.history[i].cycle >= issued || current_at_issue) bases.push_back(entry.history[i].data);
+  }
+  if (resolve(line, bases, data, poison)) return;
+  char text[400];
+  snprintf(text, sizeof text, "agent %d IO read line 0x%llx: latest %s, seen %s", agent, (unsigned long long)line,
+           hex_line(entry.golden).c_str(), hex_line(data).c_str());
+  tb_fail(text);
+}
+
+LineData RefModel::io_write_pattern(u64 line) {
+  LineRecord& entry = record(line);
+  u8 tag = entry.io_tag++;
+  LineData pattern;
+  for (int i = 0; i < LINE_BYTES; ++i) pattern.b[i] = (u8)(0x80 | ((tag * 7 + i) & 0x7f));
+  return pattern;
+}
+
+void RefModel::io_write_issued(int agent, int txn, u64 line, u64 mask, const LineData& data) {
+  record(line).pending.push_back({agent, txn, mask, data, tb_cycle});
+}
+
+void RefModel::io_write_done(int agent, int txn, u64 line) {
+  LineRecord& entry = record(line);
+  for (size_t i = 0; i < entry.pending.size(); ++i) {
+    if (entry.pending[i].agent != agent || entry.pending[i].txn != txn) continue;
+    // Not seen by anyone yet, so it takes effect now
+    PendingWrite write = entry.pending[i];
+    entry.pending.erase(entry.pending.begin() + (long)i);
+    commit(line, apply_write(entry.golden, write));
+    return;
+  }
+}
+
+void RefModel::on_state(int agent, u64 line, int state) {
+  LineRecord& entry = record(line);
+  entry.holder[agent] = (u8)state;
+  int writers = 0;
+  int readers = 0;
+  for (int a = 0; a < AGENTS; ++a) {
+    if (entry.holder[a] == ST_E || entry.holder[a] == ST_M) writers++;
+    if (entry.holder[a] == ST_S) readers++;
+  }
+  if (writers > 1 || (writers == 1 && readers > 0)) {
+    std::string holders;
+    for (int a = 0; a < AGENTS; ++a)
+      if (entry.holder[a] != ST_I) holders += " " + std::to_string(a) + ":" + state_name(entry.holder[a]);
+    char text[300];
+    snprintf(text, sizeof text, "line 0x%llx has %d writers and %d readers after agent %d went %s; holders%s",
+             (unsigned long long)line, writers, readers, agent, state_name(state), holders.c_str());
+    tb_fail(text);
+  }
+}
+
+void RefModel::expect_error(int slice, int code, long min_add, long max_add) {
+  errors[slice][code].min += min_add;
+  errors[slice][code].max += max_add;
+}
+
+void RefModel::on_log_entry(int slice, int code, int node, int id, u64 addr) {
+  tb_trace("slice %d log code %d node %d id %d addr 0x%llx", slice, code, node, id, (unsigned long long)addr);
+  if (code <= 0 || code >= 64) {
+    tb_fail("error log entry with code " + std::to_string(code));
+    return;
+  }
+  ErrorExpect& expect = errors[slice][code];
+  expect.logged++;
+  if (expect.logged > expect.max) {
+    char text[200];
+    snprintf(text, sizeof text, "slice %d logged unexpected error code %d (node %d, id %d, addr 0x%llx)", slice, code,
+             node, id, (unsigned long long)addr);
+    tb_fail(text);
+  }
+}
+
+void RefModel::check_counts(int slice, const std::vector<u32>& counts) {
+  for (int code = 0; code < (int)counts.size(); ++code) {
+    const ErrorExpect& expect = errors[slice][code];
+    long seen = counts[code];
+    if (seen < expect.min || seen > expect.max) {
+      char text[200];
+      snprintf(text, sizeof text, "slice %d ERR_COUNT[%d] is %ld, expected %ld to %ld", slice, code, seen, expect.min,
+               expect.max);
+      tb_fail(text);
+      return;
+    }
+  }
+}
+
+void RefModel::slice_reset(int slice, const std::function<LineData(u64)>& memory_line) {
+  for (auto& entry : lines) {
+    if (home_slice_of(entry.first) != slice) continue;
+    LineRecord& line = entry.second;
+    line.pending.clear();
+    line.holder.fill(ST_I);
+    line.golden = memory_line(entry.first);
+    line.history.clear();
+    line.history.push_back({tb_cycle, line.golden});
+  }
+}
+
+void RefModel::final_check(const std::function<bool(u64, LineData&, bool[2])>& memory_line) {
+  for (auto& entry : lines) {
+    LineRecord& line = entry.second;
+    for (int a = 0; a < AGENTS; ++a) {
+      if (line.holder[a] != ST_I) {
+        tb_fail("agent " + std::to_string(a) + " still holds a line after the drain");
+        return;
+      }
+    }
+    if (!line.pending.empty()) {
+      tb_fail("IO write still open after the drain");
+      return;
+    }
+    LineData memory;
+    bool poison[2] = {false, false};
+    if (!memory_line(entry.first, memory, poison)) continue;
+    if (!match(line.golden, memory, poison)) {
+      char text[400];
+      snprintf(text, sizeof text, "memory line 0x%llx after drain: expected %s, seen %s",
+               (unsigned long long)entry.first, hex_line(line.golden).c_str(), hex_line(memory).c_str());
+      tb_fail(text);
+      return;
+    }
+  }
+}

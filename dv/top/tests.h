@@ -1,0 +1,6 @@
+// Test table of the top-level testbench
+#pragma once
+
+#include "env.h"
+
+const std::map<std::string, std::function<void(Env&)>>& test_table();
