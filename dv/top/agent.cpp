@@ -186,7 +186,9 @@ bool Agent::start(int op, u64 line, int offset, u64 value, u64 mask) {
       request.addr = (line << LINE_OFS_W) + (u64)(offset & ~7);
       request.amo_op = (int)mask;
       request.opa = value;
+      request.opb = value ^ 0x5a5a5a5a5a5a5a5aULL;
       if (!cfg.amo_en) request.expect_error = RSP_ERR_DISABLED;
+      else ref.amo_issued(id, txn, line, offset, (int)mask, request.opa, request.opb);
       break;
     default:
       return false;
@@ -484,6 +486,7 @@ void Agent::response(const Flit& flit) {
       return;
     case RSP_AMO_RESP:
       if (request.opcode != REQ_AMO) tb_fail("AMO response for a request that is not AMO");
+      ref.amo_done(id, txn, line, flit.get(RSP_VALUE_LSB, WORD_W), flit.bit(RSP_POISON_LSB));
       finish(request);
       return;
     case RSP_ERR_RESP: {
@@ -527,7 +530,10 @@ void Agent::random_op() {
   if (roll < cfg.evict_rate) {
     done = start(OP_EVICT, line);
   } else if (roll < cfg.evict_rate + cfg.io_rate) {
-    if (rng.range(0, 1)) {
+    int kind = rng.range(0, cfg.amo_en ? 2 : 1);
+    if (kind == 2) {
+      done = start(OP_AMO, line, offset, rng.next() & 0xffff, (u64)rng.range(0, 9));
+    } else if (kind == 1) {
       done = start(OP_RDIO, line);
     } else {
       u64 mask = rng.range(0, 2) == 0 ? ~0ULL : rng.next();

@@ -30,8 +30,35 @@ bool RefModel::match(const LineData& expected, const LineData& seen, const bool 
   return true;
 }
 
+static u64 word_at(const LineData& data, int offset) {
+  u64 value = 0;
+  for (int i = 0; i < 8; ++i) value |= (u64)data.b[offset + i] << (8 * i);
+  return value;
+}
+
+static u64 amo_result(int op, u64 old, u64 a, u64 b) {
+  switch (op) {
+    case AMO_ADD: return old + a;
+    case AMO_AND: return old & a;
+    case AMO_OR: return old | a;
+    case AMO_XOR: return old ^ a;
+    case AMO_SWAP: return a;
+    case AMO_CAS: return old == a ? b : old;
+    case AMO_SMIN: return (int64_t)old < (int64_t)a ? old : a;
+    case AMO_SMAX: return (int64_t)old > (int64_t)a ? old : a;
+    case AMO_UMIN: return old < a ? old : a;
+    case AMO_UMAX: return old > a ? old : a;
+    default: return old;
+  }
+}
+
 static LineData apply_write(const LineData& base, const RefModel::PendingWrite& write) {
   LineData out = base;
+  if (write.amo) {
+    u64 next = amo_result(write.amo_op, word_at(base, write.offset), write.opa, write.opb);
+    for (int i = 0; i < 8; ++i) out.b[write.offset + i] = (u8)(next >> (8 * i));
+    return out;
+  }
   for (int i = 0; i < LINE_BYTES; ++i)
     if ((write.mask >> i) & 1) out.b[i] = write.data.b[i];
   return out;
@@ -60,7 +87,11 @@ bool RefModel::resolve(u64 line, const std::vector<LineData>& bases, const LineD
         LineData value = bases[0];
         for (int index : chosen) value = apply_write(value, entry.pending[index]);
         if (match(value, seen, poison)) {
-          for (int index : chosen) commit(line, apply_write(entry.golden, entry.pending[index]));
+          for (int index : chosen) {
+            const PendingWrite& write = entry.pending[(size_t)index];
+            if (write.amo) amo_old[{write.agent, write.txn}] = word_at(entry.golden, write.offset);
+            commit(line, apply_write(entry.golden, write));
+          }
           std::vector<PendingWrite> rest;
           for (size_t i = 0; i < count; ++i)
             if (!pick[i]) rest.push_back(entry.pending[i]);
@@ -149,6 +180,44 @@ void RefModel::io_write_done(int agent, int txn, u64 line) {
     entry.pending.erase(entry.pending.begin() + (long)i);
     commit(line, apply_write(entry.golden, write));
     return;
+  }
+}
+
+void RefModel::amo_issued(int agent, int txn, u64 line, int offset, int op, u64 opa, u64 opb) {
+  PendingWrite write{agent, txn, 0, LineData(), tb_cycle};
+  write.amo = true;
+  write.amo_op = op;
+  write.offset = offset & ~7;
+  write.opa = opa;
+  write.opb = opb;
+  record(line).pending.push_back(write);
+}
+
+void RefModel::amo_done(int agent, int txn, u64 line, u64 old_value, bool poisoned) {
+  LineRecord& entry = record(line);
+  u64 expected = 0;
+  bool known = false;
+  auto seen = amo_old.find({agent, txn});
+  if (seen != amo_old.end()) {
+    expected = seen->second;
+    known = true;
+    amo_old.erase(seen);
+  }
+  for (size_t i = 0; i < entry.pending.size() && !known; ++i) {
+    if (entry.pending[i].agent != agent || entry.pending[i].txn != txn) continue;
+    PendingWrite write = entry.pending[i];
+    entry.pending.erase(entry.pending.begin() + (long)i);
+    expected = word_at(entry.golden, write.offset);
+    known = true;
+    // A poisoned word is left alone
+    if (!poisoned) commit(line, apply_write(entry.golden, write));
+  }
+  if (poisoned) return;
+  if (!known || expected != old_value) {
+    char text[200];
+    snprintf(text, sizeof text, "agent %d AMO line 0x%llx: old value expected 0x%016llx, seen 0x%016llx", agent,
+             (unsigned long long)line, (unsigned long long)expected, (unsigned long long)old_value);
+    tb_fail(text);
   }
 }
 

@@ -5,12 +5,18 @@
 
 class RefModel {
  public:
+  // An IO write or an AMO, performed at home at a point the model learns later
   struct PendingWrite {
     int agent;
     int txn;
     u64 mask;
     LineData data;
     u64 issued;
+    bool amo = false;
+    int amo_op = 0;
+    int offset = 0;
+    u64 opa = 0;
+    u64 opb = 0;
   };
   struct Version {
     u64 cycle;
@@ -39,6 +45,8 @@ class RefModel {
   void check_io_read(int agent, u64 line, u64 issued, const LineData& data, const bool poison[2]);
   void io_write_issued(int agent, int txn, u64 line, u64 mask, const LineData& data);
   void io_write_done(int agent, int txn, u64 line);
+  void amo_issued(int agent, int txn, u64 line, int offset, int op, u64 opa, u64 opb);
+  void amo_done(int agent, int txn, u64 line, u64 old_value, bool poisoned);
   LineData io_write_pattern(u64 line);
   const LineData& golden(u64 line) { return record(line).golden; }
 
@@ -86,5 +94,6 @@ class RefModel {
 
   const Config& cfg;
   std::map<u64, LineRecord> lines;
+  std::map<std::pair<int, int>, u64> amo_old;  // (agent, txn) -> old word at the point it took effect
   ErrorExpect errors[SLICES_IN_TB][64];
 };
