@@ -110,8 +110,10 @@ void Agent::send_request(Request& request) {
   Flit flit;
   flit.set(REQ_OPC_LSB, REQ_OPC_W, (u64)request.opcode);
   flit.set(REQ_SRC_LSB, NODE_W, (u64)id);
-  flit.set(REQ_TGT_LSB, NODE_W, (u64)slice_node(request.home));
+  int target = request.target >= 0 ? request.target : request.home;
+  flit.set(REQ_TGT_LSB, NODE_W, (u64)slice_node(target));
   flit.set(REQ_TXN_LSB, TXN_W, (u64)request.txn);
+  if (request.stray_bit >= 0) flit.set(request.stray_bit, 1, 1);
   flit.set(REQ_ADDR_LSB, ADDR_W, request.addr);
   if (request.rsv >= 0) {
     flit.set(REQ_RESEND_LSB, 1, 1);
@@ -124,7 +126,7 @@ void Agent::send_request(Request& request) {
     if (request.amo_op == AMO_CAS) flit.set(REQ_OPB_LSB, WORD_W, request.opb);
   }
   request.sent = tb_cycle;
-  send(slice_node(request.home), CH_REQ, flit);
+  send(slice_node(target), CH_REQ, flit);
   tb_trace("agent %d sends opc %d txn %d line 0x%llx%s", id, request.opcode, request.txn,
            (unsigned long long)request.line, request.rsv >= 0 ? " (resend)" : "");
 }
@@ -207,6 +209,27 @@ bool Agent::start(int op, u64 line, int offset, u64 value, u64 mask) {
   return true;
 }
 
+bool Agent::start_faulty(int opcode, u64 line, int target_slice, int expect_error, int stray_bit) {
+  if (busy_lines.count(line) || open_at[target_slice] >= cfg.max_open + 1) return false;
+  int txn = free_txn();
+  if (txn < 0) return false;
+  Request request;
+  request.txn = txn;
+  request.opcode = opcode;
+  request.home = target_slice;
+  request.target = target_slice;
+  request.line = line;
+  request.addr = line << LINE_OFS_W;
+  request.expect_error = expect_error;
+  request.stray_bit = stray_bit;
+  request.first_sent = tb_cycle;
+  open[txn] = request;
+  busy_lines.insert(line);
+  open_at[target_slice]++;
+  send_request(open[txn]);
+  return true;
+}
+
 void Agent::do_load(u64 line, int offset) {
   CacheLine& entry = cache[line];
   if (entry.poison[offset / BEAT_BYTES_TB]) {
@@ -231,8 +254,11 @@ void Agent::do_store(u64 line, int offset, u64 value) {
   ref.on_store(id, line, offset, value);
 }
 
-void Agent::finish(Request& request) {
+void Agent::finish(Request& request, bool error_answer) {
   Request done = request;
+  if (done.expect_error && !error_answer)
+    tb_fail("agent " + std::to_string(id) + " expected ERR_RESP " + std::to_string(done.expect_error) +
+            " for opcode " + std::to_string(done.opcode) + " and got another answer");
   open.erase(done.txn);
   busy_lines.erase(done.line);
   open_at[done.home]--;
@@ -496,8 +522,10 @@ void Agent::response(const Flit& flit) {
                 std::to_string(request.opcode));
         return;
       }
+      if (code == RSP_ERR_WRONG_HOME && flit.get(RSP_NODE_LSB, NODE_W) != (u64)slice_node(home_slice_of(line)))
+        tb_fail("WRONG_HOME error response names node " + std::to_string(flit.get(RSP_NODE_LSB, NODE_W)));
       cov.hit("port.err_resp_expected");
-      finish(request);
+      finish(request, true);
       return;
     }
     default:

@@ -42,6 +42,8 @@ class Agent {
     int offset = 0;
     u64 value = 0;
     int expect_error = 0;
+    int target = -1;
+    int stray_bit = -1;
   };
 
   Agent(int id, const Config& config, Fabric& fabric, RefModel& ref, Coverage& cov, u64 seed);
@@ -51,6 +53,8 @@ class Agent {
 
   // Directed use
   bool start(int op, u64 line, int offset = 0, u64 value = 0, u64 mask = 0);
+  // A request outside the agent rules, answered with an error response
+  bool start_faulty(int opcode, u64 line, int target_slice, int expect_error, int stray_bit);
   bool idle() const { return open.empty() && resends_pending() == 0; }
   int state(u64 line) const;
   bool has_line(u64 line) const { return cache.count(line) != 0; }
@@ -89,7 +93,7 @@ class Agent {
   void set_state(u64 line, int state);
   void send(int dst, int channel, const Flit& flit);
   void send_request(Request& request);
-  void finish(Request& request);
+  void finish(Request& request, bool error_answer = false);
   void perform(Request& request);
   void do_load(u64 line, int offset);
   void do_store(u64 line, int offset, u64 value);

@@ -36,7 +36,7 @@ def run_one(name, args, options):
     log_path = os.path.join(options.out, "logs", name + ".log")
     command = [binary, "+name=" + name, "+verilator+rand+reset+2", "+verilator+seed+" + seed] + args
     if options.coverage:
-        command.append("+verilator+coverage+file+" + os.path.join(options.out, "cov", name + ".dat"))
+        command.append("+verilator+coverage+file+" + os.path.join(options.out, "covdata", name + ".dat"))
     with open(log_path, "w") as log:
         log.write("$ " + " ".join(shlex.quote(c) for c in command) + "\n")
         log.flush()
@@ -75,8 +75,14 @@ def main():
     options = parser.parse_args()
     os.makedirs(os.path.join(options.out, "logs"), exist_ok=True)
     if options.coverage:
-        os.makedirs(os.path.join(options.out, "cov"), exist_ok=True)
+        os.makedirs(os.path.join(options.out, "covdata"), exist_ok=True)
     tests = [t for t in read_tests(options.tests) if not options.only or t[0] in options.only]
+    if options.binary_dir:
+        # One binary serves only the tests of the default build
+        other = [t for t in tests if any(a.startswith("+build=") and a != "+build=min64" for a in t[1])]
+        for name, _ in other:
+            print("not run with %s: %s needs another build" % (options.binary_dir, name))
+        tests = [t for t in tests if t not in other]
     failed = 0
     with concurrent.futures.ThreadPoolExecutor(options.jobs) as pool:
         for name, verdict, reason in pool.map(lambda t: run_one(t[0], t[1], options), tests):

@@ -4,6 +4,9 @@
 #include "Vtb_pair.h"
 #include "tests.h"
 #include "verilated.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
 
 // Assertion failures end the test through the failure path instead of aborting
 void vl_stop(const char* filename, int linenum, const char* hier) {
@@ -40,6 +43,9 @@ int main(int argc, char** argv) {
            (unsigned long long)env.ref.installs_checked, (unsigned long long)env.ref.io_reads_checked,
            (unsigned long long)tb_cycle);
   }
+#if VM_COVERAGE
+  context->coveragep()->write();
+#endif
   if (tb_failed()) {
     printf("TEST FAILED %s: %s\n", name.c_str(), tb_failure().c_str());
     return 1;

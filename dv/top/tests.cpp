@@ -369,6 +369,31 @@ void test_amo_disabled(Env& env) {
   env.cov.require("port.err_resp_expected");
 }
 
+// Requests that break a request check: wrong home, a reserved bit, a ninth open request
+void test_bad_requests(Env& env) {
+  u64 line = env.random_line(1);
+  env.ref.expect_error(0, ERR_REQ_WRONG_SLICE, 1, 1);
+  env.wait_until([&] { return env.agents[0]->start_faulty(REQ_RD_SHARED, line, 0, RSP_ERR_WRONG_HOME, -1); }, 1000,
+                 "faulty request");
+  env.ref.expect_error(1, ERR_REQ_MALFORMED, 1, 1);
+  env.wait_until([&] { return env.agents[1]->start_faulty(REQ_RD_SHARED, line, 1, RSP_ERR_MALFORMED, 270); }, 1000,
+                 "faulty request");
+  settle(env);
+  // Eight reads held open by slow memory, then a ninth
+  env.mem[0]->latency = 3000;
+  for (int i = 0; i < MAX_OPEN_PER_AGENT; ++i) issue(env, 2, OP_LOAD, env.random_line(0));
+  env.run(200);
+  env.ref.expect_error(0, ERR_REQ_TOO_MANY, 1, 1);
+  env.wait_until([&] { return env.agents[2]->start_faulty(REQ_RD_SHARED, env.random_line(0), 0, RSP_ERR_TOO_MANY, -1); },
+                 1000, "faulty request");
+  env.run(500);
+  env.mem[0]->latency = env.cfg.mem_latency;
+  settle(env, 20000);
+  env.run(300);
+  env.cov.require("port.err_resp_expected");
+  env.cov.require("errlog.code" + std::to_string(ERR_REQ_WRONG_SLICE));
+}
+
 void test_random(Env& env) {
   start_random(env, env.cfg.only_slice);
   wait_random(env);
@@ -478,6 +503,7 @@ const std::map<std::string, std::function<void(Env&)>>& test_table() {
       {"ecc_double_excl", [](Env& env) { test_ecc(env, true); }},
       {"ecc_single", [](Env& env) { test_ecc(env, false); }},
       {"amo_disabled", test_amo_disabled},
+      {"bad_requests", test_bad_requests},
       {"random", test_random},
       {"reset_traffic", test_reset_traffic},
       {"first_cycle", test_first_cycle},

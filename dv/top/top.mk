@@ -48,3 +48,4 @@ top-cov: $(TOP_OUT)/gen/sch_defs.h
 	  $(TOP_DUT) $(TOP_CHECKERS) $(TOP_SV) $(TOP_CXX_PATHS) > $(TOP_OUT)/cov.log 2>&1 || { tail -40 $(TOP_OUT)/cov.log; exit 1; }
 	python3 $(TOP_TB_DIR)/run_top.py --tests $(TOP_TB_DIR)/tests.txt --out $(TOP_OUT) --jobs $(TOP_TEST_JOBS) \
 	  --binary-dir $(TOP_OUT)/cov --coverage
+	verilator_coverage --write $(TOP_OUT)/top_coverage.dat --write-info $(TOP_OUT)/top_coverage.info $(TOP_OUT)/covdata/*.dat
