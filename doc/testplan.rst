@@ -171,8 +171,9 @@ beyond the upper bound and on an ``ERR_COUNT`` outside the bounds at the end.
        poisoned beat, at most one per poisoned memory beat
    * - ``SF_CORRECTED``, ``SF_UNCORRECTABLE``
      - One to four after an ``ECC_INJECT`` of one or two bits
-   * - ``REQ_MALFORMED``
-     - Exactly one per AMO sent to a build without atomics
+   * - ``REQ_MALFORMED``, ``REQ_WRONG_SLICE``, ``REQ_TOO_MANY``
+     - Exactly one per request that a test sends against that check (an AMO to
+       a build without atomics counts as malformed)
    * - any other
      - None
 
@@ -263,6 +264,11 @@ Tests
      - An AMO to a build without atomics is answered ERR_RESP ``DISABLED`` and
        logged as ``REQ_MALFORMED``.
      - ``port.err_resp_expected``
+   * - ``bad_requests``
+     - A request sent to the wrong slice (ERR_RESP ``WRONG_HOME`` naming the
+       real home), one with a reserved bit set (``MALFORMED``), and a ninth
+       request while eight are held open by slow memory (``TOO_MANY``).
+     - ``port.err_resp_expected``, ``errlog.code2``
    * - ``random_*``
      - Random loads, stores, evictions, RdIO and WrIO from 32 agents on fixed
        seeds: a 64-line pool, a hot 8-line pool, heavy backpressure on every
