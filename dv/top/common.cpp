@@ -135,6 +135,7 @@ void Config::parse(int argc, char** argv) {
   flag("mirror_en", mirror_en);
   flag("amo_en", amo_en);
   flag("dct_en", dct_en);
+  flag("mirror_on", mirror_on);
   flag("trace", trace);
   number("trace_depth", trace_depth);
   flag("cov", verbose_cov);

@@ -118,6 +118,7 @@ struct Config {
   bool mirror_en = false;
   bool amo_en = false;
   bool dct_en = false;
+  bool mirror_on = false;
   bool trace = false;
   int trace_depth = 40;
   bool verbose_cov = false;

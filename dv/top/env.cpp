@@ -412,6 +412,9 @@ void Env::start(bool check_build) {
   }
   for (int s = 0; s < SLICES_IN_TB; ++s)
     wait_until([&] { return (read_reg(s, REG_STATUS) >> STATUS_INIT_DONE_BIT) & 1; }, 20000, "STATUS.INIT_DONE");
+  // Both copies start identical because unwritten memory is a function of the line address
+  if (cfg.mirror_on)
+    for (int s = 0; s < SLICES_IN_TB; ++s) write_reg(s, REG_CTRL, 1u << CTRL_MIRROR_ON_BIT);
 }
 
 void Env::reset_slice(int s, int cycles, bool apb_in_first_cycle) {
@@ -484,6 +487,19 @@ void Env::finish_checks() {
   ref.final_check([this](u64 line, LineData& data, bool poison[2]) {
     return mem[home_slice_of(line)]->read_line(line, data, poison);
   });
+  // No line is Exclusive after the drain, so every mirror copy equals its home copy
+  if (!cfg.mirror_on || tb_failed()) return;
+  for (u64 line : ref.touched) {
+    int home = home_slice_of(line);
+    LineData home_copy, mirror_copy;
+    bool home_poison[2], mirror_poison[2];
+    mem[home]->read_line(line, home_copy, home_poison);
+    mem[1 - home]->read_line(line | (1ULL << LINE_ADDR_W), mirror_copy, mirror_poison);
+    if (home_copy != mirror_copy && !home_poison[0] && !home_poison[1]) {
+      tb_fail("mirror copy of line 0x" + std::to_string(line) + " differs from its home copy after the drain");
+      return;
+    }
+  }
 }
 
 u64 Env::random_line(int slice, int set) {

@@ -3,8 +3,8 @@
 BUILD ?= build
 TOP_TB_DIR := dv/top
 TOP_OUT := $(BUILD)/top
-TOP_FILELIST ?= rtl/sch_minimal.f
-TOP_DUT ?= -f $(TOP_FILELIST)
+TOP_DUT_minimal ?= -f rtl/sch_minimal.f
+TOP_DUT_default ?= -f rtl/sch_default.f
 TOP_CHECKERS ?= $(wildcard dv/checkers/*.sv)
 TOP_JOBS ?= 2
 TOP_TEST_JOBS ?= 2
@@ -14,10 +14,12 @@ TOP_CXX_PATHS := $(abspath $(addprefix $(TOP_TB_DIR)/,$(TOP_CXX)))
 TOP_SV := $(TOP_TB_DIR)/tb_pair.sv $(TOP_TB_DIR)/sch_top_if_chk.sv
 TOP_INCLUDES := rtl/include/sch_params.vh rtl/include/sch_msg.vh rtl/include/sch_dir.vh rtl/include/sch_regs.vh
 
-# Minimal build at regression SF size, and a larger SF for the throughput test
-TOP_BUILDS := min64 min256
+# Minimal build at regression SF size, and a larger SF for the throughput test.
+# def64 is the default build (mirroring, atomics, direct transfer) for later lists.
+TOP_BUILDS ?= min64 min256
 TOP_PARAMS_min64 := -GMIRROR_EN=0 -GAMO_EN=0 -GDCT_EN=0 -GSF_SETS=64
 TOP_PARAMS_min256 := -GMIRROR_EN=0 -GAMO_EN=0 -GDCT_EN=0 -GSF_SETS=256
+TOP_PARAMS_def64 := -GMIRROR_EN=1 -GAMO_EN=1 -GDCT_EN=1 -GSF_SETS=64
 
 TOP_VFLAGS := --cc --exe --build -j $(TOP_JOBS) --top-module tb_pair \
   --assert --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
@@ -32,10 +34,15 @@ $(TOP_OUT)/gen/sch_defs.h: $(TOP_TB_DIR)/gen_defs.py $(TOP_INCLUDES)
 top-build: $(TOP_OUT)/gen/sch_defs.h
 	@test -n "$(SIM_CXX)" || { echo "SIM_CXX is not defined by tools/tools.mk" >&2; exit 1; }
 	@for build in $(TOP_BUILDS); do \
-	  case $$build in min64) params="$(TOP_PARAMS_min64)";; min256) params="$(TOP_PARAMS_min256)";; esac; \
+	  case $$build in \
+	    min64) params="$(TOP_PARAMS_min64)"; dut="$(TOP_DUT_minimal)";; \
+	    min256) params="$(TOP_PARAMS_min256)"; dut="$(TOP_DUT_minimal)";; \
+	    def64) params="$(TOP_PARAMS_def64)"; dut="$(TOP_DUT_default)";; \
+	    *) echo "unknown testbench build $$build" >&2; exit 1;; \
+	  esac; \
 	  echo "building the top-level testbench ($$build)"; \
 	  $(SIM_CXX) $(TOP_VFLAGS) $$params -Mdir $(TOP_OUT)/$$build -o Vtb_pair \
-	    $(TOP_DUT) $(TOP_CHECKERS) $(TOP_SV) $(TOP_CXX_PATHS) > $(TOP_OUT)/$$build.log 2>&1 \
+	    $$dut $(TOP_CHECKERS) $(TOP_SV) $(TOP_CXX_PATHS) > $(TOP_OUT)/$$build.log 2>&1 \
 	    || { tail -40 $(TOP_OUT)/$$build.log; exit 1; }; \
 	done
 
@@ -45,7 +52,7 @@ top-test:
 # Line and branch coverage of the minimal build, Verilator only
 top-cov: $(TOP_OUT)/gen/sch_defs.h
 	verilator $(TOP_VFLAGS) --coverage-line --coverage-user $(TOP_PARAMS_min64) -Mdir $(TOP_OUT)/cov -o Vtb_pair \
-	  $(TOP_DUT) $(TOP_CHECKERS) $(TOP_SV) $(TOP_CXX_PATHS) > $(TOP_OUT)/cov.log 2>&1 || { tail -40 $(TOP_OUT)/cov.log; exit 1; }
+	  $(TOP_DUT_minimal) $(TOP_CHECKERS) $(TOP_SV) $(TOP_CXX_PATHS) > $(TOP_OUT)/cov.log 2>&1 || { tail -40 $(TOP_OUT)/cov.log; exit 1; }
 	python3 $(TOP_TB_DIR)/run_top.py --tests $(TOP_TB_DIR)/tests.txt --out $(TOP_OUT) --jobs $(TOP_TEST_JOBS) \
 	  --binary-dir $(TOP_OUT)/cov --coverage
 	verilator_coverage --write $(TOP_OUT)/top_coverage.dat --write-info $(TOP_OUT)/top_coverage.info $(TOP_OUT)/covdata/*.dat
