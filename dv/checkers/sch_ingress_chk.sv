@@ -1,0 +1,138 @@
+// Bound assertions for sch_ingress
+
+module sch_ingress_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic req_in_valid,
+    input logic req_in_credit,
+    input logic snp_in_valid,
+    input logic snp_in_credit,
+    input logic rsp_in_valid,
+    input logic rsp_in_credit,
+    input logic dat_in_valid,
+    input logic dat_in_credit,
+    input logic req_q_valid,
+    input logic snp_q_valid,
+    input logic rsp_q_valid,
+    input logic dat_q_valid,
+    input logic req_full,
+    input logic snp_full,
+    input logic rsp_full,
+    input logic dat_full,
+    input logic req_empty,
+    input logic snp_empty,
+    input logic rsp_empty,
+    input logic dat_empty,
+    input logic req_pop,
+    input logic snp_pop,
+    input logic rsp_pop,
+    input logic dat_pop,
+    input logic ing_pipe_req_valid,
+    input logic pipe_ing_req_ready,
+    input logic pipe_ing_retry_valid,
+    input logic retry_answer_full,
+    input logic ing_dbuf_wr_valid,
+    input logic dbuf_ing_wr_ready,
+    input logic ing_dbuf_alloc,
+    input logic dbuf_ing_avail,
+    input logic ing_pipe_vic_valid,
+    input logic pipe_ing_vic_ready,
+    input logic ing_min_snp_valid,
+    input logic min_ing_snp_ready,
+    input logic ing_min_dat_valid,
+    input logic min_ing_dat_ready,
+    input logic ing_trk_rsv_valid,
+    input logic trk_ing_rsv_ready
+);
+  localparam int DEPTH = 8;
+
+  // Credits the sender holds, as seen from the ports
+  int req_held;
+  int snp_held;
+  int rsp_held;
+  int dat_held;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      req_held <= 0;
+      snp_held <= 0;
+      rsp_held <= 0;
+      dat_held <= 0;
+    end else begin
+      req_held <= req_held + int'(req_in_credit) - int'(req_in_valid);
+      snp_held <= snp_held + int'(snp_in_credit) - int'(snp_in_valid);
+      rsp_held <= rsp_held + int'(rsp_in_credit) - int'(rsp_in_valid);
+      dat_held <= dat_held + int'(dat_in_credit) - int'(dat_in_valid);
+    end
+  end
+
+  // Credit accounting
+  a_req_held_range :
+  assert property (@(posedge clk) disable iff (!rst_n) req_held >= 0 && req_held <= DEPTH);
+  a_snp_held_range :
+  assert property (@(posedge clk) disable iff (!rst_n) snp_held >= 0 && snp_held <= DEPTH);
+  a_rsp_held_range :
+  assert property (@(posedge clk) disable iff (!rst_n) rsp_held >= 0 && rsp_held <= DEPTH);
+  a_dat_held_range :
+  assert property (@(posedge clk) disable iff (!rst_n) dat_held >= 0 && dat_held <= DEPTH);
+
+  a_req_flit_has_credit :
+  assert property (@(posedge clk) disable iff (!rst_n) req_in_valid |-> req_held > 0);
+  a_snp_flit_has_credit :
+  assert property (@(posedge clk) disable iff (!rst_n) snp_in_valid |-> snp_held > 0);
+  a_rsp_flit_has_credit :
+  assert property (@(posedge clk) disable iff (!rst_n) rsp_in_valid |-> rsp_held > 0);
+  a_dat_flit_has_credit :
+  assert property (@(posedge clk) disable iff (!rst_n) dat_in_valid |-> dat_held > 0);
+
+  // No credit while in reset
+  a_no_credit_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !(req_in_credit || snp_in_credit || rsp_in_credit
+      || dat_in_credit));
+
+  // Receive FIFOs
+  a_req_overrun :
+  assert property (@(posedge clk) disable iff (!rst_n) !(req_q_valid && req_full));
+  a_snp_overrun :
+  assert property (@(posedge clk) disable iff (!rst_n) !(snp_q_valid && snp_full));
+  a_rsp_overrun :
+  assert property (@(posedge clk) disable iff (!rst_n) !(rsp_q_valid && rsp_full));
+  a_dat_overrun :
+  assert property (@(posedge clk) disable iff (!rst_n) !(dat_q_valid && dat_full));
+  a_req_underrun :
+  assert property (@(posedge clk) disable iff (!rst_n) !(req_pop && req_empty));
+  a_snp_underrun :
+  assert property (@(posedge clk) disable iff (!rst_n) !(snp_pop && snp_empty));
+  a_rsp_underrun :
+  assert property (@(posedge clk) disable iff (!rst_n) !(rsp_pop && rsp_empty));
+  a_dat_underrun :
+  assert property (@(posedge clk) disable iff (!rst_n) !(dat_pop && dat_empty));
+
+  // Pipe reports always find room
+  a_retry_report_room :
+  assert property (@(posedge clk) disable iff (!rst_n) pipe_ing_retry_valid |-> !retry_answer_full);
+
+  // Handshakes hold until taken
+  a_pipe_req_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) ing_pipe_req_valid && !pipe_ing_req_ready
+      |=> ing_pipe_req_valid);
+  a_vic_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) ing_pipe_vic_valid && !pipe_ing_vic_ready
+      |=> ing_pipe_vic_valid);
+  a_dbuf_wr_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) ing_dbuf_wr_valid && !dbuf_ing_wr_ready
+      |=> ing_dbuf_wr_valid);
+  a_min_snp_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) ing_min_snp_valid && !min_ing_snp_ready
+      |=> ing_min_snp_valid);
+  a_min_dat_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) ing_min_dat_valid && !min_ing_dat_ready
+      |=> ing_min_dat_valid);
+  a_alloc_needs_line :
+  assert property (@(posedge clk) disable iff (!rst_n) ing_dbuf_alloc |-> dbuf_ing_avail);
+  a_rsv_ready_needs_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) trk_ing_rsv_ready |-> ing_trk_rsv_valid);
+
+endmodule
+
+bind sch_ingress sch_ingress_chk u_ingress_chk (.*);

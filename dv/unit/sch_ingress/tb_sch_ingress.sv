@@ -1,0 +1,1187 @@
+// Directed testbench for sch_ingress
+
+module tb_sch_ingress;
+  `include "sch_params.vh"
+  `include "sch_msg.vh"
+  `include "sch_regs.vh"
+
+  localparam int SLICE = 5;
+  localparam int PARTNER = 6;
+  localparam int OWN_NODE = 32 + SLICE;
+  localparam int PARTNER_NODE = 32 + PARTNER;
+  localparam int WATCHDOG_CYCLES = 20000;
+
+  typedef logic [REQ_W-1:0] req_t;
+  typedef logic [SNP_W-1:0] snp_t;
+  typedef logic [RSP_W-1:0] rsp_t;
+  typedef logic [DAT_W-1:0] dat_t;
+  typedef logic [ERR_EVENT_W-1:0] err_t;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+  always #5 clk = ~clk;
+
+  string test_name;
+  int cycle = 0;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // DUT with every option, and a second one built without mirroring or atomics
+  logic sf_init_done;
+  logic req_in_valid, snp_in_valid, rsp_in_valid, dat_in_valid;
+  req_t req_in_flit;
+  snp_t snp_in_flit;
+  rsp_t rsp_in_flit;
+  dat_t dat_in_flit;
+  logic req_in_credit, snp_in_credit, rsp_in_credit, dat_in_credit;
+  logic ing_pipe_req_valid, pipe_ing_req_ready;
+  req_t ing_pipe_req_flit;
+  logic pipe_ing_retry_valid, pipe_ing_retry_front;
+  logic [AGENT_W-1:0] pipe_ing_retry_agent;
+  logic [  TXN_W-1:0] pipe_ing_retry_txn;
+  logic [ ADDR_W-1:0] pipe_ing_retry_addr;
+  logic ing_trk_rsv_valid, trk_ing_rsv_ready;
+  logic [AGENT_W-1:0] ing_trk_rsv_agent;
+  logic [  TXN_W-1:0] ing_trk_rsv_txn;
+  logic [ ADDR_W-1:0] ing_trk_rsv_addr;
+  logic [  TRK_W-1:0] trk_ing_rsv_trk;
+  logic ing_egr_rsp_valid, egr_ing_rsp_ready;
+  rsp_t ing_egr_rsp_flit;
+  logic ing_trk_rsp_valid, ing_mout_rsp_valid;
+  rsp_t ing_trk_rsp_flit, ing_mout_rsp_flit;
+  logic ing_min_snp_valid, min_ing_snp_ready;
+  snp_t ing_min_snp_flit;
+  logic [XID_W-1:0] ing_trk_xid;
+  logic [DBUF_W-1:0] trk_ing_buf;
+  logic trk_ing_buf_ok;
+  logic [MASK_W-1:0] trk_ing_mask;
+  logic ing_dbuf_wr_valid, ing_dbuf_wr_beat, ing_dbuf_wr_merge, ing_dbuf_wr_poison;
+  logic [DBUF_W-1:0] ing_dbuf_wr_line;
+  logic [DATA_W-1:0] ing_dbuf_wr_data;
+  logic [BEAT_BYTES-1:0] ing_dbuf_wr_be;
+  logic dbuf_ing_wr_ready;
+  logic ing_trk_dat_valid;
+  dat_t ing_trk_dat_flit;
+  logic dbuf_ing_avail, ing_dbuf_alloc;
+  logic [DBUF_W-1:0] dbuf_ing_line;
+  logic ing_pipe_vic_valid, ing_pipe_vic_has_data, pipe_ing_vic_ready;
+  dat_t ing_pipe_vic_flit;
+  logic [DBUF_W-1:0] ing_pipe_vic_buf;
+  logic ing_min_dat_valid, min_ing_dat_ready;
+  dat_t ing_min_dat_flit;
+  logic ing_ras_err_valid;
+  err_t ing_ras_err_event;
+
+  sch_ingress #(
+      .MIRROR_EN(1),
+      .AMO_EN(1)
+  ) dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .strap_slice_id(SLICE[SLICE_W-1:0]),
+      .strap_partner_id(PARTNER[SLICE_W-1:0]),
+      .sf_init_done(sf_init_done),
+      .req_in_valid(req_in_valid),
+      .req_in_flit(req_in_flit),
+      .req_in_credit(req_in_credit),
+      .snp_in_valid(snp_in_valid),
+      .snp_in_flit(snp_in_flit),
+      .snp_in_credit(snp_in_credit),
+      .rsp_in_valid(rsp_in_valid),
+      .rsp_in_flit(rsp_in_flit),
+      .rsp_in_credit(rsp_in_credit),
+      .dat_in_valid(dat_in_valid),
+      .dat_in_flit(dat_in_flit),
+      .dat_in_credit(dat_in_credit),
+      .ing_pipe_req_valid(ing_pipe_req_valid),
+      .ing_pipe_req_flit(ing_pipe_req_flit),
+      .pipe_ing_req_ready(pipe_ing_req_ready),
+      .pipe_ing_retry_valid(pipe_ing_retry_valid),
+      .pipe_ing_retry_agent(pipe_ing_retry_agent),
+      .pipe_ing_retry_txn(pipe_ing_retry_txn),
+      .pipe_ing_retry_addr(pipe_ing_retry_addr),
+      .pipe_ing_retry_front(pipe_ing_retry_front),
+      .ing_trk_rsv_valid(ing_trk_rsv_valid),
+      .ing_trk_rsv_agent(ing_trk_rsv_agent),
+      .ing_trk_rsv_txn(ing_trk_rsv_txn),
+      .ing_trk_rsv_addr(ing_trk_rsv_addr),
+      .trk_ing_rsv_ready(trk_ing_rsv_ready),
+      .trk_ing_rsv_trk(trk_ing_rsv_trk),
+      .ing_egr_rsp_valid(ing_egr_rsp_valid),
+      .ing_egr_rsp_flit(ing_egr_rsp_flit),
+      .egr_ing_rsp_ready(egr_ing_rsp_ready),
+      .ing_trk_rsp_valid(ing_trk_rsp_valid),
+      .ing_trk_rsp_flit(ing_trk_rsp_flit),
+      .ing_mout_rsp_valid(ing_mout_rsp_valid),
+      .ing_mout_rsp_flit(ing_mout_rsp_flit),
+      .ing_min_snp_valid(ing_min_snp_valid),
+      .ing_min_snp_flit(ing_min_snp_flit),
+      .min_ing_snp_ready(min_ing_snp_ready),
+      .ing_trk_xid(ing_trk_xid),
+      .trk_ing_buf(trk_ing_buf),
+      .trk_ing_buf_ok(trk_ing_buf_ok),
+      .trk_ing_mask(trk_ing_mask),
+      .ing_dbuf_wr_valid(ing_dbuf_wr_valid),
+      .ing_dbuf_wr_line(ing_dbuf_wr_line),
+      .ing_dbuf_wr_beat(ing_dbuf_wr_beat),
+      .ing_dbuf_wr_data(ing_dbuf_wr_data),
+      .ing_dbuf_wr_be(ing_dbuf_wr_be),
+      .ing_dbuf_wr_merge(ing_dbuf_wr_merge),
+      .ing_dbuf_wr_poison(ing_dbuf_wr_poison),
+      .dbuf_ing_wr_ready(dbuf_ing_wr_ready),
+      .ing_trk_dat_valid(ing_trk_dat_valid),
+      .ing_trk_dat_flit(ing_trk_dat_flit),
+      .dbuf_ing_avail(dbuf_ing_avail),
+      .ing_dbuf_alloc(ing_dbuf_alloc),
+      .dbuf_ing_line(dbuf_ing_line),
+      .ing_pipe_vic_valid(ing_pipe_vic_valid),
+      .ing_pipe_vic_flit(ing_pipe_vic_flit),
+      .ing_pipe_vic_buf(ing_pipe_vic_buf),
+      .ing_pipe_vic_has_data(ing_pipe_vic_has_data),
+      .pipe_ing_vic_ready(pipe_ing_vic_ready),
+      .ing_min_dat_valid(ing_min_dat_valid),
+      .ing_min_dat_flit(ing_min_dat_flit),
+      .min_ing_dat_ready(min_ing_dat_ready),
+      .ing_ras_err_valid(ing_ras_err_valid),
+      .ing_ras_err_event(ing_ras_err_event)
+  );
+
+  // The reduced build sees only REQ and SNP traffic in its own test
+  logic off_req_in_valid, off_snp_in_valid, off_rsp_in_valid;
+  req_t off_req_in_flit;
+  snp_t off_snp_in_flit;
+  rsp_t off_rsp_in_flit;
+  logic off_req_in_credit, off_snp_in_credit, off_rsp_in_credit;
+  logic off_rsp_valid;
+  rsp_t off_rsp_flit;
+  logic off_err_valid;
+  err_t off_err_event;
+  logic off_req_valid;
+
+  sch_ingress #(
+      .MIRROR_EN(0),
+      .AMO_EN(0)
+  ) dut_off (
+      .clk(clk),
+      .rst_n(rst_n),
+      .strap_slice_id(SLICE[SLICE_W-1:0]),
+      .strap_partner_id(PARTNER[SLICE_W-1:0]),
+      .sf_init_done(sf_init_done),
+      .req_in_valid(off_req_in_valid),
+      .req_in_flit(off_req_in_flit),
+      .req_in_credit(off_req_in_credit),
+      .snp_in_valid(off_snp_in_valid),
+      .snp_in_flit(off_snp_in_flit),
+      .snp_in_credit(off_snp_in_credit),
+      .rsp_in_valid(off_rsp_in_valid),
+      .rsp_in_flit(off_rsp_in_flit),
+      .rsp_in_credit(off_rsp_in_credit),
+      .dat_in_valid(1'b0),
+      .dat_in_flit({DAT_W{1'b0}}),
+      .dat_in_credit(),
+      .ing_pipe_req_valid(off_req_valid),
+      .ing_pipe_req_flit(),
+      .pipe_ing_req_ready(1'b1),
+      .pipe_ing_retry_valid(1'b0),
+      .pipe_ing_retry_agent({AGENT_W{1'b0}}),
+      .pipe_ing_retry_txn({TXN_W{1'b0}}),
+      .pipe_ing_retry_addr({ADDR_W{1'b0}}),
+      .pipe_ing_retry_front(1'b0),
+      .ing_trk_rsv_valid(),
+      .ing_trk_rsv_agent(),
+      .ing_trk_rsv_txn(),
+      .ing_trk_rsv_addr(),
+      .trk_ing_rsv_ready(1'b0),
+      .trk_ing_rsv_trk({TRK_W{1'b0}}),
+      .ing_egr_rsp_valid(off_rsp_valid),
+      .ing_egr_rsp_flit(off_rsp_flit),
+      .egr_ing_rsp_ready(1'b1),
+      .ing_trk_rsp_valid(),
+      .ing_trk_rsp_flit(),
+      .ing_mout_rsp_valid(),
+      .ing_mout_rsp_flit(),
+      .ing_min_snp_valid(),
+      .ing_min_snp_flit(),
+      .min_ing_snp_ready(1'b1),
+      .ing_trk_xid(),
+      .trk_ing_buf({DBUF_W{1'b0}}),
+      .trk_ing_buf_ok(1'b0),
+      .trk_ing_mask({MASK_W{1'b0}}),
+      .ing_dbuf_wr_valid(),
+      .ing_dbuf_wr_line(),
+      .ing_dbuf_wr_beat(),
+      .ing_dbuf_wr_data(),
+      .ing_dbuf_wr_be(),
+      .ing_dbuf_wr_merge(),
+      .ing_dbuf_wr_poison(),
+      .dbuf_ing_wr_ready(1'b1),
+      .ing_trk_dat_valid(),
+      .ing_trk_dat_flit(),
+      .dbuf_ing_avail(1'b0),
+      .ing_dbuf_alloc(),
+      .dbuf_ing_line({DBUF_W{1'b0}}),
+      .ing_pipe_vic_valid(),
+      .ing_pipe_vic_flit(),
+      .ing_pipe_vic_buf(),
+      .ing_pipe_vic_has_data(),
+      .pipe_ing_vic_ready(1'b1),
+      .ing_min_dat_valid(),
+      .ing_min_dat_flit(),
+      .min_ing_dat_ready(1'b1),
+      .ing_ras_err_valid(off_err_valid),
+      .ing_ras_err_event(off_err_event)
+  );
+
+  // ---------------------------------------------------------------------
+  // Reference: slice hash and message builders, from the specification
+
+  function automatic logic [3:0] hash_of(logic [ADDR_W-1:0] addr);
+    logic [47:0] line;
+    logic [ 3:0] h;
+    line = {2'b00, addr[51:6]};
+    h = 4'd0;
+    for (int g = 0; g < 12; g++) h ^= line[g*4+:4];
+    return h;
+  endfunction
+
+  // A random line address whose hash names the given slice
+  function automatic logic [ADDR_W-1:0] line_for(int slice);
+    logic [ADDR_W-1:0] addr;
+    addr = {$urandom(), $urandom()};
+    addr[5:0] = 6'd0;
+    addr[9:6] = addr[9:6] ^ hash_of(addr) ^ slice[3:0];
+    return addr;
+  endfunction
+
+  function automatic req_t make_req(int opc, int src, int txn, logic [ADDR_W-1:0] addr);
+    req_t f;
+    f = '0;
+    f[REQ_OPC_LSB+:4] = opc[3:0];
+    f[REQ_SRC_LSB+:6] = src[5:0];
+    f[REQ_TGT_LSB+:6] = OWN_NODE[5:0];
+    f[REQ_TXN_LSB+:8] = txn[7:0];
+    f[REQ_ADDR_LSB+:52] = addr;
+    return f;
+  endfunction
+
+  function automatic rsp_t make_rsp(int opc, int src, int xid, logic [ADDR_W-1:0] addr);
+    rsp_t f;
+    f = '0;
+    f[RSP_OPC_LSB+:5] = opc[4:0];
+    f[RSP_SRC_LSB+:6] = src[5:0];
+    f[RSP_TGT_LSB+:6] = OWN_NODE[5:0];
+    f[RSP_XID_LSB+:7] = xid[6:0];
+    f[RSP_ADDR_LSB+:52] = addr;
+    return f;
+  endfunction
+
+  function automatic snp_t make_rec(int opc, int src, logic [ADDR_W-1:0] addr);
+    snp_t f;
+    f = '0;
+    f[SNP_OPC_LSB+:5] = opc[4:0];
+    f[SNP_SRC_LSB+:6] = src[5:0];
+    f[SNP_TGT_LSB+:6] = OWN_NODE[5:0];
+    f[SNP_ADDR_LSB+:52] = addr;
+    return f;
+  endfunction
+
+  function automatic dat_t make_dat(int opc, int src, int xid, logic [ADDR_W-1:0] addr, int beat,
+                                    bit hdr_only, bit poison, logic [DATA_W-1:0] data);
+    dat_t f;
+    f = '0;
+    f[DAT_OPC_LSB+:5] = opc[4:0];
+    f[DAT_SRC_LSB+:6] = src[5:0];
+    f[DAT_TGT_LSB+:6] = OWN_NODE[5:0];
+    f[DAT_XID_LSB+:7] = xid[6:0];
+    f[DAT_ADDR_LSB+:52] = addr;
+    f[DAT_BEAT_LSB] = beat[0];
+    f[DAT_HDR_ONLY_LSB] = hdr_only;
+    f[DAT_STATE_LSB+:2] = hdr_only ? GRANT_E : GRANT_M;
+    f[DAT_POISON_LSB] = poison;
+    f[DAT_DATA_LSB+:DATA_W] = hdr_only ? '0 : data;
+    return f;
+  endfunction
+
+  function automatic logic [DATA_W-1:0] random_data();
+    logic [DATA_W-1:0] d;
+    for (int w = 0; w < DATA_W / 32; w++) d[w*32+:32] = $urandom();
+    return d;
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // Failure and watchdog
+
+  task automatic fail(string reason);
+    $display("TEST FAILED %s: %s", test_name, reason);
+    $fatal(1, "test failed");
+  endtask
+
+  always @(posedge clk) begin
+    if (cycle > WATCHDOG_CYCLES) fail("cycle watchdog expired");
+  end
+
+  // ---------------------------------------------------------------------
+  // Fabric senders with credit counters
+
+  int req_credits, snp_credits, rsp_credits, dat_credits;
+  int req_credit_pulses, snp_credit_pulses, rsp_credit_pulses, dat_credit_pulses;
+  always @(posedge clk) begin
+    if (req_in_credit) begin
+      req_credits++;
+      req_credit_pulses++;
+    end
+    if (snp_in_credit) begin
+      snp_credits++;
+      snp_credit_pulses++;
+    end
+    if (rsp_in_credit) begin
+      rsp_credits++;
+      rsp_credit_pulses++;
+    end
+    if (dat_in_credit) begin
+      dat_credits++;
+      dat_credit_pulses++;
+    end
+  end
+
+  task automatic send_req(req_t f);
+    while (req_credits == 0) @(negedge clk);
+    req_credits--;
+    req_in_flit  = f;
+    req_in_valid = 1'b1;
+    @(negedge clk);
+    req_in_valid = 1'b0;
+  endtask
+
+  task automatic send_snp(snp_t f);
+    while (snp_credits == 0) @(negedge clk);
+    snp_credits--;
+    snp_in_flit  = f;
+    snp_in_valid = 1'b1;
+    @(negedge clk);
+    snp_in_valid = 1'b0;
+  endtask
+
+  task automatic send_rsp(rsp_t f);
+    while (rsp_credits == 0) @(negedge clk);
+    rsp_credits--;
+    rsp_in_flit  = f;
+    rsp_in_valid = 1'b1;
+    @(negedge clk);
+    rsp_in_valid = 1'b0;
+  endtask
+
+  task automatic send_dat(dat_t f);
+    while (dat_credits == 0) @(negedge clk);
+    dat_credits--;
+    dat_in_flit  = f;
+    dat_in_valid = 1'b1;
+    @(negedge clk);
+    dat_in_valid = 1'b0;
+  endtask
+
+  // The reduced build holds eight credits per channel after reset
+  task automatic send_off_req(req_t f);
+    off_req_in_flit  = f;
+    off_req_in_valid = 1'b1;
+    @(negedge clk);
+    off_req_in_valid = 1'b0;
+  endtask
+
+  task automatic send_off_snp(snp_t f);
+    off_snp_in_flit  = f;
+    off_snp_in_valid = 1'b1;
+    @(negedge clk);
+    off_snp_in_valid = 1'b0;
+  endtask
+
+  task automatic send_off_rsp(rsp_t f);
+    off_rsp_in_flit  = f;
+    off_rsp_in_valid = 1'b1;
+    @(negedge clk);
+    off_rsp_in_valid = 1'b0;
+  endtask
+
+  // ---------------------------------------------------------------------
+  // Consumers: random ready and captured outputs
+
+  int ready_percent = 100;
+  logic rsv_coin = 1'b0;
+  int rsv_percent = 0;
+  int next_trk = 0;
+  logic [DBUF_W-1:0] next_line = 6'd17;
+
+  always @(negedge clk) begin
+    pipe_ing_req_ready <= ($urandom_range(99) < ready_percent);
+    egr_ing_rsp_ready <= ($urandom_range(99) < ready_percent);
+    min_ing_snp_ready <= ($urandom_range(99) < ready_percent);
+    min_ing_dat_ready <= ($urandom_range(99) < ready_percent);
+    dbuf_ing_wr_ready <= ($urandom_range(99) < ready_percent);
+    pipe_ing_vic_ready <= ($urandom_range(99) < ready_percent);
+    rsv_coin <= ($urandom_range(99) < rsv_percent);
+  end
+
+  // The reservation answer follows the offer of the same cycle
+  assign trk_ing_rsv_ready = ing_trk_rsv_valid && rsv_coin;
+
+  assign trk_ing_rsv_trk   = next_trk[TRK_W-1:0];
+
+  // Tracker lookup of a data buffer line by id
+  logic [DBUF_W-1:0] trk_buf_table[XIDS];
+  logic trk_ok_table[XIDS];
+  logic [MASK_W-1:0] trk_mask_table[XIDS];
+  always @(*) begin
+    if (ing_trk_xid < XIDS) begin
+      trk_ing_buf = trk_buf_table[ing_trk_xid];
+      trk_ing_buf_ok = trk_ok_table[ing_trk_xid];
+      trk_ing_mask = trk_mask_table[ing_trk_xid];
+    end else begin
+      trk_ing_buf = '0;
+      trk_ing_buf_ok = 1'b0;
+      trk_ing_mask = '0;
+    end
+  end
+
+  assign dbuf_ing_line = next_line;
+
+  req_t pipe_q[$];
+  rsp_t rsp_q[$];
+  err_t err_q[$];
+  rsp_t trk_rsp_q[$];
+  rsp_t mout_rsp_q[$];
+  snp_t min_snp_q[$];
+  dat_t min_dat_q[$];
+  dat_t trk_dat_q[$];
+  int trk_dat_cycle_q[$];
+  typedef struct packed {
+    logic [DBUF_W-1:0] line;
+    logic beat;
+    logic [DATA_W-1:0] data;
+    logic [BEAT_BYTES-1:0] be;
+    logic merge;
+    logic poison;
+  } wr_t;
+  wr_t wr_q[$];
+  int wr_cycle_q[$];
+  typedef struct packed {
+    dat_t flit;
+    logic [DBUF_W-1:0] buf_line;
+    logic has_data;
+  } vic_t;
+  vic_t vic_q[$];
+  typedef struct packed {
+    logic [AGENT_W-1:0] agent;
+    logic [TXN_W-1:0]   txn;
+    logic [ADDR_W-1:0]  addr;
+    logic [TRK_W-1:0]   trk;
+  } rsv_t;
+  rsv_t rsv_q[$];
+  int alloc_count = 0;
+  rsp_t off_rsp_q[$];
+  err_t off_err_q[$];
+  int off_req_count = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (ing_pipe_req_valid && pipe_ing_req_ready) pipe_q.push_back(ing_pipe_req_flit);
+      if (ing_egr_rsp_valid && egr_ing_rsp_ready) rsp_q.push_back(ing_egr_rsp_flit);
+      if (ing_ras_err_valid) err_q.push_back(ing_ras_err_event);
+      if (ing_trk_rsp_valid) trk_rsp_q.push_back(ing_trk_rsp_flit);
+      if (ing_mout_rsp_valid) mout_rsp_q.push_back(ing_mout_rsp_flit);
+      if (ing_min_snp_valid && min_ing_snp_ready) min_snp_q.push_back(ing_min_snp_flit);
+      if (ing_min_dat_valid && min_ing_dat_ready) min_dat_q.push_back(ing_min_dat_flit);
+      if (ing_trk_dat_valid) begin
+        trk_dat_q.push_back(ing_trk_dat_flit);
+        trk_dat_cycle_q.push_back(cycle);
+      end
+      if (ing_dbuf_wr_valid && dbuf_ing_wr_ready) begin
+        wr_q.push_back('{ing_dbuf_wr_line, ing_dbuf_wr_beat, ing_dbuf_wr_data, ing_dbuf_wr_be,
+                       ing_dbuf_wr_merge, ing_dbuf_wr_poison});
+        wr_cycle_q.push_back(cycle);
+      end
+      if (ing_pipe_vic_valid && pipe_ing_vic_ready)
+        vic_q.push_back('{ing_pipe_vic_flit, ing_pipe_vic_buf, ing_pipe_vic_has_data});
+      if (ing_trk_rsv_valid && trk_ing_rsv_ready) begin
+        rsv_q.push_back('{ing_trk_rsv_agent, ing_trk_rsv_txn, ing_trk_rsv_addr, trk_ing_rsv_trk});
+        next_trk <= (next_trk + 1) % TRACKERS;
+      end
+      if (ing_dbuf_alloc) begin
+        alloc_count++;
+        next_line <= next_line + 6'd1;
+      end
+      if (off_rsp_valid) off_rsp_q.push_back(off_rsp_flit);
+      if (off_err_valid) off_err_q.push_back(off_err_event);
+      if (off_req_valid) off_req_count++;
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Checks against expected messages
+
+  task automatic wait_cycles(int n);
+    repeat (n) @(negedge clk);
+  endtask
+
+  task automatic expect_err(ref err_t q[$], input int code, logic [ADDR_W-1:0] addr, int node,
+                            int id, string what);
+    err_t e;
+    int   waited = 0;
+    while (q.size() == 0 && waited < 200) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (q.size() == 0) fail({what, ": no error event"});
+    e = q.pop_front();
+    if (e[ERR_EVENT_W-1-:ERR_CODE_W] != code[ERR_CODE_W-1:0])
+      fail($sformatf("%s: error code %0d, expected %0d", what, e[ERR_EVENT_W-1-:ERR_CODE_W], code));
+    if (e[ERR_ID_W+NODE_W+:ADDR_W] != addr) fail({what, ": error address"});
+    if (e[ERR_ID_W+:NODE_W] != node[NODE_W-1:0])
+      fail($sformatf("%s: error node %0d, expected %0d", what, e[ERR_ID_W+:NODE_W], node));
+    if (e[ERR_ID_W-1:0] != id[ERR_ID_W-1:0])
+      fail($sformatf("%s: error id %0d, expected %0d", what, e[ERR_ID_W-1:0], id));
+  endtask
+
+  task automatic expect_answer(ref rsp_t q[$], input int opc, int agent, int txn, int xid,
+                               logic [ADDR_W-1:0] addr, int err, int node, string what);
+    rsp_t f;
+    rsp_t want;
+    int   waited = 0;
+    while (q.size() == 0 && waited < 400) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (q.size() == 0) fail({what, ": no answer on RSP"});
+    f = q.pop_front();
+    want = '0;
+    want[RSP_OPC_LSB+:5] = opc[4:0];
+    want[RSP_SRC_LSB+:6] = OWN_NODE[5:0];
+    want[RSP_TGT_LSB+:6] = agent[5:0];
+    want[RSP_TXN_LSB+:8] = txn[7:0];
+    want[RSP_XID_LSB+:7] = xid[6:0];
+    want[RSP_ADDR_LSB+:52] = addr;
+    want[RSP_ERR_LSB+:3] = err[2:0];
+    want[RSP_NODE_LSB+:6] = node[5:0];
+    if (f !== want)
+      fail($sformatf(
+           "%s: answer opc %0d tgt %0d txn %0d xid %0d err %0d node %0d",
+           what,
+           f[RSP_OPC_LSB+:5],
+           f[RSP_TGT_LSB+:6],
+           f[RSP_TXN_LSB+:8],
+           f[RSP_XID_LSB+:7],
+           f[RSP_ERR_LSB+:3],
+           f[RSP_NODE_LSB+:6]
+           ));
+  endtask
+
+  task automatic expect_quiet(string what);
+    if (pipe_q.size() != 0) fail({what, ": unexpected header to the pipe"});
+    if (rsp_q.size() != 0) fail({what, ": unexpected answer"});
+    if (err_q.size() != 0) fail({what, ": unexpected error event"});
+  endtask
+
+  // ---------------------------------------------------------------------
+  // Reset and initialization
+
+  task automatic start(bit init_done);
+    req_in_valid = 1'b0;
+    snp_in_valid = 1'b0;
+    rsp_in_valid = 1'b0;
+    dat_in_valid = 1'b0;
+    off_req_in_valid = 1'b0;
+    off_snp_in_valid = 1'b0;
+    off_rsp_in_valid = 1'b0;
+    pipe_ing_retry_valid = 1'b0;
+    pipe_ing_retry_front = 1'b0;
+    pipe_ing_retry_agent = '0;
+    pipe_ing_retry_txn = '0;
+    pipe_ing_retry_addr = '0;
+    dbuf_ing_avail = 1'b1;
+    sf_init_done = 1'b0;
+    for (int x = 0; x < XIDS; x++) begin
+      trk_buf_table[x]  = '0;
+      trk_ok_table[x]   = 1'b0;
+      trk_mask_table[x] = '0;
+    end
+    #1 rst_n = 1'b0;
+    wait_cycles(5);
+    req_credits = 0;
+    snp_credits = 0;
+    rsp_credits = 0;
+    dat_credits = 0;
+    req_credit_pulses = 0;
+    snp_credit_pulses = 0;
+    rsp_credit_pulses = 0;
+    dat_credit_pulses = 0;
+    rst_n = 1'b1;
+    if (init_done) begin
+      wait_cycles(20);
+      sf_init_done = 1'b1;
+      wait_cycles(12);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------
+  // Tests
+
+  task automatic test_credits();
+    int first_rsp;
+    start(1'b0);
+    // The first pulse comes within two cycles of reset, then one per cycle
+    wait_cycles(2);
+    first_rsp = rsp_credit_pulses;
+    if (first_rsp == 0) fail("no RSP credit right after reset");
+    wait_cycles(RSP_IN_DEPTH - 1);
+    if (rsp_credit_pulses != RSP_IN_DEPTH) fail("RSP credits not one per cycle");
+    wait_cycles(30);
+    if (req_credit_pulses != 0) fail("REQ credit before init done");
+    if (snp_credit_pulses != 0) fail("SNP credit before init done");
+    if (rsp_credit_pulses != RSP_IN_DEPTH) fail($sformatf("RSP credits %0d", rsp_credit_pulses));
+    if (dat_credit_pulses != DAT_IN_DEPTH) fail($sformatf("DAT credits %0d", dat_credit_pulses));
+    sf_init_done = 1'b1;
+    wait_cycles(REQ_IN_DEPTH + 2);
+    if (req_credit_pulses != REQ_IN_DEPTH) fail($sformatf("REQ credits %0d", req_credit_pulses));
+    if (snp_credit_pulses != SNP_IN_DEPTH) fail($sformatf("SNP credits %0d", snp_credit_pulses));
+    // Every freed entry returns one credit
+    ready_percent = 100;
+    for (int i = 0; i < 12; i++) send_req(make_req(REQ_RD_SHARED, i, i, line_for(SLICE)));
+    wait_cycles(10);
+    if (req_credit_pulses != REQ_IN_DEPTH + 12)
+      fail($sformatf("REQ credits after traffic %0d", req_credit_pulses));
+    if (pipe_q.size() != 12) fail("headers lost");
+    // A second reset returns the depth again
+    start(1'b1);
+    if (req_credit_pulses != REQ_IN_DEPTH) fail("REQ credits after second reset");
+  endtask
+
+  task automatic test_good_req();
+    req_t sent[$];
+    req_t f;
+    start(1'b1);
+    ready_percent = 60;
+    f = make_req(REQ_RD_SHARED, 1, 7, line_for(SLICE));
+    sent.push_back(f);
+    f = make_req(REQ_RD_OWN, 31, 8, line_for(SLICE));
+    sent.push_back(f);
+    f = make_req(REQ_UPGRADE, 0, 9, line_for(SLICE));
+    sent.push_back(f);
+    f = make_req(REQ_CLEAN_EVICT, 2, 200, line_for(SLICE));
+    sent.push_back(f);
+    f = make_req(REQ_RD_IO, 3, 11, line_for(SLICE));
+    sent.push_back(f);
+    f = make_req(REQ_WR_IO, 4, 12, line_for(SLICE));
+    f[REQ_MASK_LSB+:64] = 64'h0000_ff00_0000_0001;
+    sent.push_back(f);
+    f = make_req(REQ_AMO, 5, 13, line_for(SLICE) | 52'h18);
+    f[REQ_AMO_OP_LSB+:4] = AMO_CAS;
+    f[REQ_OPA_LSB+:64] = 64'h1234;
+    f[REQ_OPB_LSB+:64] = 64'h5678;
+    sent.push_back(f);
+    f = make_req(REQ_RD_OWN, 6, 14, line_for(SLICE));
+    f[REQ_RESEND_LSB] = 1'b1;
+    f[REQ_RSV_TRK_LSB+:6] = 6'd33;
+    sent.push_back(f);
+    foreach (sent[i]) send_req(sent[i]);
+    wait_cycles(40);
+    if (pipe_q.size() != sent.size())
+      fail($sformatf("%0d headers reached the pipe", pipe_q.size()));
+    foreach (sent[i]) if (pipe_q[i] !== sent[i]) fail($sformatf("header %0d changed", i));
+    if (rsp_q.size() != 0 || err_q.size() != 0) fail("good request answered or logged");
+  endtask
+
+  task automatic check_bad(req_t f, bit answered, int err, int code, int node, string what);
+    int src;
+    src = int'(f[REQ_SRC_LSB+:6]);
+    send_req(f);
+    if (answered)
+      expect_answer(rsp_q, RSP_ERR_RESP, src, int'(f[REQ_TXN_LSB+:8]), 0, f[REQ_ADDR_LSB+:52], err,
+                    node, what);
+    expect_err(err_q, code, f[REQ_ADDR_LSB+:52], src, int'(f[REQ_OPC_LSB+:4]), what);
+    wait_cycles(6);
+    expect_quiet(what);
+  endtask
+
+  task automatic test_bad_req();
+    req_t f;
+    logic [ADDR_W-1:0] a;
+    start(1'b1);
+    ready_percent = 100;
+    a = line_for(SLICE);
+    check_bad(make_req(REQ_RD_SHARED, 40, 1, a), 1'b0, 0, ERR_REQ_MALFORMED, 0, "source");
+    check_bad(make_req(0, 3, 2, a), 1'b1, RSP_ERR_MALFORMED, ERR_REQ_MALFORMED, 0, "opcode 0");
+    check_bad(make_req(9, 3, 3, a), 1'b1, RSP_ERR_MALFORMED, ERR_REQ_MALFORMED, 0, "opcode 9");
+    f = make_req(REQ_RD_SHARED, 3, 4, a);
+    f[REQ_MASK_LSB] = 1'b1;
+    check_bad(f, 1'b1, RSP_ERR_MALFORMED, ERR_REQ_MALFORMED, 0, "mask on a read");
+    f = make_req(REQ_RD_OWN, 3, 5, a);
+    f[REQ_RSV_TRK_LSB+:6] = 6'd9;
+    check_bad(f, 1'b1, RSP_ERR_MALFORMED, ERR_REQ_MALFORMED, 0, "tracker without resend");
+    f = make_req(REQ_AMO, 3, 6, a);
+    f[REQ_OPB_LSB+:64] = 64'd1;
+    check_bad(f, 1'b1, RSP_ERR_MALFORMED, ERR_REQ_MALFORMED, 0, "operand B on ADD");
+    f = make_req(REQ_RD_SHARED, 3, 7, a);
+    f[REQ_TGT_LSB+:6] = 6'd33;
+    check_bad(f, 1'b1, RSP_ERR_MALFORMED, ERR_REQ_MALFORMED, 0, "target");
+    check_bad(make_req(REQ_RD_SHARED, 3, 8, a | 52'h8), 1'b1, RSP_ERR_MALFORMED, ERR_REQ_MALFORMED,
+              0, "line alignment");
+    check_bad(make_req(REQ_AMO, 3, 9, a | 52'h4), 1'b1, RSP_ERR_MALFORMED, ERR_REQ_MALFORMED, 0,
+              "word alignment");
+    f = make_req(REQ_AMO, 3, 10, a);
+    f[REQ_AMO_OP_LSB+:4] = 4'd10;
+    check_bad(f, 1'b1, RSP_ERR_MALFORMED, ERR_REQ_MALFORMED, 0, "AMO operation");
+    check_bad(make_req(REQ_WR_IO, 3, 11, a), 1'b1, RSP_ERR_MALFORMED, ERR_REQ_MALFORMED, 0,
+              "empty WrIO mask");
+    a = line_for(9);
+    check_bad(make_req(REQ_RD_OWN, 3, 12, a), 1'b1, RSP_ERR_WRONG_HOME, ERR_REQ_WRONG_SLICE, 32 + 9,
+              "wrong home");
+    check_bad(make_req(REQ_CLEAN_EVICT, 3, 13, a), 1'b0, 0, ERR_REQ_WRONG_SLICE, 0,
+              "CleanEvict to the wrong home");
+    // Earlier checks decide: a bad target on a foreign address is malformed
+    f = make_req(REQ_RD_SHARED, 3, 14, a);
+    f[REQ_TGT_LSB+:6] = 6'd40;
+    check_bad(f, 1'b1, RSP_ERR_MALFORMED, ERR_REQ_MALFORMED, 0, "check order");
+    // A bad request does not hold back a good one behind it
+    send_req(make_req(REQ_RD_SHARED, 40, 1, a));
+    send_req(make_req(REQ_RD_SHARED, 2, 15, line_for(SLICE)));
+    wait_cycles(10);
+    if (pipe_q.size() != 1) fail("good request after a bad one");
+    void'(pipe_q.pop_front());
+    void'(err_q.pop_front());
+  endtask
+
+  task automatic test_disabled();
+    req_t f;
+    logic [ADDR_W-1:0] a;
+    start(1'b1);
+    a = line_for(SLICE) | 52'h8;
+    f = make_req(REQ_AMO, 7, 21, a);
+    f[REQ_AMO_OP_LSB+:4] = AMO_ADD;
+    f[REQ_OPA_LSB+:64] = 64'd5;
+    send_off_req(f);
+    expect_answer(off_rsp_q, RSP_ERR_RESP, 7, 21, 0, a, RSP_ERR_DISABLED, 0, "AMO disabled");
+    expect_err(off_err_q, ERR_REQ_MALFORMED, a, 7, REQ_AMO, "AMO disabled");
+    a = line_for(PARTNER);
+    send_off_snp(make_rec(REC_GRANT, PARTNER_NODE, a));
+    expect_err(off_err_q, ERR_SNP_UNEXPECTED, a, PARTNER_NODE, REC_GRANT, "record without mirror");
+    send_off_rsp(make_rsp(RSP_MIRROR_ACK, PARTNER_NODE, 0, '0));
+    expect_err(off_err_q, ERR_RSP_UNEXPECTED, '0, PARTNER_NODE, RSP_MIRROR_ACK,
+               "MirrorAck without mirror");
+    wait_cycles(10);
+    if (off_req_count != 0 || off_rsp_q.size() != 0 || off_err_q.size() != 0)
+      fail("extra output from the reduced build");
+  endtask
+
+  task automatic report(int agent, int txn, logic [ADDR_W-1:0] addr, bit front);
+    pipe_ing_retry_valid = 1'b1;
+    pipe_ing_retry_agent = agent[AGENT_W-1:0];
+    pipe_ing_retry_txn   = txn[TXN_W-1:0];
+    pipe_ing_retry_addr  = addr;
+    pipe_ing_retry_front = front;
+    @(negedge clk);
+    pipe_ing_retry_valid = 1'b0;
+    pipe_ing_retry_front = 1'b0;
+  endtask
+
+  // Per agent lists of the reference model
+  int model_txn[AGENTS][$];
+  logic [ADDR_W-1:0] model_addr[AGENTS][$];
+
+  task automatic model_push(int agent, int txn, logic [ADDR_W-1:0] addr, bit front);
+    if (front) begin
+      model_txn[agent].push_front(txn);
+      model_addr[agent].push_front(addr);
+    end else begin
+      model_txn[agent].push_back(txn);
+      model_addr[agent].push_back(addr);
+    end
+  endtask
+
+  task automatic test_retry_order();
+    int agents[3] = '{3, 7, 12};
+    int last_agent = -1;
+    int expect_agent;
+    rsv_t g;
+    logic [ADDR_W-1:0] a;
+    start(1'b1);
+    ready_percent = 100;
+    rsv_percent   = 0;
+    foreach (agents[k]) begin
+      for (int n = 0; n < 3; n++) begin
+        a = line_for(SLICE);
+        report(agents[k], agents[k] * 10 + n, a, 1'b0);
+        model_push(agents[k], agents[k] * 10 + n, a, 1'b0);
+        expect_answer(rsp_q, RSP_RETRY, agents[k], agents[k] * 10 + n, 0, a, 0, 0, "Retry");
+      end
+    end
+    // A resend retried again goes to the head of its list
+    a = line_for(SLICE);
+    report(7, 99, a, 1'b1);
+    model_push(7, 99, a, 1'b1);
+    expect_answer(rsp_q, RSP_RETRY, 7, 99, 0, a, 0, 0, "Retry of a resend");
+    wait_cycles(5);
+    if (rsv_q.size() != 0) fail("reservation without a free tracker");
+    rsv_percent = 30;
+    for (int n = 0; n < 10; n++) begin
+      int waited = 0;
+      while (rsv_q.size() == 0 && waited < 500) begin
+        @(negedge clk);
+        waited++;
+      end
+      if (rsv_q.size() == 0) fail("reservation missing");
+      g = rsv_q.pop_front();
+      // Round robin: the next agent above the last one with a non-empty list
+      expect_agent = -1;
+      for (int s = 1; s <= AGENTS; s++) begin
+        int cand = (last_agent + s + AGENTS) % AGENTS;
+        if (model_txn[cand].size() != 0 && expect_agent < 0) expect_agent = cand;
+      end
+      if (int'(g.agent) != expect_agent)
+        fail($sformatf("grant %0d went to agent %0d, expected %0d", n, g.agent, expect_agent));
+      if (int'(g.txn) != model_txn[expect_agent][0] || g.addr != model_addr[expect_agent][0])
+        fail($sformatf("grant %0d txn %0d, expected %0d", n, g.txn, model_txn[expect_agent][0]));
+      void'(model_txn[expect_agent].pop_front());
+      void'(model_addr[expect_agent].pop_front());
+      last_agent = expect_agent;
+      expect_answer(rsp_q, RSP_RETRY_GRANT, g.agent, g.txn, g.trk, g.addr, 0, 0, "RetryGrant");
+    end
+    wait_cycles(50);
+    if (rsv_q.size() != 0 || rsp_q.size() != 0 || err_q.size() != 0) fail("extra grants");
+  endtask
+
+  // Every pipe report answers a header that ingress handed to the pipe
+  task automatic take_header(int agent, int txn, logic [ADDR_W-1:0] addr, bit resend);
+    req_t f;
+    req_t got;
+    int   waited = 0;
+    f = make_req(REQ_RD_OWN, agent, txn, addr);
+    f[REQ_RESEND_LSB] = resend;
+    send_req(f);
+    while (pipe_q.size() == 0 && waited < 200) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (pipe_q.size() == 0) fail("header held back for good");
+    got = pipe_q.pop_front();
+    if (got !== f) fail("header changed on its way to the pipe");
+  endtask
+
+  // Grants seen so far must take the oldest entry of their agent
+  task automatic check_grants(ref int granted_txn[AGENTS][$],
+                              ref logic [ADDR_W-1:0] granted_addr[AGENTS][$], ref int grants);
+    rsv_t g;
+    while (rsv_q.size() != 0) begin
+      g = rsv_q.pop_front();
+      if (model_txn[g.agent].size() == 0) fail("grant for an empty list");
+      if (int'(g.txn) != model_txn[g.agent][0] || g.addr != model_addr[g.agent][0])
+        fail($sformatf(
+             "agent %0d granted txn %0d, oldest is %0d", g.agent, g.txn, model_txn[g.agent][0]));
+      granted_txn[g.agent].push_back(model_txn[g.agent].pop_front());
+      granted_addr[g.agent].push_back(model_addr[g.agent].pop_front());
+      grants++;
+    end
+  endtask
+
+  task automatic test_retry_random();
+    int open_txn[AGENTS][$];
+    int granted_txn[AGENTS][$];
+    logic [ADDR_W-1:0] granted_addr[AGENTS][$];
+    int retries = 0;
+    int grants = 0;
+    rsv_t g;
+    start(1'b1);
+    ready_percent = 70;
+    rsv_percent   = 25;
+    for (int n = 0; n < 400; n++) begin
+      int agent;
+      agent = $urandom_range(AGENTS - 1);
+      check_grants(granted_txn, granted_addr, grants);
+      if ($urandom_range(99) < 40) begin
+        if (granted_txn[agent].size() != 0 && $urandom_range(1) == 1) begin
+          int t;
+          logic [ADDR_W-1:0] a;
+          t = granted_txn[agent].pop_front();
+          a = granted_addr[agent].pop_front();
+          take_header(agent, t, a, 1'b1);
+          check_grants(granted_txn, granted_addr, grants);
+          model_push(agent, t, a, 1'b1);
+          report(agent, t, a, 1'b1);
+          retries++;
+        end else if (model_txn[agent].size() + granted_txn[agent].size() < 8) begin
+          int t;
+          logic [ADDR_W-1:0] a;
+          t = (agent * 8 + model_txn[agent].size() + granted_txn[agent].size() + n) % 256;
+          a = line_for(SLICE);
+          take_header(agent, t, a, 1'b0);
+          check_grants(granted_txn, granted_addr, grants);
+          model_push(agent, t, a, 1'b0);
+          report(agent, t, a, 1'b0);
+          retries++;
+        end else begin
+          @(negedge clk);
+        end
+      end else begin
+        @(negedge clk);
+      end
+    end
+    // Drain
+    rsv_percent = 50;
+    for (int w = 0; w < 3000; w++) begin
+      bit empty = 1'b1;
+      @(negedge clk);
+      while (rsv_q.size() != 0) begin
+        g = rsv_q.pop_front();
+        if (model_txn[g.agent].size() == 0) fail("grant for an empty list");
+        if (int'(g.txn) != model_txn[g.agent][0]) fail("grant out of order while draining");
+        void'(model_txn[g.agent].pop_front());
+        void'(model_addr[g.agent].pop_front());
+        grants++;
+      end
+      for (int k = 0; k < AGENTS; k++) if (model_txn[k].size() != 0) empty = 1'b0;
+      if (empty) break;
+    end
+    for (int k = 0; k < AGENTS; k++) if (model_txn[k].size() != 0) fail("entries never granted");
+    wait_cycles(20);
+    if (rsp_q.size() != retries + grants)
+      fail($sformatf("%0d answers for %0d retries and %0d grants", rsp_q.size(), retries, grants));
+    if (err_q.size() != 0) fail("error logged");
+  endtask
+
+  task automatic test_ninth();
+    logic [ADDR_W-1:0] a[9];
+    rsv_t g;
+    start(1'b1);
+    ready_percent = 100;
+    rsv_percent   = 0;
+    for (int n = 0; n < 9; n++) begin
+      a[n] = line_for(SLICE);
+      report(5, 40 + n, a[n], 1'b0);
+    end
+    for (int n = 0; n < 8; n++) expect_answer(rsp_q, RSP_RETRY, 5, 40 + n, 0, a[n], 0, 0, "Retry");
+    expect_answer(rsp_q, RSP_ERR_RESP, 5, 48, 0, a[8], RSP_ERR_TOO_MANY, 0, "ninth entry");
+    expect_err(err_q, ERR_REQ_TOO_MANY, a[8], 5, 48, "ninth entry");
+    rsv_percent = 100;
+    for (int n = 0; n < 8; n++) begin
+      int waited = 0;
+      while (rsv_q.size() == 0 && waited < 100) begin
+        @(negedge clk);
+        waited++;
+      end
+      if (rsv_q.size() == 0) fail("grant missing");
+      g = rsv_q.pop_front();
+      if (g.agent != 5 || int'(g.txn) != 40 + n) fail("grant order after overflow");
+    end
+    wait_cycles(10);
+    if (rsv_q.size() != 0) fail("the ninth entry was kept");
+  endtask
+
+  task automatic check_write(wr_t w, int line, int beat, logic [DATA_W-1:0] data,
+                             logic [BEAT_BYTES-1:0] be, bit merge, bit poison, string what);
+    if (w.line != line[DBUF_W-1:0] || w.beat != beat[0] || w.data !== data || w.be != be
+        || w.merge != merge || w.poison != poison)
+      fail($sformatf(
+           "%s: write line %0d beat %0d be %h merge %0d poison %0d",
+           what,
+           w.line,
+           w.beat,
+           w.be,
+           w.merge,
+           w.poison
+           ));
+  endtask
+
+  function automatic dat_t header_of(dat_t f);
+    dat_t h;
+    h = f;
+    h[DAT_DATA_LSB+:DATA_W] = '0;
+    return h;
+  endfunction
+
+  task automatic test_victim();
+    logic [ADDR_W-1:0] a, b;
+    logic [DATA_W-1:0] d0, d1, e0, e1;
+    dat_t f;
+    vic_t v;
+    start(1'b1);
+    ready_percent = 70;
+    a = line_for(SLICE);
+    b = line_for(SLICE);
+    d0 = random_data();
+    d1 = random_data();
+    e0 = random_data();
+    e1 = random_data();
+    // No free line: the victim waits and nothing is dropped
+    dbuf_ing_avail = 1'b0;
+    send_dat(make_dat(DAT_VICTIM_WB, 4, 0, a, 0, 1'b0, 1'b0, d0));
+    wait_cycles(20);
+    if (wr_q.size() != 0 || alloc_count != 0) fail("victim written without a line");
+    dbuf_ing_avail = 1'b1;
+    // Two victims interleave their beats
+    send_dat(make_dat(DAT_VICTIM_WB, 9, 0, b, 0, 1'b0, 1'b0, e0));
+    send_dat(make_dat(DAT_VICTIM_WB, 4, 0, a, 1, 1'b0, 1'b1, d1));
+    f = make_dat(DAT_VICTIM_WB, 9, 0, b, 1, 1'b0, 1'b0, e1);
+    send_dat(f);
+    wait_cycles(40);
+    if (alloc_count != 2) fail($sformatf("%0d lines allocated", alloc_count));
+    if (wr_q.size() != 4) fail($sformatf("%0d beats written", wr_q.size()));
+    check_write(wr_q[0], 17, 0, d0, '1, 1'b0, 1'b0, "victim beat 0");
+    check_write(wr_q[1], 18, 0, e0, '1, 1'b0, 1'b0, "second victim beat 0");
+    check_write(wr_q[2], 17, 1, d1, '1, 1'b0, 1'b1, "victim beat 1");
+    check_write(wr_q[3], 18, 1, e1, '1, 1'b0, 1'b0, "second victim beat 1");
+    if (vic_q.size() != 2) fail("victims not presented to the pipe");
+    v = vic_q.pop_front();
+    if (v.buf_line != 17 || !v.has_data || v.flit[DAT_ADDR_LSB+:52] != a
+        || v.flit[DAT_SRC_LSB+:6] != 4 || v.flit[DAT_DATA_LSB+:DATA_W] != '0)
+      fail("first victim presented wrong");
+    v = vic_q.pop_front();
+    if (v.buf_line != 18 || !v.has_data || v.flit !== header_of(f))
+      fail("second victim presented wrong");
+    // A clean victim needs no line
+    f = make_dat(DAT_VICTIM_WB, 11, 0, a, 0, 1'b1, 1'b0, '0);
+    send_dat(f);
+    wait_cycles(20);
+    if (vic_q.size() != 1 || alloc_count != 2) fail("clean victim");
+    v = vic_q.pop_front();
+    if (v.has_data || v.flit !== header_of(f)) fail("clean victim presented wrong");
+    if (err_q.size() != 0) fail("victim logged as an error");
+    if (trk_dat_q.size() != 0) fail("victim sent to the trackers");
+  endtask
+
+  task automatic test_owner_wb();
+    logic [ADDR_W-1:0] a, b, c;
+    logic [DATA_W-1:0] d0, d1, e0, e1;
+    dat_t f;
+    start(1'b1);
+    ready_percent = 60;
+    trk_buf_table[9] = 6'd33;
+    trk_ok_table[9] = 1'b1;
+    trk_buf_table[70] = 6'd40;
+    trk_ok_table[70] = 1'b1;
+    trk_buf_table[12] = 6'd21;
+    trk_ok_table[12] = 1'b1;
+    trk_mask_table[12] = {32'h0000_00ff, 32'hf000_0001};
+    a = line_for(SLICE);
+    b = line_for(SLICE);
+    c = line_for(SLICE);
+    d0 = random_data();
+    d1 = random_data();
+    e0 = random_data();
+    e1 = random_data();
+    // Owner data for tracker 9 and pulled IO data for tracker 12, interleaved
+    send_dat(make_dat(DAT_INV_WB, 2, 9, a, 0, 1'b0, 1'b0, d0));
+    send_dat(make_dat(DAT_IO_WR_DATA, 3, 12, b, 0, 1'b0, 1'b0, e0));
+    f = make_dat(DAT_INV_WB, 2, 9, a, 1, 1'b0, 1'b0, d1);
+    send_dat(f);
+    wait_cycles(30);
+    if (wr_q.size() != 3 || trk_dat_q.size() != 1) fail("owner data not written or not told");
+    check_write(wr_q[0], 33, 0, d0, '1, 1'b1, 1'b0, "owner beat 0");
+    check_write(wr_q[1], 21, 0, e0, 32'hf000_0001, 1'b0, 1'b0, "IO beat 0");
+    check_write(wr_q[2], 33, 1, d1, '1, 1'b1, 1'b0, "owner beat 1");
+    if (trk_dat_q[0] !== header_of(f)) fail("tracker told the wrong header");
+    if (trk_dat_cycle_q[0] != wr_cycle_q[2] + 1)
+      fail("tracker not told the cycle after the last beat");
+    f = make_dat(DAT_IO_WR_DATA, 3, 12, b, 1, 1'b0, 1'b1, e1);
+    send_dat(f);
+    wait_cycles(30);
+    if (wr_q.size() != 4 || trk_dat_q.size() != 2) fail("IO data");
+    check_write(wr_q[3], 21, 1, e1, 32'h0000_00ff, 1'b0, 1'b1, "IO beat 1");
+    if (trk_dat_q[1] !== header_of(f)) fail("IO header");
+    if (trk_dat_cycle_q[1] != wr_cycle_q[3] + 1) fail("IO tell timing");
+    // Clean owner answer for an eviction entry: header only, no write
+    f = make_dat(DAT_DGD_WB, 5, 70, c, 0, 1'b1, 1'b0, '0);
+    send_dat(f);
+    wait_cycles(20);
+    if (wr_q.size() != 4 || trk_dat_q.size() != 3 || trk_dat_q[2] !== header_of(f))
+      fail("header-only owner answer");
+    // Unknown id, beat 1 without beat 0, and a foreign address are dropped
+    send_dat(make_dat(DAT_INV_WB, 2, 50, a, 0, 1'b0, 1'b0, d0));
+    expect_err(err_q, ERR_DAT_UNEXPECTED, a, 2, DAT_INV_WB, "unknown id");
+    send_dat(make_dat(DAT_INV_WB, 6, 9, a, 1, 1'b0, 1'b0, d0));
+    expect_err(err_q, ERR_DAT_UNEXPECTED, a, 6, DAT_INV_WB, "beat 1 first");
+    c = line_for(11);
+    send_dat(make_dat(DAT_INV_WB, 2, 9, c, 0, 1'b1, 1'b0, d0));
+    expect_err(err_q, ERR_DAT_UNEXPECTED, c, 2, DAT_INV_WB, "foreign address");
+    send_dat(make_dat(DAT_DATA_ACK, 2, 9, a, 0, 1'b1, 1'b0, d0));
+    expect_err(err_q, ERR_DAT_UNEXPECTED, a, 2, DAT_DATA_ACK, "opcode");
+    wait_cycles(20);
+    if (wr_q.size() != 4 || trk_dat_q.size() != 3 || err_q.size() != 0) fail("dropped flits used");
+    if (dat_credit_pulses != DAT_IN_DEPTH + 9) fail("dropped flits kept their credit");
+  endtask
+
+  task automatic test_rsp_snp();
+    logic [ADDR_W-1:0] a, p;
+    rsp_t r;
+    snp_t s;
+    dat_t f0, f1;
+    start(1'b1);
+    ready_percent = 80;
+    a = line_for(SLICE);
+    p = line_for(PARTNER);
+    r = make_rsp(RSP_INV_ACK, 2, 5, a);
+    send_rsp(r);
+    wait_cycles(6);
+    if (trk_rsp_q.size() != 1 || trk_rsp_q[0] !== r) fail("InvAck not routed to the trackers");
+    void'(trk_rsp_q.pop_front());
+    r = make_rsp(RSP_COMP_ACK, 2, 70, a);
+    send_rsp(r);
+    expect_err(err_q, ERR_RSP_UNEXPECTED, a, 2, RSP_COMP_ACK, "CompAck for an eviction id");
+    r = make_rsp(RSP_DGD_ACK, 40, 3, a);
+    send_rsp(r);
+    expect_err(err_q, ERR_RSP_UNEXPECTED, a, 40, RSP_DGD_ACK, "ack from a slice");
+    r = make_rsp(RSP_RETRY, 2, 3, a);
+    send_rsp(r);
+    expect_err(err_q, ERR_RSP_UNEXPECTED, a, 2, RSP_RETRY, "opcode");
+    r = make_rsp(RSP_MIRROR_ACK, PARTNER_NODE, 0, '0);
+    r[RSP_CREDITS_LSB+:6] = 6'd4;
+    send_rsp(r);
+    wait_cycles(6);
+    if (mout_rsp_q.size() != 1 || mout_rsp_q[0] !== r || trk_rsp_q.size() != 0)
+      fail("MirrorAck routing");
+    void'(mout_rsp_q.pop_front());
+    r = make_rsp(RSP_FILL_FAIL, PARTNER_NODE, 3, a);
+    send_rsp(r);
+    expect_err(err_q, ERR_MIRROR_FILL_FAIL, a, PARTNER_NODE, 3, "FillFail");
+    if (mout_rsp_q.size() != 1 || trk_rsp_q.size() != 1) fail("FillFail routing");
+    void'(mout_rsp_q.pop_front());
+    void'(trk_rsp_q.pop_front());
+    s = make_rec(REC_GRANT, PARTNER_NODE, p);
+    send_snp(s);
+    wait_cycles(8);
+    if (min_snp_q.size() != 1 || min_snp_q[0] !== s) fail("record not routed to the mirror");
+    void'(min_snp_q.pop_front());
+    s = make_rec(REC_GRANT, 3, p);
+    send_snp(s);
+    expect_err(err_q, ERR_SNP_UNEXPECTED, p, 3, REC_GRANT, "record from an agent");
+    s = make_rec(SNP_INV, PARTNER_NODE, p);
+    send_snp(s);
+    expect_err(err_q, ERR_SNP_UNEXPECTED, p, PARTNER_NODE, SNP_INV, "snoop to a slice");
+    // Writeback copies for the mirror pass whole
+    f0 = make_dat(DAT_VICTIM_WB, 1, 0, p, 0, 1'b0, 1'b0, random_data());
+    f1 = make_dat(DAT_VICTIM_WB, 1, 0, p, 1, 1'b0, 1'b0, random_data());
+    send_dat(f0);
+    send_dat(f1);
+    wait_cycles(10);
+    if (min_dat_q.size() != 2 || min_dat_q[0] !== f0 || min_dat_q[1] !== f1)
+      fail("mirror copy not passed whole");
+    wait_cycles(10);
+    if (err_q.size() != 0 || trk_rsp_q.size() != 0 || mout_rsp_q.size() != 0) fail("extra output");
+  endtask
+
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) test_name = "credits";
+    case (test_name)
+      "credits": test_credits();
+      "good_req": test_good_req();
+      "bad_req": test_bad_req();
+      "disabled": test_disabled();
+      "retry_order": test_retry_order();
+      "retry_random": test_retry_random();
+      "ninth": test_ninth();
+      "victim": test_victim();
+      "owner_wb": test_owner_wb();
+      "rsp_snp": test_rsp_snp();
+      default: fail("unknown test");
+    endcase
+    $display("TEST PASSED %s", test_name);
+    $finish;
+  end
+
+endmodule
