@@ -32,7 +32,8 @@ elab:
 
 test:
 	python3 scripts/run_tests.py --out $(BUILD)/test --jobs $(JOBS) --make '$(MAKE)' \
-	  --sim 'sim=$(SIM_SV)' --sim 'verilator=scripts/sim_verilator.sh'
+	  --sim 'sim=$(SIM_SV)' --sim 'verilator=scripts/sim_verilator.sh' \
+	  $(if $(wildcard dv/verilator_tests.txt),--subset verilator=dv/verilator_tests.txt)
 
 mutants:
 	python3 scripts/mutants.py run --enabled --sim '$(SIM_SV)' --out $(BUILD)/mutants --jobs $(JOBS)

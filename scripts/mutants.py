@@ -8,6 +8,7 @@ import glob
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
 
@@ -494,6 +495,8 @@ def main():
     run.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     run.add_argument("--timeout", type=int, default=300, help="wall-clock seconds per build or test")
     args = parser.parse_args()
+    signal.signal(signal.SIGTERM, run_tests.stop_children)
+    signal.signal(signal.SIGINT, run_tests.stop_children)
     return {"draw": command_draw, "enable": command_enable, "prune": command_prune, "run": command_run}[
         args.command](args)
 

@@ -6,6 +6,7 @@ import os
 import queue
 import re
 import shlex
+import signal
 import subprocess
 import sys
 import threading
@@ -68,6 +69,19 @@ def find_units(root, selected):
 
 # Running one build or test
 
+RUNNING = set()
+
+
+def stop_children(signum, _frame):
+    """End the process groups this runner started, then exit."""
+    for proc in list(RUNNING):
+        try:
+            os.killpg(proc.pid, signal.SIGKILL)
+        except OSError:
+            pass
+    sys.exit(128 + signum)
+
+
 def run_command(command, log_path, timeout, cwd):
     os.makedirs(os.path.dirname(log_path), exist_ok=True)
     start = time.time()
@@ -80,13 +94,16 @@ def run_command(command, log_path, timeout, cwd):
         except OSError as exc:
             log.write(f"cannot start: {exc}\n")
             return None, time.time() - start
+        RUNNING.add(proc)
         try:
             code = proc.wait(timeout=timeout)
         except subprocess.TimeoutExpired:
-            os.killpg(proc.pid, 9)
+            os.killpg(proc.pid, signal.SIGKILL)
             proc.wait()
             log.write(f"\nwall-clock time-out after {timeout} s\n")
             return "timeout", time.time() - start
+        finally:
+            RUNNING.discard(proc)
     return code, time.time() - start
 
 
@@ -168,11 +185,25 @@ class Pool:
                 self.lock.wait()
 
 
+def load_subset(path):
+    with open(path) as handle:
+        return {line.split("#")[0].strip() for line in handle if line.split("#")[0].strip()}
+
+
+def in_subset(subset, unit, name):
+    return subset is None or f"{unit}/{name}" in subset or f"{unit}/*" in subset
+
+
 class Results:
     def __init__(self, known):
         self.known = known
         self.rows = []
         self.lock = threading.Lock()
+
+    def skip(self, sim, key, why):
+        with self.lock:
+            self.rows.append(("SKIP", sim, key, why))
+            print(f"SKIP  {sim:9s} {key}: {why}", flush=True)
 
     def add(self, sim, key, reason, seconds, log_path):
         known = known_reason(self.known, key, sim)
@@ -193,7 +224,14 @@ class Results:
             print(f"{status:5s} {text}", flush=True)
 
 
-def schedule_unit(pool, results, args, sim, sim_cmd, unit, unit_dir, tests):
+def schedule_unit(pool, results, args, sim, sim_cmd, unit, unit_dir, tests, subset):
+    chosen = [t for t in tests if in_subset(subset, unit, t[0])]
+    for name, _ in tests:
+        if not in_subset(subset, unit, name):
+            results.skip(sim, f"{unit}/{name}", f"not in the {sim} subset")
+    if tests and not chosen:
+        return
+    tests = chosen
     work = os.path.join(args.out, sim, unit)
     build_log = os.path.join(work, "build.log")
 
@@ -276,6 +314,8 @@ def regs_check(results, args):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--sim", action="append", default=[], help="LABEL=HOOK, a build/run hook per simulator")
+    parser.add_argument("--subset", action="append", default=[],
+                        help="LABEL=FILE: that simulator runs only the <unit>/<test> or <unit>/* lines of FILE")
     parser.add_argument("--out", default="build/test")
     parser.add_argument("--root", default=".")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
@@ -287,6 +327,8 @@ def main():
     parser.add_argument("--no-top", action="store_true")
     args = parser.parse_args()
     args.root = os.path.abspath(args.root)
+    signal.signal(signal.SIGTERM, stop_children)
+    signal.signal(signal.SIGINT, stop_children)
     args.out = os.path.abspath(args.out)
 
     try:
@@ -301,12 +343,17 @@ def main():
         sims.append((label, os.path.abspath(hook)))
 
     started = time.time()
+    subsets = {}
+    for spec in args.subset:
+        label, _, path = spec.partition("=")
+        subsets[label] = load_subset(os.path.join(args.root, path))
+
     results = Results(known)
     pool = Pool(max(1, args.jobs))
     units = find_units(args.root, set(args.unit))
     for label, hook in sims:
         for unit, unit_dir, tests in units:
-            schedule_unit(pool, results, args, label, hook, unit, unit_dir, tests)
+            schedule_unit(pool, results, args, label, hook, unit, unit_dir, tests, subsets.get(label))
     if not args.unit:
         if not args.no_top and os.path.isfile(os.path.join(args.root, "dv", "top", "top.mk")):
             pool.submit(top_tests, results, args)
@@ -319,6 +366,7 @@ def main():
     failed = [r for r in results.rows if r[0] == "FAIL"]
     expected = [r for r in results.rows if r[0] == "KNOWN"]
     fixed = [r for r in results.rows if r[0] == "FIXED"]
+    skipped = [r for r in results.rows if r[0] == "SKIP"]
     if not units:
         print("no unit testbench found under dv/unit")
     for status, sim, key, reason in sorted(failed):
@@ -329,7 +377,8 @@ def main():
     if fixed:
         print(f"now passing, remove from {args.known}: " + ", ".join(f"{key}@{sim}" for _, sim, key, _ in fixed))
     print(f"wall-clock {time.time() - started:.0f} s on {args.jobs} jobs")
-    print(f"{len(passed)} passed, {len(failed)} failed")
+    tail = f", {len(skipped)} skipped" if skipped else ""
+    print(f"{len(passed)} passed, {len(failed)} failed{tail}")
     return 1 if failed else 0
 
 

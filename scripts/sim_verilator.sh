@@ -12,9 +12,12 @@ mkdir -p "$work"
 
 case $action in
   build)
-    # Registers start random, so a missing reset shows up here
+    # Registers start random, so a missing reset shows up here.
+    # Generated code of a large bench runs to tens of megabytes, which the
+    # compiler takes minutes to optimize, so we build it without optimization.
     exec verilator --binary --timing --assert -Wno-fatal \
       --x-assign unique --x-initial unique \
+      -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0" \
       -j "${VERILATOR_JOBS:-2}" -Mdir "$work/obj" -o sim \
       --top-module "$top" -f "$unit_dir/files.f"
     ;;
