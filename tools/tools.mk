@@ -14,3 +14,6 @@ TOOL_VERSIONS := gatesyn laypnr poppy eqcheck
 .PHONY: tool-versions
 tool-versions:
 	@for tool in $(TOOL_VERSIONS); do $$tool --version; done
+
+# Simulator front end that takes Verilator's options and C++ harnesses
+SIM_CXX := poppy verilate
