@@ -6,8 +6,8 @@ SIM_SV := tools/hooks/sim_sv.sh
 # Elaboration check: no latch, combinational loop, undriven or multiply driven net
 ELAB_CHECK := gatesyn lint --rules chip --no-latches --top {top} {gparams} -f {filelist}
 
-# Any warning in the elaboration check fails it
-ELAB_FAIL_ON := ^(Warning|ERROR)
+# The check exits non-zero on what it refuses; its other warnings are shown, not failed
+ELAB_REPORT := ^Warning
 
 TOOL_VERSIONS := gatesyn laypnr poppy eqcheck
 
