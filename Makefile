@@ -28,7 +28,7 @@ lint:
 
 elab:
 	python3 scripts/check_tops.py --out $(BUILD)/elab --top $(TOP) --jobs $(JOBS) $(BUILD_ARGS) \
-	  --check 'elab=$(ELAB_CHECK)' --fail-on 'elab=$(ELAB_FAIL_ON)'
+	  --check 'elab=$(ELAB_CHECK)' --report 'elab=$(ELAB_REPORT)'
 
 test:
 	python3 scripts/run_tests.py --out $(BUILD)/test --jobs $(JOBS) --make '$(MAKE)' \

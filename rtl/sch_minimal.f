@@ -6,3 +6,5 @@ rtl/lib/sch_rr_arb.v
 rtl/lib/sch_rst_sync.v
 rtl/lib/sch_secded_dec.v
 rtl/lib/sch_secded_enc.v
+rtl/hn/sch_ingress_retry.v
+rtl/hn/sch_ingress.v

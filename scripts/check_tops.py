@@ -67,7 +67,7 @@ def plan_jobs(builds, top, out_dir):
     return jobs
 
 
-def run_check(check_name, template, fail_re, out_dir, job, timeout):
+def run_check(check_name, template, fail_re, report_re, out_dir, job, timeout):
     build, module, params, file_list = job
     gparams = " ".join(f"-G{p}" for p in params)
     command = template.format(top=module, gparams=gparams, filelist=file_list)
@@ -97,7 +97,8 @@ def run_check(check_name, template, fail_re, out_dir, job, timeout):
         flagged = [l for l in output.splitlines() if re.search(fail_re, l)]
         if flagged:
             reason = f"{len(flagged)} flagged line(s)"
-    excerpt = [l for l in output.splitlines() if re.search(r"(?i)error|warning", l)][:8]
+    pattern = report_re if (reason is None and report_re) else r"(?i)error|warning"
+    excerpt = [l for l in output.splitlines() if re.search(pattern, l)][:8] if (reason or report_re) else []
     return check_name, job, reason, log_path, time.time() - start, excerpt
 
 
@@ -111,6 +112,8 @@ def main():
                         help="NAME=COMMAND with {top}, {gparams} and {filelist}")
     parser.add_argument("--fail-on", action="append", default=[],
                         help="NAME=REGEX: an output line matching it fails the check")
+    parser.add_argument("--report", action="append", default=[],
+                        help="NAME=REGEX: output lines matching it are shown under a passing check")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=900)
     args = parser.parse_args()
@@ -124,6 +127,7 @@ def main():
         name, _, template = spec.partition("=")
         checks.append((name, template))
     fail_on = dict(spec.split("=", 1) for spec in args.fail_on)
+    report = dict(spec.split("=", 1) for spec in args.report)
 
     try:
         jobs = plan_jobs(builds, args.top, args.out)
@@ -133,12 +137,15 @@ def main():
 
     failures = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_check, name, template, fail_on.get(name), args.out, job, args.timeout)
+        futures = [pool.submit(run_check, name, template, fail_on.get(name), report.get(name), args.out, job,
+                               args.timeout)
                    for job in jobs for name, template in checks]
         for future in futures:
             check_name, (build, module, _, _), reason, log_path, seconds, excerpt = future.result()
             if reason is None:
                 print(f"ok   {check_name:10s} {build:8s} {module} ({seconds:.1f} s)")
+                for line in excerpt:
+                    print(f"     note: {line}")
             else:
                 failures += 1
                 print(f"FAIL {check_name:10s} {build:8s} {module}: {reason} (see {log_path})")

@@ -2,6 +2,7 @@
 """Unit and top-level test runner."""
 
 import argparse
+import fnmatch
 import os
 import queue
 import re
@@ -187,11 +188,19 @@ class Pool:
 
 def load_subset(path):
     with open(path) as handle:
-        return {line.split("#")[0].strip() for line in handle if line.split("#")[0].strip()}
+        return [line.split("#")[0].strip() for line in handle if line.split("#")[0].strip()]
 
 
 def in_subset(subset, unit, name):
-    return subset is None or f"{unit}/{name}" in subset or f"{unit}/*" in subset
+    """Patterns on <unit>/<test>, applied in order, the last match deciding; '!' excludes."""
+    if subset is None:
+        return True
+    chosen = False
+    for pattern in subset:
+        exclude = pattern.startswith("!")
+        if fnmatch.fnmatchcase(f"{unit}/{name}", pattern.lstrip("!")):
+            chosen = not exclude
+    return chosen
 
 
 class Results:
@@ -315,7 +324,7 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--sim", action="append", default=[], help="LABEL=HOOK, a build/run hook per simulator")
     parser.add_argument("--subset", action="append", default=[],
-                        help="LABEL=FILE: that simulator runs only the <unit>/<test> or <unit>/* lines of FILE")
+                        help="LABEL=FILE: that simulator runs only the <unit>/<test> patterns of FILE")
     parser.add_argument("--out", default="build/test")
     parser.add_argument("--root", default=".")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)

@@ -45,7 +45,7 @@ The file lists of the two builds are `rtl/sch_default.f` and `rtl/sch_minimal.f`
 
 A unit testbench lives in `dv/unit/<unit>/` as `tb_<unit>.sv`, with `files.f` (paths from the repository root, RTL first, then checkers, then the testbench) and `tests.txt` (one line per test, the test name and then its plusargs). A test prints exactly one line `TEST PASSED <name>` or `TEST FAILED <name>: <reason>` and calls `$finish`. The runner finds new units by themselves. Their RTL is added by hand to the file lists of the builds that contain it.
 
-Verilator builds of a large unit bench take minutes, so `dv/verilator_tests.txt`, when it exists, limits Verilator to the `<unit>/<test>` and `<unit>/*` lines it lists. The team simulator always runs every test, and every test left out of Verilator is printed as skipped.
+The team simulator runs every unit test. Verilator runs the tests that `dv/verilator_tests.txt` selects, which is every unit test except those of `sch_sf`, whose bench took 327 s to build in Verilator and about a minute for each test (`make test` on 8 cores). Each test left out is printed as skipped.
 
 A failing test that may land is listed in `dv/known_issues.txt` as `<unit>/<test>`, a tab and the reason (`<unit>/<test>@verilator` or `@sim` limits it to one simulator). The runner reports such a test as known and prints a reminder once it passes again.
 
