@@ -1,0 +1,259 @@
+// Bound assertions for the data buffer
+
+module sch_dbuf_chk (
+    clk,
+    rst_n,
+    dbuf_pipe_avail,
+    dbuf_pipe_avail_dat_wait,
+    dbuf_pipe_line,
+    pipe_dbuf_alloc_s4,
+    pipe_dbuf_alloc_dat_wait_s4,
+    dbuf_ing_avail,
+    dbuf_ing_line,
+    ing_dbuf_alloc,
+    dbuf_free_q,
+    dbuf_dat_wait_q,
+    dbuf_release,
+    trk_dbuf_dat_wait_done,
+    ing_dbuf_wr_valid,
+    dbuf_ing_wr_ready,
+    ing_dbuf_wr_line,
+    ing_dbuf_wr_beat,
+    ing_dbuf_wr_data,
+    ing_dbuf_wr_be,
+    ing_dbuf_wr_merge,
+    ing_dbuf_wr_poison,
+    amo_dbuf_wr_valid,
+    dbuf_amo_wr_ready,
+    amo_dbuf_wr_line,
+    amo_dbuf_wr_beat,
+    amo_dbuf_wr_data,
+    amo_dbuf_wr_be,
+    egr_dbuf_rd_valid,
+    dbuf_egr_rd_ready,
+    egr_dbuf_rd_line,
+    egr_dbuf_rd_beat,
+    dbuf_egr_rd_data,
+    mem_dbuf_rd_valid,
+    dbuf_mem_rd_ready,
+    mem_dbuf_rd_line,
+    mem_dbuf_rd_beat,
+    dbuf_mem_rd_data,
+    amo_dbuf_rd_valid,
+    dbuf_amo_rd_ready,
+    amo_dbuf_rd_line,
+    amo_dbuf_rd_beat,
+    dbuf_amo_rd_data,
+    dbuf_ram_we,
+    dbuf_w1_addr,
+    dbuf_ram_wdata
+);
+  `include "sch_params.vh"
+
+  localparam BEAT_ADDR_W = DBUF_W + BEAT_W;
+
+  input clk;
+  input rst_n;
+  input dbuf_pipe_avail;
+  input dbuf_pipe_avail_dat_wait;
+  input [DBUF_W-1:0] dbuf_pipe_line;
+  input pipe_dbuf_alloc_s4;
+  input pipe_dbuf_alloc_dat_wait_s4;
+  input dbuf_ing_avail;
+  input [DBUF_W-1:0] dbuf_ing_line;
+  input ing_dbuf_alloc;
+  input [DBUF_LINES-1:0] dbuf_free_q;
+  input [DBUF_LINES-1:0] dbuf_dat_wait_q;
+  input [DBUF_LINES-1:0] dbuf_release;
+  input [DBUF_LINES-1:0] trk_dbuf_dat_wait_done;
+  input ing_dbuf_wr_valid;
+  input dbuf_ing_wr_ready;
+  input [DBUF_W-1:0] ing_dbuf_wr_line;
+  input [BEAT_W-1:0] ing_dbuf_wr_beat;
+  input [DATA_W-1:0] ing_dbuf_wr_data;
+  input [BEAT_BYTES-1:0] ing_dbuf_wr_be;
+  input ing_dbuf_wr_merge;
+  input ing_dbuf_wr_poison;
+  input amo_dbuf_wr_valid;
+  input dbuf_amo_wr_ready;
+  input [DBUF_W-1:0] amo_dbuf_wr_line;
+  input [BEAT_W-1:0] amo_dbuf_wr_beat;
+  input [DATA_W-1:0] amo_dbuf_wr_data;
+  input [BEAT_BYTES-1:0] amo_dbuf_wr_be;
+  input egr_dbuf_rd_valid;
+  input dbuf_egr_rd_ready;
+  input [DBUF_W-1:0] egr_dbuf_rd_line;
+  input [BEAT_W-1:0] egr_dbuf_rd_beat;
+  input [DATA_W-1:0] dbuf_egr_rd_data;
+  input mem_dbuf_rd_valid;
+  input dbuf_mem_rd_ready;
+  input [DBUF_W-1:0] mem_dbuf_rd_line;
+  input [BEAT_W-1:0] mem_dbuf_rd_beat;
+  input [DATA_W-1:0] dbuf_mem_rd_data;
+  input amo_dbuf_rd_valid;
+  input dbuf_amo_rd_ready;
+  input [DBUF_W-1:0] amo_dbuf_rd_line;
+  input [BEAT_W-1:0] amo_dbuf_rd_beat;
+  input [DATA_W-1:0] dbuf_amo_rd_data;
+  input dbuf_ram_we;
+  input [BEAT_ADDR_W-1:0] dbuf_w1_addr;
+  input [DATA_W-1:0] dbuf_ram_wdata;
+
+  // Allocation
+  a_alloc_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pipe_dbuf_alloc_s4 |-> dbuf_pipe_avail && dbuf_free_q[dbuf_pipe_line]);
+  a_alloc_dat_wait :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pipe_dbuf_alloc_dat_wait_s4 |-> pipe_dbuf_alloc_s4 && dbuf_pipe_avail_dat_wait);
+  a_alloc_b :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ing_dbuf_alloc |-> dbuf_ing_avail && dbuf_free_q[dbuf_ing_line] &&
+      !(pipe_dbuf_alloc_s4 && dbuf_pipe_line == dbuf_ing_line));
+  a_avail_line_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dbuf_pipe_avail |-> dbuf_free_q[dbuf_pipe_line]);
+
+  // Release
+  a_free_of_free :
+  assert property (@(posedge clk) disable iff (!rst_n) (dbuf_release & dbuf_free_q) == '0);
+  a_dat_wait_done_known :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (trk_dbuf_dat_wait_done & ~dbuf_dat_wait_q) == '0);
+  a_dat_wait_allocated :
+  assert property (@(posedge clk) disable iff (!rst_n) (dbuf_dat_wait_q & dbuf_free_q) == '0);
+  a_dat_wait_cap :
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(
+      dbuf_dat_wait_q
+  ) <= DBUF_DAT_WAIT_MAX);
+
+  // Producers hold a refused request
+  a_ing_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ing_dbuf_wr_valid && !dbuf_ing_wr_ready |=> ing_dbuf_wr_valid && $stable(
+      {ing_dbuf_wr_line, ing_dbuf_wr_beat, ing_dbuf_wr_data, ing_dbuf_wr_be, ing_dbuf_wr_merge,
+       ing_dbuf_wr_poison}
+  ));
+  a_amo_wr_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      amo_dbuf_wr_valid && !dbuf_amo_wr_ready |=> amo_dbuf_wr_valid && $stable(
+      {amo_dbuf_wr_line, amo_dbuf_wr_beat, amo_dbuf_wr_data, amo_dbuf_wr_be}
+  ));
+  a_egr_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      egr_dbuf_rd_valid && !dbuf_egr_rd_ready |=> egr_dbuf_rd_valid && $stable(
+      {egr_dbuf_rd_line, egr_dbuf_rd_beat}
+  ));
+  a_mem_rd_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mem_dbuf_rd_valid && !dbuf_mem_rd_ready |=> mem_dbuf_rd_valid && $stable(
+      {mem_dbuf_rd_line, mem_dbuf_rd_beat}
+  ));
+  a_amo_rd_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      amo_dbuf_rd_valid && !dbuf_amo_rd_ready |=> amo_dbuf_rd_valid && $stable(
+      {amo_dbuf_rd_line, amo_dbuf_rd_beat}
+  ));
+
+  // One read per cycle
+  a_one_read :
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(
+      {egr_dbuf_rd_valid && dbuf_egr_rd_ready, mem_dbuf_rd_valid && dbuf_mem_rd_ready,
+       amo_dbuf_rd_valid && dbuf_amo_rd_ready}
+  ) <= 1);
+
+  // Read data one cycle after the accept. A shadow of the RAM write port gives the beat as it
+  // stands once every write accepted up to the read's cycle is in.
+  logic [DATA_W-1:0] shadow[DBUF_BEATS];
+  logic [DBUF_BEATS-1:0] shadow_ok;
+  logic read_pend;
+  logic [1:0] read_port;
+  logic [BEAT_ADDR_W-1:0] read_addr;
+  logic [DATA_W-1:0] expected;
+  logic [DATA_W-1:0] observed;
+  logic known;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_pend <= 1'b0;
+      shadow_ok <= '0;
+    end else begin
+      if (read_pend) begin
+        known = shadow_ok[read_addr] || (dbuf_ram_we && dbuf_w1_addr == read_addr);
+        expected = (dbuf_ram_we && dbuf_w1_addr == read_addr) ? dbuf_ram_wdata : shadow[read_addr];
+        observed = (read_port == 2'd0) ? dbuf_egr_rd_data :
+            (read_port == 2'd1) ? dbuf_mem_rd_data : dbuf_amo_rd_data;
+        a_read_data :
+        assert (!known || observed === expected)
+        else $error("data buffer read of beat %0d returned the wrong data", read_addr);
+      end
+      read_pend <= 1'b1;
+      if (egr_dbuf_rd_valid && dbuf_egr_rd_ready) begin
+        read_port <= 2'd0;
+        read_addr <= {egr_dbuf_rd_line, egr_dbuf_rd_beat};
+      end else if (mem_dbuf_rd_valid && dbuf_mem_rd_ready) begin
+        read_port <= 2'd1;
+        read_addr <= {mem_dbuf_rd_line, mem_dbuf_rd_beat};
+      end else if (amo_dbuf_rd_valid && dbuf_amo_rd_ready) begin
+        read_port <= 2'd2;
+        read_addr <= {amo_dbuf_rd_line, amo_dbuf_rd_beat};
+      end else begin
+        read_pend <= 1'b0;
+      end
+      if (dbuf_ram_we) begin
+        shadow[dbuf_w1_addr] <= dbuf_ram_wdata;
+        shadow_ok[dbuf_w1_addr] <= 1'b1;
+      end
+    end
+  end
+
+endmodule
+
+bind sch_dbuf sch_dbuf_chk u_dbuf_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .dbuf_pipe_avail(dbuf_pipe_avail),
+    .dbuf_pipe_avail_dat_wait(dbuf_pipe_avail_dat_wait),
+    .dbuf_pipe_line(dbuf_pipe_line),
+    .pipe_dbuf_alloc_s4(pipe_dbuf_alloc_s4),
+    .pipe_dbuf_alloc_dat_wait_s4(pipe_dbuf_alloc_dat_wait_s4),
+    .dbuf_ing_avail(dbuf_ing_avail),
+    .dbuf_ing_line(dbuf_ing_line),
+    .ing_dbuf_alloc(ing_dbuf_alloc),
+    .dbuf_free_q(dbuf_free_q),
+    .dbuf_dat_wait_q(dbuf_dat_wait_q),
+    .dbuf_release(dbuf_release),
+    .trk_dbuf_dat_wait_done(trk_dbuf_dat_wait_done),
+    .ing_dbuf_wr_valid(ing_dbuf_wr_valid),
+    .dbuf_ing_wr_ready(dbuf_ing_wr_ready),
+    .ing_dbuf_wr_line(ing_dbuf_wr_line),
+    .ing_dbuf_wr_beat(ing_dbuf_wr_beat),
+    .ing_dbuf_wr_data(ing_dbuf_wr_data),
+    .ing_dbuf_wr_be(ing_dbuf_wr_be),
+    .ing_dbuf_wr_merge(ing_dbuf_wr_merge),
+    .ing_dbuf_wr_poison(ing_dbuf_wr_poison),
+    .amo_dbuf_wr_valid(amo_dbuf_wr_valid),
+    .dbuf_amo_wr_ready(dbuf_amo_wr_ready),
+    .amo_dbuf_wr_line(amo_dbuf_wr_line),
+    .amo_dbuf_wr_beat(amo_dbuf_wr_beat),
+    .amo_dbuf_wr_data(amo_dbuf_wr_data),
+    .amo_dbuf_wr_be(amo_dbuf_wr_be),
+    .egr_dbuf_rd_valid(egr_dbuf_rd_valid),
+    .dbuf_egr_rd_ready(dbuf_egr_rd_ready),
+    .egr_dbuf_rd_line(egr_dbuf_rd_line),
+    .egr_dbuf_rd_beat(egr_dbuf_rd_beat),
+    .dbuf_egr_rd_data(dbuf_egr_rd_data),
+    .mem_dbuf_rd_valid(mem_dbuf_rd_valid),
+    .dbuf_mem_rd_ready(dbuf_mem_rd_ready),
+    .mem_dbuf_rd_line(mem_dbuf_rd_line),
+    .mem_dbuf_rd_beat(mem_dbuf_rd_beat),
+    .dbuf_mem_rd_data(dbuf_mem_rd_data),
+    .amo_dbuf_rd_valid(amo_dbuf_rd_valid),
+    .dbuf_amo_rd_ready(dbuf_amo_rd_ready),
+    .amo_dbuf_rd_line(amo_dbuf_rd_line),
+    .amo_dbuf_rd_beat(amo_dbuf_rd_beat),
+    .dbuf_amo_rd_data(dbuf_amo_rd_data),
+    .dbuf_ram_we(dbuf_ram_we),
+    .dbuf_w1_addr(dbuf_w1_addr),
+    .dbuf_ram_wdata(dbuf_ram_wdata)
+);

@@ -1,0 +1,391 @@
+// Bound assertions for the memory master
+
+module sch_mem_chk (
+    clk,
+    rst_n,
+    mem_pipe_rd_ok,
+    pipe_mem_rd_s4,
+    trk_mem_rd_valid,
+    mem_trk_rd_ready,
+    trk_mem_rd_line_addr,
+    trk_mem_rd_mirror,
+    trk_mem_rd_tag,
+    min_mem_rd_valid,
+    mem_min_rd_ready,
+    min_mem_rd_line_addr,
+    min_mem_rd_mirror,
+    min_mem_rd_tag,
+    trk_mem_wr_valid,
+    mem_trk_wr_ready,
+    trk_mem_wr_line_addr,
+    trk_mem_wr_mirror,
+    trk_mem_wr_tag,
+    trk_mem_wr_strb,
+    min_mem_wr_valid,
+    mem_min_wr_ready,
+    min_mem_wr_line_addr,
+    min_mem_wr_mirror,
+    min_mem_wr_tag,
+    min_mem_wr_strb,
+    mem_dbuf_wr_valid,
+    mem_trk_rd_done,
+    mem_min_rd_done,
+    mem_trk_wr_done,
+    mem_trk_wr_tag,
+    mem_min_wr_done,
+    mem_min_wr_tag,
+    m_axi_awvalid,
+    m_axi_awready,
+    m_axi_awid,
+    m_axi_awaddr,
+    m_axi_awlen,
+    m_axi_awsize,
+    m_axi_awburst,
+    m_axi_wvalid,
+    m_axi_wready,
+    m_axi_wdata,
+    m_axi_wstrb,
+    m_axi_wlast,
+    m_axi_wuser,
+    m_axi_bvalid,
+    m_axi_bready,
+    m_axi_bid,
+    m_axi_bresp,
+    m_axi_arvalid,
+    m_axi_arready,
+    m_axi_arid,
+    m_axi_araddr,
+    m_axi_arlen,
+    m_axi_arsize,
+    m_axi_arburst,
+    m_axi_rvalid,
+    m_axi_rready,
+    m_axi_rid,
+    m_axi_rlast
+);
+  `include "sch_params.vh"
+  `include "sch_dir.vh"
+
+  localparam LINE_W = LINE_ADDR_W + 1;
+  localparam TAGS = 1 << MEM_TAG_W;
+
+  input clk;
+  input rst_n;
+  input mem_pipe_rd_ok;
+  input pipe_mem_rd_s4;
+  input trk_mem_rd_valid;
+  input mem_trk_rd_ready;
+  input [LINE_ADDR_W-1:0] trk_mem_rd_line_addr;
+  input trk_mem_rd_mirror;
+  input [MEM_TAG_W-1:0] trk_mem_rd_tag;
+  input min_mem_rd_valid;
+  input mem_min_rd_ready;
+  input [LINE_ADDR_W-1:0] min_mem_rd_line_addr;
+  input min_mem_rd_mirror;
+  input [MEM_TAG_W-1:0] min_mem_rd_tag;
+  input trk_mem_wr_valid;
+  input mem_trk_wr_ready;
+  input [LINE_ADDR_W-1:0] trk_mem_wr_line_addr;
+  input trk_mem_wr_mirror;
+  input [MEM_TAG_W-1:0] trk_mem_wr_tag;
+  input [MASK_W-1:0] trk_mem_wr_strb;
+  input min_mem_wr_valid;
+  input mem_min_wr_ready;
+  input [LINE_ADDR_W-1:0] min_mem_wr_line_addr;
+  input min_mem_wr_mirror;
+  input [MEM_TAG_W-1:0] min_mem_wr_tag;
+  input [MASK_W-1:0] min_mem_wr_strb;
+  input mem_dbuf_wr_valid;
+  input mem_trk_rd_done;
+  input mem_min_rd_done;
+  input mem_trk_wr_done;
+  input [MEM_TAG_W-1:0] mem_trk_wr_tag;
+  input mem_min_wr_done;
+  input [MEM_TAG_W-1:0] mem_min_wr_tag;
+  input m_axi_awvalid;
+  input m_axi_awready;
+  input [AXI_ID_W-1:0] m_axi_awid;
+  input [AXI_ADDR_W-1:0] m_axi_awaddr;
+  input [AXI_LEN_W-1:0] m_axi_awlen;
+  input [2:0] m_axi_awsize;
+  input [1:0] m_axi_awburst;
+  input m_axi_wvalid;
+  input m_axi_wready;
+  input [AXI_DATA_W-1:0] m_axi_wdata;
+  input [AXI_STRB_W-1:0] m_axi_wstrb;
+  input m_axi_wlast;
+  input m_axi_wuser;
+  input m_axi_bvalid;
+  input m_axi_bready;
+  input [AXI_ID_W-1:0] m_axi_bid;
+  input [1:0] m_axi_bresp;
+  input m_axi_arvalid;
+  input m_axi_arready;
+  input [AXI_ID_W-1:0] m_axi_arid;
+  input [AXI_ADDR_W-1:0] m_axi_araddr;
+  input [AXI_LEN_W-1:0] m_axi_arlen;
+  input [2:0] m_axi_arsize;
+  input [1:0] m_axi_arburst;
+  input m_axi_rvalid;
+  input m_axi_rready;
+  input [AXI_ID_W-1:0] m_axi_rid;
+  input m_axi_rlast;
+
+  // AXI handshakes hold their payload
+  a_ar_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_arvalid && !m_axi_arready |=> m_axi_arvalid && $stable(
+      {m_axi_arid, m_axi_araddr, m_axi_arlen, m_axi_arsize, m_axi_arburst}
+  ));
+  a_aw_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_awvalid && !m_axi_awready |=> m_axi_awvalid && $stable(
+      {m_axi_awid, m_axi_awaddr, m_axi_awlen, m_axi_awsize, m_axi_awburst}
+  ));
+  a_w_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_wvalid && !m_axi_wready |=> m_axi_wvalid && $stable(
+      {m_axi_wdata, m_axi_wstrb, m_axi_wlast, m_axi_wuser}
+  ));
+  a_ar_shape :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_arvalid |-> m_axi_arlen == AXI_LINE_LEN && m_axi_arsize == AXI_BEAT_SIZE &&
+      m_axi_arburst == AXI_BURST_INCR && m_axi_araddr[LINE_OFS_W-1:0] == '0);
+  a_aw_shape :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_awvalid |-> m_axi_awlen == AXI_LINE_LEN && m_axi_awsize == AXI_BEAT_SIZE &&
+      m_axi_awburst == AXI_BURST_INCR && m_axi_awaddr[LINE_OFS_W-1:0] == '0);
+
+  // The slave side holds its own, so a fault there is not blamed on the master
+  a_r_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_rvalid && !m_axi_rready |=> m_axi_rvalid && $stable(
+      {m_axi_rid, m_axi_rlast}
+  ));
+  a_b_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_bvalid && !m_axi_bready |=> m_axi_bvalid && $stable(
+      {m_axi_bid, m_axi_bresp}
+  ));
+
+  // Ready out of reset, and nothing moves during reset
+  a_ready_high :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) |-> m_axi_rready && m_axi_bready);
+  // Checked as reset ends, after at least one clock edge in reset
+  always @(posedge rst_n) begin
+    a_reset_quiet :
+    assert (!m_axi_arvalid && !m_axi_awvalid && !m_axi_wvalid && !m_axi_rready && !m_axi_bready)
+    else $error("AXI activity during reset");
+  end
+
+  // Request ports
+  a_pipe_rd_ok :
+  assert property (@(posedge clk) disable iff (!rst_n) pipe_mem_rd_s4 |-> mem_pipe_rd_ok);
+  a_trk_rd_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trk_mem_rd_valid && !mem_trk_rd_ready |=> trk_mem_rd_valid && $stable(
+      {trk_mem_rd_line_addr, trk_mem_rd_mirror, trk_mem_rd_tag}
+  ));
+  a_min_rd_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      min_mem_rd_valid && !mem_min_rd_ready |=> min_mem_rd_valid && $stable(
+      {min_mem_rd_line_addr, min_mem_rd_mirror, min_mem_rd_tag}
+  ));
+  a_trk_wr_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trk_mem_wr_valid && !mem_trk_wr_ready |=> trk_mem_wr_valid && $stable(
+      {trk_mem_wr_line_addr, trk_mem_wr_mirror, trk_mem_wr_tag, trk_mem_wr_strb}
+  ));
+  a_min_wr_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      min_mem_wr_valid && !mem_min_wr_ready |=> min_mem_wr_valid && $stable(
+      {min_mem_wr_line_addr, min_mem_wr_mirror, min_mem_wr_tag, min_mem_wr_strb}
+  ));
+
+  // R beats reach the buffer one cycle later, and completion comes with the last one
+  a_beat_to_buffer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_rvalid && m_axi_rready |=> mem_dbuf_wr_valid);
+  a_buffer_from_beat :
+  assert property (@(posedge clk) disable iff (!rst_n) mem_dbuf_wr_valid |-> $past(
+      m_axi_rvalid && m_axi_rready
+  ));
+  a_done_with_beat :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mem_trk_rd_done || mem_min_rd_done |-> mem_dbuf_wr_valid);
+  a_done_one_role :
+  assert property (@(posedge clk) disable iff (!rst_n) !(mem_trk_rd_done && mem_min_rd_done));
+
+  // Open transfer counts, and per-id burst beats
+  int reads_open;
+  int writes_open;
+  int r_beats[1<<AXI_ID_W];
+  int lines_aw_open[logic [LINE_W-1:0]];
+  logic [LINE_W-1:0] aw_line_of_id[1<<AXI_ID_W];
+
+  // Writes accepted on the request ports, by tag, for the open-write rule
+  logic wr_known[TAGS];
+  logic [LINE_W-1:0] wr_line[TAGS];
+  int wr_accept_cycle[TAGS];
+  int wr_done_cycle[TAGS];
+  int cycle;
+  logic ar_prev_valid;
+  logic ar_prev_taken;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reads_open <= 0;
+      writes_open <= 0;
+      cycle <= 0;
+      ar_prev_valid <= 1'b0;
+      ar_prev_taken <= 1'b0;
+      for (int i = 0; i < (1 << AXI_ID_W); i++) r_beats[i] <= 0;
+      for (int t = 0; t < TAGS; t++) wr_known[t] <= 1'b0;
+      lines_aw_open.delete();
+    end else begin
+      int rd_next;
+      int wr_next;
+      logic [LINE_W-1:0] ar_line;
+      logic [LINE_W-1:0] aw_line;
+      logic [LINE_W-1:0] b_line;
+      cycle <= cycle + 1;
+      rd_next = reads_open + ((m_axi_arvalid && m_axi_arready) ? 1 : 0) -
+          ((m_axi_rvalid && m_axi_rready && m_axi_rlast) ? 1 : 0);
+      wr_next = writes_open + ((m_axi_awvalid && m_axi_awready) ? 1 : 0) -
+          ((m_axi_bvalid && m_axi_bready) ? 1 : 0);
+      a_reads_open :
+      assert (rd_next <= MEM_READS && rd_next >= 0)
+      else $error("%0d reads open", rd_next);
+      a_writes_open :
+      assert (wr_next <= MEM_WRITES && wr_next >= 0)
+      else $error("%0d writes open", wr_next);
+      reads_open  <= rd_next;
+      writes_open <= wr_next;
+
+      // Two beats per read burst, RLAST on the second
+      if (m_axi_rvalid && m_axi_rready) begin
+        a_rlast :
+        assert (m_axi_rlast == (r_beats[m_axi_rid] == 1))
+        else $error("RLAST on beat %0d of id %0d", r_beats[m_axi_rid], m_axi_rid);
+        r_beats[m_axi_rid] <= m_axi_rlast ? 0 : r_beats[m_axi_rid] + 1;
+      end
+
+      // A newly presented AR was loaded last cycle, against writes accepted before that
+      ar_prev_valid <= m_axi_arvalid;
+      ar_prev_taken <= m_axi_arvalid && m_axi_arready;
+      ar_line = m_axi_araddr[AXI_ADDR_W-1:LINE_OFS_W];
+      if (m_axi_arvalid && (!ar_prev_valid || ar_prev_taken)) begin
+        for (int t = 0; t < TAGS; t++) begin
+          if (wr_known[t] && wr_line[t] == ar_line && wr_accept_cycle[t] <= cycle - 2 &&
+              (wr_done_cycle[t] < 0 || wr_done_cycle[t] >= cycle - 1)) begin
+            a_read_after_write :
+            assert (0)
+            else $error("read of line %h issued while write tag %0d of it is open", ar_line, t);
+          end
+        end
+      end
+
+      // Writes of one line never overlap on AXI, so they land in issue order
+      aw_line = m_axi_awaddr[AXI_ADDR_W-1:LINE_OFS_W];
+      if (m_axi_awvalid && m_axi_awready) begin
+        a_write_order :
+        assert (!lines_aw_open.exists(aw_line) || lines_aw_open[aw_line] == 0)
+        else $error("second write of line %h issued before the first one's B", aw_line);
+        lines_aw_open[aw_line] = lines_aw_open.exists(aw_line) ? lines_aw_open[aw_line] + 1 : 1;
+        aw_line_of_id[m_axi_awid] <= aw_line;
+      end
+      if (m_axi_bvalid && m_axi_bready) begin
+        b_line = aw_line_of_id[m_axi_bid];
+        if (lines_aw_open.exists(b_line)) lines_aw_open[b_line] = lines_aw_open[b_line] - 1;
+      end
+
+      // Request-port write bookkeeping
+      if (mem_trk_wr_done) wr_done_cycle[mem_trk_wr_tag] <= cycle;
+      if (mem_min_wr_done) wr_done_cycle[mem_min_wr_tag] <= cycle;
+      for (int t = 0; t < TAGS; t++) begin
+        if (wr_known[t] && wr_done_cycle[t] >= 0 && wr_done_cycle[t] < cycle - 2) begin
+          wr_known[t] <= 1'b0;
+        end
+      end
+      if (trk_mem_wr_valid && mem_trk_wr_ready) begin
+        wr_known[trk_mem_wr_tag] <= 1'b1;
+        wr_line[trk_mem_wr_tag] <= {trk_mem_wr_mirror, trk_mem_wr_line_addr};
+        wr_accept_cycle[trk_mem_wr_tag] <= cycle;
+        wr_done_cycle[trk_mem_wr_tag] <= -1;
+      end
+      if (min_mem_wr_valid && mem_min_wr_ready) begin
+        wr_known[min_mem_wr_tag] <= 1'b1;
+        wr_line[min_mem_wr_tag] <= {min_mem_wr_mirror, min_mem_wr_line_addr};
+        wr_accept_cycle[min_mem_wr_tag] <= cycle;
+        wr_done_cycle[min_mem_wr_tag] <= -1;
+      end
+    end
+  end
+
+endmodule
+
+bind sch_mem sch_mem_chk u_mem_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .mem_pipe_rd_ok(mem_pipe_rd_ok),
+    .pipe_mem_rd_s4(pipe_mem_rd_s4),
+    .trk_mem_rd_valid(trk_mem_rd_valid),
+    .mem_trk_rd_ready(mem_trk_rd_ready),
+    .trk_mem_rd_line_addr(trk_mem_rd_line_addr),
+    .trk_mem_rd_mirror(trk_mem_rd_mirror),
+    .trk_mem_rd_tag(trk_mem_rd_tag),
+    .min_mem_rd_valid(min_mem_rd_valid),
+    .mem_min_rd_ready(mem_min_rd_ready),
+    .min_mem_rd_line_addr(min_mem_rd_line_addr),
+    .min_mem_rd_mirror(min_mem_rd_mirror),
+    .min_mem_rd_tag(min_mem_rd_tag),
+    .trk_mem_wr_valid(trk_mem_wr_valid),
+    .mem_trk_wr_ready(mem_trk_wr_ready),
+    .trk_mem_wr_line_addr(trk_mem_wr_line_addr),
+    .trk_mem_wr_mirror(trk_mem_wr_mirror),
+    .trk_mem_wr_tag(trk_mem_wr_tag),
+    .trk_mem_wr_strb(trk_mem_wr_strb),
+    .min_mem_wr_valid(min_mem_wr_valid),
+    .mem_min_wr_ready(mem_min_wr_ready),
+    .min_mem_wr_line_addr(min_mem_wr_line_addr),
+    .min_mem_wr_mirror(min_mem_wr_mirror),
+    .min_mem_wr_tag(min_mem_wr_tag),
+    .min_mem_wr_strb(min_mem_wr_strb),
+    .mem_dbuf_wr_valid(mem_dbuf_wr_valid),
+    .mem_trk_rd_done(mem_trk_rd_done),
+    .mem_min_rd_done(mem_min_rd_done),
+    .mem_trk_wr_done(mem_trk_wr_done),
+    .mem_trk_wr_tag(mem_trk_wr_tag),
+    .mem_min_wr_done(mem_min_wr_done),
+    .mem_min_wr_tag(mem_min_wr_tag),
+    .m_axi_awvalid(m_axi_awvalid),
+    .m_axi_awready(m_axi_awready),
+    .m_axi_awid(m_axi_awid),
+    .m_axi_awaddr(m_axi_awaddr),
+    .m_axi_awlen(m_axi_awlen),
+    .m_axi_awsize(m_axi_awsize),
+    .m_axi_awburst(m_axi_awburst),
+    .m_axi_wvalid(m_axi_wvalid),
+    .m_axi_wready(m_axi_wready),
+    .m_axi_wdata(m_axi_wdata),
+    .m_axi_wstrb(m_axi_wstrb),
+    .m_axi_wlast(m_axi_wlast),
+    .m_axi_wuser(m_axi_wuser),
+    .m_axi_bvalid(m_axi_bvalid),
+    .m_axi_bready(m_axi_bready),
+    .m_axi_bid(m_axi_bid),
+    .m_axi_bresp(m_axi_bresp),
+    .m_axi_arvalid(m_axi_arvalid),
+    .m_axi_arready(m_axi_arready),
+    .m_axi_arid(m_axi_arid),
+    .m_axi_araddr(m_axi_araddr),
+    .m_axi_arlen(m_axi_arlen),
+    .m_axi_arsize(m_axi_arsize),
+    .m_axi_arburst(m_axi_arburst),
+    .m_axi_rvalid(m_axi_rvalid),
+    .m_axi_rready(m_axi_rready),
+    .m_axi_rid(m_axi_rid),
+    .m_axi_rlast(m_axi_rlast)
+);

@@ -1,0 +1,1983 @@
+// Memory master and data buffer testbench with an AXI4 slave model and a reference image
+
+module tb_sch_mem;
+  `include "sch_params.vh"
+  `include "sch_dir.vh"
+  `include "sch_regs.vh"
+
+  localparam KEY_W = LINE_ADDR_W + 1;
+  localparam LINE_BITS = LINE_BYTES * 8;
+  localparam TAGS = 256;
+  localparam MIRROR_TAG_BASE = 128;
+  localparam POOL_LINES = 64;
+
+  // Op kinds and states
+  localparam K_HRD = 0;
+  localparam K_HWR = 1;
+  localparam K_MRD = 2;
+  localparam K_MWR = 3;
+  localparam K_HAM = 4;
+  localparam S_FREE = 0;
+  localparam S_ALLOC = 1;
+  localparam S_PRE = 2;
+  localparam S_REQ = 3;
+  localparam S_MEM = 4;
+  localparam S_POST = 5;
+  localparam S_CHECK = 6;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1 clk = ~clk;
+
+  // ---------------------------------------------------------------------------------------------
+  // DUT signals
+  logic [TIMER_W-1:0] starve_bound;
+  wire mem_pipe_rd_ok;
+  wire pipe_mem_rd_s4;
+  logic [LINE_ADDR_W-1:0] p_line;
+  logic p_mirror;
+  logic [MEM_TAG_W-1:0] p_tag;
+  logic [MEM_CLASS_W-1:0] p_class;
+  logic trk_rd_valid;
+  wire trk_rd_ready;
+  logic [KEY_W-1:0] trk_rd_key;
+  logic [DBUF_W-1:0] trk_rd_buf;
+  logic [MEM_TAG_W-1:0] trk_rd_tag;
+  logic [MEM_CLASS_W-1:0] trk_rd_class;
+  logic min_rd_valid;
+  wire min_rd_ready;
+  logic [KEY_W-1:0] min_rd_key;
+  logic [DBUF_W-1:0] min_rd_buf;
+  logic [MEM_TAG_W-1:0] min_rd_tag;
+  logic [MEM_CLASS_W-1:0] min_rd_class;
+  logic trk_wr_valid;
+  wire trk_wr_ready;
+  logic [KEY_W-1:0] trk_wr_key;
+  logic [DBUF_W-1:0] trk_wr_buf;
+  logic [MEM_TAG_W-1:0] trk_wr_tag;
+  logic [MEM_CLASS_W-1:0] trk_wr_class;
+  logic [MASK_W-1:0] trk_wr_strb;
+  logic trk_wr_poison;
+  logic trk_wr_free;
+  logic min_wr_valid;
+  wire min_wr_ready;
+  logic [KEY_W-1:0] min_wr_key;
+  logic [DBUF_W-1:0] min_wr_buf;
+  logic [MEM_TAG_W-1:0] min_wr_tag;
+  logic [MEM_CLASS_W-1:0] min_wr_class;
+  logic [MASK_W-1:0] min_wr_strb;
+  logic min_wr_poison;
+  logic min_wr_free;
+
+  wire stream_valid;
+  wire stream_pool;
+  wire [DBUF_W-1:0] stream_line;
+  wire [BEAT_W-1:0] stream_beat;
+  wire [DATA_W-1:0] stream_data;
+  wire stream_poison;
+  wire wread_valid;
+  wire wread_pool;
+  wire [DBUF_W-1:0] wread_line;
+  wire [BEAT_W-1:0] wread_beat;
+  wire wread_ready;
+  wire [DATA_W-1:0] wread_data;
+  wire wread_poison;
+
+  wire trk_rd_done;
+  wire [MEM_TAG_W-1:0] trk_rd_done_tag;
+  wire [DBUF_W-1:0] trk_rd_done_buf;
+  wire trk_rd_done_poisoned;
+  wire min_rd_done;
+  wire [MEM_TAG_W-1:0] min_rd_done_tag;
+  wire [DBUF_W-1:0] min_rd_done_buf;
+  wire min_rd_done_poisoned;
+  wire trk_wr_done;
+  wire [MEM_TAG_W-1:0] trk_wr_done_tag;
+  wire trk_wr_done_error;
+  wire min_wr_done;
+  wire [MEM_TAG_W-1:0] min_wr_done_tag;
+  wire min_wr_done_error;
+  wire [DBUF_LINES-1:0] mem_free_vec;
+  wire [DBUF_LINES-1:0] pool_free_vec;
+  wire err_valid;
+  wire [ERR_EVENT_W-1:0] err_event;
+
+  wire awvalid;
+  logic awready;
+  wire [AXI_ID_W-1:0] awid;
+  wire [AXI_ADDR_W-1:0] awaddr;
+  wire [AXI_LEN_W-1:0] awlen;
+  wire [2:0] awsize;
+  wire [1:0] awburst;
+  wire wvalid;
+  logic wready;
+  wire [AXI_DATA_W-1:0] wdata;
+  wire [AXI_STRB_W-1:0] wstrb;
+  wire wlast;
+  wire wuser;
+  logic bvalid;
+  wire bready;
+  logic [AXI_ID_W-1:0] bid;
+  logic [1:0] bresp;
+  wire arvalid;
+  logic arready;
+  wire [AXI_ID_W-1:0] arid;
+  wire [AXI_ADDR_W-1:0] araddr;
+  wire [AXI_LEN_W-1:0] arlen;
+  wire [2:0] arsize;
+  wire [1:0] arburst;
+  logic rvalid;
+  wire rready;
+  logic [AXI_ID_W-1:0] rid;
+  logic [AXI_DATA_W-1:0] rdata;
+  logic [1:0] rresp;
+  logic rlast;
+  logic ruser;
+
+  // Data buffer side
+  wire dbuf_pipe_avail;
+  wire dbuf_pipe_avail_dat_wait;
+  wire [DBUF_W-1:0] dbuf_pipe_line;
+  wire pipe_dbuf_alloc_s4;
+  wire pipe_dbuf_alloc_dat_wait_s4;
+  wire dbuf_ing_avail;
+  wire [DBUF_W-1:0] dbuf_ing_line;
+  wire ing_dbuf_alloc;
+  logic [DBUF_LINES-1:0] trk_free_vec;
+  logic [DBUF_LINES-1:0] ing_free_vec;
+  logic [DBUF_LINES-1:0] egr_free_vec;
+  logic [DBUF_LINES-1:0] dat_wait_done_vec;
+  logic ing_valid;
+  wire ing_ready;
+  logic [DBUF_W-1:0] ing_line;
+  logic [BEAT_W-1:0] ing_beat;
+  logic [DATA_W-1:0] ing_data;
+  logic [BEAT_BYTES-1:0] ing_be;
+  logic ing_merge;
+  logic ing_poison;
+  logic amo_wr_valid;
+  wire amo_wr_ready;
+  logic [DBUF_W-1:0] amo_wr_line;
+  logic [BEAT_W-1:0] amo_wr_beat;
+  logic [DATA_W-1:0] amo_wr_data;
+  logic [BEAT_BYTES-1:0] amo_wr_be;
+  wire egr_valid;
+  wire egr_ready;
+  wire [DBUF_W-1:0] egr_line;
+  wire [BEAT_W-1:0] egr_beat;
+  wire [DATA_W-1:0] egr_data;
+  wire egr_poison;
+  logic egr_valid_q;
+  logic [DBUF_W-1:0] egr_line_q;
+  logic [BEAT_W-1:0] egr_beat_q;
+  logic amo_rd_valid;
+  wire amo_rd_ready;
+  logic [DBUF_W-1:0] amo_rd_line;
+  logic [BEAT_W-1:0] amo_rd_beat;
+  wire [DATA_W-1:0] amo_rd_data;
+  wire amo_rd_poison;
+  wire dbuf_wread_ready;
+  wire [DATA_W-1:0] dbuf_wread_data;
+  wire dbuf_wread_poison;
+
+  // Port A is shared by S4 reads and plain allocations
+  logic p_want;
+  logic a_want;
+  logic a_dw;
+  logic b_want;
+  assign pipe_mem_rd_s4 = p_want && mem_pipe_rd_ok && dbuf_pipe_avail;
+  wire a_fire = a_want && dbuf_pipe_avail && (!a_dw || dbuf_pipe_avail_dat_wait);
+  assign pipe_dbuf_alloc_s4 = pipe_mem_rd_s4 || a_fire;
+  assign pipe_dbuf_alloc_dat_wait_s4 = a_fire && a_dw;
+  assign ing_dbuf_alloc = b_want && dbuf_ing_avail;
+
+  // Egress: in first-beat mode beat 0 is read in the cycle of the completion
+  logic first_beat_mode;
+  wire  first_beat_read = first_beat_mode && trk_rd_done;
+  assign egr_valid = first_beat_read || egr_valid_q;
+  assign egr_line  = first_beat_read ? trk_rd_done_buf : egr_line_q;
+  assign egr_beat  = first_beat_read ? 1'b0 : egr_beat_q;
+
+  // Mirror pool model: one-cycle reads, writes from the R stream
+  logic [DATA_W-1:0] pool_data[POOL_LINES*2];
+  logic pool_psn[POOL_LINES];
+  logic pool_ready;
+  logic [DATA_W-1:0] pool_rd_data;
+  logic pool_rd_poison;
+  logic wread_pool_q;
+  assign wread_ready  = wread_pool ? pool_ready : dbuf_wread_ready;
+  assign wread_data   = wread_pool_q ? pool_rd_data : dbuf_wread_data;
+  assign wread_poison = wread_pool_q ? pool_rd_poison : dbuf_wread_poison;
+
+  sch_mem u_mem (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ras_mem_starve_bound(starve_bound),
+      .mem_pipe_rd_ok(mem_pipe_rd_ok),
+      .pipe_mem_rd_s4(pipe_mem_rd_s4),
+      .pipe_mem_rd_line_addr_s4(p_line),
+      .pipe_mem_rd_mirror_s4(p_mirror),
+      .pipe_mem_rd_buf_s4(dbuf_pipe_line),
+      .pipe_mem_rd_tag_s4(p_tag),
+      .pipe_mem_rd_class_s4(p_class),
+      .trk_mem_rd_valid(trk_rd_valid),
+      .mem_trk_rd_ready(trk_rd_ready),
+      .trk_mem_rd_line_addr(trk_rd_key[LINE_ADDR_W-1:0]),
+      .trk_mem_rd_mirror(trk_rd_key[LINE_ADDR_W]),
+      .trk_mem_rd_buf(trk_rd_buf),
+      .trk_mem_rd_tag(trk_rd_tag),
+      .trk_mem_rd_class(trk_rd_class),
+      .min_mem_rd_valid(min_rd_valid),
+      .mem_min_rd_ready(min_rd_ready),
+      .min_mem_rd_line_addr(min_rd_key[LINE_ADDR_W-1:0]),
+      .min_mem_rd_mirror(min_rd_key[LINE_ADDR_W]),
+      .min_mem_rd_buf(min_rd_buf),
+      .min_mem_rd_tag(min_rd_tag),
+      .min_mem_rd_class(min_rd_class),
+      .trk_mem_wr_valid(trk_wr_valid),
+      .mem_trk_wr_ready(trk_wr_ready),
+      .trk_mem_wr_line_addr(trk_wr_key[LINE_ADDR_W-1:0]),
+      .trk_mem_wr_mirror(trk_wr_key[LINE_ADDR_W]),
+      .trk_mem_wr_buf(trk_wr_buf),
+      .trk_mem_wr_tag(trk_wr_tag),
+      .trk_mem_wr_class(trk_wr_class),
+      .trk_mem_wr_strb(trk_wr_strb),
+      .trk_mem_wr_poison(trk_wr_poison),
+      .trk_mem_wr_free(trk_wr_free),
+      .min_mem_wr_valid(min_wr_valid),
+      .mem_min_wr_ready(min_wr_ready),
+      .min_mem_wr_line_addr(min_wr_key[LINE_ADDR_W-1:0]),
+      .min_mem_wr_mirror(min_wr_key[LINE_ADDR_W]),
+      .min_mem_wr_buf(min_wr_buf),
+      .min_mem_wr_tag(min_wr_tag),
+      .min_mem_wr_class(min_wr_class),
+      .min_mem_wr_strb(min_wr_strb),
+      .min_mem_wr_poison(min_wr_poison),
+      .min_mem_wr_free(min_wr_free),
+      .mem_dbuf_wr_valid(stream_valid),
+      .mem_dbuf_wr_pool(stream_pool),
+      .mem_dbuf_wr_line(stream_line),
+      .mem_dbuf_wr_beat(stream_beat),
+      .mem_dbuf_wr_data(stream_data),
+      .mem_dbuf_wr_poison(stream_poison),
+      .mem_dbuf_rd_valid(wread_valid),
+      .mem_dbuf_rd_pool(wread_pool),
+      .mem_dbuf_rd_line(wread_line),
+      .mem_dbuf_rd_beat(wread_beat),
+      .dbuf_mem_rd_ready(wread_ready),
+      .dbuf_mem_rd_data(wread_data),
+      .dbuf_mem_rd_poison(wread_poison),
+      .mem_trk_rd_done(trk_rd_done),
+      .mem_trk_rd_tag(trk_rd_done_tag),
+      .mem_trk_rd_buf(trk_rd_done_buf),
+      .mem_trk_rd_poisoned(trk_rd_done_poisoned),
+      .mem_min_rd_done(min_rd_done),
+      .mem_min_rd_tag(min_rd_done_tag),
+      .mem_min_rd_buf(min_rd_done_buf),
+      .mem_min_rd_poisoned(min_rd_done_poisoned),
+      .mem_trk_wr_done(trk_wr_done),
+      .mem_trk_wr_tag(trk_wr_done_tag),
+      .mem_trk_wr_error(trk_wr_done_error),
+      .mem_min_wr_done(min_wr_done),
+      .mem_min_wr_tag(min_wr_done_tag),
+      .mem_min_wr_error(min_wr_done_error),
+      .mem_dbuf_free(mem_free_vec),
+      .mem_min_free(pool_free_vec),
+      .mem_ras_err_valid(err_valid),
+      .mem_ras_err_event(err_event),
+      .m_axi_awvalid(awvalid),
+      .m_axi_awready(awready),
+      .m_axi_awid(awid),
+      .m_axi_awaddr(awaddr),
+      .m_axi_awlen(awlen),
+      .m_axi_awsize(awsize),
+      .m_axi_awburst(awburst),
+      .m_axi_wvalid(wvalid),
+      .m_axi_wready(wready),
+      .m_axi_wdata(wdata),
+      .m_axi_wstrb(wstrb),
+      .m_axi_wlast(wlast),
+      .m_axi_wuser(wuser),
+      .m_axi_bvalid(bvalid),
+      .m_axi_bready(bready),
+      .m_axi_bid(bid),
+      .m_axi_bresp(bresp),
+      .m_axi_arvalid(arvalid),
+      .m_axi_arready(arready),
+      .m_axi_arid(arid),
+      .m_axi_araddr(araddr),
+      .m_axi_arlen(arlen),
+      .m_axi_arsize(arsize),
+      .m_axi_arburst(arburst),
+      .m_axi_rvalid(rvalid),
+      .m_axi_rready(rready),
+      .m_axi_rid(rid),
+      .m_axi_rdata(rdata),
+      .m_axi_rresp(rresp),
+      .m_axi_rlast(rlast),
+      .m_axi_ruser(ruser)
+  );
+
+  sch_dbuf u_dbuf (
+      .clk(clk),
+      .rst_n(rst_n),
+      .dbuf_pipe_avail(dbuf_pipe_avail),
+      .dbuf_pipe_avail_dat_wait(dbuf_pipe_avail_dat_wait),
+      .dbuf_pipe_line(dbuf_pipe_line),
+      .pipe_dbuf_alloc_s4(pipe_dbuf_alloc_s4),
+      .pipe_dbuf_alloc_dat_wait_s4(pipe_dbuf_alloc_dat_wait_s4),
+      .dbuf_ing_avail(dbuf_ing_avail),
+      .dbuf_ing_line(dbuf_ing_line),
+      .ing_dbuf_alloc(ing_dbuf_alloc),
+      .trk_dbuf_free(trk_free_vec),
+      .mem_dbuf_free(mem_free_vec),
+      .ing_dbuf_free(ing_free_vec),
+      .egr_dbuf_free(egr_free_vec),
+      .trk_dbuf_dat_wait_done(dat_wait_done_vec),
+      .mem_dbuf_wr_valid(stream_valid && !stream_pool),
+      .mem_dbuf_wr_line(stream_line),
+      .mem_dbuf_wr_beat(stream_beat),
+      .mem_dbuf_wr_data(stream_data),
+      .mem_dbuf_wr_poison(stream_poison),
+      .ing_dbuf_wr_valid(ing_valid),
+      .dbuf_ing_wr_ready(ing_ready),
+      .ing_dbuf_wr_line(ing_line),
+      .ing_dbuf_wr_beat(ing_beat),
+      .ing_dbuf_wr_data(ing_data),
+      .ing_dbuf_wr_be(ing_be),
+      .ing_dbuf_wr_merge(ing_merge),
+      .ing_dbuf_wr_poison(ing_poison),
+      .amo_dbuf_wr_valid(amo_wr_valid),
+      .dbuf_amo_wr_ready(amo_wr_ready),
+      .amo_dbuf_wr_line(amo_wr_line),
+      .amo_dbuf_wr_beat(amo_wr_beat),
+      .amo_dbuf_wr_data(amo_wr_data),
+      .amo_dbuf_wr_be(amo_wr_be),
+      .egr_dbuf_rd_valid(egr_valid),
+      .dbuf_egr_rd_ready(egr_ready),
+      .egr_dbuf_rd_line(egr_line),
+      .egr_dbuf_rd_beat(egr_beat),
+      .dbuf_egr_rd_data(egr_data),
+      .dbuf_egr_rd_poison(egr_poison),
+      .mem_dbuf_rd_valid(wread_valid && !wread_pool),
+      .dbuf_mem_rd_ready(dbuf_wread_ready),
+      .mem_dbuf_rd_line(wread_line),
+      .mem_dbuf_rd_beat(wread_beat),
+      .dbuf_mem_rd_data(dbuf_wread_data),
+      .dbuf_mem_rd_poison(dbuf_wread_poison),
+      .amo_dbuf_rd_valid(amo_rd_valid),
+      .dbuf_amo_rd_ready(amo_rd_ready),
+      .amo_dbuf_rd_line(amo_rd_line),
+      .amo_dbuf_rd_beat(amo_rd_beat),
+      .dbuf_amo_rd_data(amo_rd_data),
+      .dbuf_amo_rd_poison(amo_rd_poison)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // Random numbers, identical in every simulator
+  int unsigned rng_state;
+  function automatic int unsigned rnd();
+    rng_state = rng_state ^ (rng_state << 13);
+    rng_state = rng_state ^ (rng_state >> 17);
+    rng_state = rng_state ^ (rng_state << 5);
+    return rng_state;
+  endfunction
+  function automatic bit chance(int pct);
+    return int'(rnd() % 100) < pct;
+  endfunction
+  function automatic int pick(int lo, int hi);
+    return lo + int'(rnd() % (hi - lo + 1));
+  endfunction
+  function automatic logic [DATA_W-1:0] rnd_beat();
+    logic [DATA_W-1:0] v;
+    for (int w = 0; w < DATA_W / 32; w++) v[w*32+:32] = rnd();
+    return v;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // Test configuration
+  string test_name;
+  string report_name;
+  int seed;
+  int n_ops;
+  int max_cycles;
+  int w_hrd, w_hwr, w_mrd, w_mwr, w_ham;
+  int gen_pct;
+  int max_active;
+  int p_pct;
+  int pre_pct, post_pct, amo_pct, amo_rd_pct, merge_pct, partial_strb_pct;
+  int ar_ready_pct, aw_ready_pct, w_ready_pct, r_gap_pct, b_gap_pct, pool_ready_pct;
+  int egr_gap_pct, ing_gap_pct;
+  int rd_lat_min, rd_lat_max, wr_lat_min, wr_lat_max;
+  int poison_pct, slverr_pct, decerr_pct, berr_pct, wpoison_pct, dat_poison_pct;
+  int nkeys;
+  int recovery_pct;
+  int free_on_done_pct;
+  int dw_hold;
+  int dw_pct;
+  int b_stall_until;
+  int via_b_pct;
+  bit check_starve;
+  bit check_full;
+  bit check_first_beat;
+  bit check_same_line;
+  bit check_merge;
+  bit check_poison;
+
+  // ---------------------------------------------------------------------------------------------
+  // Failure reporting
+  int cyc;
+  bit failed;
+  string fail_reason;
+  task automatic fail(string why);
+    if (!failed) begin
+      failed = 1'b1;
+      fail_reason = why;
+      $display("[%0d] FAIL: %s", cyc, why);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
+  // Reference and slave images. The reference follows request order, the slave applies writes
+  // when it sends B.
+  logic [LINE_BITS-1:0] ref_img[logic [KEY_W-1:0]];
+  logic [1:0] ref_psn[logic [KEY_W-1:0]];
+  logic [LINE_BITS-1:0] slv_img[logic [KEY_W-1:0]];
+  logic [1:0] slv_psn[logic [KEY_W-1:0]];
+  logic [KEY_W-1:0] keys[$];
+  int key_rd_active[logic [KEY_W-1:0]];
+  int key_wr_unaccepted[logic [KEY_W-1:0]];
+  int key_wr_open[logic [KEY_W-1:0]];
+
+  function automatic logic [LINE_BITS-1:0] line_init(logic [KEY_W-1:0] key);
+    logic [LINE_BITS-1:0] v;
+    for (int w = 0; w < LINE_BITS / 32; w++) begin
+      v[w*32+:32] = key[31:0] * 32'h9E3779B1 ^ (w * 32'h85EBCA6B) ^ {17'd0, key[KEY_W-1:32]};
+    end
+    return v;
+  endfunction
+
+  function automatic logic [LINE_BITS-1:0] ref_get(logic [KEY_W-1:0] key);
+    if (!ref_img.exists(key)) begin
+      ref_img[key] = line_init(key);
+      ref_psn[key] = 2'b00;
+    end
+    return ref_img[key];
+  endfunction
+
+  function automatic logic [LINE_BITS-1:0] slv_get(logic [KEY_W-1:0] key);
+    if (!slv_img.exists(key)) begin
+      slv_img[key] = line_init(key);
+      slv_psn[key] = 2'b00;
+    end
+    return slv_img[key];
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // Data buffer model, written from the buffer's rules
+  logic [LINE_BITS-1:0] dm_data[DBUF_LINES];
+  logic [LINE_BYTES-1:0] dm_mask[DBUF_LINES];
+  logic [LINE_BYTES-1:0] dm_known[DBUF_LINES];
+  bit dm_poison[DBUF_LINES];
+  bit dm_busy[DBUF_LINES];
+  bit dm_dw[DBUF_LINES];
+  int dm_owner[DBUF_LINES];
+  bit pool_busy[POOL_LINES];
+  int pool_owner[POOL_LINES];
+
+  function automatic int dm_free_count();
+    int n = 0;
+    for (int l = 0; l < DBUF_LINES; l++) if (!dm_busy[l]) n++;
+    return n;
+  endfunction
+  function automatic int dm_dw_count();
+    int n = 0;
+    for (int l = 0; l < DBUF_LINES; l++) if (dm_dw[l]) n++;
+    return n;
+  endfunction
+
+  task automatic dm_alloc(int line, int tag, bit dw);
+    if (dm_busy[line]) fail($sformatf("line %0d handed out while in use", line));
+    dm_busy[line] = 1'b1;
+    dm_dw[line] = dw;
+    dm_mask[line] = '0;
+    dm_known[line] = '0;
+    dm_poison[line] = 1'b0;
+    dm_owner[line] = tag;
+  endtask
+
+  task automatic dm_release(int line);
+    if (!dm_busy[line]) fail($sformatf("line %0d freed while free", line));
+    dm_busy[line] = 1'b0;
+    dm_dw[line] = 1'b0;
+    dm_owner[line] = -1;
+  endtask
+
+  // Memory data fills bytes not yet written and leaves the mask alone
+  task automatic dm_fill(int line, int beat, logic [DATA_W-1:0] data, bit psn);
+    for (int b = 0; b < BEAT_BYTES; b++) begin
+      int idx = beat * BEAT_BYTES + b;
+      if (!dm_mask[line][idx]) begin
+        dm_data[line][idx*8+:8] = data[b*8+:8];
+        dm_known[line][idx] = 1'b1;
+      end
+    end
+    if (psn) dm_poison[line] = 1'b1;
+  endtask
+
+  task automatic dm_write(int line, int beat, logic [DATA_W-1:0] data, logic [BEAT_BYTES-1:0] be,
+                          bit merge, bit psn);
+    for (int b = 0; b < BEAT_BYTES; b++) begin
+      int idx = beat * BEAT_BYTES + b;
+      if (be[b] && !(merge && dm_mask[line][idx])) begin
+        dm_data[line][idx*8+:8] = data[b*8+:8];
+        dm_known[line][idx] = 1'b1;
+      end
+      if (be[b]) dm_mask[line][idx] = 1'b1;
+    end
+    if (psn) dm_poison[line] = 1'b1;
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
+  // Ops, one per tag
+  int op_kind[TAGS];
+  int op_state[TAGS];
+  logic [KEY_W-1:0] op_key[TAGS];
+  int op_buf[TAGS];
+  bit op_via_p[TAGS];
+  bit op_via_b[TAGS];
+  bit op_dw[TAGS];
+  bit op_post[TAGS];
+  bit op_amo[TAGS];
+  bit op_amo_rd[TAGS];
+  int op_pending[TAGS];
+  logic [MASK_W-1:0] op_strb[TAGS];
+  bit op_poison[TAGS];
+  bit op_free[TAGS];
+  logic [MEM_CLASS_W-1:0] op_class[TAGS];
+  int op_t_accept[TAGS];
+  int op_t_issue[TAGS];
+  int free_tags_home[$];
+  int free_tags_mirror[$];
+  int active_ops;
+  int ops_started;
+  int ops_done;
+
+  // Pending work queues
+  typedef struct packed {
+    logic [7:0] tag;
+    logic [DBUF_W-1:0] line;
+    logic beat;
+    logic [DATA_W-1:0] data;
+    logic [BEAT_BYTES-1:0] be;
+    logic merge;
+    logic poison;
+  } dat_item_t;
+  typedef struct packed {
+    logic [7:0] tag;
+    logic [DBUF_W-1:0] line;
+    logic beat;
+  } rd_item_t;
+  int q_p[$];
+  int q_alloc_a[$];
+  int q_alloc_b[$];
+  dat_item_t q_ing[$];
+  dat_item_t q_amo_wr[$];
+  int q_trk_rd[$];
+  int q_min_rd[$];
+  int q_trk_wr[$];
+  int q_min_wr[$];
+  rd_item_t q_egr[$];
+  rd_item_t q_amo_rd[$];
+  int q_free[$];
+  int q_dw_done[$];
+
+  // Reads in flight on the buffer read ports
+  bit egr_pend;
+  rd_item_t egr_pend_item;
+  logic [DATA_W-1:0] egr_pend_exp;
+  logic [BEAT_BYTES-1:0] egr_pend_known;
+  bit egr_pend_psn;
+  bit amo_pend;
+  rd_item_t amo_pend_item;
+  logic [DATA_W-1:0] amo_pend_exp;
+  logic [BEAT_BYTES-1:0] amo_pend_known;
+  bit amo_pend_psn;
+  bit pool_pend;
+  int pool_pend_line;
+  int pool_pend_beat;
+
+  // ---------------------------------------------------------------------------------------------
+  // AXI slave model state
+  typedef struct {
+    int id;
+    logic [KEY_W-1:0] key;
+    int ready_at;
+    int beat;
+    bit psn_acc;
+  } slv_rd_t;
+  typedef struct {
+    int id;
+    logic [KEY_W-1:0] key;
+  } slv_aw_t;
+  typedef struct {
+    logic [DATA_W-1:0] data;
+    logic [AXI_STRB_W-1:0] strb;
+    bit last;
+    bit user;
+  } slv_w_t;
+  typedef struct {
+    int id;
+    logic [KEY_W-1:0] key;
+    logic [LINE_BITS-1:0] data;
+    logic [MASK_W-1:0] strb;
+    logic [1:0] user;
+    int ready_at;
+    logic [1:0] resp;
+  } slv_b_t;
+  typedef struct {
+    logic [KEY_W-1:0] key;
+    int beat;
+    logic [DATA_W-1:0] data;
+    bit poison;
+  } sent_beat_t;
+  typedef struct {
+    logic [ERR_CODE_W-1:0] code;
+    logic [ADDR_W-1:0] addr;
+  } exp_event_t;
+  slv_rd_t slv_rd[$];
+  slv_aw_t slv_aw[$];
+  slv_w_t slv_w[$];
+  slv_b_t slv_b[$];
+  sent_beat_t sent_beats[$];
+  exp_event_t exp_events[$];
+  bit slv_rd_psn[logic [KEY_W-1:0]];
+  bit r_busy;
+  int r_idx_id;
+  int b_busy;
+  int rd_open;
+  int wr_open;
+  int max_rd_open;
+  int max_wr_open;
+  bit ar_id_used[64];
+  bit aw_id_used[64];
+  int b_err_count;
+  int wr_err_done_count;
+  int event_count[64];
+  int same_line_overlaps;
+  int rmw_writes;
+  int first_beat_checks;
+  int ar_latency_checks;
+  int mirror_waits;
+  int mirror_wait_max;
+  int mirror_wait_bounded;
+  int home_wait_sum;
+  int home_waits;
+  int p_check_cycle;
+  logic [KEY_W-1:0] p_check_key;
+  int last_r_cycle[logic [KEY_W-1:0]];
+  int dw_peak;
+  int dw_cap_cycle = -1;
+
+  // ---------------------------------------------------------------------------------------------
+  // Slave: AR, R
+  task automatic slave_ar_r();
+    if (arvalid && arready) begin
+      slv_rd_t e;
+      if (arlen != AXI_LINE_LEN || arsize != AXI_BEAT_SIZE || arburst != AXI_BURST_INCR)
+        fail("AR is not a one-line INCR burst");
+      if (araddr[LINE_OFS_W-1:0] != 0) fail("AR address not line aligned");
+      if (ar_id_used[arid]) fail($sformatf("ARID %0d reused while open", arid));
+      ar_id_used[arid] = 1'b1;
+      e.id = arid;
+      e.key = araddr[AXI_ADDR_W-1:LINE_OFS_W];
+      e.ready_at = cyc + pick(rd_lat_min, rd_lat_max);
+      e.beat = 0;
+      e.psn_acc = 1'b0;
+      slv_rd.push_back(e);
+      rd_open++;
+      if (rd_open > max_rd_open) max_rd_open = rd_open;
+      if (rd_open > MEM_READS) fail("more than 32 reads open");
+    end
+
+    // R beat accepted
+    if (rvalid && rready) begin
+      int k = -1;
+      for (int j = 0; j < slv_rd.size(); j++) if (slv_rd[j].id == int'(rid)) k = j;
+      if (k < 0) fail("R beat of unknown id");
+      else begin
+        sent_beat_t s;
+        s.key = slv_rd[k].key;
+        s.beat = slv_rd[k].beat;
+        s.data = rdata;
+        s.poison = ruser || rresp[1];
+        sent_beats.push_back(s);
+        slv_rd[k].psn_acc = slv_rd[k].psn_acc || s.poison;
+        if (s.poison) begin
+          exp_event_t ev;
+          ev.code = (rresp == AXI_RESP_DECERR) ? ERR_MEM_DECERR :
+              (rresp == AXI_RESP_SLVERR) ? ERR_MEM_SLVERR : ERR_MEM_POISON;
+          ev.addr = {s.key[LINE_ADDR_W-1:0], {LINE_OFS_W{1'b0}}};
+          exp_events.push_back(ev);
+        end
+        if (rlast) begin
+          slv_rd_psn[slv_rd[k].key] = slv_rd[k].psn_acc;
+          last_r_cycle[slv_rd[k].key] = cyc;
+          ar_id_used[slv_rd[k].id] = 1'b0;
+          slv_rd.delete(k);
+          rd_open--;
+        end else begin
+          slv_rd[k].beat = 1;
+        end
+      end
+      r_busy = 1'b0;
+    end
+  endtask
+
+  task automatic slave_r_drive();
+    if (!r_busy && !chance(r_gap_pct)) begin
+      int cand[$];
+      for (int j = 0; j < slv_rd.size(); j++) if (slv_rd[j].ready_at <= cyc) cand.push_back(j);
+      if (cand.size() > 0) begin
+        int k = cand[rnd()%cand.size()];
+        logic [LINE_BITS-1:0] line = slv_get(slv_rd[k].key);
+        bit inj_psn = chance(poison_pct);
+        int e = int'(rnd() % 100);
+        r_busy = 1'b1;
+        rvalid <= 1'b1;
+        rid <= slv_rd[k].id[AXI_ID_W-1:0];
+        rdata <= line[slv_rd[k].beat*DATA_W+:DATA_W];
+        rlast <= (slv_rd[k].beat == 1);
+        ruser <= slv_psn[slv_rd[k].key][slv_rd[k].beat] || inj_psn;
+        rresp <= (e < decerr_pct) ? AXI_RESP_DECERR :
+            (e < decerr_pct + slverr_pct) ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
+      end else begin
+        rvalid <= 1'b0;
+      end
+    end else if (!r_busy) begin
+      rvalid <= 1'b0;
+    end
+  endtask
+
+  // New AR on the bus: S4 latency, mirror order and the starvation rule
+  bit ar_prev_valid;
+  bit ar_prev_hs;
+  task automatic observe_ar_presentation();
+    bit fresh = arvalid && (!ar_prev_valid || ar_prev_hs);
+    logic [KEY_W-1:0] key = araddr[AXI_ADDR_W-1:LINE_OFS_W];
+    int oldest = -1;
+    int t_found = -1;
+    ar_prev_valid = arvalid;
+    ar_prev_hs = arvalid && arready;
+    if (!fresh) return;
+    if (p_check_cycle >= 0 && key == p_check_key) begin
+      if (cyc - p_check_cycle != 1)
+        fail($sformatf("ARVALID %0d cycles after S4, expected 1", cyc - p_check_cycle));
+      ar_latency_checks++;
+      p_check_cycle = -1;
+    end
+    for (int t = 0; t < TAGS; t++) begin
+      if (op_state[t] == S_MEM && (op_kind[t] == K_HRD || op_kind[t] == K_MRD) &&
+          op_t_issue[t] < 0) begin
+        if (op_key[t] == key) t_found = t;
+        if (op_class[t] == MEM_CLASS_MIRROR && (oldest < 0 || op_t_accept[t] < op_t_accept[oldest]))
+          oldest = t;
+      end
+    end
+    if (t_found < 0) begin
+      fail($sformatf("AR for line %h that no op waits for", key));
+      return;
+    end
+    op_t_issue[t_found] = cyc;
+    if (op_class[t_found] == MEM_CLASS_MIRROR) begin
+      int wait_cycles = cyc - op_t_accept[t_found] - 1;
+      if (t_found != oldest && op_t_accept[t_found] != op_t_accept[oldest])
+        fail("mirror reads issued out of order");
+      mirror_waits++;
+      if (wait_cycles > mirror_wait_max) mirror_wait_max = wait_cycles;
+      if (wait_cycles >= int'(starve_bound)) mirror_wait_bounded++;
+    end else begin
+      home_wait_sum += cyc - op_t_accept[t_found] - 1;
+      home_waits++;
+      if (check_starve && oldest >= 0 && cyc - op_t_accept[oldest] - 1 >= int'(starve_bound))
+        fail($sformatf(
+             "home read issued while a mirror read had waited %0d cycles",
+             cyc - op_t_accept[oldest] - 1
+             ));
+    end
+  endtask
+
+  // Slave: AW, W, B
+  task automatic slave_aw_w_b();
+    if (awvalid && awready) begin
+      slv_aw_t a;
+      if (awlen != AXI_LINE_LEN || awsize != AXI_BEAT_SIZE || awburst != AXI_BURST_INCR)
+        fail("AW is not a one-line INCR burst");
+      if (awaddr[LINE_OFS_W-1:0] != 0) fail("AW address not line aligned");
+      if (aw_id_used[awid]) fail($sformatf("AWID %0d reused while open", awid));
+      aw_id_used[awid] = 1'b1;
+      a.id = awid;
+      a.key = awaddr[AXI_ADDR_W-1:LINE_OFS_W];
+      slv_aw.push_back(a);
+      wr_open++;
+      if (wr_open > max_wr_open) max_wr_open = wr_open;
+      if (wr_open > MEM_WRITES) fail("more than 16 writes open");
+    end
+    if (wvalid && wready) begin
+      slv_w_t w;
+      w.data = wdata;
+      w.strb = wstrb;
+      w.last = wlast;
+      w.user = wuser;
+      slv_w.push_back(w);
+    end
+
+    // A write is complete once its AW and both W beats are in
+    while (slv_aw.size() > 0 && slv_w.size() >= 2) begin
+      slv_b_t b;
+      if (slv_w[0].last) fail("WLAST on the first beat");
+      if (!slv_w[1].last) fail("WLAST missing on the second beat");
+      b.id = slv_aw[0].id;
+      b.key = slv_aw[0].key;
+      b.data = {slv_w[1].data, slv_w[0].data};
+      b.strb = {slv_w[1].strb, slv_w[0].strb};
+      b.user = {slv_w[1].user, slv_w[0].user};
+      b.ready_at = cyc + pick(wr_lat_min, wr_lat_max);
+      b.resp = chance(berr_pct) ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
+      slv_b.push_back(b);
+      void'(slv_aw.pop_front());
+      void'(slv_w.pop_front());
+      void'(slv_w.pop_front());
+    end
+
+    // B accepted: the write lands in the slave image now
+    if (bvalid && bready) begin
+      slv_b_t b = slv_b[b_busy];
+      logic [LINE_BITS-1:0] line = slv_get(b.key);
+      for (int i = 0; i < LINE_BYTES; i++) if (b.strb[i]) line[i*8+:8] = b.data[i*8+:8];
+      slv_img[b.key] = line;
+      for (int beat = 0; beat < 2; beat++)
+      if (|b.strb[beat*BEAT_BYTES+:BEAT_BYTES]) slv_psn[b.key][beat] = b.user[beat];
+      if (b.resp != AXI_RESP_OKAY) begin
+        exp_event_t ev;
+        ev.code = ERR_MEM_WRITE_ERROR;
+        ev.addr = {b.key[LINE_ADDR_W-1:0], {LINE_OFS_W{1'b0}}};
+        exp_events.push_back(ev);
+        b_err_count++;
+      end
+        $display("[%0d] B id %0d key %h strb %h", cyc, b.id, b.key, b.strb);
+      aw_id_used[b.id] = 1'b0;
+      slv_b.delete(b_busy);
+      b_busy = -1;
+      wr_open--;
+    end
+  endtask
+
+  task automatic slave_b_drive();
+    if (b_busy < 0 && cyc > b_stall_until && !chance(b_gap_pct)) begin
+      int cand[$];
+      for (int j = 0; j < slv_b.size(); j++) if (slv_b[j].ready_at <= cyc) cand.push_back(j);
+      if (cand.size() > 0) begin
+        b_busy = cand[rnd()%cand.size()];
+        bvalid <= 1'b1;
+        bid <= slv_b[b_busy].id[AXI_ID_W-1:0];
+        bresp <= slv_b[b_busy].resp;
+      end else bvalid <= 1'b0;
+    end else if (b_busy < 0) bvalid <= 1'b0;
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
+  // Buffer writes seen this cycle, in the order the buffer applies them
+  task automatic observe_buffer_writes();
+    if (stream_valid) begin
+      if (sent_beats.size() == 0) fail("R stream beat without an R beat");
+      else begin
+        sent_beat_t s = sent_beats.pop_front();
+        logic [LINE_BITS-1:0] exp_line = ref_get(s.key);
+        int tag = stream_pool ? pool_owner[stream_line] : dm_owner[stream_line];
+        if (stream_beat != s.beat[0]) fail("R stream beat index wrong");
+        if (stream_poison != s.poison) fail("R stream poison wrong");
+        if (stream_data != s.data) fail("R stream data differs from the R beat");
+        if (s.data != exp_line[s.beat*DATA_W+:DATA_W])
+          fail($sformatf("read of line %h returned stale data", s.key));
+        if (tag < 0 || op_key[tag] != s.key || op_state[tag] != S_MEM)
+          fail($sformatf(
+               "R stream to line %0d (pool %0d) that waits for no read", stream_line, stream_pool));
+        else if (stream_pool) begin
+          pool_data[stream_line*2+s.beat] = s.data;
+          if (s.poison) pool_psn[stream_line] = 1'b1;
+        end else begin
+          dm_fill(stream_line, s.beat, exp_line[s.beat*DATA_W+:DATA_W], s.poison);
+        end
+      end
+    end
+    if (ing_valid && ing_ready) begin
+      dat_item_t d = q_ing.pop_front();
+      if (d.be != '1 || d.merge) begin
+        if (d.merge ? |(d.be & ~dm_mask[d.line][d.beat*BEAT_BYTES+:BEAT_BYTES]) : 1'b1)
+          rmw_writes++;
+      end
+      dm_write(d.line, d.beat, d.data, d.be, d.merge, d.poison);
+      op_pending[d.tag]--;
+    end
+    if (amo_wr_valid && amo_wr_ready) begin
+      dat_item_t d = q_amo_wr.pop_front();
+      dm_write(d.line, d.beat, d.data, d.be, 1'b0, 1'b0);
+      op_pending[d.tag]--;
+      rmw_writes++;
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
+  // Read results, compared one cycle after the accept
+  task automatic compare_reads();
+    if (egr_pend) begin
+      for (int b = 0; b < BEAT_BYTES; b++)
+      if (egr_pend_known[b] && egr_data[b*8+:8] !== egr_pend_exp[b*8+:8]) begin
+        fail($sformatf(
+             "egress read line %0d beat %0d byte %0d: %h, expected %h",
+             egr_pend_item.line,
+             egr_pend_item.beat,
+             b,
+             egr_data[b*8+:8],
+             egr_pend_exp[b*8+:8]
+             ));
+        break;
+      end
+      if (egr_poison !== egr_pend_psn) fail("egress read poison wrong");
+      egr_pend = 1'b0;
+    end
+    if (amo_pend) begin
+      for (int b = 0; b < BEAT_BYTES; b++)
+      if (amo_pend_known[b] && amo_rd_data[b*8+:8] !== amo_pend_exp[b*8+:8]) begin
+        fail($sformatf(
+             "AMO read line %0d beat %0d byte %0d wrong", amo_pend_item.line, amo_pend_item.beat, b
+             ));
+        break;
+      end
+      if (amo_rd_poison !== amo_pend_psn) fail("AMO read poison wrong");
+      amo_pend = 1'b0;
+    end
+  endtask
+
+  task automatic observe_buffer_reads();
+    if (egr_valid && egr_ready) begin
+      rd_item_t r;
+      r = '0;
+      if (first_beat_read) begin
+        if (egr_valid_q) fail("egress request collided with the first-beat read");
+        r.tag  = trk_rd_done_tag;
+        r.line = trk_rd_done_buf;
+        r.beat = 1'b0;
+      end else begin
+        r = q_egr.pop_front();
+      end
+      egr_pend = 1'b1;
+      egr_pend_item = r;
+      egr_pend_exp = dm_data[r.line][r.beat*DATA_W+:DATA_W];
+      egr_pend_known = dm_known[r.line][r.beat*BEAT_BYTES+:BEAT_BYTES];
+      egr_pend_psn = dm_poison[r.line];
+      if (!first_beat_read) op_pending[r.tag]--;
+    end else if (first_beat_mode && trk_rd_done) begin
+      fail("egress could not read beat 0 in the completion cycle");
+    end
+    if (amo_rd_valid && amo_rd_ready) begin
+      rd_item_t r = q_amo_rd.pop_front();
+      amo_pend = 1'b1;
+      amo_pend_item = r;
+      amo_pend_exp = dm_data[r.line][r.beat*DATA_W+:DATA_W];
+      amo_pend_known = dm_known[r.line][r.beat*BEAT_BYTES+:BEAT_BYTES];
+      amo_pend_psn = dm_poison[r.line];
+      op_pending[r.tag]--;
+    end
+    if (wread_valid && wread_pool && pool_ready) begin
+      pool_pend = 1'b1;
+      pool_pend_line = wread_line;
+      pool_pend_beat = wread_beat;
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
+  // Allocation checks and line release
+  task automatic observe_alloc_free();
+    int nfree = dm_free_count();
+    int ndw = dm_dw_count();
+    // The registered offers are still at their reset value in the first cycle
+    if (cyc == 1) nfree = 0;
+    if (dbuf_pipe_avail !== (nfree >= 1))
+      fail($sformatf("avail %0d with %0d free lines", dbuf_pipe_avail, nfree));
+    if (dbuf_pipe_avail_dat_wait !== (nfree >= 1 && ndw < DBUF_DAT_WAIT_MAX))
+      fail($sformatf(
+           "avail_dat_wait %0d with %0d free, %0d waiting", dbuf_pipe_avail_dat_wait, nfree, ndw));
+    if (dbuf_ing_avail !== (nfree >= 2)) fail("ingress avail wrong");
+    if (dbuf_pipe_avail && dm_busy[dbuf_pipe_line]) fail("port A offers a busy line");
+    if (dbuf_ing_avail && dm_busy[dbuf_ing_line]) fail("port B offers a busy line");
+    if (ndw > dw_peak) dw_peak = ndw;
+
+    // Releases of the last cycle
+    for (int l = 0; l < DBUF_LINES; l++) begin
+      if (trk_free_vec[l] || ing_free_vec[l] || egr_free_vec[l] || mem_free_vec[l]) dm_release(l);
+      if (dat_wait_done_vec[l]) dm_dw[l] = 1'b0;
+    end
+
+    // Allocations of the last cycle
+    if (pipe_mem_rd_s4) begin
+      int t = q_p.pop_front();
+      op_buf[t] = dbuf_pipe_line;
+      dm_alloc(dbuf_pipe_line, t, 1'b0);
+      op_state[t] = S_MEM;
+      op_t_accept[t] = cyc;
+      op_t_issue[t] = -1;
+      if (check_first_beat) begin
+        p_check_cycle = cyc;
+        p_check_key   = op_key[t];
+      end
+    end else if (a_fire) begin
+      int t = q_alloc_a.pop_front();
+      op_buf[t] = dbuf_pipe_line;
+      dm_alloc(dbuf_pipe_line, t, a_dw);
+      start_fill(t);
+    end
+    if (ing_dbuf_alloc) begin
+      int t = q_alloc_b.pop_front();
+      op_buf[t] = dbuf_ing_line;
+      dm_alloc(dbuf_ing_line, t, 1'b0);
+      start_fill(t);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
+  // Op steps
+  task automatic queue_dat_fill(int t, bit cover_all);
+    for (int beat = 0; beat < 2; beat++) begin
+      logic [BEAT_BYTES-1:0] covered = '0;
+      int n = cover_all ? pick(1, 3) : 1;
+      for (int i = 0; i < n; i++) begin
+        dat_item_t d;
+        d.tag  = t[7:0];
+        d.line = op_buf[t][DBUF_W-1:0];
+        d.beat = beat[0];
+        d.data = rnd_beat();
+        if (cover_all && i == n - 1) begin
+          d.merge = chance(50);
+          d.be = d.merge ? '1 : ~covered;
+          if (d.be == '0) d.be = '1;
+        end else begin
+          d.be = rnd() & rnd();
+          d.be[pick(0, BEAT_BYTES-1)] = 1'b1;
+          d.merge = chance(merge_pct);
+        end
+        d.poison = chance(dat_poison_pct);
+        covered |= d.be;
+        q_ing.push_back(d);
+        op_pending[t]++;
+      end
+    end
+  endtask
+
+  // Writes and reads of one line mixed in a burst, so reads meet writes in flight
+  task automatic start_hammer(int t);
+    int n = pick(4, 10);
+    for (int i = 0; i < n; i++) begin
+      dat_item_t d;
+      rd_item_t  r;
+      d.tag = t[7:0];
+      d.line = op_buf[t][DBUF_W-1:0];
+      d.beat = chance(50);
+      d.data = rnd_beat();
+      d.merge = 1'b0;
+      d.poison = 1'b0;
+      r.tag = t[7:0];
+      r.line = op_buf[t][DBUF_W-1:0];
+      r.beat = chance(50);
+      case (rnd() % 5)
+        0: begin
+          d.be = '1;
+          q_ing.push_back(d);
+        end
+        1: begin
+          d.be = rnd();
+          d.merge = chance(50);
+          q_ing.push_back(d);
+        end
+        2: begin
+          d.be = 32'hFF << (pick(0, 3) * 8);
+          q_amo_wr.push_back(d);
+        end
+        3: q_egr.push_back(r);
+        default: q_amo_rd.push_back(r);
+      endcase
+      op_pending[t]++;
+    end
+    op_state[t] = S_CHECK;
+  endtask
+
+  task automatic start_fill(int t);
+    op_pending[t] = 0;
+    if (op_kind[t] == K_HAM) begin
+      start_hammer(t);
+    end else if (op_kind[t] == K_HRD) begin
+      // A read into a line that already holds agent bytes
+      if (chance(pre_pct)) begin
+        dat_item_t d;
+        d.tag = t[7:0];
+        d.line = op_buf[t][DBUF_W-1:0];
+        d.beat = chance(50);
+        d.data = rnd_beat();
+        d.be = rnd();
+        d.merge = 1'b0;
+        d.poison = 1'b0;
+        q_ing.push_back(d);
+        op_pending[t]++;
+      end
+      op_state[t] = S_PRE;
+    end else begin
+      queue_dat_fill(t, 1'b1);
+      if (chance(amo_pct)) begin
+        dat_item_t d;
+        int word = pick(0, WORDS_PER_LINE - 1);
+        d.tag = t[7:0];
+        d.line = op_buf[t][DBUF_W-1:0];
+        d.beat = word / 4;
+        d.data = rnd_beat();
+        d.be = 32'hFF << ((word % 4) * 8);
+        d.merge = 1'b0;
+        d.poison = 1'b0;
+        q_amo_wr.push_back(d);
+        op_pending[t]++;
+        op_amo[t] = 1'b1;
+        if (chance(partial_strb_pct + 40)) op_strb[t] = 64'hFF << (word * 8);
+      end
+      op_state[t] = S_PRE;
+    end
+  endtask
+
+  task automatic queue_readback(int t);
+    for (int beat = 0; beat < 2; beat++) begin
+      rd_item_t r;
+      r.tag  = t[7:0];
+      r.line = op_buf[t][DBUF_W-1:0];
+      r.beat = beat[0];
+      q_egr.push_back(r);
+      op_pending[t]++;
+    end
+    if (chance(amo_rd_pct)) begin
+      rd_item_t r;
+      r.tag  = t[7:0];
+      r.line = op_buf[t][DBUF_W-1:0];
+      r.beat = chance(50);
+      q_amo_rd.push_back(r);
+      op_pending[t]++;
+    end
+    op_state[t] = S_CHECK;
+  endtask
+
+  task automatic finish_op(int t);
+    if (op_kind[t] == K_HRD || op_kind[t] == K_MRD) key_rd_active[op_key[t]]--;
+    op_state[t] = S_FREE;
+    active_ops--;
+    ops_done++;
+    if (t >= MIRROR_TAG_BASE) free_tags_mirror.push_back(t);
+    else free_tags_home.push_back(t);
+  endtask
+
+  // Advance ops whose pending work finished
+  task automatic advance_ops();
+    for (int t = 0; t < TAGS; t++) begin
+      case (op_state[t])
+        S_PRE:
+        if (op_pending[t] == 0) begin
+          if (op_kind[t] == K_HRD) begin
+            q_trk_rd.push_back(t);
+            op_state[t] = S_REQ;
+          end else if (op_kind[t] == K_HWR) begin
+            if (op_dw[t]) q_dw_done.push_back(op_buf[t] * TAGS + t);
+            q_trk_wr.push_back(t);
+            op_state[t] = S_REQ;
+          end
+        end
+        S_POST:  if (op_pending[t] == 0) queue_readback(t);
+        S_CHECK:
+        if (op_pending[t] == 0 && !egr_pend && !amo_pend) begin
+          if (op_kind[t] == K_HRD || op_kind[t] == K_HAM) q_free.push_back(op_buf[t]);
+          finish_op(t);
+        end
+        default: ;
+      endcase
+    end
+  endtask
+
+  // Request handshakes
+  task automatic accept_write(int t);
+    logic [LINE_BITS-1:0] line = ref_get(op_key[t]);
+    logic [LINE_BITS-1:0] src;
+    bit src_psn;
+    if (op_kind[t] == K_MWR) begin
+      for (int beat = 0; beat < 2; beat++) src[beat*DATA_W+:DATA_W] = pool_data[op_buf[t]*2+beat];
+      src_psn = pool_psn[op_buf[t]];
+    end else begin
+      src = dm_data[op_buf[t]];
+      src_psn = dm_poison[op_buf[t]];
+      for (int i = 0; i < LINE_BYTES; i++)
+      if (op_strb[t][i] && !dm_known[op_buf[t]][i]) fail("write of a byte never filled");
+    end
+    for (int i = 0; i < LINE_BYTES; i++) if (op_strb[t][i]) line[i*8+:8] = src[i*8+:8];
+    ref_img[op_key[t]] = line;
+    for (int beat = 0; beat < 2; beat++)
+      if (|op_strb[t][beat*BEAT_BYTES+:BEAT_BYTES])
+        ref_psn[op_key[t]][beat] = op_poison[t] || src_psn;
+    key_wr_unaccepted[op_key[t]]--;
+      $display("[%0d] write accepted tag %0d key %h strb %h", cyc, t, op_key[t], op_strb[t]);
+    if (key_wr_open[op_key[t]] > 0) same_line_overlaps++;
+    key_wr_open[op_key[t]]++;
+    op_state[t] = S_MEM;
+    op_t_accept[t] = cyc;
+  endtask
+
+  task automatic observe_requests();
+    if (trk_rd_valid && trk_rd_ready) begin
+      int t = q_trk_rd.pop_front();
+      op_state[t] = S_MEM;
+      op_t_accept[t] = cyc;
+      op_t_issue[t] = -1;
+    end
+    if (min_rd_valid && min_rd_ready) begin
+      int t = q_min_rd.pop_front();
+      op_state[t] = S_MEM;
+      op_t_accept[t] = cyc;
+      op_t_issue[t] = -1;
+    end
+    if (trk_wr_valid && trk_wr_ready) accept_write(q_trk_wr.pop_front());
+    if (min_wr_valid && min_wr_ready) accept_write(q_min_wr.pop_front());
+  endtask
+
+  // Completions
+  task automatic read_done(int t, bit is_min, int buf_line, bit poisoned);
+    if (t < 0 || op_state[t] != S_MEM || !(op_kind[t] == (is_min ? K_MRD : K_HRD))) begin
+      fail($sformatf("read completion for tag %0d that has no read open", t));
+      return;
+    end
+    if (buf_line != op_buf[t]) fail("read completion names the wrong line");
+    if (!slv_rd_psn.exists(op_key[t])) fail("read completion before the last beat");
+    else if (poisoned != slv_rd_psn[op_key[t]]) fail("read completion poison flag wrong");
+    if (check_first_beat && !is_min) begin
+      if (cyc - last_r_cycle[op_key[t]] != 1)
+        fail($sformatf("completion %0d cycles after the last R beat", cyc - last_r_cycle[op_key[t]]
+             ));
+      first_beat_checks++;
+    end
+    slv_rd_psn.delete(op_key[t]);
+    if (is_min) begin
+      logic [LINE_BITS-1:0] exp_line = ref_get(op_key[t]);
+      for (int beat = 0; beat < 2; beat++)
+      if (pool_data[op_buf[t]*2+beat] != exp_line[beat*DATA_W+:DATA_W])
+        fail("mirror pool line differs from memory");
+      if (pool_psn[op_buf[t]] != poisoned) fail("mirror pool poison wrong");
+      pool_busy[op_buf[t]]  = 1'b0;
+      pool_owner[op_buf[t]] = -1;
+      finish_op(t);
+    end else if (first_beat_mode) begin
+      // Beat 0 was read by the egress in the completion cycle; beat 1 follows normally
+      rd_item_t r;
+      r.tag  = t[7:0];
+      r.line = op_buf[t][DBUF_W-1:0];
+      r.beat = 1'b1;
+      q_egr.push_back(r);
+      op_pending[t] = 1;
+      op_state[t]   = S_CHECK;
+    end else if (op_post[t]) begin
+      dat_item_t d;
+      d.tag = t[7:0];
+      d.line = op_buf[t][DBUF_W-1:0];
+      d.beat = chance(50);
+      d.data = rnd_beat();
+      d.be = rnd() | rnd();
+      d.merge = chance(50);
+      d.poison = 1'b0;
+      q_ing.push_back(d);
+      op_pending[t] = 1;
+      op_state[t]   = S_POST;
+    end else begin
+      op_pending[t] = 0;
+      queue_readback(t);
+    end
+  endtask
+
+  task automatic write_done(int t, bit is_min, bit error);
+    if (t < 0 || op_state[t] != S_MEM || !(op_kind[t] == (is_min ? K_MWR : K_HWR))) begin
+      fail($sformatf("write completion for tag %0d that has no write open", t));
+      return;
+    end
+    if (error) wr_err_done_count++;
+    key_wr_open[op_key[t]]--;
+    if (is_min) begin
+      if (op_free[t] != pool_free_vec[op_buf[t]]) fail("mirror pool release on B wrong");
+      pool_busy[op_buf[t]]  = 1'b0;
+      pool_owner[op_buf[t]] = -1;
+    end else begin
+      if (op_free[t] != mem_free_vec[op_buf[t]]) fail("buffer release on B wrong");
+      if (!op_free[t]) q_free.push_back(op_buf[t]);
+    end
+    finish_op(t);
+  endtask
+
+  task automatic observe_done();
+    logic [DBUF_LINES-1:0] exp_free = '0;
+    logic [DBUF_LINES-1:0] exp_pool_free = '0;
+    if (trk_wr_done && op_free[trk_wr_done_tag]) exp_free[op_buf[trk_wr_done_tag]] = 1'b1;
+    if (min_wr_done && op_free[min_wr_done_tag]) exp_pool_free[op_buf[min_wr_done_tag]] = 1'b1;
+    if (mem_free_vec != exp_free) fail("buffer release vector wrong");
+    if (pool_free_vec != exp_pool_free) fail("pool release vector wrong");
+    if (trk_rd_done)
+      read_done(int'(trk_rd_done_tag), 1'b0, int'(trk_rd_done_buf), trk_rd_done_poisoned);
+    if (min_rd_done)
+      read_done(int'(min_rd_done_tag), 1'b1, int'(min_rd_done_buf), min_rd_done_poisoned);
+    if (trk_wr_done) write_done(int'(trk_wr_done_tag), 1'b0, trk_wr_done_error);
+    if (min_wr_done) write_done(int'(min_wr_done_tag), 1'b1, min_wr_done_error);
+  endtask
+
+  task automatic observe_events();
+    if (err_valid) begin
+      logic [ERR_CODE_W-1:0] code = err_event[ERR_EVENT_W-1-:ERR_CODE_W];
+      logic [ADDR_W-1:0] addr = err_event[NODE_W+ERR_ID_W+:ADDR_W];
+      int k = -1;
+      for (int j = 0; j < exp_events.size(); j++)
+      if (k < 0 && exp_events[j].code == code && exp_events[j].addr == addr) k = j;
+      if (k < 0) fail($sformatf("unexpected error event code %0d addr %h", code, addr));
+      else exp_events.delete(k);
+      event_count[code]++;
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
+  // New ops
+  function automatic logic [KEY_W-1:0] pick_key(bit mirror);
+    logic [KEY_W-1:0] k = keys[rnd()%keys.size()];
+    k[LINE_ADDR_W] = mirror;
+    return k;
+  endfunction
+
+  function automatic int free_pool_line();
+    int cand[$];
+    for (int l = 0; l < POOL_LINES; l++) if (!pool_busy[l]) cand.push_back(l);
+    if (cand.size() == 0) return -1;
+    return cand[rnd()%cand.size()];
+  endfunction
+
+  function automatic bit key_readable(logic [KEY_W-1:0] k);
+    return !(key_rd_active.exists(k) && key_rd_active[k] > 0) &&
+        !(key_wr_unaccepted.exists(k) && key_wr_unaccepted[k] > 0);
+  endfunction
+  function automatic bit key_writable(logic [KEY_W-1:0] k);
+    return !(key_rd_active.exists(k) && key_rd_active[k] > 0);
+  endfunction
+
+  task automatic generate_op();
+    int total = w_hrd + w_hwr + w_mrd + w_mwr + w_ham;
+    int r;
+    int kind;
+    int t;
+    logic [KEY_W-1:0] k;
+    if (ops_started >= n_ops || active_ops >= max_active || !chance(gen_pct)) return;
+    r = int'(rnd() % total);
+    kind = (r < w_hrd) ? K_HRD : (r < w_hrd + w_hwr) ? K_HWR :
+        (r < w_hrd + w_hwr + w_mrd) ? K_MRD : (r < w_hrd + w_hwr + w_mrd + w_mwr) ? K_MWR : K_HAM;
+    if (kind == K_MRD || kind == K_MWR) begin
+      int pl;
+      if (free_tags_mirror.size() == 0) return;
+      pl = free_pool_line();
+      if (pl < 0) return;
+      k = pick_key(1'b1);
+      if (kind == K_MRD ? !key_readable(k) : !key_writable(k)) return;
+      t = free_tags_mirror.pop_front();
+      pool_busy[pl] = 1'b1;
+      pool_owner[pl] = t;
+      op_buf[t] = pl;
+    end else begin
+      if (free_tags_home.size() == 0) return;
+      k = pick_key(1'b0);
+      if (kind == K_HRD ? !key_readable(k) : !key_writable(k)) return;
+      t = free_tags_home.pop_front();
+    end
+    op_kind[t] = kind;
+    op_key[t] = k;
+    op_pending[t] = 0;
+    op_post[t] = chance(post_pct);
+    op_amo[t] = 1'b0;
+    op_poison[t] = chance(wpoison_pct);
+    op_free[t] = chance(free_on_done_pct);
+    op_strb[t] = '1;
+    op_t_issue[t] = -1;
+    op_class[t] = MEM_CLASS_HOME;
+    active_ops++;
+    ops_started++;
+    case (kind)
+      K_HRD: begin
+        key_rd_active[k] = key_rd_active.exists(k) ? key_rd_active[k] + 1 : 1;
+        op_class[t] = chance(recovery_pct) ? MEM_CLASS_RECOVERY : MEM_CLASS_HOME;
+        op_via_p[t] = chance(p_pct);
+        if (op_via_p[t]) begin
+          op_state[t] = S_ALLOC;
+          q_p.push_back(t);
+        end else begin
+          op_state[t] = S_ALLOC;
+          op_dw[t] = 1'b0;
+          q_alloc_a.push_back(t);
+        end
+      end
+      K_HWR: begin
+        key_wr_unaccepted[k] = key_wr_unaccepted.exists(k) ? key_wr_unaccepted[k] + 1 : 1;
+        if (!key_wr_open.exists(k)) key_wr_open[k] = 0;
+        op_state[t] = S_ALLOC;
+        op_via_b[t] = chance(via_b_pct);
+        op_dw[t] = !op_via_b[t] && chance(dw_pct);
+        if (op_via_b[t]) q_alloc_b.push_back(t);
+        else q_alloc_a.push_back(t);
+      end
+      K_HAM: begin
+        op_state[t] = S_ALLOC;
+        op_dw[t] = 1'b0;
+        q_alloc_a.push_back(t);
+      end
+      K_MRD: begin
+        key_rd_active[k] = key_rd_active.exists(k) ? key_rd_active[k] + 1 : 1;
+        op_class[t] = chance(recovery_pct) ? MEM_CLASS_RECOVERY : MEM_CLASS_MIRROR;
+        pool_psn[op_buf[t]] = 1'b0;
+        op_state[t] = S_REQ;
+        q_min_rd.push_back(t);
+      end
+      default: begin
+        key_wr_unaccepted[k] = key_wr_unaccepted.exists(k) ? key_wr_unaccepted[k] + 1 : 1;
+        if (!key_wr_open.exists(k)) key_wr_open[k] = 0;
+        op_class[t] = MEM_CLASS_MIRROR;
+        for (int beat = 0; beat < 2; beat++) pool_data[op_buf[t]*2+beat] = rnd_beat();
+        pool_psn[op_buf[t]] = chance(dat_poison_pct);
+        op_state[t] = S_REQ;
+        q_min_wr.push_back(t);
+      end
+    endcase
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
+  // Drivers for the next cycle
+  bit ing_hold;
+  bit amo_hold;
+  bit trk_rd_hold;
+  bit min_rd_hold;
+  bit trk_wr_hold;
+  bit min_wr_hold;
+  bit egr_hold;
+  bit amo_rd_hold;
+
+  task automatic drive_inputs();
+    // Port A: S4 reads or plain allocations, never both
+    if (q_p.size() > 0 && (q_alloc_a.size() == 0 || chance(50))) begin
+      int t = q_p[0];
+      p_want <= 1'b1;
+      a_want <= 1'b0;
+      p_line <= op_key[t][LINE_ADDR_W-1:0];
+      p_mirror <= op_key[t][LINE_ADDR_W];
+      p_tag <= t[MEM_TAG_W-1:0];
+      p_class <= op_class[t];
+    end else if (q_alloc_a.size() > 0) begin
+      p_want <= 1'b0;
+      a_want <= 1'b1;
+      a_dw   <= op_dw[q_alloc_a[0]];
+    end else begin
+      p_want <= 1'b0;
+      a_want <= 1'b0;
+    end
+    b_want <= (q_alloc_b.size() > 0);
+
+    // Valid/ready ports hold their payload until taken
+    if (!(ing_valid && !ing_ready)) begin
+      if (q_ing.size() > 0 && !chance(ing_gap_pct)) begin
+        dat_item_t d = q_ing[0];
+        ing_valid <= 1'b1;
+        ing_line <= d.line;
+        ing_beat <= d.beat;
+        ing_data <= d.data;
+        ing_be <= d.be;
+        ing_merge <= d.merge;
+        ing_poison <= d.poison;
+      end else ing_valid <= 1'b0;
+    end
+    if (!(amo_wr_valid && !amo_wr_ready)) begin
+      if (q_amo_wr.size() > 0 && !chance(ing_gap_pct)) begin
+        dat_item_t d = q_amo_wr[0];
+        amo_wr_valid <= 1'b1;
+        amo_wr_line <= d.line;
+        amo_wr_beat <= d.beat;
+        amo_wr_data <= d.data;
+        amo_wr_be <= d.be;
+      end else amo_wr_valid <= 1'b0;
+    end
+    if (!(trk_rd_valid && !trk_rd_ready)) begin
+      if (q_trk_rd.size() > 0 && !chance(ing_gap_pct)) begin
+        int t = q_trk_rd[0];
+        trk_rd_valid <= 1'b1;
+        trk_rd_key   <= op_key[t];
+        trk_rd_buf   <= op_buf[t][DBUF_W-1:0];
+        trk_rd_tag   <= t[MEM_TAG_W-1:0];
+        trk_rd_class <= op_class[t];
+      end else trk_rd_valid <= 1'b0;
+    end
+    if (!(min_rd_valid && !min_rd_ready)) begin
+      if (q_min_rd.size() > 0 && !chance(ing_gap_pct)) begin
+        int t = q_min_rd[0];
+        min_rd_valid <= 1'b1;
+        min_rd_key   <= op_key[t];
+        min_rd_buf   <= op_buf[t][DBUF_W-1:0];
+        min_rd_tag   <= t[MEM_TAG_W-1:0];
+        min_rd_class <= op_class[t];
+      end else min_rd_valid <= 1'b0;
+    end
+    if (!(trk_wr_valid && !trk_wr_ready)) begin
+      if (q_trk_wr.size() > 0 && !chance(ing_gap_pct)) begin
+        int t = q_trk_wr[0];
+        trk_wr_valid <= 1'b1;
+        trk_wr_key <= op_key[t];
+        trk_wr_buf <= op_buf[t][DBUF_W-1:0];
+        trk_wr_tag <= t[MEM_TAG_W-1:0];
+        trk_wr_class <= op_class[t];
+        trk_wr_strb <= op_strb[t];
+        trk_wr_poison <= op_poison[t];
+        trk_wr_free <= op_free[t];
+      end else trk_wr_valid <= 1'b0;
+    end
+    if (!(min_wr_valid && !min_wr_ready)) begin
+      if (q_min_wr.size() > 0 && !chance(ing_gap_pct)) begin
+        int t = q_min_wr[0];
+        min_wr_valid <= 1'b1;
+        min_wr_key <= op_key[t];
+        min_wr_buf <= op_buf[t][DBUF_W-1:0];
+        min_wr_tag <= t[MEM_TAG_W-1:0];
+        min_wr_class <= op_class[t];
+        min_wr_strb <= op_strb[t];
+        min_wr_poison <= op_poison[t];
+        min_wr_free <= op_free[t];
+      end else min_wr_valid <= 1'b0;
+    end
+    if (!(egr_valid_q && !egr_ready)) begin
+      if (q_egr.size() > 0 && !chance(egr_gap_pct)) begin
+        egr_valid_q <= 1'b1;
+        egr_line_q  <= q_egr[0].line;
+        egr_beat_q  <= q_egr[0].beat;
+      end else egr_valid_q <= 1'b0;
+    end
+    if (!(amo_rd_valid && !amo_rd_ready)) begin
+      if (q_amo_rd.size() > 0 && !chance(egr_gap_pct)) begin
+        amo_rd_valid <= 1'b1;
+        amo_rd_line  <= q_amo_rd[0].line;
+        amo_rd_beat  <= q_amo_rd[0].beat;
+      end else amo_rd_valid <= 1'b0;
+    end
+
+    // One-cycle pulses
+    begin
+      logic [DBUF_LINES-1:0] tv = '0;
+      logic [DBUF_LINES-1:0] iv = '0;
+      logic [DBUF_LINES-1:0] ev = '0;
+      logic [DBUF_LINES-1:0] dv = '0;
+      while (q_free.size() > 0) begin
+        int l = q_free.pop_front();
+        case (rnd() % 3)
+          0: tv[l] = 1'b1;
+          1: iv[l] = 1'b1;
+          default: ev[l] = 1'b1;
+        endcase
+      end
+      if (dw_hold == 0) begin
+        while (q_dw_done.size() > 0) begin
+          int e = q_dw_done.pop_front();
+          if (dm_dw[e/TAGS] && dm_owner[e/TAGS] == e % TAGS) dv[e/TAGS] = 1'b1;
+        end
+      end
+      trk_free_vec <= tv;
+      ing_free_vec <= iv;
+      egr_free_vec <= ev;
+      dat_wait_done_vec <= dv;
+    end
+
+    // Slave ready signals
+    arready <= chance(ar_ready_pct);
+    awready <= chance(aw_ready_pct);
+    wready <= chance(w_ready_pct);
+    pool_ready <= chance(pool_ready_pct);
+    if (pool_pend) begin
+      pool_rd_data   <= pool_data[pool_pend_line*2+pool_pend_beat];
+      pool_rd_poison <= pool_psn[pool_pend_line];
+      pool_pend = 1'b0;
+    end
+    wread_pool_q <= wread_valid && wread_pool && pool_ready;
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
+  // Main loop
+  always @(posedge clk) begin
+    if (rst_n) begin
+      cyc++;
+      compare_reads();
+      observe_ar_presentation();
+      slave_ar_r();
+      slave_aw_w_b();
+      observe_buffer_writes();
+      observe_alloc_free();
+      observe_requests();
+      observe_done();
+      observe_buffer_reads();
+      observe_events();
+      advance_ops();
+      generate_op();
+      slave_r_drive();
+      slave_b_drive();
+      drive_inputs();
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Configuration per test
+  task automatic configure();
+    n_ops = 400;
+    max_cycles = 200000;
+    w_hrd = 40;
+    w_hwr = 30;
+    w_mrd = 15;
+    w_mwr = 15;
+    w_ham = 5;
+    gen_pct = 50;
+    max_active = 60;
+    p_pct = 50;
+    pre_pct = 10;
+    post_pct = 10;
+    amo_pct = 10;
+    amo_rd_pct = 20;
+    merge_pct = 30;
+    partial_strb_pct = 10;
+    ar_ready_pct = 70;
+    aw_ready_pct = 70;
+    w_ready_pct = 70;
+    r_gap_pct = 20;
+    b_gap_pct = 20;
+    pool_ready_pct = 70;
+    egr_gap_pct = 20;
+    ing_gap_pct = 20;
+    rd_lat_min = 5;
+    rd_lat_max = 40;
+    wr_lat_min = 3;
+    wr_lat_max = 30;
+    poison_pct = 2;
+    slverr_pct = 1;
+    decerr_pct = 1;
+    berr_pct = 2;
+    wpoison_pct = 5;
+    dat_poison_pct = 3;
+    nkeys = 48;
+    recovery_pct = 10;
+    free_on_done_pct = 50;
+    dw_hold = 0;
+    dw_pct = 70;
+    b_stall_until = 0;
+    via_b_pct = 30;
+    starve_bound = STARVE_BOUND_RESET;
+    first_beat_mode = 1'b0;
+    case (test_name)
+      "mem_basic": begin
+        n_ops = 40;
+        gen_pct = 10;
+        max_active = 2;
+        ar_ready_pct = 100;
+        aw_ready_pct = 100;
+        w_ready_pct = 100;
+        r_gap_pct = 0;
+        b_gap_pct = 0;
+        pool_ready_pct = 100;
+        egr_gap_pct = 0;
+        ing_gap_pct = 0;
+        poison_pct = 0;
+        slverr_pct = 0;
+        decerr_pct = 0;
+        berr_pct = 0;
+        wpoison_pct = 0;
+        dat_poison_pct = 0;
+        nkeys = 4;
+        check_first_beat = 1'b0;
+      end
+      "mem_random": begin
+        n_ops = 2000;
+      end
+      "mem_same_line_order": begin
+        n_ops = 1200;
+        nkeys = 3;
+        w_hrd = 30;
+        w_hwr = 50;
+        w_mrd = 5;
+        w_mwr = 15;
+        gen_pct = 80;
+        wr_lat_min = 1;
+        wr_lat_max = 60;
+        check_same_line = 1'b1;
+      end
+      "mem_starvation": begin
+        n_ops = 1500;
+        w_hrd = 80;
+        w_hwr = 0;
+        w_mrd = 20;
+        w_mwr = 0;
+        w_ham = 0;
+        gen_pct = 100;
+        max_active = 120;
+        p_pct = 70;
+        pre_pct = 0;
+        post_pct = 0;
+        amo_rd_pct = 0;
+        ar_ready_pct = 40;
+        r_gap_pct = 0;
+        egr_gap_pct = 0;
+        ing_gap_pct = 0;
+        rd_lat_min = 30;
+        rd_lat_max = 40;
+        poison_pct = 0;
+        slverr_pct = 0;
+        decerr_pct = 0;
+        recovery_pct = 0;
+        nkeys = 200;
+        starve_bound = 20'd24;
+        check_starve = 1'b1;
+      end
+      "mem_poison": begin
+        n_ops = 800;
+        poison_pct = 15;
+        slverr_pct = 8;
+        decerr_pct = 8;
+        berr_pct = 15;
+        wpoison_pct = 20;
+        dat_poison_pct = 15;
+        nkeys = 16;
+        check_poison = 1'b1;
+      end
+      "mem_merge": begin
+        n_ops = 800;
+        w_hrd = 50;
+        w_hwr = 50;
+        w_mrd = 0;
+        w_mwr = 0;
+        w_ham = 40;
+        pre_pct = 60;
+        post_pct = 60;
+        amo_pct = 50;
+        amo_rd_pct = 60;
+        merge_pct = 50;
+        partial_strb_pct = 40;
+        egr_gap_pct = 0;
+        r_gap_pct = 0;
+        rd_lat_min = 2;
+        rd_lat_max = 8;
+        check_merge = 1'b1;
+      end
+      "mem_first_beat": begin
+        n_ops = 60;
+        w_hrd = 100;
+        w_hwr = 0;
+        w_mrd = 0;
+        w_mwr = 0;
+        w_ham = 0;
+        gen_pct = 5;
+        max_active = 1;
+        p_pct = 100;
+        pre_pct = 0;
+        post_pct = 0;
+        amo_rd_pct = 0;
+        ar_ready_pct = 100;
+        r_gap_pct = 0;
+        poison_pct = 0;
+        slverr_pct = 0;
+        decerr_pct = 0;
+        first_beat_mode = 1'b1;
+        check_first_beat = 1'b1;
+      end
+      "mem_full": begin
+        n_ops = 1500;
+        dw_pct = 100;
+        via_b_pct = 5;
+        w_ham = 0;
+        b_stall_until = 1500;
+        w_hrd = 45;
+        w_hwr = 40;
+        w_mrd = 10;
+        w_mwr = 5;
+        gen_pct = 100;
+        max_active = 200;
+        rd_lat_min = 60;
+        rd_lat_max = 120;
+        wr_lat_min = 60;
+        wr_lat_max = 120;
+        ar_ready_pct = 60;
+        aw_ready_pct = 60;
+        w_ready_pct = 50;
+        r_gap_pct = 30;
+        b_gap_pct = 30;
+        nkeys = 400;
+        dw_hold = 1;
+        check_full = 1'b1;
+      end
+      default: fail($sformatf("unknown test %s", test_name));
+    endcase
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
+  initial begin
+    int rc;
+    check_starve = 1'b0;
+    check_full = 1'b0;
+    check_first_beat = 1'b0;
+    check_same_line = 1'b0;
+    check_merge = 1'b0;
+    check_poison = 1'b0;
+    failed = 1'b0;
+    cyc = 0;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "mem_basic";
+    if (!$value$plusargs("name=%s", report_name)) report_name = test_name;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    rng_state = 32'h1234_5678 ^ (seed * 32'h9E37_79B9);
+    if (rng_state == 0) rng_state = 1;
+    configure();
+    for (int i = 0; i < nkeys; i++) begin
+      logic [KEY_W-1:0] k;
+      int unsigned hi;
+      hi = rnd();
+      k  = {1'b0, hi[13:0], rnd()};
+      keys.push_back(k);
+    end
+    for (int t = 0; t < MIRROR_TAG_BASE; t++) free_tags_home.push_back(t);
+    for (int t = MIRROR_TAG_BASE; t < TAGS; t++) free_tags_mirror.push_back(t);
+    for (int t = 0; t < TAGS; t++) op_state[t] = S_FREE;
+    for (int l = 0; l < DBUF_LINES; l++) begin
+      dm_busy[l] = 1'b0;
+      dm_dw[l] = 1'b0;
+      dm_owner[l] = -1;
+    end
+    for (int l = 0; l < POOL_LINES; l++) begin
+      pool_busy[l]  = 1'b0;
+      pool_owner[l] = -1;
+      pool_psn[l]   = 1'b0;
+    end
+    for (int i = 0; i < 64; i++) begin
+      ar_id_used[i]  = 1'b0;
+      aw_id_used[i]  = 1'b0;
+      event_count[i] = 0;
+    end
+    b_busy = -1;
+    r_busy = 1'b0;
+    p_check_cycle = -1;
+    active_ops = 0;
+    ops_started = 0;
+    ops_done = 0;
+    p_want = 1'b0;
+    a_want = 1'b0;
+    a_dw = 1'b0;
+    b_want = 1'b0;
+    trk_rd_valid = 1'b0;
+    min_rd_valid = 1'b0;
+    trk_wr_valid = 1'b0;
+    min_wr_valid = 1'b0;
+    ing_valid = 1'b0;
+    amo_wr_valid = 1'b0;
+    egr_valid_q = 1'b0;
+    amo_rd_valid = 1'b0;
+    trk_free_vec = '0;
+    ing_free_vec = '0;
+    egr_free_vec = '0;
+    dat_wait_done_vec = '0;
+    arready = 1'b0;
+    awready = 1'b0;
+    wready = 1'b0;
+    rvalid = 1'b0;
+    bvalid = 1'b0;
+    pool_ready = 1'b0;
+    wread_pool_q = 1'b0;
+    p_line = '0;
+    p_mirror = 1'b0;
+    p_tag = '0;
+    p_class = '0;
+    repeat (5) @(posedge clk);
+    // Nothing moves on AXI while in reset
+    if (arvalid || awvalid || wvalid || rready || bready) fail("AXI activity during reset");
+    @(negedge clk);
+    rst_n = 1'b1;
+
+    // Run until every op is done or the watchdog fires
+    while (!failed && cyc < max_cycles && (ops_done < n_ops || active_ops > 0)) begin
+      @(posedge clk);
+      // In the full test, dat_wait lines are held until the cap has been reached for a while
+      if (dw_hold != 0 && dw_peak >= DBUF_DAT_WAIT_MAX && dw_cap_cycle < 0) dw_cap_cycle = cyc;
+      if (dw_hold != 0 && ((dw_cap_cycle >= 0 && cyc > dw_cap_cycle + 50) || cyc > 20000))
+        dw_hold = 0;
+    end
+    repeat (200) @(posedge clk);
+    if (!failed && cyc >= max_cycles)
+      fail($sformatf("watchdog: %0d of %0d ops done after %0d cycles", ops_done, n_ops, cyc));
+
+    // Final checks
+    if (!failed) begin
+      if (slv_rd.size() != 0 || slv_b.size() != 0 || slv_aw.size() != 0 || slv_w.size() != 0)
+        fail("AXI traffic left over at the end");
+      if (exp_events.size() != 0)
+        fail($sformatf("%0d expected error events never came", exp_events.size()));
+      if (wr_err_done_count != b_err_count) fail("write completions with error do not match B");
+      foreach (ref_img[k]) begin
+        logic [LINE_BITS-1:0] s;
+        s = slv_get(k);
+        if (s != ref_img[k]) begin
+          fail($sformatf("memory line %h differs from the reference: %h vs %h", k, s, ref_img[k]));
+          break;
+        end
+        if (slv_psn[k] != ref_psn[k]) begin
+          fail($sformatf("memory poison of line %h differs from the reference", k));
+          break;
+        end
+      end
+    end
+    if (!failed && check_full) begin
+      if (max_rd_open != MEM_READS) fail($sformatf("only %0d reads open at most", max_rd_open));
+      if (max_wr_open != MEM_WRITES) fail($sformatf("only %0d writes open at most", max_wr_open));
+      if (dw_peak != DBUF_DAT_WAIT_MAX) fail($sformatf("dat_wait lines peaked at %0d", dw_peak));
+    end
+    if (!failed && check_starve) begin
+      if (mirror_waits < 50) fail("too few mirror reads measured");
+      if (mirror_wait_bounded * 2 < mirror_waits)
+        fail($sformatf(
+             "home did not go first: %0d of %0d mirror reads reached the bound",
+             mirror_wait_bounded,
+             mirror_waits
+             ));
+    end
+    if (!failed && check_first_beat) begin
+      if (first_beat_checks < 40) fail("too few first-beat measurements");
+      if (ar_latency_checks < 20) fail("too few S4 to AR measurements");
+    end
+    if (!failed && check_same_line && same_line_overlaps < 50)
+      fail($sformatf("only %0d overlapping same-line writes", same_line_overlaps));
+    if (!failed && check_merge && rmw_writes < 200)
+      fail($sformatf("only %0d merging writes", rmw_writes));
+    if (!failed && check_poison) begin
+      if (event_count[ERR_MEM_POISON] == 0 || event_count[ERR_MEM_SLVERR] == 0 ||
+          event_count[ERR_MEM_DECERR] == 0 || event_count[ERR_MEM_WRITE_ERROR] == 0)
+        fail("an error event kind was never seen");
+    end
+    $display("stats: cycles %0d ops %0d max reads %0d max writes %0d overlaps %0d merges %0d", cyc,
+             ops_done, max_rd_open, max_wr_open, same_line_overlaps, rmw_writes);
+    $display(
+        "stats: mirror waits %0d max %0d at bound %0d, home waits %0d avg %0d, dat_wait peak %0d",
+        mirror_waits, mirror_wait_max, mirror_wait_bounded, home_waits,
+        home_waits > 0 ? home_wait_sum / home_waits : 0, dw_peak);
+    if (failed) begin
+      $display("TEST FAILED %s: %s", report_name, fail_reason);
+      $error("test failed");
+    end else begin
+      $display("TEST PASSED %s", report_name);
+    end
+    $finish;
+  end
+
+endmodule
