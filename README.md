@@ -66,8 +66,9 @@ A failing test that may land is listed in `dv/known_issues.txt` as `<unit>/<test
 
 ## Known issues
 
-- The units sch_pipe, sch_sf, sch_trk, sch_snp, sch_mem, sch_amo, sch_mout, sch_min, sch_ras, sch_egress and sch_top are not built yet, so no feature works end to end.
-- Only the library cells and the units whose files are committed are linted and checked, each on its own, because `sch_top` does not exist yet.
-- No unit test has passed yet, so no mutant row is drawn or enabled and `make mutants` is not part of CI.
-- The C++ two-slice harness and the transaction-level model are not written yet, so no target above is measured.
+- The units sch_pipe, sch_sf, sch_trk, sch_snp, sch_dbuf, sch_mem, sch_amo, sch_mout, sch_min, sch_ras, sch_egress and sch_top are not in the build yet, so no feature works end to end. sch_ingress and the library cells are linted, checked and tested on their own.
+- The top-level tests fail because `sch_top` does not exist, so the testbench does not build. Each is listed in `dv/known_issues.txt`.
+- The elaboration check warns that sch_ingress has a read that can pass the end of a 33-entry array, where simulation gives X and a netlist any value. The warning is shown but does not fail the check.
+- No mutant rows are drawn yet, so `make mutants` is not part of CI, although the sch_ingress tests pass.
+- The two-slice harness does not build yet, so no target above is measured.
 - `make synth`, `make pnr`, coverage and formal proofs are not set up yet.
