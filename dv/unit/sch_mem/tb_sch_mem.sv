@@ -416,6 +416,8 @@ module tb_sch_mem;
   int dw_hold;
   int dw_pct;
   int b_stall_until;
+  bit r_stall;
+  int r_stall_cycle = -1;
   int via_b_pct;
   bit check_starve;
   bit check_full;
@@ -735,7 +737,7 @@ module tb_sch_mem;
   endtask
 
   task automatic slave_r_drive();
-    if (!r_busy && !chance(r_gap_pct)) begin
+    if (!r_busy && !r_stall && !chance(r_gap_pct)) begin
       int cand[$];
       for (int j = 0; j < slv_rd.size(); j++) if (slv_rd[j].ready_at <= cyc) cand.push_back(j);
       if (cand.size() > 0) begin
@@ -865,7 +867,7 @@ module tb_sch_mem;
         exp_events.push_back(ev);
         b_err_count++;
       end
-        $display("[%0d] B id %0d key %h strb %h", cyc, b.id, b.key, b.strb);
+      $display("[%0d] B id %0d key %h strb %h", cyc, b.id, b.key, b.strb);
       aw_id_used[b.id] = 1'b0;
       slv_b.delete(b_busy);
       b_busy = -1;
@@ -1227,7 +1229,7 @@ module tb_sch_mem;
       if (|op_strb[t][beat*BEAT_BYTES+:BEAT_BYTES])
         ref_psn[op_key[t]][beat] = op_poison[t] || src_psn;
     key_wr_unaccepted[op_key[t]]--;
-      $display("[%0d] write accepted tag %0d key %h strb %h", cyc, t, op_key[t], op_strb[t]);
+    $display("[%0d] write accepted tag %0d key %h strb %h", cyc, t, op_key[t], op_strb[t]);
     if (key_wr_open[op_key[t]] > 0) same_line_overlaps++;
     key_wr_open[op_key[t]]++;
     op_state[t] = S_MEM;
@@ -1382,6 +1384,8 @@ module tb_sch_mem;
     r = int'(rnd() % total);
     kind = (r < w_hrd) ? K_HRD : (r < w_hrd + w_hwr) ? K_HWR :
         (r < w_hrd + w_hwr + w_mrd) ? K_MRD : (r < w_hrd + w_hwr + w_mrd + w_mwr) ? K_MWR : K_HAM;
+    // The full test starts with dat_wait writes only, until the cap is reached
+    if (dw_hold != 0) kind = K_HWR;
     if (kind == K_MRD || kind == K_MWR) begin
       int pl;
       if (free_tags_mirror.size() == 0) return;
@@ -1429,7 +1433,7 @@ module tb_sch_mem;
         key_wr_unaccepted[k] = key_wr_unaccepted.exists(k) ? key_wr_unaccepted[k] + 1 : 1;
         if (!key_wr_open.exists(k)) key_wr_open[k] = 0;
         op_state[t] = S_ALLOC;
-        op_via_b[t] = chance(via_b_pct);
+        op_via_b[t] = dw_hold == 0 && chance(via_b_pct);
         op_dw[t] = !op_via_b[t] && chance(dw_pct);
         if (op_via_b[t]) q_alloc_b.push_back(t);
         else q_alloc_a.push_back(t);
@@ -1801,7 +1805,7 @@ module tb_sch_mem;
         dw_pct = 100;
         via_b_pct = 5;
         w_ham = 0;
-        b_stall_until = 1500;
+        b_stall_until = 1 << 30;
         w_hrd = 45;
         w_hwr = 40;
         w_mrd = 10;
@@ -1869,6 +1873,7 @@ module tb_sch_mem;
     end
     b_busy = -1;
     r_busy = 1'b0;
+    r_stall = 1'b0;
     p_check_cycle = -1;
     active_ops = 0;
     ops_started = 0;
@@ -1911,8 +1916,15 @@ module tb_sch_mem;
       @(posedge clk);
       // In the full test, dat_wait lines are held until the cap has been reached for a while
       if (dw_hold != 0 && dw_peak >= DBUF_DAT_WAIT_MAX && dw_cap_cycle < 0) dw_cap_cycle = cyc;
-      if (dw_hold != 0 && ((dw_cap_cycle >= 0 && cyc > dw_cap_cycle + 50) || cyc > 20000))
+      if (dw_hold != 0 && ((dw_cap_cycle >= 0 && cyc > dw_cap_cycle + 50) || cyc > 20000)) begin
         dw_hold = 0;
+        b_stall_until = cyc;
+        r_stall = check_full;
+        r_stall_cycle = cyc;
+      end
+      // Then read data is held back until every read slot is in use for a while
+      if (r_stall && rd_open < MEM_READS) r_stall_cycle = cyc;
+      if (r_stall && cyc > r_stall_cycle + 20) r_stall = 1'b0;
     end
     repeat (200) @(posedge clk);
     if (!failed && cyc >= max_cycles)
@@ -1965,8 +1977,9 @@ module tb_sch_mem;
           event_count[ERR_MEM_DECERR] == 0 || event_count[ERR_MEM_WRITE_ERROR] == 0)
         fail("an error event kind was never seen");
     end
-    $display("stats: cycles %0d ops %0d max reads %0d max writes %0d overlaps %0d merges %0d", cyc,
-             ops_done, max_rd_open, max_wr_open, same_line_overlaps, rmw_writes);
+    $display(
+        "stats: cycles %0d ops %0d max reads %0d max writes %0d overlaps %0d merges %0d cap at %0d",
+        cyc, ops_done, max_rd_open, max_wr_open, same_line_overlaps, rmw_writes, dw_cap_cycle);
     $display(
         "stats: mirror waits %0d max %0d at bound %0d, home waits %0d avg %0d, dat_wait peak %0d",
         mirror_waits, mirror_wait_max, mirror_wait_bounded, home_waits,
