@@ -8,3 +8,9 @@ rtl/lib/sch_secded_dec.v
 rtl/lib/sch_secded_enc.v
 rtl/hn/sch_ingress_retry.v
 rtl/hn/sch_ingress.v
+rtl/hn/sch_dbuf.v
+rtl/hn/sch_mem_queue.v
+rtl/hn/sch_mem_rd.v
+rtl/hn/sch_mem_wr.v
+rtl/hn/sch_mem.v
+rtl/hn/sch_egress.v
