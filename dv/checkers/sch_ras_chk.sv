@@ -1,0 +1,52 @@
+// Bound assertions for sch_ras
+
+module sch_ras_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic apb_psel,
+    input logic apb_penable,
+    input logic apb_pready,
+    input logic apb_pslverr,
+    input logic irq,
+    input logic [7:0] irq_status,
+    input logic [7:0] irq_enable,
+    input logic [3:0] inq_count,
+    input logic [3:0] log_count,
+    input logic log_push,
+    input logic log_full,
+    input logic log_pop,
+    input logic log_empty
+);
+
+  // APB protocol: setup then access, one access phase
+  a_enable_needs_select :
+  assert property (@(posedge clk) disable iff (!rst_n) apb_penable |-> apb_psel);
+  a_setup_then_access :
+  assert property (@(posedge clk) disable iff (!rst_n) apb_psel && !apb_penable |=> apb_psel
+      && apb_penable);
+  a_access_ends :
+  assert property (@(posedge clk) disable iff (!rst_n) apb_psel && apb_penable |=> !apb_penable);
+  a_no_wait_states :
+  assert property (@(posedge clk) disable iff (!rst_n) apb_pready);
+  a_error_in_access :
+  assert property (@(posedge clk) disable iff (!rst_n) apb_pslverr |-> apb_psel && apb_penable);
+
+  // Interrupt is the registered OR of the enabled causes
+  a_irq_low_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !irq);
+  a_irq_matches :
+  assert property (@(posedge clk) disable iff (!rst_n) irq == $past(|(irq_status & irq_enable)));
+
+  // Queue and log bounds
+  a_inq_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) inq_count <= 4'd8);
+  a_log_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) log_count <= 4'd8);
+  a_log_push_room :
+  assert property (@(posedge clk) disable iff (!rst_n) log_push |-> !log_full);
+  a_log_pop_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) log_pop |-> !log_empty);
+
+endmodule
+
+bind sch_ras sch_ras_chk u_ras_chk (.*);

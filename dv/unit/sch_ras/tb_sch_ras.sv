@@ -1,0 +1,599 @@
+// Directed testbench for sch_ras
+
+module tb_sch_ras;
+  `include "sch_params.vh"
+  `include "sch_regs.vh"
+
+  localparam int WATCHDOG_CYCLES = 40000;
+  localparam int SETS = 256;
+
+  typedef logic [ERR_EVENT_W-1:0] err_t;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+  always #5 clk = ~clk;
+
+  string test_name;
+  int cycle = 0;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  logic apb_psel = 1'b0, apb_penable = 1'b0, apb_pwrite = 1'b0;
+  logic [APB_ADDR_W-1:0] apb_paddr = '0;
+  logic [APB_DATA_W-1:0] apb_pwdata = '0;
+  logic [APB_DATA_W-1:0] apb_prdata, off_prdata;
+  logic apb_pready, apb_pslverr, off_pready, off_pslverr;
+  logic irq, off_irq;
+  logic [ERR_SRCS-1:0] err_valid = '0;
+  logic [ERR_SRCS*ERR_EVENT_W-1:0] err_event = '0;
+  logic init_done = 1'b0, mirror_active = 1'b0, mirror_draining = 1'b0;
+  logic failover_draining = 1'b0, handed_over = 1'b0, promoted = 1'b0;
+  logic [6:0] open_trackers = '0;
+  logic mirror_timeout = 1'b0, failover_done = 1'b0, mirror_off_done = 1'b0, inject_done = 1'b0;
+  logic ras_mirror_on, ras_fill_en, ras_failover_start, ras_mirror_abort;
+  logic [AGENTS-1:0] ras_nearby_mask;
+  logic [TIMER_W-1:0] ras_progress_timeout, ras_rsv_timeout, ras_starve_bound, ras_mirror_timeout;
+  logic ras_ecc_inject_arm, ras_ecc_inject_double;
+  logic [ECC_BIT_INDEX_W-1:0] ras_ecc_inject_bit_a, ras_ecc_inject_bit_b;
+  logic off_mirror_on, off_fill_en, off_failover_start, off_mirror_abort;
+
+  sch_ras #(
+      .MIRROR_EN(1),
+      .AMO_EN(1),
+      .DCT_EN(0),
+      .SF_SETS(SETS)
+  ) dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .strap_slice_id(4'd5),
+      .strap_partner_id(4'd6),
+      .apb_psel(apb_psel),
+      .apb_penable(apb_penable),
+      .apb_pwrite(apb_pwrite),
+      .apb_paddr(apb_paddr),
+      .apb_pwdata(apb_pwdata),
+      .apb_prdata(apb_prdata),
+      .apb_pready(apb_pready),
+      .apb_pslverr(apb_pslverr),
+      .irq(irq),
+      .ras_err_valid_in(err_valid),
+      .ras_err_event_in(err_event),
+      .sf_ras_init_done(init_done),
+      .mout_ras_mirror_active(mirror_active),
+      .mout_ras_mirror_draining(mirror_draining),
+      .mout_ras_failover_draining(failover_draining),
+      .mout_ras_handed_over(handed_over),
+      .min_ras_promoted(promoted),
+      .trk_ras_open_trackers(open_trackers),
+      .mout_ras_mirror_timeout(mirror_timeout),
+      .mout_ras_failover_done(failover_done),
+      .mout_ras_mirror_off_done(mirror_off_done),
+      .sf_ras_inject_done(inject_done),
+      .ras_mirror_on(ras_mirror_on),
+      .ras_fill_en(ras_fill_en),
+      .ras_failover_start(ras_failover_start),
+      .ras_mirror_abort(ras_mirror_abort),
+      .ras_nearby_mask(ras_nearby_mask),
+      .ras_progress_timeout(ras_progress_timeout),
+      .ras_rsv_timeout(ras_rsv_timeout),
+      .ras_starve_bound(ras_starve_bound),
+      .ras_mirror_timeout(ras_mirror_timeout),
+      .ras_ecc_inject_arm(ras_ecc_inject_arm),
+      .ras_ecc_inject_double(ras_ecc_inject_double),
+      .ras_ecc_inject_bit_a(ras_ecc_inject_bit_a),
+      .ras_ecc_inject_bit_b(ras_ecc_inject_bit_b)
+  );
+
+  // Build without options, on the same bus
+  sch_ras #(
+      .MIRROR_EN(0),
+      .AMO_EN(0),
+      .DCT_EN(1),
+      .SF_SETS(8)
+  ) dut_off (
+      .clk(clk),
+      .rst_n(rst_n),
+      .strap_slice_id(4'd5),
+      .strap_partner_id(4'd6),
+      .apb_psel(apb_psel),
+      .apb_penable(apb_penable),
+      .apb_pwrite(apb_pwrite),
+      .apb_paddr(apb_paddr),
+      .apb_pwdata(apb_pwdata),
+      .apb_prdata(off_prdata),
+      .apb_pready(off_pready),
+      .apb_pslverr(off_pslverr),
+      .irq(off_irq),
+      .ras_err_valid_in(err_valid),
+      .ras_err_event_in(err_event),
+      .sf_ras_init_done(init_done),
+      .mout_ras_mirror_active(1'b0),
+      .mout_ras_mirror_draining(1'b0),
+      .mout_ras_failover_draining(1'b0),
+      .mout_ras_handed_over(1'b0),
+      .min_ras_promoted(1'b0),
+      .trk_ras_open_trackers(open_trackers),
+      .mout_ras_mirror_timeout(1'b0),
+      .mout_ras_failover_done(1'b0),
+      .mout_ras_mirror_off_done(1'b0),
+      .sf_ras_inject_done(inject_done),
+      .ras_mirror_on(off_mirror_on),
+      .ras_fill_en(off_fill_en),
+      .ras_failover_start(off_failover_start),
+      .ras_mirror_abort(off_mirror_abort),
+      .ras_nearby_mask(),
+      .ras_progress_timeout(),
+      .ras_rsv_timeout(),
+      .ras_starve_bound(),
+      .ras_mirror_timeout(),
+      .ras_ecc_inject_arm(),
+      .ras_ecc_inject_double(),
+      .ras_ecc_inject_bit_a(),
+      .ras_ecc_inject_bit_b()
+  );
+
+  // ---------------------------------------------------------------------
+  // Failure, watchdog and bus tasks
+
+  task automatic fail(string reason);
+    $display("TEST FAILED %s: %s", test_name, reason);
+    $fatal(1, "test failed");
+  endtask
+
+  always @(posedge clk) begin
+    if (cycle > WATCHDOG_CYCLES) fail("cycle watchdog expired");
+  end
+
+  task automatic wait_cycles(int n);
+    repeat (n) @(negedge clk);
+  endtask
+
+  int start_pulses = 0, abort_pulses = 0, off_pulses = 0;
+  always @(posedge clk) begin
+    if (ras_failover_start) start_pulses++;
+    if (ras_mirror_abort) abort_pulses++;
+    if (off_failover_start || off_mirror_abort) off_pulses++;
+  end
+
+  logic last_err;
+  logic [APB_DATA_W-1:0] last_off_data;
+
+  task automatic apb_write(int addr, logic [31:0] data);
+    apb_psel   = 1'b1;
+    apb_pwrite = 1'b1;
+    apb_paddr  = addr[APB_ADDR_W-1:0];
+    apb_pwdata = data;
+    @(negedge clk);
+    apb_penable = 1'b1;
+    @(posedge clk);
+    last_err = apb_pslverr;
+    if (apb_pready !== 1'b1) fail("wait state");
+    @(negedge clk);
+    apb_psel = 1'b0;
+    apb_penable = 1'b0;
+    apb_pwrite = 1'b0;
+  endtask
+
+  task automatic apb_read(int addr, output logic [31:0] data);
+    apb_psel   = 1'b1;
+    apb_pwrite = 1'b0;
+    apb_paddr  = addr[APB_ADDR_W-1:0];
+    @(negedge clk);
+    apb_penable = 1'b1;
+    @(posedge clk);
+    data = apb_prdata;
+    last_off_data = off_prdata;
+    last_err = apb_pslverr;
+    if (apb_pready !== 1'b1) fail("wait state");
+    @(negedge clk);
+    apb_psel = 1'b0;
+    apb_penable = 1'b0;
+  endtask
+
+  task automatic expect_read(int addr, logic [31:0] want, string what);
+    logic [31:0] got;
+    apb_read(addr, got);
+    if (last_err) fail($sformatf("%s: PSLVERR on a mapped register", what));
+    if (got !== want) fail($sformatf("%s: read %h, expected %h", what, got, want));
+  endtask
+
+  // ---------------------------------------------------------------------
+  // Error events
+
+  function automatic err_t make_event(int code, logic [ADDR_W-1:0] addr, int node, int id);
+    return {code[ERR_CODE_W-1:0], addr, node[NODE_W-1:0], id[ERR_ID_W-1:0]};
+  endfunction
+
+  // One cycle of events, one per set bit of the mask
+  task automatic pulse_events(logic [ERR_SRCS-1:0] mask, err_t events[ERR_SRCS]);
+    err_valid = mask;
+    for (int s = 0; s < ERR_SRCS; s++) err_event[s*ERR_EVENT_W+:ERR_EVENT_W] = events[s];
+    @(negedge clk);
+    err_valid = '0;
+  endtask
+
+  task automatic one_event(int src, err_t e);
+    err_t events[ERR_SRCS];
+    for (int s = 0; s < ERR_SRCS; s++) events[s] = '0;
+    events[src] = e;
+    pulse_events(ERR_SRCS'(1) << src, events);
+  endtask
+
+  function automatic logic [31:0] code_word(err_t e);
+    logic [31:0] w;
+    w = '0;
+    w[5:0] = e[ERR_EVENT_W-1-:ERR_CODE_W];
+    w[13:8] = e[ERR_ID_W+:NODE_W];
+    w[23:16] = e[ERR_ID_W-1:0];
+    return w;
+  endfunction
+
+  function automatic logic [ADDR_W-1:0] addr_of(err_t e);
+    return e[ERR_ID_W+NODE_W+:ADDR_W];
+  endfunction
+
+  task automatic expect_log_head(err_t e, string what);
+    logic [ADDR_W-1:0] a;
+    a = addr_of(e);
+    expect_read(REG_ERRLOG_CODE, code_word(e), {what, " code"});
+    expect_read(REG_ERRLOG_ADDR_LO, a[31:0], {what, " address low"});
+    expect_read(REG_ERRLOG_ADDR_HI, {12'd0, a[51:32]}, {what, " address high"});
+  endtask
+
+  function automatic err_t random_event(int code);
+    return make_event(code, {$urandom(), $urandom()}, $urandom_range(63), $urandom_range(255));
+  endfunction
+
+  task automatic start();
+    #1 rst_n = 1'b0;
+    wait_cycles(4);
+    rst_n = 1'b1;
+  endtask
+
+  // ---------------------------------------------------------------------
+  // Tests
+
+  typedef struct {
+    int offset;
+    logic [31:0] reset;
+    logic [31:0] writable;
+    int kind;  // 0 RW, 1 RO, 2 WO, 3 W1C
+  } reg_t;
+
+  localparam int RW = 0, RO = 1, WO = 2, W1C = 3;
+
+  task automatic test_reset_values();
+    reg_t regs[$];
+    int unmapped[11] = '{
+        32'h028,
+        32'h02C,
+        32'h038,
+        32'h054,
+        32'h070,
+        32'h0D4,
+        32'h0F8,
+        32'h180,
+        32'hFFC,
+        32'h001,
+        32'h102
+    };
+    logic [31:0] got;
+    logic [31:0] status;
+    regs.push_back('{REG_ID, 32'h5C1A_0001, 32'h0, RO});
+    // MIRROR, AMO, no DCT, 256 sets, 64 trackers
+    regs.push_back('{REG_BUILD, 32'h0000_4083, 32'h0, RO});
+    regs.push_back('{REG_CTRL, 32'h0, 32'h9, RW});
+    regs.push_back('{REG_NEARBY_MASK, 32'h0, 32'hFFFF_FFFF, RW});
+    regs.push_back('{REG_PROGRESS_TIMEOUT, 32'd65536, 32'h000F_FFFF, RW});
+    regs.push_back('{REG_RSV_TIMEOUT, 32'd1024, 32'h000F_FFFF, RW});
+    regs.push_back('{REG_STARVE_BOUND, 32'd64, 32'h000F_FFFF, RW});
+    regs.push_back('{REG_MIRROR_TIMEOUT, 32'd65536, 32'h000F_FFFF, RW});
+    regs.push_back('{REG_ERR_THRESHOLD, 32'h0, 32'h0000_FFFF, RW});
+    regs.push_back('{REG_IRQ_STATUS, 32'h0, 32'h0, W1C});
+    regs.push_back('{REG_IRQ_ENABLE, 32'h0, 32'hFF, RW});
+    regs.push_back('{REG_ERRLOG_STATUS, 32'h0, 32'h0, W1C});
+    regs.push_back('{REG_ERRLOG_CODE, 32'h0, 32'h0, RO});
+    regs.push_back('{REG_ERRLOG_ADDR_LO, 32'h0, 32'h0, RO});
+    regs.push_back('{REG_ERRLOG_ADDR_HI, 32'h0, 32'h0, RO});
+    regs.push_back('{REG_ERRLOG_POP, 32'h0, 32'h0, WO});
+    regs.push_back('{REG_FIRST_CODE, 32'h0, 32'h0, RO});
+    regs.push_back('{REG_FIRST_ADDR_LO, 32'h0, 32'h0, RO});
+    regs.push_back('{REG_FIRST_ADDR_HI, 32'h0, 32'h0, RO});
+    regs.push_back('{REG_FIRST_CLEAR, 32'h0, 32'h0, WO});
+    regs.push_back('{REG_ECC_INJECT, 32'h0, 32'h0000_FFFF, RW});
+    regs.push_back('{REG_ERR_COUNT_CLEAR, 32'h0, 32'h0, WO});
+    for (int c = 0; c < 32; c++) regs.push_back('{REG_ERR_COUNT_BASE + 4 * c, 32'h0, 32'h0, RO});
+
+    init_done = 1'b1;
+    mirror_draining = 1'b1;
+    handed_over = 1'b1;
+    open_trackers = 7'd37;
+    start();
+    // Access in the first cycle after reset
+    expect_read(REG_ID, 32'h5C1A_0001, "first access");
+    foreach (regs[i])
+      expect_read(regs[i].offset, regs[i].reset, $sformatf("reset of %h", regs[i].offset));
+    status = 32'h0025_6515;
+    expect_read(REG_STATUS, status, "STATUS");
+    // Access types
+    foreach (regs[i]) begin
+      apb_write(regs[i].offset, 32'hFFFF_FFFF);
+      if (last_err) fail($sformatf("PSLVERR on a write to %h", regs[i].offset));
+      case (regs[i].kind)
+        RW: expect_read(regs[i].offset, regs[i].writable, $sformatf("RW %h", regs[i].offset));
+        default:
+        expect_read(regs[i].offset, regs[i].reset, $sformatf("read-only %h", regs[i].offset));
+      endcase
+      apb_write(regs[i].offset, 32'h0);
+      expect_read(regs[i].offset, regs[i].kind == RW ? 32'h0 : regs[i].reset, $sformatf(
+                  "cleared %h", regs[i].offset));
+    end
+    expect_read(REG_STATUS, status, "STATUS after writes");
+    apb_write(REG_STATUS, 32'h0);
+    expect_read(REG_STATUS, status, "STATUS is read-only");
+    // Unmapped offsets
+    foreach (unmapped[k]) begin
+      apb_read(unmapped[k], got);
+      if (!last_err || got !== 32'h0) fail($sformatf("unmapped read of %h", unmapped[k]));
+      apb_write(unmapped[k], 32'hFFFF_FFFF);
+      if (!last_err) fail($sformatf("unmapped write of %h", unmapped[k]));
+    end
+    // The reduced build: no mirror fields, its own BUILD value
+    apb_read(REG_BUILD, got);
+    if (last_off_data !== 32'h0000_4034) fail($sformatf("reduced BUILD %h", last_off_data));
+    apb_write(REG_CTRL, 32'hF);
+    apb_read(REG_CTRL, got);
+    if (last_off_data !== 32'h0 || off_mirror_on || off_fill_en) fail("reduced CTRL");
+    if (off_pulses != 0) fail("reduced build pulsed a mirror control");
+  endtask
+
+  task automatic test_ctrl_pulses();
+    start();
+    apb_write(REG_CTRL, 32'hF);
+    if (!ras_mirror_on || !ras_fill_en) fail("CTRL levels");
+    expect_read(REG_CTRL, 32'h9, "CTRL pulses read as zero");
+    if (start_pulses != 1 || abort_pulses != 1) fail("CTRL pulses");
+    wait_cycles(5);
+    if (start_pulses != 1 || abort_pulses != 1) fail("CTRL pulses longer than a cycle");
+    apb_write(REG_CTRL, 32'h2);
+    wait_cycles(2);
+    if (ras_mirror_on || ras_fill_en || start_pulses != 2 || abort_pulses != 1)
+      fail("CTRL write 2");
+    apb_write(REG_NEARBY_MASK, 32'hA5A5_0F0F);
+    apb_write(REG_PROGRESS_TIMEOUT, 32'hFFF1_2345);
+    apb_write(REG_RSV_TIMEOUT, 32'd77);
+    apb_write(REG_STARVE_BOUND, 32'd9);
+    apb_write(REG_MIRROR_TIMEOUT, 32'd123456);
+    if (ras_nearby_mask != 32'hA5A5_0F0F || ras_progress_timeout != 20'h12345 || ras_rsv_timeout != 77
+        || ras_starve_bound != 9 || ras_mirror_timeout != 20'd123456)
+      fail("configuration outputs");
+  endtask
+
+  task automatic test_w1c();
+    start();
+    mirror_timeout = 1'b1;
+    failover_done  = 1'b1;
+    @(negedge clk);
+    mirror_timeout = 1'b0;
+    failover_done  = 1'b0;
+    wait_cycles(2);
+    expect_read(REG_IRQ_STATUS, 32'h60, "causes set");
+    apb_write(REG_IRQ_STATUS, 32'h20);
+    expect_read(REG_IRQ_STATUS, 32'h40, "one cause cleared");
+    // A cause set in the cycle of its clear stays set
+    apb_psel   = 1'b1;
+    apb_pwrite = 1'b1;
+    apb_paddr  = REG_IRQ_STATUS;
+    apb_pwdata = 32'hFF;
+    @(negedge clk);
+    apb_penable = 1'b1;
+    mirror_off_done = 1'b1;
+    @(negedge clk);
+    mirror_off_done = 1'b0;
+    apb_psel = 1'b0;
+    apb_penable = 1'b0;
+    apb_pwrite = 1'b0;
+    expect_read(REG_IRQ_STATUS, 32'h80, "set wins over clear");
+    apb_write(REG_IRQ_STATUS, 32'h0);
+    expect_read(REG_IRQ_STATUS, 32'h80, "writing zero clears nothing");
+  endtask
+
+  task automatic test_errlog();
+    err_t events[ERR_SRCS];
+    err_t expect_q[$];
+    logic [31:0] got;
+    start();
+    for (int s = 0; s < ERR_SRCS; s++) events[s] = random_event(s + 1);
+    // Sources of one cycle are logged in index order
+    pulse_events(8'b0100_0101, events);
+    expect_q.push_back(events[0]);
+    expect_q.push_back(events[2]);
+    expect_q.push_back(events[6]);
+    events[1] = random_event(ERR_MEM_POISON);
+    pulse_events(8'b0000_0010, events);
+    expect_q.push_back(events[1]);
+    wait_cycles(6);
+    expect_read(REG_ERRLOG_STATUS, 32'h41, "four entries");
+    expect_read(REG_IRQ_STATUS, 32'h11, "logged and memory poison");
+    expect_log_head(expect_q[0], "oldest");
+    apb_write(REG_ERRLOG_POP, 32'h0);
+    void'(expect_q.pop_front());
+    expect_log_head(expect_q[0], "second");
+    expect_read(REG_ERRLOG_STATUS, 32'h31, "three entries");
+    // Fill the log, then two more overflow it
+    for (int n = 0; n < 7; n++) begin
+      err_t e = random_event(20);
+      one_event(n % ERR_SRCS, e);
+      if (expect_q.size() < 8) expect_q.push_back(e);
+    end
+    wait_cycles(6);
+    expect_read(REG_ERRLOG_STATUS, 32'h83, "full with overflow");
+    expect_read(REG_IRQ_STATUS, 32'h13, "overflow cause");
+    for (int n = 0; n < 8; n++) begin
+      expect_log_head(expect_q[n], $sformatf("entry %0d", n));
+      apb_write(REG_ERRLOG_POP, 32'h0);
+    end
+    expect_read(REG_ERRLOG_STATUS, 32'h2, "empty, overflow kept");
+    expect_read(REG_ERRLOG_CODE, 32'h0, "empty log reads zero");
+    apb_write(REG_ERRLOG_POP, 32'h0);
+    expect_read(REG_ERRLOG_STATUS, 32'h2, "pop of an empty log");
+    apb_write(REG_ERRLOG_STATUS, 32'h1);
+    expect_read(REG_ERRLOG_STATUS, 32'h2, "W1C needs the overflow bit");
+    apb_write(REG_ERRLOG_STATUS, 32'h2);
+    expect_read(REG_ERRLOG_STATUS, 32'h0, "overflow cleared");
+    // A burst from every source for three cycles keeps the eight oldest
+    expect_q.delete();
+    for (int c = 0; c < 3; c++) begin
+      for (int s = 0; s < ERR_SRCS; s++) begin
+        events[s] = random_event(21);
+        if (c == 0) expect_q.push_back(events[s]);
+      end
+      pulse_events('1, events);
+    end
+    wait_cycles(12);
+    expect_read(REG_ERRLOG_STATUS, 32'h83, "burst");
+    for (int n = 0; n < 8; n++) begin
+      expect_log_head(expect_q[n], $sformatf("burst entry %0d", n));
+      apb_write(REG_ERRLOG_POP, 32'h0);
+    end
+    expect_read(REG_ERR_COUNT_BASE + 4 * 21, 32'd24, "every burst event counted");
+    expect_read(REG_ERR_COUNT_BASE + 4 * 20, 32'd7, "every fill event counted");
+  endtask
+
+  task automatic test_first_error();
+    err_t events[ERR_SRCS];
+    err_t e;
+    logic [ADDR_W-1:0] a;
+    start();
+    expect_read(REG_FIRST_CODE, 32'h0, "no first error");
+    for (int s = 0; s < ERR_SRCS; s++) events[s] = random_event(s + 3);
+    pulse_events(8'b1010_1000, events);
+    e = random_event(9);
+    one_event(0, e);
+    wait_cycles(3);
+    a = addr_of(events[3]);
+    expect_read(REG_FIRST_CODE, code_word(events[3]), "first is the lowest source");
+    expect_read(REG_FIRST_ADDR_LO, a[31:0], "first address low");
+    expect_read(REG_FIRST_ADDR_HI, {12'd0, a[51:32]}, "first address high");
+    apb_write(REG_FIRST_CLEAR, 32'h0);
+    expect_read(REG_FIRST_CODE, 32'h0, "cleared");
+    e = random_event(12);
+    one_event(7, e);
+    one_event(2, random_event(13));
+    wait_cycles(3);
+    a = addr_of(e);
+    expect_read(REG_FIRST_CODE, code_word(e), "first after clear");
+    expect_read(REG_FIRST_ADDR_LO, a[31:0], "first after clear, address");
+  endtask
+
+  task automatic test_counters();
+    int model[ERR_COUNTERS];
+    err_t events[ERR_SRCS];
+    start();
+    for (int c = 0; c < ERR_COUNTERS; c++) model[c] = 0;
+    for (int n = 0; n < 400; n++) begin
+      logic [ERR_SRCS-1:0] mask;
+      mask = ERR_SRCS'($urandom());
+      for (int s = 0; s < ERR_SRCS; s++) begin
+        int code = $urandom_range(40);
+        events[s] = random_event(code);
+        if (mask[s] && code < ERR_COUNTERS) model[code]++;
+      end
+      pulse_events(mask, events);
+    end
+    wait_cycles(4);
+    for (int c = 0; c < ERR_COUNTERS; c++)
+      expect_read(REG_ERR_COUNT_BASE + 4 * c, model[c], $sformatf("count of code %0d", c));
+    // Saturation at the top of the counter
+    for (int s = 0; s < ERR_SRCS; s++) events[s] = random_event(30);
+    err_valid = '1;
+    for (int s = 0; s < ERR_SRCS; s++) err_event[s*ERR_EVENT_W+:ERR_EVENT_W] = events[s];
+    wait_cycles(8200);
+    err_valid = '0;
+    wait_cycles(4);
+    expect_read(REG_ERR_COUNT_BASE + 4 * 30, 32'hFFFF, "saturated");
+    apb_write(REG_ERR_COUNT_CLEAR, 32'h0);
+    for (int c = 0; c < ERR_COUNTERS; c++)
+      expect_read(REG_ERR_COUNT_BASE + 4 * c, 32'h0, $sformatf("cleared code %0d", c));
+  endtask
+
+  task automatic test_irq();
+    start();
+    apb_write(REG_IRQ_ENABLE, 32'h04);
+    one_event(2, random_event(ERR_TRK_TIMEOUT));
+    wait_cycles(5);
+    if (irq) fail("disabled cause raised irq");
+    expect_read(REG_IRQ_STATUS, 32'h09, "tracker timeout and logged");
+    one_event(2, random_event(ERR_SF_UNCORRECTABLE));
+    wait_cycles(5);
+    if (!irq) fail("enabled cause did not raise irq");
+    apb_write(REG_IRQ_STATUS, 32'h04);
+    wait_cycles(2);
+    if (irq) fail("irq stayed after clear");
+    apb_write(REG_IRQ_ENABLE, 32'hFF);
+    wait_cycles(2);
+    if (!irq) fail("enabling a pending cause");
+    apb_write(REG_IRQ_ENABLE, 32'h00);
+    wait_cycles(2);
+    if (irq) fail("irq with nothing enabled");
+  endtask
+
+  task automatic test_ecc_inject();
+    start();
+    apb_write(REG_ECC_INJECT, 32'h0000_9A17);
+    if (!ras_ecc_inject_arm || !ras_ecc_inject_double || ras_ecc_inject_bit_a != 7'h05
+        || ras_ecc_inject_bit_b != 7'h4D)
+      fail("inject fields");
+    wait_cycles(10);
+    if (!ras_ecc_inject_arm) fail("arm cleared without being applied");
+    inject_done = 1'b1;
+    @(negedge clk);
+    inject_done = 1'b0;
+    expect_read(REG_ECC_INJECT, 32'h0000_9A16, "arm clears itself");
+    if (ras_ecc_inject_arm) fail("arm output");
+  endtask
+
+  task automatic test_threshold();
+    start();
+    apb_write(REG_ERR_THRESHOLD, 32'd3);
+    for (int n = 0; n < 2; n++) begin
+      one_event(5, random_event(ERR_MEM_POISON));
+      one_event(5, random_event(ERR_MEM_SLVERR));
+      one_event(5, random_event(ERR_MEM_DECERR));
+      one_event(3, random_event(ERR_TRK_TIMEOUT));
+    end
+    wait_cycles(6);
+    if (start_pulses != 0) fail("failover before any counter reached the threshold");
+    one_event(5, random_event(ERR_MEM_SLVERR));
+    wait_cycles(6);
+    if (start_pulses != 1) fail($sformatf("%0d failover pulses at the threshold", start_pulses));
+    one_event(5, random_event(ERR_MEM_POISON));
+    one_event(5, random_event(ERR_MEM_SLVERR));
+    wait_cycles(6);
+    if (start_pulses != 1) fail("failover started twice");
+    if (off_pulses != 0) fail("reduced build started failover");
+    // Zero disables
+    apb_write(REG_ERR_THRESHOLD, 32'd0);
+    one_event(5, random_event(ERR_MEM_DECERR));
+    wait_cycles(6);
+    if (start_pulses != 1) fail("failover with the threshold off");
+  endtask
+
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) test_name = "reset_values";
+    case (test_name)
+      "reset_values": test_reset_values();
+      "ctrl_pulses": test_ctrl_pulses();
+      "w1c": test_w1c();
+      "errlog": test_errlog();
+      "first_error": test_first_error();
+      "counters": test_counters();
+      "irq": test_irq();
+      "ecc_inject": test_ecc_inject();
+      "threshold": test_threshold();
+      default: fail("unknown test");
+    endcase
+    $display("TEST PASSED %s", test_name);
+    $finish;
+  end
+
+endmodule
