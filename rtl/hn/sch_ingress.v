@@ -103,9 +103,6 @@ module sch_ingress (
   // Packed answer: {opcode, agent, txn, xid, addr, err, node}
   localparam ANS_W = RSP_OPC_W + AGENT_W + TXN_W + XID_W + ADDR_W + RSP_ERR_W + NODE_W;
 
-  // Data-in sources: the 32 agents and the partner
-  localparam DAT_SOURCES = AGENTS + 1;
-  localparam DAT_SRC_W = AGENT_W + 1;
 
   input clk;
   input rst_n;
@@ -555,15 +552,15 @@ module sch_ingress (
   wire dat_tgt_ok = (dat_tgt == own_node);
   wire dat_from_agent = (dat_src < AGENTS[NODE_W-1:0]);
   wire dat_from_partner = (MIRROR_EN != 0) && (dat_src == partner_node);
-  wire [DAT_SRC_W-1:0] dat_src_index = dat_from_agent ? {1'b0, dat_src[AGENT_W-1:0]} : AGENTS[DAT_SRC_W-1:0];
   wire [AGENT_W-1:0] dat_agent = dat_src[AGENT_W-1:0];
 
   // Per source: beat 0 taken and beat 1 awaited, and the victim's line
-  reg [DAT_SOURCES-1:0] dat_mid;
+  reg [AGENTS-1:0] dat_mid;
+  reg dat_mid_partner;
   reg [AGENTS-1:0] vic_alloc;
   reg [DBUF_W-1:0] vic_line[0:AGENTS-1];
 
-  wire dat_in_msg = dat_mid[dat_src_index];
+  wire dat_in_msg = dat_from_agent ? dat_mid[dat_agent] : dat_mid_partner;
   wire dat_order_ok = dat_hdr_only ? (!dat_beat && !dat_in_msg) : (dat_beat == dat_in_msg);
 
   wire dat_owner_wb = ((dat_opc == DAT_INV_WB) || (dat_opc == DAT_DGD_WB)) && dat_from_agent
@@ -614,13 +611,18 @@ module sch_ingress (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      dat_mid <= {DAT_SOURCES{1'b0}};
+      dat_mid <= {AGENTS{1'b0}};
+      dat_mid_partner <= 1'b0;
       vic_alloc <= {AGENTS{1'b0}};
       ing_trk_dat_valid <= 1'b0;
       ing_pipe_vic_valid <= 1'b0;
     end else begin
       if (dat_written) begin
-        dat_mid[dat_src_index] <= !dat_beat;
+        if (dat_from_agent) begin
+          dat_mid[dat_agent] <= !dat_beat;
+        end else begin
+          dat_mid_partner <= !dat_beat;
+        end
       end
       if (ing_dbuf_alloc) begin
         vic_alloc[dat_agent] <= 1'b1;
