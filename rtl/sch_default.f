@@ -14,3 +14,4 @@ rtl/hn/sch_mem_rd.v
 rtl/hn/sch_mem_wr.v
 rtl/hn/sch_mem.v
 rtl/hn/sch_egress.v
+rtl/hn/sch_ras.v
