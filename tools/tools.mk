@@ -17,3 +17,8 @@ tool-versions:
 
 # Simulator front end that takes Verilator's options and C++ harnesses
 SIM_CXX := poppy verilate
+
+# Synthesis of one top: the runner fills {top} {files} {libs} {sdc} {out} {threads} {params}, and
+# SYNTH_PARAM once for each parameter
+SYNTH_RUN := gatesyn tools/synth.tcl -top {top} -files {files} -libs {libs} -sdc {sdc} -out {out} -threads {threads} {params}
+SYNTH_PARAM := -param {name}={value}
