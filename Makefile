@@ -18,7 +18,7 @@ endif
 VERILATOR_LINT := verilator --lint-only -Wall -Irtl/include rtl/waivers.vlt --top-module {top} {gparams} -f {filelist}
 SLANG_LINT := slang -Wextra -Werror -Irtl/include --top {top} {gparams} -f {filelist}
 
-.PHONY: all lint elab test mutants model clean
+.PHONY: all lint elab test mutants model synth synth-units clean
 
 all: lint elab test
 
@@ -40,6 +40,14 @@ mutants:
 
 model:
 	$(MAKE) -C model
+
+synth:
+	python3 syn/run_synth.py --out $(BUILD)/syn --threads $(JOBS) --run '$(SYNTH_RUN)' --param '$(SYNTH_PARAM)' \
+	  --top $(TOP) SF_SETS=2048
+
+synth-units:
+	python3 syn/run_synth.py --out $(BUILD)/syn --threads $(JOBS) --run '$(SYNTH_RUN)' --param '$(SYNTH_PARAM)' \
+	  --units syn/units.txt
 
 clean:
 	rm -rf $(BUILD)
