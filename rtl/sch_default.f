@@ -15,3 +15,4 @@ rtl/hn/sch_mem_wr.v
 rtl/hn/sch_mem.v
 rtl/hn/sch_egress.v
 rtl/hn/sch_ras.v
+rtl/hn/sch_amo.v
