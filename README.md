@@ -37,6 +37,7 @@ make -k lint elab test
 | `make elab` | The synthesis tool's elaboration check on each shipped build, which fails on a latch, a combinational loop, or an undriven or multiply driven net. |
 | `make test` | Every unit test in `dv/unit/*/tests.txt` on the team simulator and on Verilator, then the top-level tests and the register header check. |
 | `make mutants` | The mutant rows of `dv/mutants/table.tsv` that are enabled for CI. |
+| `make synth` | Synthesis of the whole slice at the slow corner, once `sch_top` is in the build list (`make synth-units` synthesizes each unit on its own until then). See [syn/README.rst](syn/README.rst). |
 | `make model` | The protocol models (outside CI). |
 
 The file lists of the two builds are `rtl/sch_default.f` and `rtl/sch_minimal.f`, one file per line after `+incdir+rtl/include`. Lint waivers go inline in the RTL or in `rtl/waivers.vlt`, each with its reason. Generated files go to `build/`. The tool versions and which tool runs each step are in [tools/README.rst](tools/README.rst).
@@ -62,7 +63,7 @@ A failing test that may land is listed in `dv/known_issues.txt` as `<unit>/<test
 | First data beat leaves within 3 cycles of the last memory beat | not measured yet | `make test` |
 | Mirror-on upgrade from the sole sharer at most 2 cycles slower | not measured yet | `make test` |
 | Poisoned read of a mirrored line corrected within 150 cycles | not measured yet | `make test` |
-| 400 MHz at the slow corner on ASAP7 | not measured yet | `make synth`, `make pnr` (not set up) |
+| 400 MHz at the slow corner on ASAP7 | not measured yet | `make synth`, `make pnr` |
 
 ## Known issues
 
@@ -70,4 +71,4 @@ A failing test that may land is listed in `dv/known_issues.txt` as `<unit>/<test
 - The top-level tests fail because `sch_top` does not exist, so the testbench does not build. Each is listed in `dv/known_issues.txt`.
 - No mutant rows are drawn yet, so `make mutants` is not part of CI, although the unit tests of sch_ingress, sch_mem (with sch_dbuf), sch_egress, sch_ras and sch_amo pass.
 - The two-slice harness does not build yet, so no target above is measured.
-- `make synth`, `make pnr`, coverage and formal proofs are not set up yet.
+- `make pnr`, coverage and formal proofs are not set up yet, and `make synth` needs `sch_top`.
