@@ -1,0 +1,337 @@
+// Eviction buffer: eight entries that back-invalidate the lines whose SF ways
+// were taken for new lines. An entry holds its line Busy, sends one Inv to the
+// holders, counts their answers and writes the owner's dirty data to memory.
+// An entry whose victim was Exclusive first takes a data buffer line so that
+// the owner's writeback has somewhere to land.
+
+module sch_sf_evict (
+    clk,
+    rst_n,
+    pipe_evict_alloc_s4,
+    pipe_evict_line_s4,
+    pipe_evict_set_s4,
+    pipe_evict_way_s4,
+    pipe_evict_state_s4,
+    pipe_evict_sharers_s4,
+    evict_pipe_avail,
+    evict_pipe_active,
+    evict_pipe_line,
+    evict_pipe_set,
+    evict_pipe_way,
+    evict_pipe_done,
+    pipe_evict_vic_s4,
+    pipe_evict_vic_id_s4,
+    pipe_evict_vic_flit_s4,
+    pipe_evict_vic_buf_s4,
+    pipe_evict_vic_has_data_s4,
+    evict_dbuf_alloc_req,
+    evict_dbuf_alloc_gnt,
+    dbuf_pipe_line,
+    evict_snp_valid,
+    evict_snp_id,
+    evict_snp_vec,
+    evict_snp_line,
+    snp_evict_ready,
+    snp_evict_rsp_valid,
+    snp_evict_rsp_flit,
+    snp_evict_dat_valid,
+    snp_evict_dat_flit,
+    snp_evict_xid,
+    evict_snp_buf,
+    evict_snp_buf_ok,
+    evict_trk_wr_valid,
+    evict_trk_wr_id,
+    evict_trk_wr_line_addr,
+    evict_trk_wr_buf,
+    trk_evict_wr_ready,
+    evict_dbuf_free,
+    evict_dbuf_dat_wait_done
+);
+  `include "sch_params.vh"
+  `include "sch_msg.vh"
+  `include "sch_dir.vh"
+
+  localparam ACK_W = AGENT_W + 1;
+
+  input clk;
+  input rst_n;
+  input pipe_evict_alloc_s4;
+  input [LINE_ADDR_W-1:0] pipe_evict_line_s4;
+  input [SF_SET_W_MAX-1:0] pipe_evict_set_s4;
+  input [WAY_W-1:0] pipe_evict_way_s4;
+  input [SF_STATE_W-1:0] pipe_evict_state_s4;
+  input [AGENTS-1:0] pipe_evict_sharers_s4;
+  output reg evict_pipe_avail;
+  output [EVICT_ENTRIES-1:0] evict_pipe_active;
+  output [EVICT_ENTRIES*LINE_ADDR_W-1:0] evict_pipe_line;
+  output [EVICT_ENTRIES*SF_SET_W_MAX-1:0] evict_pipe_set;
+  output [EVICT_ENTRIES*WAY_W-1:0] evict_pipe_way;
+  output reg [EVICT_ENTRIES-1:0] evict_pipe_done;
+  input pipe_evict_vic_s4;
+  input [EVICT_W-1:0] pipe_evict_vic_id_s4;
+  // The victim's header carries nothing the entry needs
+  /* verilator lint_off UNUSEDSIGNAL */
+  input [DAT_W-1:0] pipe_evict_vic_flit_s4;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input [DBUF_W-1:0] pipe_evict_vic_buf_s4;
+  input pipe_evict_vic_has_data_s4;
+  output evict_dbuf_alloc_req;
+  input evict_dbuf_alloc_gnt;
+  input [DBUF_W-1:0] dbuf_pipe_line;
+  output evict_snp_valid;
+  output [EVICT_W-1:0] evict_snp_id;
+  output [AGENTS-1:0] evict_snp_vec;
+  output [LINE_ADDR_W-1:0] evict_snp_line;
+  input snp_evict_ready;
+  input snp_evict_rsp_valid;
+  input [RSP_W-1:0] snp_evict_rsp_flit;
+  input snp_evict_dat_valid;
+  // Only the header fields of a DAT notice are used
+  /* verilator lint_off UNUSEDSIGNAL */
+  input [DAT_W-1:0] snp_evict_dat_flit;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input [EVICT_W-1:0] snp_evict_xid;
+  output [DBUF_W-1:0] evict_snp_buf;
+  output evict_snp_buf_ok;
+  output evict_trk_wr_valid;
+  output [EVICT_W-1:0] evict_trk_wr_id;
+  output [LINE_ADDR_W-1:0] evict_trk_wr_line_addr;
+  output [DBUF_W-1:0] evict_trk_wr_buf;
+  input trk_evict_wr_ready;
+  output reg [DBUF_LINES-1:0] evict_dbuf_free;
+  output reg [DBUF_LINES-1:0] evict_dbuf_dat_wait_done;
+
+  integer i;
+  genvar g;
+
+  // Entry state
+  reg [EVICT_ENTRIES-1:0] active;
+  reg [EVICT_ENTRIES-1:0] buf_wait;
+  reg [EVICT_ENTRIES-1:0] buf_valid;
+  reg [EVICT_ENTRIES-1:0] snoop_req;
+  reg [EVICT_ENTRIES-1:0] acks_loaded;
+  reg [EVICT_ENTRIES-1:0] owner_pend;
+  reg [EVICT_ENTRIES-1:0] dirty;
+  reg [EVICT_ENTRIES-1:0] wr_req;
+  reg [EVICT_ENTRIES-1:0] wait_released;
+  reg [ACK_W-1:0] acks[0:EVICT_ENTRIES-1];
+  reg [LINE_ADDR_W-1:0] line[0:EVICT_ENTRIES-1];
+  reg [SF_SET_W_MAX-1:0] set[0:EVICT_ENTRIES-1];
+  reg [WAY_W-1:0] way[0:EVICT_ENTRIES-1];
+  reg [AGENTS-1:0] sharers[0:EVICT_ENTRIES-1];
+  reg [DBUF_W-1:0] data_line[0:EVICT_ENTRIES-1];
+
+  generate
+    for (g = 0; g < EVICT_ENTRIES; g = g + 1) begin : g_export
+      assign evict_pipe_line[g*LINE_ADDR_W+:LINE_ADDR_W] = line[g];
+      assign evict_pipe_set[g*SF_SET_W_MAX+:SF_SET_W_MAX] = set[g];
+      assign evict_pipe_way[g*WAY_W+:WAY_W] = way[g];
+    end
+  endgenerate
+  assign evict_pipe_active = active;
+
+  // Allocation takes the lowest free entry, chosen a cycle ahead
+  reg [EVICT_W-1:0] next_id;
+  reg [EVICT_W-1:0] free_low;
+  wire [EVICT_ENTRIES-1:0] alloc_vec = pipe_evict_alloc_s4 ?
+      ({{(EVICT_ENTRIES - 1) {1'b0}}, 1'b1} << next_id) : {EVICT_ENTRIES{1'b0}};
+  wire [EVICT_ENTRIES-1:0] free_cand = ~active & ~alloc_vec;
+  always @(*) begin
+    free_low = {EVICT_W{1'b0}};
+    for (i = EVICT_ENTRIES - 1; i >= 0; i = i - 1) begin
+      if (free_cand[i]) begin
+        free_low = i[EVICT_W-1:0];
+      end
+    end
+  end
+
+  // Sharer count of the new entry, loaded a cycle after allocation
+  reg [ACK_W-1:0] load_count;
+  reg [EVICT_W-1:0] load_id;
+  reg load_q;
+  always @(*) begin
+    load_count = {ACK_W{1'b0}};
+    for (i = 0; i < AGENTS; i = i + 1) begin
+      load_count = load_count + {{(ACK_W - 1) {1'b0}}, sharers[load_id][i]};
+    end
+  end
+
+  // Picks: data buffer line, snoop, memory write
+  reg [EVICT_W-1:0] buf_pick;
+  reg [EVICT_W-1:0] snoop_pick;
+  reg [EVICT_W-1:0] wr_pick;
+  wire [EVICT_ENTRIES-1:0] buf_need = active & buf_wait;
+  wire [EVICT_ENTRIES-1:0] snoop_need = active & snoop_req & ~buf_wait;
+  always @(*) begin
+    buf_pick = {EVICT_W{1'b0}};
+    snoop_pick = {EVICT_W{1'b0}};
+    wr_pick = {EVICT_W{1'b0}};
+    for (i = EVICT_ENTRIES - 1; i >= 0; i = i - 1) begin
+      if (buf_need[i]) begin
+        buf_pick = i[EVICT_W-1:0];
+      end
+      if (snoop_need[i]) begin
+        snoop_pick = i[EVICT_W-1:0];
+      end
+      if (wr_req[i]) begin
+        wr_pick = i[EVICT_W-1:0];
+      end
+    end
+  end
+
+  assign evict_dbuf_alloc_req = |buf_need;
+  assign evict_snp_valid = |snoop_need;
+  assign evict_snp_id = snoop_pick;
+  assign evict_snp_vec = sharers[snoop_pick];
+  assign evict_snp_line = line[snoop_pick];
+  assign evict_trk_wr_valid = |wr_req;
+  assign evict_trk_wr_id = wr_pick;
+  assign evict_trk_wr_line_addr = line[wr_pick];
+  assign evict_trk_wr_buf = data_line[wr_pick];
+
+  // Answers
+  wire [RSP_OPC_W-1:0] rsp_opc = snp_evict_rsp_flit[RSP_OPC_LSB+:RSP_OPC_W];
+  wire [EVICT_W-1:0] rsp_id = snp_evict_rsp_flit[RSP_XID_LSB+:EVICT_W];
+  wire rsp_victim_sent = snp_evict_rsp_flit[RSP_VICTIM_SENT_LSB];
+  wire rsp_ack = snp_evict_rsp_valid && ((rsp_opc == RSP_INV_ACK) || (rsp_opc == RSP_DGD_ACK));
+  wire [DAT_OPC_W-1:0] dat_opc = snp_evict_dat_flit[DAT_OPC_LSB+:DAT_OPC_W];
+  wire [EVICT_W-1:0] dat_id = snp_evict_dat_flit[DAT_XID_LSB+:EVICT_W];
+  wire dat_hdr_only = snp_evict_dat_flit[DAT_HDR_ONLY_LSB];
+  wire dat_wb = snp_evict_dat_valid && ((dat_opc == DAT_INV_WB) || (dat_opc == DAT_DGD_WB));
+
+  assign evict_snp_buf = data_line[snp_evict_xid];
+  assign evict_snp_buf_ok = active[snp_evict_xid] && buf_valid[snp_evict_xid] &&
+      owner_pend[snp_evict_xid];
+
+  reg [EVICT_ENTRIES-1:0] resolved;
+  reg [EVICT_ENTRIES-1:0] finish;
+  always @(*) begin
+    for (i = 0; i < EVICT_ENTRIES; i = i + 1) begin
+      resolved[i] = active[i] && acks_loaded[i] && (acks[i] == {ACK_W{1'b0}}) && !owner_pend[i]
+          && !snoop_req[i];
+      finish[i] = resolved[i] && (dirty[i] ? (wr_req[i] && trk_evict_wr_ready &&
+          (wr_pick == i[EVICT_W-1:0])) : 1'b1);
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active <= {EVICT_ENTRIES{1'b0}};
+      buf_wait <= {EVICT_ENTRIES{1'b0}};
+      buf_valid <= {EVICT_ENTRIES{1'b0}};
+      snoop_req <= {EVICT_ENTRIES{1'b0}};
+      acks_loaded <= {EVICT_ENTRIES{1'b0}};
+      owner_pend <= {EVICT_ENTRIES{1'b0}};
+      dirty <= {EVICT_ENTRIES{1'b0}};
+      wr_req <= {EVICT_ENTRIES{1'b0}};
+      wait_released <= {EVICT_ENTRIES{1'b0}};
+      evict_pipe_done <= {EVICT_ENTRIES{1'b0}};
+      evict_pipe_avail <= 1'b0;
+      next_id <= {EVICT_W{1'b0}};
+      load_q <= 1'b0;
+      load_id <= {EVICT_W{1'b0}};
+      evict_dbuf_free <= {DBUF_LINES{1'b0}};
+      evict_dbuf_dat_wait_done <= {DBUF_LINES{1'b0}};
+      for (i = 0; i < EVICT_ENTRIES; i = i + 1) begin
+        acks[i] <= {ACK_W{1'b0}};
+      end
+    end else begin
+      evict_pipe_avail <= |free_cand;
+      next_id <= free_low;
+      load_q <= pipe_evict_alloc_s4;
+      load_id <= next_id;
+      evict_pipe_done <= finish;
+      evict_dbuf_free <= {DBUF_LINES{1'b0}};
+      evict_dbuf_dat_wait_done <= {DBUF_LINES{1'b0}};
+
+      for (i = 0; i < EVICT_ENTRIES; i = i + 1) begin
+        if (alloc_vec[i]) begin
+          active[i] <= 1'b1;
+          buf_wait[i] <= (pipe_evict_state_s4 == SF_EXCL);
+          buf_valid[i] <= 1'b0;
+          snoop_req[i] <= 1'b1;
+          acks_loaded[i] <= 1'b0;
+          owner_pend[i] <= (pipe_evict_state_s4 == SF_EXCL);
+          dirty[i] <= 1'b0;
+          wr_req[i] <= 1'b0;
+          wait_released[i] <= 1'b0;
+        end else if (active[i]) begin
+          if (load_q && (load_id == i[EVICT_W-1:0])) begin
+            acks_loaded[i] <= 1'b1;
+            acks[i] <= load_count;
+          end else if ((rsp_ack && (rsp_id == i[EVICT_W-1:0])) ||
+              (dat_wb && (dat_id == i[EVICT_W-1:0]))) begin
+            if (acks[i] != {ACK_W{1'b0}}) begin
+              acks[i] <= acks[i] - 1'b1;
+            end
+          end
+          if (evict_dbuf_alloc_gnt && (buf_pick == i[EVICT_W-1:0])) begin
+            buf_wait[i]  <= 1'b0;
+            buf_valid[i] <= 1'b1;
+          end
+          if (evict_snp_valid && snp_evict_ready && (snoop_pick == i[EVICT_W-1:0])) begin
+            snoop_req[i] <= 1'b0;
+          end
+
+          // The owner is the only holder of an Exclusive victim
+          if (dat_wb && (dat_id == i[EVICT_W-1:0])) begin
+            owner_pend[i] <= 1'b0;
+            if (!dat_hdr_only) begin
+              dirty[i] <= 1'b1;
+            end
+          end
+          if (rsp_ack && (rsp_id == i[EVICT_W-1:0]) && !rsp_victim_sent) begin
+            owner_pend[i] <= 1'b0;
+          end
+          if (pipe_evict_vic_s4 && (pipe_evict_vic_id_s4 == i[EVICT_W-1:0])) begin
+            owner_pend[i] <= 1'b0;
+            if (pipe_evict_vic_has_data_s4) begin
+              dirty[i] <= 1'b1;
+              buf_valid[i] <= 1'b1;
+              if (buf_valid[i]) begin
+                evict_dbuf_free[data_line[i]] <= 1'b1;
+              end
+            end
+          end
+
+          if (resolved[i] && !wait_released[i]) begin
+            wait_released[i] <= 1'b1;
+            if (buf_valid[i]) begin
+              evict_dbuf_dat_wait_done[data_line[i]] <= 1'b1;
+            end
+          end
+          if (resolved[i] && dirty[i] && !wr_req[i]) begin
+            wr_req[i] <= 1'b1;
+          end
+
+          // A written line is freed by the memory master after the write
+          if (finish[i]) begin
+            active[i] <= 1'b0;
+            wr_req[i] <= 1'b0;
+            buf_valid[i] <= 1'b0;
+            if (buf_valid[i] && !dirty[i]) begin
+              evict_dbuf_free[data_line[i]] <= 1'b1;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (i = 0; i < EVICT_ENTRIES; i = i + 1) begin
+      if (alloc_vec[i]) begin
+        line[i] <= pipe_evict_line_s4;
+        set[i] <= pipe_evict_set_s4;
+        way[i] <= pipe_evict_way_s4;
+        sharers[i] <= pipe_evict_sharers_s4;
+      end else if (evict_dbuf_alloc_gnt && (buf_pick == i[EVICT_W-1:0]) && active[i]) begin
+        data_line[i] <= dbuf_pipe_line;
+      end else if (pipe_evict_vic_s4 && (pipe_evict_vic_id_s4 == i[EVICT_W-1:0]) &&
+          pipe_evict_vic_has_data_s4 && active[i]) begin
+        data_line[i] <= pipe_evict_vic_buf_s4;
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,178 @@
+// Snoop sender and answer router. Every snoop request, from the pipe's S4 or
+// from an eviction entry, becomes one multicast SNP flit. Requests wait in a
+// queue with room for one per tracker and eviction id, so none is refused.
+// Acks, owner data notices and the data buffer lookup of DAT in go to the
+// trackers for ids below 64 and to the eviction entries above.
+
+module sch_snp (
+    clk,
+    rst_n,
+    strap_slice_id,
+    pipe_snp_valid_s4,
+    pipe_snp_kind_s4,
+    pipe_snp_vec_s4,
+    pipe_snp_xid_s4,
+    pipe_snp_addr_s4,
+    evict_snp_valid,
+    evict_snp_id,
+    evict_snp_vec,
+    evict_snp_line,
+    snp_evict_ready,
+    snp_egr_valid,
+    snp_egr_flit,
+    egr_snp_ready,
+    ing_trk_rsp_valid,
+    ing_trk_rsp_flit,
+    ing_trk_dat_valid,
+    ing_trk_dat_flit,
+    ing_trk_xid,
+    trk_ing_buf,
+    trk_ing_buf_ok,
+    trk_ing_mask,
+    snp_trk_rsp_valid,
+    snp_trk_rsp_flit,
+    snp_trk_dat_valid,
+    snp_trk_dat_flit,
+    snp_trk_xid,
+    trk_snp_buf,
+    trk_snp_buf_ok,
+    trk_snp_mask,
+    snp_evict_rsp_valid,
+    snp_evict_rsp_flit,
+    snp_evict_dat_valid,
+    snp_evict_dat_flit,
+    snp_evict_xid,
+    evict_snp_buf,
+    evict_snp_buf_ok
+);
+  `include "sch_params.vh"
+  `include "sch_msg.vh"
+
+  localparam SNP_KIND_W = 2;
+  localparam [SNP_KIND_W-1:0] SNP_KIND_INV = 2'd1;
+  localparam [SNP_KIND_W-1:0] SNP_KIND_DGD = 2'd2;
+  localparam QUEUE_W = SNP_KIND_W + AGENTS + XID_W + LINE_ADDR_W;
+  localparam XID_EVICT_BIT = XID_W - 1;
+
+  input clk;
+  input rst_n;
+  input [SLICE_W-1:0] strap_slice_id;
+  input pipe_snp_valid_s4;
+  input [SNP_KIND_W-1:0] pipe_snp_kind_s4;
+  input [AGENTS-1:0] pipe_snp_vec_s4;
+  input [XID_W-1:0] pipe_snp_xid_s4;
+  // Snoops name the line, the offset is sent as zero
+  /* verilator lint_off UNUSEDSIGNAL */
+  input [ADDR_W-1:0] pipe_snp_addr_s4;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input evict_snp_valid;
+  input [EVICT_W-1:0] evict_snp_id;
+  input [AGENTS-1:0] evict_snp_vec;
+  input [LINE_ADDR_W-1:0] evict_snp_line;
+  output snp_evict_ready;
+  output snp_egr_valid;
+  output [SNP_W-1:0] snp_egr_flit;
+  input egr_snp_ready;
+  input ing_trk_rsp_valid;
+  input [RSP_W-1:0] ing_trk_rsp_flit;
+  input ing_trk_dat_valid;
+  input [DAT_W-1:0] ing_trk_dat_flit;
+  input [XID_W-1:0] ing_trk_xid;
+  output [DBUF_W-1:0] trk_ing_buf;
+  output trk_ing_buf_ok;
+  output [MASK_W-1:0] trk_ing_mask;
+  output snp_trk_rsp_valid;
+  output [RSP_W-1:0] snp_trk_rsp_flit;
+  output snp_trk_dat_valid;
+  output [DAT_W-1:0] snp_trk_dat_flit;
+  output [TRK_W-1:0] snp_trk_xid;
+  input [DBUF_W-1:0] trk_snp_buf;
+  input trk_snp_buf_ok;
+  input [MASK_W-1:0] trk_snp_mask;
+  output snp_evict_rsp_valid;
+  output [RSP_W-1:0] snp_evict_rsp_flit;
+  output snp_evict_dat_valid;
+  output [DAT_W-1:0] snp_evict_dat_flit;
+  output [EVICT_W-1:0] snp_evict_xid;
+  input [DBUF_W-1:0] evict_snp_buf;
+  input evict_snp_buf_ok;
+
+  wire [NODE_W-1:0] own_node = SLICE_NODE_BASE[NODE_W-1:0] + {{(NODE_W - SLICE_W) {1'b0}},
+      strap_slice_id};
+
+  // ---------------------------------------------------------------------
+  // Snoop queue
+
+  // The pipe never waits, so an eviction entry sends only in a cycle without
+  // a pipe snoop
+  assign snp_evict_ready = !pipe_snp_valid_s4;
+  wire evict_push = evict_snp_valid && !pipe_snp_valid_s4;
+  wire [XID_W-1:0] evict_xid = EVICT_XID_BASE[XID_W-1:0] + {{(XID_W - EVICT_W) {1'b0}},
+      evict_snp_id};
+
+  wire queue_push = pipe_snp_valid_s4 || evict_push;
+  wire [QUEUE_W-1:0] queue_in = pipe_snp_valid_s4 ?
+      {pipe_snp_kind_s4, pipe_snp_vec_s4, pipe_snp_xid_s4, pipe_snp_addr_s4[ADDR_W-1:LINE_OFS_W]} :
+      {SNP_KIND_INV, evict_snp_vec, evict_xid, evict_snp_line};
+  wire [QUEUE_W-1:0] queue_head;
+  wire queue_empty;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  sch_fifo #(
+      .WIDTH(QUEUE_W),
+      .DEPTH(XIDS)
+  ) u_queue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push(queue_push),
+      .push_data(queue_in),
+      .pop(egr_snp_ready && !queue_empty),
+      .pop_data(queue_head),
+      .empty(queue_empty),
+      .full(),
+      .count()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  wire [SNP_KIND_W-1:0] head_kind = queue_head[QUEUE_W-1-:SNP_KIND_W];
+  wire [AGENTS-1:0] head_vec = queue_head[XID_W+LINE_ADDR_W+:AGENTS];
+  wire [XID_W-1:0] head_xid = queue_head[LINE_ADDR_W+:XID_W];
+  wire [LINE_ADDR_W-1:0] head_line = queue_head[LINE_ADDR_W-1:0];
+
+  reg [SNP_W-1:0] flit;
+  always @(*) begin
+    flit = {SNP_W{1'b0}};
+    flit[SNP_OPC_LSB+:SNP_OPC_W] = (head_kind == SNP_KIND_DGD) ? SNP_DGD : SNP_INV;
+    flit[SNP_SRC_LSB+:NODE_W] = own_node;
+    flit[SNP_VEC_LSB+:AGENTS] = head_vec;
+    flit[SNP_XID_LSB+:XID_W] = head_xid;
+    flit[SNP_ADDR_LSB+:ADDR_W] = {head_line, {LINE_OFS_W{1'b0}}};
+  end
+
+  assign snp_egr_valid = !queue_empty;
+  assign snp_egr_flit  = flit;
+
+  // ---------------------------------------------------------------------
+  // Answers by id
+
+  wire rsp_to_evict = ing_trk_rsp_flit[RSP_XID_LSB+XID_EVICT_BIT];
+  wire dat_to_evict = ing_trk_dat_flit[DAT_XID_LSB+XID_EVICT_BIT];
+  wire xid_evict = ing_trk_xid[XID_EVICT_BIT];
+
+  assign snp_trk_rsp_valid = ing_trk_rsp_valid && !rsp_to_evict;
+  assign snp_evict_rsp_valid = ing_trk_rsp_valid && rsp_to_evict;
+  assign snp_trk_rsp_flit = ing_trk_rsp_flit;
+  assign snp_evict_rsp_flit = ing_trk_rsp_flit;
+
+  assign snp_trk_dat_valid = ing_trk_dat_valid && !dat_to_evict;
+  assign snp_evict_dat_valid = ing_trk_dat_valid && dat_to_evict;
+  assign snp_trk_dat_flit = ing_trk_dat_flit;
+  assign snp_evict_dat_flit = ing_trk_dat_flit;
+
+  assign snp_trk_xid = ing_trk_xid[TRK_W-1:0];
+  assign snp_evict_xid = ing_trk_xid[EVICT_W-1:0];
+  assign trk_ing_buf = xid_evict ? evict_snp_buf : trk_snp_buf;
+  assign trk_ing_buf_ok = xid_evict ? evict_snp_buf_ok : trk_snp_buf_ok;
+  assign trk_ing_mask = xid_evict ? {MASK_W{1'b1}} : trk_snp_mask;
+
+endmodule

@@ -1,0 +1,895 @@
+// The 64 home trackers and what they share: tracker credits and reservations,
+// the id lookups for snoop answers, and the arbiters that put grants on egress
+// and reads and writes on the memory master. Every tracker is a sch_trk_entry
+// in flops; events are decoded by id and requests are picked by round-robin
+// trees. The memory write port also serves the eviction entries and a queue of
+// victim writebacks for idle lines.
+
+module sch_trk (
+    clk,
+    rst_n,
+    strap_slice_id,
+    ras_progress_timeout,
+    ras_rsv_timeout,
+    trk_ras_open_trackers,
+    trk_ras_err_valid,
+    trk_ras_err_event,
+    trk_pipe_active,
+    trk_pipe_line,
+    trk_pipe_set,
+    trk_pipe_way,
+    trk_pipe_pinned,
+    trk_pipe_done,
+    trk_pipe_free_count,
+    trk_pipe_next_free_valid,
+    trk_pipe_next_free_id,
+    pipe_trk_rsv_id,
+    trk_pipe_rsv_valid,
+    trk_pipe_rsv_agent,
+    trk_pipe_rsv_txn,
+    pipe_trk_rsv_release_s4,
+    pipe_trk_rsv_release_id_s4,
+    pipe_trk_alloc_s4,
+    pipe_trk_id_s4,
+    pipe_trk_opcode_s4,
+    pipe_trk_requester_s4,
+    pipe_trk_txn_s4,
+    pipe_trk_addr_s4,
+    pipe_trk_mask_s4,
+    pipe_trk_set_s4,
+    pipe_trk_way_s4,
+    pipe_trk_pinned_s4,
+    pipe_trk_snp_kind_s4,
+    pipe_trk_snp_vec_s4,
+    pipe_trk_owner_wait_s4,
+    pipe_trk_owner_s4,
+    pipe_trk_any_owner_s4,
+    pipe_trk_buf_valid_s4,
+    pipe_trk_buf_s4,
+    pipe_trk_mem_read_s4,
+    pipe_trk_read_after_s4,
+    pipe_trk_grant_s4,
+    pipe_trk_vic_s4,
+    pipe_trk_vic_id_s4,
+    pipe_trk_vic_capture_s4,
+    pipe_trk_vic_flit_s4,
+    pipe_trk_vic_buf_s4,
+    pipe_trk_vic_has_data_s4,
+    pipe_trk_vwr_s4,
+    pipe_trk_vwr_line_addr_s4,
+    pipe_trk_vwr_buf_s4,
+    trk_pipe_vic_wake_valid,
+    trk_pipe_vic_wake_flit,
+    trk_pipe_vic_wake_buf,
+    trk_pipe_vic_wake_has_data,
+    pipe_trk_vic_wake_ready,
+    ing_trk_rsv_valid,
+    ing_trk_rsv_agent,
+    ing_trk_rsv_txn,
+    trk_ing_rsv_ready,
+    trk_ing_rsv_trk,
+    snp_trk_rsp_valid,
+    snp_trk_rsp_flit,
+    snp_trk_dat_valid,
+    snp_trk_dat_flit,
+    snp_trk_xid,
+    trk_snp_buf,
+    trk_snp_buf_ok,
+    trk_snp_mask,
+    trk_egr_dat_valid,
+    trk_egr_dat_hdr,
+    trk_egr_dat_buf,
+    trk_egr_dat_hdr_only,
+    egr_trk_dat_ready,
+    egr_trk_dat_sent,
+    trk_egr_rsp_valid,
+    trk_egr_rsp_flit,
+    egr_trk_rsp_ready,
+    trk_mem_rd_valid,
+    mem_trk_rd_ready,
+    trk_mem_rd_line_addr,
+    trk_mem_rd_mirror,
+    trk_mem_rd_buf,
+    trk_mem_rd_tag,
+    trk_mem_rd_class,
+    mem_trk_rd_done,
+    mem_trk_rd_tag,
+    mem_trk_rd_buf,
+    mem_trk_rd_poisoned,
+    trk_mem_wr_valid,
+    mem_trk_wr_ready,
+    trk_mem_wr_line_addr,
+    trk_mem_wr_mirror,
+    trk_mem_wr_buf,
+    trk_mem_wr_tag,
+    trk_mem_wr_class,
+    trk_mem_wr_strb,
+    trk_mem_wr_poison,
+    trk_mem_wr_free,
+    mem_trk_wr_done,
+    mem_trk_wr_tag,
+    mem_trk_wr_error,
+    evict_trk_wr_valid,
+    evict_trk_wr_id,
+    evict_trk_wr_line_addr,
+    evict_trk_wr_buf,
+    trk_evict_wr_ready,
+    evict_dbuf_free,
+    evict_dbuf_dat_wait_done,
+    trk_dbuf_free,
+    trk_dbuf_dat_wait_done
+);
+  `include "sch_params.vh"
+  `include "sch_msg.vh"
+  `include "sch_dir.vh"
+  `include "sch_regs.vh"
+
+  // Build options. The trackers of this revision serve the non-mirrored
+  // request set, and the options only size what later parts will use.
+  /* verilator lint_off UNUSEDPARAM */
+  parameter MIRROR_EN = 1;
+  parameter AMO_EN = 1;
+  parameter DCT_EN = 1;
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam GRANT_W = 3;
+  localparam ACK_W = AGENT_W + 1;
+  localparam HDR_W = DAT_DATA_LSB;
+  localparam OPEN_TRK_W = TRK_W + 1;
+  localparam COUNT_W = TRK_W + 1;
+  localparam SNP_KIND_W = 2;
+  localparam [MEM_TAG_W-1:0] VWR_TAG = XIDS;
+  localparam SENT_DEPTH = 4;
+  localparam VWR_W = LINE_ADDR_W + DBUF_W;
+  localparam WR_CLIENTS = 3;
+  localparam WR_TRK = 0;
+  localparam WR_EVICT = 1;
+  localparam WR_VWR = 2;
+
+  input clk;
+  input rst_n;
+  input [SLICE_W-1:0] strap_slice_id;
+  input [TIMER_W-1:0] ras_progress_timeout;
+  input [TIMER_W-1:0] ras_rsv_timeout;
+  output reg [OPEN_TRK_W-1:0] trk_ras_open_trackers;
+  output reg trk_ras_err_valid;
+  output reg [ERR_EVENT_W-1:0] trk_ras_err_event;
+  output [TRACKERS-1:0] trk_pipe_active;
+  output [TRACKERS*LINE_ADDR_W-1:0] trk_pipe_line;
+  output [TRACKERS*SF_SET_W_MAX-1:0] trk_pipe_set;
+  output [TRACKERS*WAY_W-1:0] trk_pipe_way;
+  output [TRACKERS-1:0] trk_pipe_pinned;
+  output [TRACKERS-1:0] trk_pipe_done;
+  output reg [COUNT_W-1:0] trk_pipe_free_count;
+  output reg trk_pipe_next_free_valid;
+  output reg [TRK_W-1:0] trk_pipe_next_free_id;
+  input [TRK_W-1:0] pipe_trk_rsv_id;
+  output trk_pipe_rsv_valid;
+  output [AGENT_W-1:0] trk_pipe_rsv_agent;
+  output [TXN_W-1:0] trk_pipe_rsv_txn;
+  input pipe_trk_rsv_release_s4;
+  input [TRK_W-1:0] pipe_trk_rsv_release_id_s4;
+  input pipe_trk_alloc_s4;
+  input [TRK_W-1:0] pipe_trk_id_s4;
+  // The grant field decides the sequence, and the low address bits only
+  // matter to atomics
+  /* verilator lint_off UNUSEDSIGNAL */
+  input [REQ_OPC_W-1:0] pipe_trk_opcode_s4;
+  input [NODE_W-1:0] pipe_trk_requester_s4;
+  input [TXN_W-1:0] pipe_trk_txn_s4;
+  input [ADDR_W-1:0] pipe_trk_addr_s4;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input [MASK_W-1:0] pipe_trk_mask_s4;
+  input [SF_SET_W_MAX-1:0] pipe_trk_set_s4;
+  input [WAY_W-1:0] pipe_trk_way_s4;
+  input pipe_trk_pinned_s4;
+  input [SNP_KIND_W-1:0] pipe_trk_snp_kind_s4;
+  input [AGENTS-1:0] pipe_trk_snp_vec_s4;
+  input pipe_trk_owner_wait_s4;
+  input [AGENT_W-1:0] pipe_trk_owner_s4;
+  input pipe_trk_any_owner_s4;
+  input pipe_trk_buf_valid_s4;
+  input [DBUF_W-1:0] pipe_trk_buf_s4;
+  input pipe_trk_mem_read_s4;
+  input pipe_trk_read_after_s4;
+  input [GRANT_W-1:0] pipe_trk_grant_s4;
+  input pipe_trk_vic_s4;
+  input [TRK_W-1:0] pipe_trk_vic_id_s4;
+  input pipe_trk_vic_capture_s4;
+  // Only the header of a victim is kept, its data is in the data buffer
+  /* verilator lint_off UNUSEDSIGNAL */
+  input [DAT_W-1:0] pipe_trk_vic_flit_s4;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input [DBUF_W-1:0] pipe_trk_vic_buf_s4;
+  input pipe_trk_vic_has_data_s4;
+  input pipe_trk_vwr_s4;
+  input [LINE_ADDR_W-1:0] pipe_trk_vwr_line_addr_s4;
+  input [DBUF_W-1:0] pipe_trk_vwr_buf_s4;
+  output trk_pipe_vic_wake_valid;
+  output [DAT_W-1:0] trk_pipe_vic_wake_flit;
+  output [DBUF_W-1:0] trk_pipe_vic_wake_buf;
+  output trk_pipe_vic_wake_has_data;
+  input pipe_trk_vic_wake_ready;
+  input ing_trk_rsv_valid;
+  input [AGENT_W-1:0] ing_trk_rsv_agent;
+  input [TXN_W-1:0] ing_trk_rsv_txn;
+  output trk_ing_rsv_ready;
+  output [TRK_W-1:0] trk_ing_rsv_trk;
+  input snp_trk_rsp_valid;
+  input [RSP_W-1:0] snp_trk_rsp_flit;
+  input snp_trk_dat_valid;
+  // Ingress passes DAT headers, the data went to the data buffer
+  /* verilator lint_off UNUSEDSIGNAL */
+  input [DAT_W-1:0] snp_trk_dat_flit;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input [TRK_W-1:0] snp_trk_xid;
+  output [DBUF_W-1:0] trk_snp_buf;
+  output trk_snp_buf_ok;
+  output [MASK_W-1:0] trk_snp_mask;
+  output trk_egr_dat_valid;
+  output [DAT_W-1:0] trk_egr_dat_hdr;
+  output [DBUF_W-1:0] trk_egr_dat_buf;
+  output trk_egr_dat_hdr_only;
+  input egr_trk_dat_ready;
+  input egr_trk_dat_sent;
+  output trk_egr_rsp_valid;
+  output [RSP_W-1:0] trk_egr_rsp_flit;
+  input egr_trk_rsp_ready;
+  output trk_mem_rd_valid;
+  input mem_trk_rd_ready;
+  output [LINE_ADDR_W-1:0] trk_mem_rd_line_addr;
+  output trk_mem_rd_mirror;
+  output [DBUF_W-1:0] trk_mem_rd_buf;
+  output [MEM_TAG_W-1:0] trk_mem_rd_tag;
+  output [MEM_CLASS_W-1:0] trk_mem_rd_class;
+  input mem_trk_rd_done;
+  input [MEM_TAG_W-1:0] mem_trk_rd_tag;
+  // The tracker knows its own line
+  /* verilator lint_off UNUSEDSIGNAL */
+  input [DBUF_W-1:0] mem_trk_rd_buf;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input mem_trk_rd_poisoned;
+  output trk_mem_wr_valid;
+  input mem_trk_wr_ready;
+  output [LINE_ADDR_W-1:0] trk_mem_wr_line_addr;
+  output trk_mem_wr_mirror;
+  output [DBUF_W-1:0] trk_mem_wr_buf;
+  output [MEM_TAG_W-1:0] trk_mem_wr_tag;
+  output [MEM_CLASS_W-1:0] trk_mem_wr_class;
+  output [MASK_W-1:0] trk_mem_wr_strb;
+  output trk_mem_wr_poison;
+  output trk_mem_wr_free;
+  input mem_trk_wr_done;
+  input [MEM_TAG_W-1:0] mem_trk_wr_tag;
+  // The memory master logs write errors itself
+  /* verilator lint_off UNUSEDSIGNAL */
+  input mem_trk_wr_error;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input evict_trk_wr_valid;
+  input [EVICT_W-1:0] evict_trk_wr_id;
+  input [LINE_ADDR_W-1:0] evict_trk_wr_line_addr;
+  input [DBUF_W-1:0] evict_trk_wr_buf;
+  output trk_evict_wr_ready;
+  input [DBUF_LINES-1:0] evict_dbuf_free;
+  input [DBUF_LINES-1:0] evict_dbuf_dat_wait_done;
+  output [DBUF_LINES-1:0] trk_dbuf_free;
+  output [DBUF_LINES-1:0] trk_dbuf_dat_wait_done;
+
+  integer i;
+  genvar g;
+
+  wire [NODE_W-1:0] own_node = SLICE_NODE_BASE[NODE_W-1:0] + {{(NODE_W - SLICE_W) {1'b0}},
+      strap_slice_id};
+
+  // ---------------------------------------------------------------------
+  // Tracker outputs
+
+  wire [TRACKERS-1:0] active;
+  wire [LINE_ADDR_W-1:0] line[0:TRACKERS-1];
+  wire [SF_SET_W_MAX-1:0] set[0:TRACKERS-1];
+  wire [WAY_W-1:0] way[0:TRACKERS-1];
+  wire [TRACKERS-1:0] pinned;
+  wire [NODE_W-1:0] requester[0:TRACKERS-1];
+  wire [TXN_W-1:0] txn[0:TRACKERS-1];
+  wire [MASK_W-1:0] mask[0:TRACKERS-1];
+  wire [DBUF_W-1:0] data_line[0:TRACKERS-1];
+  wire [TRACKERS-1:0] buf_ok;
+  wire [TRACKERS-1:0] dat_req;
+  wire [DAT_OPC_W-1:0] dat_opcode[0:TRACKERS-1];
+  wire [DAT_STATE_W-1:0] dat_state[0:TRACKERS-1];
+  wire [TRACKERS-1:0] dat_fast_ok;
+  wire [TRACKERS-1:0] rsp_req;
+  wire [RSP_OPC_W-1:0] rsp_opcode[0:TRACKERS-1];
+  wire [TRACKERS-1:0] rd_req;
+  wire [TRACKERS-1:0] wr_req;
+  wire [TRACKERS-1:0] done;
+  wire [TRACKERS-1:0] free_valid;
+  wire [DBUF_W-1:0] free_line[0:TRACKERS-1];
+  wire [TRACKERS-1:0] dat_wait_done;
+  wire [TRACKERS-1:0] wake_req;
+  wire [HDR_W-1:0] wake_hdr[0:TRACKERS-1];
+  wire [DBUF_W-1:0] wake_buf[0:TRACKERS-1];
+  wire [TRACKERS-1:0] wake_has_data;
+  wire [TRACKERS-1:0] rsv;
+  wire [AGENT_W-1:0] rsv_agent[0:TRACKERS-1];
+  wire [TXN_W-1:0] rsv_txn[0:TRACKERS-1];
+  wire [TRACKERS-1:0] timeout_hit;
+  wire [TRACKERS-1:0] rsv_expired;
+  wire [TRACKERS-1:0] poison_sent;
+  wire [TRACKERS-1:0] ack_unexpected;
+  wire [TRACKERS-1:0] comp_owed;
+  // Read only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [ACK_W-1:0] acks[0:TRACKERS-1];
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // ---------------------------------------------------------------------
+  // Events by id
+
+  // Ack counts are loaded the cycle after allocation, off the S4 path
+  reg ack_load_q;
+  reg [TRK_W-1:0] ack_load_id_q;
+  reg [AGENTS-1:0] ack_load_vec_q;
+  reg [ACK_W-1:0] ack_load_count;
+  always @(*) begin
+    ack_load_count = {ACK_W{1'b0}};
+    for (i = 0; i < AGENTS; i = i + 1) begin
+      ack_load_count = ack_load_count + {{(ACK_W - 1) {1'b0}}, ack_load_vec_q[i]};
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ack_load_q <= 1'b0;
+    end else begin
+      ack_load_q <= pipe_trk_alloc_s4;
+    end
+  end
+
+  always @(posedge clk) begin
+    ack_load_id_q <= pipe_trk_id_s4;
+    ack_load_vec_q <= (pipe_trk_snp_kind_s4 != {SNP_KIND_W{1'b0}}) ? pipe_trk_snp_vec_s4 :
+        {AGENTS{1'b0}};
+  end
+
+  wire [RSP_OPC_W-1:0] rsp_in_opc = snp_trk_rsp_flit[RSP_OPC_LSB+:RSP_OPC_W];
+  wire [TRK_W-1:0] rsp_in_xid = snp_trk_rsp_flit[RSP_XID_LSB+:TRK_W];
+  wire [NODE_W-1:0] rsp_in_src = snp_trk_rsp_flit[RSP_SRC_LSB+:NODE_W];
+  wire [ADDR_W-1:0] rsp_in_addr = snp_trk_rsp_flit[RSP_ADDR_LSB+:ADDR_W];
+  wire rsp_in_victim_sent = snp_trk_rsp_flit[RSP_VICTIM_SENT_LSB];
+  wire rsp_in_snoop_ack = snp_trk_rsp_valid && ((rsp_in_opc == RSP_INV_ACK) ||
+      (rsp_in_opc == RSP_DGD_ACK));
+  wire rsp_in_comp_ack = snp_trk_rsp_valid && (rsp_in_opc == RSP_COMP_ACK);
+
+  wire [DAT_OPC_W-1:0] dat_in_opc = snp_trk_dat_flit[DAT_OPC_LSB+:DAT_OPC_W];
+  wire [TRK_W-1:0] dat_in_xid = snp_trk_dat_flit[DAT_XID_LSB+:TRK_W];
+  wire [AGENT_W-1:0] dat_in_src = snp_trk_dat_flit[DAT_SRC_LSB+:AGENT_W];
+  wire dat_in_hdr_only = snp_trk_dat_flit[DAT_HDR_ONLY_LSB];
+
+  wire mem_rd_home = mem_trk_rd_done && (mem_trk_rd_tag < TRACKERS[MEM_TAG_W-1:0]);
+  wire [TRK_W-1:0] mem_rd_id = mem_trk_rd_tag[TRK_W-1:0];
+  wire mem_wr_home = mem_trk_wr_done && (mem_trk_wr_tag < TRACKERS[MEM_TAG_W-1:0]);
+  wire [TRK_W-1:0] mem_wr_id = mem_trk_wr_tag[TRK_W-1:0];
+
+  // Arbiter results, declared ahead of the trackers
+  wire [TRACKERS-1:0] dat_taken;
+  wire [TRACKERS-1:0] dat_sent;
+  wire [TRACKERS-1:0] rsp_taken;
+  wire [TRACKERS-1:0] rd_taken;
+  wire [TRACKERS-1:0] wr_taken;
+  wire [TRACKERS-1:0] wake_taken;
+  reg rsv_cand_valid;
+  reg [TRK_W-1:0] rsv_cand_id;
+  wire rsv_take = ing_trk_rsv_valid && rsv_cand_valid;
+
+  generate
+    for (g = 0; g < TRACKERS; g = g + 1) begin : g_trk
+      localparam [TRK_W-1:0] ID = g;
+      sch_trk_entry u_entry (
+          .clk(clk),
+          .rst_n(rst_n),
+          .progress_timeout(ras_progress_timeout),
+          .rsv_timeout(ras_rsv_timeout),
+          .alloc(pipe_trk_alloc_s4 && (pipe_trk_id_s4 == ID)),
+          .alloc_requester(pipe_trk_requester_s4),
+          .alloc_txn(pipe_trk_txn_s4),
+          .alloc_line(pipe_trk_addr_s4[ADDR_W-1:LINE_OFS_W]),
+          .alloc_mask(pipe_trk_mask_s4),
+          .alloc_set(pipe_trk_set_s4),
+          .alloc_way(pipe_trk_way_s4),
+          .alloc_pinned(pipe_trk_pinned_s4),
+          .alloc_owner_wait(pipe_trk_owner_wait_s4),
+          .alloc_owner(pipe_trk_owner_s4),
+          .alloc_any_owner(pipe_trk_any_owner_s4),
+          .alloc_buf_valid(pipe_trk_buf_valid_s4),
+          .alloc_buf(pipe_trk_buf_s4),
+          .alloc_mem_read(pipe_trk_mem_read_s4),
+          .alloc_read_after(pipe_trk_read_after_s4),
+          .alloc_grant(pipe_trk_grant_s4),
+          .ack_load(ack_load_q && (ack_load_id_q == ID)),
+          .ack_load_count(ack_load_count),
+          .snoop_ack(rsp_in_snoop_ack && (rsp_in_xid == ID)),
+          .snoop_ack_src(rsp_in_src[AGENT_W-1:0]),
+          .snoop_ack_victim_sent(rsp_in_victim_sent),
+          .comp_ack(rsp_in_comp_ack && (rsp_in_xid == ID)),
+          .dat_notice(snp_trk_dat_valid && (dat_in_xid == ID)),
+          .dat_notice_opcode(dat_in_opc),
+          .dat_notice_src(dat_in_src),
+          .dat_notice_hdr_only(dat_in_hdr_only),
+          .vic(pipe_trk_vic_s4 && (pipe_trk_vic_id_s4 == ID)),
+          .vic_capture(pipe_trk_vic_capture_s4),
+          .vic_hdr(pipe_trk_vic_flit_s4[HDR_W-1:0]),
+          .vic_buf(pipe_trk_vic_buf_s4),
+          .vic_has_data(pipe_trk_vic_has_data_s4),
+          .rd_taken(rd_taken[g]),
+          .rd_done(mem_rd_home && (mem_rd_id == ID)),
+          .rd_poisoned(mem_trk_rd_poisoned),
+          .wr_taken(wr_taken[g]),
+          .wr_done(mem_wr_home && (mem_wr_id == ID)),
+          .dat_taken(dat_taken[g]),
+          .dat_sent(dat_sent[g]),
+          .rsp_taken(rsp_taken[g]),
+          .wake_taken(wake_taken[g]),
+          .reserve(rsv_take && (rsv_cand_id == ID)),
+          .reserve_agent(ing_trk_rsv_agent),
+          .reserve_txn(ing_trk_rsv_txn),
+          .rsv_release(pipe_trk_rsv_release_s4 && (pipe_trk_rsv_release_id_s4 == ID)),
+          .active(active[g]),
+          .line(line[g]),
+          .set(set[g]),
+          .way(way[g]),
+          .pinned(pinned[g]),
+          .requester(requester[g]),
+          .txn(txn[g]),
+          .mask(mask[g]),
+          .data_line(data_line[g]),
+          .buf_ok(buf_ok[g]),
+          .dat_req(dat_req[g]),
+          .dat_opcode(dat_opcode[g]),
+          .dat_state(dat_state[g]),
+          .dat_fast_ok(dat_fast_ok[g]),
+          .rsp_req(rsp_req[g]),
+          .rsp_opcode(rsp_opcode[g]),
+          .rd_req(rd_req[g]),
+          .wr_req(wr_req[g]),
+          .done(done[g]),
+          .free_valid(free_valid[g]),
+          .free_line(free_line[g]),
+          .dat_wait_done(dat_wait_done[g]),
+          .wake_req(wake_req[g]),
+          .wake_hdr(wake_hdr[g]),
+          .wake_buf(wake_buf[g]),
+          .wake_has_data(wake_has_data[g]),
+          .rsv(rsv[g]),
+          .rsv_agent(rsv_agent[g]),
+          .rsv_txn(rsv_txn[g]),
+          .timeout_hit(timeout_hit[g]),
+          .rsv_expired(rsv_expired[g]),
+          .poison_sent(poison_sent[g]),
+          .ack_unexpected(ack_unexpected[g]),
+          .comp_owed(comp_owed[g]),
+          .acks(acks[g])
+      );
+
+      assign trk_pipe_line[g*LINE_ADDR_W+:LINE_ADDR_W] = line[g];
+      assign trk_pipe_set[g*SF_SET_W_MAX+:SF_SET_W_MAX] = set[g];
+      assign trk_pipe_way[g*WAY_W+:WAY_W] = way[g];
+    end
+  endgenerate
+
+  assign trk_pipe_active = active;
+  assign trk_pipe_pinned = pinned;
+  assign trk_pipe_done = done;
+
+  // ---------------------------------------------------------------------
+  // Lookups: data buffer line for DAT in, reservation for a resend
+
+  assign trk_snp_buf = data_line[snp_trk_xid];
+  assign trk_snp_buf_ok = buf_ok[snp_trk_xid];
+  assign trk_snp_mask = mask[snp_trk_xid];
+
+  assign trk_pipe_rsv_valid = rsv[pipe_trk_rsv_id];
+  assign trk_pipe_rsv_agent = rsv_agent[pipe_trk_rsv_id];
+  assign trk_pipe_rsv_txn = rsv_txn[pipe_trk_rsv_id];
+
+  // ---------------------------------------------------------------------
+  // Credits and reservations
+
+  wire [TRACKERS-1:0] alloc_vec;
+  wire [TRACKERS-1:0] reserve_vec;
+  generate
+    for (g = 0; g < TRACKERS; g = g + 1) begin : g_free
+      localparam [TRK_W-1:0] ID = g;
+      assign alloc_vec[g]   = pipe_trk_alloc_s4 && (pipe_trk_id_s4 == ID);
+      assign reserve_vec[g] = rsv_take && (rsv_cand_id == ID);
+    end
+  endgenerate
+
+  wire [TRACKERS-1:0] free_now = ~active & ~wake_req & ~rsv;
+  wire [TRACKERS-1:0] free_cand = free_now & ~alloc_vec & ~reserve_vec;
+
+  reg [COUNT_W-1:0] free_cand_count;
+  reg [TRK_W-1:0] free_low;
+  reg [TRK_W-1:0] free_high;
+  always @(*) begin
+    free_cand_count = {COUNT_W{1'b0}};
+    free_low = {TRK_W{1'b0}};
+    free_high = {TRK_W{1'b0}};
+    for (i = 0; i < TRACKERS; i = i + 1) begin
+      free_cand_count = free_cand_count + {{(COUNT_W - 1) {1'b0}}, free_cand[i]};
+      if (free_cand[TRACKERS-1-i]) begin
+        free_low = TRACKERS[TRK_W-1:0] - 1'b1 - i[TRK_W-1:0];
+      end
+      if (free_cand[i]) begin
+        free_high = i[TRK_W-1:0];
+      end
+    end
+  end
+
+  // New requests take the lowest free tracker and reservations the highest,
+  // so both can be handed out in one cycle
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trk_pipe_free_count <= {COUNT_W{1'b0}};
+      trk_pipe_next_free_valid <= 1'b0;
+      trk_pipe_next_free_id <= {TRK_W{1'b0}};
+      rsv_cand_valid <= 1'b0;
+      rsv_cand_id <= {TRK_W{1'b0}};
+    end else begin
+      trk_pipe_free_count <= free_cand_count;
+      trk_pipe_next_free_valid <= |free_cand;
+      trk_pipe_next_free_id <= free_low;
+      rsv_cand_valid <= (|free_cand) && (free_low != free_high);
+      rsv_cand_id <= free_high;
+    end
+  end
+
+  assign trk_ing_rsv_ready = rsv_cand_valid;
+  assign trk_ing_rsv_trk   = rsv_cand_id;
+
+  // ---------------------------------------------------------------------
+  // DAT grants to egress
+
+  wire dat_any;
+  wire [TRACKERS-1:0] dat_arb_grant;
+  wire [TRK_W-1:0] dat_arb_id;
+
+  // A read that completes while no grant is waiting goes to egress in the
+  // same cycle, because a pending bit and a pick would cost a cycle
+  wire dat_fast = !dat_any && mem_rd_home && dat_fast_ok[mem_rd_id];
+  wire [TRK_W-1:0] dat_sel_id = dat_fast ? mem_rd_id : dat_arb_id;
+
+  sch_trk_arb u_dat_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req(dat_req),
+      .advance(egr_trk_dat_ready && !dat_fast),
+      .grant(dat_arb_grant),
+      .grant_id(dat_arb_id),
+      .any(dat_any)
+  );
+
+  wire [DAT_OPC_W-1:0] dat_sel_opc = dat_opcode[dat_sel_id];
+  wire dat_sel_xid_used = (dat_sel_opc != DAT_IO_RD_DATA);
+
+  reg [DAT_W-1:0] dat_hdr;
+  always @(*) begin
+    dat_hdr = {DAT_W{1'b0}};
+    dat_hdr[DAT_OPC_LSB+:DAT_OPC_W] = dat_sel_opc;
+    dat_hdr[DAT_SRC_LSB+:NODE_W] = own_node;
+    dat_hdr[DAT_TGT_LSB+:NODE_W] = requester[dat_sel_id];
+    dat_hdr[DAT_TXN_LSB+:TXN_W] = txn[dat_sel_id];
+    dat_hdr[DAT_XID_LSB+:XID_W] = dat_sel_xid_used ? {1'b0, dat_sel_id} : {XID_W{1'b0}};
+    dat_hdr[DAT_ADDR_LSB+:ADDR_W] = {line[dat_sel_id], {LINE_OFS_W{1'b0}}};
+    dat_hdr[DAT_STATE_LSB+:DAT_STATE_W] = dat_state[dat_sel_id];
+  end
+
+  assign trk_egr_dat_valid = dat_any || dat_fast;
+  assign trk_egr_dat_hdr = dat_hdr;
+  assign trk_egr_dat_buf = data_line[dat_sel_id];
+  assign trk_egr_dat_hdr_only = 1'b0;
+
+  generate
+    for (g = 0; g < TRACKERS; g = g + 1) begin : g_dat_taken
+      localparam [TRK_W-1:0] ID = g;
+      assign dat_taken[g] = egr_trk_dat_ready && (dat_fast ? (mem_rd_id == ID) : dat_arb_grant[g]);
+    end
+  endgenerate
+
+  // Egress reports lines sent in the order it accepted them
+  wire [TRK_W-1:0] sent_id;
+  /* verilator lint_off PINCONNECTEMPTY */
+  sch_fifo #(
+      .WIDTH(TRK_W),
+      .DEPTH(SENT_DEPTH)
+  ) u_sent (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push(egr_trk_dat_ready),
+      .push_data(dat_sel_id),
+      .pop(egr_trk_dat_sent),
+      .pop_data(sent_id),
+      .empty(),
+      .full(),
+      .count()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  generate
+    for (g = 0; g < TRACKERS; g = g + 1) begin : g_dat_sent
+      localparam [TRK_W-1:0] ID = g;
+      assign dat_sent[g] = egr_trk_dat_sent && (sent_id == ID);
+    end
+  endgenerate
+
+  // ---------------------------------------------------------------------
+  // RSP messages to egress
+
+  wire rsp_any;
+  wire [TRACKERS-1:0] rsp_arb_grant;
+  wire [TRK_W-1:0] rsp_sel_id;
+
+  sch_trk_arb u_rsp_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req(rsp_req),
+      .advance(egr_trk_rsp_ready),
+      .grant(rsp_arb_grant),
+      .grant_id(rsp_sel_id),
+      .any(rsp_any)
+  );
+
+  wire [RSP_OPC_W-1:0] rsp_sel_opc = rsp_opcode[rsp_sel_id];
+
+  reg [RSP_W-1:0] rsp_flit;
+  always @(*) begin
+    rsp_flit = {RSP_W{1'b0}};
+    rsp_flit[RSP_OPC_LSB+:RSP_OPC_W] = rsp_sel_opc;
+    rsp_flit[RSP_SRC_LSB+:NODE_W] = own_node;
+    rsp_flit[RSP_TGT_LSB+:NODE_W] = requester[rsp_sel_id];
+    rsp_flit[RSP_TXN_LSB+:TXN_W] = txn[rsp_sel_id];
+    rsp_flit[RSP_XID_LSB+:XID_W] = (rsp_sel_opc != RSP_WR_DONE) ? {1'b0, rsp_sel_id} :
+        {XID_W{1'b0}};
+    rsp_flit[RSP_ADDR_LSB+:ADDR_W] = {line[rsp_sel_id], {LINE_OFS_W{1'b0}}};
+  end
+
+  assign trk_egr_rsp_valid = rsp_any;
+  assign trk_egr_rsp_flit = rsp_flit;
+  assign rsp_taken = egr_trk_rsp_ready ? rsp_arb_grant : {TRACKERS{1'b0}};
+
+  // ---------------------------------------------------------------------
+  // Memory reads on port Q
+
+  wire rd_any;
+  wire [TRACKERS-1:0] rd_arb_grant;
+  wire [TRK_W-1:0] rd_sel_id;
+
+  sch_trk_arb u_rd_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req(rd_req),
+      .advance(mem_trk_rd_ready),
+      .grant(rd_arb_grant),
+      .grant_id(rd_sel_id),
+      .any(rd_any)
+  );
+
+  assign trk_mem_rd_valid = rd_any;
+  assign trk_mem_rd_line_addr = line[rd_sel_id];
+  assign trk_mem_rd_mirror = 1'b0;
+  assign trk_mem_rd_buf = data_line[rd_sel_id];
+  assign trk_mem_rd_tag = {{(MEM_TAG_W - TRK_W) {1'b0}}, rd_sel_id};
+  assign trk_mem_rd_class = MEM_CLASS_HOME;
+  assign rd_taken = mem_trk_rd_ready ? rd_arb_grant : {TRACKERS{1'b0}};
+
+  // ---------------------------------------------------------------------
+  // Memory writes: trackers, eviction entries and idle-line victims
+
+  wire vwr_empty;
+  wire [VWR_W-1:0] vwr_head;
+  wire vwr_pop;
+  /* verilator lint_off PINCONNECTEMPTY */
+  sch_fifo #(
+      .WIDTH(VWR_W),
+      .DEPTH(DBUF_LINES)
+  ) u_vwr (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push(pipe_trk_vwr_s4),
+      .push_data({pipe_trk_vwr_line_addr_s4, pipe_trk_vwr_buf_s4}),
+      .pop(vwr_pop),
+      .pop_data(vwr_head),
+      .empty(vwr_empty),
+      .full(),
+      .count()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  wire wr_trk_any;
+  wire [TRACKERS-1:0] wr_arb_grant;
+  wire [TRK_W-1:0] wr_trk_id;
+  wire [WR_CLIENTS-1:0] wr_client_req = {!vwr_empty, evict_trk_wr_valid, wr_trk_any};
+  wire [WR_CLIENTS-1:0] wr_client_grant;
+  wire wr_send = mem_trk_wr_ready && (|wr_client_req);
+
+  sch_rr_arb #(
+      .N(WR_CLIENTS)
+  ) u_wr_client_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req(wr_client_req),
+      .advance(wr_send),
+      .grant(wr_client_grant)
+  );
+
+  sch_trk_arb u_wr_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req(wr_req),
+      .advance(mem_trk_wr_ready && wr_client_grant[WR_TRK]),
+      .grant(wr_arb_grant),
+      .grant_id(wr_trk_id),
+      .any(wr_trk_any)
+  );
+
+  assign trk_mem_wr_valid = |wr_client_req;
+  assign trk_mem_wr_line_addr = wr_client_grant[WR_TRK] ? line[wr_trk_id] :
+      (wr_client_grant[WR_EVICT] ? evict_trk_wr_line_addr : vwr_head[DBUF_W+:LINE_ADDR_W]);
+  assign trk_mem_wr_buf = wr_client_grant[WR_TRK] ? data_line[wr_trk_id] :
+      (wr_client_grant[WR_EVICT] ? evict_trk_wr_buf : vwr_head[DBUF_W-1:0]);
+  assign trk_mem_wr_tag = wr_client_grant[WR_TRK] ? {{(MEM_TAG_W - TRK_W) {1'b0}}, wr_trk_id} :
+      (wr_client_grant[WR_EVICT] ? (EVICT_XID_BASE[MEM_TAG_W-1:0] +
+      {{(MEM_TAG_W - EVICT_W) {1'b0}}, evict_trk_wr_id}) : VWR_TAG);
+  assign trk_mem_wr_mirror = 1'b0;
+  assign trk_mem_wr_class = MEM_CLASS_HOME;
+  assign trk_mem_wr_strb = {MASK_W{1'b1}};
+  assign trk_mem_wr_poison = 1'b0;
+  assign trk_mem_wr_free = !wr_client_grant[WR_TRK];
+
+  assign wr_taken = (mem_trk_wr_ready && wr_client_grant[WR_TRK]) ? wr_arb_grant : {TRACKERS{1'b0}};
+  assign trk_evict_wr_ready = mem_trk_wr_ready && wr_client_grant[WR_EVICT];
+  assign vwr_pop = mem_trk_wr_ready && wr_client_grant[WR_VWR];
+
+  // ---------------------------------------------------------------------
+  // Parked victims handed back to the pipe
+
+  wire wake_any;
+  wire [TRACKERS-1:0] wake_arb_grant;
+  wire [TRK_W-1:0] wake_sel_id;
+
+  sch_trk_arb u_wake_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req(wake_req),
+      .advance(pipe_trk_vic_wake_ready),
+      .grant(wake_arb_grant),
+      .grant_id(wake_sel_id),
+      .any(wake_any)
+  );
+
+  assign trk_pipe_vic_wake_valid = wake_any;
+  assign trk_pipe_vic_wake_flit = {{(DAT_W - HDR_W) {1'b0}}, wake_hdr[wake_sel_id]};
+  assign trk_pipe_vic_wake_buf = wake_buf[wake_sel_id];
+  assign trk_pipe_vic_wake_has_data = wake_has_data[wake_sel_id];
+  assign wake_taken = pipe_trk_vic_wake_ready ? wake_arb_grant : {TRACKERS{1'b0}};
+
+  // ---------------------------------------------------------------------
+  // Data buffer releases
+
+  reg [DBUF_LINES-1:0] free_lines;
+  reg [DBUF_LINES-1:0] wait_lines;
+  always @(*) begin
+    free_lines = evict_dbuf_free;
+    wait_lines = evict_dbuf_dat_wait_done;
+    for (i = 0; i < TRACKERS; i = i + 1) begin
+      free_lines = free_lines | ({{(DBUF_LINES - 1) {1'b0}}, free_valid[i]} << free_line[i]);
+      wait_lines = wait_lines | ({{(DBUF_LINES - 1) {1'b0}}, dat_wait_done[i]} << data_line[i]);
+    end
+  end
+
+  assign trk_dbuf_free = free_lines;
+  assign trk_dbuf_dat_wait_done = wait_lines;
+
+  // ---------------------------------------------------------------------
+  // Open count and error events
+
+  reg [OPEN_TRK_W-1:0] open_count;
+  always @(*) begin
+    open_count = {OPEN_TRK_W{1'b0}};
+    for (i = 0; i < TRACKERS; i = i + 1) begin
+      open_count = open_count + {{(OPEN_TRK_W - 1) {1'b0}}, active[i]};
+    end
+  end
+
+  // An RSP that names no waiting tracker
+  wire comp_ack_bad = rsp_in_comp_ack && !(active[rsp_in_xid] && comp_owed[rsp_in_xid]);
+  wire snoop_ack_bad = rsp_in_snoop_ack && (!active[rsp_in_xid] || ack_unexpected[rsp_in_xid]);
+  wire rsp_bad = comp_ack_bad || snoop_ack_bad;
+
+  // Events wait in per-tracker pending bits and leave one per cycle
+  reg [TRACKERS-1:0] timeout_pend;
+  reg [TRACKERS-1:0] rsv_pend;
+  reg [TRACKERS-1:0] poison_pend;
+  reg [AGENT_W-1:0] rsv_pend_agent[0:TRACKERS-1];
+  reg rsp_bad_pend;
+  reg [ERR_EVENT_W-1:0] rsp_bad_event;
+
+  reg pick_valid;
+  reg [ERR_CODE_W-1:0] pick_code;
+  reg [TRK_W-1:0] pick_id;
+  always @(*) begin
+    pick_valid = 1'b0;
+    pick_code = ERR_TRK_TIMEOUT;
+    pick_id = {TRK_W{1'b0}};
+    for (i = TRACKERS - 1; i >= 0; i = i - 1) begin
+      if (timeout_pend[i]) begin
+        pick_valid = 1'b1;
+        pick_code = ERR_TRK_TIMEOUT;
+        pick_id = i[TRK_W-1:0];
+      end
+    end
+    for (i = TRACKERS - 1; i >= 0; i = i - 1) begin
+      if (rsv_pend[i]) begin
+        pick_valid = 1'b1;
+        pick_code = ERR_RSV_TIMEOUT;
+        pick_id = i[TRK_W-1:0];
+      end
+    end
+    for (i = TRACKERS - 1; i >= 0; i = i - 1) begin
+      if (poison_pend[i]) begin
+        pick_valid = 1'b1;
+        pick_code = ERR_POISON_FORWARDED;
+        pick_id = i[TRK_W-1:0];
+      end
+    end
+  end
+
+  wire pick_rsv = (pick_code == ERR_RSV_TIMEOUT);
+  wire [ADDR_W-1:0] pick_addr = pick_rsv ? {ADDR_W{1'b0}} : {line[pick_id], {LINE_OFS_W{1'b0}}};
+  wire [NODE_W-1:0] pick_node = pick_rsv ? {1'b0, rsv_pend_agent[pick_id]} : requester[pick_id];
+  wire [ERR_EVENT_W-1:0] pick_event = {
+    pick_code, pick_addr, pick_node, {(ERR_ID_W - TRK_W) {1'b0}}, pick_id
+  };
+  wire pick_take = pick_valid && !rsp_bad_pend;
+
+  reg [TRACKERS-1:0] pick_clear;
+  always @(*) begin
+    pick_clear = {TRACKERS{1'b0}};
+    pick_clear[pick_id] = pick_take;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trk_ras_open_trackers <= {OPEN_TRK_W{1'b0}};
+      trk_ras_err_valid <= 1'b0;
+      timeout_pend <= {TRACKERS{1'b0}};
+      rsv_pend <= {TRACKERS{1'b0}};
+      poison_pend <= {TRACKERS{1'b0}};
+      rsp_bad_pend <= 1'b0;
+    end else begin
+      trk_ras_open_trackers <= open_count;
+      trk_ras_err_valid <= rsp_bad_pend || pick_valid;
+      timeout_pend <= (timeout_pend & ~(pick_code == ERR_TRK_TIMEOUT ? pick_clear :
+          {TRACKERS{1'b0}})) | timeout_hit;
+      rsv_pend <= (rsv_pend & ~(pick_rsv ? pick_clear : {TRACKERS{1'b0}})) | rsv_expired;
+      poison_pend <= (poison_pend & ~(pick_code == ERR_POISON_FORWARDED ? pick_clear :
+          {TRACKERS{1'b0}})) | poison_sent;
+      rsp_bad_pend <= rsp_bad;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rsp_bad) begin
+      rsp_bad_event <= {
+        ERR_RSP_UNEXPECTED, rsp_in_addr, rsp_in_src, {(ERR_ID_W - TRK_W) {1'b0}}, rsp_in_xid
+      };
+    end
+    trk_ras_err_event <= rsp_bad_pend ? rsp_bad_event : pick_event;
+    for (i = 0; i < TRACKERS; i = i + 1) begin
+      if (rsv_expired[i]) begin
+        rsv_pend_agent[i] <= rsv_agent[i];
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,488 @@
+// One home tracker. It holds a request from its S4 allocation until the grant
+// has left and, for cacheable grants, its CompAck is in. Snoop answers count the
+// ack counter down, owner data lands in the tracker's data buffer line, and a
+// memory read waits until no dirty owner data can come. Between transactions
+// the same flops hold a reservation for a retried request.
+
+module sch_trk_entry (
+    clk,
+    rst_n,
+    progress_timeout,
+    rsv_timeout,
+    alloc,
+    alloc_requester,
+    alloc_txn,
+    alloc_line,
+    alloc_mask,
+    alloc_set,
+    alloc_way,
+    alloc_pinned,
+    alloc_owner_wait,
+    alloc_owner,
+    alloc_any_owner,
+    alloc_buf_valid,
+    alloc_buf,
+    alloc_mem_read,
+    alloc_read_after,
+    alloc_grant,
+    ack_load,
+    ack_load_count,
+    snoop_ack,
+    snoop_ack_src,
+    snoop_ack_victim_sent,
+    comp_ack,
+    dat_notice,
+    dat_notice_opcode,
+    dat_notice_src,
+    dat_notice_hdr_only,
+    vic,
+    vic_capture,
+    vic_hdr,
+    vic_buf,
+    vic_has_data,
+    rd_taken,
+    rd_done,
+    rd_poisoned,
+    wr_taken,
+    wr_done,
+    dat_taken,
+    dat_sent,
+    rsp_taken,
+    wake_taken,
+    reserve,
+    reserve_agent,
+    reserve_txn,
+    rsv_release,
+    active,
+    line,
+    set,
+    way,
+    pinned,
+    requester,
+    txn,
+    mask,
+    data_line,
+    buf_ok,
+    dat_req,
+    dat_opcode,
+    dat_state,
+    dat_fast_ok,
+    rsp_req,
+    rsp_opcode,
+    rd_req,
+    wr_req,
+    done,
+    free_valid,
+    free_line,
+    dat_wait_done,
+    wake_req,
+    wake_hdr,
+    wake_buf,
+    wake_has_data,
+    rsv,
+    rsv_agent,
+    rsv_txn,
+    timeout_hit,
+    rsv_expired,
+    poison_sent,
+    ack_unexpected,
+    comp_owed,
+    acks
+);
+  `include "sch_params.vh"
+  `include "sch_msg.vh"
+
+  localparam GRANT_W = 3;
+  localparam [GRANT_W-1:0] GRANT_NONE = 3'd0;
+  localparam [GRANT_W-1:0] GRANT_DATA_ACK = 3'd1;
+  localparam [GRANT_W-1:0] GRANT_OWN_ACK = 3'd2;
+  localparam [GRANT_W-1:0] GRANT_UPGRADE_ACK = 3'd3;
+  localparam [GRANT_W-1:0] GRANT_IO_READ = 3'd4;
+  localparam [GRANT_W-1:0] GRANT_IO_WRITE = 3'd5;
+  localparam ACK_W = AGENT_W + 1;
+  localparam HDR_W = DAT_DATA_LSB;
+
+  input clk;
+  input rst_n;
+  input [TIMER_W-1:0] progress_timeout;
+  input [TIMER_W-1:0] rsv_timeout;
+  input alloc;
+  input [NODE_W-1:0] alloc_requester;
+  input [TXN_W-1:0] alloc_txn;
+  input [LINE_ADDR_W-1:0] alloc_line;
+  input [MASK_W-1:0] alloc_mask;
+  input [SF_SET_W_MAX-1:0] alloc_set;
+  input [WAY_W-1:0] alloc_way;
+  input alloc_pinned;
+  input alloc_owner_wait;
+  input [AGENT_W-1:0] alloc_owner;
+  input alloc_any_owner;
+  input alloc_buf_valid;
+  input [DBUF_W-1:0] alloc_buf;
+  input alloc_mem_read;
+  input alloc_read_after;
+  input [GRANT_W-1:0] alloc_grant;
+  input ack_load;
+  input [ACK_W-1:0] ack_load_count;
+  input snoop_ack;
+  input [AGENT_W-1:0] snoop_ack_src;
+  input snoop_ack_victim_sent;
+  input comp_ack;
+  input dat_notice;
+  input [DAT_OPC_W-1:0] dat_notice_opcode;
+  input [AGENT_W-1:0] dat_notice_src;
+  input dat_notice_hdr_only;
+  input vic;
+  input vic_capture;
+  input [HDR_W-1:0] vic_hdr;
+  input [DBUF_W-1:0] vic_buf;
+  input vic_has_data;
+  input rd_taken;
+  input rd_done;
+  input rd_poisoned;
+  input wr_taken;
+  input wr_done;
+  input dat_taken;
+  input dat_sent;
+  input rsp_taken;
+  input wake_taken;
+  input reserve;
+  input [AGENT_W-1:0] reserve_agent;
+  input [TXN_W-1:0] reserve_txn;
+  input rsv_release;
+  output reg active;
+  output reg [LINE_ADDR_W-1:0] line;
+  output reg [SF_SET_W_MAX-1:0] set;
+  output reg [WAY_W-1:0] way;
+  output reg pinned;
+  output reg [NODE_W-1:0] requester;
+  output reg [TXN_W-1:0] txn;
+  output reg [MASK_W-1:0] mask;
+  output reg [DBUF_W-1:0] data_line;
+  output buf_ok;
+  output reg dat_req;
+  output [DAT_OPC_W-1:0] dat_opcode;
+  output [DAT_STATE_W-1:0] dat_state;
+  output dat_fast_ok;
+  output reg rsp_req;
+  output reg [RSP_OPC_W-1:0] rsp_opcode;
+  output rd_req;
+  output reg wr_req;
+  output reg done;
+  output reg free_valid;
+  output reg [DBUF_W-1:0] free_line;
+  output reg dat_wait_done;
+  output reg wake_req;
+  output reg [HDR_W-1:0] wake_hdr;
+  output reg [DBUF_W-1:0] wake_buf;
+  output reg wake_has_data;
+  output reg rsv;
+  output reg [AGENT_W-1:0] rsv_agent;
+  output reg [TXN_W-1:0] rsv_txn;
+  output reg timeout_hit;
+  output reg rsv_expired;
+  output reg poison_sent;
+  output ack_unexpected;
+  output reg comp_owed;
+  output reg [ACK_W-1:0] acks;
+
+  reg [GRANT_W-1:0] grant;
+  reg acks_loaded;
+  reg owner_pend;
+  reg [AGENT_W-1:0] owner;
+  reg any_owner;
+  reg owner_dirty;
+  reg io_wait;
+  reg buf_valid;
+  reg rd_need;
+  reg rd_pend;
+  reg rd_poison;
+  reg wr_pend;
+  reg launched;
+  reg dat_done;
+  reg rsp_done;
+  reg comp_in;
+  reg wait_released;
+  reg timed_out;
+  reg parked;
+  reg [TIMER_W-1:0] timer;
+
+  // Snoop answers
+  wire owner_wb = dat_notice && ((dat_notice_opcode == DAT_INV_WB) ||
+      (dat_notice_opcode == DAT_DGD_WB));
+  wire io_data_in = dat_notice && (dat_notice_opcode == DAT_IO_WR_DATA);
+  wire answer_in = snoop_ack || owner_wb;
+  assign ack_unexpected = active && answer_in && acks_loaded && (acks == {ACK_W{1'b0}});
+  wire from_owner_wb = owner_wb && (any_owner || (dat_notice_src == owner));
+  wire owner_clear_ack = snoop_ack && !snoop_ack_victim_sent && !any_owner &&
+      (snoop_ack_src == owner);
+  wire capture = vic && vic_capture;
+  wire park = vic && !vic_capture;
+
+  // Waiting
+  wire acks_clear = acks_loaded && (acks == {ACK_W{1'b0}});
+  wire resolved = active && acks_clear && !owner_pend && !io_wait;
+  wire read_wanted = rd_need && !owner_dirty;
+  assign rd_req = resolved && read_wanted;
+  wire data_ready = resolved && !read_wanted && (!rd_pend || rd_done);
+
+  wire is_dat_grant = (grant == GRANT_DATA_ACK) || (grant == GRANT_OWN_ACK) ||
+      (grant == GRANT_IO_READ);
+  wire launch = data_ready && !launched;
+  wire poison_now = rd_poison || (rd_done && rd_poisoned);
+
+  assign dat_fast_ok = active && rd_pend && acks_clear && !owner_pend && !io_wait && !launched &&
+      is_dat_grant;
+  assign buf_ok = active && buf_valid && (!acks_clear || owner_pend || io_wait);
+
+  assign dat_opcode = (grant == GRANT_DATA_ACK) ? DAT_DATA_ACK :
+      ((grant == GRANT_OWN_ACK) ? DAT_OWN_ACK : DAT_IO_RD_DATA);
+  assign dat_state = (grant == GRANT_DATA_ACK) ? GRANT_S : ((grant == GRANT_OWN_ACK) ?
+      (owner_dirty ? GRANT_M : GRANT_E) : GRANT_I);
+
+  // Completion
+  wire no_write = !wr_req && !wr_pend;
+  wire finished = launched && (((grant == GRANT_DATA_ACK) || (grant == GRANT_OWN_ACK)) ?
+      (dat_done && comp_in && no_write) : ((grant == GRANT_UPGRADE_ACK) ? (rsp_done && comp_in) :
+      ((grant == GRANT_IO_READ) ? (dat_done && no_write) : rsp_done)));
+  wire complete = active && finished;
+
+  wire [ACK_W-1:0] ack_base = ack_load ? ack_load_count : acks;
+  wire ack_dec = answer_in && !ack_unexpected && (acks_loaded || ack_load);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active <= 1'b0;
+      grant <= GRANT_NONE;
+      acks <= {ACK_W{1'b0}};
+      acks_loaded <= 1'b0;
+      owner_pend <= 1'b0;
+      any_owner <= 1'b0;
+      owner_dirty <= 1'b0;
+      io_wait <= 1'b0;
+      buf_valid <= 1'b0;
+      rd_need <= 1'b0;
+      rd_pend <= 1'b0;
+      rd_poison <= 1'b0;
+      wr_req <= 1'b0;
+      wr_pend <= 1'b0;
+      launched <= 1'b0;
+      dat_req <= 1'b0;
+      dat_done <= 1'b0;
+      rsp_req <= 1'b0;
+      rsp_done <= 1'b0;
+      comp_owed <= 1'b0;
+      comp_in <= 1'b0;
+      wait_released <= 1'b0;
+      timed_out <= 1'b0;
+      timer <= {TIMER_W{1'b0}};
+      done <= 1'b0;
+      free_valid <= 1'b0;
+      dat_wait_done <= 1'b0;
+      wake_req <= 1'b0;
+      parked <= 1'b0;
+      rsv <= 1'b0;
+      rsp_opcode <= RSP_WR_PULL;
+      timeout_hit <= 1'b0;
+      rsv_expired <= 1'b0;
+      poison_sent <= 1'b0;
+      pinned <= 1'b0;
+    end else begin
+      done <= complete;
+      free_valid <= 1'b0;
+      dat_wait_done <= 1'b0;
+      timeout_hit <= 1'b0;
+      rsv_expired <= 1'b0;
+      poison_sent <= 1'b0;
+
+      if (alloc) begin
+        active <= 1'b1;
+        grant <= alloc_grant;
+        pinned <= alloc_pinned;
+        acks_loaded <= 1'b0;
+        owner_pend <= alloc_owner_wait;
+        any_owner <= alloc_any_owner;
+        owner_dirty <= 1'b0;
+        io_wait <= (alloc_grant == GRANT_IO_WRITE);
+        buf_valid <= alloc_buf_valid;
+        rd_need <= alloc_read_after || ((alloc_grant == GRANT_IO_WRITE) && !alloc_mem_read);
+        rd_pend <= alloc_mem_read;
+        rd_poison <= 1'b0;
+        wr_req <= 1'b0;
+        wr_pend <= 1'b0;
+        launched <= 1'b0;
+        dat_req <= 1'b0;
+        dat_done <= 1'b0;
+        rsp_req <= (alloc_grant == GRANT_IO_WRITE);
+        rsp_opcode <= RSP_WR_PULL;
+        parked <= 1'b0;
+        rsp_done <= 1'b0;
+        comp_owed <= (alloc_grant == GRANT_DATA_ACK) || (alloc_grant == GRANT_OWN_ACK) ||
+            (alloc_grant == GRANT_UPGRADE_ACK);
+        comp_in <= 1'b0;
+        wait_released <= 1'b0;
+        timed_out <= 1'b0;
+        timer <= {TIMER_W{1'b0}};
+        rsv <= 1'b0;
+      end else if (active) begin
+        // Ack counter
+        if (ack_load) begin
+          acks_loaded <= 1'b1;
+        end
+        acks <= ack_base - {{(ACK_W - 1) {1'b0}}, ack_dec};
+
+        // Owner data
+        if (from_owner_wb || owner_clear_ack) begin
+          owner_pend <= 1'b0;
+        end
+        if (from_owner_wb && !dat_notice_hdr_only) begin
+          owner_dirty <= 1'b1;
+        end
+        if (capture) begin
+          owner_pend <= 1'b0;
+          if (vic_has_data) begin
+            owner_dirty <= 1'b1;
+            buf_valid   <= 1'b1;
+            free_valid  <= buf_valid;
+          end
+        end
+        if (io_data_in) begin
+          io_wait <= 1'b0;
+        end
+
+        if (park) begin
+          parked <= 1'b1;
+        end
+
+        // Memory read
+        if (rd_taken) begin
+          rd_need <= 1'b0;
+          rd_pend <= 1'b1;
+        end
+        if (resolved && rd_need && owner_dirty) begin
+          rd_need <= 1'b0;
+        end
+        if (rd_done) begin
+          rd_pend   <= 1'b0;
+          rd_poison <= rd_poison || rd_poisoned;
+        end
+
+        // DAT in no longer awaited
+        if (resolved && !wait_released) begin
+          wait_released <= 1'b1;
+          dat_wait_done <= buf_valid;
+        end
+
+        // Grant
+        if (launch) begin
+          launched <= 1'b1;
+          if (is_dat_grant) begin
+            dat_req <= !dat_taken;
+            wr_req  <= owner_dirty && (grant != GRANT_OWN_ACK);
+          end else if (grant == GRANT_UPGRADE_ACK) begin
+            rsp_req <= 1'b1;
+            rsp_opcode <= RSP_UPGRADE_ACK;
+          end else begin
+            wr_req <= 1'b1;
+          end
+        end
+        if (dat_taken) begin
+          dat_req <= 1'b0;
+          poison_sent <= poison_now;
+        end
+        if (dat_sent) begin
+          dat_done <= 1'b1;
+        end
+        if (rsp_taken) begin
+          rsp_req <= 1'b0;
+          if (rsp_opcode != RSP_WR_PULL) begin
+            rsp_done <= 1'b1;
+          end
+        end
+
+        // Memory write
+        if (wr_taken) begin
+          wr_req  <= 1'b0;
+          wr_pend <= 1'b1;
+        end
+        if (wr_done) begin
+          wr_pend <= 1'b0;
+          if (grant == GRANT_IO_WRITE) begin
+            rsp_req <= 1'b1;
+            rsp_opcode <= RSP_WR_DONE;
+          end
+        end
+
+        if (comp_ack) begin
+          comp_in <= 1'b1;
+        end
+
+        // Progress timer
+        if (timer != {TIMER_W{1'b1}}) begin
+          timer <= timer + 1'b1;
+        end
+        if (!timed_out && (timer >= progress_timeout)) begin
+          timed_out   <= 1'b1;
+          timeout_hit <= 1'b1;
+        end
+
+        if (complete) begin
+          active <= 1'b0;
+          pinned <= 1'b0;
+          free_valid <= buf_valid;
+          buf_valid <= 1'b0;
+          wake_req <= parked || park;
+        end
+      end else begin
+        if (wake_taken) begin
+          wake_req <= 1'b0;
+        end
+
+        // Reservation for a retried request
+        if (reserve) begin
+          rsv   <= 1'b1;
+          timer <= {TIMER_W{1'b0}};
+        end else if (rsv) begin
+          if (rsv_release) begin
+            rsv <= 1'b0;
+          end else if (timer >= rsv_timeout) begin
+            rsv <= 1'b0;
+            rsv_expired <= 1'b1;
+          end
+          timer <= timer + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Payload
+  always @(posedge clk) begin
+    if (alloc) begin
+      line <= alloc_line;
+      set <= alloc_set;
+      way <= alloc_way;
+      requester <= alloc_requester;
+      txn <= alloc_txn;
+      mask <= alloc_mask;
+      owner <= alloc_owner;
+    end
+    if (alloc) begin
+      data_line <= alloc_buf;
+    end else if (active && capture && vic_has_data) begin
+      data_line <= vic_buf;
+    end
+    if (active && (complete || (capture && vic_has_data))) begin
+      free_line <= data_line;
+    end
+    if (active && park) begin
+      wake_hdr <= vic_hdr;
+      wake_buf <= vic_buf;
+      wake_has_data <= vic_has_data;
+    end
+    if (reserve) begin
+      rsv_agent <= reserve_agent;
+      rsv_txn   <= reserve_txn;
+    end
+  end
+
+endmodule
