@@ -1,0 +1,182 @@
+// Park list: 32 parked request headers kept as one linked list per line, oldest first.
+// Only a list head waits on a holder (a tracker or an eviction entry). When that holder
+// completes, the head is woken and offered to S0, and its entry stays allocated until its
+// S4 outcome frees it or parks it again in place, so arrival order within a line never changes.
+
+module sch_pipe_park (
+    clk,
+    rst_n,
+    park_valid,
+    park_payload,
+    park_line,
+    park_has_prev,
+    park_prev,
+    park_hold,
+    park_holder,
+    park_index,
+    repark_valid,
+    repark_index,
+    repark_holder,
+    release_valid,
+    release_index,
+    release_next_hold,
+    release_next_holder,
+    done_xid,
+    pick_take,
+    pick_valid,
+    pick_index,
+    pick_payload,
+    entry_valid,
+    entry_tail,
+    entry_lines,
+    free_valid,
+    free_index,
+    entry_count
+);
+  `include "sch_params.vh"
+  parameter PAYLOAD_W = 64;
+
+  input clk;
+  input rst_n;
+  input park_valid;
+  input [PAYLOAD_W-1:0] park_payload;
+  input [LINE_ADDR_W-1:0] park_line;
+  input park_has_prev;
+  input [PARK_W-1:0] park_prev;
+  input park_hold;
+  input [XID_W-1:0] park_holder;
+  input [PARK_W-1:0] park_index;
+  input repark_valid;
+  input [PARK_W-1:0] repark_index;
+  input [XID_W-1:0] repark_holder;
+  input release_valid;
+  input [PARK_W-1:0] release_index;
+  input release_next_hold;
+  input [XID_W-1:0] release_next_holder;
+  input [XIDS-1:0] done_xid;
+  input pick_take;
+  output pick_valid;
+  output reg [PARK_W-1:0] pick_index;
+  output [PAYLOAD_W-1:0] pick_payload;
+  output [PARK_ENTRIES-1:0] entry_valid;
+  output [PARK_ENTRIES-1:0] entry_tail;
+  output [PARK_ENTRIES*LINE_ADDR_W-1:0] entry_lines;
+  output free_valid;
+  output reg [PARK_W-1:0] free_index;
+  output reg [PARK_W:0] entry_count;
+
+  reg [PARK_ENTRIES-1:0] valid_q;
+  reg [PARK_ENTRIES-1:0] tail_q;
+  reg [PARK_ENTRIES-1:0] has_prev_q;
+  reg [PARK_ENTRIES-1:0] hold_q;
+  reg [PARK_ENTRIES-1:0] in_pipe_q;
+  reg [PARK_W-1:0] prev_q[0:PARK_ENTRIES-1];
+  reg [XID_W-1:0] holder_q[0:PARK_ENTRIES-1];
+  reg [LINE_ADDR_W-1:0] line_q[0:PARK_ENTRIES-1];
+  reg [PAYLOAD_W-1:0] payload_q[0:PARK_ENTRIES-1];
+  reg [PARK_ENTRIES-1:0] woken;
+  integer entry;
+
+  // Heads with no holder are offered to S0, lowest index first
+  always @(*) begin
+    woken = valid_q & ~has_prev_q & ~hold_q & ~in_pipe_q;
+    pick_index = {PARK_W{1'b0}};
+    for (entry = PARK_ENTRIES - 1; entry >= 0; entry = entry - 1) begin
+      if (woken[entry]) begin
+        pick_index = entry[PARK_W-1:0];
+      end
+    end
+  end
+
+  assign pick_valid   = |woken;
+  assign pick_payload = payload_q[pick_index];
+
+  // Free entry and count
+  always @(*) begin
+    free_index  = {PARK_W{1'b0}};
+    entry_count = {(PARK_W + 1) {1'b0}};
+    for (entry = PARK_ENTRIES - 1; entry >= 0; entry = entry - 1) begin
+      if (!valid_q[entry]) begin
+        free_index = entry[PARK_W-1:0];
+      end
+      entry_count = entry_count + {{PARK_W{1'b0}}, valid_q[entry]};
+    end
+  end
+
+  assign free_valid  = !(&valid_q);
+  assign entry_valid = valid_q;
+  assign entry_tail  = tail_q;
+
+  genvar g;
+  generate
+    for (g = 0; g < PARK_ENTRIES; g = g + 1) begin : g_lines
+      assign entry_lines[g*LINE_ADDR_W+:LINE_ADDR_W] = line_q[g];
+    end
+  endgenerate
+
+  // Entry state
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q <= {PARK_ENTRIES{1'b0}};
+      tail_q <= {PARK_ENTRIES{1'b0}};
+      has_prev_q <= {PARK_ENTRIES{1'b0}};
+      hold_q <= {PARK_ENTRIES{1'b0}};
+      in_pipe_q <= {PARK_ENTRIES{1'b0}};
+      for (entry = 0; entry < PARK_ENTRIES; entry = entry + 1) begin
+        prev_q[entry]   <= {PARK_W{1'b0}};
+        holder_q[entry] <= {XID_W{1'b0}};
+      end
+    end else begin
+      for (entry = 0; entry < PARK_ENTRIES; entry = entry + 1) begin
+        // completions clear the wait, whoever the entry waits on
+        if (hold_q[entry] && done_xid[holder_q[entry]]) begin
+          hold_q[entry] <= 1'b0;
+        end
+
+        if (pick_take && pick_index == entry[PARK_W-1:0]) begin
+          in_pipe_q[entry] <= 1'b1;
+        end
+
+        // the successor of a released head becomes the head
+        if (release_valid && release_index == entry[PARK_W-1:0]) begin
+          valid_q[entry] <= 1'b0;
+          tail_q[entry] <= 1'b0;
+          hold_q[entry] <= 1'b0;
+          in_pipe_q[entry] <= 1'b0;
+        end else if (release_valid && valid_q[entry] && has_prev_q[entry] &&
+                     prev_q[entry] == release_index) begin
+          has_prev_q[entry] <= 1'b0;
+          hold_q[entry] <= release_next_hold;
+          holder_q[entry] <= release_next_holder;
+        end
+
+        if (repark_valid && repark_index == entry[PARK_W-1:0]) begin
+          in_pipe_q[entry] <= 1'b0;
+          hold_q[entry] <= 1'b1;
+          holder_q[entry] <= repark_holder;
+        end
+
+        if (park_valid && park_index == entry[PARK_W-1:0]) begin
+          valid_q[entry] <= 1'b1;
+          tail_q[entry] <= 1'b1;
+          has_prev_q[entry] <= park_has_prev;
+          prev_q[entry] <= park_prev;
+          hold_q[entry] <= park_hold;
+          holder_q[entry] <= park_holder;
+          in_pipe_q[entry] <= 1'b0;
+        end else if (park_valid && park_has_prev && park_prev == entry[PARK_W-1:0]) begin
+          tail_q[entry] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Payload and line
+  always @(posedge clk) begin
+    if (park_valid) begin
+      payload_q[park_index] <= park_payload;
+      line_q[park_index] <= park_line;
+    end
+  end
+
+endmodule
