@@ -159,13 +159,16 @@ module sch_sf_evict (
   // Picks: data buffer line, snoop, memory write
   reg [EVICT_W-1:0] buf_pick;
   reg [EVICT_W-1:0] snoop_pick;
-  reg [EVICT_W-1:0] wr_pick;
+  reg [EVICT_W-1:0] wr_low;
+  reg wr_hold;
+  reg [EVICT_W-1:0] wr_hold_id;
+  wire [EVICT_W-1:0] wr_pick = wr_hold ? wr_hold_id : wr_low;
   wire [EVICT_ENTRIES-1:0] buf_need = active & buf_wait;
   wire [EVICT_ENTRIES-1:0] snoop_need = active & snoop_req & ~buf_wait;
   always @(*) begin
     buf_pick = {EVICT_W{1'b0}};
     snoop_pick = {EVICT_W{1'b0}};
-    wr_pick = {EVICT_W{1'b0}};
+    wr_low = {EVICT_W{1'b0}};
     for (i = EVICT_ENTRIES - 1; i >= 0; i = i - 1) begin
       if (buf_need[i]) begin
         buf_pick = i[EVICT_W-1:0];
@@ -174,7 +177,7 @@ module sch_sf_evict (
         snoop_pick = i[EVICT_W-1:0];
       end
       if (wr_req[i]) begin
-        wr_pick = i[EVICT_W-1:0];
+        wr_low = i[EVICT_W-1:0];
       end
     end
   end
@@ -227,6 +230,8 @@ module sch_sf_evict (
       wait_released <= {EVICT_ENTRIES{1'b0}};
       evict_pipe_done <= {EVICT_ENTRIES{1'b0}};
       evict_pipe_avail <= 1'b0;
+      wr_hold <= 1'b0;
+      wr_hold_id <= {EVICT_W{1'b0}};
       next_id <= {EVICT_W{1'b0}};
       load_q <= 1'b0;
       load_id <= {EVICT_W{1'b0}};
@@ -237,6 +242,8 @@ module sch_sf_evict (
       end
     end else begin
       evict_pipe_avail <= |free_cand;
+      wr_hold <= evict_trk_wr_valid && !trk_evict_wr_ready;
+      wr_hold_id <= wr_pick;
       next_id <= free_low;
       load_q <= pipe_evict_alloc_s4;
       load_id <= next_id;

@@ -662,17 +662,32 @@ module sch_trk (
 
   wire rd_any;
   wire [TRACKERS-1:0] rd_arb_grant;
-  wire [TRK_W-1:0] rd_sel_id;
+  wire [TRK_W-1:0] rd_arb_id;
+
+  // The memory master wants a refused request held, so the pick is kept
+  reg rd_hold;
+  reg [TRK_W-1:0] rd_hold_id;
+  wire [TRK_W-1:0] rd_sel_id = rd_hold ? rd_hold_id : rd_arb_id;
 
   sch_trk_arb u_rd_arb (
       .clk(clk),
       .rst_n(rst_n),
       .req(rd_req),
-      .advance(mem_trk_rd_ready),
+      .advance(mem_trk_rd_ready && !rd_hold),
       .grant(rd_arb_grant),
-      .grant_id(rd_sel_id),
+      .grant_id(rd_arb_id),
       .any(rd_any)
   );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_hold <= 1'b0;
+      rd_hold_id <= {TRK_W{1'b0}};
+    end else begin
+      rd_hold <= rd_any && !mem_trk_rd_ready;
+      rd_hold_id <= rd_sel_id;
+    end
+  end
 
   assign trk_mem_rd_valid = rd_any;
   assign trk_mem_rd_line_addr = line[rd_sel_id];
@@ -680,7 +695,14 @@ module sch_trk (
   assign trk_mem_rd_buf = data_line[rd_sel_id];
   assign trk_mem_rd_tag = {{(MEM_TAG_W - TRK_W) {1'b0}}, rd_sel_id};
   assign trk_mem_rd_class = MEM_CLASS_HOME;
-  assign rd_taken = mem_trk_rd_ready ? rd_arb_grant : {TRACKERS{1'b0}};
+
+  generate
+    for (g = 0; g < TRACKERS; g = g + 1) begin : g_rd_taken
+      localparam [TRK_W-1:0] ID = g;
+      assign rd_taken[g] = mem_trk_rd_ready && rd_any && (rd_hold ? (rd_hold_id == ID) :
+          rd_arb_grant[g]);
+    end
+  endgenerate
 
   // ---------------------------------------------------------------------
   // Memory writes: trackers, eviction entries and idle-line victims
@@ -707,10 +729,17 @@ module sch_trk (
 
   wire wr_trk_any;
   wire [TRACKERS-1:0] wr_arb_grant;
-  wire [TRK_W-1:0] wr_trk_id;
+  wire [TRK_W-1:0] wr_arb_id;
   wire [WR_CLIENTS-1:0] wr_client_req = {!vwr_empty, evict_trk_wr_valid, wr_trk_any};
-  wire [WR_CLIENTS-1:0] wr_client_grant;
-  wire wr_send = mem_trk_wr_ready && (|wr_client_req);
+  wire [WR_CLIENTS-1:0] wr_client_arb;
+  wire wr_any = |wr_client_req;
+
+  // A refused write keeps its client and tracker until taken
+  reg wr_hold;
+  reg [WR_CLIENTS-1:0] wr_hold_client;
+  reg [TRK_W-1:0] wr_hold_id;
+  wire [WR_CLIENTS-1:0] wr_client_grant = wr_hold ? wr_hold_client : wr_client_arb;
+  wire [TRK_W-1:0] wr_trk_id = wr_hold ? wr_hold_id : wr_arb_id;
 
   sch_rr_arb #(
       .N(WR_CLIENTS)
@@ -718,21 +747,33 @@ module sch_trk (
       .clk(clk),
       .rst_n(rst_n),
       .req(wr_client_req),
-      .advance(wr_send),
-      .grant(wr_client_grant)
+      .advance(mem_trk_wr_ready && !wr_hold),
+      .grant(wr_client_arb)
   );
 
   sch_trk_arb u_wr_arb (
       .clk(clk),
       .rst_n(rst_n),
       .req(wr_req),
-      .advance(mem_trk_wr_ready && wr_client_grant[WR_TRK]),
+      .advance(mem_trk_wr_ready && wr_client_arb[WR_TRK] && !wr_hold),
       .grant(wr_arb_grant),
-      .grant_id(wr_trk_id),
+      .grant_id(wr_arb_id),
       .any(wr_trk_any)
   );
 
-  assign trk_mem_wr_valid = |wr_client_req;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_hold <= 1'b0;
+      wr_hold_client <= {WR_CLIENTS{1'b0}};
+      wr_hold_id <= {TRK_W{1'b0}};
+    end else begin
+      wr_hold <= wr_any && !mem_trk_wr_ready;
+      wr_hold_client <= wr_client_grant;
+      wr_hold_id <= wr_trk_id;
+    end
+  end
+
+  assign trk_mem_wr_valid = wr_any;
   assign trk_mem_wr_line_addr = wr_client_grant[WR_TRK] ? line[wr_trk_id] :
       (wr_client_grant[WR_EVICT] ? evict_trk_wr_line_addr : vwr_head[DBUF_W+:LINE_ADDR_W]);
   assign trk_mem_wr_buf = wr_client_grant[WR_TRK] ? data_line[wr_trk_id] :
@@ -746,9 +787,16 @@ module sch_trk (
   assign trk_mem_wr_poison = 1'b0;
   assign trk_mem_wr_free = !wr_client_grant[WR_TRK];
 
-  assign wr_taken = (mem_trk_wr_ready && wr_client_grant[WR_TRK]) ? wr_arb_grant : {TRACKERS{1'b0}};
-  assign trk_evict_wr_ready = mem_trk_wr_ready && wr_client_grant[WR_EVICT];
-  assign vwr_pop = mem_trk_wr_ready && wr_client_grant[WR_VWR];
+  wire wr_send = mem_trk_wr_ready && wr_any;
+  generate
+    for (g = 0; g < TRACKERS; g = g + 1) begin : g_wr_taken
+      localparam [TRK_W-1:0] ID = g;
+      assign wr_taken[g] = wr_send && wr_client_grant[WR_TRK] && (wr_hold ? (wr_hold_id == ID) :
+          wr_arb_grant[g]);
+    end
+  endgenerate
+  assign trk_evict_wr_ready = wr_send && wr_client_grant[WR_EVICT];
+  assign vwr_pop = wr_send && wr_client_grant[WR_VWR];
 
   // ---------------------------------------------------------------------
   // Parked victims handed back to the pipe

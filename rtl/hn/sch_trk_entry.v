@@ -231,8 +231,7 @@ module sch_trk_entry (
   wire launch = data_ready && !launched;
   wire poison_now = rd_poison || (rd_done && rd_poisoned);
 
-  assign dat_fast_ok = active && rd_pend && acks_clear && !owner_pend && !io_wait && !launched &&
-      is_dat_grant;
+  assign dat_fast_ok = resolved && rd_pend && !read_wanted && !launched && is_dat_grant;
   assign buf_ok = active && buf_valid && (!acks_clear || owner_pend || io_wait);
 
   assign dat_opcode = (grant == GRANT_DATA_ACK) ? DAT_DATA_ACK :
