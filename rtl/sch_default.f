@@ -16,3 +16,11 @@ rtl/hn/sch_mem.v
 rtl/hn/sch_egress.v
 rtl/hn/sch_ras.v
 rtl/hn/sch_amo.v
+rtl/hn/sch_pipe_park.v
+rtl/hn/sch_pipe_decide.v
+rtl/hn/sch_pipe.v
+rtl/hn/sch_trk_entry.v
+rtl/hn/sch_trk_arb.v
+rtl/hn/sch_trk.v
+rtl/hn/sch_snp.v
+rtl/hn/sch_sf_evict.v

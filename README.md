@@ -67,7 +67,8 @@ A failing test that may land is listed in `dv/known_issues.txt` as `<unit>/<test
 
 ## Known issues
 
-- The units sch_pipe, sch_sf, sch_trk, sch_snp, sch_mout, sch_min and sch_top are not in the build yet, so no feature works end to end. sch_ingress, sch_dbuf, sch_mem, sch_egress, sch_ras, sch_amo and the library cells are linted, checked and tested on their own.
+- The units sch_sf, sch_mout, sch_min and sch_top are not in the build yet, so no feature works end to end. sch_ingress, sch_dbuf, sch_mem, sch_egress, sch_ras, sch_amo and the library cells are linted, checked and tested on their own. sch_pipe, sch_trk, sch_snp and the eviction buffer are linted and checked but have no unit tests.
+- The elaboration check warns of reads that can pass the end of a 72-entry array (in sch_pipe_park and in a sch_fifo of that depth), where simulation gives X and a netlist any value, and of a function in sch_pipe that reads signals other than its arguments, which simulation and a netlist can evaluate differently. These warnings are shown but do not fail the check.
 - The top-level tests fail because `sch_top` does not exist, so the testbench does not build. Each is listed in `dv/known_issues.txt`.
 - No mutant rows are drawn yet, so `make mutants` is not part of CI, although the unit tests of sch_ingress, sch_mem (with sch_dbuf), sch_egress, sch_ras and sch_amo pass.
 - The two-slice harness does not build yet, so no target above is measured.
