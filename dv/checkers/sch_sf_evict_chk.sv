@@ -1,0 +1,55 @@
+// Bound assertions for the eviction buffer
+
+module sch_sf_evict_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic pipe_evict_alloc_s4,
+    input logic evict_pipe_avail,
+    input logic [7:0] active,
+    input logic [7:0] finish,
+    input logic [7:0] acks_loaded,
+    input logic [7:0] owner_pend,
+    input logic [7:0] snoop_req,
+    input logic [2:0] next_id,
+    input logic [5:0] acks[8],
+    input logic evict_dbuf_alloc_req,
+    input logic evict_dbuf_alloc_gnt,
+    input logic evict_trk_wr_valid,
+    input logic trk_evict_wr_ready,
+    input logic [2:0] evict_trk_wr_id,
+    input logic [45:0] evict_trk_wr_line_addr,
+    input logic [5:0] evict_trk_wr_buf,
+    input logic [7:0] evict_pipe_done
+);
+
+  a_alloc_avail :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pipe_evict_alloc_s4 |-> evict_pipe_avail && !active[next_id]);
+  a_gnt_req :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      evict_dbuf_alloc_gnt |-> evict_dbuf_alloc_req);
+  a_wr_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      evict_trk_wr_valid && !trk_evict_wr_ready |=> evict_trk_wr_valid && $stable(
+      {evict_trk_wr_id, evict_trk_wr_line_addr, evict_trk_wr_buf}
+  ));
+  a_done_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      evict_pipe_done != 0 |-> (evict_pipe_done & active) == 0);
+
+  // An entry completes only with every answer in
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int e = 0; e < 8; e++) begin
+        if (finish[e]) begin
+          a_done_acks :
+          assert (acks_loaded[e] && acks[e] == 0 && !owner_pend[e] && !snoop_req[e])
+          else $error("eviction entry %0d completes with answers outstanding", e);
+        end
+      end
+    end
+  end
+
+endmodule
+
+bind sch_sf_evict sch_sf_evict_chk u_sf_evict_chk (.*);

@@ -1,0 +1,147 @@
+// Bound assertions for the tracker array: one tracker per line, credits,
+// and data buffer lines released once by their holder
+
+module sch_trk_chk (
+    clk,
+    rst_n,
+    pipe_trk_alloc_s4,
+    pipe_trk_id_s4,
+    pipe_trk_addr_s4,
+    pipe_trk_buf_valid_s4,
+    pipe_trk_buf_s4,
+    pipe_trk_vic_s4,
+    pipe_trk_vic_id_s4,
+    pipe_trk_vic_capture_s4,
+    pipe_trk_vic_buf_s4,
+    pipe_trk_vic_has_data_s4,
+    trk_pipe_active,
+    trk_pipe_line,
+    trk_pipe_next_free_valid,
+    trk_pipe_next_free_id,
+    trk_pipe_free_count,
+    trk_ing_rsv_ready,
+    trk_ing_rsv_trk,
+    trk_mem_wr_valid,
+    mem_trk_wr_ready,
+    trk_mem_wr_free,
+    trk_mem_rd_valid,
+    mem_trk_rd_ready,
+    egr_trk_dat_sent,
+    active,
+    rsv,
+    wake_req,
+    free_valid,
+    free_line,
+    evict_dbuf_free
+);
+  `include "sch_params.vh"
+
+  input logic clk;
+  input logic rst_n;
+  input logic pipe_trk_alloc_s4;
+  input logic [TRK_W-1:0] pipe_trk_id_s4;
+  input logic [ADDR_W-1:0] pipe_trk_addr_s4;
+  input logic pipe_trk_buf_valid_s4;
+  input logic [DBUF_W-1:0] pipe_trk_buf_s4;
+  input logic pipe_trk_vic_s4;
+  input logic [TRK_W-1:0] pipe_trk_vic_id_s4;
+  input logic pipe_trk_vic_capture_s4;
+  input logic [DBUF_W-1:0] pipe_trk_vic_buf_s4;
+  input logic pipe_trk_vic_has_data_s4;
+  input logic [TRACKERS-1:0] trk_pipe_active;
+  input logic [TRACKERS*LINE_ADDR_W-1:0] trk_pipe_line;
+  input logic trk_pipe_next_free_valid;
+  input logic [TRK_W-1:0] trk_pipe_next_free_id;
+  input logic [TRK_W:0] trk_pipe_free_count;
+  input logic trk_ing_rsv_ready;
+  input logic [TRK_W-1:0] trk_ing_rsv_trk;
+  input logic trk_mem_wr_valid;
+  input logic mem_trk_wr_ready;
+  input logic trk_mem_wr_free;
+  input logic trk_mem_rd_valid;
+  input logic mem_trk_rd_ready;
+  input logic egr_trk_dat_sent;
+  input logic [TRACKERS-1:0] active;
+  input logic [TRACKERS-1:0] rsv;
+  input logic [TRACKERS-1:0] wake_req;
+  input logic [TRACKERS-1:0] free_valid;
+  input logic [DBUF_W-1:0] free_line[TRACKERS];
+  input logic [DBUF_LINES-1:0] evict_dbuf_free;
+
+  wire [TRACKERS-1:0] free_now = ~active & ~wake_req & ~rsv;
+  wire [LINE_ADDR_W-1:0] alloc_line = pipe_trk_addr_s4[ADDR_W-1:LINE_OFS_W];
+
+  // One tracker per line
+  always @(posedge clk) begin
+    if (rst_n && pipe_trk_alloc_s4) begin
+      for (int t = 0; t < TRACKERS; t++) begin
+        a_one_per_line :
+        assert (!(trk_pipe_active[t] && trk_pipe_line[t*LINE_ADDR_W+:LINE_ADDR_W] == alloc_line))
+        else $error("tracker %0d allocated for a line that tracker %0d holds", pipe_trk_id_s4, t);
+      end
+    end
+  end
+
+  // Credits
+  a_next_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trk_pipe_next_free_valid |-> free_now[trk_pipe_next_free_id]);
+  a_rsv_candidate :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trk_ing_rsv_ready |-> free_now[trk_ing_rsv_trk] &&
+      !(trk_pipe_next_free_valid && trk_pipe_next_free_id == trk_ing_rsv_trk));
+  a_free_count :
+  assert property (@(posedge clk) disable iff (!rst_n) trk_pipe_free_count <= $countones(free_now));
+  a_alloc_new_id :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pipe_trk_alloc_s4 |=> !(trk_pipe_next_free_valid &&
+      trk_pipe_next_free_id == $past(
+      pipe_trk_id_s4
+  )));
+
+  // Data buffer lines held by trackers, each released exactly once
+  logic [DBUF_LINES-1:0] held;
+  logic [DBUF_LINES-1:0] take;
+  logic [DBUF_LINES-1:0] release_now;
+  always_comb begin
+    take = '0;
+    if (pipe_trk_alloc_s4 && pipe_trk_buf_valid_s4) take[pipe_trk_buf_s4] = 1'b1;
+    if (pipe_trk_vic_s4 && pipe_trk_vic_capture_s4 && pipe_trk_vic_has_data_s4 &&
+        active[pipe_trk_vic_id_s4])
+      take[pipe_trk_vic_buf_s4] = 1'b1;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held <= '0;
+    end else begin
+      release_now = '0;
+      for (int t = 0; t < TRACKERS; t++) begin
+        if (free_valid[t]) begin
+          a_free_held :
+          assert (held[free_line[t]] && !release_now[free_line[t]])
+          else
+            $error("tracker %0d releases data buffer line %0d it does not hold", t, free_line[t]);
+          a_free_not_evict :
+          assert (!evict_dbuf_free[free_line[t]])
+          else
+            $error(
+                "data buffer line %0d released by a tracker and an eviction entry", free_line[t]
+            );
+          release_now[free_line[t]] = 1'b1;
+        end
+      end
+      for (int l = 0; l < DBUF_LINES; l++) begin
+        if (take[l]) begin
+          a_take_free :
+          assert (!held[l] || release_now[l])
+          else $error("data buffer line %0d handed to a tracker while a tracker holds it", l);
+        end
+      end
+      held <= (held & ~release_now) | take;
+    end
+  end
+
+endmodule
+
+bind sch_trk sch_trk_chk u_trk_chk (.*);

@@ -1,0 +1,71 @@
+// Bound assertions for one home tracker
+
+module sch_trk_entry_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic alloc,
+    input logic ack_load,
+    input logic reserve,
+    input logic active,
+    input logic acks_loaded,
+    input logic [5:0] acks,
+    input logic complete,
+    input logic comp_owed,
+    input logic comp_in,
+    input logic done,
+    input logic wake_req,
+    input logic rsv,
+    input logic [4:0] rsv_agent,
+    input logic [7:0] rsv_txn,
+    input logic free_valid,
+    input logic dat_req,
+    input logic dat_taken,
+    input logic rd_req,
+    input logic rd_taken,
+    input logic wr_req,
+    input logic wr_taken
+);
+  `include "sch_params.vh"
+
+  // Ack counter
+  a_ack_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) acks <= AGENTS);
+  a_ack_no_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      active && !alloc && !ack_load && acks_loaded && (acks == 0) |=> (acks == 0));
+
+  // Completion
+  a_comp_ack_first :
+  assert property (@(posedge clk) disable iff (!rst_n) complete && comp_owed |-> comp_in);
+  a_done_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) done |=> !done);
+  a_done_drops_active :
+  assert property (@(posedge clk) disable iff (!rst_n) complete |=> !active);
+
+  // Allocation and reservation
+  a_alloc_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc |-> !active && !wake_req);
+  a_reserve_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) reserve |-> !active && !wake_req && !rsv);
+  a_rsv_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) rsv && !reserve |=> !rsv || $stable(
+      {rsv_agent, rsv_txn}
+  ));
+  a_rsv_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) rsv |-> !active);
+
+  // Requests are taken only when raised
+  a_dat_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) dat_taken && !alloc |-> active);
+  a_rd_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_taken |-> rd_req);
+  a_wr_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_taken |-> wr_req);
+  a_requests_active :
+  assert property (@(posedge clk) disable iff (!rst_n) dat_req || rd_req || wr_req |-> active);
+  a_free_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) free_valid |=> !free_valid || active);
+
+endmodule
+
+bind sch_trk_entry sch_trk_entry_chk u_trk_entry_chk (.*);

@@ -1,0 +1,1297 @@
+// Tracker, snoop and eviction testbench: sch_trk, sch_snp and sch_sf_evict with models of
+// the pipe, ingress, egress and memory master around them
+
+module tb_sch_trk;
+  `include "sch_params.vh"
+  `include "sch_msg.vh"
+  `include "sch_dir.vh"
+  `include "sch_regs.vh"
+
+  localparam int WATCHDOG_CYCLES = 100000;
+  localparam int WAIT_LIMIT = 2000;
+  localparam logic [2:0] G_DATA = 3'd1;
+  localparam logic [2:0] G_OWN = 3'd2;
+  localparam logic [2:0] G_UPGRADE = 3'd3;
+  localparam logic [2:0] G_IO_READ = 3'd4;
+  localparam logic [2:0] G_IO_WRITE = 3'd5;
+  localparam logic [1:0] K_NONE = 2'd0;
+  localparam logic [1:0] K_INV = 2'd1;
+  localparam logic [1:0] K_DGD = 2'd2;
+  localparam logic [SLICE_W-1:0] SLICE = 4'd3;
+  localparam logic [NODE_W-1:0] OWN_NODE = SLICE_NODE_BASE + SLICE;
+  localparam int MEM_LATENCY = 6;
+  localparam int SENT_LATENCY = 3;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1 clk = ~clk;
+
+  string test_name;
+  int cycle = 0;
+
+  // ---------------------------------------------------------------------------------------------
+  // Stimulus registers
+
+  logic [TIMER_W-1:0] progress_timeout = 20'hfffff;
+  logic [TIMER_W-1:0] rsv_timeout = 20'd1000;
+
+  logic alloc = 1'b0;
+  logic [TRK_W-1:0] alloc_id;
+  logic [REQ_OPC_W-1:0] alloc_opcode;
+  logic [NODE_W-1:0] alloc_requester;
+  logic [TXN_W-1:0] alloc_txn;
+  logic [ADDR_W-1:0] alloc_addr;
+  logic [MASK_W-1:0] alloc_mask;
+  logic [SF_SET_W_MAX-1:0] alloc_set;
+  logic [WAY_W-1:0] alloc_way;
+  logic alloc_pinned;
+  logic [1:0] alloc_kind;
+  logic [AGENTS-1:0] alloc_vec;
+  logic alloc_owner_wait;
+  logic [AGENT_W-1:0] alloc_owner;
+  logic alloc_any_owner;
+  logic alloc_buf_valid;
+  logic [DBUF_W-1:0] alloc_buf;
+  logic alloc_mem_read;
+  logic alloc_read_after;
+  logic [2:0] alloc_grant;
+
+  logic rsv_release = 1'b0;
+  logic [TRK_W-1:0] rsv_release_id = '0;
+  logic [TRK_W-1:0] rsv_query_id = '0;
+
+  logic vic = 1'b0;
+  logic [TRK_W-1:0] vic_id = '0;
+  logic vic_capture = 1'b0;
+  logic [DAT_W-1:0] vic_flit = '0;
+  logic [DBUF_W-1:0] vic_buf = '0;
+  logic vic_has_data = 1'b0;
+  logic vwr = 1'b0;
+  logic [LINE_ADDR_W-1:0] vwr_line = '0;
+  logic [DBUF_W-1:0] vwr_buf = '0;
+  logic wake_ready = 1'b0;
+
+  logic evict_alloc = 1'b0;
+  logic [LINE_ADDR_W-1:0] evict_line = '0;
+  logic [SF_SET_W_MAX-1:0] evict_set = '0;
+  logic [WAY_W-1:0] evict_way = '0;
+  logic [SF_STATE_W-1:0] evict_state = '0;
+  logic [AGENTS-1:0] evict_sharers = '0;
+  logic evict_vic = 1'b0;
+  logic [EVICT_W-1:0] evict_vic_id = '0;
+  logic [DBUF_W-1:0] evict_vic_buf = '0;
+  logic evict_vic_has_data = 1'b0;
+  logic evict_gnt_ok = 1'b1;
+
+  logic rsv_valid = 1'b0;
+  logic [AGENT_W-1:0] rsv_agent = '0;
+  logic [TXN_W-1:0] rsv_txn = '0;
+
+  logic rsp_in_valid = 1'b0;
+  logic [RSP_W-1:0] rsp_in_flit = '0;
+  logic dat_in_valid = 1'b0;
+  logic [DAT_W-1:0] dat_in_flit = '0;
+  logic [XID_W-1:0] lookup_xid = '0;
+
+  logic egr_dat_ok = 1'b1;
+  logic egr_rsp_ok = 1'b1;
+  logic egr_snp_ok = 1'b1;
+  logic mem_rd_ok = 1'b1;
+  logic mem_wr_ok = 1'b1;
+
+  // ---------------------------------------------------------------------------------------------
+  // DUT wires
+
+  wire [TRK_W:0] open_trackers;
+  wire trk_err_valid;
+  wire [ERR_EVENT_W-1:0] trk_err_event;
+  wire [TRACKERS-1:0] trk_active;
+  wire [TRACKERS*LINE_ADDR_W-1:0] trk_line;
+  wire [TRACKERS*SF_SET_W_MAX-1:0] trk_set;
+  wire [TRACKERS*WAY_W-1:0] trk_way;
+  wire [TRACKERS-1:0] trk_pinned;
+  wire [TRACKERS-1:0] trk_done;
+  wire [TRK_W:0] free_count;
+  wire next_free_valid;
+  wire [TRK_W-1:0] next_free_id;
+  wire rsv_q_valid;
+  wire [AGENT_W-1:0] rsv_q_agent;
+  wire [TXN_W-1:0] rsv_q_txn;
+  wire wake_valid;
+  wire [DAT_W-1:0] wake_flit;
+  wire [DBUF_W-1:0] wake_buf;
+  wire wake_has_data;
+  wire rsv_ready;
+  wire [TRK_W-1:0] rsv_trk;
+  wire snp_trk_rsp_valid;
+  wire [RSP_W-1:0] snp_trk_rsp_flit;
+  wire snp_trk_dat_valid;
+  wire [DAT_W-1:0] snp_trk_dat_flit;
+  wire [TRK_W-1:0] snp_trk_xid;
+  wire [DBUF_W-1:0] trk_snp_buf;
+  wire trk_snp_buf_ok;
+  wire [MASK_W-1:0] trk_snp_mask;
+  wire snp_evict_rsp_valid;
+  wire [RSP_W-1:0] snp_evict_rsp_flit;
+  wire snp_evict_dat_valid;
+  wire [DAT_W-1:0] snp_evict_dat_flit;
+  wire [EVICT_W-1:0] snp_evict_xid;
+  wire [DBUF_W-1:0] evict_snp_buf;
+  wire evict_snp_buf_ok;
+  wire [DBUF_W-1:0] ing_buf;
+  wire ing_buf_ok;
+  wire [MASK_W-1:0] ing_mask;
+  wire dat_valid;
+  wire [DAT_W-1:0] dat_hdr;
+  wire [DBUF_W-1:0] dat_buf;
+  wire dat_hdr_only;
+  wire dat_ready = dat_valid && egr_dat_ok;
+  logic dat_sent = 1'b0;
+  wire rsp_valid;
+  wire [RSP_W-1:0] rsp_flit;
+  wire rsp_ready = rsp_valid && egr_rsp_ok;
+  wire snp_valid;
+  wire [SNP_W-1:0] snp_flit;
+  wire snp_ready = snp_valid && egr_snp_ok;
+  wire rd_valid;
+  wire rd_ready = mem_rd_ok;
+  wire [LINE_ADDR_W-1:0] rd_line;
+  wire rd_mirror;
+  wire [DBUF_W-1:0] rd_buf;
+  wire [MEM_TAG_W-1:0] rd_tag;
+  wire [MEM_CLASS_W-1:0] rd_class;
+  logic rd_done = 1'b0;
+  logic [MEM_TAG_W-1:0] rd_done_tag = '0;
+  logic [DBUF_W-1:0] rd_done_buf = '0;
+  logic rd_done_poisoned = 1'b0;
+  wire wr_valid;
+  wire wr_ready = mem_wr_ok;
+  wire [LINE_ADDR_W-1:0] wr_line;
+  wire wr_mirror;
+  wire [DBUF_W-1:0] wr_buf;
+  wire [MEM_TAG_W-1:0] wr_tag;
+  wire [MEM_CLASS_W-1:0] wr_class;
+  wire [MASK_W-1:0] wr_strb;
+  wire wr_poison;
+  wire wr_free;
+  logic wr_done = 1'b0;
+  logic [MEM_TAG_W-1:0] wr_done_tag = '0;
+  wire evict_wr_valid;
+  wire [EVICT_W-1:0] evict_wr_id;
+  wire [LINE_ADDR_W-1:0] evict_wr_line;
+  wire [DBUF_W-1:0] evict_wr_buf;
+  wire evict_wr_ready;
+  wire [DBUF_LINES-1:0] evict_free;
+  wire [DBUF_LINES-1:0] evict_wait_done;
+  wire [DBUF_LINES-1:0] trk_free;
+  wire [DBUF_LINES-1:0] trk_wait_done;
+  wire evict_avail;
+  wire [EVICT_ENTRIES-1:0] evict_active;
+  wire [EVICT_ENTRIES*LINE_ADDR_W-1:0] evict_line_out;
+  wire [EVICT_ENTRIES*SF_SET_W_MAX-1:0] evict_set_out;
+  wire [EVICT_ENTRIES*WAY_W-1:0] evict_way_out;
+  wire [EVICT_ENTRIES-1:0] evict_done;
+  wire evict_buf_req;
+  wire evict_buf_gnt = evict_buf_req && evict_gnt_ok;
+  logic [DBUF_W-1:0] dbuf_line = 6'd60;
+  wire evict_snp_valid;
+  wire [EVICT_W-1:0] evict_snp_id;
+  wire [AGENTS-1:0] evict_snp_vec;
+  wire [LINE_ADDR_W-1:0] evict_snp_line;
+  wire snp_evict_ready;
+
+  sch_trk #(
+      .MIRROR_EN(0),
+      .AMO_EN(0),
+      .DCT_EN(0)
+  ) dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .strap_slice_id(SLICE),
+      .ras_progress_timeout(progress_timeout),
+      .ras_rsv_timeout(rsv_timeout),
+      .trk_ras_open_trackers(open_trackers),
+      .trk_ras_err_valid(trk_err_valid),
+      .trk_ras_err_event(trk_err_event),
+      .trk_pipe_active(trk_active),
+      .trk_pipe_line(trk_line),
+      .trk_pipe_set(trk_set),
+      .trk_pipe_way(trk_way),
+      .trk_pipe_pinned(trk_pinned),
+      .trk_pipe_done(trk_done),
+      .trk_pipe_free_count(free_count),
+      .trk_pipe_next_free_valid(next_free_valid),
+      .trk_pipe_next_free_id(next_free_id),
+      .pipe_trk_rsv_id(rsv_query_id),
+      .trk_pipe_rsv_valid(rsv_q_valid),
+      .trk_pipe_rsv_agent(rsv_q_agent),
+      .trk_pipe_rsv_txn(rsv_q_txn),
+      .pipe_trk_rsv_release_s4(rsv_release),
+      .pipe_trk_rsv_release_id_s4(rsv_release_id),
+      .pipe_trk_alloc_s4(alloc),
+      .pipe_trk_id_s4(alloc_id),
+      .pipe_trk_opcode_s4(alloc_opcode),
+      .pipe_trk_requester_s4(alloc_requester),
+      .pipe_trk_txn_s4(alloc_txn),
+      .pipe_trk_addr_s4(alloc_addr),
+      .pipe_trk_mask_s4(alloc_mask),
+      .pipe_trk_set_s4(alloc_set),
+      .pipe_trk_way_s4(alloc_way),
+      .pipe_trk_pinned_s4(alloc_pinned),
+      .pipe_trk_snp_kind_s4(alloc_kind),
+      .pipe_trk_snp_vec_s4(alloc_vec),
+      .pipe_trk_owner_wait_s4(alloc_owner_wait),
+      .pipe_trk_owner_s4(alloc_owner),
+      .pipe_trk_any_owner_s4(alloc_any_owner),
+      .pipe_trk_buf_valid_s4(alloc_buf_valid),
+      .pipe_trk_buf_s4(alloc_buf),
+      .pipe_trk_mem_read_s4(alloc_mem_read),
+      .pipe_trk_read_after_s4(alloc_read_after),
+      .pipe_trk_grant_s4(alloc_grant),
+      .pipe_trk_vic_s4(vic),
+      .pipe_trk_vic_id_s4(vic_id),
+      .pipe_trk_vic_capture_s4(vic_capture),
+      .pipe_trk_vic_flit_s4(vic_flit),
+      .pipe_trk_vic_buf_s4(vic_buf),
+      .pipe_trk_vic_has_data_s4(vic_has_data),
+      .pipe_trk_vwr_s4(vwr),
+      .pipe_trk_vwr_line_addr_s4(vwr_line),
+      .pipe_trk_vwr_buf_s4(vwr_buf),
+      .trk_pipe_vic_wake_valid(wake_valid),
+      .trk_pipe_vic_wake_flit(wake_flit),
+      .trk_pipe_vic_wake_buf(wake_buf),
+      .trk_pipe_vic_wake_has_data(wake_has_data),
+      .pipe_trk_vic_wake_ready(wake_ready),
+      .ing_trk_rsv_valid(rsv_valid),
+      .ing_trk_rsv_agent(rsv_agent),
+      .ing_trk_rsv_txn(rsv_txn),
+      .trk_ing_rsv_ready(rsv_ready),
+      .trk_ing_rsv_trk(rsv_trk),
+      .snp_trk_rsp_valid(snp_trk_rsp_valid),
+      .snp_trk_rsp_flit(snp_trk_rsp_flit),
+      .snp_trk_dat_valid(snp_trk_dat_valid),
+      .snp_trk_dat_flit(snp_trk_dat_flit),
+      .snp_trk_xid(snp_trk_xid),
+      .trk_snp_buf(trk_snp_buf),
+      .trk_snp_buf_ok(trk_snp_buf_ok),
+      .trk_snp_mask(trk_snp_mask),
+      .trk_egr_dat_valid(dat_valid),
+      .trk_egr_dat_hdr(dat_hdr),
+      .trk_egr_dat_buf(dat_buf),
+      .trk_egr_dat_hdr_only(dat_hdr_only),
+      .egr_trk_dat_ready(dat_ready),
+      .egr_trk_dat_sent(dat_sent),
+      .trk_egr_rsp_valid(rsp_valid),
+      .trk_egr_rsp_flit(rsp_flit),
+      .egr_trk_rsp_ready(rsp_ready),
+      .trk_mem_rd_valid(rd_valid),
+      .mem_trk_rd_ready(rd_ready),
+      .trk_mem_rd_line_addr(rd_line),
+      .trk_mem_rd_mirror(rd_mirror),
+      .trk_mem_rd_buf(rd_buf),
+      .trk_mem_rd_tag(rd_tag),
+      .trk_mem_rd_class(rd_class),
+      .mem_trk_rd_done(rd_done),
+      .mem_trk_rd_tag(rd_done_tag),
+      .mem_trk_rd_buf(rd_done_buf),
+      .mem_trk_rd_poisoned(rd_done_poisoned),
+      .trk_mem_wr_valid(wr_valid),
+      .mem_trk_wr_ready(wr_ready),
+      .trk_mem_wr_line_addr(wr_line),
+      .trk_mem_wr_mirror(wr_mirror),
+      .trk_mem_wr_buf(wr_buf),
+      .trk_mem_wr_tag(wr_tag),
+      .trk_mem_wr_class(wr_class),
+      .trk_mem_wr_strb(wr_strb),
+      .trk_mem_wr_poison(wr_poison),
+      .trk_mem_wr_free(wr_free),
+      .mem_trk_wr_done(wr_done),
+      .mem_trk_wr_tag(wr_done_tag),
+      .mem_trk_wr_error(1'b0),
+      .evict_trk_wr_valid(evict_wr_valid),
+      .evict_trk_wr_id(evict_wr_id),
+      .evict_trk_wr_line_addr(evict_wr_line),
+      .evict_trk_wr_buf(evict_wr_buf),
+      .trk_evict_wr_ready(evict_wr_ready),
+      .evict_dbuf_free(evict_free),
+      .evict_dbuf_dat_wait_done(evict_wait_done),
+      .trk_dbuf_free(trk_free),
+      .trk_dbuf_dat_wait_done(trk_wait_done)
+  );
+
+  sch_snp u_snp (
+      .clk(clk),
+      .rst_n(rst_n),
+      .strap_slice_id(SLICE),
+      .pipe_snp_valid_s4(alloc && (alloc_kind != K_NONE)),
+      .pipe_snp_kind_s4(alloc_kind),
+      .pipe_snp_vec_s4(alloc_vec),
+      .pipe_snp_xid_s4({1'b0, alloc_id}),
+      .pipe_snp_addr_s4(alloc_addr),
+      .evict_snp_valid(evict_snp_valid),
+      .evict_snp_id(evict_snp_id),
+      .evict_snp_vec(evict_snp_vec),
+      .evict_snp_line(evict_snp_line),
+      .snp_evict_ready(snp_evict_ready),
+      .snp_egr_valid(snp_valid),
+      .snp_egr_flit(snp_flit),
+      .egr_snp_ready(snp_ready),
+      .ing_trk_rsp_valid(rsp_in_valid),
+      .ing_trk_rsp_flit(rsp_in_flit),
+      .ing_trk_dat_valid(dat_in_valid),
+      .ing_trk_dat_flit(dat_in_flit),
+      .ing_trk_xid(lookup_xid),
+      .trk_ing_buf(ing_buf),
+      .trk_ing_buf_ok(ing_buf_ok),
+      .trk_ing_mask(ing_mask),
+      .snp_trk_rsp_valid(snp_trk_rsp_valid),
+      .snp_trk_rsp_flit(snp_trk_rsp_flit),
+      .snp_trk_dat_valid(snp_trk_dat_valid),
+      .snp_trk_dat_flit(snp_trk_dat_flit),
+      .snp_trk_xid(snp_trk_xid),
+      .trk_snp_buf(trk_snp_buf),
+      .trk_snp_buf_ok(trk_snp_buf_ok),
+      .trk_snp_mask(trk_snp_mask),
+      .snp_evict_rsp_valid(snp_evict_rsp_valid),
+      .snp_evict_rsp_flit(snp_evict_rsp_flit),
+      .snp_evict_dat_valid(snp_evict_dat_valid),
+      .snp_evict_dat_flit(snp_evict_dat_flit),
+      .snp_evict_xid(snp_evict_xid),
+      .evict_snp_buf(evict_snp_buf),
+      .evict_snp_buf_ok(evict_snp_buf_ok)
+  );
+
+  sch_sf_evict u_evict (
+      .clk(clk),
+      .rst_n(rst_n),
+      .pipe_evict_alloc_s4(evict_alloc),
+      .pipe_evict_line_s4(evict_line),
+      .pipe_evict_set_s4(evict_set),
+      .pipe_evict_way_s4(evict_way),
+      .pipe_evict_state_s4(evict_state),
+      .pipe_evict_sharers_s4(evict_sharers),
+      .evict_pipe_avail(evict_avail),
+      .evict_pipe_active(evict_active),
+      .evict_pipe_line(evict_line_out),
+      .evict_pipe_set(evict_set_out),
+      .evict_pipe_way(evict_way_out),
+      .evict_pipe_done(evict_done),
+      .pipe_evict_vic_s4(evict_vic),
+      .pipe_evict_vic_id_s4(evict_vic_id),
+      .pipe_evict_vic_flit_s4({DAT_W{1'b0}}),
+      .pipe_evict_vic_buf_s4(evict_vic_buf),
+      .pipe_evict_vic_has_data_s4(evict_vic_has_data),
+      .evict_dbuf_alloc_req(evict_buf_req),
+      .evict_dbuf_alloc_gnt(evict_buf_gnt),
+      .dbuf_pipe_line(dbuf_line),
+      .evict_snp_valid(evict_snp_valid),
+      .evict_snp_id(evict_snp_id),
+      .evict_snp_vec(evict_snp_vec),
+      .evict_snp_line(evict_snp_line),
+      .snp_evict_ready(snp_evict_ready),
+      .snp_evict_rsp_valid(snp_evict_rsp_valid),
+      .snp_evict_rsp_flit(snp_evict_rsp_flit),
+      .snp_evict_dat_valid(snp_evict_dat_valid),
+      .snp_evict_dat_flit(snp_evict_dat_flit),
+      .snp_evict_xid(snp_evict_xid),
+      .evict_snp_buf(evict_snp_buf),
+      .evict_snp_buf_ok(evict_snp_buf_ok),
+      .evict_trk_wr_valid(evict_wr_valid),
+      .evict_trk_wr_id(evict_wr_id),
+      .evict_trk_wr_line_addr(evict_wr_line),
+      .evict_trk_wr_buf(evict_wr_buf),
+      .trk_evict_wr_ready(evict_wr_ready),
+      .evict_dbuf_free(evict_free),
+      .evict_dbuf_dat_wait_done(evict_wait_done)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // Failure and watchdog
+
+  task automatic fail(input string reason);
+    begin
+      $display("TEST FAILED %s: %s", test_name, reason);
+      $fatal(1, "test failed");
+    end
+  endtask
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) fail("cycle watchdog expired");
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Egress model: records every message, reports lines sent in order
+
+  typedef struct {
+    int cycle;
+    logic [DAT_W-1:0] hdr;
+    logic [DBUF_W-1:0] buf_line;
+  } dat_msg_t;
+  dat_msg_t dat_log[$];
+  logic [RSP_W-1:0] rsp_log[$];
+  logic [SNP_W-1:0] snp_log[$];
+  int sent_due[$];
+  int fast_hits = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (dat_ready) begin
+        dat_log.push_back('{cycle, dat_hdr, dat_buf});
+        sent_due.push_back(cycle + SENT_LATENCY);
+        if (dat_hdr_only) fail("tracker grant without data");
+      end
+      if (rd_done && dat_valid) fast_hits++;
+      if (rsp_ready) rsp_log.push_back(rsp_flit);
+      if (snp_ready) snp_log.push_back(snp_flit);
+    end
+  end
+
+  always @(negedge clk) begin
+    dat_sent <= 1'b0;
+    if (sent_due.size() > 0 && sent_due[0] <= cycle) begin
+      void'(sent_due.pop_front());
+      dat_sent <= 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Memory model: reads from port P (the pipe) and port Q, writes with B after a delay
+
+  typedef struct {
+    int due;
+    logic [MEM_TAG_W-1:0] tag;
+    logic [DBUF_W-1:0] buf_line;
+  } mem_op_t;
+  typedef struct {
+    logic [LINE_ADDR_W-1:0] line;
+    logic [DBUF_W-1:0] buf_line;
+    logic [MEM_TAG_W-1:0] tag;
+    logic [MASK_W-1:0] strb;
+    logic free;
+  } wr_msg_t;
+  mem_op_t rd_pending[$];
+  mem_op_t wr_pending[$];
+  wr_msg_t wr_log[$];
+  logic [MEM_TAG_W-1:0] rd_q_log[$];
+  logic [TRACKERS-1:0] poison_tag = '0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (rd_valid && rd_ready) begin
+        rd_pending.push_back('{cycle + MEM_LATENCY, rd_tag, rd_buf});
+        rd_q_log.push_back(rd_tag);
+        if (rd_mirror || rd_class != MEM_CLASS_HOME) fail("tracker read not of home class");
+      end
+      if (wr_valid && wr_ready) begin
+        wr_log.push_back('{wr_line, wr_buf, wr_tag, wr_strb, wr_free});
+        wr_pending.push_back('{cycle + MEM_LATENCY, wr_tag, wr_buf});
+        if (wr_mirror || wr_poison) fail("tracker write with mirror or poison flag");
+      end
+      if (alloc && alloc_mem_read)
+        rd_pending.push_back('{cycle + MEM_LATENCY, {2'b0, alloc_id}, alloc_buf});
+    end
+  end
+
+  always @(negedge clk) begin
+    rd_done <= 1'b0;
+    wr_done <= 1'b0;
+    if (rd_pending.size() > 0 && rd_pending[0].due <= cycle) begin
+      mem_op_t op;
+      op = rd_pending.pop_front();
+      rd_done <= 1'b1;
+      rd_done_tag <= op.tag;
+      rd_done_buf <= op.buf_line;
+      rd_done_poisoned <= poison_tag[op.tag[TRK_W-1:0]];
+    end
+    if (wr_pending.size() > 0 && wr_pending[0].due <= cycle) begin
+      mem_op_t op;
+      op = wr_pending.pop_front();
+      wr_done <= 1'b1;
+      wr_done_tag <= op.tag;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Error events, completions and data buffer releases
+
+  logic [ERR_EVENT_W-1:0] err_log[$];
+  int done_count[TRACKERS];
+  int free_count_line[DBUF_LINES];
+  int wait_done_line[DBUF_LINES];
+  int evict_done_count[EVICT_ENTRIES];
+  int evict_free_line[DBUF_LINES];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (trk_err_valid) err_log.push_back(trk_err_event);
+      for (int t = 0; t < TRACKERS; t++) if (trk_done[t]) done_count[t]++;
+      for (int e = 0; e < EVICT_ENTRIES; e++) if (evict_done[e]) evict_done_count[e]++;
+      for (int l = 0; l < DBUF_LINES; l++) begin
+        if (trk_free[l]) free_count_line[l]++;
+        if (trk_wait_done[l]) wait_done_line[l]++;
+        if (evict_free[l]) evict_free_line[l]++;
+      end
+    end
+  end
+
+  function automatic logic [ERR_CODE_W-1:0] err_code(input logic [ERR_EVENT_W-1:0] ev);
+    return ev[ERR_EVENT_W-1-:ERR_CODE_W];
+  endfunction
+  function automatic logic [ERR_ID_W-1:0] err_id(input logic [ERR_EVENT_W-1:0] ev);
+    return ev[ERR_ID_W-1:0];
+  endfunction
+  function automatic logic [ADDR_W-1:0] err_addr(input logic [ERR_EVENT_W-1:0] ev);
+    return ev[ERR_ID_W+NODE_W+:ADDR_W];
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // Stimulus tasks, all driven on the falling edge
+
+  task automatic idle(input int cycles);
+    repeat (cycles) @(negedge clk);
+  endtask
+
+  function automatic logic [ADDR_W-1:0] line_addr(input int index);
+    return ADDR_W'(64'h0004_0000 + index * 64'h40);
+  endfunction
+
+  task automatic start(
+      input logic [TRK_W-1:0] id, input logic [2:0] grant, input logic [NODE_W-1:0] requester,
+      input logic [TXN_W-1:0] txn, input logic [ADDR_W-1:0] addr, input logic [1:0] kind,
+      input logic [AGENTS-1:0] vec, input logic owner_wait, input logic [AGENT_W-1:0] owner,
+      input logic buf_valid, input logic [DBUF_W-1:0] buf_line, input logic mem_read,
+      input logic read_after, input logic [MASK_W-1:0] mask);
+    begin
+      @(negedge clk);
+      alloc = 1'b1;
+      alloc_id = id;
+      alloc_opcode = REQ_RD_SHARED;
+      alloc_requester = requester;
+      alloc_txn = txn;
+      alloc_addr = addr;
+      alloc_mask = mask;
+      alloc_set = SF_SET_W_MAX'(addr[LINE_OFS_W+:SF_SET_W_MAX]);
+      alloc_way = 4'd2;
+      alloc_pinned = (grant <= G_UPGRADE);
+      alloc_kind = kind;
+      alloc_vec = vec;
+      alloc_owner_wait = owner_wait;
+      alloc_owner = owner;
+      alloc_any_owner = 1'b0;
+      alloc_buf_valid = buf_valid;
+      alloc_buf = buf_line;
+      alloc_mem_read = mem_read;
+      alloc_read_after = read_after;
+      alloc_grant = grant;
+      @(negedge clk);
+      alloc = 1'b0;
+    end
+  endtask
+
+  task automatic send_rsp(input logic [RSP_OPC_W-1:0] opc, input logic [NODE_W-1:0] src,
+                          input logic [XID_W-1:0] xid, input logic victim_sent);
+    begin
+      @(negedge clk);
+      rsp_in_valid = 1'b1;
+      rsp_in_flit = '0;
+      rsp_in_flit[RSP_OPC_LSB+:RSP_OPC_W] = opc;
+      rsp_in_flit[RSP_SRC_LSB+:NODE_W] = src;
+      rsp_in_flit[RSP_TGT_LSB+:NODE_W] = OWN_NODE;
+      rsp_in_flit[RSP_XID_LSB+:XID_W] = xid;
+      rsp_in_flit[RSP_VICTIM_SENT_LSB] = victim_sent;
+      @(negedge clk);
+      rsp_in_valid = 1'b0;
+    end
+  endtask
+
+  // DAT notice as ingress gives it after the last beat: the header alone. The xid lookup
+  // is checked first, as ingress does before it writes the data.
+  task automatic send_dat(input logic [DAT_OPC_W-1:0] opc, input logic [NODE_W-1:0] src,
+                          input logic [XID_W-1:0] xid, input logic hdr_only,
+                          input logic [DBUF_W-1:0] expect_buf);
+    begin
+      @(negedge clk);
+      lookup_xid = xid;
+      @(posedge clk);
+      if (!ing_buf_ok) fail($sformatf("data buffer lookup refused for id %0d", xid));
+      if (!hdr_only && ing_buf != expect_buf)
+        fail($sformatf("lookup for id %0d gave line %0d, expected %0d", xid, ing_buf, expect_buf));
+      @(negedge clk);
+      dat_in_valid = 1'b1;
+      dat_in_flit = '0;
+      dat_in_flit[DAT_OPC_LSB+:DAT_OPC_W] = opc;
+      dat_in_flit[DAT_SRC_LSB+:NODE_W] = src;
+      dat_in_flit[DAT_TGT_LSB+:NODE_W] = OWN_NODE;
+      dat_in_flit[DAT_XID_LSB+:XID_W] = xid;
+      dat_in_flit[DAT_HDR_ONLY_LSB] = hdr_only;
+      dat_in_flit[DAT_STATE_LSB+:DAT_STATE_W] = hdr_only ? GRANT_E : GRANT_M;
+      @(negedge clk);
+      dat_in_valid = 1'b0;
+    end
+  endtask
+
+  task automatic send_victim(input logic [TRK_W-1:0] id, input logic capture,
+                             input logic [NODE_W-1:0] src, input logic has_data,
+                             input logic [DBUF_W-1:0] buf_line);
+    begin
+      @(negedge clk);
+      vic = 1'b1;
+      vic_id = id;
+      vic_capture = capture;
+      vic_flit = '0;
+      vic_flit[DAT_OPC_LSB+:DAT_OPC_W] = DAT_VICTIM_WB;
+      vic_flit[DAT_SRC_LSB+:NODE_W] = src;
+      vic_flit[DAT_HDR_ONLY_LSB] = !has_data;
+      vic_flit[DAT_DATA_LSB-1] = 1'b0;
+      vic_buf = buf_line;
+      vic_has_data = has_data;
+      @(negedge clk);
+      vic = 1'b0;
+    end
+  endtask
+
+  // Waits for the next DAT grant and checks its header
+  task automatic expect_dat(input logic [DAT_OPC_W-1:0] opc, input logic [DAT_STATE_W-1:0] state,
+                            input logic [NODE_W-1:0] tgt, input logic [TXN_W-1:0] txn,
+                            input logic [XID_W-1:0] xid, input logic [ADDR_W-1:0] addr,
+                            input logic [DBUF_W-1:0] buf_line);
+    int waited;
+    dat_msg_t msg;
+    begin
+      waited = 0;
+      while (dat_log.size() == 0) begin
+        @(negedge clk);
+        if (++waited > WAIT_LIMIT) fail("no DAT grant");
+      end
+      msg = dat_log.pop_front();
+      if (msg.hdr[DAT_OPC_LSB+:DAT_OPC_W] != opc)
+        fail($sformatf("DAT opcode %0d, expected %0d", msg.hdr[DAT_OPC_LSB+:DAT_OPC_W], opc));
+      if (msg.hdr[DAT_STATE_LSB+:DAT_STATE_W] != state)
+        fail($sformatf("DAT state %0d, expected %0d", msg.hdr[DAT_STATE_LSB+:DAT_STATE_W], state));
+      if (msg.hdr[DAT_SRC_LSB+:NODE_W] != OWN_NODE) fail("DAT source is not this slice");
+      if (msg.hdr[DAT_TGT_LSB+:NODE_W] != tgt) fail("DAT target is not the requester");
+      if (msg.hdr[DAT_TXN_LSB+:TXN_W] != txn) fail("DAT txn mismatch");
+      if (msg.hdr[DAT_XID_LSB+:XID_W] != xid) fail("DAT xid mismatch");
+      if (msg.hdr[DAT_ADDR_LSB+:ADDR_W] != addr) fail("DAT address mismatch");
+      if (msg.buf_line != buf_line)
+        fail($sformatf("DAT from line %0d, expected %0d", msg.buf_line, buf_line));
+      if (msg.hdr[DAT_DATA_LSB+:DATA_W] != '0 || msg.hdr[DAT_BEAT_LSB] || msg.hdr[DAT_POISON_LSB])
+        fail("DAT header has reserved fields set");
+    end
+  endtask
+
+  task automatic expect_rsp(input logic [RSP_OPC_W-1:0] opc, input logic [NODE_W-1:0] tgt,
+                            input logic [TXN_W-1:0] txn, input logic [XID_W-1:0] xid);
+    int waited;
+    logic [RSP_W-1:0] flit;
+    begin
+      waited = 0;
+      while (rsp_log.size() == 0) begin
+        @(negedge clk);
+        if (++waited > WAIT_LIMIT) fail($sformatf("no RSP, expected opcode %0d", opc));
+      end
+      flit = rsp_log.pop_front();
+      if (flit[RSP_OPC_LSB+:RSP_OPC_W] != opc)
+        fail($sformatf("RSP opcode %0d, expected %0d", flit[RSP_OPC_LSB+:RSP_OPC_W], opc));
+      if (flit[RSP_TGT_LSB+:NODE_W] != tgt || flit[RSP_TXN_LSB+:TXN_W] != txn)
+        fail("RSP target or txn mismatch");
+      if (flit[RSP_XID_LSB+:XID_W] != xid) fail("RSP xid mismatch");
+      if (flit[RSP_SRC_LSB+:NODE_W] != OWN_NODE) fail("RSP source is not this slice");
+    end
+  endtask
+
+  task automatic expect_snp(input logic [SNP_OPC_W-1:0] opc, input logic [AGENTS-1:0] vec,
+                            input logic [XID_W-1:0] xid, input logic [ADDR_W-1:0] addr);
+    int waited;
+    logic [SNP_W-1:0] flit;
+    begin
+      waited = 0;
+      while (snp_log.size() == 0) begin
+        @(negedge clk);
+        if (++waited > WAIT_LIMIT) fail("no snoop sent");
+      end
+      flit = snp_log.pop_front();
+      if (flit[SNP_OPC_LSB+:SNP_OPC_W] != opc) fail("snoop opcode mismatch");
+      if (flit[SNP_VEC_LSB+:AGENTS] != vec) fail("snoop vector mismatch");
+      if (flit[SNP_XID_LSB+:XID_W] != xid) fail("snoop xid mismatch");
+      if (flit[SNP_ADDR_LSB+:ADDR_W] != addr) fail("snoop address mismatch");
+      if (flit[SNP_SRC_LSB+:NODE_W] != OWN_NODE) fail("snoop source is not this slice");
+    end
+  endtask
+
+  task automatic expect_write(input logic [ADDR_W-1:0] addr, input logic [DBUF_W-1:0] buf_line,
+                              input logic [MEM_TAG_W-1:0] tag, input logic free);
+    int waited;
+    wr_msg_t msg;
+    begin
+      waited = 0;
+      while (wr_log.size() == 0) begin
+        @(negedge clk);
+        if (++waited > WAIT_LIMIT) fail("no memory write");
+      end
+      msg = wr_log.pop_front();
+      if (msg.line != addr[ADDR_W-1:LINE_OFS_W]) fail("memory write of the wrong line");
+      if (msg.buf_line != buf_line) fail("memory write from the wrong data buffer line");
+      if (msg.tag != tag) fail($sformatf("memory write tag %0d, expected %0d", msg.tag, tag));
+      if (msg.strb != {MASK_W{1'b1}}) fail("memory write without full strobes");
+      if (msg.free != free) fail("memory write free flag mismatch");
+    end
+  endtask
+
+  task automatic expect_done(input logic [TRK_W-1:0] id, input int count);
+    int waited;
+    begin
+      waited = 0;
+      while (done_count[id] < count) begin
+        @(negedge clk);
+        if (++waited > WAIT_LIMIT) fail($sformatf("tracker %0d did not complete", id));
+      end
+      if (done_count[id] != count) fail($sformatf("tracker %0d completed twice", id));
+      if (trk_active[id]) fail("tracker still active after completion");
+    end
+  endtask
+
+  task automatic expect_not_done(input logic [TRK_W-1:0] id, input int count, input int cycles);
+    begin
+      repeat (cycles) begin
+        @(negedge clk);
+        if (done_count[id] != count) fail($sformatf("tracker %0d completed too early", id));
+      end
+    end
+  endtask
+
+  task automatic expect_quiet(input int cycles);
+    begin
+      repeat (cycles) begin
+        @(negedge clk);
+        if (dat_log.size() != 0) fail("unexpected DAT grant");
+        if (rsp_log.size() != 0) fail("unexpected RSP");
+      end
+    end
+  endtask
+
+  task automatic expect_freed(input logic [DBUF_W-1:0] buf_line, input int count);
+    begin
+      idle(3);
+      if (free_count_line[buf_line] != count)
+        fail($sformatf(
+             "data buffer line %0d released %0d times, expected %0d",
+             buf_line,
+             free_count_line[buf_line],
+             count
+             ));
+    end
+  endtask
+
+  task automatic expect_err(input logic [ERR_CODE_W-1:0] code, input logic [ERR_ID_W-1:0] id);
+    int waited;
+    logic [ERR_EVENT_W-1:0] ev;
+    begin
+      waited = 0;
+      while (err_log.size() == 0) begin
+        @(negedge clk);
+        if (++waited > WAIT_LIMIT) fail($sformatf("no error event, expected code %0d", code));
+      end
+      ev = err_log.pop_front();
+      if (err_code(ev) != code || err_id(ev) != id)
+        fail($sformatf(
+             "error code %0d id %0d, expected %0d id %0d", err_code(ev), err_id(ev), code, id));
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
+  // Directed cases
+
+  task automatic case_rdshared_unowned;
+    logic [ADDR_W-1:0] a;
+    begin
+      a = line_addr(1);
+      start(6'd5, G_DATA, 6'd4, 8'h11, a, K_NONE, '0, 0, 0, 1, 6'd7, 1, 0, '1);
+      expect_dat(DAT_DATA_ACK, GRANT_S, 6'd4, 8'h11, 7'd5, a, 6'd7);
+      if (fast_hits == 0) fail("grant did not leave in the cycle the memory read completed");
+      expect_not_done(6'd5, 0, 20);
+      send_rsp(RSP_COMP_ACK, 6'd4, 7'd5, 0);
+      expect_done(6'd5, 1);
+      expect_freed(6'd7, 1);
+      if (wait_done_line[7] != 1) fail("data buffer wait not released");
+      if (wr_log.size() != 0) fail("memory written for a clean read");
+    end
+  endtask
+
+  task automatic case_rdown_shared;
+    logic [ADDR_W-1:0] a;
+    begin
+      a = line_addr(2);
+      start(6'd9, G_OWN, 6'd1, 8'h22, a, K_INV, 32'h0000_0c04, 0, 0, 1, 6'd12, 1, 0, '1);
+      expect_snp(SNP_INV, 32'h0000_0c04, 7'd9, a);
+      send_rsp(RSP_INV_ACK, 6'd2, 7'd9, 0);
+      send_rsp(RSP_INV_ACK, 6'd10, 7'd9, 0);
+      idle(MEM_LATENCY + 4);
+      expect_quiet(2);
+      send_rsp(RSP_INV_ACK, 6'd11, 7'd9, 0);
+      expect_dat(DAT_OWN_ACK, GRANT_E, 6'd1, 8'h22, 7'd9, a, 6'd12);
+      send_rsp(RSP_COMP_ACK, 6'd1, 7'd9, 0);
+      expect_done(6'd9, 1);
+      expect_freed(6'd12, 1);
+    end
+  endtask
+
+  task automatic case_rdshared_dirty_owner;
+    logic [ADDR_W-1:0] a;
+    begin
+      a = line_addr(3);
+      start(6'd0, G_DATA, 6'd6, 8'h33, a, K_DGD, 32'h0000_0100, 1, 5'd8, 1, 6'd20, 0, 1, '1);
+      expect_snp(SNP_DGD, 32'h0000_0100, 7'd0, a);
+      send_dat(DAT_DGD_WB, 6'd8, 7'd0, 0, 6'd20);
+      expect_dat(DAT_DATA_ACK, GRANT_S, 6'd6, 8'h33, 7'd0, a, 6'd20);
+      expect_write(a, 6'd20, 8'd0, 0);
+      if (rd_q_log.size() != 0) fail("memory read although the owner sent dirty data");
+      send_rsp(RSP_COMP_ACK, 6'd6, 7'd0, 0);
+      expect_done(6'd0, 1);
+      expect_freed(6'd20, 1);
+    end
+  endtask
+
+  task automatic case_rdown_dirty_owner;
+    logic [ADDR_W-1:0] a;
+    begin
+      a = line_addr(4);
+      start(6'd1, G_OWN, 6'd6, 8'h44, a, K_INV, 32'h0000_0200, 1, 5'd9, 1, 6'd21, 0, 1, '1);
+      expect_snp(SNP_INV, 32'h0000_0200, 7'd1, a);
+      send_dat(DAT_INV_WB, 6'd9, 7'd1, 0, 6'd21);
+      expect_dat(DAT_OWN_ACK, GRANT_M, 6'd6, 8'h44, 7'd1, a, 6'd21);
+      send_rsp(RSP_COMP_ACK, 6'd6, 7'd1, 0);
+      expect_done(6'd1, 1);
+      if (wr_log.size() != 0) fail("dirty data handed on as M was also written to memory");
+      expect_freed(6'd21, 1);
+    end
+  endtask
+
+  task automatic case_owner_clean_reads_memory;
+    logic [ADDR_W-1:0] a;
+    begin
+      a = line_addr(5);
+      start(6'd2, G_OWN, 6'd6, 8'h55, a, K_INV, 32'h0000_0400, 1, 5'd10, 1, 6'd22, 0, 1, '1);
+      expect_snp(SNP_INV, 32'h0000_0400, 7'd2, a);
+      send_dat(DAT_INV_WB, 6'd10, 7'd2, 1, 6'd22);
+      expect_dat(DAT_OWN_ACK, GRANT_E, 6'd6, 8'h55, 7'd2, a, 6'd22);
+      if (rd_q_log.size() != 1 || rd_q_log[0] != 8'd2)
+        fail("no read on port Q after a clean owner");
+      void'(rd_q_log.pop_front());
+      send_rsp(RSP_COMP_ACK, 6'd6, 7'd2, 0);
+      expect_done(6'd2, 1);
+      expect_freed(6'd22, 1);
+    end
+  endtask
+
+  task automatic case_victim_crossing;
+    logic [ADDR_W-1:0] a;
+    begin
+      a = line_addr(6);
+      start(6'd3, G_OWN, 6'd6, 8'h66, a, K_INV, 32'h0000_0800, 1, 5'd11, 1, 6'd23, 0, 1, '1);
+      expect_snp(SNP_INV, 32'h0000_0800, 7'd3, a);
+      send_rsp(RSP_INV_ACK, 6'd11, 7'd3, 1);
+      expect_quiet(10);
+      send_victim(6'd3, 1, 6'd11, 1, 6'd40);
+      expect_dat(DAT_OWN_ACK, GRANT_M, 6'd6, 8'h66, 7'd3, a, 6'd40);
+      send_rsp(RSP_COMP_ACK, 6'd6, 7'd3, 0);
+      expect_done(6'd3, 1);
+      expect_freed(6'd23, 1);
+      expect_freed(6'd40, 1);
+      if (rd_q_log.size() != 0) fail("memory read although the victim carried data");
+    end
+  endtask
+
+  task automatic case_requester_owner_victim;
+    logic [ADDR_W-1:0] a;
+    begin
+      a = line_addr(7);
+      start(6'd4, G_DATA, 6'd12, 8'h77, a, K_NONE, '0, 1, 5'd12, 1, 6'd24, 0, 1, '1);
+      expect_quiet(10);
+      send_victim(6'd4, 1, 6'd12, 1, 6'd41);
+      expect_dat(DAT_DATA_ACK, GRANT_S, 6'd12, 8'h77, 7'd4, a, 6'd41);
+      expect_write(a, 6'd41, 8'd4, 0);
+      send_rsp(RSP_COMP_ACK, 6'd12, 7'd4, 0);
+      expect_done(6'd4, 1);
+      expect_freed(6'd41, 1);
+    end
+  endtask
+
+  task automatic case_upgrade;
+    logic [ADDR_W-1:0] a;
+    begin
+      a = line_addr(8);
+      start(6'd6, G_UPGRADE, 6'd3, 8'h88, a, K_INV, 32'h0000_0003, 0, 0, 0, 6'd0, 0, 0, '1);
+      expect_snp(SNP_INV, 32'h0000_0003, 7'd6, a);
+      send_rsp(RSP_INV_ACK, 6'd0, 7'd6, 0);
+      expect_quiet(5);
+      send_rsp(RSP_INV_ACK, 6'd1, 7'd6, 0);
+      expect_rsp(RSP_UPGRADE_ACK, 6'd3, 8'h88, 7'd6);
+      expect_not_done(6'd6, 0, 5);
+      send_rsp(RSP_COMP_ACK, 6'd3, 7'd6, 0);
+      expect_done(6'd6, 1);
+      // Sole sharer: UpgradeAck at once
+      start(6'd6, G_UPGRADE, 6'd3, 8'h89, a, K_NONE, '0, 0, 0, 0, 6'd0, 0, 0, '1);
+      expect_rsp(RSP_UPGRADE_ACK, 6'd3, 8'h89, 7'd6);
+      send_rsp(RSP_COMP_ACK, 6'd3, 7'd6, 0);
+      expect_done(6'd6, 2);
+    end
+  endtask
+
+  task automatic case_rdio;
+    logic [ADDR_W-1:0] a;
+    begin
+      a = line_addr(9);
+      start(6'd7, G_IO_READ, 6'd5, 8'h99, a, K_NONE, '0, 0, 0, 1, 6'd25, 1, 0, '1);
+      expect_dat(DAT_IO_RD_DATA, GRANT_I, 6'd5, 8'h99, 7'd0, a, 6'd25);
+      expect_done(6'd7, 1);
+      expect_freed(6'd25, 1);
+      // Exclusive line with a dirty owner: written to memory and forwarded
+      start(6'd7, G_IO_READ, 6'd5, 8'h9a, a, K_DGD, 32'h0001_0000, 1, 5'd16, 1, 6'd26, 0, 1, '1);
+      expect_snp(SNP_DGD, 32'h0001_0000, 7'd7, a);
+      send_dat(DAT_DGD_WB, 6'd16, 7'd7, 0, 6'd26);
+      expect_dat(DAT_IO_RD_DATA, GRANT_I, 6'd5, 8'h9a, 7'd0, a, 6'd26);
+      expect_write(a, 6'd26, 8'd7, 0);
+      expect_done(6'd7, 2);
+      expect_freed(6'd26, 1);
+    end
+  endtask
+
+  task automatic case_wrio;
+    logic [ADDR_W-1:0] a;
+    logic [MASK_W-1:0] m;
+    begin
+      a = line_addr(10);
+      m = 64'h0000_ffff_0000_00ff;
+      start(6'd8, G_IO_WRITE, 6'd7, 8'haa, a, K_INV, 32'h0000_0081, 0, 0, 1, 6'd27, 1, 0, m);
+      expect_rsp(RSP_WR_PULL, 6'd7, 8'haa, 7'd8);
+      expect_snp(SNP_INV, 32'h0000_0081, 7'd8, a);
+      @(negedge clk);
+      lookup_xid = 7'd8;
+      @(posedge clk);
+      if (ing_mask != m) fail("ingress mask lookup mismatch");
+      send_dat(DAT_IO_WR_DATA, 6'd7, 7'd8, 0, 6'd27);
+      send_rsp(RSP_INV_ACK, 6'd0, 7'd8, 0);
+      expect_quiet(3);
+      send_rsp(RSP_INV_ACK, 6'd7, 7'd8, 0);
+      expect_write(a, 6'd27, 8'd8, 0);
+      expect_rsp(RSP_WR_DONE, 6'd7, 8'haa, 7'd0);
+      expect_done(6'd8, 1);
+      expect_freed(6'd27, 1);
+      if (dat_log.size() != 0) fail("DAT sent for an IO write");
+    end
+  endtask
+
+  task automatic case_reservation;
+    logic [TRK_W-1:0] t;
+    begin
+      // Take a reservation and query it
+      @(negedge clk);
+      rsv_valid = 1'b1;
+      rsv_agent = 5'd9;
+      rsv_txn   = 8'h5a;
+      if (!rsv_ready) fail("no reservation offered");
+      t = rsv_trk;
+      if (next_free_valid && next_free_id == t) fail("reserved the tracker new requests get");
+      @(negedge clk);
+      rsv_valid = 1'b0;
+      rsv_query_id = t;
+      @(posedge clk);
+      if (!rsv_q_valid || rsv_q_agent != 5'd9 || rsv_q_txn != 8'h5a)
+        fail("reservation query mismatch");
+      idle(2);
+      if (next_free_id == t) fail("reserved tracker offered to new requests");
+
+      // Release by the pipe
+      rsv_release = 1'b1;
+      rsv_release_id = t;
+      @(negedge clk);
+      rsv_release = 1'b0;
+      @(posedge clk);
+      if (rsv_q_valid) fail("reservation not released");
+
+      // Timeout
+      @(negedge clk);
+      rsv_timeout = 20'd40;
+      rsv_valid = 1'b1;
+      rsv_agent = 5'd3;
+      rsv_txn = 8'h01;
+      t = rsv_trk;
+      @(negedge clk);
+      rsv_valid = 1'b0;
+      rsv_query_id = t;
+      @(posedge clk);
+      if (!rsv_q_valid) fail("second reservation not taken");
+      idle(60);
+      if (rsv_q_valid) fail("reservation did not time out");
+      expect_err(ERR_RSV_TIMEOUT, ERR_ID_W'(t));
+      rsv_timeout = 20'd1000;
+    end
+  endtask
+
+  task automatic case_timeout_and_poison;
+    logic [ADDR_W-1:0] a;
+    begin
+      a = line_addr(11);
+      progress_timeout = 20'd30;
+      poison_tag[10] = 1'b1;
+      start(6'd10, G_DATA, 6'd2, 8'hbb, a, K_INV, 32'h0000_0010, 0, 0, 1, 6'd28, 1, 0, '1);
+      expect_snp(SNP_INV, 32'h0000_0010, 7'd10, a);
+      idle(40);
+      expect_err(ERR_TRK_TIMEOUT, 8'd10);
+      idle(40);
+      if (err_log.size() != 0) fail("timeout logged more than once");
+      send_rsp(RSP_INV_ACK, 6'd4, 7'd10, 0);
+      expect_dat(DAT_DATA_ACK, GRANT_S, 6'd2, 8'hbb, 7'd10, a, 6'd28);
+      expect_err(ERR_POISON_FORWARDED, 8'd10);
+      send_rsp(RSP_COMP_ACK, 6'd2, 7'd10, 0);
+      expect_done(6'd10, 1);
+      progress_timeout = 20'hfffff;
+      poison_tag[10]   = 1'b0;
+    end
+  endtask
+
+  task automatic case_unexpected_rsp;
+    begin
+      send_rsp(RSP_COMP_ACK, 6'd2, 7'd33, 0);
+      expect_err(ERR_RSP_UNEXPECTED, 8'd33);
+      send_rsp(RSP_INV_ACK, 6'd2, 7'd34, 0);
+      expect_err(ERR_RSP_UNEXPECTED, 8'd34);
+    end
+  endtask
+
+  task automatic case_parked_victim;
+    logic [ADDR_W-1:0] a;
+    begin
+      a = line_addr(12);
+      start(6'd11, G_OWN, 6'd13, 8'hcc, a, K_NONE, '0, 0, 0, 1, 6'd29, 1, 0, '1);
+      expect_dat(DAT_OWN_ACK, GRANT_E, 6'd13, 8'hcc, 7'd11, a, 6'd29);
+      send_victim(6'd11, 0, 6'd13, 1, 6'd42);
+      idle(5);
+      if (wake_valid) fail("victim handed back before completion");
+      send_rsp(RSP_COMP_ACK, 6'd13, 7'd11, 0);
+      expect_done(6'd11, 1);
+      idle(1);
+      if (!wake_valid || wake_buf != 6'd42 || !wake_has_data) fail("parked victim not handed back");
+      if (wake_flit[DAT_SRC_LSB+:NODE_W] != 6'd13) fail("parked victim header mismatch");
+      if (next_free_valid && next_free_id == 6'd11) fail("tracker offered before its victim left");
+      @(negedge clk);
+      wake_ready = 1'b1;
+      @(negedge clk);
+      wake_ready = 1'b0;
+      idle(2);
+      if (wake_valid) fail("wake not taken");
+      if (free_count_line[42] != 0) fail("parked victim line released by the tracker");
+    end
+  endtask
+
+  task automatic case_victim_write_queue;
+    begin
+      @(negedge clk);
+      vwr = 1'b1;
+      vwr_line = line_addr(13) >> LINE_OFS_W;
+      vwr_buf = 6'd43;
+      @(negedge clk);
+      vwr = 1'b0;
+      expect_write(line_addr(13), 6'd43, XIDS, 1);
+    end
+  endtask
+
+  task automatic case_eviction;
+    int waited;
+    begin
+      // Exclusive victim with a dirty owner
+      @(negedge clk);
+      if (!evict_avail) fail("no eviction entry free");
+      evict_alloc = 1'b1;
+      evict_line = line_addr(14) >> LINE_OFS_W;
+      evict_state = SF_EXCL;
+      evict_sharers = 32'h0002_0000;
+      @(negedge clk);
+      evict_alloc = 1'b0;
+      expect_snp(SNP_INV, 32'h0002_0000, 7'd64, line_addr(14));
+      if (!evict_active[0]) fail("eviction entry not active");
+      send_dat(DAT_INV_WB, 6'd17, 7'd64, 0, dbuf_line);
+      expect_write(line_addr(14), dbuf_line, 8'd64, 1);
+      waited = 0;
+      while (evict_done_count[0] == 0) begin
+        @(negedge clk);
+        if (++waited > WAIT_LIMIT) fail("eviction did not complete");
+      end
+      idle(2);
+      if (evict_active[0]) fail("eviction entry still active");
+
+      // Shared victim with two sharers, no data
+      @(negedge clk);
+      evict_alloc = 1'b1;
+      evict_line = line_addr(15) >> LINE_OFS_W;
+      evict_state = SF_SHARED;
+      evict_sharers = 32'h0000_0006;
+      @(negedge clk);
+      evict_alloc = 1'b0;
+      expect_snp(SNP_INV, 32'h0000_0006, 7'd64, line_addr(15));
+      send_rsp(RSP_INV_ACK, 6'd1, 7'd64, 0);
+      idle(5);
+      if (evict_done_count[0] != 1) fail("eviction completed with an ack outstanding");
+      send_rsp(RSP_INV_ACK, 6'd2, 7'd64, 0);
+      idle(4);
+      if (evict_done_count[0] != 2) fail("shared eviction did not complete");
+      if (wr_log.size() != 0) fail("memory written for a shared eviction");
+
+      // Exclusive victim whose owner answers victim-sent, the pipe hands the victim over
+      @(negedge clk);
+      evict_alloc = 1'b1;
+      evict_line = line_addr(16) >> LINE_OFS_W;
+      evict_state = SF_EXCL;
+      evict_sharers = 32'h0000_0020;
+      @(negedge clk);
+      evict_alloc = 1'b0;
+      expect_snp(SNP_INV, 32'h0000_0020, 7'd64, line_addr(16));
+      send_rsp(RSP_INV_ACK, 6'd5, 7'd64, 1);
+      idle(5);
+      if (evict_done_count[0] != 2) fail("eviction completed before the victim");
+      @(negedge clk);
+      evict_vic = 1'b1;
+      evict_vic_id = 3'd0;
+      evict_vic_buf = 6'd44;
+      evict_vic_has_data = 1'b1;
+      @(negedge clk);
+      evict_vic = 1'b0;
+      expect_write(line_addr(16), 6'd44, 8'd64, 1);
+      idle(3);
+      if (evict_done_count[0] != 3) fail("eviction with a handed-over victim did not complete");
+      if (evict_free_line[dbuf_line] != 1)
+        fail("eviction entry kept its own line after the handover");
+      if (evict_free_line[44] != 0) fail("eviction entry released a line the memory master frees");
+    end
+  endtask
+
+  // Many trackers at once with random answer order and backpressure
+  int expected_done[TRACKERS];
+
+  task automatic case_random(input int rounds);
+    for (int t = 0; t < TRACKERS; t++) expected_done[t] = 0;
+    for (int r = 0; r < rounds; r++) begin
+      int n;
+      int snoops;
+      int granted;
+      int waited;
+      n = 1 + ($urandom % 40);
+      snoops = 0;
+      for (int k = 0; k < n; k++) begin
+        logic [AGENTS-1:0] vec;
+        vec = $urandom & 32'h0000_ff00;
+        if (vec != 0) snoops++;
+        expected_done[k]++;
+        start(TRK_W'(k), ($urandom % 2) ? G_DATA : G_OWN, NODE_W'(k % 8), TXN_W'(r), line_addr(
+              100 + k), (vec != 0) ? K_INV : K_NONE, vec, 0, 0, 1, DBUF_W'(k), 1, 0, '1);
+      end
+      fork
+        begin
+          repeat (300) begin
+            @(negedge clk);
+            egr_dat_ok = ($urandom % 3) != 0;
+            egr_snp_ok = ($urandom % 4) != 0;
+          end
+          egr_dat_ok = 1'b1;
+          egr_snp_ok = 1'b1;
+        end
+      join_none
+
+      // Every sharer answers its snoop, grants are answered with CompAck as they come
+      granted = 0;
+      waited  = 0;
+      while (granted < n) begin
+        @(negedge clk);
+        if (++waited > 20 * WAIT_LIMIT) fail("random round stuck");
+        if (snp_log.size() > 0 && snoops > 0) begin
+          logic [SNP_W-1:0] flit;
+          flit = snp_log.pop_front();
+          snoops--;
+          for (int b = 0; b < AGENTS; b++) begin
+            if (flit[SNP_VEC_LSB+b]) send_rsp(RSP_INV_ACK, NODE_W'(b), flit[SNP_XID_LSB+:XID_W], 0);
+          end
+        end
+        if (dat_log.size() > 0) begin
+          dat_msg_t msg;
+          logic [XID_W-1:0] x;
+          msg = dat_log.pop_front();
+          x   = msg.hdr[DAT_XID_LSB+:XID_W];
+          if (msg.buf_line != DBUF_W'(x)) fail("random grant from the wrong line");
+          if (msg.hdr[DAT_TGT_LSB+:NODE_W] != NODE_W'(x % 8))
+            fail("random grant to the wrong agent");
+          send_rsp(RSP_COMP_ACK, msg.hdr[DAT_TGT_LSB+:NODE_W], x, 0);
+          granted++;
+        end
+      end
+      idle(20);
+      for (int k = 0; k < n; k++) begin
+        if (trk_active[k]) fail($sformatf("tracker %0d still open after the random round", k));
+        if (done_count[k] != expected_done[k])
+          fail($sformatf(
+               "tracker %0d completed %0d times, expected %0d", k, done_count[k], expected_done[k]
+               ));
+      end
+      if (open_trackers != 0) fail("open tracker count not zero after the random round");
+      if (free_count != TRACKERS) fail("free count not back to all trackers");
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
+  // Main
+
+  initial begin
+    string test_kind;
+    int seed;
+    if (!$value$plusargs("test=%s", test_kind)) test_kind = "directed";
+    if (!$value$plusargs("name=%s", test_name)) test_name = test_kind;
+    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
+    for (int t = 0; t < TRACKERS; t++) done_count[t] = 0;
+    for (int l = 0; l < DBUF_LINES; l++) begin
+      free_count_line[l] = 0;
+      wait_done_line[l]  = 0;
+      evict_free_line[l] = 0;
+    end
+    for (int e = 0; e < EVICT_ENTRIES; e++) evict_done_count[e] = 0;
+
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (4) @(negedge clk);
+    if (free_count != TRACKERS || !next_free_valid) fail("trackers not all free after reset");
+
+    case (test_kind)
+      "directed": begin
+        case_rdshared_unowned();
+        case_rdown_shared();
+        case_rdshared_dirty_owner();
+        case_rdown_dirty_owner();
+        case_owner_clean_reads_memory();
+        case_victim_crossing();
+        case_requester_owner_victim();
+        case_upgrade();
+        case_rdio();
+        case_wrio();
+        case_parked_victim();
+        case_victim_write_queue();
+      end
+      "errors": begin
+        case_reservation();
+        case_timeout_and_poison();
+        case_unexpected_rsp();
+      end
+      "eviction": case_eviction();
+      "random": case_random(6);
+      default: fail({"unknown test ", test_kind});
+    endcase
+
+    idle(10);
+    if (err_log.size() != 0)
+      fail($sformatf("unexpected error event code %0d", err_code(err_log[0])));
+    if (dat_log.size() != 0 || rsp_log.size() != 0) fail("messages left unchecked");
+    if (wr_log.size() != 0) fail("memory writes left unchecked");
+    $display("TEST PASSED %s", test_name);
+    $finish;
+  end
+
+endmodule
