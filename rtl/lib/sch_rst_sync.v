@@ -9,7 +9,10 @@ module sch_rst_sync (
   input rst_n_in;
   output rst_n_out;
 
+  // The synchronizer output is the asynchronous reset of the core, by design
+  /* verilator lint_off SYNCASYNCNET */
   reg [1:0] stages;
+  /* verilator lint_on SYNCASYNCNET */
 
   always @(posedge clk or negedge rst_n_in) begin
     if (!rst_n_in) begin
