@@ -6,21 +6,26 @@ rtl/lib/sch_rr_arb.v
 rtl/lib/sch_rst_sync.v
 rtl/lib/sch_secded_dec.v
 rtl/lib/sch_secded_enc.v
-rtl/hn/sch_ingress_retry.v
-rtl/hn/sch_ingress.v
 rtl/hn/sch_dbuf.v
+rtl/hn/sch_egress.v
+rtl/hn/sch_ingress.v
+rtl/hn/sch_ingress_retry.v
+rtl/hn/sch_mem.v
 rtl/hn/sch_mem_queue.v
 rtl/hn/sch_mem_rd.v
 rtl/hn/sch_mem_wr.v
-rtl/hn/sch_mem.v
-rtl/hn/sch_egress.v
-rtl/hn/sch_ras.v
-rtl/hn/sch_amo.v
-rtl/hn/sch_pipe_park.v
-rtl/hn/sch_pipe_decide.v
 rtl/hn/sch_pipe.v
-rtl/hn/sch_trk_entry.v
-rtl/hn/sch_trk_arb.v
-rtl/hn/sch_trk.v
-rtl/hn/sch_snp.v
+rtl/hn/sch_pipe_decide.v
+rtl/hn/sch_pipe_park.v
+rtl/hn/sch_ras.v
+rtl/hn/sch_sf.v
+rtl/hn/sch_sf_dec.v
+rtl/hn/sch_sf_enc.v
 rtl/hn/sch_sf_evict.v
+rtl/hn/sch_sf_update.v
+rtl/hn/sch_sf_victim.v
+rtl/hn/sch_snp.v
+rtl/hn/sch_trk.v
+rtl/hn/sch_trk_arb.v
+rtl/hn/sch_trk_entry.v
+rtl/hn/sch_top.v
