@@ -3,12 +3,14 @@
 module sch_snp_chk (
     input logic clk,
     input logic rst_n,
-    input logic queue_push,
-    input logic [6:0] queue_in_xid,
-    input logic queue_empty,
-    input logic egr_snp_ready,
+    input logic pipe_snp_valid_s4,
+    input logic [6:0] pipe_snp_xid_s4,
+    input logic evict_snp_valid,
+    input logic [6:0] evict_xid,
+    input logic send,
     input logic [6:0] head_xid,
-    input logic [6:0] queue_count,
+    input logic [6:0] trk_count,
+    input logic [3:0] evict_count,
     input logic snp_trk_rsp_valid,
     input logic [164:0] snp_trk_rsp_flit,
     input logic snp_evict_rsp_valid,
@@ -21,9 +23,14 @@ module sch_snp_chk (
   `include "sch_params.vh"
   `include "sch_msg.vh"
 
-a_queue_room :
+a_trk_room :
+  assert property (@(posedge clk) disable iff (!rst_n) pipe_snp_valid_s4 |-> trk_count < TRACKERS);
+  a_evict_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-      queue_push |-> queue_count < XIDS || (egr_snp_ready && !queue_empty));
+      evict_snp_valid |-> evict_count < EVICT_ENTRIES);
+  a_pipe_xid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pipe_snp_valid_s4 |-> pipe_snp_xid_s4 < TRACKERS);
   a_rsp_routed_once :
   assert property (@(posedge clk) disable iff (!rst_n)
       ing_trk_rsp_valid |-> snp_trk_rsp_valid ^ snp_evict_rsp_valid);
@@ -45,12 +52,18 @@ a_queue_room :
     end else begin
       logic [XIDS-1:0] next;
       next = queued;
-      if (egr_snp_ready && !queue_empty) next[head_xid] = 1'b0;
-      if (queue_push) begin
-        a_one_per_id :
-        assert (!next[queue_in_xid])
-        else $error("second snoop queued for id %0d", queue_in_xid);
-        next[queue_in_xid] = 1'b1;
+      if (send) next[head_xid] = 1'b0;
+      if (pipe_snp_valid_s4) begin
+        a_one_per_tracker :
+        assert (!next[pipe_snp_xid_s4])
+        else $error("second snoop queued for id %0d", pipe_snp_xid_s4);
+        next[pipe_snp_xid_s4] = 1'b1;
+      end
+      if (evict_snp_valid) begin
+        a_one_per_entry :
+        assert (!next[evict_xid])
+        else $error("second snoop queued for id %0d", evict_xid);
+        next[evict_xid] = 1'b1;
       end
       queued <= next;
     end
@@ -61,12 +74,14 @@ endmodule
 bind sch_snp sch_snp_chk u_snp_chk (
     .clk(clk),
     .rst_n(rst_n),
-    .queue_push(queue_push),
-    .queue_in_xid(queue_in[LINE_ADDR_W+:XID_W]),
-    .queue_empty(queue_empty),
-    .egr_snp_ready(egr_snp_ready),
+    .pipe_snp_valid_s4(pipe_snp_valid_s4),
+    .pipe_snp_xid_s4(pipe_snp_xid_s4),
+    .evict_snp_valid(evict_snp_valid),
+    .evict_xid(evict_xid),
+    .send(send),
     .head_xid(head_xid),
-    .queue_count(u_queue.count),
+    .trk_count(u_trk_queue.count),
+    .evict_count(u_evict_queue.count),
     .snp_trk_rsp_valid(snp_trk_rsp_valid),
     .snp_trk_rsp_flit(snp_trk_rsp_flit),
     .snp_evict_rsp_valid(snp_evict_rsp_valid),

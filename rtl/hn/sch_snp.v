@@ -1,6 +1,7 @@
 // Snoop sender and answer router. Every snoop request, from the pipe's S4 or
-// from an eviction entry, becomes one multicast SNP flit. Requests wait in a
-// queue with room for one per tracker and eviction id, so none is refused.
+// from an eviction entry, becomes one multicast SNP flit. Requests wait in two
+// queues with room for one per tracker and one per eviction entry, so none is
+// refused.
 // Acks, owner data notices and the data buffer lookup of DAT in go to the
 // trackers for ids below 64 and to the eviction entries above.
 
@@ -53,6 +54,9 @@ module sch_snp (
   localparam [SNP_KIND_W-1:0] SNP_KIND_DGD = 2'd2;
   localparam QUEUE_W = SNP_KIND_W + AGENTS + XID_W + LINE_ADDR_W;
   localparam XID_EVICT_BIT = XID_W - 1;
+  localparam QUEUES = 2;
+  localparam QUEUE_TRK = 0;
+  localparam QUEUE_EVICT = 1;
 
   input clk;
   input rst_n;
@@ -101,39 +105,84 @@ module sch_snp (
       strap_slice_id};
 
   // ---------------------------------------------------------------------
-  // Snoop queue
+  // Snoop queues, one for the trackers and one for the eviction entries
 
-  // The pipe never waits, so an eviction entry sends only in a cycle without
-  // a pipe snoop
-  assign snp_evict_ready = !pipe_snp_valid_s4;
-  wire evict_push = evict_snp_valid && !pipe_snp_valid_s4;
+  // Every eviction entry has its own slot in its queue
+  assign snp_evict_ready = 1'b1;
   wire [XID_W-1:0] evict_xid = EVICT_XID_BASE[XID_W-1:0] + {{(XID_W - EVICT_W) {1'b0}},
       evict_snp_id};
 
-  wire queue_push = pipe_snp_valid_s4 || evict_push;
-  wire [QUEUE_W-1:0] queue_in = pipe_snp_valid_s4 ?
-      {pipe_snp_kind_s4, pipe_snp_vec_s4, pipe_snp_xid_s4, pipe_snp_addr_s4[ADDR_W-1:LINE_OFS_W]} :
-      {SNP_KIND_INV, evict_snp_vec, evict_xid, evict_snp_line};
-  wire [QUEUE_W-1:0] queue_head;
-  wire queue_empty;
+  wire [QUEUE_W-1:0] trk_in = {
+    pipe_snp_kind_s4, pipe_snp_vec_s4, pipe_snp_xid_s4, pipe_snp_addr_s4[ADDR_W-1:LINE_OFS_W]
+  };
+  wire [QUEUE_W-1:0] evict_in = {SNP_KIND_INV, evict_snp_vec, evict_xid, evict_snp_line};
+  wire [QUEUE_W-1:0] trk_head;
+  wire [QUEUE_W-1:0] evict_head;
+  wire trk_empty;
+  wire evict_empty;
+  wire [QUEUES-1:0] queue_req = {!evict_empty, !trk_empty};
+  wire [QUEUES-1:0] queue_arb;
+
+  // A refused flit keeps its queue until egress takes it
+  reg queue_hold;
+  reg [QUEUES-1:0] queue_hold_grant;
+  wire [QUEUES-1:0] queue_grant = queue_hold ? queue_hold_grant : queue_arb;
+  wire queue_any = |queue_req;
+  wire send = queue_any && egr_snp_ready;
+
+  sch_rr_arb #(
+      .N(QUEUES)
+  ) u_queue_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req(queue_req),
+      .advance(send && !queue_hold),
+      .grant(queue_arb)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queue_hold <= 1'b0;
+      queue_hold_grant <= {QUEUES{1'b0}};
+    end else begin
+      queue_hold <= queue_any && !egr_snp_ready;
+      queue_hold_grant <= queue_grant;
+    end
+  end
 
   /* verilator lint_off PINCONNECTEMPTY */
   sch_fifo #(
       .WIDTH(QUEUE_W),
-      .DEPTH(XIDS)
-  ) u_queue (
+      .DEPTH(TRACKERS)
+  ) u_trk_queue (
       .clk(clk),
       .rst_n(rst_n),
-      .push(queue_push),
-      .push_data(queue_in),
-      .pop(egr_snp_ready && !queue_empty),
-      .pop_data(queue_head),
-      .empty(queue_empty),
+      .push(pipe_snp_valid_s4),
+      .push_data(trk_in),
+      .pop(send && queue_grant[QUEUE_TRK]),
+      .pop_data(trk_head),
+      .empty(trk_empty),
+      .full(),
+      .count()
+  );
+
+  sch_fifo #(
+      .WIDTH(QUEUE_W),
+      .DEPTH(EVICT_ENTRIES)
+  ) u_evict_queue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push(evict_snp_valid && snp_evict_ready),
+      .push_data(evict_in),
+      .pop(send && queue_grant[QUEUE_EVICT]),
+      .pop_data(evict_head),
+      .empty(evict_empty),
       .full(),
       .count()
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
+  wire [QUEUE_W-1:0] queue_head = queue_grant[QUEUE_EVICT] ? evict_head : trk_head;
   wire [SNP_KIND_W-1:0] head_kind = queue_head[QUEUE_W-1-:SNP_KIND_W];
   wire [AGENTS-1:0] head_vec = queue_head[XID_W+LINE_ADDR_W+:AGENTS];
   wire [XID_W-1:0] head_xid = queue_head[LINE_ADDR_W+:XID_W];
@@ -149,7 +198,7 @@ module sch_snp (
     flit[SNP_ADDR_LSB+:ADDR_W] = {head_line, {LINE_OFS_W{1'b0}}};
   end
 
-  assign snp_egr_valid = !queue_empty;
+  assign snp_egr_valid = queue_any;
   assign snp_egr_flit  = flit;
 
   // ---------------------------------------------------------------------
