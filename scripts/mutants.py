@@ -262,27 +262,50 @@ def reset_lines(lines):
 
 # Units and tests
 
-def unit_for(path):
+def parents(sources):
+    """Modules of rtl/hn that instantiate each module."""
+    found = {}
+    for path in sources:
+        with open(path) as handle:
+            text = handle.read()
+        module = os.path.splitext(os.path.basename(path))[0]
+        for name in set(re.findall(r"^\s*(sch_\w+)\s+(?:#\s*\(|\w+\s*\()", text, re.M)):
+            if name != module and path.startswith("rtl/hn/"):
+                found.setdefault(name, set()).add(module)
+    return found
+
+
+def unit_for(path, above):
+    """A library cell is unit lib; a submodule belongs to the unit that sch_top instantiates."""
+    if path.startswith("rtl/lib/"):
+        return "lib"
     module = os.path.splitext(os.path.basename(path))[0]
-    for name in (module, module[4:] if module.startswith("sch_") else None):
-        if name and os.path.isfile(os.path.join("dv", "unit", name, "tests.txt")):
-            return name
-    for files in sorted(glob.glob(os.path.join("dv", "unit", "*", "files.f"))):
-        with open(files) as handle:
-            if path in (line.strip() for line in handle):
-                return os.path.basename(os.path.dirname(files))
-    return "-"
+    seen = set()
+    while module not in seen:
+        seen.add(module)
+        owners = above.get(module, set()) - {"sch_top"}
+        if not owners or "sch_top" in above.get(module, set()):
+            return module
+        module = sorted(owners)[0]
+    return module
 
 
-def unit_tests(unit, which):
-    path = os.path.join("dv", "unit", unit, "tests.txt")
-    if unit == "-" or not os.path.isfile(path):
-        return []
-    tests = run_tests.read_tests(path)
-    if which == "all":
-        return tests
-    wanted = which.split(",")
-    return [t for t in tests if t[0] in wanted]
+def bench_test(row):
+    """(bench, test name, plusargs) named by the row's test column, or a reason it names none."""
+    bench, sep, name = row["test"].partition("/")
+    if not sep or not bench or not name:
+        return None, f"test '{row['test']}' is not <bench>/<test>"
+    unit_dir = os.path.join("dv", "unit", bench)
+    listed = os.path.join(unit_dir, "tests.txt")
+    if not os.path.isfile(listed):
+        return None, f"no bench {unit_dir}"
+    with open(os.path.join(unit_dir, "files.f")) as handle:
+        if row["file"] not in (line.strip() for line in handle):
+            return None, f"bench {bench} does not compile {row['file']}"
+    for test, plusargs in run_tests.read_tests(listed):
+        if test == name:
+            return (bench, test, plusargs), None
+    return None, f"{listed} has no test {name}"
 
 
 # Commands
@@ -300,6 +323,7 @@ def command_draw(args):
     taken = {(row["file"], row["line"]) for row in rows}
     control, data, options = [], [], {}
     sources = sorted(set(p for pattern in args.sources for p in glob.glob(pattern)))
+    above = parents(sources)
     for path in sources:
         with open(path) as handle:
             lines = handle.read().splitlines()
@@ -331,8 +355,8 @@ def command_draw(args):
         if operator == "tie":
             operator = shuf([name for name, _ in found if name.startswith("tie")], 1)[0]
         new = dict(found)[operator]
-        rows.append({"id": f"m{next_id:03d}", "unit": unit_for(path), "file": path, "line": line,
-                     "old": old, "new": new, "test": "all", "enabled": "no"})
+        rows.append({"id": f"m{next_id:03d}", "unit": unit_for(path, above), "file": path, "line": line,
+                     "old": old, "new": new, "test": "-", "enabled": "no"})
         print(f"m{next_id:03d} {operator:16s} {key}: {old}  ->  {new}")
         next_id += 1
     write_table(rows)
@@ -378,28 +402,28 @@ def command_prune(args):
     return 0
 
 
-def baseline(unit, hook, out, timeout):
-    """Reason the unmutated tests of a unit fail, or None."""
-    work = os.path.join(out, "baseline", unit)
-    reason, _ = run_tests.build_unit(hook, os.path.join("dv", "unit", unit), unit, work,
-                                     os.path.join(work, "build.log"), timeout, os.getcwd())
+def baseline(chosen, hook, out, timeout):
+    """Reason the named test fails on the unmutated design, or None."""
+    bench, name, plusargs = chosen
+    unit_dir = os.path.join("dv", "unit", bench)
+    work = os.path.join(out, "baseline", bench, name)
+    reason, _ = run_tests.build_unit(hook, unit_dir, bench, work, os.path.join(work, "build.log"), timeout,
+                                     os.getcwd())
     if reason:
         return reason
-    for name, plusargs in unit_tests(unit, "all"):
-        reason, _ = run_tests.run_test(hook, "sim", os.path.join("dv", "unit", unit), unit, work, name,
-                                       plusargs, os.path.join(work, f"{name}.log"), timeout, os.getcwd())
-        if reason:
-            return f"{name}: {reason}"
-    return None
+    reason, _ = run_tests.run_test(hook, "sim", unit_dir, bench, work, name, plusargs,
+                                   os.path.join(work, f"{name}.log"), timeout, os.getcwd())
+    return f"{name}: {reason}" if reason else None
 
 
 def run_mutant(row, hook, out, timeout):
     index, lines = locate(row)
     if index is None:
         return "LINE-GONE", f"{row['file']}:{row['line']} no longer reads the old text"
-    tests = unit_tests(row["unit"], row["test"])
-    if not tests:
-        return "NO-TEST", f"unit '{row['unit']}' has no test named by '{row['test']}'"
+    chosen, why = bench_test(row)
+    if chosen is None:
+        return "NO-TEST", why
+    bench, name, plusargs = chosen
 
     # Mutated copy of the sources and testbenches
     tree = os.path.abspath(os.path.join(out, row["id"], "tree"))
@@ -412,24 +436,21 @@ def run_mutant(row, hook, out, timeout):
     with open(os.path.join(tree, row["file"]), "w") as handle:
         handle.write("\n".join(lines) + "\n")
 
-    unit_dir = os.path.join("dv", "unit", row["unit"])
+    unit_dir = os.path.join("dv", "unit", bench)
     work = os.path.join(tree, "work")
-    reason, _ = run_tests.build_unit(hook, unit_dir, row["unit"], work, os.path.join(work, "build.log"),
-                                     timeout, tree)
+    reason, _ = run_tests.build_unit(hook, unit_dir, bench, work, os.path.join(work, "build.log"), timeout, tree)
     if reason:
         return "BUILD-ERROR", reason
-    timed_out = []
-    for name, plusargs in tests:
-        log_path = os.path.join(work, f"{name}.log")
-        reason, _ = run_tests.run_test(hook, "sim", unit_dir, row["unit"], work, name, plusargs, log_path,
-                                       timeout, tree)
-        if reason in ("wall-clock time-out", "simulator could not be started"):
-            timed_out.append(name)
-        elif reason:
-            return "KILLED", f"{name}: {reason}"
-    if timed_out:
-        return "TIMEOUT", "wall-clock time-out in " + ", ".join(timed_out)
-    return "SURVIVED", "every test passed"
+    reason, _ = run_tests.run_test(hook, "sim", unit_dir, bench, work, name, plusargs,
+                                   os.path.join(work, f"{name}.log"), timeout, tree)
+    if reason is None:
+        return "SURVIVED", f"{name} passed"
+    # A run that gave no verdict is not a kill
+    if reason in ("wall-clock time-out", "simulator could not be started", "no log"):
+        return "NO-VERDICT", f"{name}: {reason}"
+    if reason.startswith(("no result line", "result line names")) or reason.endswith("result lines"):
+        return "NO-VERDICT", f"{name}: {reason}"
+    return "KILLED", f"{name}: {reason}"
 
 
 def command_run(args):
@@ -445,21 +466,26 @@ def command_run(args):
     hook = os.path.abspath(args.sim)
     out = os.path.abspath(args.out)
 
-    # Baseline first: a kill counts only against tests that pass unmutated
-    units = sorted({row["unit"] for row in rows if row["unit"] != "-"})
+    # Baseline first: a kill counts only against a test that passes unmutated
+    chosen = {}
+    for row in rows:
+        found, _ = bench_test(row)
+        if found:
+            chosen[row["test"]] = found
     broken = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for unit, reason in zip(units, pool.map(lambda u: baseline(u, hook, out, args.timeout), units)):
+        names = sorted(chosen)
+        for name, reason in zip(names, pool.map(lambda n: baseline(chosen[n], hook, out, args.timeout), names)):
             if reason:
-                broken[unit] = reason
-                print(f"BASELINE-FAIL {unit}: {reason}")
+                broken[name] = reason
+                print(f"BASELINE-FAIL {name}: {reason}")
 
-        runnable = [row for row in rows if row["unit"] not in broken]
+        runnable = [row for row in rows if row["test"] not in broken]
         outcomes = dict(zip((row["id"] for row in runnable),
                             pool.map(lambda r: run_mutant(r, hook, out, args.timeout), runnable)))
     for row in rows:
-        if row["unit"] in broken:
-            outcomes[row["id"]] = ("BASELINE-FAIL", broken[row["unit"]])
+        if row["test"] in broken:
+            outcomes[row["id"]] = ("BASELINE-FAIL", broken[row["test"]])
 
     counts = {}
     bad = 0

@@ -52,7 +52,9 @@ A failing test that may land is listed in `dv/known_issues.txt` as `<unit>/<test
 
 ### Mutants
 
-`python3 scripts/mutants.py draw --count 30` draws lines with `shuf` over `rtl/hn/*.v` and `rtl/lib/*.v`, about half of them control lines, and gives each one fault from a fixed list of operators. The table is committed before any run. When the tests of a unit first pass, `python3 scripts/mutants.py enable <unit>` adds its rows to CI and `make mutants` joins the CI command. A row is killed when its test fails in the simulator; a build error or a wall-clock time-out is reported and never counts as a kill. A surviving row fails the run unless it is listed in `dv/known_issues.txt` as `mutant/<id>` with its reason. `python3 scripts/mutants.py prune` drops rows whose line is gone.
+`python3 scripts/mutants.py draw --count 30` draws lines with `shuf` over `rtl/hn/*.v` and `rtl/lib/*.v`, about half of them control lines, and gives each one fault from a fixed list of operators. A row's unit is the module that `sch_top` instantiates above its line, or `lib` for a library cell. A drawn row names no test (`-`). The table is committed before any run, and later draws only add rows.
+
+Each row names one test as `<bench>/<test>`, for example `sch_mem/mem_random_1`, where the bench in `dv/unit/<bench>/` must compile the row's file. When the tests of a unit first pass, its rows get their tests, `python3 scripts/mutants.py enable <unit>` adds them to CI, and `make mutants` joins the CI command. The run first checks that each named test passes on the unmodified design, then applies each row to a copy of `rtl/` and `dv/` under `build/mutants/` and runs that one test in the team simulator. A row is killed when its test reports a failure or the simulator exits non-zero after the pass line. A build error, a wall-clock time-out or a run without a result line is reported and never counts as a kill. A surviving row fails the run unless it is listed in `dv/known_issues.txt` as `mutant/<id>` with its reason. `python3 scripts/mutants.py prune` drops rows whose line is gone, and a row that does not build is removed by hand with the reason in the commit message.
 
 ## Results
 
