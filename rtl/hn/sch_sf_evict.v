@@ -31,7 +31,6 @@ module sch_sf_evict (
     evict_snp_id,
     evict_snp_vec,
     evict_snp_line,
-    snp_evict_ready,
     snp_evict_rsp_valid,
     snp_evict_rsp_flit,
     snp_evict_dat_valid,
@@ -82,7 +81,6 @@ module sch_sf_evict (
   output [EVICT_W-1:0] evict_snp_id;
   output [AGENTS-1:0] evict_snp_vec;
   output [LINE_ADDR_W-1:0] evict_snp_line;
-  input snp_evict_ready;
   input snp_evict_rsp_valid;
   input [RSP_W-1:0] snp_evict_rsp_flit;
   input snp_evict_dat_valid;
@@ -276,7 +274,7 @@ module sch_sf_evict (
             buf_wait[i]  <= 1'b0;
             buf_valid[i] <= 1'b1;
           end
-          if (evict_snp_valid && snp_evict_ready && (snoop_pick == i[EVICT_W-1:0])) begin
+          if (evict_snp_valid && (snoop_pick == i[EVICT_W-1:0])) begin
             snoop_req[i] <= 1'b0;
           end
 

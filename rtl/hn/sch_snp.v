@@ -18,7 +18,6 @@ module sch_snp (
     evict_snp_id,
     evict_snp_vec,
     evict_snp_line,
-    snp_evict_ready,
     snp_egr_valid,
     snp_egr_flit,
     egr_snp_ready,
@@ -73,7 +72,6 @@ module sch_snp (
   input [EVICT_W-1:0] evict_snp_id;
   input [AGENTS-1:0] evict_snp_vec;
   input [LINE_ADDR_W-1:0] evict_snp_line;
-  output snp_evict_ready;
   output snp_egr_valid;
   output [SNP_W-1:0] snp_egr_flit;
   input egr_snp_ready;
@@ -107,8 +105,6 @@ module sch_snp (
   // ---------------------------------------------------------------------
   // Snoop queues, one for the trackers and one for the eviction entries
 
-  // Every eviction entry has its own slot in its queue
-  assign snp_evict_ready = 1'b1;
   wire [XID_W-1:0] evict_xid = EVICT_XID_BASE[XID_W-1:0] + {{(XID_W - EVICT_W) {1'b0}},
       evict_snp_id};
 
@@ -172,7 +168,7 @@ module sch_snp (
   ) u_evict_queue (
       .clk(clk),
       .rst_n(rst_n),
-      .push(evict_snp_valid && snp_evict_ready),
+      .push(evict_snp_valid),
       .push_data(evict_in),
       .pop(send && queue_grant[QUEUE_EVICT]),
       .pop_data(evict_head),

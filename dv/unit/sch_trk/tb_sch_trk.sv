@@ -198,7 +198,6 @@ module tb_sch_trk;
   wire [EVICT_W-1:0] evict_snp_id;
   wire [AGENTS-1:0] evict_snp_vec;
   wire [LINE_ADDR_W-1:0] evict_snp_line;
-  wire snp_evict_ready;
 
   sch_trk #(
       .MIRROR_EN(0),
@@ -332,7 +331,6 @@ module tb_sch_trk;
       .evict_snp_id(evict_snp_id),
       .evict_snp_vec(evict_snp_vec),
       .evict_snp_line(evict_snp_line),
-      .snp_evict_ready(snp_evict_ready),
       .snp_egr_valid(snp_valid),
       .snp_egr_flit(snp_flit),
       .egr_snp_ready(snp_ready),
@@ -388,7 +386,6 @@ module tb_sch_trk;
       .evict_snp_id(evict_snp_id),
       .evict_snp_vec(evict_snp_vec),
       .evict_snp_line(evict_snp_line),
-      .snp_evict_ready(snp_evict_ready),
       .snp_evict_rsp_valid(snp_evict_rsp_valid),
       .snp_evict_rsp_flit(snp_evict_rsp_flit),
       .snp_evict_dat_valid(snp_evict_dat_valid),
