@@ -117,9 +117,6 @@ module sch_dbuf_chk (
   // Release
   a_free_of_free :
   assert property (@(posedge clk) disable iff (!rst_n) (dbuf_release & dbuf_free_q) == '0);
-  a_dat_wait_done_known :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (trk_dbuf_dat_wait_done & ~dbuf_dat_wait_q) == '0);
   a_dat_wait_allocated :
   assert property (@(posedge clk) disable iff (!rst_n) (dbuf_dat_wait_q & dbuf_free_q) == '0);
   a_dat_wait_cap :

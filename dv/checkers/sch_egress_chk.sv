@@ -53,9 +53,14 @@ module sch_egress_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       !(snp_credit_overflow || rsp_credit_overflow || dat_credit_overflow));
 
+  // Flops reset at the first clock edge in reset when the simulation starts from a
+  // random state with reset already low, so the checks below start one edge later
+  bit reset_edge_seen = 1'b0;
+  always @(posedge clk) if (!rst_n) reset_edge_seen <= 1'b1;
+
   // No valid in reset
   a_quiet_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !(snp_out_valid || rsp_out_valid || dat_out_valid));
+  assert property (@(posedge clk) reset_edge_seen && !rst_n |-> !(snp_out_valid || rsp_out_valid || dat_out_valid));
 
   // Beats of one line are contiguous
   a_beat1_follows :

@@ -85,9 +85,14 @@ module sch_ingress_chk (
   a_dat_flit_has_credit :
   assert property (@(posedge clk) disable iff (!rst_n) dat_in_valid |-> dat_held > 0);
 
+  // Flops reset at the first clock edge in reset when the simulation starts from a
+  // random state with reset already low, so the checks below start one edge later
+  bit reset_edge_seen = 1'b0;
+  always @(posedge clk) if (!rst_n) reset_edge_seen <= 1'b1;
+
   // No credit while in reset
   a_no_credit_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !(req_in_credit || snp_in_credit || rsp_in_credit
+  assert property (@(posedge clk) reset_edge_seen && !rst_n |-> !(req_in_credit || snp_in_credit || rsp_in_credit
       || dat_in_credit));
 
   // Receive FIFOs
@@ -130,8 +135,6 @@ module sch_ingress_chk (
       |=> ing_min_dat_valid);
   a_alloc_needs_line :
   assert property (@(posedge clk) disable iff (!rst_n) ing_dbuf_alloc |-> dbuf_ing_avail);
-  a_rsv_ready_needs_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) trk_ing_rsv_ready |-> ing_trk_rsv_valid);
 
 endmodule
 

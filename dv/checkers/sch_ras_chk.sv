@@ -31,9 +31,14 @@ module sch_ras_chk (
   a_error_in_access :
   assert property (@(posedge clk) disable iff (!rst_n) apb_pslverr |-> apb_psel && apb_penable);
 
+  // Flops reset at the first clock edge in reset when the simulation starts from a
+  // random state with reset already low, so the checks below start one edge later
+  bit reset_edge_seen = 1'b0;
+  always @(posedge clk) if (!rst_n) reset_edge_seen <= 1'b1;
+
   // Interrupt is the registered OR of the enabled causes
   a_irq_low_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !irq);
+  assert property (@(posedge clk) reset_edge_seen && !rst_n |-> !irq);
   a_irq_matches :
   assert property (@(posedge clk) disable iff (!rst_n) irq == $past(|(irq_status & irq_enable)));
 

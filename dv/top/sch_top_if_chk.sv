@@ -136,15 +136,20 @@ module sch_top_if_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       cycles_since_reset < 32'(SF_SETS) |-> !req_in_credit);
 
+  // Flops reset at the first clock edge in reset when the simulation starts from a
+  // random state with reset already low, so the checks below start one edge later
+  bit reset_edge_seen = 1'b0;
+  always @(posedge clk) if (!rst_n) reset_edge_seen <= 1'b1;
+
   // Nothing moves while in reset
   a_reset_quiet_fabric :
-  assert property (@(posedge clk) !rst_n |-> !snp_out_valid && !rsp_out_valid && !dat_out_valid
+  assert property (@(posedge clk) reset_edge_seen && !rst_n |-> !snp_out_valid && !rsp_out_valid && !dat_out_valid
       && !req_in_credit && !snp_in_credit && !rsp_in_credit && !dat_in_credit);
   a_reset_quiet_axi :
-  assert property (@(posedge clk) !rst_n |-> !m_axi_awvalid && !m_axi_wvalid && !m_axi_arvalid
+  assert property (@(posedge clk) reset_edge_seen && !rst_n |-> !m_axi_awvalid && !m_axi_wvalid && !m_axi_arvalid
       && !m_axi_rready && !m_axi_bready);
   a_reset_quiet_irq :
-  assert property (@(posedge clk) !rst_n |-> !irq);
+  assert property (@(posedge clk) reset_edge_seen && !rst_n |-> !irq);
   a_no_input_in_reset :
   assert property (@(posedge clk) !rst_n |-> !req_in_valid && !snp_in_valid && !rsp_in_valid
       && !dat_in_valid && !m_axi_rvalid && !m_axi_bvalid);
