@@ -108,11 +108,29 @@ module sch_snp (
   wire [XID_W-1:0] evict_xid = EVICT_XID_BASE[XID_W-1:0] + {{(XID_W - EVICT_W) {1'b0}},
       evict_snp_id};
 
+  // Tracker snoops queue their ids, and each id keeps its snoop in flops of
+  // its own, because a 64-deep queue of whole snoops is too large a memory
   wire [QUEUE_W-1:0] trk_in = {
     pipe_snp_kind_s4, pipe_snp_vec_s4, pipe_snp_xid_s4, pipe_snp_addr_s4[ADDR_W-1:LINE_OFS_W]
   };
+  wire [QUEUE_W-1:0] trk_slot[0:TRACKERS-1];
+  wire [TRK_W-1:0] trk_head_id;
   wire [QUEUE_W-1:0] evict_in = {SNP_KIND_INV, evict_snp_vec, evict_xid, evict_snp_line};
-  wire [QUEUE_W-1:0] trk_head;
+
+  genvar g;
+  generate
+    for (g = 0; g < TRACKERS; g = g + 1) begin : g_slot
+      localparam [TRK_W-1:0] ID = g;
+      reg [QUEUE_W-1:0] slot;
+      always @(posedge clk) begin
+        if (pipe_snp_valid_s4 && (pipe_snp_xid_s4[TRK_W-1:0] == ID)) begin
+          slot <= trk_in;
+        end
+      end
+      assign trk_slot[g] = slot;
+    end
+  endgenerate
+
   wire [QUEUE_W-1:0] evict_head;
   wire trk_empty;
   wire evict_empty;
@@ -148,15 +166,15 @@ module sch_snp (
 
   /* verilator lint_off PINCONNECTEMPTY */
   sch_fifo #(
-      .WIDTH(QUEUE_W),
+      .WIDTH(TRK_W),
       .DEPTH(TRACKERS)
   ) u_trk_queue (
       .clk(clk),
       .rst_n(rst_n),
       .push(pipe_snp_valid_s4),
-      .push_data(trk_in),
+      .push_data(pipe_snp_xid_s4[TRK_W-1:0]),
       .pop(send && queue_grant[QUEUE_TRK]),
-      .pop_data(trk_head),
+      .pop_data(trk_head_id),
       .empty(trk_empty),
       .full(),
       .count()
@@ -178,7 +196,7 @@ module sch_snp (
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  wire [QUEUE_W-1:0] queue_head = queue_grant[QUEUE_EVICT] ? evict_head : trk_head;
+  wire [QUEUE_W-1:0] queue_head = queue_grant[QUEUE_EVICT] ? evict_head : trk_slot[trk_head_id];
   wire [SNP_KIND_W-1:0] head_kind = queue_head[QUEUE_W-1-:SNP_KIND_W];
   wire [AGENTS-1:0] head_vec = queue_head[XID_W+LINE_ADDR_W+:AGENTS];
   wire [XID_W-1:0] head_xid = queue_head[LINE_ADDR_W+:XID_W];

@@ -56,6 +56,7 @@ module tb_sch_trk;
   logic alloc_read_after;
   logic [2:0] alloc_grant;
 
+  logic next_any_owner = 1'b0;
   logic rsv_release = 1'b0;
   logic [TRK_W-1:0] rsv_release_id = '0;
   logic [TRK_W-1:0] rsv_query_id = '0;
@@ -575,7 +576,7 @@ module tb_sch_trk;
       alloc_vec = vec;
       alloc_owner_wait = owner_wait;
       alloc_owner = owner;
-      alloc_any_owner = 1'b0;
+      alloc_any_owner = next_any_owner;
       alloc_buf_valid = buf_valid;
       alloc_buf = buf_line;
       alloc_mem_read = mem_read;
@@ -980,6 +981,51 @@ module tb_sch_trk;
     end
   endtask
 
+  task automatic case_wrio_dirty_owner;
+    logic [ADDR_W-1:0] a;
+    begin
+      a = line_addr(17);
+      mem_wr_ok = 1'b0;
+      start(6'd12, G_IO_WRITE, 6'd7, 8'had, a, K_INV, 32'h0040_0000, 1, 5'd22, 1, 6'd30, 0, 1,
+            64'hff);
+      expect_rsp(RSP_WR_PULL, 6'd7, 8'had, 7'd12);
+      expect_snp(SNP_INV, 32'h0040_0000, 7'd12, a);
+      send_dat(DAT_INV_WB, 6'd22, 7'd12, 0, 6'd30);
+      expect_quiet(5);
+      send_dat(DAT_IO_WR_DATA, 6'd7, 7'd12, 0, 6'd30);
+      idle(10);
+      if (!wr_valid) fail("merged line not offered to memory");
+      mem_wr_ok = 1'b1;
+      expect_write(a, 6'd30, 8'd12, 0);
+      if (rd_q_log.size() != 0) fail("memory read although the owner sent dirty data");
+      expect_rsp(RSP_WR_DONE, 6'd7, 8'had, 7'd0);
+      expect_done(6'd12, 1);
+      expect_freed(6'd30, 1);
+    end
+  endtask
+
+  // Miss in a tainted set: Inv to every agent, data may come from any of them
+  task automatic case_tainted;
+    logic [ADDR_W-1:0] a;
+    begin
+      a = line_addr(18);
+      next_any_owner = 1'b1;
+      start(6'd13, G_DATA, 6'd9, 8'hae, a, K_INV, '1, 0, 0, 1, 6'd31, 0, 1, '1);
+      next_any_owner = 1'b0;
+      expect_snp(SNP_INV, '1, 7'd13, a);
+      for (int b = 0; b < AGENTS; b++) begin
+        if (b == 19) send_dat(DAT_INV_WB, 6'd19, 7'd13, 0, 6'd31);
+        else send_rsp(RSP_INV_ACK, NODE_W'(b), 7'd13, 0);
+        if (b == 30 && dat_log.size() != 0) fail("grant before every answer was in");
+      end
+      expect_dat(DAT_DATA_ACK, GRANT_S, 6'd9, 8'hae, 7'd13, a, 6'd31);
+      expect_write(a, 6'd31, 8'd13, 0);
+      send_rsp(RSP_COMP_ACK, 6'd9, 7'd13, 0);
+      expect_done(6'd13, 1);
+      expect_freed(6'd31, 1);
+    end
+  endtask
+
   task automatic case_reservation;
     logic [TRK_W-1:0] t;
     begin
@@ -1269,6 +1315,8 @@ module tb_sch_trk;
         case_upgrade();
         case_rdio();
         case_wrio();
+        case_wrio_dirty_owner();
+        case_tainted();
         case_parked_victim();
         case_victim_write_queue();
       end
