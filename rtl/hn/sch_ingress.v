@@ -752,12 +752,19 @@ module sch_ingress (
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
+  // A RetryGrant waits while any Retry is queued. A resend that is retried
+  // again is granted at once from the head of its list, and its agent must see
+  // the new Retry before that RetryGrant.
+  wire [ANSWER_QUEUES-1:0] answer_request = {
+    !answer_empty[2], !answer_empty[1] && answer_empty[0], !answer_empty[0]
+  };
+
   sch_rr_arb #(
       .N(ANSWER_QUEUES)
   ) u_answer_arb (
       .clk(clk),
       .rst_n(rst_n),
-      .req(~answer_empty),
+      .req(answer_request),
       .advance(ing_egr_rsp_valid && egr_ing_rsp_ready),
       .grant(answer_grant)
   );
