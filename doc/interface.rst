@@ -1156,11 +1156,14 @@ Memory read data is poisoned when a beat has ``m_axi_ruser`` set or ``m_axi_rres
 is SLVERR or DECERR. Each case is logged (``MEM_POISON``, ``MEM_SLVERR`` or
 ``MEM_DECERR``) and raises ``IRQ.MEM_POISON``. A poisoned read of a line that is
 not mirrored, or whose mirror copy is also poisoned, is granted with
-``DAT_POISON`` set on the poisoned beats and logged as ``POISON_FORWARDED``. A
+``DAT_POISON`` set on both beats and logged as ``POISON_FORWARDED``. The data
+buffer keeps one poison bit per line, so a single poisoned beat poisons the
+whole line. A
 mirrored line is repaired from the mirror first (see `Poison recovery`_).
 
-A write response other than OKAY is logged as ``MEM_WRITE_ERROR``. Lines written
-with poisoned data carry ``m_axi_wuser`` set on their poisoned beats.
+A write response other than OKAY is logged as ``MEM_WRITE_ERROR``. A line
+written from a poisoned data buffer line carries ``m_axi_wuser`` set on both
+beats.
 
 Every request that has a tracker has a progress timer. When it passes
 ``PROGRESS_TIMEOUT`` cycles, the tracker logs ``TRK_TIMEOUT`` with its id and
