@@ -99,15 +99,20 @@ module sch_trk_chk (
       pipe_trk_id_s4
   )));
 
-  // Data buffer lines held by trackers, each released exactly once
+  // Data buffer lines held by trackers, each released exactly once. A captured
+  // victim's line counts only where the tracker takes it.
+  logic [TRACKERS-1:0] adopt;
+  for (genvar t = 0; t < TRACKERS; t++) begin : g_adopt
+    assign adopt[t] = sch_trk.g_trk[t].u_entry.capture;
+  end
+
   logic [DBUF_LINES-1:0] held;
   logic [DBUF_LINES-1:0] take;
   logic [DBUF_LINES-1:0] release_now;
   always_comb begin
     take = '0;
     if (pipe_trk_alloc_s4 && pipe_trk_buf_valid_s4) take[pipe_trk_buf_s4] = 1'b1;
-    if (pipe_trk_vic_s4 && pipe_trk_vic_capture_s4 && pipe_trk_vic_has_data_s4 &&
-        active[pipe_trk_vic_id_s4])
+    if (pipe_trk_vic_s4 && pipe_trk_vic_has_data_s4 && adopt[pipe_trk_vic_id_s4])
       take[pipe_trk_vic_buf_s4] = 1'b1;
   end
 

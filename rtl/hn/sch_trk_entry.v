@@ -216,8 +216,10 @@ module sch_trk_entry (
   wire from_owner_wb = owner_wb && (any_owner || (dat_notice_src == owner));
   wire owner_clear_ack = snoop_ack && !snoop_ack_victim_sent && !any_owner &&
       (snoop_ack_src == owner);
-  wire capture = vic && vic_capture;
-  wire park = vic && !vic_capture;
+  // A victim captured after the grant left would swap the line under egress,
+  // so it is parked and handed back instead
+  wire capture = vic && vic_capture && !launched;
+  wire park = vic && (!vic_capture || launched);
 
   // Waiting
   wire acks_clear = acks_loaded && (acks == {ACK_W{1'b0}});
