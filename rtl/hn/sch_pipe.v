@@ -49,7 +49,6 @@ module sch_pipe (
     trk_pipe_free_count,
     trk_pipe_next_free_valid,
     trk_pipe_next_free_id,
-    pipe_trk_credit_held,
     pipe_trk_rsv_id,
     trk_pipe_rsv_valid,
     trk_pipe_rsv_agent,
@@ -62,27 +61,26 @@ module sch_pipe (
     evict_pipe_way,
     evict_pipe_done,
     evict_pipe_avail,
-    evict_pipe_next_id,
     pipe_trk_alloc_s4,
-    pipe_trk_alloc_id_s4,
-    pipe_trk_alloc_opcode_s4,
-    pipe_trk_alloc_requester_s4,
-    pipe_trk_alloc_txn_s4,
-    pipe_trk_alloc_addr_s4,
-    pipe_trk_alloc_mask_s4,
-    pipe_trk_alloc_set_s4,
-    pipe_trk_alloc_way_s4,
-    pipe_trk_alloc_pinned_s4,
-    pipe_trk_alloc_snp_kind_s4,
-    pipe_trk_alloc_snp_vec_s4,
-    pipe_trk_alloc_owner_wait_s4,
-    pipe_trk_alloc_owner_s4,
-    pipe_trk_alloc_any_owner_s4,
-    pipe_trk_alloc_buf_valid_s4,
-    pipe_trk_alloc_buf_s4,
-    pipe_trk_alloc_mem_read_s4,
-    pipe_trk_alloc_read_after_s4,
-    pipe_trk_alloc_grant_s4,
+    pipe_trk_id_s4,
+    pipe_trk_opcode_s4,
+    pipe_trk_requester_s4,
+    pipe_trk_txn_s4,
+    pipe_trk_addr_s4,
+    pipe_trk_mask_s4,
+    pipe_trk_set_s4,
+    pipe_trk_way_s4,
+    pipe_trk_pinned_s4,
+    pipe_trk_snp_kind_s4,
+    pipe_trk_snp_vec_s4,
+    pipe_trk_owner_wait_s4,
+    pipe_trk_owner_s4,
+    pipe_trk_any_owner_s4,
+    pipe_trk_buf_valid_s4,
+    pipe_trk_buf_s4,
+    pipe_trk_mem_read_s4,
+    pipe_trk_read_after_s4,
+    pipe_trk_grant_s4,
     pipe_trk_vic_s4,
     pipe_trk_vic_id_s4,
     pipe_trk_vic_capture_s4,
@@ -197,7 +195,6 @@ module sch_pipe (
   input [TRK_W:0] trk_pipe_free_count;
   input trk_pipe_next_free_valid;
   input [TRK_W-1:0] trk_pipe_next_free_id;
-  output [HELD_W-1:0] pipe_trk_credit_held;
   output [TRK_W-1:0] pipe_trk_rsv_id;
   input trk_pipe_rsv_valid;
   input [AGENT_W-1:0] trk_pipe_rsv_agent;
@@ -210,27 +207,26 @@ module sch_pipe (
   input [EVICT_ENTRIES*WAY_W-1:0] evict_pipe_way;
   input [EVICT_ENTRIES-1:0] evict_pipe_done;
   input evict_pipe_avail;
-  input [EVICT_W-1:0] evict_pipe_next_id;
   output pipe_trk_alloc_s4;
-  output [TRK_W-1:0] pipe_trk_alloc_id_s4;
-  output [REQ_OPC_W-1:0] pipe_trk_alloc_opcode_s4;
-  output [NODE_W-1:0] pipe_trk_alloc_requester_s4;
-  output [TXN_W-1:0] pipe_trk_alloc_txn_s4;
-  output [ADDR_W-1:0] pipe_trk_alloc_addr_s4;
-  output [MASK_W-1:0] pipe_trk_alloc_mask_s4;
-  output [SF_SET_W_MAX-1:0] pipe_trk_alloc_set_s4;
-  output [WAY_W-1:0] pipe_trk_alloc_way_s4;
-  output pipe_trk_alloc_pinned_s4;
-  output [1:0] pipe_trk_alloc_snp_kind_s4;
-  output [AGENTS-1:0] pipe_trk_alloc_snp_vec_s4;
-  output pipe_trk_alloc_owner_wait_s4;
-  output [AGENT_W-1:0] pipe_trk_alloc_owner_s4;
-  output pipe_trk_alloc_any_owner_s4;
-  output pipe_trk_alloc_buf_valid_s4;
-  output [DBUF_W-1:0] pipe_trk_alloc_buf_s4;
-  output pipe_trk_alloc_mem_read_s4;
-  output pipe_trk_alloc_read_after_s4;
-  output [2:0] pipe_trk_alloc_grant_s4;
+  output [TRK_W-1:0] pipe_trk_id_s4;
+  output [REQ_OPC_W-1:0] pipe_trk_opcode_s4;
+  output [NODE_W-1:0] pipe_trk_requester_s4;
+  output [TXN_W-1:0] pipe_trk_txn_s4;
+  output [ADDR_W-1:0] pipe_trk_addr_s4;
+  output [MASK_W-1:0] pipe_trk_mask_s4;
+  output [SF_SET_W_MAX-1:0] pipe_trk_set_s4;
+  output [WAY_W-1:0] pipe_trk_way_s4;
+  output pipe_trk_pinned_s4;
+  output [1:0] pipe_trk_snp_kind_s4;
+  output [AGENTS-1:0] pipe_trk_snp_vec_s4;
+  output pipe_trk_owner_wait_s4;
+  output [AGENT_W-1:0] pipe_trk_owner_s4;
+  output pipe_trk_any_owner_s4;
+  output pipe_trk_buf_valid_s4;
+  output [DBUF_W-1:0] pipe_trk_buf_s4;
+  output pipe_trk_mem_read_s4;
+  output pipe_trk_read_after_s4;
+  output [2:0] pipe_trk_grant_s4;
   output pipe_trk_vic_s4;
   output [TRK_W-1:0] pipe_trk_vic_id_s4;
   output pipe_trk_vic_capture_s4;
@@ -432,6 +428,7 @@ module sch_pipe (
   // verilator lint_on UNUSEDSIGNAL
 
   // S4 results used by the forwarding below
+  reg [EVICT_W-1:0] evict_next_id;
   wire s4_alloc;
   wire [TRK_W-1:0] s4_tracker;
   wire s4_park_new;
@@ -484,8 +481,6 @@ module sch_pipe (
   assign pipe_trk_vic_wake_ready = take_wake;
 
   wire load_credit = take_woken || (take_req && ing_needs_credit);
-  assign pipe_trk_credit_held = {2'b0, credit_s1} + {2'b0, credit_s2} + {2'b0, credit_s3} +
-      {2'b0, load_credit};
 
   reg [REQ_W-1:0] s0_payload;
   reg [DBUF_W-1:0] s0_vic_buf;
@@ -585,7 +580,7 @@ module sch_pipe (
   // Forwarding of completions and S4 outcomes to S1..S3
 
   wire [TRACKERS-1:0] s4_tracker_bit = {{(TRACKERS - 1) {1'b0}}, 1'b1} << s4_tracker;
-  wire [EVICT_ENTRIES-1:0] s4_evict_bit = {{(EVICT_ENTRIES - 1) {1'b0}}, 1'b1} << evict_pipe_next_id;
+  wire [EVICT_ENTRIES-1:0] s4_evict_bit = {{(EVICT_ENTRIES - 1) {1'b0}}, 1'b1} << evict_next_id;
   wire [PARK_ENTRIES-1:0] s4_park_bit = {{(PARK_ENTRIES - 1) {1'b0}}, 1'b1} << park_free_index;
   wire [PARK_ENTRIES-1:0] s4_release_bit = s4_release ?
       ({{(PARK_ENTRIES - 1) {1'b0}}, 1'b1} << s4_release_index) : {PARK_ENTRIES{1'b0}};
@@ -930,6 +925,27 @@ module sch_pipe (
       .entry_count(park_count)
   );
 
+  // The eviction buffer gives a new victim its lowest free entry, chosen a cycle ahead. We follow
+  // the same pick here so that younger headers of the victim line know which entry to wait for.
+  reg [EVICT_W-1:0] evict_free_low;
+  wire [EVICT_ENTRIES-1:0] evict_free = ~evict_pipe_active & ~(evict_alloc ? s4_evict_bit : {EVICT_ENTRIES{1'b0}});
+  always @(*) begin
+    evict_free_low = {EVICT_W{1'b0}};
+    for (index = EVICT_ENTRIES - 1; index >= 0; index = index - 1) begin
+      if (evict_free[index]) begin
+        evict_free_low = index[EVICT_W-1:0];
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      evict_next_id <= {EVICT_W{1'b0}};
+    end else begin
+      evict_next_id <= evict_free_low;
+    end
+  end
+
   // Tracker table
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -974,25 +990,25 @@ module sch_pipe (
   assign pipe_trk_rsv_release_id_s4 = rsv_id_s4;
 
   assign pipe_trk_alloc_s4 = outcome_alloc;
-  assign pipe_trk_alloc_id_s4 = tracker_s4;
-  assign pipe_trk_alloc_opcode_s4 = opcode_out;
-  assign pipe_trk_alloc_requester_s4 = payload_s4[REQ_SRC_LSB+:NODE_W];
-  assign pipe_trk_alloc_txn_s4 = req_txn_s4;
-  assign pipe_trk_alloc_addr_s4 = req_addr_s4;
-  assign pipe_trk_alloc_mask_s4 = payload_s4[REQ_MASK_LSB+:MASK_W];
-  assign pipe_trk_alloc_set_s4 = {{(SF_SET_W_MAX - SET_W) {1'b0}}, set_s4};
-  assign pipe_trk_alloc_way_s4 = sf_way;
-  assign pipe_trk_alloc_pinned_s4 = pinned;
-  assign pipe_trk_alloc_snp_kind_s4 = snp_kind;
-  assign pipe_trk_alloc_snp_vec_s4 = snp_vec;
-  assign pipe_trk_alloc_owner_wait_s4 = owner_wait;
-  assign pipe_trk_alloc_owner_s4 = owner_s4;
-  assign pipe_trk_alloc_any_owner_s4 = any_owner;
-  assign pipe_trk_alloc_buf_valid_s4 = buf_need;
-  assign pipe_trk_alloc_buf_s4 = dbuf_pipe_line;
-  assign pipe_trk_alloc_mem_read_s4 = mem_read;
-  assign pipe_trk_alloc_read_after_s4 = read_after;
-  assign pipe_trk_alloc_grant_s4 = grant;
+  assign pipe_trk_id_s4 = tracker_s4;
+  assign pipe_trk_opcode_s4 = opcode_out;
+  assign pipe_trk_requester_s4 = payload_s4[REQ_SRC_LSB+:NODE_W];
+  assign pipe_trk_txn_s4 = req_txn_s4;
+  assign pipe_trk_addr_s4 = req_addr_s4;
+  assign pipe_trk_mask_s4 = payload_s4[REQ_MASK_LSB+:MASK_W];
+  assign pipe_trk_set_s4 = {{(SF_SET_W_MAX - SET_W) {1'b0}}, set_s4};
+  assign pipe_trk_way_s4 = sf_way;
+  assign pipe_trk_pinned_s4 = pinned;
+  assign pipe_trk_snp_kind_s4 = snp_kind;
+  assign pipe_trk_snp_vec_s4 = snp_vec;
+  assign pipe_trk_owner_wait_s4 = owner_wait;
+  assign pipe_trk_owner_s4 = owner_s4;
+  assign pipe_trk_any_owner_s4 = any_owner;
+  assign pipe_trk_buf_valid_s4 = buf_need;
+  assign pipe_trk_buf_s4 = dbuf_pipe_line;
+  assign pipe_trk_mem_read_s4 = mem_read;
+  assign pipe_trk_read_after_s4 = read_after;
+  assign pipe_trk_grant_s4 = grant;
 
   assign pipe_snp_valid_s4 = outcome_alloc && snp_kind != 2'd0;
   assign pipe_snp_kind_s4 = snp_kind;

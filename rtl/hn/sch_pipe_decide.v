@@ -222,8 +222,10 @@ module sch_pipe_decide (
       end
       grant = op_rd_shared ? GRANT_DATA_S : (upgrade_kept ? GRANT_UPGRADE : GRANT_OWN);
     end else if (is_request && op_rd_io) begin
+      // The line stays in its way while the read is open, so the way must not be a victim
       grant = GRANT_IO_READ;
       buf_need = 1'b1;
+      pinned = hit;
       if (hit_excl) begin
         owner_wait = 1'b1;
         read_after = 1'b1;

@@ -107,10 +107,18 @@ module sch_pipe_park (
   assign entry_valid = valid_q;
   assign entry_tail  = tail_q;
 
+  // verilator lint_off UNUSEDSIGNAL
+  // Read by the bound checker only
+  wire [PARK_ENTRIES*PARK_W-1:0] prev_flat;
+  wire [ PARK_ENTRIES*XID_W-1:0] holder_flat;
+  // verilator lint_on UNUSEDSIGNAL
+
   genvar g;
   generate
     for (g = 0; g < PARK_ENTRIES; g = g + 1) begin : g_lines
       assign entry_lines[g*LINE_ADDR_W+:LINE_ADDR_W] = line_q[g];
+      assign prev_flat[g*PARK_W+:PARK_W] = prev_q[g];
+      assign holder_flat[g*XID_W+:XID_W] = holder_q[g];
     end
   endgenerate
 

@@ -1,0 +1,205 @@
+// Request pipeline checker, bound into every sch_pipe
+
+module sch_pipe_chk #(
+    parameter int SF_SETS = 2048,
+    parameter int TRACKERS = 64,
+    parameter int TRK_W = 6,
+    parameter int EVICT_ENTRIES = 8,
+    parameter int EVICT_W = 3,
+    parameter int LINE_ADDR_W = 46,
+    parameter int ADDR_W = 52,
+    parameter int PARK_ENTRIES = 32,
+    parameter int PARK_W = 5,
+    parameter int XID_W = 7,
+    parameter int EVICT_XID_BASE = 64
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic pipe_trk_alloc_s4,
+    input logic [TRK_W-1:0] pipe_trk_id_s4,
+    input logic [ADDR_W-1:0] pipe_trk_addr_s4,
+    input logic [TRACKERS-1:0] trk_pipe_active,
+    input logic [TRACKERS*LINE_ADDR_W-1:0] trk_pipe_line,
+    input logic [TRACKERS-1:0] trk_pipe_done,
+    input logic [TRK_W:0] trk_pipe_free_count,
+    input logic [EVICT_ENTRIES-1:0] evict_pipe_active,
+    input logic [EVICT_ENTRIES*LINE_ADDR_W-1:0] evict_pipe_line,
+    input logic [EVICT_ENTRIES-1:0] evict_pipe_done,
+    input logic pipe_evict_alloc_s4,
+    input logic [EVICT_W-1:0] evict_next_id,
+    input logic valid_s3,
+    input logic valid_s4,
+    input logic [LINE_ADDR_W-1:0] line_s3,
+    input logic [LINE_ADDR_W-1:0] line_s4,
+    input logic credit_free,
+    input logic load_credit,
+    input logic take_woken,
+    input logic [2:0] credits_held,
+    input logic [PARK_ENTRIES-1:0] park_valid,
+    input logic [PARK_ENTRIES-1:0] park_has_prev,
+    input logic [PARK_ENTRIES-1:0] park_hold,
+    input logic [PARK_ENTRIES-1:0] park_in_pipe,
+    input logic [PARK_ENTRIES*PARK_W-1:0] park_prev,
+    input logic [PARK_ENTRIES*XID_W-1:0] park_holder,
+    input logic [PARK_W:0] park_count,
+    input logic park_new,
+    input logic park_room,
+    input logic pipe_ing_retry_valid,
+    input logic outcome_retry,
+    input logic s0_retry
+);
+  localparam int SET_W = $clog2(SF_SETS);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  logic [LINE_ADDR_W-1:0] alloc_line;
+  assign alloc_line = pipe_trk_addr_s4[ADDR_W-1:ADDR_W-LINE_ADDR_W];
+
+  // Allocation
+  logic line_open;
+  always_comb begin
+    line_open = 1'b0;
+    for (int i = 0; i < TRACKERS; i++) begin
+      if (trk_pipe_active[i] && !trk_pipe_done[i] && trk_pipe_line[i*LINE_ADDR_W+:LINE_ADDR_W] == alloc_line) begin
+        line_open = 1'b1;
+      end
+    end
+    for (int i = 0; i < EVICT_ENTRIES; i++) begin
+      if (evict_pipe_active[i] && !evict_pipe_done[i] &&
+          evict_pipe_line[i*LINE_ADDR_W+:LINE_ADDR_W] == alloc_line) begin
+        line_open = 1'b1;
+      end
+    end
+  end
+
+  a_alloc_line_free :
+  assert property (pipe_trk_alloc_s4 |-> !line_open)
+  else $error("sch_pipe: tracker allocated for a line with an open tracker or eviction entry");
+
+  a_alloc_tracker_free :
+  assert property (pipe_trk_alloc_s4 |-> !trk_pipe_active[pipe_trk_id_s4])
+  else $error("sch_pipe: allocated tracker %0d is still active", pipe_trk_id_s4);
+
+  a_alloc_not_repeated :
+  assert property (pipe_trk_alloc_s4 |=> !(pipe_trk_alloc_s4 && pipe_trk_id_s4 == $past(
+      pipe_trk_id_s4
+  )))
+  else $error("sch_pipe: one tracker allocated in two cycles in a row");
+
+  a_alloc_has_header :
+  assert property (pipe_trk_alloc_s4 |-> valid_s4)
+  else $error("sch_pipe: allocation without a header in S4");
+
+  a_evict_entry_predicted :
+  assert property (pipe_evict_alloc_s4 |-> !evict_pipe_active[evict_next_id])
+  else $error("sch_pipe: predicted eviction entry %0d is busy", evict_next_id);
+
+  a_evict_entry_taken :
+  assert property (pipe_evict_alloc_s4 |=> evict_pipe_active[$past(evict_next_id)])
+  else $error("sch_pipe: the eviction buffer took another entry than the one predicted");
+
+  // Same set never in S3 and S4 together
+  a_s3_s4_sets :
+  assert property (valid_s3 && valid_s4 |-> line_s3[SET_W-1:0] != line_s4[SET_W-1:0])
+  else $error("sch_pipe: S3 and S4 hold the same set");
+
+  // Credits
+  a_credit_taken_free :
+  assert property (load_credit |-> credit_free)
+  else $error("sch_pipe: credit taken with none free");
+
+  a_credit_count :
+  assert property ({1'b0, credits_held} <= 4'd4)
+  else $error("sch_pipe: more than four credits held");
+
+  a_woken_with_credit :
+  assert property (take_woken |-> load_credit)
+  else $error("sch_pipe: woken header entered S1 without a credit");
+
+  // Park list
+  a_park_count :
+  assert property (park_count <= PARK_ENTRIES[PARK_W:0])
+  else $error("sch_pipe: park count %0d", park_count);
+
+  a_park_room :
+  assert property (park_new |-> park_room)
+  else $error("sch_pipe: parked into a full list");
+
+  a_one_retry :
+  assert property (!(outcome_retry && s0_retry))
+  else $error("sch_pipe: two Retry reports in one cycle");
+
+  a_retry_reported :
+  assert property ((outcome_retry || s0_retry) |-> pipe_ing_retry_valid)
+  else $error("sch_pipe: Retry not reported");
+
+  // Every parked header waits on a live holder, on an older entry of its line, or is woken
+  localparam int XIDS = TRACKERS + EVICT_ENTRIES;
+  logic [XIDS-1:0] live;
+  assign live = {evict_pipe_active | evict_pipe_done, trk_pipe_active | trk_pipe_done};
+
+  generate
+    for (genvar e = 0; e < PARK_ENTRIES; e++) begin : g_entry
+      logic [ XID_W-1:0] holder;
+      logic [PARK_W-1:0] prev;
+      assign holder = park_holder[e*XID_W+:XID_W];
+      assign prev   = park_prev[e*PARK_W+:PARK_W];
+      logic holder_live;
+      assign holder_live = (int'(holder) < XIDS) ? live[holder] : 1'b0;
+
+      a_holder_live :
+      assert property (park_valid[e] && !park_has_prev[e] && park_hold[e] && !park_in_pipe[e] |-> holder_live)
+      else $error("sch_pipe: park entry %0d waits on holder %0d, which is gone", e, holder);
+
+      a_prev_live :
+      assert property (park_valid[e] && park_has_prev[e] |-> park_valid[prev] && prev != e)
+      else $error("sch_pipe: park entry %0d follows entry %0d, which is free", e, prev);
+
+      a_holder_range :
+      assert property (park_valid[e] && park_hold[e] |-> holder < XID_W'(XIDS))
+      else $error("sch_pipe: park entry %0d holder %0d out of range", e, holder);
+    end
+  endgenerate
+
+endmodule
+
+bind sch_pipe sch_pipe_chk #(
+    .SF_SETS(SF_SETS)
+) u_sch_pipe_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .pipe_trk_alloc_s4(pipe_trk_alloc_s4),
+    .pipe_trk_id_s4(pipe_trk_id_s4),
+    .pipe_trk_addr_s4(pipe_trk_addr_s4),
+    .trk_pipe_active(trk_pipe_active),
+    .trk_pipe_line(trk_pipe_line),
+    .trk_pipe_done(trk_pipe_done),
+    .trk_pipe_free_count(trk_pipe_free_count),
+    .evict_pipe_active(evict_pipe_active),
+    .evict_pipe_line(evict_pipe_line),
+    .evict_pipe_done(evict_pipe_done),
+    .pipe_evict_alloc_s4(pipe_evict_alloc_s4),
+    .evict_next_id(evict_next_id),
+    .valid_s3(valid_s3),
+    .valid_s4(valid_s4),
+    .line_s3(line_s3),
+    .line_s4(line_s4),
+    .credit_free(credit_free),
+    .load_credit(load_credit),
+    .take_woken(take_woken),
+    .credits_held(credits_held),
+    .park_valid(u_park.valid_q),
+    .park_has_prev(u_park.has_prev_q),
+    .park_hold(u_park.hold_q),
+    .park_in_pipe(u_park.in_pipe_q),
+    .park_prev(u_park.prev_flat),
+    .park_holder(u_park.holder_flat),
+    .park_count(park_count),
+    .park_new(s4_park_new),
+    .park_room(park_free_valid),
+    .pipe_ing_retry_valid(pipe_ing_retry_valid),
+    .outcome_retry(outcome_retry),
+    .s0_retry(s0_retry)
+);
