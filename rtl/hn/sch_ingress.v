@@ -265,17 +265,26 @@ module sch_ingress (
 
   // Receive FIFO occupancy is not needed, the credits track it
   /* verilator lint_off PINCONNECTEMPTY */
+  // A request that finds its FIFO empty is offered straight from the input
+  // register, so the pipe sees it one cycle after the port (AR latency target)
+  wire req_fifo_empty;
+  wire [REQ_W-1:0] req_fifo_head;
+  wire req_bypass = req_fifo_empty && req_q_valid;
+
+  assign req_empty = req_fifo_empty && !req_q_valid;
+  assign req_head  = req_fifo_empty ? req_q_flit : req_fifo_head;
+
   sch_fifo #(
       .WIDTH(REQ_W),
       .DEPTH(REQ_IN_DEPTH)
   ) u_req_fifo (
       .clk(clk),
       .rst_n(rst_n),
-      .push(req_q_valid && !req_full),
+      .push(req_q_valid && !req_full && !(req_bypass && req_pop)),
       .push_data(req_q_flit),
-      .pop(req_pop),
-      .pop_data(req_head),
-      .empty(req_empty),
+      .pop(req_pop && !req_fifo_empty),
+      .pop_data(req_fifo_head),
+      .empty(req_fifo_empty),
       .full(req_full),
       .count()
   );
