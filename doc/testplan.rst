@@ -177,6 +177,11 @@ beyond the upper bound and on an ``ERR_COUNT`` outside the bounds at the end.
    * - any other
      - None
 
+A RetryGrant that reaches an agent before the Retry it answers breaks the
+agent rules, because the agent may resend only after a Retry. The agent records
+it, resends once the Retry arrives, and the test fails at its end with that
+reason, so that faults later in the same run are still found first.
+
 Every request must complete within ``+request_bound`` cycles of its first send
 (20,000 unless a test sets it). No fault is injected that may stall a request,
 so a ``TRK_TIMEOUT`` log entry fails the test. A cycle watchdog (``+cycles``)
@@ -226,6 +231,11 @@ Tests
      - WrIO over a Modified line of another agent (owner data merged under the
        mask) and over a line that the writer itself holds.
      - none
+   * - ``wrio_victim_cross``
+     - A WrIO's invalidation meets the owner's VictimWB, which is held in the
+       fabric. The line must end as the victim data with the WrIO bytes merged
+       over it, seen by a later read and an RdIO.
+     - ``snoop.victim_sent_answer``
    * - ``owner_request``
      - The owner's VictimWB is held while the same agent sends RdShared. The
        request must wait for the victim and return the agent's own data.
@@ -244,8 +254,9 @@ Tests
        stores from all 32 agents to two hot lines.
      - ``port.retry``, ``port.retry_grant``
    * - ``poison_read``
-     - A read with beat 1 poisoned (DataAck must poison beat 1 only), an RdIO
-       with both beats poisoned, and a read answered with SLVERR.
+     - A read with beat 1 poisoned (the DataAck must carry poison on both
+       beats, because poison is kept per line), an RdIO with both beats
+       poisoned, and a read answered with SLVERR.
      - ``poison.forwarded_to_agent``, ``irq.bit4``, ``errlog.entry``
    * - ``poison_wb_pending``
      - Poisoned memory reads of lines whose owner holds dirty data, once with

@@ -467,21 +467,34 @@ void Agent::response(const Flit& flit) {
       return;
     }
     case RSP_RETRY:
-      if (request.retried && !request.resend_due && request.rsv < 0) tb_fail("second Retry before a RetryGrant");
-      request.retried = true;
-      request.rsv = -1;
       retries_seen++;
       cov.hit("port.retry");
-      return;
-    case RSP_RETRY_GRANT:
-      if (!request.retried) {
-        tb_fail("RetryGrant for a request that was not retried");
+      if (request.waiting_grant) tb_fail("agent " + std::to_string(id) + " got a second Retry for txn " +
+                                         std::to_string(txn) + " before a RetryGrant");
+      // A RetryGrant that overtook its Retry is used now
+      if (request.early_grant) {
+        request.early_grant = false;
+        request.resend_due = true;
+        request.resend_at = tb_cycle + (u64)rng.range(0, 4);
         return;
       }
+      request.retried = true;
+      request.waiting_grant = true;
+      return;
+    case RSP_RETRY_GRANT:
+      cov.hit("port.retry_grant");
       request.rsv = xid;
+      if (!request.waiting_grant) {
+        // Recorded and the test failed at its end, so that later faults still show
+        tb_fail_later("agent " + std::to_string(id) + " got RetryGrant for txn " + std::to_string(txn) +
+                      " before its Retry");
+        cov.hit("port.retry_grant_before_retry");
+        request.early_grant = true;
+        return;
+      }
+      request.waiting_grant = false;
       request.resend_due = true;
       request.resend_at = tb_cycle + (u64)rng.range(0, 4);
-      cov.hit("port.retry_grant");
       return;
     case RSP_WR_PULL: {
       if (request.opcode != REQ_WR_IO) {

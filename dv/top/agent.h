@@ -44,6 +44,8 @@ class Agent {
     int expect_error = 0;
     int target = -1;
     int stray_bit = -1;
+    bool early_grant = false;
+    bool waiting_grant = false;
   };
 
   Agent(int id, const Config& config, Fabric& fabric, RefModel& ref, Coverage& cov, u64 seed);

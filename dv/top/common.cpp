@@ -64,6 +64,19 @@ void tb_fail(const std::string& reason) {
   }
 }
 
+static std::string deferred;
+
+void tb_fail_later(const std::string& reason) {
+  if (deferred.empty()) {
+    deferred = reason;
+    tb_trace("deferred failure: %s", reason.c_str());
+  }
+}
+
+void tb_fail_deferred() {
+  if (!deferred.empty()) tb_fail(deferred);
+}
+
 bool tb_failed() { return failed; }
 const std::string& tb_failure() { return failure; }
 

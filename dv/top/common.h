@@ -152,3 +152,5 @@ void tb_trace(const char* format, ...) __attribute__((format(printf, 1, 2)));
 extern u64 tb_cycle;
 const std::string& tb_failure();
 void tb_trace_setup(bool all, int depth);
+void tb_fail_later(const std::string& reason);
+void tb_fail_deferred();

@@ -22,8 +22,9 @@ Env::Env(const Config& config, VerilatedContext* context)
     agents.emplace_back(new Agent(a, cfg, fabric, ref, cov, cfg.seed * 1000003ULL + (u64)a * 7919ULL));
   for (int s = 0; s < SLICES_IN_TB; ++s) mem[s].reset(new AxiMem(s, cfg, ref, cov, cfg.seed * 31ULL + (u64)s));
   fabric.on_deliver_slice = [this](int src, int dst, int channel, const Flit& flit) {
-    (void)src;
     if (channel == CH_REQ) count_request(dst - SLICE_NODE_BASE, flit);
+    tb_trace("slice %d %s in from %d opc %d", dst - SLICE_NODE_BASE, channel_name(channel), src,
+             (int)flit.get(0, channel == CH_REQ ? REQ_OPC_W : 5));
     if (on_slice_in) on_slice_in(dst - SLICE_NODE_BASE, channel, flit);
   };
 }
@@ -198,6 +199,18 @@ static bool reserved_clear(int channel, const Flit& flit, std::string& what) {
 
 void Env::observe_out(int s, int channel, const Flit& flit) {
   count_answer(channel, flit);
+  if (channel == CH_RSP)
+    tb_trace("slice %d RSP out opc %d tgt %d txn %d xid %d addr 0x%llx", s, (int)flit.get(RSP_OPC_LSB, RSP_OPC_W),
+             (int)flit.get(RSP_TGT_LSB, NODE_W), (int)flit.get(RSP_TXN_LSB, TXN_W), (int)flit.get(RSP_XID_LSB, XID_W),
+             (unsigned long long)flit.get(RSP_ADDR_LSB, ADDR_W));
+  else if (channel == CH_DAT)
+    tb_trace("slice %d DAT out opc %d tgt %d txn %d xid %d beat %d poison %d line 0x%llx", s, (int)flit.get(DAT_OPC_LSB, DAT_OPC_W),
+             (int)flit.get(DAT_TGT_LSB, NODE_W), (int)flit.get(DAT_TXN_LSB, TXN_W), (int)flit.get(DAT_XID_LSB, XID_W),
+             (int)flit.get(DAT_BEAT_LSB, 1), (int)flit.bit(DAT_POISON_LSB), (unsigned long long)(flit.get(DAT_ADDR_LSB, ADDR_W) >> LINE_OFS_W));
+  else
+    tb_trace("slice %d SNP out opc %d vec 0x%llx xid %d line 0x%llx", s, (int)flit.get(SNP_OPC_LSB, SNP_OPC_W),
+             (unsigned long long)flit.get(SNP_VEC_LSB, AGENTS), (int)flit.get(SNP_XID_LSB, XID_W),
+             (unsigned long long)(flit.get(SNP_ADDR_LSB, ADDR_W) >> LINE_OFS_W));
   std::string what;
   if (!reserved_clear(channel, flit, what)) tb_fail("slice " + std::to_string(s) + ": " + what);
   if (channel == CH_DAT) {
@@ -382,8 +395,10 @@ void Env::setup_registers(int s) {
 }
 
 void Env::start(bool check_build) {
-  // Reset with the harness quiet. Start high so the assertion of reset is an
-  // edge that the asynchronous reset logic sees before the first clock.
+  // Flops start random and a reset that is low from time zero gives the
+  // asynchronous reset logic no edge, so assertions are enabled only once a
+  // few clocks in reset have cleared every flop.
+  ctx->assertOn(false);
   top->clk = 0;
   top->s0_rst_n = 1;
   top->s1_rst_n = 1;
@@ -391,6 +406,8 @@ void Env::start(bool check_build) {
   for (int s = 0; s < SLICES_IN_TB; ++s) in_reset[s] = true;
   for (int s = 0; s < SLICES_IN_TB; ++s) drive_slice(s);
   top->eval();
+  run(3);
+  ctx->assertOn(true);
   run(8);
   for (int s = 0; s < SLICES_IN_TB; ++s) {
     in_reset[s] = false;

@@ -16,6 +16,7 @@ RefModel::LineRecord& RefModel::record(u64 line) {
 
 void RefModel::commit(u64 line, LineData data) {
   LineRecord& entry = record(line);
+  tb_trace("model: line 0x%llx now %s", (unsigned long long)line, hex_line(data).c_str());
   entry.golden = data;
   entry.history.push_back({tb_cycle, data});
   // Old versions matter only to IO reads still open
@@ -168,6 +169,8 @@ LineData RefModel::io_write_pattern(u64 line) {
 }
 
 void RefModel::io_write_issued(int agent, int txn, u64 line, u64 mask, const LineData& data) {
+  tb_trace("model: agent %d txn %d IO write line 0x%llx mask 0x%016llx tag byte 0x%02x", agent, txn,
+           (unsigned long long)line, (unsigned long long)mask, data.b[0]);
   record(line).pending.push_back({agent, txn, mask, data, tb_cycle});
 }
 

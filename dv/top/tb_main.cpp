@@ -34,6 +34,7 @@ int main(int argc, char** argv) {
     if (!tb_failed()) found->second(env);
     if (!tb_failed()) env.drain();
     env.finish_checks();
+    tb_fail_deferred();
     if (!tb_failed()) {
       auto missing = env.cov.missing();
       if (!missing.empty()) tb_fail("cover point not hit: " + missing.front());

@@ -215,6 +215,24 @@ void test_victim_cross(Env& env) {
   settle(env);
 }
 
+// A WrIO's invalidation meets the owner's VictimWB, which is held in the fabric
+void test_wrio_victim_cross(Env& env) {
+  u64 line = env.random_line(0);
+  int home = slice_node(0);
+  issue(env, 1, OP_STORE, line, 0, value_of(1, 15));
+  settle(env);
+  env.fabric.hold(1, home, CH_DAT, true);
+  issue(env, 1, OP_EVICT, line);
+  issue(env, 0, OP_WRIO, line, 0, 0, 0x0f0f0f0f0f0f0f0fULL);
+  env.run(300);
+  env.fabric.hold(1, home, CH_DAT, false);
+  settle(env);
+  issue(env, 2, OP_LOAD, line, 0);
+  issue(env, 3, OP_RDIO, line);
+  settle(env);
+  env.cov.require("snoop.victim_sent_answer");
+}
+
 // Fill one SF set, keep a tracker open on one of its lines, then bring a 17th line
 void test_sf_evict_open(Env& env) {
   int set = 5 % env.sf_sets;
@@ -497,6 +515,7 @@ const std::map<std::string, std::function<void(Env&)>>& test_table() {
       {"wrio_partial", [](Env& env) { test_wrio(env, false); }},
       {"owner_request", test_owner_request},
       {"victim_cross", test_victim_cross},
+      {"wrio_victim_cross", test_wrio_victim_cross},
       {"sf_evict_open", test_sf_evict_open},
       {"retry_storm", test_retry_storm},
       {"poison_read", test_poison_read},
