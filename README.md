@@ -28,7 +28,7 @@ The slice is specified with these features. The known-issues list below names th
 The CI command, which `.ci/run` calls after installing what is missing:
 
 ```
-make -k lint elab test
+make -k lint elab mutants test
 ```
 
 | Target | What it does |
@@ -54,24 +54,29 @@ A failing test that may land is listed in `dv/known_issues.txt` as `<unit>/<test
 
 `python3 scripts/mutants.py draw --count 30` draws lines with `shuf` over `rtl/hn/*.v` and `rtl/lib/*.v`, about half of them control lines, and gives each one fault from a fixed list of operators. A row's unit is the module that `sch_top` instantiates above its line, or `lib` for a library cell. A drawn row names no test (`-`). The table is committed before any run, and later draws only add rows.
 
-Each row names one test as `<bench>/<test>`, for example `sch_mem/mem_random_1`, where the bench in `dv/unit/<bench>/` must compile the row's file. When the tests of a unit first pass, its rows get their tests, `python3 scripts/mutants.py enable <unit>` adds them to CI, and `make mutants` joins the CI command. The run first checks that each named test passes on the unmodified design, then applies each row to a copy of `rtl/` and `dv/` under `build/mutants/` and runs that one test in the team simulator. A row is killed when its test reports a failure or the simulator exits non-zero after the pass line. A build error, a wall-clock time-out or a run without a result line is reported and never counts as a kill. A surviving row fails the run unless it is listed in `dv/known_issues.txt` as `mutant/<id>` with its reason. `python3 scripts/mutants.py prune` drops rows whose line is gone, and a row that does not build is removed by hand with the reason in the commit message.
+Each row names one test as `<bench>/<test>`, for example `sch_mem/mem_random_1`, where the bench in `dv/unit/<bench>/` must compile the row's file. When the tests of a unit first pass, its rows get their tests and `python3 scripts/mutants.py enable <unit>` adds them to CI. The run first checks that each named test passes on the unmodified design, then applies each row to a copy of `rtl/` and `dv/` under `build/mutants/` and runs that one test in the team simulator. A row is killed when its test reports a failure or the simulator exits non-zero after the pass line. A build error, a wall-clock time-out or a run without a result line is reported and never counts as a kill. A surviving row fails the run unless it is listed in `dv/known_issues.txt` as `mutant/<id>` with its reason. `python3 scripts/mutants.py prune` drops rows whose line is gone, and a row that does not build is removed by hand with the reason in the commit message.
 
 ## Results
 
+The figures below come from the top-level tests of `make test` (`top/latency` and `top/throughput`), which run the minimal build with `SF_SETS` at 64 and 256.
+
 | Target (from the specification) | Result | Measured by |
 |---|---|---|
-| Random read misses from 32 agents, memory at 40 cycles, mirroring on: at least 0.45 lines per cycle | not measured yet | `make test` |
-| Unloaded read miss reaches AXI AR within 6 cycles | not measured yet | `make test` |
-| First data beat leaves within 3 cycles of the last memory beat | not measured yet | `make test` |
-| Mirror-on upgrade from the sole sharer at most 2 cycles slower | not measured yet | `make test` |
-| Poisoned read of a mirrored line corrected within 150 cycles | not measured yet | `make test` |
+| Random read misses from 32 agents, memory at 40 cycles, mirroring on: at least 0.45 lines per cycle | 0.31 lines per cycle in the minimal build (mirroring off), target missed; not measured with mirroring on | `make test` (`top/throughput`) |
+| Unloaded read miss reaches AXI AR within 6 cycles | 6 cycles (minimal build) | `make test` (`top/latency`) |
+| First data beat leaves within 3 cycles of the last memory beat | 3 cycles (minimal build) | `make test` (`top/latency`) |
+| Mirror-on upgrade from the sole sharer at most 2 cycles slower | not measured yet (mirroring not built) | `make test` |
+| Poisoned read of a mirrored line corrected within 150 cycles | not measured yet (mirroring not built) | `make test` |
 | 400 MHz at the slow corner on ASAP7 | not measured yet | `make synth`, `make pnr` |
 
 ## Known issues
 
-- The units sch_sf, sch_mout, sch_min and sch_top are not in the build yet, so no feature works end to end. sch_ingress, sch_dbuf, sch_mem, sch_egress, sch_ras, sch_amo and the library cells are linted, checked and tested on their own. sch_pipe, sch_trk, sch_snp and the eviction buffer are linted and checked but have no unit tests.
-- The elaboration check warns of reads that can pass the end of a 72-entry array (in sch_pipe_park and in a sch_fifo of that depth), where simulation gives X and a netlist any value, and of a function in sch_pipe that reads signals other than its arguments, which simulation and a netlist can evaluate differently. These warnings are shown but do not fail the check.
-- The top-level tests fail because `sch_top` does not exist, so the testbench does not build. Each is listed in `dv/known_issues.txt`.
-- No mutant rows are drawn yet, so `make mutants` is not part of CI, although the unit tests of sch_ingress, sch_mem (with sch_dbuf), sch_egress, sch_ras and sch_amo pass.
-- The two-slice harness does not build yet, so no target above is measured.
-- `make pnr`, coverage and formal proofs are not set up yet, and `make synth` needs `sch_top`.
+- The mirror units sch_mout and sch_min are not built, and sch_amo is tested on its own but left out of the build lists, so mirroring, atomics and direct transfer do not work in the slice. The top-level tests run the minimal build only.
+- `top/throughput` gives 0.31 lines per cycle against the 0.45 target.
+- `top/reset_traffic` fails: after a reset in mid-traffic an agent receives stale data, which is a data corruption.
+- `top/ecc_double_excl` does not settle after an injected double-bit error, and `top/bad_requests` gets another answer than the expected error response for one bad request.
+- slang warns that a function argument in sch_sf_update shadows a declaration, so `make lint` fails until it is renamed.
+- The elaboration check warns of a read that can pass the end of a 72-entry array in sch_pipe_park, where simulation gives X and a netlist any value, and of a function in sch_pipe that reads signals other than its arguments, which simulation and a netlist can evaluate differently. These warnings are shown but do not fail the check.
+- Two mutant rows (m005 and m007) survive their tests and are waived in `dv/known_issues.txt` with their reasons. m005 is argued equivalent but not proved.
+- Verilator runs no `sch_sf` unit test, because its bench takes minutes to build there.
+- `make pnr`, coverage and formal proofs are not set up yet, and `make synth` has not been run on `sch_top`.
