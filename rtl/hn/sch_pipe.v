@@ -101,6 +101,9 @@ module sch_pipe (
     pipe_evict_way_s4,
     pipe_evict_state_s4,
     pipe_evict_sharers_s4,
+    pipe_evict_clean_s4,
+    pipe_evict_clean_id_s4,
+    pipe_evict_clean_agent_s4,
     pipe_evict_vic_s4,
     pipe_evict_vic_id_s4,
     pipe_evict_vic_flit_s4,
@@ -250,6 +253,9 @@ module sch_pipe (
   output [WAY_W-1:0] pipe_evict_way_s4;
   output [SF_STATE_W-1:0] pipe_evict_state_s4;
   output [AGENTS-1:0] pipe_evict_sharers_s4;
+  output pipe_evict_clean_s4;
+  output [EVICT_W-1:0] pipe_evict_clean_id_s4;
+  output [AGENT_W-1:0] pipe_evict_clean_agent_s4;
   output pipe_evict_vic_s4;
   output [EVICT_W-1:0] pipe_evict_vic_id_s4;
   output [DAT_W-1:0] pipe_evict_vic_flit_s4;
@@ -462,17 +468,23 @@ module sch_pipe (
   wire ing_needs_credit = ing_opcode != REQ_CLEAN_EVICT && !ing_reserved;
 
   wire pick_wake = sf_init_done && trk_pipe_vic_wake_valid;
-  wire pick_woken = sf_init_done && !trk_pipe_vic_wake_valid && park_pick_valid && credit_free;
-  wire pick_ing_vic = sf_init_done && !trk_pipe_vic_wake_valid && !(park_pick_valid && credit_free) &&
+  wire pick_woken = sf_init_done && !trk_pipe_vic_wake_valid && park_pick_valid;
+  wire pick_ing_vic = sf_init_done && !trk_pipe_vic_wake_valid && !park_pick_valid &&
       ing_pipe_vic_valid;
-  wire pick_ing_req = sf_init_done && !trk_pipe_vic_wake_valid && !(park_pick_valid && credit_free) &&
+  wire pick_ing_req = sf_init_done && !trk_pipe_vic_wake_valid && !park_pick_valid &&
       !ing_pipe_vic_valid && ing_pipe_req_valid;
 
   // A request without a credit is answered Retry at once, unless S4 reports a Retry this cycle
   wire s0_retry = pick_ing_req && ing_needs_credit && !credit_free && !s4_retry;
   wire take_req = pick_ing_req && s1_free && (!ing_needs_credit || credit_free);
   wire take_wake = pick_wake && s1_free;
-  wire take_woken = pick_woken && s1_free;
+  wire take_woken = pick_woken && credit_free && s1_free;
+
+  // A woken head without a credit leaves its list with Retry. It waits a cycle while S4 reports a
+  // Retry or changes the park list, which has one release port and whose tail S4 may be joining.
+  wire s4_list_busy;
+  wire woken_retry = pick_woken && !credit_free && !s4_list_busy;
+  wire [REQ_W-1:0] woken_payload = park_pick_payload;
   wire take_ing_vic = pick_ing_vic && s1_free;
   wire load_s1 = take_req || take_wake || take_woken || take_ing_vic;
 
@@ -582,8 +594,10 @@ module sch_pipe (
   wire [TRACKERS-1:0] s4_tracker_bit = {{(TRACKERS - 1) {1'b0}}, 1'b1} << s4_tracker;
   wire [EVICT_ENTRIES-1:0] s4_evict_bit = {{(EVICT_ENTRIES - 1) {1'b0}}, 1'b1} << evict_next_id;
   wire [PARK_ENTRIES-1:0] s4_park_bit = {{(PARK_ENTRIES - 1) {1'b0}}, 1'b1} << park_free_index;
-  wire [PARK_ENTRIES-1:0] s4_release_bit = s4_release ?
-      ({{(PARK_ENTRIES - 1) {1'b0}}, 1'b1} << s4_release_index) : {PARK_ENTRIES{1'b0}};
+  wire park_release = s4_release || woken_retry;
+  wire [PARK_W-1:0] park_release_index = s4_release ? s4_release_index : park_pick_index;
+  wire [PARK_ENTRIES-1:0] s4_release_bit = park_release ?
+      ({{(PARK_ENTRIES - 1) {1'b0}}, 1'b1} << park_release_index) : {PARK_ENTRIES{1'b0}};
   wire [SF_WAYS-1:0] s4_pin_bit = s4_pin ? ({{(SF_WAYS - 1) {1'b0}}, 1'b1} << s4_pin_way) : {SF_WAYS{1'b0}};
   wire [SET_W-1:0] set_s4 = line_s4[SET_W-1:0];
 
@@ -887,6 +901,7 @@ module sch_pipe (
   assign s4_victim_line = {victim_entry_s4[SF_TAG_LSB+:TAG_W], set_s4};
   assign s4_release = woken_s4 && (outcome_alloc || outcome_retry);
   assign s4_release_index = park_index_s4;
+  assign s4_list_busy = outcome_park || outcome_retry || s4_release;
   assign s4_retry = outcome_retry;
 
   // Park list
@@ -908,9 +923,9 @@ module sch_pipe (
       .repark_valid(outcome_park && woken_s4),
       .repark_index(park_index_s4),
       .repark_holder(hold_xid),
-      .release_valid(s4_release),
-      .release_index(park_index_s4),
-      .release_next_hold(outcome_alloc),
+      .release_valid(park_release),
+      .release_index(park_release_index),
+      .release_next_hold(s4_release && outcome_alloc),
       .release_next_holder({1'b0, tracker_s4}),
       .done_xid({evict_pipe_done, trk_pipe_done}),
       .pick_take(take_woken),
@@ -980,11 +995,22 @@ module sch_pipe (
   };
   assign pipe_sf_touch_s4 = sf_touch;
 
-  assign pipe_ing_retry_valid = outcome_retry || s0_retry;
-  assign pipe_ing_retry_agent = outcome_retry ? agent_s4 : ing_source[AGENT_W-1:0];
-  assign pipe_ing_retry_txn = outcome_retry ? req_txn_s4 : ing_txn;
-  assign pipe_ing_retry_addr = outcome_retry ? req_addr_s4 : ing_pipe_req_flit[REQ_ADDR_LSB+:ADDR_W];
-  assign pipe_ing_retry_front = outcome_retry ? payload_s4[REQ_RESEND_LSB] : ing_resend;
+  reg [REQ_W-1:0] retry_flit;
+  always @(*) begin
+    if (outcome_retry) begin
+      retry_flit = payload_s4;
+    end else if (woken_retry) begin
+      retry_flit = woken_payload;
+    end else begin
+      retry_flit = ing_pipe_req_flit;
+    end
+  end
+
+  assign pipe_ing_retry_valid = outcome_retry || s0_retry || woken_retry;
+  assign pipe_ing_retry_agent = retry_flit[REQ_SRC_LSB+:AGENT_W];
+  assign pipe_ing_retry_txn = retry_flit[REQ_TXN_LSB+:TXN_W];
+  assign pipe_ing_retry_addr = retry_flit[REQ_ADDR_LSB+:ADDR_W];
+  assign pipe_ing_retry_front = retry_flit[REQ_RESEND_LSB];
 
   assign pipe_trk_rsv_release_s4 = reserved_s4 && (outcome_park || outcome_retry);
   assign pipe_trk_rsv_release_id_s4 = rsv_id_s4;
@@ -1041,6 +1067,11 @@ module sch_pipe (
   assign pipe_trk_vic_flit_s4 = vic_flit_s4;
   assign pipe_trk_vic_buf_s4 = vic_buf_s4;
   assign pipe_trk_vic_has_data_s4 = vic_data_s4;
+
+  // A CleanEvict also leaves the eviction entry that holds its line
+  assign pipe_evict_clean_s4 = request_s4 && opcode_s4 == REQ_CLEAN_EVICT && |evict_hold_now;
+  assign pipe_evict_clean_id_s4 = hold_evict;
+  assign pipe_evict_clean_agent_s4 = agent_s4;
 
   assign pipe_evict_vic_s4 = vic_to_evict;
   assign pipe_evict_vic_id_s4 = hold_evict;

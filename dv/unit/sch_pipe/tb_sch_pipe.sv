@@ -38,10 +38,10 @@ module tb_sch_pipe;
 
   function automatic void fail(input string why);
     errors++;
-    $error("%s", why);
     if (errors == 1) begin
       $display("TEST FAILED %s: %s", report_name, why);
     end
+    $error("%s", why);
   endfunction
 
   // ---------------------------------------------------------------------------------------------
@@ -141,6 +141,9 @@ module tb_sch_pipe;
   logic [WAY_W-1:0] pipe_evict_way_s4;
   logic [SF_STATE_W-1:0] pipe_evict_state_s4;
   logic [AGENTS-1:0] pipe_evict_sharers_s4;
+  logic pipe_evict_clean_s4;
+  logic [EVICT_W-1:0] pipe_evict_clean_id_s4;
+  logic [AGENT_W-1:0] pipe_evict_clean_agent_s4;
   logic pipe_evict_vic_s4;
   logic [EVICT_W-1:0] pipe_evict_vic_id_s4;
   logic [DAT_W-1:0] pipe_evict_vic_flit_s4;
@@ -305,6 +308,9 @@ module tb_sch_pipe;
       .pipe_evict_way_s4(pipe_evict_way_s4),
       .pipe_evict_state_s4(pipe_evict_state_s4),
       .pipe_evict_sharers_s4(pipe_evict_sharers_s4),
+      .pipe_evict_clean_s4(pipe_evict_clean_s4),
+      .pipe_evict_clean_id_s4(pipe_evict_clean_id_s4),
+      .pipe_evict_clean_agent_s4(pipe_evict_clean_agent_s4),
       .pipe_evict_vic_s4(pipe_evict_vic_s4),
       .pipe_evict_vic_id_s4(pipe_evict_vic_id_s4),
       .pipe_evict_vic_flit_s4(pipe_evict_vic_flit_s4),
@@ -387,6 +393,8 @@ module tb_sch_pipe;
   int count_evict_vic;
   int count_resend;
   int count_no_tracker;
+  int count_clean_evict;
+  int count_retry_woken;
 
   // Stimulus channels
   logic [REQ_W-1:0] req_queue[$];
@@ -814,6 +822,25 @@ module tb_sch_pipe;
     txn = u_pipe.payload_s4[REQ_TXN_LSB+:TXN_W];
 
     if (opcode == REQ_CLEAN_EVICT) begin
+      holder_ev = -1;
+      for (int e = 0; e < EVICT_ENTRIES; e++) begin
+        if (ev_active[e] && !ev_done_now[e] && ev_lineidx[e] == line) holder_ev = e;
+      end
+      if (pipe_evict_clean_s4 != (holder_ev >= 0) ||
+          (holder_ev >= 0 && (pipe_evict_clean_id_s4 != holder_ev || pipe_evict_clean_agent_s4 != agent))) begin
+        fail($sformatf(
+             "CleanEvict of agent %0d line %0d: eviction entry clear %0d id %0d, expected entry %0d",
+             agent,
+             line,
+             pipe_evict_clean_s4,
+             pipe_evict_clean_id_s4,
+             holder_ev
+             ));
+      end
+      if (holder_ev >= 0) begin
+        ev_sharers[holder_ev][agent] = 1'b0;
+        count_clean_evict++;
+      end
       had_bit = (ghost_sharers[line] >> agent) & 1'b1;
       if (pipe_trk_alloc_s4 || u_pipe.outcome_park || u_pipe.outcome_retry) begin
         fail($sformatf(
@@ -1246,6 +1273,17 @@ module tb_sch_pipe;
       end
       req_present = 1'b0;
     end
+    if (u_pipe.woken_retry) begin
+      agent = pipe_ing_retry_agent;
+      txn   = pipe_ing_retry_txn;
+      line  = line_index(pipe_ing_retry_addr[ADDR_W-1:LINE_OFS_W]);
+      if (!pipe_ing_retry_valid || u_pipe.outcome_retry) fail("woken Retry not reported");
+      if (line != txn_line[agent][txn] || !txn_busy[agent][txn])
+        fail("woken Retry names no open request");
+      drop_arrival(line, agent, txn);
+      retried(agent, txn);
+      count_retry_woken++;
+    end
     if (ing_pipe_vic_valid && pipe_ing_vic_ready) vic_present = 1'b0;
     if (trk_pipe_vic_wake_valid && pipe_trk_vic_wake_ready) wake_present = 1'b0;
 
@@ -1601,6 +1639,63 @@ module tb_sch_pipe;
     if (count_resend == 0) fail("no resend on a reservation");
   endtask
 
+  // Wait until a request has left the ingress port
+  task automatic wait_taken(input int agent, input int line);
+    int waited;
+    waited = 0;
+    while (waited < 200 && !(ing_pipe_req_valid && pipe_ing_req_ready &&
+                             ing_pipe_req_flit[REQ_SRC_LSB+:NODE_W] == agent &&
+                             ing_pipe_req_flit[REQ_ADDR_LSB+LINE_OFS_W+:LINE_ADDR_W] == pool_line[line])) begin
+      @(posedge clk);
+      waited++;
+    end
+  endtask
+
+  // The line A must be the only way of lowest class in its full set: A is Shared by one agent,
+  // every other way by two
+  task automatic victim_forward_case(input int line_a, input int line_b, input bit read_variant);
+    int evictions;
+    issue_request(1, line_a, REQ_RD_SHARED);
+    wait_idle(2000);
+    evictions = count_evicted;
+    count_clean_evict = 0;
+    watch_line = line_a;
+    watch_parks = 0;
+    watch_allocs = 0;
+    issue_request(0, line_b, REQ_RD_SHARED);
+    wait_taken(0, line_b);
+    @(posedge clk);
+    if (read_variant) issue_request(1, line_a, REQ_RD_OWN);
+    else issue_request(1, line_a, REQ_CLEAN_EVICT);
+    wait_idle(2000);
+    // in the read variant the RdOwn of A is a miss in the full set and evicts again
+    if (count_evicted != evictions + 1 + read_variant) fail("unexpected number of evictions");
+    if (!read_variant && ghost_state[line_b] != SF_SHARED) fail("line B is not Shared");
+    if (!read_variant && count_clean_evict != 1)
+      fail("CleanEvict did not clear its sender in the eviction entry");
+    if (read_variant && watch_parks == 0)
+      fail("RdOwn of the evicted line did not park behind the eviction entry");
+    if (read_variant && watch_allocs != 1) fail("RdOwn of the evicted line was not served once");
+  endtask
+
+  task automatic test_victim_forward();
+    no_resource_retry();
+    set_pool(1, 18);
+    agents_used = 4;
+    evict_delay_max = 40;
+    random_stimulus = 1'b0;
+    stimulus_on = 1'b1;
+    for (int l = 2; l < 17; l++) begin
+      issue_request(2 + 2 * (l % 4), l, REQ_RD_SHARED);
+      issue_request(3 + 2 * (l % 4), l, REQ_RD_SHARED);
+    end
+    wait_idle(4000);
+    // A is line 0 and B line 1; B then holds the only way of lowest class, so A and C repeat it
+    victim_forward_case(0, 1, 1'b0);
+    victim_forward_case(0, 17, 1'b1);
+    stimulus_on = 1'b0;
+  endtask
+
   task automatic test_park_full();
     // more parked headers than the park list holds
     set_pool(1, 2);
@@ -1717,6 +1812,7 @@ module tb_sch_pipe;
           "pipe_same_set": test_same_set();
           "pipe_retry": test_retry();
           "pipe_park_full": test_park_full();
+          "model_pipe_victim_forward": test_victim_forward();
           "pipe_random": begin
             set_pool(2, 20);
             agents_used = 8;
@@ -1740,10 +1836,10 @@ module tb_sch_pipe;
         end
         check_sf_image();
         $display(
-            "%s: issued %0d alloc %0d park %0d retry s0 %0d s4 %0d clean %0d victims %0d captured %0d slot %0d evict %0d/%0d resend %0d s4-no-tracker %0d",
+            "%s: issued %0d alloc %0d park %0d retry s0 %0d s4 %0d clean %0d victims %0d captured %0d slot %0d evict %0d/%0d resend %0d s4-no-tracker %0d woken-retry %0d clean-evict-entry %0d",
             report_name, count_issued, count_alloc, count_park, count_retry_s0, count_retry_s4,
             count_clean, count_victims, count_captured, count_slot, count_evicted, count_evict_vic,
-            count_resend, count_no_tracker);
+            count_resend, count_no_tracker, count_retry_woken, count_clean_evict);
         if (count_alloc == 0) fail("nothing was allocated");
         if (errors == 0) $display("TEST PASSED %s", report_name);
         else $fatal(1, "%0d errors", errors);
