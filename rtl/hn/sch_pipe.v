@@ -365,7 +365,7 @@ module sch_pipe (
   reg [PARK_ENTRIES-1:0] park_hold_s2;
   reg [TRACKERS-1:0] trk_same_set_s2;
   reg [EVICT_ENTRIES-1:0] evict_same_set_s2;
-  reg [SF_WAYS-1:0] pin_forward_s2;
+  reg [SF_WAYS-1:0] pin_carry_s2;
 
   reg valid_s3;
   reg victim_s3;
@@ -596,46 +596,30 @@ module sch_pipe (
   wire [PARK_ENTRIES-1:0] s4_park_bit = {{(PARK_ENTRIES - 1) {1'b0}}, 1'b1} << park_free_index;
   wire park_release = s4_release || woken_retry;
   wire [PARK_W-1:0] park_release_index = s4_release ? s4_release_index : park_pick_index;
-  wire [PARK_ENTRIES-1:0] s4_release_bit = park_release ?
+  wire [PARK_ENTRIES-1:0] park_release_bit = park_release ?
       ({{(PARK_ENTRIES - 1) {1'b0}}, 1'b1} << park_release_index) : {PARK_ENTRIES{1'b0}};
   wire [SF_WAYS-1:0] s4_pin_bit = s4_pin ? ({{(SF_WAYS - 1) {1'b0}}, 1'b1} << s4_pin_way) : {SF_WAYS{1'b0}};
   wire [SET_W-1:0] set_s4 = line_s4[SET_W-1:0];
 
-  function [TRACKERS-1:0] next_trk_hold;
-    input [TRACKERS-1:0] hold;
-    input [LINE_ADDR_W-1:0] line;
-    begin
-      next_trk_hold = (hold & ~trk_pipe_done) | ((s4_alloc && line_s4 == line) ? s4_tracker_bit :
-          {TRACKERS{1'b0}});
-    end
-  endfunction
-
-  function [EVICT_ENTRIES-1:0] next_evict_hold;
-    input [EVICT_ENTRIES-1:0] hold;
-    input [LINE_ADDR_W-1:0] line;
-    begin
-      next_evict_hold = (hold & ~evict_pipe_done) | ((s4_evict && s4_victim_line == line) ?
-          s4_evict_bit : {EVICT_ENTRIES{1'b0}});
-    end
-  endfunction
-
-  function [PARK_ENTRIES-1:0] next_park_hold;
-    input [PARK_ENTRIES-1:0] hold;
-    input [LINE_ADDR_W-1:0] line;
-    input woken;
-    begin
-      next_park_hold = (hold & ~s4_release_bit) | ((s4_park_new && !woken && line_s4 == line) ?
-          s4_park_bit : {PARK_ENTRIES{1'b0}});
-    end
-  endfunction
-
-  function [SF_WAYS-1:0] next_pin;
-    input [SF_WAYS-1:0] pin;
-    input [SET_W-1:0] set;
-    begin
-      next_pin = pin | ((set_s4 == set) ? s4_pin_bit : {SF_WAYS{1'b0}});
-    end
-  endfunction
+  // Forward terms per stage: the S4 tracker, eviction entry, park entry and way pin
+  wire [TRACKERS-1:0] trk_forward_s1 = (s4_alloc && line_s4 == line_s1) ? s4_tracker_bit : {TRACKERS{1'b0}};
+  wire [TRACKERS-1:0] trk_forward_s2 = (s4_alloc && line_s4 == line_s2) ? s4_tracker_bit : {TRACKERS{1'b0}};
+  wire [TRACKERS-1:0] trk_forward_s3 = (s4_alloc && line_s4 == line_s3) ? s4_tracker_bit : {TRACKERS{1'b0}};
+  wire [EVICT_ENTRIES-1:0] evict_forward_s1 = (s4_evict && s4_victim_line == line_s1) ? s4_evict_bit :
+      {EVICT_ENTRIES{1'b0}};
+  wire [EVICT_ENTRIES-1:0] evict_forward_s2 = (s4_evict && s4_victim_line == line_s2) ? s4_evict_bit :
+      {EVICT_ENTRIES{1'b0}};
+  wire [EVICT_ENTRIES-1:0] evict_forward_s3 = (s4_evict && s4_victim_line == line_s3) ? s4_evict_bit :
+      {EVICT_ENTRIES{1'b0}};
+  wire [PARK_ENTRIES-1:0] park_forward_s1 = (s4_park_new && !woken_s1 && line_s4 == line_s1) ? s4_park_bit :
+      {PARK_ENTRIES{1'b0}};
+  wire [PARK_ENTRIES-1:0] park_forward_s2 = (s4_park_new && !woken_s2 && line_s4 == line_s2) ? s4_park_bit :
+      {PARK_ENTRIES{1'b0}};
+  wire [PARK_ENTRIES-1:0] park_forward_s3 = (s4_park_new && !woken_s3 && line_s4 == line_s3) ? s4_park_bit :
+      {PARK_ENTRIES{1'b0}};
+  wire [SF_WAYS-1:0] pin_forward_s1 = (set_s4 == line_s1[SET_W-1:0]) ? s4_pin_bit : {SF_WAYS{1'b0}};
+  wire [SF_WAYS-1:0] pin_forward_s2 = (set_s4 == line_s2[SET_W-1:0]) ? s4_pin_bit : {SF_WAYS{1'b0}};
+  wire [SF_WAYS-1:0] pin_forward_s3 = (set_s4 == line_s3[SET_W-1:0]) ? s4_pin_bit : {SF_WAYS{1'b0}};
 
   // ---------------------------------------------------------------------------------------------
   // S2: SF row read, same-set wait and way pins
@@ -648,7 +632,7 @@ module sch_pipe (
 
   reg [SF_WAYS-1:0] pin_s2;
   always @(*) begin
-    pin_s2 = pin_forward_s2;
+    pin_s2 = pin_carry_s2;
     for (index = 0; index < TRACKERS; index = index + 1) begin
       if (trk_same_set_s2[index] && trk_pipe_active[index] && trk_pipe_pinned[index]) begin
         pin_s2 = pin_s2 | ({{(SF_WAYS - 1) {1'b0}}, 1'b1} << trk_pipe_way[index*WAY_W+:WAY_W]);
@@ -685,24 +669,24 @@ module sch_pipe (
       vic_data_s2 <= vic_data_s1;
       line_s2 <= line_s1;
       agent_s2 <= agent_s1;
-      trk_hold_s2 <= next_trk_hold(trk_line_match_s1, line_s1);
-      evict_hold_s2 <= next_evict_hold(evict_line_match_s1, line_s1);
-      park_hold_s2 <= next_park_hold(park_match_s1, line_s1, woken_s1);
+      trk_hold_s2 <= (trk_line_match_s1 & ~trk_pipe_done) | trk_forward_s1;
+      evict_hold_s2 <= (evict_line_match_s1 & ~evict_pipe_done) | evict_forward_s1;
+      park_hold_s2 <= (park_match_s1 & ~park_release_bit) | park_forward_s1;
       trk_same_set_s2 <= trk_set_match_s1;
       evict_same_set_s2 <= evict_set_match_s1;
-      pin_forward_s2 <= next_pin({SF_WAYS{1'b0}}, set_s1);
+      pin_carry_s2 <= pin_forward_s1;
     end else begin
-      trk_hold_s2 <= next_trk_hold(trk_hold_s2, line_s2);
-      evict_hold_s2 <= next_evict_hold(evict_hold_s2, line_s2);
-      park_hold_s2 <= next_park_hold(park_hold_s2, line_s2, woken_s2);
-      pin_forward_s2 <= next_pin(pin_forward_s2, set_s2);
+      trk_hold_s2   <= (trk_hold_s2 & ~trk_pipe_done) | trk_forward_s2;
+      evict_hold_s2 <= (evict_hold_s2 & ~evict_pipe_done) | evict_forward_s2;
+      park_hold_s2  <= (park_hold_s2 & ~park_release_bit) | park_forward_s2;
+      pin_carry_s2  <= pin_carry_s2 | pin_forward_s2;
     end
   end
 
   // ---------------------------------------------------------------------------------------------
   // S3: hit, state and victim in the SF
 
-  assign pipe_sf_pin_s3 = next_pin(pin_s3, set_s3);
+  assign pipe_sf_pin_s3 = pin_s3 | pin_forward_s3;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -725,10 +709,10 @@ module sch_pipe (
       vic_data_s3 <= vic_data_s2;
       line_s3 <= line_s2;
       agent_s3 <= agent_s2;
-      trk_hold_s3 <= next_trk_hold(trk_hold_s2, line_s2);
-      evict_hold_s3 <= next_evict_hold(evict_hold_s2, line_s2);
-      park_hold_s3 <= next_park_hold(park_hold_s2, line_s2, woken_s2);
-      pin_s3 <= next_pin(pin_s2, set_s2);
+      trk_hold_s3 <= (trk_hold_s2 & ~trk_pipe_done) | trk_forward_s2;
+      evict_hold_s3 <= (evict_hold_s2 & ~evict_pipe_done) | evict_forward_s2;
+      park_hold_s3 <= (park_hold_s2 & ~park_release_bit) | park_forward_s2;
+      pin_s3 <= pin_s2 | pin_forward_s2;
     end
   end
 
@@ -757,9 +741,9 @@ module sch_pipe (
     vic_data_s4 <= vic_data_s3;
     line_s4 <= line_s3;
     agent_s4 <= agent_s3;
-    trk_hold_s4 <= next_trk_hold(trk_hold_s3, line_s3);
-    evict_hold_s4 <= next_evict_hold(evict_hold_s3, line_s3);
-    park_hold_s4 <= next_park_hold(park_hold_s3, line_s3, woken_s3);
+    trk_hold_s4 <= (trk_hold_s3 & ~trk_pipe_done) | trk_forward_s3;
+    evict_hold_s4 <= (evict_hold_s3 & ~evict_pipe_done) | evict_forward_s3;
+    park_hold_s4 <= (park_hold_s3 & ~park_release_bit) | park_forward_s3;
     hit_s4 <= sf_pipe_hit_s3;
     hit_way_s4 <= sf_pipe_hit_way_s3;
     hit_state_s4 <= sf_pipe_hit_entry_s3[SF_STATE_LSB+:SF_STATE_W];

@@ -75,6 +75,7 @@ module sch_pipe_park (
   reg [LINE_ADDR_W-1:0] line_q[0:PARK_ENTRIES-1];
   reg [PAYLOAD_W-1:0] payload_q[0:PARK_ENTRIES-1];
   reg [PARK_ENTRIES-1:0] woken;
+  wire [(1<<XID_W)-1:0] done_padded = {{((1 << XID_W) - XIDS) {1'b0}}, done_xid};
   integer entry;
 
   // Heads with no holder are offered to S0, lowest index first
@@ -137,7 +138,7 @@ module sch_pipe_park (
     end else begin
       for (entry = 0; entry < PARK_ENTRIES; entry = entry + 1) begin
         // completions clear the wait, whoever the entry waits on
-        if (hold_q[entry] && done_xid[holder_q[entry]]) begin
+        if (hold_q[entry] && done_padded[holder_q[entry]]) begin
           hold_q[entry] <= 1'b0;
         end
 
