@@ -74,6 +74,7 @@ The figures below come from the top-level tests of `make test` (`top/latency` an
 - The mirror units sch_mout and sch_min are not built, and sch_amo is tested on its own but left out of the build lists, so mirroring, atomics and direct transfer do not work in the slice. The top-level tests run the minimal build only.
 - `top/throughput` gives 0.31 lines per cycle against the 0.45 target.
 - `top/reset_traffic` fails: after a reset in mid-traffic an agent receives stale data, which is a data corruption.
+- `top/wrio_victim_cross` fails: an IO read after a WrIO that met a crossing victim returns other data than the latest write, which is a data corruption.
 - `top/ecc_double_excl` does not settle after an injected double-bit error, and `top/bad_requests` gets another answer than the expected error response for one bad request.
 - slang warns that a function argument in sch_sf_update shadows a declaration, so `make lint` fails until it is renamed.
 - The elaboration check warns of a read that can pass the end of a 72-entry array in sch_pipe_park, where simulation gives X and a netlist any value, and of a function in sch_pipe that reads signals other than its arguments, which simulation and a netlist can evaluate differently. These warnings are shown but do not fail the check.
