@@ -146,6 +146,9 @@ module sch_pipe (
   localparam ENTRY_W = SF_TAG_LSB + TAG_W;
   localparam VIC_HDR_W = DAT_DATA_LSB;
   localparam HELD_W = 3;
+  localparam PARK_BASE_W = REQ_OPC_W + NODE_W + TXN_W + LINE_OFS_W + 1 + MASK_W;
+  localparam PARK_AMO_W = AMO_EN ? REQ_AMO_OP_W + 2 * WORD_W : 0;
+  localparam PARK_PAYLOAD_W = PARK_BASE_W + PARK_AMO_W;
   localparam [REQ_W-1:0] REQ_KEEP = AMO_EN ? {REQ_W{1'b1}} : {{(REQ_W - REQ_OPA_LSB) {1'b0}}, {REQ_OPA_LSB{1'b1}}};
 
   input clk;
@@ -422,7 +425,8 @@ module sch_pipe (
   // Park list
   wire park_pick_valid;
   wire [PARK_W-1:0] park_pick_index;
-  wire [REQ_W-1:0] park_pick_payload;
+  wire [PARK_PAYLOAD_W-1:0] park_pick_payload;
+  wire [LINE_ADDR_W-1:0] park_pick_line;
   wire [PARK_ENTRIES-1:0] park_entry_valid;
   wire [PARK_ENTRIES-1:0] park_entry_tail;
   wire [PARK_ENTRIES*LINE_ADDR_W-1:0] park_entry_lines;
@@ -484,7 +488,7 @@ module sch_pipe (
   // Retry or changes the park list, which has one release port and whose tail S4 may be joining.
   wire s4_list_busy;
   wire woken_retry = pick_woken && !credit_free && !s4_list_busy;
-  wire [REQ_W-1:0] woken_payload = park_pick_payload;
+  reg [REQ_W-1:0] woken_payload;
   wire take_ing_vic = pick_ing_vic && s1_free;
   wire load_s1 = take_req || take_wake || take_woken || take_ing_vic;
 
@@ -511,7 +515,7 @@ module sch_pipe (
       s0_vic_buf = ing_pipe_vic_buf;
       s0_vic_data = ing_pipe_vic_has_data;
     end else if (take_woken) begin
-      s0_payload = park_pick_payload;
+      s0_payload = woken_payload;
     end else begin
       s0_payload = ing_pipe_req_flit & REQ_KEEP;
     end
@@ -888,16 +892,48 @@ module sch_pipe (
   assign s4_list_busy = outcome_park || outcome_retry || s4_release;
   assign s4_retry = outcome_retry;
 
-  // Park list
+  // Park list. A parked header keeps only its request fields, the line is kept beside them.
+  wire [PARK_PAYLOAD_W-1:0] park_payload;
+  wire [REQ_AMO_OP_W+2*WORD_W-1:0] woken_amo;
+  wire [PARK_BASE_W-1:0] park_base = {
+    payload_s4[REQ_MASK_LSB+:MASK_W],
+    payload_s4[REQ_RESEND_LSB],
+    payload_s4[REQ_ADDR_LSB+:LINE_OFS_W],
+    payload_s4[REQ_TXN_LSB+:TXN_W],
+    payload_s4[REQ_SRC_LSB+:NODE_W],
+    payload_s4[REQ_OPC_LSB+:REQ_OPC_W]
+  };
+
+  always @(*) begin
+    woken_payload = {REQ_W{1'b0}};
+    {woken_payload[REQ_MASK_LSB+:MASK_W], woken_payload[REQ_RESEND_LSB],
+     woken_payload[REQ_ADDR_LSB+:LINE_OFS_W], woken_payload[REQ_TXN_LSB+:TXN_W],
+     woken_payload[REQ_SRC_LSB+:NODE_W], woken_payload[REQ_OPC_LSB+:REQ_OPC_W]} = park_pick_payload[PARK_BASE_W-1:0];
+    woken_payload[REQ_ADDR_LSB+LINE_OFS_W+:LINE_ADDR_W] = park_pick_line;
+    {woken_payload[REQ_AMO_OP_LSB+:REQ_AMO_OP_W], woken_payload[REQ_OPA_LSB+:2*WORD_W]} = woken_amo;
+  end
+
+  generate
+    if (AMO_EN) begin : g_park_amo
+      assign park_payload = {
+        payload_s4[REQ_AMO_OP_LSB+:REQ_AMO_OP_W], payload_s4[REQ_OPA_LSB+:2*WORD_W], park_base
+      };
+      assign woken_amo = park_pick_payload[PARK_PAYLOAD_W-1:PARK_BASE_W];
+    end else begin : g_park_plain
+      assign park_payload = park_base;
+      assign woken_amo = {(REQ_AMO_OP_W + 2 * WORD_W) {1'b0}};
+    end
+  endgenerate
+
   wire [PARK_ENTRIES-1:0] park_prev_vector = park_hold_s4 & park_entry_tail;
 
   sch_pipe_park #(
-      .PAYLOAD_W(REQ_W)
+      .PAYLOAD_W(PARK_PAYLOAD_W)
   ) u_park (
       .clk(clk),
       .rst_n(rst_n),
       .park_valid(s4_park_new),
-      .park_payload(payload_s4),
+      .park_payload(park_payload),
       .park_line(line_s4),
       .park_has_prev(|park_hold_s4),
       .park_prev(encode_park(park_prev_vector)),
@@ -916,6 +952,7 @@ module sch_pipe (
       .pick_valid(park_pick_valid),
       .pick_index(park_pick_index),
       .pick_payload(park_pick_payload),
+      .pick_line(park_pick_line),
       .entry_valid(park_entry_valid),
       .entry_tail(park_entry_tail),
       .entry_lines(park_entry_lines),

@@ -26,6 +26,7 @@ module sch_pipe_park (
     pick_valid,
     pick_index,
     pick_payload,
+    pick_line,
     entry_valid,
     entry_tail,
     entry_lines,
@@ -58,6 +59,7 @@ module sch_pipe_park (
   output pick_valid;
   output reg [PARK_W-1:0] pick_index;
   output [PAYLOAD_W-1:0] pick_payload;
+  output [LINE_ADDR_W-1:0] pick_line;
   output [PARK_ENTRIES-1:0] entry_valid;
   output [PARK_ENTRIES-1:0] entry_tail;
   output [PARK_ENTRIES*LINE_ADDR_W-1:0] entry_lines;
@@ -72,8 +74,7 @@ module sch_pipe_park (
   reg [PARK_ENTRIES-1:0] in_pipe_q;
   reg [PARK_W-1:0] prev_q[0:PARK_ENTRIES-1];
   reg [XID_W-1:0] holder_q[0:PARK_ENTRIES-1];
-  reg [LINE_ADDR_W-1:0] line_q[0:PARK_ENTRIES-1];
-  reg [PAYLOAD_W-1:0] payload_q[0:PARK_ENTRIES-1];
+  wire [PARK_ENTRIES*PAYLOAD_W-1:0] payload_flat;
   reg [PARK_ENTRIES-1:0] woken;
   wire [(1<<XID_W)-1:0] done_padded = {{((1 << XID_W) - XIDS) {1'b0}}, done_xid};
   integer entry;
@@ -89,8 +90,9 @@ module sch_pipe_park (
     end
   end
 
-  assign pick_valid   = |woken;
-  assign pick_payload = payload_q[pick_index];
+  assign pick_valid = |woken;
+  assign pick_payload = payload_flat[pick_index*PAYLOAD_W+:PAYLOAD_W];
+  assign pick_line = entry_lines[pick_index*LINE_ADDR_W+:LINE_ADDR_W];
 
   // Free entry and count
   always @(*) begin
@@ -117,7 +119,19 @@ module sch_pipe_park (
   genvar g;
   generate
     for (g = 0; g < PARK_ENTRIES; g = g + 1) begin : g_lines
-      assign entry_lines[g*LINE_ADDR_W+:LINE_ADDR_W] = line_q[g];
+      reg [LINE_ADDR_W-1:0] line_r;
+      reg [  PAYLOAD_W-1:0] payload_r;
+
+      // Flops per entry rather than an array, which synthesis would take for a memory
+      always @(posedge clk) begin
+        if (park_valid && park_index == g) begin
+          line_r <= park_line;
+          payload_r <= park_payload;
+        end
+      end
+
+      assign entry_lines[g*LINE_ADDR_W+:LINE_ADDR_W] = line_r;
+      assign payload_flat[g*PAYLOAD_W+:PAYLOAD_W] = payload_r;
       assign prev_flat[g*PARK_W+:PARK_W] = prev_q[g];
       assign holder_flat[g*XID_W+:XID_W] = holder_q[g];
     end
@@ -177,14 +191,6 @@ module sch_pipe_park (
           tail_q[entry] <= 1'b0;
         end
       end
-    end
-  end
-
-  // Payload and line
-  always @(posedge clk) begin
-    if (park_valid) begin
-      payload_q[park_index] <= park_payload;
-      line_q[park_index] <= park_line;
     end
   end
 
