@@ -1,0 +1,1266 @@
+-- Scilla-HN message model: one home, its mirror and three agents on two lines.
+-- The home decides each request atomically, as sch_pipe S4 would, writes the
+-- snoop filter with the state the transaction leaves behind, and keeps one
+-- transaction per line open with later requests parked in arrival order.
+-- Every channel is a FIFO per source, destination and channel, so messages on
+-- different channels or pairs overtake freely.
+
+const
+  NUM_AGENTS: 3;
+  NUM_LINES: 2;
+  CHAN_DEPTH: 3;
+  STREAM_DEPTH: 6;
+  LIST_DEPTH: 3;
+  -- feature switches, set per run by the Makefile
+  POISON_BUDGET: 1;
+  AMO_ON: true;
+  STOP_ON: true;
+  FAILOVER_ON: true;
+  -- requests one agent may have open over both lines
+  AGENT_OPEN: 1;
+  -- requests issued in one run, to bound the scenario length
+  REQUEST_BUDGET: 5;
+
+type
+  Agent: scalarset(NUM_AGENTS);
+  Line: 0..NUM_LINES-1;
+  Value: 0..1;
+  CacheState: enum {CI, CS, CE, CM};
+  ReqKind: enum {RK_NONE, RK_RD_SHARED, RK_RD_OWN, RK_UPGRADE, RK_AMO, RK_EVICT};
+  Chan: enum {C_REQ, C_SNP, C_RSP, C_DAT};
+
+  MsgType: enum {
+    -- REQ
+    M_RD_SHARED, M_RD_OWN, M_UPGRADE, M_CLEAN_EVICT, M_AMO,
+    -- SNP to agents
+    M_INV, M_DGD,
+    -- RSP
+    M_INV_ACK, M_DGD_ACK, M_COMP_ACK, M_UPGRADE_ACK, M_RETRY, M_AMO_RESP,
+    M_MIRROR_ACK, M_STOP_ACK,
+    -- DAT
+    M_DATA_ACK, M_OWN_ACK, M_VICTIM_WB, M_INV_WB, M_DGD_WB, M_FILL_DATA,
+    M_RECOVERY_DATA,
+    -- mirror records on SNP
+    R_INV, R_GRANT, R_OWNER_SNOOP, R_FILL, R_FETCH, R_HOME_WRITE, R_STOP,
+    R_HANDOVER
+  };
+
+  Message: record
+    mtype: MsgType;
+    line: Line;
+    value: Value;
+    flag: boolean;       -- header only (writebacks) or victim already sent (acks)
+    mirrored: boolean;   -- grant or snoop of a mirrored line
+    who: Agent;          -- agent named by a record
+  end;
+
+  Fifo: record
+    count: 0..CHAN_DEPTH;
+    slot: array [0..CHAN_DEPTH-1] of Message;
+  end;
+
+  Stream: record
+    count: 0..STREAM_DEPTH;
+    slot: array [0..STREAM_DEPTH-1] of Message;
+  end;
+
+  List: record
+    count: 0..LIST_DEPTH;
+    slot: array [0..LIST_DEPTH-1] of Message;
+  end;
+
+  AgentLine: record
+    st: CacheState;
+    value: Value;
+    pend: ReqKind;
+    mirrored: boolean;
+  end;
+
+  SfEntry: record
+    valid: boolean;
+    line: Line;
+    excl: boolean;
+    owner: Agent;
+    sharers: array [Agent] of boolean;
+  end;
+
+  Tracker: record
+    active: boolean;
+    kind: ReqKind;
+    line: Line;
+    req: Agent;
+    mirrored: boolean;
+    acks: array [Agent] of boolean;
+    owner_wait: boolean;
+    owner: Agent;
+    have_data: boolean;
+    value: Value;
+    upgrade_only: boolean;
+    fetch: boolean;
+    mirror_ack: boolean;
+    early: boolean;
+    granted: boolean;
+    comp_ack: boolean;
+    victim_parked: boolean;
+    victim_header_only: boolean;
+    victim_value: Value;
+  end;
+
+  Parked: record
+    agent: Agent;
+    kind: ReqKind;
+  end;
+
+  ParkList: record
+    count: 0..NUM_AGENTS;
+    slot: array [0..NUM_AGENTS-1] of Parked;
+  end;
+
+  MemLine: record
+    value: Value;
+    poison: boolean;
+  end;
+
+  Shadow: record
+    valid: boolean;
+    line: Line;
+    has_owner: boolean;
+    owner: Agent;
+  end;
+
+  HomeMode: enum {HM_ON, HM_STOPPING, HM_STOP_WAIT, HM_OFF, HM_FAILOVER, HM_HANDED};
+  MirrorMode: enum {MM_ON, MM_OFF, MM_PROMOTED};
+
+var
+  agents: array [Agent] of array [Line] of AgentLine;
+  ghost: array [Line] of Value;
+
+  a2h: array [Agent] of array [Chan] of Fifo;
+  h2a: array [Agent] of array [Chan] of Fifo;
+  a2m: array [Agent] of List;
+  m2a: array [Agent] of Fifo;
+  h2m: Stream;
+  m2h: array [Chan] of Fifo;
+
+  home_mode: HomeMode;
+  home_mem: array [Line] of MemLine;
+  poison_left: 0..1;
+  requests_left: 0..REQUEST_BUDGET;
+  sf: SfEntry;
+  trk: array [Line] of Tracker;
+  evb: Tracker;
+  park: array [Line] of ParkList;
+
+  mirror_mode: MirrorMode;
+  mirror_mem: array [Line] of Value;
+  shadow: Shadow;
+
+-- channel helpers
+
+procedure Send(var f: Fifo; m: Message);
+begin
+  assert f.count < CHAN_DEPTH "channel too small for the model";
+  f.slot[f.count] := m;
+  f.count := f.count + 1;
+end;
+
+procedure Pop(var f: Fifo);
+begin
+  for i: 0..CHAN_DEPTH-2 do
+    if i + 1 < f.count then
+      f.slot[i] := f.slot[i + 1];
+    endif;
+  endfor;
+  f.count := f.count - 1;
+  undefine f.slot[f.count];
+end;
+
+procedure ListAppend(var f: List; m: Message);
+begin
+  assert f.count < LIST_DEPTH "mirror source list too small for the model";
+  f.slot[f.count] := m;
+  f.count := f.count + 1;
+end;
+
+procedure ListRemove(var f: List; index: 0..LIST_DEPTH-1);
+begin
+  for i: 0..LIST_DEPTH-2 do
+    if i >= index & i + 1 < f.count then
+      f.slot[i] := f.slot[i + 1];
+    endif;
+  endfor;
+  f.count := f.count - 1;
+  undefine f.slot[f.count];
+end;
+
+-- oldest entry of a source list for one line, LIST_DEPTH when none
+function ListFind(f: List; l: Line): 0..LIST_DEPTH;
+var found: 0..LIST_DEPTH;
+begin
+  found := LIST_DEPTH;
+  for i: 0..LIST_DEPTH-1 do
+    if found = LIST_DEPTH & i < f.count then
+      if f.slot[i].line = l then
+        found := i;
+      endif;
+    endif;
+  endfor;
+  return found;
+end;
+
+procedure PushRecord(m: Message);
+begin
+  assert h2m.count < STREAM_DEPTH "stream queue too small for the model";
+  h2m.slot[h2m.count] := m;
+  h2m.count := h2m.count + 1;
+end;
+
+procedure RecordLine(mtype: MsgType; l: Line);
+var m: Message;
+begin
+  undefine m;
+  m.mtype := mtype;
+  m.line := l;
+  PushRecord(m);
+end;
+
+procedure RecordAgent(mtype: MsgType; l: Line; who: Agent);
+var m: Message;
+begin
+  undefine m;
+  m.mtype := mtype;
+  m.line := l;
+  m.who := who;
+  PushRecord(m);
+end;
+
+procedure RecordValue(mtype: MsgType; l: Line; value: Value);
+var m: Message;
+begin
+  undefine m;
+  m.mtype := mtype;
+  m.line := l;
+  m.value := value;
+  PushRecord(m);
+end;
+
+procedure PopStream();
+begin
+  for i: 0..STREAM_DEPTH-2 do
+    if i + 1 < h2m.count then
+      h2m.slot[i] := h2m.slot[i + 1];
+    endif;
+  endfor;
+  h2m.count := h2m.count - 1;
+  undefine h2m.slot[h2m.count];
+end;
+
+procedure SendHomeToAgent(a: Agent; c: Chan; mtype: MsgType; l: Line; value: Value; use_value: boolean; mirrored: boolean);
+var m: Message;
+begin
+  undefine m;
+  m.mtype := mtype;
+  m.line := l;
+  if use_value then m.value := value; endif;
+  m.mirrored := mirrored;
+  Send(h2a[a][c], m);
+end;
+
+procedure SendAgentToHome(a: Agent; c: Chan; mtype: MsgType; l: Line; value: Value; use_value: boolean; flag: boolean);
+var m: Message;
+begin
+  undefine m;
+  m.mtype := mtype;
+  m.line := l;
+  if use_value then m.value := value; endif;
+  m.flag := flag;
+  Send(a2h[a][c], m);
+end;
+
+-- copy of an owner writeback to the mirror
+procedure SendAgentToMirror(a: Agent; mtype: MsgType; l: Line; value: Value; header_only: boolean);
+var m: Message;
+begin
+  undefine m;
+  m.mtype := mtype;
+  m.line := l;
+  if !header_only then m.value := value; endif;
+  m.flag := header_only;
+  ListAppend(a2m[a], m);
+end;
+
+-- home
+
+function CanRequest(a: Agent): boolean;
+var open: 0..NUM_LINES;
+begin
+  open := 0;
+  for l: Line do
+    if agents[a][l].pend != RK_NONE then open := open + 1; endif;
+  endfor;
+  return open < AGENT_OPEN & requests_left > 0;
+end;
+
+function RecordsOn(): boolean;
+begin
+  return home_mode = HM_ON | home_mode = HM_FAILOVER;
+end;
+
+function LineHeld(l: Line): boolean;
+begin
+  return trk[l].active | (evb.active & evb.line = l);
+end;
+
+procedure ClearTracker(var t: Tracker);
+begin
+  undefine t;
+  t.active := false;
+end;
+
+procedure NewTracker(var t: Tracker; kind: ReqKind; l: Line; mirrored: boolean);
+begin
+  undefine t;
+  t.active := true;
+  t.kind := kind;
+  t.line := l;
+  t.mirrored := mirrored;
+  for a: Agent do t.acks[a] := false; endfor;
+  t.owner_wait := false;
+  t.have_data := false;
+  t.upgrade_only := false;
+  t.fetch := false;
+  t.mirror_ack := false;
+  t.early := false;
+  t.granted := false;
+  t.comp_ack := false;
+  t.victim_parked := false;
+end;
+
+procedure ReadMemory(var t: Tracker; l: Line);
+begin
+  if home_mem[l].poison then
+    -- poisoned home read, recover from the mirror copy
+    assert t.mirrored "poisoned read of a line that is not mirrored";
+    t.fetch := true;
+    RecordLine(R_FETCH, l);
+  else
+    t.have_data := true;
+    t.value := home_mem[l].value;
+  endif;
+end;
+
+procedure WriteMemory(l: Line; value: Value);
+begin
+  home_mem[l].value := value;
+  home_mem[l].poison := false;
+end;
+
+procedure SnoopOwner(var t: Tracker; z: Agent; mtype: MsgType);
+begin
+  SendHomeToAgent(z, C_SNP, mtype, t.line, 0, false, t.mirrored);
+  t.acks[z] := true;
+  t.owner_wait := true;
+  t.owner := z;
+  if t.mirrored then
+    RecordAgent(R_OWNER_SNOOP, t.line, z);
+  endif;
+end;
+
+procedure StartEviction(l: Line);
+begin
+  NewTracker(evb, RK_EVICT, l, RecordsOn());
+  if sf.excl then
+    SnoopOwner(evb, sf.owner, M_INV);
+  else
+    for a: Agent do
+      if sf.sharers[a] then
+        SendHomeToAgent(a, C_SNP, M_INV, l, 0, false, evb.mirrored);
+        evb.acks[a] := true;
+      endif;
+    endfor;
+  endif;
+  undefine sf;
+  sf.valid := false;
+end;
+
+procedure Retry(r: Agent; l: Line);
+begin
+  SendHomeToAgent(r, C_RSP, M_RETRY, l, 0, false, false);
+end;
+
+function AcksDone(t: Tracker): boolean;
+begin
+  return forall a: Agent do !t.acks[a] endforall;
+end;
+
+-- send the grant once snoops, owner data, memory and (unless early) the mirror are in
+procedure TryGrant(var t: Tracker);
+var ready: boolean;
+begin
+  if t.active & !t.granted & t.kind != RK_EVICT then
+    ready := AcksDone(t) & !t.owner_wait & !t.fetch & (t.have_data | t.upgrade_only) & (!t.mirror_ack | t.early);
+    if ready then
+      if t.kind = RK_AMO then
+        -- home read-modify-write after every copy is recalled
+        assert t.value = ghost[t.line] "atomic read a stale value";
+        ghost[t.line] := 1 - t.value;
+        WriteMemory(t.line, ghost[t.line]);
+        if t.mirrored then
+          RecordValue(R_HOME_WRITE, t.line, ghost[t.line]);
+        endif;
+        SendHomeToAgent(t.req, C_RSP, M_AMO_RESP, t.line, t.value, true, false);
+      elsif t.kind = RK_RD_SHARED then
+        SendHomeToAgent(t.req, C_DAT, M_DATA_ACK, t.line, t.value, true, t.mirrored);
+        t.comp_ack := true;
+      else
+        if t.upgrade_only then
+          SendHomeToAgent(t.req, C_RSP, M_UPGRADE_ACK, t.line, 0, false, t.mirrored);
+        else
+          SendHomeToAgent(t.req, C_DAT, M_OWN_ACK, t.line, t.value, true, t.mirrored);
+        endif;
+        if t.mirrored then
+          RecordAgent(R_GRANT, t.line, t.req);
+        endif;
+        t.comp_ack := true;
+      endif;
+      t.granted := true;
+    endif;
+  endif;
+end;
+
+-- S4 decision for one header; returns true when it allocated a tracker
+function Decide(r: Agent; l: Line; kind: ReqKind; use_fill: boolean): boolean;
+var hit: boolean;
+    excl: boolean;
+    owner: Agent;
+    others: boolean;
+    sharer: boolean;
+    mirrored: boolean;
+begin
+  if home_mode = HM_FAILOVER | home_mode = HM_HANDED then
+    Retry(r, l);
+    return false;
+  endif;
+
+  -- one way: every open tracker of another line pins it
+  for l2: Line do
+    if l2 != l & trk[l2].active then
+      Retry(r, l);
+      return false;
+    endif;
+  endfor;
+  if sf.valid & sf.line != l then
+    if evb.active then
+      Retry(r, l);
+      return false;
+    endif;
+    StartEviction(sf.line);
+  endif;
+
+  hit := sf.valid & sf.line = l;
+  excl := hit & sf.excl;
+  if excl then owner := sf.owner; else undefine owner; endif;
+  sharer := hit & !sf.excl & sf.sharers[r];
+  others := hit & !sf.excl & exists a: Agent do a != r & sf.sharers[a] endexists;
+  mirrored := RecordsOn();
+  NewTracker(trk[l], kind, l, mirrored);
+  trk[l].req := r;
+
+  if kind = RK_RD_SHARED then
+    if excl then
+      if owner = r then
+        -- the owner's victim is in flight
+        trk[l].owner_wait := true;
+        trk[l].owner := r;
+      else
+        SnoopOwner(trk[l], owner, M_DGD);
+      endif;
+      for a: Agent do sf.sharers[a] := false; endfor;
+      sf.sharers[owner] := true;
+      sf.sharers[r] := true;
+      sf.excl := false;
+      undefine sf.owner;
+    else
+      if !hit then
+        undefine sf;
+        sf.valid := true;
+        sf.line := l;
+        sf.excl := false;
+        for a: Agent do sf.sharers[a] := false; endfor;
+      endif;
+      sf.sharers[r] := true;
+      if mirrored & hit & use_fill then
+        -- nearby requester, the mirror sends the data
+        RecordAgent(R_FILL, l, r);
+        trk[l].granted := true;
+        trk[l].comp_ack := true;
+      else
+        ReadMemory(trk[l], l);
+      endif;
+    endif;
+
+  elsif kind = RK_RD_OWN | kind = RK_UPGRADE then
+    if excl then
+      if owner = r then
+        trk[l].owner_wait := true;
+        trk[l].owner := r;
+      else
+        SnoopOwner(trk[l], owner, M_INV);
+      endif;
+    else
+      for a: Agent do
+        if a != r & hit & sf.sharers[a] then
+          SendHomeToAgent(a, C_SNP, M_INV, l, 0, false, mirrored);
+          trk[l].acks[a] := true;
+        endif;
+      endfor;
+    endif;
+    if mirrored then
+      RecordAgent(R_INV, l, r);
+      trk[l].mirror_ack := true;
+      -- early grant when the mirror is the only copy to invalidate
+      trk[l].early := !excl & !others;
+    endif;
+    if kind = RK_UPGRADE & sharer then
+      trk[l].upgrade_only := true;
+    elsif !excl then
+      ReadMemory(trk[l], l);
+    endif;
+    undefine sf;
+    sf.valid := true;
+    sf.line := l;
+    sf.excl := true;
+    sf.owner := r;
+    for a: Agent do sf.sharers[a] := false; endfor;
+
+  elsif kind = RK_AMO then
+    -- recall every copy, the requester's own included
+    if excl then
+      SnoopOwner(trk[l], owner, M_INV);
+    else
+      for a: Agent do
+        if hit & sf.sharers[a] then
+          SendHomeToAgent(a, C_SNP, M_INV, l, 0, false, mirrored);
+          trk[l].acks[a] := true;
+        endif;
+      endfor;
+      ReadMemory(trk[l], l);
+    endif;
+    if hit then
+      undefine sf;
+      sf.valid := false;
+    endif;
+  endif;
+
+  TryGrant(trk[l]);
+  return true;
+end;
+
+procedure Arrive(r: Agent; l: Line; kind: ReqKind; use_fill: boolean);
+var allocated: boolean;
+begin
+  if home_mode = HM_FAILOVER | home_mode = HM_HANDED then
+    Retry(r, l);
+  elsif LineHeld(l) then
+    park[l].slot[park[l].count].agent := r;
+    park[l].slot[park[l].count].kind := kind;
+    park[l].count := park[l].count + 1;
+  else
+    allocated := Decide(r, l, kind, use_fill);
+  endif;
+end;
+
+-- wake parked heads until one allocates a tracker or the list is empty
+procedure Wake(l: Line; use_fill: boolean);
+var head: Parked;
+    allocated: boolean;
+begin
+  allocated := false;
+  while !allocated & park[l].count > 0 & !LineHeld(l) do
+    head := park[l].slot[0];
+    for i: 0..NUM_AGENTS-2 do
+      if i + 1 < park[l].count then
+        park[l].slot[i] := park[l].slot[i + 1];
+      endif;
+    endfor;
+    park[l].count := park[l].count - 1;
+    undefine park[l].slot[park[l].count];
+    allocated := Decide(head.agent, l, head.kind, use_fill);
+  endwhile;
+end;
+
+-- a dirty or clean owner writeback reaches the tracker waiting on it
+procedure OwnerData(var t: Tracker; header_only: boolean; value: Value);
+begin
+  t.owner_wait := false;
+  undefine t.owner;
+  if !header_only then
+    WriteMemory(t.line, value);
+    t.have_data := true;
+    t.value := value;
+  elsif t.kind != RK_EVICT & !t.upgrade_only & !t.have_data & !t.granted then
+    ReadMemory(t, t.line);
+  endif;
+end;
+
+function Done(t: Tracker): boolean;
+begin
+  return t.active & AcksDone(t) & !t.owner_wait & !t.fetch & !t.mirror_ack & !t.comp_ack
+         & (t.granted | t.kind = RK_EVICT);
+end;
+
+-- mirror helpers
+
+-- take the owner's oldest writeback of the shadow line if rule 3 needs it;
+-- returns false when the record must wait
+function AbsorbShadowVictim(l: Line; any_line: boolean): boolean;
+var z: Agent;
+    index: 0..LIST_DEPTH;
+begin
+  if !shadow.valid | !shadow.has_owner then return true; endif;
+  if !any_line & shadow.line != l then return true; endif;
+  z := shadow.owner;
+  index := ListFind(a2m[z], shadow.line);
+  if index = LIST_DEPTH then return false; endif;
+  if a2m[z].slot[index].mtype != M_VICTIM_WB then return false; endif;
+  if !a2m[z].slot[index].flag then
+    mirror_mem[shadow.line] := a2m[z].slot[index].value;
+  endif;
+  ListRemove(a2m[z], index);
+  undefine shadow;
+  shadow.valid := false;
+  return true;
+end;
+
+startstate
+begin
+  for a: Agent do
+    for l: Line do
+      undefine agents[a][l];
+      agents[a][l].st := CI;
+      agents[a][l].pend := RK_NONE;
+    endfor;
+    for c: Chan do
+      undefine a2h[a][c];
+      a2h[a][c].count := 0;
+      undefine h2a[a][c];
+      h2a[a][c].count := 0;
+    endfor;
+    undefine a2m[a];
+    a2m[a].count := 0;
+    undefine m2a[a];
+    m2a[a].count := 0;
+  endfor;
+  for c: Chan do
+    undefine m2h[c];
+    m2h[c].count := 0;
+  endfor;
+  undefine h2m;
+  h2m.count := 0;
+  for l: Line do
+    ghost[l] := 0;
+    home_mem[l].value := 0;
+    home_mem[l].poison := false;
+    mirror_mem[l] := 0;
+    ClearTracker(trk[l]);
+    undefine park[l];
+    park[l].count := 0;
+  endfor;
+  ClearTracker(evb);
+  undefine sf;
+  sf.valid := false;
+  home_mode := HM_ON;
+  poison_left := POISON_BUDGET;
+  requests_left := REQUEST_BUDGET;
+  mirror_mode := MM_ON;
+  undefine shadow;
+  shadow.valid := false;
+end;
+
+----------------------------------------------------------------------------
+-- agents
+
+ruleset a: Agent; l: Line do
+
+  rule "agent issues RdShared"
+    CanRequest(a) & agents[a][l].st = CI & agents[a][l].pend = RK_NONE & a2h[a][C_REQ].count < CHAN_DEPTH
+  ==>
+  begin
+    SendAgentToHome(a, C_REQ, M_RD_SHARED, l, 0, false, false);
+    requests_left := requests_left - 1;
+    agents[a][l].pend := RK_RD_SHARED;
+  end;
+
+  rule "agent issues RdOwn"
+    CanRequest(a) & agents[a][l].st = CI & agents[a][l].pend = RK_NONE & a2h[a][C_REQ].count < CHAN_DEPTH
+  ==>
+  begin
+    SendAgentToHome(a, C_REQ, M_RD_OWN, l, 0, false, false);
+    requests_left := requests_left - 1;
+    agents[a][l].pend := RK_RD_OWN;
+  end;
+
+  rule "agent issues Upgrade"
+    CanRequest(a) & agents[a][l].st = CS & agents[a][l].pend = RK_NONE & a2h[a][C_REQ].count < CHAN_DEPTH
+  ==>
+  begin
+    SendAgentToHome(a, C_REQ, M_UPGRADE, l, 0, false, false);
+    requests_left := requests_left - 1;
+    agents[a][l].pend := RK_UPGRADE;
+  end;
+
+  rule "agent issues AMO"
+    AMO_ON & CanRequest(a) & agents[a][l].pend = RK_NONE & a2h[a][C_REQ].count < CHAN_DEPTH
+  ==>
+  begin
+    SendAgentToHome(a, C_REQ, M_AMO, l, 0, false, false);
+    requests_left := requests_left - 1;
+    agents[a][l].pend := RK_AMO;
+  end;
+
+  rule "agent stores"
+    (agents[a][l].st = CE | agents[a][l].st = CM) & agents[a][l].pend = RK_NONE
+  ==>
+  begin
+    agents[a][l].value := 1 - agents[a][l].value;
+    agents[a][l].st := CM;
+    ghost[l] := agents[a][l].value;
+  end;
+
+  rule "agent evicts"
+    agents[a][l].st != CI & agents[a][l].pend = RK_NONE
+    & a2h[a][C_REQ].count < CHAN_DEPTH & a2h[a][C_DAT].count < CHAN_DEPTH
+    & a2m[a].count < LIST_DEPTH
+  ==>
+  begin
+    if agents[a][l].st = CS then
+      SendAgentToHome(a, C_REQ, M_CLEAN_EVICT, l, 0, false, false);
+    else
+      SendAgentToHome(a, C_DAT, M_VICTIM_WB, l, agents[a][l].value, agents[a][l].st = CM, agents[a][l].st = CE);
+      if agents[a][l].mirrored then
+        SendAgentToMirror(a, M_VICTIM_WB, l, agents[a][l].value, agents[a][l].st = CE);
+      endif;
+    endif;
+    agents[a][l].st := CI;
+    undefine agents[a][l].value;
+    undefine agents[a][l].mirrored;
+  end;
+
+endruleset;
+
+ruleset a: Agent do
+
+  rule "agent takes a snoop"
+    h2a[a][C_SNP].count > 0
+  ==>
+  var m: Message;
+      al: AgentLine;
+  begin
+    m := h2a[a][C_SNP].slot[0];
+    Pop(h2a[a][C_SNP]);
+    al := agents[a][m.line];
+    if m.mtype = M_INV then
+      if al.st = CE | al.st = CM then
+        SendAgentToHome(a, C_DAT, M_INV_WB, m.line, al.value, al.st = CM, al.st = CE);
+        if m.mirrored then
+          SendAgentToMirror(a, M_INV_WB, m.line, al.value, al.st = CE);
+        endif;
+      else
+        SendAgentToHome(a, C_RSP, M_INV_ACK, m.line, 0, false, al.st = CI);
+      endif;
+      agents[a][m.line].st := CI;
+      undefine agents[a][m.line].value;
+      undefine agents[a][m.line].mirrored;
+    elsif m.mtype = M_DGD then
+      if al.st = CE | al.st = CM then
+        SendAgentToHome(a, C_DAT, M_DGD_WB, m.line, al.value, al.st = CM, al.st = CE);
+        if m.mirrored then
+          SendAgentToMirror(a, M_DGD_WB, m.line, al.value, al.st = CE);
+        endif;
+        agents[a][m.line].st := CS;
+        undefine agents[a][m.line].mirrored;
+      elsif al.st = CI then
+        SendAgentToHome(a, C_RSP, M_DGD_ACK, m.line, 0, false, true);
+      else
+        error "downgrade reached a plain sharer";
+      endif;
+    else
+      error "agent got an unexpected snoop";
+    endif;
+  end;
+
+  rule "agent takes a response"
+    h2a[a][C_RSP].count > 0
+  ==>
+  var m: Message;
+  begin
+    m := h2a[a][C_RSP].slot[0];
+    Pop(h2a[a][C_RSP]);
+    if m.mtype = M_UPGRADE_ACK then
+      assert agents[a][m.line].pend = RK_UPGRADE & agents[a][m.line].st = CS "UpgradeAck without a shared copy";
+      agents[a][m.line].st := CE;
+      agents[a][m.line].mirrored := m.mirrored;
+      agents[a][m.line].pend := RK_NONE;
+      SendAgentToHome(a, C_RSP, M_COMP_ACK, m.line, 0, false, false);
+    elsif m.mtype = M_RETRY then
+      assert agents[a][m.line].pend != RK_NONE "Retry without a request";
+      agents[a][m.line].pend := RK_NONE;
+    elsif m.mtype = M_AMO_RESP then
+      assert agents[a][m.line].pend = RK_AMO "AMO response without an AMO";
+      agents[a][m.line].pend := RK_NONE;
+    else
+      error "agent got an unexpected response";
+    endif;
+  end;
+
+  rule "agent takes home data"
+    h2a[a][C_DAT].count > 0
+  ==>
+  var m: Message;
+  begin
+    m := h2a[a][C_DAT].slot[0];
+    Pop(h2a[a][C_DAT]);
+    if m.mtype = M_DATA_ACK then
+      assert agents[a][m.line].pend = RK_RD_SHARED & agents[a][m.line].st = CI "DataAck not awaited";
+      agents[a][m.line].st := CS;
+    elsif m.mtype = M_OWN_ACK then
+      assert (agents[a][m.line].pend = RK_RD_OWN & agents[a][m.line].st = CI)
+           | (agents[a][m.line].pend = RK_UPGRADE & agents[a][m.line].st != CE & agents[a][m.line].st != CM)
+           "OwnAck not awaited";
+      agents[a][m.line].st := CE;
+      agents[a][m.line].mirrored := m.mirrored;
+    else
+      error "agent got unexpected data";
+    endif;
+    agents[a][m.line].value := m.value;
+    agents[a][m.line].pend := RK_NONE;
+    SendAgentToHome(a, C_RSP, M_COMP_ACK, m.line, 0, false, false);
+  end;
+
+  rule "agent takes mirror fill"
+    m2a[a].count > 0
+  ==>
+  var m: Message;
+  begin
+    m := m2a[a].slot[0];
+    Pop(m2a[a]);
+    assert m.mtype = M_FILL_DATA "agent got unexpected data from the mirror";
+    assert agents[a][m.line].pend = RK_RD_SHARED & agents[a][m.line].st = CI "fill not awaited";
+    agents[a][m.line].st := CS;
+    agents[a][m.line].value := m.value;
+    agents[a][m.line].pend := RK_NONE;
+    SendAgentToHome(a, C_RSP, M_COMP_ACK, m.line, 0, false, false);
+  end;
+
+endruleset;
+
+----------------------------------------------------------------------------
+-- home
+
+ruleset a: Agent; use_fill: boolean do
+
+  rule "home takes a request"
+    a2h[a][C_REQ].count > 0
+  ==>
+  var m: Message;
+      l: Line;
+  begin
+    m := a2h[a][C_REQ].slot[0];
+    Pop(a2h[a][C_REQ]);
+    l := m.line;
+    if m.mtype = M_CLEAN_EVICT then
+      -- never parks, clears the sender wherever the line is tracked
+      if sf.valid & sf.line = l & !sf.excl then
+        sf.sharers[a] := false;
+        if forall b: Agent do !sf.sharers[b] endforall then
+          undefine sf;
+          sf.valid := false;
+        endif;
+      endif;
+    elsif m.mtype = M_RD_SHARED then
+      Arrive(a, l, RK_RD_SHARED, use_fill);
+    elsif m.mtype = M_RD_OWN then
+      Arrive(a, l, RK_RD_OWN, use_fill);
+    elsif m.mtype = M_UPGRADE then
+      Arrive(a, l, RK_UPGRADE, use_fill);
+    elsif m.mtype = M_AMO then
+      Arrive(a, l, RK_AMO, use_fill);
+    else
+      error "home got an unexpected request";
+    endif;
+  end;
+
+endruleset;
+
+ruleset a: Agent do
+
+  rule "home takes a response"
+    a2h[a][C_RSP].count > 0
+  ==>
+  var m: Message;
+      l: Line;
+  begin
+    m := a2h[a][C_RSP].slot[0];
+    Pop(a2h[a][C_RSP]);
+    l := m.line;
+    if m.mtype = M_COMP_ACK then
+      assert trk[l].active & trk[l].comp_ack & trk[l].req = a "CompAck not awaited";
+      trk[l].comp_ack := false;
+    elsif m.mtype = M_INV_ACK | m.mtype = M_DGD_ACK then
+      if trk[l].active & trk[l].acks[a] then
+        assert !(trk[l].owner_wait & trk[l].owner = a & !m.flag) "owner acked without data";
+        trk[l].acks[a] := false;
+        TryGrant(trk[l]);
+      elsif evb.active & evb.line = l & evb.acks[a] then
+        assert !(evb.owner_wait & evb.owner = a & !m.flag) "owner acked without data";
+        evb.acks[a] := false;
+      else
+        error "snoop ack not awaited";
+      endif;
+    else
+      error "home got an unexpected response";
+    endif;
+  end;
+
+  rule "home takes agent data"
+    a2h[a][C_DAT].count > 0
+  ==>
+  var m: Message;
+      l: Line;
+  begin
+    m := a2h[a][C_DAT].slot[0];
+    Pop(a2h[a][C_DAT]);
+    l := m.line;
+    if m.mtype = M_INV_WB | m.mtype = M_DGD_WB then
+      if trk[l].active & trk[l].acks[a] & trk[l].owner_wait & trk[l].owner = a then
+        trk[l].acks[a] := false;
+        OwnerData(trk[l], m.flag, m.value);
+        TryGrant(trk[l]);
+      elsif evb.active & evb.line = l & evb.acks[a] & evb.owner_wait & evb.owner = a then
+        evb.acks[a] := false;
+        OwnerData(evb, m.flag, m.value);
+      else
+        error "owner writeback not awaited";
+      endif;
+    elsif m.mtype = M_VICTIM_WB then
+      if trk[l].active & trk[l].owner_wait & trk[l].owner = a then
+        OwnerData(trk[l], m.flag, m.value);
+        TryGrant(trk[l]);
+      elsif evb.active & evb.line = l & evb.owner_wait & evb.owner = a then
+        OwnerData(evb, m.flag, m.value);
+      elsif trk[l].active & trk[l].req = a & trk[l].granted & !trk[l].victim_parked
+            & (trk[l].kind = RK_RD_OWN | trk[l].kind = RK_UPGRADE) then
+        -- ownership was granted and CompAck is still out
+        trk[l].victim_parked := true;
+        trk[l].victim_header_only := m.flag;
+        if !m.flag then trk[l].victim_value := m.value; endif;
+      elsif !trk[l].active & sf.valid & sf.line = l & sf.excl & sf.owner = a then
+        if !m.flag then WriteMemory(l, m.value); endif;
+        undefine sf;
+        sf.valid := false;
+      else
+        error "victim not expected";
+      endif;
+    else
+      error "home got unexpected data";
+    endif;
+  end;
+
+endruleset;
+
+rule "home takes a mirror response"
+  m2h[C_RSP].count > 0
+==>
+var m: Message;
+begin
+  m := m2h[C_RSP].slot[0];
+  Pop(m2h[C_RSP]);
+  if m.mtype = M_MIRROR_ACK then
+    assert trk[m.line].active & trk[m.line].mirror_ack "MirrorAck not awaited";
+    trk[m.line].mirror_ack := false;
+    TryGrant(trk[m.line]);
+  elsif m.mtype = M_STOP_ACK then
+    assert home_mode = HM_STOP_WAIT "Stop acknowledge not awaited";
+    home_mode := HM_OFF;
+  else
+    error "home got an unexpected mirror response";
+  endif;
+end;
+
+rule "home takes recovery data"
+  m2h[C_DAT].count > 0
+==>
+var m: Message;
+begin
+  m := m2h[C_DAT].slot[0];
+  Pop(m2h[C_DAT]);
+  assert m.mtype = M_RECOVERY_DATA "home got unexpected mirror data";
+  assert trk[m.line].active & trk[m.line].fetch "recovery data not awaited";
+  trk[m.line].fetch := false;
+  trk[m.line].have_data := true;
+  trk[m.line].value := m.value;
+  WriteMemory(m.line, m.value);
+  TryGrant(trk[m.line]);
+end;
+
+ruleset l: Line do
+
+  rule "home tracker completes"
+    Done(trk[l])
+  ==>
+  var z: Agent;
+  begin
+    if trk[l].victim_parked then
+      -- the parked victim runs after its grant completes
+      z := trk[l].req;
+      if !trk[l].victim_header_only then WriteMemory(l, trk[l].victim_value); endif;
+      assert sf.valid & sf.line = l & sf.excl & sf.owner = z "parked victim lost its entry";
+      undefine sf;
+      sf.valid := false;
+    endif;
+    -- woken headers read home memory, never a mirror fill
+    ClearTracker(trk[l]);
+    Wake(l, false);
+  end;
+
+  rule "home eviction entry completes"
+    evb.active & evb.line = l & AcksDone(evb) & !evb.owner_wait
+  ==>
+  begin
+    ClearTracker(evb);
+    Wake(l, false);
+  end;
+
+endruleset;
+
+ruleset l: Line do
+  rule "home memory gets poisoned"
+    poison_left > 0 & home_mode = HM_ON & !home_mem[l].poison
+  ==>
+  begin
+    poison_left := poison_left - 1;
+    home_mem[l].poison := true;
+  end;
+endruleset;
+
+-- turning mirroring off
+rule "home starts mirror stop"
+  STOP_ON & home_mode = HM_ON & forall l: Line do !home_mem[l].poison endforall
+==>
+begin
+  home_mode := HM_STOPPING;
+end;
+
+rule "home sends Stop"
+  home_mode = HM_STOPPING
+  & forall l: Line do !(trk[l].active & trk[l].mirrored) endforall
+  & !(evb.active & evb.mirrored)
+==>
+begin
+  RecordLine(R_STOP, 0);
+  home_mode := HM_STOP_WAIT;
+end;
+
+-- failover drain and handover
+rule "home starts failover"
+  FAILOVER_ON & home_mode = HM_ON
+==>
+begin
+  home_mode := HM_FAILOVER;
+end;
+
+rule "home walks its snoop filter"
+  home_mode = HM_FAILOVER & sf.valid & !evb.active
+  & forall l: Line do !trk[l].active endforall
+==>
+begin
+  StartEviction(sf.line);
+end;
+
+rule "home sends Handover"
+  home_mode = HM_FAILOVER & !sf.valid & !evb.active
+  & forall l: Line do !trk[l].active & park[l].count = 0 endforall
+==>
+begin
+  RecordLine(R_HANDOVER, 0);
+  home_mode := HM_HANDED;
+end;
+
+----------------------------------------------------------------------------
+-- mirror
+
+rule "mirror takes a record"
+  h2m.count > 0
+==>
+var m: Message;
+    l: Line;
+    ok: boolean;
+    index: 0..LIST_DEPTH;
+    out: Message;
+begin
+  m := h2m.slot[0];
+  l := m.line;
+  undefine out;
+  assert mirror_mode = MM_ON "record after Stop or Handover";
+
+  if m.mtype = R_INV then
+    -- rule 3: an owner named in the way gives up its victim first
+    ok := AbsorbShadowVictim(l, true);
+    if ok then
+      undefine shadow;
+      shadow.valid := true;
+      shadow.line := l;
+      shadow.has_owner := false;
+      out.mtype := M_MIRROR_ACK;
+      out.line := l;
+      Send(m2h[C_RSP], out);
+      PopStream();
+    endif;
+
+  elsif m.mtype = R_GRANT then
+    assert shadow.valid & shadow.line = l & !shadow.has_owner "Grant record without its Inv";
+    shadow.has_owner := true;
+    shadow.owner := m.who;
+    PopStream();
+
+  elsif m.mtype = R_OWNER_SNOOP then
+    -- rule 2
+    if shadow.valid & shadow.line = l & shadow.has_owner & shadow.owner = m.who then
+      index := ListFind(a2m[m.who], l);
+      if index != LIST_DEPTH then
+        if !a2m[m.who].slot[index].flag then
+          mirror_mem[l] := a2m[m.who].slot[index].value;
+        endif;
+        ListRemove(a2m[m.who], index);
+        undefine shadow;
+        shadow.valid := false;
+        PopStream();
+      endif;
+    else
+      PopStream();
+    endif;
+
+  elsif m.mtype = R_FILL then
+    ok := AbsorbShadowVictim(l, false);
+    if ok then
+      out.mtype := M_FILL_DATA;
+      out.line := l;
+      out.value := mirror_mem[l];
+      Send(m2a[m.who], out);
+      PopStream();
+    endif;
+
+  elsif m.mtype = R_FETCH then
+    ok := AbsorbShadowVictim(l, false);
+    if ok then
+      out.mtype := M_RECOVERY_DATA;
+      out.line := l;
+      out.value := mirror_mem[l];
+      Send(m2h[C_DAT], out);
+      PopStream();
+    endif;
+
+  elsif m.mtype = R_HOME_WRITE then
+    ok := AbsorbShadowVictim(l, false);
+    if ok then
+      mirror_mem[l] := m.value;
+      PopStream();
+    endif;
+
+  elsif m.mtype = R_STOP then
+    out.mtype := M_STOP_ACK;
+    out.line := 0;
+    Send(m2h[C_RSP], out);
+    mirror_mode := MM_OFF;
+    PopStream();
+
+  elsif m.mtype = R_HANDOVER then
+    -- promote only once every shadow entry has taken its owner's victim
+    ok := AbsorbShadowVictim(l, true);
+    if ok then
+      for l2: Line do
+        assert mirror_mem[l2] = ghost[l2] "promoted mirror holds stale data";
+      endfor;
+      mirror_mode := MM_PROMOTED;
+      PopStream();
+    endif;
+
+  else
+    error "mirror got an unexpected record";
+  endif;
+end;
+
+ruleset z: Agent do
+
+  -- rule 1: a victim is written once the shadow entry names its sender
+  rule "mirror writes a granted victim"
+    mirror_mode = MM_ON & shadow.valid & shadow.has_owner & shadow.owner = z
+    & ListFind(a2m[z], shadow.line) != LIST_DEPTH
+    & a2m[z].slot[ListFind(a2m[z], shadow.line)].mtype = M_VICTIM_WB
+  ==>
+  var index: 0..LIST_DEPTH;
+  begin
+    index := ListFind(a2m[z], shadow.line);
+    if !a2m[z].slot[index].flag then
+      mirror_mem[shadow.line] := a2m[z].slot[index].value;
+    endif;
+    ListRemove(a2m[z], index);
+    undefine shadow;
+    shadow.valid := false;
+  end;
+
+  rule "mirror drops late copies"
+    mirror_mode != MM_ON & a2m[z].count > 0
+  ==>
+  begin
+    ListRemove(a2m[z], 0);
+  end;
+
+endruleset;
+
+----------------------------------------------------------------------------
+-- properties
+
+function Quiet(): boolean;
+begin
+  return h2m.count = 0
+    & forall c: Chan do m2h[c].count = 0 endforall
+    & forall a: Agent do
+        a2m[a].count = 0 & m2a[a].count = 0
+        & forall c: Chan do a2h[a][c].count = 0 & h2a[a][c].count = 0 endforall
+      endforall
+    & forall l: Line do !trk[l].active & park[l].count = 0 endforall
+    & !evb.active;
+end;
+
+invariant "single writer or many readers"
+  forall l: Line do
+    forall a: Agent do
+      (agents[a][l].st = CE | agents[a][l].st = CM)
+      -> forall b: Agent do b = a | agents[b][l].st = CI endforall
+    endforall
+  endforall;
+
+invariant "every copy holds the last written value"
+  forall a: Agent do
+    forall l: Line do
+      agents[a][l].st != CI -> agents[a][l].value = ghost[l]
+    endforall
+  endforall;
+
+invariant "home memory current when drained and unowned"
+  Quiet() ->
+    forall l: Line do
+      (!home_mem[l].poison & forall a: Agent do agents[a][l].st != CE & agents[a][l].st != CM endforall)
+      -> home_mem[l].value = ghost[l]
+    endforall;
+
+invariant "mirror agrees with home when drained"
+  (Quiet() & home_mode = HM_ON & mirror_mode = MM_ON) ->
+    forall l: Line do
+      (!home_mem[l].poison & forall a: Agent do agents[a][l].st != CE & agents[a][l].st != CM endforall)
+      -> mirror_mem[l] = home_mem[l].value
+    endforall;
+
+liveness "every transaction drains"
+  Quiet() & forall a: Agent do forall l: Line do agents[a][l].pend = RK_NONE endforall endforall;
