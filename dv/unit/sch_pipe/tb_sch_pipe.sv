@@ -169,6 +169,8 @@ module tb_sch_pipe;
   logic pipe_ras_err_valid;
   logic [ERR_EVENT_W-1:0] pipe_ras_err_event;
   logic sf_ras_inject_done;
+  logic inject_arm = 1'b0;
+  bit tainted_set[SF_SETS];
   logic sf_ras_err_valid;
   logic [ERR_EVENT_W-1:0] sf_ras_err_event;
 
@@ -197,10 +199,10 @@ module tb_sch_pipe;
       .pipe_sf_way_s4(pipe_sf_way_s4),
       .pipe_sf_entry_s4(pipe_sf_entry_s4),
       .pipe_sf_touch_s4(pipe_sf_touch_s4),
-      .ras_sf_inject_arm(1'b0),
-      .ras_sf_inject_double(1'b0),
-      .ras_sf_inject_bit_a({ECC_BIT_INDEX_W{1'b0}}),
-      .ras_sf_inject_bit_b({ECC_BIT_INDEX_W{1'b0}}),
+      .ras_sf_inject_arm(inject_arm),
+      .ras_sf_inject_double(1'b1),
+      .ras_sf_inject_bit_a(ECC_BIT_INDEX_W'(3)),
+      .ras_sf_inject_bit_b(ECC_BIT_INDEX_W'(9)),
       .sf_ras_inject_done(sf_ras_inject_done),
       .sf_ras_err_valid(sf_ras_err_valid),
       .sf_ras_err_event(sf_ras_err_event)
@@ -394,6 +396,8 @@ module tb_sch_pipe;
   int count_resend;
   int count_no_tracker;
   int count_clean_evict;
+  int count_injected;
+  bit inject_expected;
   int count_retry_woken;
 
   // Stimulus channels
@@ -503,6 +507,7 @@ module tb_sch_pipe;
   logic [1:0] trk_kind[TRACKERS];
   logic [AGENTS-1:0] trk_vec[TRACKERS];
   bit trk_owner_wait[TRACKERS];
+  bit trk_any_owner[TRACKERS];
   int trk_owner[TRACKERS];
   bit trk_slot[TRACKERS];
   victim_t trk_slot_vic[TRACKERS];
@@ -563,6 +568,7 @@ module tb_sch_pipe;
     logic [2:0] grant;
     logic [REQ_OPC_W-1:0] opcode;
     logic pinned;
+    logic any_owner;
     logic write;
     logic [SF_STATE_W-1:0] state;
     logic [AGENTS-1:0] sharers;
@@ -577,7 +583,7 @@ module tb_sch_pipe;
 
   function automatic plan_t plan(input logic [REQ_OPC_W-1:0] opcode, input int agent,
                                  input logic [SF_STATE_W-1:0] state,
-                                 input logic [AGENTS-1:0] sharers);
+                                 input logic [AGENTS-1:0] sharers, input bit tainted);
     plan_t p;
     logic [AGENTS-1:0] rbit;
     logic [AGENTS-1:0] others;
@@ -603,7 +609,13 @@ module tb_sch_pipe;
         p.grant = (p.opcode == REQ_RD_SHARED) ? 3'd1 : 3'd2;
         p.state = (p.opcode == REQ_RD_SHARED) ? SF_SHARED : SF_EXCL;
         p.sharers = rbit;
-        if (excl) begin
+        if (tainted && state == SF_INVALID) begin
+          // a miss in a tainted set invalidates every agent and takes data from any owner
+          p.kind = KIND_INV;
+          p.vec = '1;
+          p.any_owner = 1'b1;
+          p.read_after = 1'b1;
+        end else if (excl) begin
           p.owner_wait = 1'b1;
           p.read_after = 1'b1;
           if ((sharers & rbit) == 0) begin
@@ -754,7 +766,8 @@ module tb_sch_pipe;
       exp_slot = 1'b0;
       exp_keep = 1'b0;
       if (holder_trk >= 0) begin
-        exp_capture = trk_owner_wait[holder_trk] && trk_owner[holder_trk] == agent;
+        exp_capture = trk_any_owner[holder_trk] ||
+            (trk_owner_wait[holder_trk] && trk_owner[holder_trk] == agent);
         exp_slot = trk_agent[holder_trk] == agent &&
             (trk_opcode[holder_trk] == REQ_RD_OWN || trk_opcode[holder_trk] == REQ_UPGRADE);
         exp_keep = trk_agent[holder_trk] == agent && (trk_opcode[holder_trk] == REQ_RD_SHARED ||
@@ -809,7 +822,7 @@ module tb_sch_pipe;
                u_pipe.vic_data_s4
                ));
         end
-        if (!had_bit)
+        if (!had_bit && !tainted_set[pool_line[line][SET_W-1:0]])
           fail($sformatf("victim of agent %0d line %0d not named by the ghost", agent, line));
         ghost_drop(line, agent);
         check_sf_write("victim", line, had_bit);
@@ -856,7 +869,13 @@ module tb_sch_pipe;
     if (line == watch_line && u_pipe.outcome_park) watch_parks++;
 
     if (pipe_trk_alloc_s4) begin
-      p = plan(opcode, agent, ghost_state[line], ghost_sharers[line]);
+      p = plan(
+          opcode,
+          agent,
+          ghost_state[line],
+          ghost_sharers[line],
+          tainted_set[pool_line[line][SET_W-1:0]]
+      );
       if (arrival[line].size() == 0 || arrival[line][0] != agent * TXNS + txn) begin
         fail($sformatf("agent %0d txn %0d allocated line %0d out of arrival order", agent, txn, line
              ));
@@ -874,7 +893,7 @@ module tb_sch_pipe;
           pipe_trk_owner_wait_s4 != p.owner_wait || (p.owner_wait && pipe_trk_owner_s4 != p.owner) ||
           pipe_trk_mem_read_s4 != p.mem_read || pipe_trk_read_after_s4 != p.read_after ||
           pipe_trk_buf_valid_s4 != p.buf_valid || pipe_trk_grant_s4 != p.grant ||
-          pipe_trk_opcode_s4 != p.opcode || pipe_trk_pinned_s4 != p.pinned || pipe_trk_any_owner_s4) begin
+          pipe_trk_opcode_s4 != p.opcode || pipe_trk_pinned_s4 != p.pinned || pipe_trk_any_owner_s4 != p.any_owner) begin
         fail($sformatf(
              "agent %0d op %0d line %0d ghost %0d/%h: dispatch kind %0d vec %h ow %0d/%0d mem %0d ra %0d buf %0d grant %0d op %0d, expected kind %0d vec %h ow %0d/%0d mem %0d ra %0d buf %0d grant %0d op %0d",
              agent,
@@ -988,6 +1007,7 @@ module tb_sch_pipe;
       trk_kind[pipe_trk_id_s4] = p.kind;
       trk_vec[pipe_trk_id_s4] = p.vec;
       trk_owner_wait[pipe_trk_id_s4] = p.owner_wait;
+      trk_any_owner[pipe_trk_id_s4] = p.any_owner;
       trk_owner[pipe_trk_id_s4] = p.owner;
       trk_slot[pipe_trk_id_s4] = 1'b0;
       trk_pinned_m[pipe_trk_id_s4] = pipe_trk_pinned_s4;
@@ -1078,6 +1098,13 @@ module tb_sch_pipe;
     finish_txn(trk_agent[t], trk_txn[t]);
   endtask
 
+  function automatic bit any_victim_flight(input int line);
+    for (int a = 0; a < MAX_AGENTS; a++) begin
+      if (victim_flight[a][line]) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   task automatic step_trackers();
     for (int t = 0; t < TRACKERS; t++) begin
       if (trk_done_now[t]) begin
@@ -1089,7 +1116,10 @@ module tb_sch_pipe;
         end
       end else if (trk_phase[t] == T_GRANT) begin
         if (trk_timer[t] > 0) trk_timer[t]--;
-        if (trk_timer[t] == 0 && !(trk_owner_wait[t] && victim_flight[trk_owner[t]][trk_lineidx[t]])) begin
+        if (trk_timer[t] == 0 && !(trk_owner_wait[t] && victim_flight[trk_owner[t]][trk_lineidx[t]]) &&
+            !(trk_any_owner[t] && any_victim_flight(
+                trk_lineidx[t]
+            ))) begin
           apply_grant(t);
           trk_phase[t] = T_DONE;
           trk_timer[t] = $urandom_range(0, done_delay_max);
@@ -1326,7 +1356,16 @@ module tb_sch_pipe;
     end
 
     if (pipe_ras_err_valid) fail("unexpected error event from the pipe");
-    if (sf_ras_err_valid) fail("unexpected error event from the SF");
+    if (sf_ras_err_valid && !inject_expected) fail("unexpected error event from the SF");
+    // the entry written with an injected double error is lost and its set tainted
+    if (sf_ras_inject_done) begin
+      line = line_index(u_pipe.line_s4);
+      tainted_set[u_pipe.line_s4[SET_W-1:0]] = 1'b1;
+      ghost_state[line] = SF_INVALID;
+      ghost_sharers[line] = '0;
+      inject_arm <= 1'b0;
+      count_injected++;
+    end
     drive_outputs();
   endtask
 
@@ -1399,9 +1438,14 @@ module tb_sch_pipe;
       #1;
       for (int w = 0; w < SF_WAYS; w++) begin
         entry = probe_entries[w*ENTRY_W+:ENTRY_W];
-        if (probe_single[w] || probe_double[w])
+        if (probe_single[w] || (probe_double[w] && !tainted_set[set]))
           fail($sformatf("SF set %0d way %0d has an ECC error", set, w));
         if (entry[SF_STATE_LSB+:SF_STATE_W] == SF_INVALID) continue;
+        if (entry[SF_STATE_LSB+:SF_STATE_W] == SF_BROKEN) begin
+          if (!tainted_set[set])
+            fail($sformatf("SF set %0d way %0d is BROKEN without an injection", set, w));
+          continue;
+        end
         line_addr = {entry[SF_TAG_LSB+:TAG_W], SET_W'(set)};
         line = line_index(line_addr);
         if (line < 0) begin
@@ -1696,6 +1740,41 @@ module tb_sch_pipe;
     stimulus_on = 1'b0;
   endtask
 
+  task automatic test_tainted();
+    no_resource_retry();
+    set_pool(1, 4);
+    agents_used = 8;
+    random_stimulus = 1'b0;
+    stimulus_on = 1'b1;
+    inject_expected = 1'b1;
+    issue_request(1, 0, REQ_RD_OWN);
+    issue_request(2, 1, REQ_RD_SHARED);
+    wait_idle(500);
+    // the next S4 write stores line 2 with a double error
+    inject_arm <= 1'b1;
+    issue_request(4, 2, REQ_RD_SHARED);
+    wait_idle(500);
+    if (count_injected != 1) fail("the injection was not applied");
+    // misses in the tainted set
+    issue_request(5, 2, REQ_RD_OWN);
+    wait_idle(500);
+    issue_request(6, 3, REQ_RD_SHARED);
+    wait_idle(500);
+    // a hit in the tainted set is served as usual
+    issue_request(3, 1, REQ_RD_SHARED);
+    wait_idle(500);
+    if (ghost_state[2] != SF_EXCL || ghost_sharers[2] != 32'h20)
+      fail("line 2 is not Exclusive to agent 5");
+    if (ghost_state[3] != SF_SHARED || ghost_sharers[3] != 32'h40)
+      fail("line 3 is not Shared by agent 6 alone");
+    if (ghost_sharers[1] != 32'hc) fail("line 1 is not Shared by agents 2 and 3");
+    if (agent_state[4][2] != A_I) fail("agent 4 kept line 2 after the broadcast");
+    // random traffic in the tainted set
+    random_stimulus = 1'b1;
+    run_cycles(stimulus_cycles);
+    stimulus_on = 1'b0;
+  endtask
+
   task automatic test_park_full();
     // more parked headers than the park list holds
     set_pool(1, 2);
@@ -1812,6 +1891,7 @@ module tb_sch_pipe;
           "pipe_same_set": test_same_set();
           "pipe_retry": test_retry();
           "pipe_park_full": test_park_full();
+          "pipe_tainted": test_tainted();
           "model_pipe_victim_forward": test_victim_forward();
           "pipe_random": begin
             set_pool(2, 20);
