@@ -1210,6 +1210,39 @@ module tb_sch_trk;
     end
   endtask
 
+  // A tracker without a data buffer line must release no DAT wait, even when its line field
+  // names a line that another tracker still waits on
+  task automatic case_wait_release;
+    logic [ADDR_W-1:0] a;
+    logic [ADDR_W-1:0] b;
+    int released;
+    begin
+      a = line_addr(19);
+      b = line_addr(20);
+      start(6'd14, G_DATA, 6'd2, 8'hb1, a, K_INV, 32'h0000_0020, 0, 0, 1, 6'd33, 1, 0, '1);
+      expect_snp(SNP_INV, 32'h0000_0020, 7'd14, a);
+
+      // Upgrade from the sole sharer, no line, line field 33
+      start(6'd15, G_UPGRADE, 6'd3, 8'hb2, b, K_NONE, '0, 0, 0, 0, 6'd33, 0, 0, '1);
+      expect_rsp(RSP_UPGRADE_ACK, 6'd3, 8'hb2, 7'd15);
+      send_rsp(RSP_COMP_ACK, 6'd3, 7'd15, 0);
+      expect_done(6'd15, 1);
+      idle(3);
+      if (wait_done_line[33] != 0) fail("data buffer wait released by a tracker without a line");
+
+      // The holder resolves and releases its own wait
+      send_rsp(RSP_INV_ACK, 6'd5, 7'd14, 0);
+      expect_dat(DAT_DATA_ACK, GRANT_S, 6'd2, 8'hb1, 7'd14, a, 6'd33);
+      send_rsp(RSP_COMP_ACK, 6'd2, 7'd14, 0);
+      expect_done(6'd14, 1);
+      expect_freed(6'd33, 1);
+      released = 0;
+      for (int l = 0; l < DBUF_LINES; l++) released += wait_done_line[l];
+      if (wait_done_line[33] != 1 || released != 1)
+        fail($sformatf("%0d data buffer waits released, expected one on line 33", released));
+    end
+  endtask
+
   // Many trackers at once with random answer order and backpressure
   int expected_done[TRACKERS];
 
@@ -1326,6 +1359,7 @@ module tb_sch_trk;
         case_unexpected_rsp();
       end
       "eviction": case_eviction();
+      "wait_release": case_wait_release();
       "random": case_random(6);
       default: fail({"unknown test ", test_kind});
     endcase
