@@ -473,10 +473,12 @@ module sch_pipe (
 
   wire pick_wake = sf_init_done && trk_pipe_vic_wake_valid;
   wire pick_woken = sf_init_done && !trk_pipe_vic_wake_valid && park_pick_valid;
+  // A resend on a reservation goes ahead of new victims, and new victims ahead of new requests
+  wire ing_resend_first = ing_pipe_req_valid && ing_resend;
   wire pick_ing_vic = sf_init_done && !trk_pipe_vic_wake_valid && !park_pick_valid &&
-      ing_pipe_vic_valid;
+      !ing_resend_first && ing_pipe_vic_valid;
   wire pick_ing_req = sf_init_done && !trk_pipe_vic_wake_valid && !park_pick_valid &&
-      !ing_pipe_vic_valid && ing_pipe_req_valid;
+      (ing_resend_first || !ing_pipe_vic_valid) && ing_pipe_req_valid;
 
   // A request without a credit is answered Retry at once, unless S4 reports a Retry this cycle
   wire s0_retry = pick_ing_req && ing_needs_credit && !credit_free && !s4_retry;
