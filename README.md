@@ -31,6 +31,8 @@ The CI command, which `.ci/run` calls after installing what is missing:
 make -k lint elab mutants test
 ```
 
+On two cores the whole of `.ci/run` took 6 min 42 s, most of it in the top-level tests.
+
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on each shipped build. Until `sch_top` exists every module in the build's file list is linted on its own. Any warning fails. |
