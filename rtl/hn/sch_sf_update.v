@@ -27,11 +27,11 @@ module sch_sf_update (
   parameter TAG_W = 35;
 
   function integer entry_check_bits;
-    input integer width;
+    input integer data_bits;
     integer bits;
     begin
       bits = 1;
-      while ((1 << bits) < width + bits + 1) begin
+      while ((1 << bits) < data_bits + bits + 1) begin
         bits = bits + 1;
       end
       entry_check_bits = bits;

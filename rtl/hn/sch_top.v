@@ -424,6 +424,13 @@ module sch_top (
   wire [WAY_W-1:0] pipe_evict_way_s4;
   wire [SF_STATE_W-1:0] pipe_evict_state_s4;
   wire [AGENTS-1:0] pipe_evict_sharers_s4;
+  // An eviction entry keeps its sharer vector when a sharer's CleanEvict
+  // passes, because that agent answers the back-invalidation all the same
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire pipe_evict_clean_s4;
+  wire [EVICT_W-1:0] pipe_evict_clean_id_s4;
+  wire [AGENT_W-1:0] pipe_evict_clean_agent_s4;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire pipe_evict_vic_s4;
   wire [EVICT_W-1:0] pipe_evict_vic_id_s4;
   wire [DAT_W-1:0] pipe_evict_vic_flit_s4;
@@ -551,6 +558,9 @@ module sch_top (
       .pipe_evict_way_s4(pipe_evict_way_s4),
       .pipe_evict_state_s4(pipe_evict_state_s4),
       .pipe_evict_sharers_s4(pipe_evict_sharers_s4),
+      .pipe_evict_clean_s4(pipe_evict_clean_s4),
+      .pipe_evict_clean_id_s4(pipe_evict_clean_id_s4),
+      .pipe_evict_clean_agent_s4(pipe_evict_clean_agent_s4),
       .pipe_evict_vic_s4(pipe_evict_vic_s4),
       .pipe_evict_vic_id_s4(pipe_evict_vic_id_s4),
       .pipe_evict_vic_flit_s4(pipe_evict_vic_flit_s4),
