@@ -519,7 +519,9 @@ module sch_pipe (
     end else if (take_woken) begin
       s0_payload = woken_payload;
     end else begin
+      // A resend without its reservation counts as a new request from here on, also for Retry
       s0_payload = ing_pipe_req_flit & REQ_KEEP;
+      s0_payload[REQ_RESEND_LSB] = ing_reserved;
     end
     if (take_wake || take_ing_vic) begin
       s0_line  = s0_payload[DAT_ADDR_LSB+LINE_OFS_W+:LINE_ADDR_W];
@@ -1033,7 +1035,7 @@ module sch_pipe (
   assign pipe_ing_retry_agent = retry_flit[REQ_SRC_LSB+:AGENT_W];
   assign pipe_ing_retry_txn = retry_flit[REQ_TXN_LSB+:TXN_W];
   assign pipe_ing_retry_addr = retry_flit[REQ_ADDR_LSB+:ADDR_W];
-  assign pipe_ing_retry_front = retry_flit[REQ_RESEND_LSB];
+  assign pipe_ing_retry_front = (outcome_retry || woken_retry) && retry_flit[REQ_RESEND_LSB];
 
   assign pipe_trk_rsv_release_s4 = reserved_s4 && (outcome_park || outcome_retry);
   assign pipe_trk_rsv_release_id_s4 = rsv_id_s4;

@@ -375,6 +375,7 @@ module tb_sch_pipe;
   bit agent_open[MAX_AGENTS][MAX_LINES];
   bit victim_flight[MAX_AGENTS][MAX_LINES];
   bit txn_busy[MAX_AGENTS][TXNS];
+  bit txn_resent[MAX_AGENTS][TXNS];
   int txn_line[MAX_AGENTS][TXNS];
   logic [REQ_OPC_W-1:0] txn_opcode[MAX_AGENTS][TXNS];
   logic [SF_STATE_W-1:0] ghost_state[MAX_LINES];
@@ -397,6 +398,7 @@ module tb_sch_pipe;
   int count_no_tracker;
   int count_clean_evict;
   int count_injected;
+  int count_sf_lines;
   bit inject_expected;
   int count_retry_woken;
 
@@ -443,6 +445,7 @@ module tb_sch_pipe;
     txn = free_txn(agent);
     if (txn < 0) return;
     txn_busy[agent][txn] = 1'b1;
+    txn_resent[agent][txn] = 1'b0;
     txn_line[agent][txn] = line;
     txn_opcode[agent][txn] = opcode;
     agent_open[agent][line] = 1'b1;
@@ -1023,7 +1026,7 @@ module tb_sch_pipe;
       if (!(pipe_ing_retry_valid && pipe_ing_retry_agent == agent && pipe_ing_retry_txn == txn)) begin
         fail($sformatf("S4 retry of agent %0d txn %0d not reported", agent, txn));
       end
-      if (pipe_ing_retry_front != u_pipe.payload_s4[REQ_RESEND_LSB]) fail("retry front flag wrong");
+      if (pipe_ing_retry_front != txn_resent[agent][txn]) fail("retry front flag wrong");
       if (!trk_pipe_next_free_valid && !u_pipe.reserved_s4) count_no_tracker++;
       check_sf_write("retry", line, 1'b0);
       drop_arrival(line, agent, txn);
@@ -1068,6 +1071,7 @@ module tb_sch_pipe;
       trk_reserved[id] = 1'b1;
       trk_rsv_agent[id] = agent;
       trk_rsv_txn[id] = txn;
+      txn_resent[agent][txn] = 1'b1;
       r.flit = make_req(agent, txn, txn_line[agent][txn], txn_opcode[agent][txn], 1'b1, id);
       r.due = int'(cycle) + $urandom_range(2, 20);
       resend_queue.push_back(r);
@@ -1294,8 +1298,8 @@ module tb_sch_pipe;
           fail("S0 retry names another request");
         if (ing_pipe_req_flit[REQ_OPC_LSB+:REQ_OPC_W] == REQ_CLEAN_EVICT)
           fail("CleanEvict retried at S0");
-        if (pipe_ing_retry_front != ing_pipe_req_flit[REQ_RESEND_LSB])
-          fail("S0 retry front flag wrong");
+        // only a resend on its reservation goes back to the front, and that one needs no credit
+        if (pipe_ing_retry_front) fail("S0 retry front flag set");
         count_retry_s0++;
         retried(agent, txn);
       end else if (ing_pipe_req_flit[REQ_OPC_LSB+:REQ_OPC_W] != REQ_CLEAN_EVICT) begin
@@ -1310,6 +1314,7 @@ module tb_sch_pipe;
       if (!pipe_ing_retry_valid || u_pipe.outcome_retry) fail("woken Retry not reported");
       if (line != txn_line[agent][txn] || !txn_busy[agent][txn])
         fail("woken Retry names no open request");
+      if (pipe_ing_retry_front != txn_resent[agent][txn]) fail("woken retry front flag wrong");
       drop_arrival(line, agent, txn);
       retried(agent, txn);
       count_retry_woken++;
@@ -1409,12 +1414,14 @@ module tb_sch_pipe;
 
   logic [ROW_BITS-1:0] bank_rows[SF_BANKS][ROWS];
   logic [SF_BANKS-1:0] bank_posted;
+  bit snapshot = 1'b0;
   logic [ROW_BITS-1:0] bank_posted_row[SF_BANKS];
   int bank_posted_addr[SF_BANKS];
 
   generate
     for (genvar b = 0; b < SF_BANKS; b++) begin : g_bank_probe
-      always_comb begin
+      // Copied only on request, a copy on every RAM write slows the simulation down
+      always @(snapshot) begin
         for (int r = 0; r < ROWS; r++) bank_rows[b][r] = u_sf.g_bank[b].u_ram.mem[r];
         bank_posted[b] = u_sf.g_bank[b].valid_q;
         bank_posted_row[b] = u_sf.g_bank[b].row_q;
@@ -1429,6 +1436,8 @@ module tb_sch_pipe;
     logic [LINE_ADDR_W-1:0] line_addr;
     int line;
     for (int i = 0; i < lines_used; i++) found[i] = 0;
+    snapshot = !snapshot;
+    #1;
     for (int set = 0; set < SF_SETS; set++) begin
       int bank;
       int row;
@@ -1466,6 +1475,8 @@ module tb_sch_pipe;
         end
       end
     end
+    count_sf_lines = 0;
+    for (int i = 0; i < lines_used; i++) count_sf_lines += found[i];
     for (int i = 0; i < lines_used; i++) begin
       if (found[i] > 1) fail($sformatf("line %0d is in the SF %0d times", i, found[i]));
       if (found[i] == 0 && ghost_state[i] != SF_INVALID)
@@ -1790,6 +1801,7 @@ module tb_sch_pipe;
       int txn;
       txn = free_txn(a);
       txn_busy[a][txn] = 1'b1;
+      txn_resent[a][txn] = 1'b0;
       txn_line[a][txn] = 0;
       txn_opcode[a][txn] = REQ_RD_IO;
       req_queue.push_back(make_req(a, txn, 0, REQ_RD_IO, 1'b0, 0));
@@ -1916,10 +1928,10 @@ module tb_sch_pipe;
         end
         check_sf_image();
         $display(
-            "%s: issued %0d alloc %0d park %0d retry s0 %0d s4 %0d clean %0d victims %0d captured %0d slot %0d evict %0d/%0d resend %0d s4-no-tracker %0d woken-retry %0d clean-evict-entry %0d",
+            "%s: issued %0d alloc %0d park %0d retry s0 %0d s4 %0d clean %0d victims %0d captured %0d slot %0d evict %0d/%0d resend %0d s4-no-tracker %0d woken-retry %0d clean-evict-entry %0d sf-lines %0d",
             report_name, count_issued, count_alloc, count_park, count_retry_s0, count_retry_s4,
             count_clean, count_victims, count_captured, count_slot, count_evicted, count_evict_vic,
-            count_resend, count_no_tracker, count_retry_woken, count_clean_evict);
+            count_resend, count_no_tracker, count_retry_woken, count_clean_evict, count_sf_lines);
         if (count_alloc == 0) fail("nothing was allocated");
         if (errors == 0) $display("TEST PASSED %s", report_name);
         else $fatal(1, "%0d errors", errors);
