@@ -9,6 +9,10 @@ module sch_trk_entry_chk (
     input logic active,
     input logic acks_loaded,
     input logic [5:0] acks,
+    input logic ack_unexpected,
+    input logic snoop_ack,
+    input logic dat_notice,
+    input logic [4:0] dat_notice_opcode,
     input logic complete,
     input logic comp_owed,
     input logic comp_in,
@@ -26,6 +30,11 @@ module sch_trk_entry_chk (
     input logic wr_taken
 );
   `include "sch_params.vh"
+  `include "sch_msg.vh"
+
+  wire writeback_in = dat_notice && ((dat_notice_opcode == DAT_INV_WB) ||
+      (dat_notice_opcode == DAT_DGD_WB));
+  wire [5:0] answers_in = 6'(snoop_ack) + 6'(writeback_in);
 
   // Ack counter
   a_ack_bound :
@@ -33,6 +42,14 @@ module sch_trk_entry_chk (
   a_ack_no_underflow :
   assert property (@(posedge clk) disable iff (!rst_n)
       active && !alloc && !ack_load && acks_loaded && (acks == 0) |=> (acks == 0));
+  a_ack_every_answer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      active && !alloc && !ack_load && acks_loaded && !ack_unexpected |=>
+      (acks == $past(
+      acks
+  ) - $past(
+      answers_in
+  )));
 
   // Completion
   a_comp_ack_first :

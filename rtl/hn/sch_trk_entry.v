@@ -212,7 +212,10 @@ module sch_trk_entry (
       (dat_notice_opcode == DAT_DGD_WB));
   wire io_data_in = dat_notice && (dat_notice_opcode == DAT_IO_WR_DATA);
   wire answer_in = snoop_ack || owner_wb;
-  assign ack_unexpected = active && answer_in && acks_loaded && (acks == {ACK_W{1'b0}});
+  // A tainted-set miss snoops every agent, so an InvAck and the owner's InvWB
+  // can land in the same cycle and both must count
+  wire [ACK_W-1:0] answers = {{(ACK_W - 1) {1'b0}}, snoop_ack} + {{(ACK_W - 1) {1'b0}}, owner_wb};
+  assign ack_unexpected = active && answer_in && acks_loaded && (acks < answers);
   wire from_owner_wb = owner_wb && (any_owner || (dat_notice_src == owner));
   wire owner_clear_ack = snoop_ack && !snoop_ack_victim_sent && !any_owner &&
       (snoop_ack_src == owner);
@@ -250,6 +253,7 @@ module sch_trk_entry (
 
   wire [ACK_W-1:0] ack_base = ack_load ? ack_load_count : acks;
   wire ack_dec = answer_in && !ack_unexpected && (acks_loaded || ack_load);
+  wire [ACK_W-1:0] ack_step = ack_dec ? answers : {ACK_W{1'b0}};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -330,7 +334,7 @@ module sch_trk_entry (
         if (ack_load) begin
           acks_loaded <= 1'b1;
         end
-        acks <= ack_base - {{(ACK_W - 1) {1'b0}}, ack_dec};
+        acks <= ack_base - ack_step;
 
         // Owner data
         if (from_owner_wb || owner_clear_ack) begin
