@@ -251,6 +251,10 @@ module sch_trk_entry (
       ((grant == GRANT_IO_READ) ? (dat_done && no_write) : rsp_done)));
   wire complete = active && finished;
 
+  // A cacheable grant gives its buffer line back once the data has left and no
+  // write needs it, instead of holding it through the CompAck round trip
+  wire buf_spent = active && buf_valid && launched && dat_done && no_write && !complete;
+
   wire [ACK_W-1:0] ack_base = ack_load ? ack_load_count : acks;
   wire ack_dec = answer_in && !ack_unexpected && (acks_loaded || ack_load);
   wire [ACK_W-1:0] ack_step = ack_dec ? answers : {ACK_W{1'b0}};
@@ -422,6 +426,11 @@ module sch_trk_entry (
           comp_in <= 1'b1;
         end
 
+        if (buf_spent) begin
+          free_valid <= 1'b1;
+          buf_valid  <= 1'b0;
+        end
+
         // Progress timer
         if (timer != {TIMER_W{1'b1}}) begin
           timer <= timer + 1'b1;
@@ -476,7 +485,7 @@ module sch_trk_entry (
     end else if (active && capture && vic_has_data) begin
       data_line <= vic_buf;
     end
-    if (active && (complete || (capture && vic_has_data))) begin
+    if (active && (complete || buf_spent || (capture && vic_has_data))) begin
       free_line <= data_line;
     end
     if (active && park) begin
