@@ -85,24 +85,27 @@ line by the other line's miss.
    * - ``msg_core``
      - requests, victims, fills, early grant, eviction
      - 1,282,179
-     - 375 s
+     - 410 s (1 thread)
      - no error
    * - ``msg_amo``
      - as ``msg_core`` plus AMO and one poisoned home read
-     - not measured yet
-     -
-     -
+     - over 5,320,000
+     - stopped at 689 s
+     - did not finish, fails
    * - ``msg_modes``
      - as ``msg_core`` plus Stop and failover
-     - not measured yet
-     -
-     -
+     - over 7,540,000
+     - timed out at 1,200 s (2 threads)
+     - did not finish, fails
 
-The ``msg_core`` figures were measured with the same model and a copy of its
-run settings before the Makefile existed, with 2 threads. A run of 375 s is
-past the five-minute budget, so the request budget is the next thing to
-tighten if it must fit. ``msg_amo`` and ``msg_modes`` had not finished when
-this page was written.
+All three were measured with ``make model`` (``msg_core`` and ``msg_amo`` side
+by side with one thread each, ``msg_modes`` alone with two). The exploration
+of ``msg_core`` ends after about 190 s, and the liveness pass takes the rest.
+No invariant or unexpected message was reported by any run before it ended,
+but a run that does not finish is not a pass. ``msg_core`` is also past the
+five-minute budget. The next cut is a request budget of two for the AMO and
+mode runs, or two agents besides the one that triggers the mode change, and
+either would have to be listed here as left out.
 
 Left out
 ~~~~~~~~
@@ -177,6 +180,10 @@ Properties checked:
      - 90,463
      - 60 s (1 thread)
      - no error
+
+This run was made with the same model and settings before the Makefile
+existed. ``make model`` stops at the first failing message run, so it has not
+reached the pipe run yet.
 
 With three header slots and two park entries the run passed 1.6 million
 states after 509 s without finishing, so the shipped size has two header
