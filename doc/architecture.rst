@@ -151,6 +151,26 @@ The pipeline has exactly three stalls and bypasses, and no others.
    takes the buffered row when it holds the lookup's set. S1 stalls for one
    cycle only when S4 must write a bank whose buffer is still full.
 
+The pipeline model (see "Scilla-HN protocol models") settled the details that
+the three rules leave open, and the RTL follows them.
+
+* The S4 forward also names the victim line and the eviction entry it moves
+  to. A header of that line in S1 to S3 takes the new entry as a holder. The
+  model found that without this a CleanEvict already past S1 loses its update,
+  and a read of the victim line opens a tracker beside the eviction entry.
+* A tracker or eviction entry whose completion pulses in the cycle of an S4
+  decision counts as gone for that decision. An eviction that ends in that
+  cycle takes effect before the decision.
+* A woken head keeps its park entry until it leaves S4, so a new header of its
+  line parks behind it, and it counts as a holder only for headers younger than
+  itself. A woken head that finds a new holder in S4 parks again at the front
+  of its list.
+* A woken head that is retried, at S0 for lack of a tracker credit or in S4,
+  leaves its list, and the next head wakes.
+* S0 takes a tracker credit for every header that may allocate, woken heads
+  included, and the credit returns when the header leaves S4 without
+  allocating.
+
 There is no replay. A tracker or eviction entry that completes wakes the head
 of its park list, which returns to S0 with priority. The rest of the list
 follows the tracker that the head allocates, or the next head wakes if the

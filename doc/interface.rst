@@ -1080,12 +1080,15 @@ id). During a failover drain every new request for the home's range is answered
 with Retry. CleanEvict is never retried.
 
 The slice keeps every retried request in its agent's list, in arrival order.
-Whenever a tracker is free and not reserved and the lists are not empty, it
-reserves that tracker for the oldest retried request of the next agent in
+Whenever at least two trackers are free and not reserved and the lists are not
+empty, it reserves one of them for the oldest retried request of the next agent in
 round-robin order and sends RetryGrant with ``RSP_XID`` the reserved tracker
 and ``RSP_TXN`` the request's id. The agent resends the request unchanged except
 for ``REQ_RESEND`` set and ``REQ_RSV_TRK`` the reserved tracker. A new request
-never takes a reserved tracker.
+never takes a reserved tracker. One free tracker is always left to new
+requests, because the pipe picks its next tracker a cycle ahead. Note that
+while no more than one tracker is ever free, retried requests are not granted
+and wait behind new ones.
 
 The reservation is released and the tracker becomes free again when:
 
@@ -1790,7 +1793,8 @@ Failover is started at the home whose memory is failing. The home sets
 Retry, lets its trackers finish, and recalls every line it tracks through the
 eviction buffer. Writebacks reach the mirror as usual, and poisoned home reads
 use Fetch. It then sends the Handover record. When the partner has applied
-every earlier record and its memory writes are done, it retires Handover,
+every earlier record, has taken every VictimWB that a shadow entry still waits
+for (as for ordering rule 3) and its memory writes are done, it retires Handover,
 sets its ``STATUS.PROMOTED`` and from then on accepts requests for the old
 home's range. Those lines are kept in its mirror region (``addr[52]`` set) and
 its SF tracks them from empty. The old home, on the MirrorAck of Handover, sets
