@@ -141,13 +141,14 @@ state change. With that rule, a load is legal only if it returns the latest
 store, and a grant is legal only if it carries the latest value.
 
 IO operations are not performed in one agent's cache, so they get a window. An
-IO write is open from its request to its WrDone. A value that an agent receives
-(a grant or IO read data) is legal if it is the latest value with some of the
-open IO writes applied in some order. The writes that it needs are then
-committed in that order, and an IO write not yet seen by anyone is committed at
-its WrDone. IO read data is legal if it matches the value current at any point
-between the request and the data, in the same sense. Beats that arrive poisoned
-are not compared.
+IO write is open from its request until its WrDone leaves the slice. The home
+keeps the line Busy until it answers, so the write has taken effect by then,
+and the model commits it in that cycle (an AMO likewise at its AMO_RESP, whose
+old value is checked there). A value that an agent receives while IO writes of
+its line are still open is legal if it is the latest value with some of them
+applied in some order, and the writes that it needs are committed early in that
+order. IO read data is legal if it matches the value current at any point
+between the request and the data. Beats that arrive poisoned are not compared.
 
 After the traffic drains (every agent flushes its cache, the fabric and memories
 are idle and ``STATUS.OPEN_TRACKERS`` reads zero), every line that was touched
@@ -282,16 +283,17 @@ Tests
      - ``port.err_resp_expected``, ``errlog.code2``
    * - ``random_*``
      - Random loads, stores, evictions, RdIO and WrIO from 32 agents on fixed
-       seeds: a 64-line pool, a hot 8-line pool, heavy backpressure on every
-       port and memory channel, a high IO share, random poison, a 4,096-line
-       pool that forces SF evictions, and a slow fabric.
+       seeds: a 64-line pool, a hot 8-line pool (twice, once without IO),
+       heavy backpressure on every port and memory channel, a high IO share,
+       random poison, a 4,096-line pool that forces SF evictions, and a slow
+       fabric.
      - none (summary printed)
    * - ``reset_traffic``
      - Slice 0 is reset in mid-traffic while slice 1 keeps running. The agents
        drop every copy of slice 0's lines, the fabric links and memory port of
        slice 0 are reset with it, the model restarts those lines from memory,
        and the first APB access comes in the first cycle after release.
-     - ``reset.apb_first_cycle``
+     - ``reset.apb_first_cycle``, ``reset.mid_traffic``
    * - ``first_cycle``
      - The fabric returns its credits in the first cycle after reset release,
        at start and after a reset of slice 1 in mid-traffic, together with an
@@ -309,6 +311,11 @@ Tests
        must be at least 0.45. This runs with mirroring off. The figure with
        mirroring on, which is the target as specified, is measured once the
        default build is added.
+     - none
+   * - ``throughput_two_open``
+     - As ``throughput`` with at most two reads open per agent, so that 64
+       reads are open at most and few are retried. A second measurement of the
+       same target.
      - none
 
 Cover points

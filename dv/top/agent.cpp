@@ -520,12 +520,10 @@ void Agent::response(const Flit& flit) {
         tb_fail("WrDone for a request that is not WrIO");
         return;
       }
-      ref.io_write_done(id, txn, line);
       finish(request);
       return;
     case RSP_AMO_RESP:
       if (request.opcode != REQ_AMO) tb_fail("AMO response for a request that is not AMO");
-      ref.amo_done(id, txn, line, flit.get(RSP_VALUE_LSB, WORD_W), flit.bit(RSP_POISON_LSB));
       finish(request);
       return;
     case RSP_ERR_RESP: {

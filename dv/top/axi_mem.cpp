@@ -154,7 +154,17 @@ void AxiMem::commit(const Sample& in, const Drive& driven) {
     writes_open++;
     if (writes_open > MEM_WRITES) tb_fail("more than 16 memory writes open");
   }
-  if (in.wvalid && driven.wready) w_queue.push_back({in.wstrb, in.wlast, in.wuser, in.wbeat});
+  if (in.wvalid && driven.wready) {
+    u32 strb = in.wstrb;
+    bool word = strb == 0xffu || strb == 0xff00u || strb == 0xff0000u || strb == 0xff000000u;
+    if (strb != 0xffffffffu && strb != 0 && !word) {
+      char text[120];
+      snprintf(text, sizeof text, "memory write beat with strobes 0x%08x (line 0x%llx)", strb,
+               aw_queue.empty() ? 0ULL : (unsigned long long)aw_queue.back().line);
+      tb_fail(text);
+    }
+    w_queue.push_back({in.wstrb, in.wlast, in.wuser, in.wbeat});
+  }
   while (!aw_queue.empty() && w_queue.size() >= 2) {
     Write write = aw_queue.front();
     aw_queue.pop_front();

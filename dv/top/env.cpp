@@ -23,8 +23,11 @@ Env::Env(const Config& config, VerilatedContext* context)
   for (int s = 0; s < SLICES_IN_TB; ++s) mem[s].reset(new AxiMem(s, cfg, ref, cov, cfg.seed * 31ULL + (u64)s));
   fabric.on_deliver_slice = [this](int src, int dst, int channel, const Flit& flit) {
     if (channel == CH_REQ) count_request(dst - SLICE_NODE_BASE, flit);
-    tb_trace("slice %d %s in from %d opc %d", dst - SLICE_NODE_BASE, channel_name(channel), src,
-             (int)flit.get(0, channel == CH_REQ ? REQ_OPC_W : 5));
+    int txn = channel == CH_REQ ? (int)flit.get(REQ_TXN_LSB, TXN_W)
+              : channel == CH_RSP   ? (int)flit.get(RSP_TXN_LSB, TXN_W)
+                                    : (int)flit.get(DAT_TXN_LSB, TXN_W);
+    tb_trace("slice %d %s in from %d opc %d txn %d", dst - SLICE_NODE_BASE, channel_name(channel), src,
+             (int)flit.get(0, channel == CH_REQ ? REQ_OPC_W : 5), txn);
     if (on_slice_in) on_slice_in(dst - SLICE_NODE_BASE, channel, flit);
   };
 }
@@ -221,6 +224,14 @@ void Env::observe_out(int s, int channel, const Flit& flit) {
   if (channel == CH_RSP) {
     int opcode = (int)flit.get(RSP_OPC_LSB, RSP_OPC_W);
     if (opcode == RSP_RETRY) cov.hit("port.retry_out");
+    // The line is Busy until the home answers, so an IO write or AMO takes effect
+    // at the latest when its answer leaves the slice
+    int agent = (int)flit.get(RSP_TGT_LSB, NODE_W);
+    int txn = (int)flit.get(RSP_TXN_LSB, TXN_W);
+    u64 line = flit.get(RSP_ADDR_LSB, ADDR_W) >> LINE_OFS_W;
+    if (opcode == RSP_WR_DONE) ref.io_write_done(agent, txn, line);
+    if (opcode == RSP_AMO_RESP)
+      ref.amo_done(agent, txn, line, flit.get(RSP_VALUE_LSB, WORD_W), flit.bit(RSP_POISON_LSB));
   }
   if (channel == CH_SNP) {
     int xid = (int)flit.get(SNP_XID_LSB, XID_W);
@@ -436,6 +447,9 @@ void Env::start(bool check_build) {
 
 void Env::reset_slice(int s, int cycles, bool apb_in_first_cycle) {
   tb_trace("reset of slice %d", s);
+  int open = 0;
+  for (auto& agent : agents) open += agent->open_count();
+  if (open > 0) cov.hit("reset.mid_traffic");
   in_reset[s] = true;
   fabric.reset_slice(s);
   mem[s]->reset();

@@ -91,6 +91,7 @@ bool RefModel::resolve(u64 line, const std::vector<LineData>& bases, const LineD
           for (int index : chosen) {
             const PendingWrite& write = entry.pending[(size_t)index];
             if (write.amo) amo_old[{write.agent, write.txn}] = word_at(entry.golden, write.offset);
+            else io_seen.insert({write.agent, write.txn});
             commit(line, apply_write(entry.golden, write));
           }
           std::vector<PendingWrite> rest;
@@ -176,6 +177,14 @@ void RefModel::io_write_issued(int agent, int txn, u64 line, u64 mask, const Lin
 
 void RefModel::io_write_done(int agent, int txn, u64 line) {
   LineRecord& entry = record(line);
+  bool open = false;
+  for (auto& write : entry.pending)
+    if (write.agent == agent && write.txn == txn && !write.amo) open = true;
+  if (!open && !io_seen.count({agent, txn})) {
+    tb_fail("WrDone for agent " + std::to_string(agent) + " txn " + std::to_string(txn) + " with no IO write open");
+    return;
+  }
+  io_seen.erase({agent, txn});
   for (size_t i = 0; i < entry.pending.size(); ++i) {
     if (entry.pending[i].agent != agent || entry.pending[i].txn != txn) continue;
     // Not seen by anyone yet, so it takes effect now

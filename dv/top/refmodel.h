@@ -94,6 +94,7 @@ class RefModel {
 
   const Config& cfg;
   std::map<u64, LineRecord> lines;
-  std::map<std::pair<int, int>, u64> amo_old;  // (agent, txn) -> old word at the point it took effect
+  std::map<std::pair<int, int>, u64> amo_old;
+  std::set<std::pair<int, int>> io_seen;  // IO writes committed by an observation before their WrDone  // (agent, txn) -> old word at the point it took effect
   ErrorExpect errors[SLICES_IN_TB][64];
 };

@@ -424,6 +424,7 @@ void test_reset_traffic(Env& env) {
   env.run((u64)env.cfg.get_int("reset_at", 3000));
   env.reset_slice(0, 20, true);
   env.cov.require("reset.apb_first_cycle");
+  env.cov.require("reset.mid_traffic");
   wait_random(env);
 }
 
@@ -475,6 +476,9 @@ void test_latency(Env& env) {
 
 // Random-address read misses from 32 agents to one slice, memory at 40 cycles
 void test_throughput(Env& env) {
+  env.cfg.store_rate = 0;
+  env.cfg.io_rate = 0;
+  env.cfg.evict_rate = 0;
   for (auto& agent : env.agents) {
     agent->fresh_line = [&env] { return env.random_line(0); };
     agent->ops_left = 1 << 30;
