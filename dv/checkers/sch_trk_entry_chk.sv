@@ -27,7 +27,11 @@ module sch_trk_entry_chk (
     input logic rd_req,
     input logic rd_taken,
     input logic wr_req,
-    input logic wr_taken
+    input logic wr_taken,
+    input logic vic_wr_req,
+    input logic vic_wr_pend,
+    input logic rsp_req,
+    input logic [4:0] rsp_opcode
 );
   `include "sch_params.vh"
   `include "sch_msg.vh"
@@ -82,6 +86,14 @@ module sch_trk_entry_chk (
   assert property (@(posedge clk) disable iff (!rst_n) dat_req || rd_req || wr_req |-> active);
   a_free_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) free_valid |=> !free_valid || active);
+
+  // A WrIO that captured a victim writes the victim's line first
+  a_own_write_after_victim :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wr_taken && !vic_wr_req |-> !vic_wr_pend);
+  a_wr_done_after_victim :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rsp_req && (rsp_opcode == RSP_WR_DONE) |-> !vic_wr_req && !vic_wr_pend);
 
 endmodule
 

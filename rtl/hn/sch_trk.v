@@ -302,6 +302,7 @@ module sch_trk (
   wire [RSP_OPC_W-1:0] rsp_opcode[0:TRACKERS-1];
   wire [TRACKERS-1:0] rd_req;
   wire [TRACKERS-1:0] wr_req;
+  wire [DBUF_W-1:0] wr_buf[0:TRACKERS-1];
   wire [TRACKERS-1:0] done;
   wire [TRACKERS-1:0] free_valid;
   wire [DBUF_W-1:0] free_line[0:TRACKERS-1];
@@ -452,6 +453,7 @@ module sch_trk (
           .rsp_opcode(rsp_opcode[g]),
           .rd_req(rd_req[g]),
           .wr_req(wr_req[g]),
+          .wr_buf(wr_buf[g]),
           .done(done[g]),
           .free_valid(free_valid[g]),
           .free_line(free_line[g]),
@@ -776,7 +778,7 @@ module sch_trk (
   assign trk_mem_wr_valid = wr_any;
   assign trk_mem_wr_line_addr = wr_client_grant[WR_TRK] ? line[wr_trk_id] :
       (wr_client_grant[WR_EVICT] ? evict_trk_wr_line_addr : vwr_head[DBUF_W+:LINE_ADDR_W]);
-  assign trk_mem_wr_buf = wr_client_grant[WR_TRK] ? data_line[wr_trk_id] :
+  assign trk_mem_wr_buf = wr_client_grant[WR_TRK] ? wr_buf[wr_trk_id] :
       (wr_client_grant[WR_EVICT] ? evict_trk_wr_buf : vwr_head[DBUF_W-1:0]);
   assign trk_mem_wr_tag = wr_client_grant[WR_TRK] ? {{(MEM_TAG_W - TRK_W) {1'b0}}, wr_trk_id} :
       (wr_client_grant[WR_EVICT] ? (EVICT_XID_BASE[MEM_TAG_W-1:0] +

@@ -71,6 +71,7 @@ module sch_trk_entry (
     rsp_opcode,
     rd_req,
     wr_req,
+    wr_buf,
     done,
     free_valid,
     free_line,
@@ -168,6 +169,7 @@ module sch_trk_entry (
   output reg [RSP_OPC_W-1:0] rsp_opcode;
   output rd_req;
   output reg wr_req;
+  output [DBUF_W-1:0] wr_buf;
   output reg done;
   output reg free_valid;
   output reg [DBUF_W-1:0] free_line;
@@ -198,6 +200,9 @@ module sch_trk_entry (
   reg rd_pend;
   reg rd_poison;
   reg wr_pend;
+  reg vic_wr_req;
+  reg vic_wr_pend;
+  reg [DBUF_W-1:0] vic_line;
   reg launched;
   reg dat_done;
   reg rsp_done;
@@ -224,11 +229,21 @@ module sch_trk_entry (
   wire capture = vic && vic_capture && !launched;
   wire park = vic && (!vic_capture || launched);
 
+  // A WrIO keeps its own line on capture, because IO bytes may already be in
+  // it or on their way through the id lookup. The victim's line is written to
+  // memory first, and the line is then read back into our line, where the
+  // read fills only the bytes that the IO data left free.
+  wire io_capture = capture && vic_has_data && (grant == GRANT_IO_WRITE);
+  wire swap_capture = capture && vic_has_data && (grant != GRANT_IO_WRITE);
+  wire vic_wr_open = vic_wr_req || vic_wr_pend;
+  wire vic_wr_done = wr_done && vic_wr_pend;
+
   // Waiting
   wire acks_clear = acks_loaded && (acks == {ACK_W{1'b0}});
   wire resolved = active && acks_clear && !owner_pend && !io_wait;
   wire read_wanted = rd_need && !owner_dirty;
-  assign rd_req = resolved && read_wanted;
+  // A read issued while an older one is open could be overtaken by its stale fill
+  assign rd_req = resolved && read_wanted && !vic_wr_open && !rd_pend;
   wire data_ready = resolved && !read_wanted && (!rd_pend || rd_done);
 
   wire is_dat_grant = (grant == GRANT_DATA_ACK) || (grant == GRANT_OWN_ACK) ||
@@ -243,6 +258,8 @@ module sch_trk_entry (
       ((grant == GRANT_OWN_ACK) ? DAT_OWN_ACK : DAT_IO_RD_DATA);
   assign dat_state = (grant == GRANT_DATA_ACK) ? GRANT_S : ((grant == GRANT_OWN_ACK) ?
       (owner_dirty ? GRANT_M : GRANT_E) : GRANT_I);
+
+  assign wr_buf = vic_wr_req ? vic_line : data_line;
 
   // Completion
   wire no_write = !wr_req && !wr_pend;
@@ -275,6 +292,8 @@ module sch_trk_entry (
       rd_poison <= 1'b0;
       wr_req <= 1'b0;
       wr_pend <= 1'b0;
+      vic_wr_req <= 1'b0;
+      vic_wr_pend <= 1'b0;
       launched <= 1'b0;
       dat_req <= 1'b0;
       dat_done <= 1'b0;
@@ -319,6 +338,8 @@ module sch_trk_entry (
         rd_poison <= 1'b0;
         wr_req <= 1'b0;
         wr_pend <= 1'b0;
+        vic_wr_req <= 1'b0;
+        vic_wr_pend <= 1'b0;
         launched <= 1'b0;
         dat_req <= 1'b0;
         dat_done <= 1'b0;
@@ -349,11 +370,15 @@ module sch_trk_entry (
         end
         if (capture) begin
           owner_pend <= 1'b0;
-          if (vic_has_data) begin
-            owner_dirty <= 1'b1;
-            buf_valid   <= 1'b1;
-            free_valid  <= buf_valid;
-          end
+        end
+        if (swap_capture) begin
+          owner_dirty <= 1'b1;
+          buf_valid   <= 1'b1;
+          free_valid  <= buf_valid;
+        end
+        if (io_capture) begin
+          vic_wr_req <= 1'b1;
+          wr_req     <= 1'b1;
         end
         if (io_data_in) begin
           io_wait <= 1'b0;
@@ -364,7 +389,9 @@ module sch_trk_entry (
         end
 
         // Memory read
-        if (rd_taken) begin
+        if (io_capture) begin
+          rd_need <= 1'b1;
+        end else if (rd_taken) begin
           rd_need <= 1'b0;
           rd_pend <= 1'b1;
         end
@@ -409,12 +436,20 @@ module sch_trk_entry (
           end
         end
 
-        // Memory write
+        // Memory write, the captured victim's line ahead of our own
         if (wr_taken) begin
-          wr_req  <= 1'b0;
-          wr_pend <= 1'b1;
+          wr_req <= 1'b0;
+          if (vic_wr_req) begin
+            vic_wr_req  <= 1'b0;
+            vic_wr_pend <= 1'b1;
+          end else begin
+            wr_pend <= 1'b1;
+          end
         end
-        if (wr_done) begin
+        if (vic_wr_done) begin
+          vic_wr_pend <= 1'b0;
+          free_valid  <= 1'b1;
+        end else if (wr_done) begin
           wr_pend <= 1'b0;
           if (grant == GRANT_IO_WRITE) begin
             rsp_req <= 1'b1;
@@ -482,10 +517,15 @@ module sch_trk_entry (
     end
     if (alloc) begin
       data_line <= alloc_buf;
-    end else if (active && capture && vic_has_data) begin
+    end else if (active && swap_capture) begin
       data_line <= vic_buf;
     end
-    if (active && (complete || buf_spent || (capture && vic_has_data))) begin
+    if (active && io_capture) begin
+      vic_line <= vic_buf;
+    end
+    if (active && vic_wr_done) begin
+      free_line <= vic_line;
+    end else if (active && (complete || buf_spent || swap_capture)) begin
       free_line <= data_line;
     end
     if (active && park) begin
