@@ -472,6 +472,7 @@ module tb_sch_trk;
   mem_op_t wr_pending[$];
   wr_msg_t wr_log[$];
   logic [MEM_TAG_W-1:0] rd_q_log[$];
+  logic [DBUF_W-1:0] rd_q_buf_log[$];
   logic [TRACKERS-1:0] poison_tag = '0;
 
   always @(posedge clk) begin
@@ -479,6 +480,7 @@ module tb_sch_trk;
       if (rd_valid && rd_ready) begin
         rd_pending.push_back('{cycle + MEM_LATENCY, rd_tag, rd_buf});
         rd_q_log.push_back(rd_tag);
+        rd_q_buf_log.push_back(rd_buf);
         if (rd_mirror || rd_class != MEM_CLASS_HOME) fail("tracker read not of home class");
       end
       if (wr_valid && wr_ready) begin
@@ -519,12 +521,16 @@ module tb_sch_trk;
   int wait_done_line[DBUF_LINES];
   int evict_done_count[EVICT_ENTRIES];
   int evict_free_line[DBUF_LINES];
+  int wr_done_count[TRACKERS];
+  int rd_done_count[TRACKERS];
 
   always @(posedge clk) begin
     if (rst_n) begin
       if (trk_err_valid) err_log.push_back(trk_err_event);
       for (int t = 0; t < TRACKERS; t++) if (trk_done[t]) done_count[t]++;
       for (int e = 0; e < EVICT_ENTRIES; e++) if (evict_done[e]) evict_done_count[e]++;
+      if (wr_done && wr_done_tag < TRACKERS) wr_done_count[wr_done_tag[TRK_W-1:0]]++;
+      if (rd_done && rd_done_tag < TRACKERS) rd_done_count[rd_done_tag[TRK_W-1:0]]++;
       for (int l = 0; l < DBUF_LINES; l++) begin
         if (trk_free[l]) free_count_line[l]++;
         if (trk_wait_done[l]) wait_done_line[l]++;
@@ -1004,6 +1010,99 @@ module tb_sch_trk;
     end
   endtask
 
+  // WrIO whose owner's victim crossed the Inv. Whenever the victim is captured, the
+  // tracker keeps its own line for the IO bytes, writes the victim's line, reads the
+  // line back into its own (the read fills only bytes the IO data left free), writes
+  // the merged line and only then sends WrDone.
+  task automatic wrio_victim_case(input logic [TRK_W-1:0] id, input logic [ADDR_W-1:0] a,
+                                  input logic [AGENT_W-1:0] owner, input logic [DBUF_W-1:0] own,
+                                  input logic [DBUF_W-1:0] victim, input logic io_first);
+    logic [AGENTS-1:0] vec;
+    logic [MASK_W-1:0] m;
+    logic [TXN_W-1:0] t;
+    int waited;
+    begin
+      vec = AGENTS'(1) << owner;
+      m = 64'h00ff_0000_f0f0_000f;
+      t = TXN_W'(8'hc0 + id);
+      start(id, G_IO_WRITE, 6'd7, t, a, K_INV, vec, 1, owner, 1, own, 0, 1, m);
+      expect_rsp(RSP_WR_PULL, 6'd7, t, XID_W'(id));
+      expect_snp(SNP_INV, vec, XID_W'(id), a);
+      if (io_first) send_dat(DAT_IO_WR_DATA, 6'd7, XID_W'(id), 0, own);
+      send_rsp(RSP_INV_ACK, NODE_W'(owner), XID_W'(id), 1);
+      expect_quiet(5);
+      if (wr_log.size() != 0 || rd_q_log.size() != 0) fail("memory used before the victim");
+
+      // Victim write first, held by the memory master for a while
+      mem_wr_ok = 1'b0;
+      send_victim(id, 1, NODE_W'(owner), 1, victim);
+      idle(4);
+      if (!wr_valid || wr_buf != victim || wr_tag != MEM_TAG_W'(id))
+        fail("victim line not offered to memory first");
+      @(negedge clk);
+      lookup_xid = XID_W'(id);
+      @(posedge clk);
+      if (ing_buf != own || (!io_first && !ing_buf_ok))
+        fail("tracker gave up its own line on the capture");
+      mem_wr_ok = 1'b1;
+      expect_write(a, victim, MEM_TAG_W'(id), 0);
+      if (!io_first) begin
+        idle(MEM_LATENCY + 4);
+        if (rd_q_log.size() != 0) fail("memory read before the IO data was in");
+        send_dat(DAT_IO_WR_DATA, 6'd7, XID_W'(id), 0, own);
+      end
+
+      // Read back into our own line once the victim write has its response
+      waited = 0;
+      while (rd_q_log.size() == 0) begin
+        @(negedge clk);
+        if (++waited > WAIT_LIMIT) fail("no read after the victim write");
+      end
+      if (wr_done_count[id] != 1) fail("line read back before the victim write completed");
+      if (rd_q_log[0] != MEM_TAG_W'(id) || rd_q_buf_log[rd_q_buf_log.size()-1] != own)
+        fail("read back into the wrong line");
+      void'(rd_q_log.pop_front());
+      if (free_count_line[victim] != 1) fail("victim line not released on its write response");
+      if (free_count_line[own] != 0) fail("own line released early");
+
+      // Merged line, then WrDone after its response
+      expect_write(a, own, MEM_TAG_W'(id), 0);
+      if (rd_done_count[id] != 1) fail("merged line written before the read completed");
+      waited = 0;
+      while (rsp_log.size() == 0) begin
+        @(negedge clk);
+        if (++waited > WAIT_LIMIT) fail("no WrDone");
+      end
+      if (wr_done_count[id] != 2) fail("WrDone before the merged line was written");
+      expect_rsp(RSP_WR_DONE, 6'd7, t, 7'd0);
+      expect_done(id, 1);
+      expect_freed(own, 1);
+      expect_freed(victim, 1);
+      if (dat_log.size() != 0) fail("DAT sent for an IO write");
+    end
+  endtask
+
+  // A clean victim only ends the wait for the owner: one read, one write
+  task automatic case_wrio_clean_victim;
+    logic [ADDR_W-1:0] a;
+    begin
+      a = line_addr(23);
+      start(6'd18, G_IO_WRITE, 6'd7, 8'hd2, a, K_INV, 32'h0200_0000, 1, 5'd25, 1, 6'd36, 0, 1,
+            64'hff00);
+      expect_rsp(RSP_WR_PULL, 6'd7, 8'hd2, 7'd18);
+      expect_snp(SNP_INV, 32'h0200_0000, 7'd18, a);
+      send_dat(DAT_IO_WR_DATA, 6'd7, 7'd18, 0, 6'd36);
+      send_rsp(RSP_INV_ACK, 6'd25, 7'd18, 1);
+      send_victim(6'd18, 1, 6'd25, 0, 6'd0);
+      expect_write(a, 6'd36, 8'd18, 0);
+      if (rd_q_log.size() != 1 || rd_q_log[0] != 8'd18) fail("no single read for a clean victim");
+      void'(rd_q_log.pop_front());
+      expect_rsp(RSP_WR_DONE, 6'd7, 8'hd2, 7'd0);
+      expect_done(6'd18, 1);
+      expect_freed(6'd36, 1);
+    end
+  endtask
+
   // Miss in a tainted set: Inv to every agent, data may come from any of them
   task automatic case_tainted;
     logic [ADDR_W-1:0] a;
@@ -1330,6 +1429,10 @@ module tb_sch_trk;
       evict_free_line[l] = 0;
     end
     for (int e = 0; e < EVICT_ENTRIES; e++) evict_done_count[e] = 0;
+    for (int t = 0; t < TRACKERS; t++) begin
+      wr_done_count[t] = 0;
+      rd_done_count[t] = 0;
+    end
 
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
@@ -1360,6 +1463,11 @@ module tb_sch_trk;
       end
       "eviction": case_eviction();
       "wait_release": case_wait_release();
+      "wrio_victim": begin
+        wrio_victim_case(6'd16, line_addr(21), 5'd23, 6'd34, 6'd45, 1);
+        wrio_victim_case(6'd17, line_addr(22), 5'd24, 6'd35, 6'd46, 0);
+        case_wrio_clean_victim();
+      end
       "random": case_random(6);
       default: fail({"unknown test ", test_kind});
     endcase
