@@ -943,6 +943,13 @@ other bytes from the owner's data, or from memory when no owner had dirty data.
 The merged line is written to memory, and WrDone is sent when the write
 response has arrived. The line is Unowned afterwards.
 
+When the owner's VictimWB crossed the Inv (see `Meeting on one line`_), its
+data is written to memory first, as a line write of its own. When that write
+has its response, the home reads the line back and merges it under the mask as
+above, so memory sees a write, a read and the write of the merged line. This
+happens whether the victim arrives before or after the IoWrData. A VictimWB
+without data only completes the snoop, and the line is read as usual.
+
 AMO
 ---
 
