@@ -18,7 +18,12 @@ module sch_egress_chk (
     input logic egr_trk_dat_ready,
     input logic egr_trk_dat_sent,
     input logic egr_dbuf_rd_valid,
-    input logic dbuf_egr_rd_ready
+    input logic dbuf_egr_rd_ready,
+    input logic [164:0] rsp_out_flit,
+    input logic egr_ing_close_rsp_valid,
+    input logic [4:0] egr_ing_close_rsp_agent,
+    input logic egr_ing_close_dat_valid,
+    input logic [4:0] egr_ing_close_dat_agent
 );
   `include "sch_params.vh"
   `include "sch_msg.vh"
@@ -86,6 +91,15 @@ module sch_egress_chk (
   a_sent_on_last_flit :
   assert property (@(posedge clk) disable iff (!rst_n) egr_trk_dat_sent |-> dat_out_valid
       && (dat_out_flit[DAT_BEAT_LSB] || dat_out_flit[DAT_HDR_ONLY_LSB]));
+  // A final answer is reported with its flit, for the agent it goes to
+  a_rsp_close_with_flit :
+  assert property (@(posedge clk) disable iff (!rst_n) egr_ing_close_rsp_valid |-> rsp_out_valid
+      && rsp_out_flit[RSP_TGT_LSB+:6] == {1'b0, egr_ing_close_rsp_agent});
+  a_dat_close_with_last_flit :
+  assert property (@(posedge clk) disable iff (!rst_n) egr_ing_close_dat_valid |-> dat_out_valid
+      && (dat_out_flit[DAT_BEAT_LSB] || dat_out_flit[DAT_HDR_ONLY_LSB])
+      && dat_out_flit[DAT_TGT_LSB+:6] == {1'b0, egr_ing_close_dat_agent});
+
   a_read_accepted_when_line_starts :
   assert property (@(posedge clk) disable iff (!rst_n)
       egr_trk_dat_ready |-> dbuf_egr_rd_ready || !egr_dbuf_rd_valid);

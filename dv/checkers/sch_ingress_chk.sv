@@ -42,9 +42,15 @@ module sch_ingress_chk (
     input logic ing_min_dat_valid,
     input logic min_ing_dat_ready,
     input logic ing_trk_rsv_valid,
-    input logic trk_ing_rsv_ready
+    input logic trk_ing_rsv_ready,
+    input logic [5:0] req_src,
+    input logic req_counted,
+    input logic [127:0] open_count,
+    input logic [31:0] open_full
 );
   localparam int DEPTH = 8;
+  localparam int AGENT_COUNT = 32;
+  localparam int OPEN_LIMIT = 8;
 
   // Credits the sender holds, as seen from the ports
   int req_held;
@@ -135,6 +141,25 @@ module sch_ingress_chk (
       |=> ing_min_dat_valid);
   a_alloc_needs_line :
   assert property (@(posedge clk) disable iff (!rst_n) ing_dbuf_alloc |-> dbuf_ing_avail);
+
+  // Open request counts
+  // The counts go in as an argument, so the assertions see sampled values
+  function automatic int open_of(logic [127:0] counts, int agent);
+    return int'(counts[agent*4+:4]);
+  endfunction
+
+  generate
+    for (genvar g = 0; g < AGENT_COUNT; g++) begin : g_open
+      a_open_within_limit :
+      assert property (@(posedge clk) disable iff (!rst_n) open_of(open_count, g) <= OPEN_LIMIT);
+      a_open_full_flag :
+      assert property (@(posedge clk) disable iff (!rst_n) open_full[g] == (open_of(open_count, g) == OPEN_LIMIT));
+    end
+  endgenerate
+
+  a_new_request_below_limit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ing_pipe_req_valid && pipe_ing_req_ready && req_counted |-> open_of(open_count, int'(req_src[4:0])) < OPEN_LIMIT);
 
 endmodule
 

@@ -2,6 +2,8 @@
 // by round robin and send it from a register when a credit is in hand. DAT
 // sends lines read from the data buffer (two beats back to back, started
 // only with two credits) and flits passed whole by the mirror receiver.
+// Every final answer to an agent is reported to ingress, which keeps the
+// agents' open request counts.
 
 module sch_egress (
     clk,
@@ -23,7 +25,12 @@ module sch_egress (
     egr_mout_snp_ready,
     ing_egr_rsp_valid,
     ing_egr_rsp_flit,
+    ing_egr_rsp_final,
     egr_ing_rsp_ready,
+    egr_ing_close_rsp_valid,
+    egr_ing_close_rsp_agent,
+    egr_ing_close_dat_valid,
+    egr_ing_close_dat_agent,
     trk_egr_rsp_valid,
     trk_egr_rsp_flit,
     egr_trk_rsp_ready,
@@ -87,7 +94,12 @@ module sch_egress (
   output egr_mout_snp_ready;
   input ing_egr_rsp_valid;
   input [RSP_W-1:0] ing_egr_rsp_flit;
+  input ing_egr_rsp_final;
   output egr_ing_rsp_ready;
+  output reg egr_ing_close_rsp_valid;
+  output reg [AGENT_W-1:0] egr_ing_close_rsp_agent;
+  output reg egr_ing_close_dat_valid;
+  output reg [AGENT_W-1:0] egr_ing_close_dat_agent;
   input trk_egr_rsp_valid;
   input [RSP_W-1:0] trk_egr_rsp_flit;
   output egr_trk_rsp_ready;
@@ -122,6 +134,28 @@ module sch_egress (
   input dbuf_egr_rd_poison;
 
   wire mirror_on = (MIRROR_EN != 0);
+
+  // Final answers from the trackers. Ingress marks its own, because only an
+  // ERR_RESP to a counted request closes one there.
+  function rsp_final;
+    input [RSP_W-1:0] flit;
+    reg [RSP_OPC_W-1:0] opc;
+    begin
+      opc = flit[RSP_OPC_LSB+:RSP_OPC_W];
+      rsp_final = !flit[RSP_TGT_LSB+NODE_W-1] && ((opc == RSP_UPGRADE_ACK)
+          || (opc == RSP_WR_DONE) || (opc == RSP_AMO_RESP) || (opc == RSP_ERR_RESP));
+    end
+  endfunction
+
+  function dat_final;
+    input [HDR_W-1:0] hdr;
+    reg [DAT_OPC_W-1:0] opc;
+    begin
+      opc = hdr[DAT_OPC_LSB+:DAT_OPC_W];
+      dat_final = !hdr[DAT_TGT_LSB+NODE_W-1] && ((opc == DAT_DATA_ACK) || (opc == DAT_OWN_ACK)
+          || (opc == DAT_IO_RD_DATA));
+    end
+  endfunction
 
   // ---------------------------------------------------------------------
   // SNP sender
@@ -190,16 +224,24 @@ module sch_egress (
 
   wire rsp_credit_overflow = rsp_out_credit && !rsp_send && (rsp_credits == CREDIT_MAX);
 
+  // The mirror receiver answers for its partner, whose requests are not open here
+  wire rsp_closes = rsp_send && ((rsp_grant[0] && ing_egr_rsp_final)
+      || (rsp_grant[1] && rsp_final(trk_egr_rsp_flit)));
+  wire [AGENT_W-1:0] rsp_agent = rsp_grant[0] ? ing_egr_rsp_flit[RSP_TGT_LSB+:AGENT_W] :
+      trk_egr_rsp_flit[RSP_TGT_LSB+:AGENT_W];
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rsp_credits   <= {CREDIT_W{1'b0}};
       rsp_out_valid <= 1'b0;
+      egr_ing_close_rsp_valid <= 1'b0;
     end else begin
       if (!rsp_credit_overflow) begin
         rsp_credits <= rsp_credits + {{(CREDIT_W - 1) {1'b0}}, rsp_out_credit}
             - {{(CREDIT_W - 1) {1'b0}}, rsp_send};
       end
       rsp_out_valid <= rsp_send;
+      egr_ing_close_rsp_valid <= rsp_closes;
     end
   end
 
@@ -207,6 +249,7 @@ module sch_egress (
     if (rsp_send) begin
       rsp_out_flit <= rsp_grant[0] ? ing_egr_rsp_flit :
           (rsp_grant[1] ? trk_egr_rsp_flit : min_egr_rsp_flit);
+      egr_ing_close_rsp_agent <= rsp_agent;
     end
   end
 
@@ -305,6 +348,12 @@ module sch_egress (
   wire load_beat0 = (line_rd0 || line_b1_wait) && dbuf_egr_rd_ready;
   wire load_any = load_beat0 || line_rd1 || accept_hdr_only || egr_min_dat_ready;
 
+  // A tracker line closes its request with the last flit, beat 1 or the header
+  wire dat_closes = (line_rd1 && !line_client && dat_final(line_hdr))
+      || (accept_hdr_only && egr_trk_dat_ready && dat_final(accept_hdr));
+  wire [AGENT_W-1:0] dat_agent = line_rd1 ? line_hdr[DAT_TGT_LSB+:AGENT_W] :
+      accept_hdr[DAT_TGT_LSB+:AGENT_W];
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dat_credits <= {CREDIT_W{1'b0}};
@@ -316,6 +365,7 @@ module sch_egress (
       min_locked <= 1'b0;
       egr_trk_dat_sent <= 1'b0;
       egr_mout_dat_sent <= 1'b0;
+      egr_ing_close_dat_valid <= 1'b0;
     end else begin
       if (!dat_credit_overflow) begin
         dat_credits <= dat_credits + {{(CREDIT_W - 1) {1'b0}}, dat_out_credit} - dat_take;
@@ -332,6 +382,7 @@ module sch_egress (
       end
       egr_trk_dat_sent  <= (line_rd1 && !line_client) || (accept_hdr_only && egr_trk_dat_ready);
       egr_mout_dat_sent <= (line_rd1 && line_client) || (accept_hdr_only && egr_mout_dat_ready);
+      egr_ing_close_dat_valid <= dat_closes;
     end
   end
 
@@ -339,6 +390,9 @@ module sch_egress (
     if (accept_line) begin
       line_hdr <= accept_hdr;
       line_buf <= accept_buf;
+    end
+    if (dat_closes) begin
+      egr_ing_close_dat_agent <= dat_agent;
     end
     if (line_rd0) begin
       hold_data   <= dbuf_egr_rd_data;

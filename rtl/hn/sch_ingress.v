@@ -3,7 +3,8 @@
 // checked and routed: requests to the pipe, acks to the trackers, data into
 // the data buffer and records to the mirror role. A bad flit is logged and
 // dropped, and a bad request is answered. The retry list and its answers
-// (Retry, RetryGrant, error responses) also live here.
+// (Retry, RetryGrant, error responses) also live here, as do the per-agent
+// counts of open requests, which egress closes as final answers leave.
 
 module sch_ingress (
     clk,
@@ -39,7 +40,12 @@ module sch_ingress (
     trk_ing_rsv_trk,
     ing_egr_rsp_valid,
     ing_egr_rsp_flit,
+    ing_egr_rsp_final,
     egr_ing_rsp_ready,
+    egr_ing_close_rsp_valid,
+    egr_ing_close_rsp_agent,
+    egr_ing_close_dat_valid,
+    egr_ing_close_dat_agent,
     ing_trk_rsp_valid,
     ing_trk_rsp_flit,
     ing_mout_rsp_valid,
@@ -100,8 +106,9 @@ module sch_ingress (
   localparam PIPE_REPORT_SLACK = 8;
   localparam SIDE_ANSWER_DEPTH = 2;
 
-  // Packed answer: {opcode, agent, txn, xid, addr, err, node}
-  localparam ANS_W = RSP_OPC_W + AGENT_W + TXN_W + XID_W + ADDR_W + RSP_ERR_W + NODE_W;
+  // Packed answer: {final, opcode, agent, txn, xid, addr, err, node}
+  localparam ANS_FIELDS_W = RSP_OPC_W + AGENT_W + TXN_W + XID_W + ADDR_W + RSP_ERR_W + NODE_W;
+  localparam ANS_W = 1 + ANS_FIELDS_W;
 
 
   input clk;
@@ -137,7 +144,12 @@ module sch_ingress (
   input [TRK_W-1:0] trk_ing_rsv_trk;
   output ing_egr_rsp_valid;
   output [RSP_W-1:0] ing_egr_rsp_flit;
+  output ing_egr_rsp_final;
   input egr_ing_rsp_ready;
+  input egr_ing_close_rsp_valid;
+  input [AGENT_W-1:0] egr_ing_close_rsp_agent;
+  input egr_ing_close_dat_valid;
+  input [AGENT_W-1:0] egr_ing_close_dat_agent;
   output reg ing_trk_rsp_valid;
   output reg [RSP_W-1:0] ing_trk_rsp_flit;
   output reg ing_mout_rsp_valid;
@@ -190,7 +202,7 @@ module sch_ingress (
   endfunction
 
   function [RSP_W-1:0] answer_flit;
-    input [ANS_W-1:0] answer;
+    input [ANS_FIELDS_W-1:0] answer;
     input [NODE_W-1:0] sender;
     reg [RSP_OPC_W-1:0] opc;
     reg [AGENT_W-1:0] agent;
@@ -381,6 +393,10 @@ module sch_ingress (
   wire [ERR_HOLDS-1:0] hold_grant;
   wire retry_list_full;
 
+  // Open requests per agent, read by the limit check
+  reg [AGENTS*OPEN_CNT_W-1:0] open_count;
+  reg [AGENTS-1:0] open_full;
+
   // ---------------------------------------------------------------------
   // REQ checks
 
@@ -432,6 +448,11 @@ module sch_ingress (
   wire [SLICE_W-1:0] req_home = slice_of_line(req_addr[ADDR_W-1:LINE_OFS_W]);
   wire req_hash_bad = (req_home != strap_slice_id);
 
+  // A resend continues a request that is already counted, and CleanEvict is
+  // never open, so neither is held to the limit.
+  wire req_counted = !req_is_evict && !req_resend;
+  wire req_too_many = req_counted && open_full[req_src[AGENT_W-1:0]];
+
   // The first failing check decides the answer
   reg req_bad;
   reg req_answered;
@@ -453,6 +474,9 @@ module sch_ingress (
     end else if (req_hash_bad) begin
       req_err  = RSP_ERR_WRONG_HOME;
       req_code = ERR_REQ_WRONG_SLICE;
+    end else if (req_too_many) begin
+      req_err  = RSP_ERR_TOO_MANY;
+      req_code = ERR_REQ_TOO_MANY;
     end else begin
       req_bad = 1'b0;
       req_answered = 1'b0;
@@ -480,7 +504,9 @@ module sch_ingress (
   assign req_pop = (ing_pipe_req_valid && pipe_ing_req_ready) || req_drop;
 
   wire [NODE_W-1:0] req_home_node = SLICE_NODE_BASE[NODE_W-1:0] + {{(NODE_W - SLICE_W) {1'b0}}, req_home};
+  // An answer to a resend closes the request that the resend continues
   wire [ANS_W-1:0] check_answer = {
+    req_resend,
     RSP_ERR_RESP,
     req_src[AGENT_W-1:0],
     req_txn,
@@ -689,6 +715,7 @@ module sch_ingress (
   );
 
   wire [ANS_W-1:0] retry_answer = {
+    retry_list_full,
     retry_list_full ? RSP_ERR_RESP : RSP_RETRY,
     pipe_ing_retry_agent,
     pipe_ing_retry_txn,
@@ -698,6 +725,7 @@ module sch_ingress (
     {NODE_W{1'b0}}
   };
   wire [ANS_W-1:0] grant_answer = {
+    1'b0,
     RSP_RETRY_GRANT,
     ing_trk_rsv_agent,
     ing_trk_rsv_txn,
@@ -781,12 +809,58 @@ module sch_ingress (
   wire [ANS_W-1:0] answer_selected = answer_grant[0] ? answer_head[0] :
       (answer_grant[1] ? answer_head[1] : answer_head[2]);
   assign ing_egr_rsp_valid = answer_valid;
-  assign ing_egr_rsp_flit  = answer_flit(answer_selected, own_node);
+  assign ing_egr_rsp_flit  = answer_flit(answer_selected[ANS_FIELDS_W-1:0], own_node);
+  assign ing_egr_rsp_final = answer_selected[ANS_W-1];
   generate
     for (gi = 0; gi < ANSWER_QUEUES; gi = gi + 1) begin : g_answer_pop
       assign answer_pop[gi] = answer_grant[gi] && egr_ing_rsp_ready;
     end
   endgenerate
+
+  // ---------------------------------------------------------------------
+  // Open request counts
+
+  // Up for a new request taken by the pipe, down for every final answer that
+  // egress reports. Up to two answers (RSP and DAT) close in one cycle.
+  wire open_up = ing_pipe_req_valid && pipe_ing_req_ready && req_counted;
+  wire [AGENT_W-1:0] open_up_agent = req_src[AGENT_W-1:0];
+
+  reg [OPEN_CNT_W-1:0] open_old;
+  reg [OPEN_CNT_W:0] open_sum;
+  reg [1:0] open_down;
+  reg [AGENTS*OPEN_CNT_W-1:0] open_next;
+  integer k;
+
+  always @(*) begin
+    for (k = 0; k < AGENTS; k = k + 1) begin
+      open_old = open_count[k*OPEN_CNT_W+:OPEN_CNT_W];
+      open_down = {1'b0, egr_ing_close_rsp_valid && (egr_ing_close_rsp_agent == k[AGENT_W-1:0])}
+          + {1'b0, egr_ing_close_dat_valid && (egr_ing_close_dat_agent == k[AGENT_W-1:0])};
+      open_sum = {1'b0, open_old}
+          + {{OPEN_CNT_W{1'b0}}, open_up && (open_up_agent == k[AGENT_W-1:0])};
+      // An answer to a request that was never counted (a resend the agent
+      // made up) must not wrap the count, so it stops at zero.
+      if (open_sum < {{(OPEN_CNT_W - 1) {1'b0}}, open_down}) begin
+        open_next[k*OPEN_CNT_W+:OPEN_CNT_W] = {OPEN_CNT_W{1'b0}};
+      end else begin
+        open_next[k*OPEN_CNT_W+:OPEN_CNT_W] =
+            open_sum[OPEN_CNT_W-1:0] - {{(OPEN_CNT_W - 2) {1'b0}}, open_down};
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_count <= {(AGENTS * OPEN_CNT_W) {1'b0}};
+      open_full  <= {AGENTS{1'b0}};
+    end else begin
+      open_count <= open_next;
+      for (k = 0; k < AGENTS; k = k + 1) begin
+        open_full[k] <= (open_next[k*OPEN_CNT_W+:OPEN_CNT_W]
+            >= MAX_OPEN_PER_AGENT[OPEN_CNT_W-1:0]);
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------
   // Error events

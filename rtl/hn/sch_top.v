@@ -187,7 +187,12 @@ module sch_top (
   wire [TRK_W-1:0] trk_ing_rsv_trk;
   wire ing_egr_rsp_valid;
   wire [RSP_W-1:0] ing_egr_rsp_flit;
+  wire ing_egr_rsp_final;
   wire egr_ing_rsp_ready;
+  wire egr_ing_close_rsp_valid;
+  wire [AGENT_W-1:0] egr_ing_close_rsp_agent;
+  wire egr_ing_close_dat_valid;
+  wire [AGENT_W-1:0] egr_ing_close_dat_agent;
   wire ing_trk_rsp_valid;
   wire [RSP_W-1:0] ing_trk_rsp_flit;
   wire [XID_W-1:0] ing_trk_xid;
@@ -263,7 +268,12 @@ module sch_top (
       .trk_ing_rsv_trk(trk_ing_rsv_trk),
       .ing_egr_rsp_valid(ing_egr_rsp_valid),
       .ing_egr_rsp_flit(ing_egr_rsp_flit),
+      .ing_egr_rsp_final(ing_egr_rsp_final),
       .egr_ing_rsp_ready(egr_ing_rsp_ready),
+      .egr_ing_close_rsp_valid(egr_ing_close_rsp_valid),
+      .egr_ing_close_rsp_agent(egr_ing_close_rsp_agent),
+      .egr_ing_close_dat_valid(egr_ing_close_dat_valid),
+      .egr_ing_close_dat_agent(egr_ing_close_dat_agent),
       .ing_trk_rsp_valid(ing_trk_rsp_valid),
       .ing_trk_rsp_flit(ing_trk_rsp_flit),
       .ing_mout_rsp_valid(ing_mout_rsp_valid),
@@ -1118,7 +1128,12 @@ module sch_top (
       .egr_mout_snp_ready(egr_mout_snp_ready),
       .ing_egr_rsp_valid(ing_egr_rsp_valid),
       .ing_egr_rsp_flit(ing_egr_rsp_flit),
+      .ing_egr_rsp_final(ing_egr_rsp_final),
       .egr_ing_rsp_ready(egr_ing_rsp_ready),
+      .egr_ing_close_rsp_valid(egr_ing_close_rsp_valid),
+      .egr_ing_close_rsp_agent(egr_ing_close_rsp_agent),
+      .egr_ing_close_dat_valid(egr_ing_close_dat_valid),
+      .egr_ing_close_dat_agent(egr_ing_close_dat_agent),
       .trk_egr_rsp_valid(trk_egr_rsp_valid),
       .trk_egr_rsp_flit(trk_egr_rsp_flit),
       .egr_trk_rsp_ready(egr_trk_rsp_ready),

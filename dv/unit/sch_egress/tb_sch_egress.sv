@@ -29,6 +29,9 @@ module tb_sch_egress;
   logic ing_egr_rsp_valid = 1'b0, trk_egr_rsp_valid = 1'b0, min_egr_rsp_valid = 1'b0;
   rsp_t ing_egr_rsp_flit, trk_egr_rsp_flit, min_egr_rsp_flit;
   logic egr_ing_rsp_ready, egr_trk_rsp_ready, egr_min_rsp_ready;
+  logic ing_egr_rsp_final = 1'b0;
+  logic egr_ing_close_rsp_valid, egr_ing_close_dat_valid;
+  logic [AGENT_W-1:0] egr_ing_close_rsp_agent, egr_ing_close_dat_agent;
   logic trk_egr_dat_valid = 1'b0, trk_egr_dat_hdr_only;
   dat_t trk_egr_dat_hdr;
   logic [DBUF_W-1:0] trk_egr_dat_buf;
@@ -68,7 +71,12 @@ module tb_sch_egress;
       .egr_mout_snp_ready(egr_mout_snp_ready),
       .ing_egr_rsp_valid(ing_egr_rsp_valid),
       .ing_egr_rsp_flit(ing_egr_rsp_flit),
+      .ing_egr_rsp_final(ing_egr_rsp_final),
       .egr_ing_rsp_ready(egr_ing_rsp_ready),
+      .egr_ing_close_rsp_valid(egr_ing_close_rsp_valid),
+      .egr_ing_close_rsp_agent(egr_ing_close_rsp_agent),
+      .egr_ing_close_dat_valid(egr_ing_close_dat_valid),
+      .egr_ing_close_dat_agent(egr_ing_close_dat_agent),
       .trk_egr_rsp_valid(trk_egr_rsp_valid),
       .trk_egr_rsp_flit(trk_egr_rsp_flit),
       .egr_trk_rsp_ready(egr_trk_rsp_ready),
@@ -125,7 +133,12 @@ module tb_sch_egress;
       .egr_mout_snp_ready(off_mout_snp_ready),
       .ing_egr_rsp_valid(1'b0),
       .ing_egr_rsp_flit({RSP_W{1'b0}}),
+      .ing_egr_rsp_final(1'b0),
       .egr_ing_rsp_ready(),
+      .egr_ing_close_rsp_valid(),
+      .egr_ing_close_rsp_agent(),
+      .egr_ing_close_dat_valid(),
+      .egr_ing_close_dat_agent(),
       .trk_egr_rsp_valid(1'b0),
       .trk_egr_rsp_flit({RSP_W{1'b0}}),
       .egr_trk_rsp_ready(),
@@ -253,11 +266,31 @@ module tb_sch_egress;
       off_ready++;
   end
 
+  // Close reports, keyed by the address of the flit they came with
+  logic [ADDR_W-1:0] rsp_closed_addr[$], dat_closed_addr[$];
+
+  always @(posedge clk) begin
+    if (rst_n && egr_ing_close_rsp_valid) begin
+      if (!rsp_out_valid) fail("RSP close without a flit on the port");
+      if (egr_ing_close_rsp_agent != rsp_out_flit[RSP_TGT_LSB+:AGENT_W])
+        fail("RSP close names another agent than the flit target");
+      rsp_closed_addr.push_back(rsp_out_flit[RSP_ADDR_LSB+:ADDR_W]);
+    end
+    if (rst_n && egr_ing_close_dat_valid) begin
+      if (!dat_out_valid || !(dat_out_flit[DAT_BEAT_LSB] || dat_out_flit[DAT_HDR_ONLY_LSB]))
+        fail("DAT close without the last flit of a message on the port");
+      if (egr_ing_close_dat_agent != dat_out_flit[DAT_TGT_LSB+:AGENT_W])
+        fail("DAT close names another agent than the flit target");
+      dat_closed_addr.push_back(dat_out_flit[DAT_ADDR_LSB+:ADDR_W]);
+    end
+  end
+
   // ---------------------------------------------------------------------
   // Clients: queues drained on ready
 
   snp_t snp_src_q[$], mout_snp_q[$];
   rsp_t ing_q[$], trk_rsp_q[$], min_rsp_q[$];
+  bit ing_final_q[$];
   typedef struct packed {
     dat_t hdr;
     logic [DBUF_W-1:0] buf_line;
@@ -270,7 +303,10 @@ module tb_sch_egress;
   always @(posedge clk) begin
     if (egr_snp_ready) void'(snp_src_q.pop_front());
     if (egr_mout_snp_ready) void'(mout_snp_q.pop_front());
-    if (egr_ing_rsp_ready) void'(ing_q.pop_front());
+    if (egr_ing_rsp_ready) begin
+      void'(ing_q.pop_front());
+      if (ing_final_q.size() != 0) void'(ing_final_q.pop_front());
+    end
     if (egr_trk_rsp_ready) void'(trk_rsp_q.pop_front());
     if (egr_min_rsp_ready) void'(min_rsp_q.pop_front());
     if (egr_trk_dat_ready) begin
@@ -288,6 +324,7 @@ module tb_sch_egress;
     if (mout_egr_snp_valid) mout_egr_snp_flit = mout_snp_q[0];
     ing_egr_rsp_valid = (ing_q.size() != 0);
     if (ing_egr_rsp_valid) ing_egr_rsp_flit = ing_q[0];
+    ing_egr_rsp_final = (ing_final_q.size() != 0) && ing_final_q[0];
     trk_egr_rsp_valid = (trk_rsp_q.size() != 0);
     if (trk_egr_rsp_valid) trk_egr_rsp_flit = trk_rsp_q[0];
     min_egr_rsp_valid = (min_rsp_q.size() != 0);
@@ -560,6 +597,111 @@ module tb_sch_egress;
     end
   endtask
 
+  // Final answers to agents are reported once per message, others never
+  function automatic rsp_t rsp_answer(int opc, int tgt, int seq);
+    rsp_t f;
+    f = '0;
+    f[RSP_OPC_LSB+:5] = opc[4:0];
+    f[RSP_SRC_LSB+:6] = 6'd37;
+    f[RSP_TGT_LSB+:6] = tgt[5:0];
+    f[RSP_TXN_LSB+:8] = seq[7:0];
+    f[RSP_ADDR_LSB+:52] = seq;
+    return f;
+  endfunction
+
+  task automatic test_final_answers();
+    bit rsp_expect[int];
+    bit dat_expect[int];
+    int rsp_closes = 0;
+    int dat_closes = 0;
+    int seq = 1;
+    int rsp_opcs[6] = '{RSP_UPGRADE_ACK, RSP_WR_DONE, RSP_AMO_RESP, RSP_ERR_RESP, RSP_WR_PULL,
+                        RSP_RETRY};
+    int dat_opcs[4] = '{DAT_DATA_ACK, DAT_OWN_ACK, DAT_IO_RD_DATA, DAT_HOME_DATA};
+    start();
+    rd_ready_percent = 70;
+    rsp_credit_percent = 60;
+    dat_credit_percent = 50;
+    // Exactly one RSP credit per flit, and a fabric that holds eight DAT flits
+    rsp_budget = 900;
+    dat_budget = 8;
+    dat_recycle = 1'b1;
+    for (int n = 0; n < 300; n++) begin
+      int opc;
+      int tgt;
+      bit fin;
+      bit closes;
+      line_req_t r;
+      // Ingress answers close only when marked
+      opc = ($urandom_range(2) == 0) ? RSP_RETRY : RSP_ERR_RESP;
+      fin = (opc == RSP_ERR_RESP) && $urandom_range(1);
+      ing_q.push_back(rsp_answer(opc, $urandom_range(31), seq));
+      ing_final_q.push_back(fin);
+      rsp_expect[seq] = fin;
+      rsp_closes += fin;
+      seq++;
+      // Tracker answers close by opcode, to agents only
+      opc = rsp_opcs[$urandom_range(5)];
+      tgt = ($urandom_range(5) == 0) ? 38 : $urandom_range(31);
+      closes = (tgt < 32) && (opc != RSP_WR_PULL) && (opc != RSP_RETRY);
+      trk_rsp_q.push_back(rsp_answer(opc, tgt, seq));
+      rsp_expect[seq] = closes;
+      rsp_closes += closes;
+      seq++;
+      // The mirror receiver answers for its partner
+      min_rsp_q.push_back(rsp_answer(RSP_ERR_RESP, $urandom_range(31), seq));
+      rsp_expect[seq] = 1'b0;
+      seq++;
+      // Tracker lines, header-only or two beats
+      opc = dat_opcs[$urandom_range(3)];
+      tgt = ($urandom_range(5) == 0) ? 38 : $urandom_range(31);
+      r.hdr = dat_header(opc, seq, n);
+      r.hdr[DAT_TGT_LSB+:6] = tgt[5:0];
+      r.buf_line = 6'($urandom_range(63));
+      r.hdr_only = ($urandom_range(3) == 0);
+      trk_line_q.push_back(r);
+      closes = (tgt < 32) && (opc != DAT_HOME_DATA);
+      dat_expect[seq] = closes;
+      dat_closes += closes;
+      seq++;
+      // Lines of the mirror sender and flits of the mirror receiver never close here
+      if (n % 3 == 0) begin
+        r.hdr = dat_header(DAT_DATA_ACK, seq, n);
+        r.hdr_only = ($urandom_range(1) == 0);
+        mout_line_q.push_back(r);
+        dat_expect[seq] = 1'b0;
+        seq++;
+        r.hdr = dat_header(DAT_DATA_ACK, seq, n);
+        r.hdr[DAT_HDR_ONLY_LSB] = 1'b1;
+        min_dat_q.push_back(r.hdr);
+        dat_expect[seq] = 1'b0;
+        seq++;
+      end
+    end
+    wait_cycles(6000);
+    if (ing_q.size() || trk_rsp_q.size() || min_rsp_q.size() || trk_line_q.size()
+        || mout_line_q.size() || min_dat_q.size())
+      fail("messages left");
+    foreach (rsp_closed_addr[i]) begin
+      int a = int'(rsp_closed_addr[i]);
+      if (!rsp_expect.exists(a) || !rsp_expect[a])
+        fail($sformatf("RSP flit %0d reported as a final answer or twice", a));
+      rsp_expect[a] = 1'b0;
+    end
+    foreach (dat_closed_addr[i]) begin
+      int a = int'(dat_closed_addr[i] >> 6);
+      if (!dat_expect.exists(a) || !dat_expect[a])
+        fail($sformatf("DAT message %0d reported as a final answer or twice", a));
+      dat_expect[a] = 1'b0;
+    end
+    // No message is reported twice, so equal totals mean none was missed
+    if (rsp_closed_addr.size() != rsp_closes)
+      fail($sformatf("%0d RSP closes, expected %0d", rsp_closed_addr.size(), rsp_closes));
+    if (dat_closed_addr.size() != dat_closes)
+      fail($sformatf("%0d DAT closes, expected %0d", dat_closed_addr.size(), dat_closes));
+    if (rsp_closes == 0 || dat_closes == 0) fail("no final answers were generated");
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "reset_quiet";
     case (test_name)
@@ -568,6 +710,7 @@ module tb_sch_egress;
       "rr_fairness": test_rr_fairness();
       "dat_lines": test_dat_lines();
       "dat_latency": test_dat_latency();
+      "final_answers": test_final_answers();
       default: fail("unknown test");
     endcase
     $display("TEST PASSED %s", test_name);

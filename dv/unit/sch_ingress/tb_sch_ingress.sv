@@ -44,8 +44,12 @@ module tb_sch_ingress;
   logic [  TXN_W-1:0] ing_trk_rsv_txn;
   logic [ ADDR_W-1:0] ing_trk_rsv_addr;
   logic [  TRK_W-1:0] trk_ing_rsv_trk;
-  logic ing_egr_rsp_valid, egr_ing_rsp_ready;
+  logic ing_egr_rsp_valid, egr_ing_rsp_ready, ing_egr_rsp_final;
   rsp_t ing_egr_rsp_flit;
+  logic close_rsp_valid = 1'b0;
+  logic close_dat_valid = 1'b0;
+  logic [AGENT_W-1:0] close_rsp_agent = '0;
+  logic [AGENT_W-1:0] close_dat_agent = '0;
   logic ing_trk_rsp_valid, ing_mout_rsp_valid;
   rsp_t ing_trk_rsp_flit, ing_mout_rsp_flit;
   logic ing_min_snp_valid, min_ing_snp_ready;
@@ -108,7 +112,12 @@ module tb_sch_ingress;
       .trk_ing_rsv_trk(trk_ing_rsv_trk),
       .ing_egr_rsp_valid(ing_egr_rsp_valid),
       .ing_egr_rsp_flit(ing_egr_rsp_flit),
+      .ing_egr_rsp_final(ing_egr_rsp_final),
       .egr_ing_rsp_ready(egr_ing_rsp_ready),
+      .egr_ing_close_rsp_valid(close_rsp_valid),
+      .egr_ing_close_rsp_agent(close_rsp_agent),
+      .egr_ing_close_dat_valid(close_dat_valid),
+      .egr_ing_close_dat_agent(close_dat_agent),
       .ing_trk_rsp_valid(ing_trk_rsp_valid),
       .ing_trk_rsp_flit(ing_trk_rsp_flit),
       .ing_mout_rsp_valid(ing_mout_rsp_valid),
@@ -194,7 +203,12 @@ module tb_sch_ingress;
       .trk_ing_rsv_trk({TRK_W{1'b0}}),
       .ing_egr_rsp_valid(off_rsp_valid),
       .ing_egr_rsp_flit(off_rsp_flit),
+      .ing_egr_rsp_final(),
       .egr_ing_rsp_ready(1'b1),
+      .egr_ing_close_rsp_valid(1'b0),
+      .egr_ing_close_rsp_agent({AGENT_W{1'b0}}),
+      .egr_ing_close_dat_valid(1'b0),
+      .egr_ing_close_dat_agent({AGENT_W{1'b0}}),
       .ing_trk_rsp_valid(),
       .ing_trk_rsp_flit(),
       .ing_mout_rsp_valid(),
@@ -445,6 +459,7 @@ module tb_sch_ingress;
 
   req_t pipe_q[$];
   rsp_t rsp_q[$];
+  bit rsp_final_q[$];
   err_t err_q[$];
   rsp_t trk_rsp_q[$];
   rsp_t mout_rsp_q[$];
@@ -483,7 +498,10 @@ module tb_sch_ingress;
   always @(posedge clk) begin
     if (rst_n) begin
       if (ing_pipe_req_valid && pipe_ing_req_ready) pipe_q.push_back(ing_pipe_req_flit);
-      if (ing_egr_rsp_valid && egr_ing_rsp_ready) rsp_q.push_back(ing_egr_rsp_flit);
+      if (ing_egr_rsp_valid && egr_ing_rsp_ready) begin
+        rsp_q.push_back(ing_egr_rsp_flit);
+        rsp_final_q.push_back(ing_egr_rsp_final);
+      end
       if (ing_ras_err_valid) err_q.push_back(ing_ras_err_event);
       if (ing_trk_rsp_valid) trk_rsp_q.push_back(ing_trk_rsp_flit);
       if (ing_mout_rsp_valid) mout_rsp_q.push_back(ing_mout_rsp_flit);
@@ -1165,6 +1183,151 @@ module tb_sch_ingress;
     if (err_q.size() != 0 || trk_rsp_q.size() != 0 || mout_rsp_q.size() != 0) fail("extra output");
   endtask
 
+  // ---------------------------------------------------------------------
+  // Open request limit, with the final answers reported as egress would
+
+  task automatic close_answers(int rsp_agent, int dat_agent);
+    close_rsp_valid = (rsp_agent >= 0);
+    close_rsp_agent = rsp_agent[AGENT_W-1:0];
+    close_dat_valid = (dat_agent >= 0);
+    close_dat_agent = dat_agent[AGENT_W-1:0];
+    @(negedge clk);
+    close_rsp_valid = 1'b0;
+    close_dat_valid = 1'b0;
+  endtask
+
+  task automatic expect_final(bit final_bit, string what);
+    if (rsp_final_q.size() == 0) fail({what, ": answer without its final marker"});
+    if (rsp_final_q.pop_front() != final_bit)
+      fail($sformatf("%s: final marker should be %0d", what, final_bit));
+  endtask
+
+  task automatic expect_taken(req_t f, string what);
+    int waited = 0;
+    send_req(f);
+    while (pipe_q.size() == 0 && waited < 50) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (pipe_q.size() == 0) fail({what, ": request did not reach the pipe"});
+    if (pipe_q.pop_front() !== f) fail({what, ": header changed"});
+    wait_cycles(2);
+    if (rsp_q.size() != 0 || err_q.size() != 0) fail({what, ": request answered or logged"});
+  endtask
+
+  task automatic expect_too_many(req_t f, string what);
+    int agent;
+    agent = int'(f[REQ_SRC_LSB+:6]);
+    send_req(f);
+    expect_answer(rsp_q, RSP_ERR_RESP, agent, int'(f[REQ_TXN_LSB+:8]), 0, f[REQ_ADDR_LSB+:52],
+                  RSP_ERR_TOO_MANY, 0, what);
+    expect_final(1'b0, what);
+    expect_err(err_q, ERR_REQ_TOO_MANY, f[REQ_ADDR_LSB+:52], agent, int'(f[REQ_OPC_LSB+:4]), what);
+    wait_cycles(4);
+    expect_quiet(what);
+  endtask
+
+  task automatic test_open_limit();
+    req_t f;
+    logic [ADDR_W-1:0] a;
+    start(1'b1);
+    ready_percent = 100;
+    rsv_percent   = 0;
+
+    // Eight open, the ninth is refused
+    for (int n = 0; n < 8; n++)
+      expect_taken(make_req(n % 2 ? REQ_RD_OWN : REQ_RD_SHARED, 4, 60 + n, line_for(SLICE)),
+                   $sformatf("request %0d", n));
+    expect_too_many(make_req(REQ_RD_SHARED, 4, 70, line_for(SLICE)), "ninth request");
+    expect_too_many(make_req(REQ_WR_IO, 4, 71, line_for(SLICE)) | (req_t'(1) << REQ_MASK_LSB),
+                    "ninth WrIO");
+
+    // Earlier checks still decide first
+    a = line_for(9);
+    send_req(make_req(REQ_RD_SHARED, 4, 72, a));
+    expect_answer(rsp_q, RSP_ERR_RESP, 4, 72, 0, a, RSP_ERR_WRONG_HOME, 32 + 9, "wrong home at limit");
+    expect_final(1'b0, "wrong home at limit");
+    expect_err(err_q, ERR_REQ_WRONG_SLICE, a, 4, REQ_RD_SHARED, "wrong home at limit");
+
+    // CleanEvict and a resend are not held to the limit, other agents are free
+    expect_taken(make_req(REQ_CLEAN_EVICT, 4, 73, line_for(SLICE)), "CleanEvict at limit");
+    f = make_req(REQ_RD_OWN, 4, 61, line_for(SLICE));
+    f[REQ_RESEND_LSB] = 1'b1;
+    f[REQ_RSV_TRK_LSB+:6] = 6'd12;
+    expect_taken(f, "resend at limit");
+    expect_taken(make_req(REQ_RD_SHARED, 9, 74, line_for(SLICE)), "other agent");
+
+    // Retry does not close a request
+    a = line_for(SLICE);
+    report(4, 62, a, 1'b0);
+    expect_answer(rsp_q, RSP_RETRY, 4, 62, 0, a, 0, 0, "Retry");
+    expect_final(1'b0, "Retry");
+    expect_too_many(make_req(REQ_RD_SHARED, 4, 75, line_for(SLICE)), "after Retry");
+
+    // Answers to other agents leave agent 4 full
+    close_answers(9, 3);
+    wait_cycles(2);
+    expect_too_many(make_req(REQ_RD_SHARED, 4, 76, line_for(SLICE)), "after other answers");
+
+    // One final answer opens one place
+    close_answers(4, -1);
+    wait_cycles(2);
+    expect_taken(make_req(REQ_RD_SHARED, 4, 77, line_for(SLICE)), "after one answer");
+    expect_too_many(make_req(REQ_RD_SHARED, 4, 78, line_for(SLICE)), "full again");
+
+    // An RSP and a DAT answer in one cycle open two
+    close_answers(4, 4);
+    wait_cycles(2);
+    expect_taken(make_req(REQ_RD_SHARED, 4, 79, line_for(SLICE)), "first after two answers");
+    expect_taken(make_req(REQ_RD_OWN, 4, 80, line_for(SLICE)), "second after two answers");
+    expect_too_many(make_req(REQ_RD_SHARED, 4, 81, line_for(SLICE)), "full after two");
+
+    // A resend counts once: with seven open, a resend and one new request fit
+    close_answers(-1, 4);
+    wait_cycles(2);
+    f = make_req(REQ_RD_SHARED, 4, 63, line_for(SLICE));
+    f[REQ_RESEND_LSB] = 1'b1;
+    f[REQ_RSV_TRK_LSB+:6] = 6'd40;
+    expect_taken(f, "resend with seven open");
+    expect_taken(make_req(REQ_RD_SHARED, 4, 82, line_for(SLICE)), "eighth after resend");
+    expect_too_many(make_req(REQ_RD_SHARED, 4, 83, line_for(SLICE)), "ninth after resend");
+
+    // Every request closed, then more answers than requests: the count stays at zero
+    for (int n = 0; n < 4; n++) close_answers(4, 4);
+    close_answers(4, 4);
+    close_answers(4, -1);
+    wait_cycles(2);
+    for (int n = 0; n < 8; n++)
+      expect_taken(make_req(REQ_RD_SHARED, 4, 90 + n, line_for(SLICE)), $sformatf("refill %0d", n));
+    expect_too_many(make_req(REQ_RD_SHARED, 4, 98, line_for(SLICE)), "ninth after refill");
+
+    // An error answer to a resend closes its request, one to a new request does not
+    a = line_for(9);
+    f = make_req(REQ_RD_OWN, 4, 90, a);
+    f[REQ_RESEND_LSB] = 1'b1;
+    f[REQ_RSV_TRK_LSB+:6] = 6'd7;
+    send_req(f);
+    expect_answer(rsp_q, RSP_ERR_RESP, 4, 90, 0, a, RSP_ERR_WRONG_HOME, 32 + 9, "resend refused");
+    expect_final(1'b1, "resend refused");
+    expect_err(err_q, ERR_REQ_WRONG_SLICE, a, 4, REQ_RD_OWN, "resend refused");
+    close_answers(-1, 4);
+    wait_cycles(2);
+    expect_taken(make_req(REQ_RD_SHARED, 4, 99, line_for(SLICE)), "after refused resend");
+    expect_too_many(make_req(REQ_RD_SHARED, 4, 100, line_for(SLICE)), "full after refused resend");
+
+    // A ninth retry list entry is refused and its answer closes the request
+    for (int n = 0; n < 9; n++) begin
+      a = line_for(SLICE);
+      report(11, 100 + n, a, 1'b0);
+      expect_answer(rsp_q, n < 8 ? RSP_RETRY : RSP_ERR_RESP, 11, 100 + n, 0, a,
+                    n < 8 ? RSP_ERR_NONE : RSP_ERR_TOO_MANY, 0, "retry list entry");
+      expect_final(n == 8, "retry list entry");
+    end
+    expect_err(err_q, ERR_REQ_TOO_MANY, a, 11, 108, "ninth list entry");
+    wait_cycles(4);
+    expect_quiet("end of test");
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "credits";
     case (test_name)
@@ -1178,6 +1341,7 @@ module tb_sch_ingress;
       "victim": test_victim();
       "owner_wb": test_owner_wb();
       "rsp_snp": test_rsp_snp();
+      "open_limit": test_open_limit();
       default: fail("unknown test");
     endcase
     $display("TEST PASSED %s", test_name);
