@@ -797,6 +797,15 @@ CleanEvict is never open. Because an agent counts a request open from sending
 it until receiving the final answer, an agent that keeps to 8 never trips the
 check.
 
+The limit is checked only for a new request. A resend (``REQ_RESEND`` set)
+continues a request that is already open and is neither checked nor counted
+again, even when it is handled as a new request after ``RSV_TIMEOUT``. An
+ERR_RESP from the checks above closes the request when it answers a resend,
+and closes nothing when it answers a new request, because a refused request was
+never open. For example, an agent with 8 reads open that sends a ninth gets
+ERR_RESP ``TOO_MANY``, while its resend of one of the 8 after a RetryGrant is
+accepted.
+
 Ingress also checks RSP and DAT flits. A flit whose opcode is not one an agent
 or the partner may send, whose ``XID`` names no open transaction expecting that
 message from that source, or whose data beats arrive out of order is logged
