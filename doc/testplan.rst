@@ -288,8 +288,8 @@ Tests
        random poison, a 4,096-line pool that forces SF evictions, and a slow
        fabric.
      - none (summary printed)
-   * - ``reset_traffic``
-     - Slice 0 is reset in mid-traffic while slice 1 keeps running. The agents
+   * - ``reset_traffic``, ``reset_traffic_s401``
+     - Slice 0 is reset in mid-traffic (two seeds) while slice 1 keeps running. The agents
        drop every copy of slice 0's lines, the fabric links and memory port of
        slice 0 are reset with it, the model restarts those lines from memory,
        and the first APB access comes in the first cycle after release.
