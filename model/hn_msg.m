@@ -12,6 +12,7 @@ const
   STREAM_DEPTH: 6;
   LIST_DEPTH: 3;
   -- feature switches, set per run by the Makefile
+  RD_SHARED_ON: true;
   POISON_BUDGET: 1;
   AMO_ON: true;
   STOP_ON: true;
@@ -683,7 +684,7 @@ end;
 ruleset a: Agent; l: Line do
 
   rule "agent issues RdShared"
-    CanRequest(a) & agents[a][l].st = CI & agents[a][l].pend = RK_NONE & a2h[a][C_REQ].count < CHAN_DEPTH
+    RD_SHARED_ON & CanRequest(a) & agents[a][l].st = CI & agents[a][l].pend = RK_NONE & a2h[a][C_REQ].count < CHAN_DEPTH
   ==>
   begin
     SendAgentToHome(a, C_REQ, M_RD_SHARED, l, 0, false, false);
