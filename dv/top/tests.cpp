@@ -379,6 +379,47 @@ void test_ecc(Env& env, bool double_bit) {
   env.cov.require("errlog.entry");
 }
 
+// A miss in a tainted set invalidates every holder, so no sharer of the lost entry keeps a stale copy
+void test_tainted_rdshared(Env& env) {
+  u64 line = env.random_line(0);
+  u32 inject = (1u << ECC_INJECT_ARM_BIT) | (1u << ECC_INJECT_DOUBLE_BIT) | (3u << ECC_INJECT_BIT_A_LSB) |
+               (9u << ECC_INJECT_BIT_B_LSB);
+  env.write_reg(0, REG_ECC_INJECT, inject);
+  issue(env, 0, OP_STORE, line, 0, value_of(0, 21));
+  settle(env);
+  env.ref.expect_error(0, ERR_SF_UNCORRECTABLE, 1, 4);
+  issue(env, 1, OP_LOAD, line, 0);
+  settle(env);
+  expect_state(env, 0, line, ST_I);
+  expect_state(env, 1, line, ST_S);
+  issue(env, 2, OP_STORE, line, 0, value_of(2, 21));
+  settle(env);
+  expect_state(env, 1, line, ST_I);
+  issue(env, 0, OP_LOAD, line, 0);
+  issue(env, 1, OP_LOAD, line, 0);
+  settle(env);
+  env.run(500);
+}
+
+// RdIO and WrIO from the line's owner snoop the owner instead of waiting for a victim
+void test_io_from_owner(Env& env) {
+  u64 line = env.random_line(0);
+  issue(env, 0, OP_STORE, line, 16, value_of(0, 22));
+  settle(env);
+  issue(env, 0, OP_RDIO, line);
+  settle(env);
+  expect_state(env, 0, line, ST_S);
+  issue(env, 0, OP_STORE, line, 24, value_of(0, 23));
+  settle(env);
+  expect_state(env, 0, line, ST_M);
+  issue(env, 0, OP_WRIO, line, 0, 0, 0x00000000ff0000ffULL);
+  settle(env);
+  expect_state(env, 0, line, ST_I);
+  issue(env, 3, OP_LOAD, line, 16);
+  issue(env, 4, OP_LOAD, line, 24);
+  settle(env);
+}
+
 void test_amo_disabled(Env& env) {
   u64 line = env.random_line(0);
   env.ref.expect_error(0, ERR_REQ_MALFORMED, 1, 1);
@@ -526,6 +567,8 @@ const std::map<std::string, std::function<void(Env&)>>& test_table() {
       {"poison_wb_pending", test_poison_wb_pending},
       {"ecc_double_excl", [](Env& env) { test_ecc(env, true); }},
       {"ecc_single", [](Env& env) { test_ecc(env, false); }},
+      {"tainted_rdshared", test_tainted_rdshared},
+      {"io_from_owner", test_io_from_owner},
       {"amo_disabled", test_amo_disabled},
       {"bad_requests", test_bad_requests},
       {"random", test_random},
