@@ -8,8 +8,9 @@ the faults they could show. Rows 1 to 15 come from the first review and rows 16
 to 21 from a second review of the revised plan. Every fix is in "Scilla-HN
 architecture" and, where it can be seen at the ports, in "Scilla-HN interface".
 
-No covering test has been written or run yet. The status column says so for
-every row, and gives the name the test is meant to have.
+The status column gives the result of the covering test or run from ``make
+test``, ``make model`` and ``make synth``, or says that the test is not written
+because its feature is not built yet.
 
 .. list-table::
    :header-rows: 1
@@ -31,8 +32,8 @@ every row, and gives the name the test is meant to have.
      - Holders are checked again in S4, with completions and older S4
        outcomes forwarded to S1 to S3. A header with no holder left is
        decided as unmatched. Eviction entries wake their park lists.
-     - pipeline model, ``pipe_park_holder_gone`` (three directed cases)
-     - not yet written
+     - pipeline model (``make model``); unit tests ``sch_pipe/pipe_same_line``, ``sch_pipe/pipe_random_s1`` to ``s3``
+     - model passes at its small size; unit tests pass
    * - 2
      - A RetryGrant reserves a tracker for a resend that then parks or is
        retried again, and the reservation is never released. After 64 such
@@ -43,8 +44,8 @@ every row, and gives the name the test is meant to have.
      - A reservation belongs to one agent and transaction and is released
        when the resend does not allocate or does not arrive in time. Grants
        are issued whenever an unreserved tracker is free.
-     - ``top_retry_storm`` (lock-line contention, full eviction buffer)
-     - not yet written
+     - top-level ``retry_storm`` (all trackers busy, hot-line stores)
+     - passes; the full-eviction-buffer variant is not written
    * - 3
      - Z's victim of a mirrored line reaches the home and the line goes
        Unowned. A Fill or Fetch of the line, or another line taking its way,
@@ -53,8 +54,8 @@ every row, and gives the name the test is meant to have.
      - data corruption
      - Ordering rule 3: a record that changes or reads a line whose shadow
        entry names Z first takes Z's victim.
-     - message model, ``mirror_victim_held_in_fabric``
-     - not yet written
+     - message model ``msg_core``; ``mirror_victim_held_in_fabric``
+     - model run passes; test not written (mirroring not built)
    * - 4
      - Z's victim crosses an Inv. The mirror writes the victim on arrival,
        then the OwnerSnoop waits for a writeback from Z that never comes.
@@ -62,8 +63,8 @@ every row, and gives the name the test is meant to have.
      - deadlock
      - Ordering rule 2: an OwnerSnoop finishes at once when the shadow entry
        no longer names Z.
-     - message model, ``mirror_victim_crosses_inv``
-     - not yet written
+     - message model ``msg_core``; ``mirror_victim_crosses_inv``
+     - model run passes; test not written (mirroring not built)
    * - 5
      - A grant on RSP overtakes an earlier snoop on SNP at an agent, so the
        agent's victim sits ahead of the snoop's writeback in its mirror
@@ -72,8 +73,8 @@ every row, and gives the name the test is meant to have.
      - deadlock
      - Source queues are linked lists from which the engine takes any entry
        by source and line. The side table is gone.
-     - ``mirror_worked_timeline``, ``mirror_soak_stream_delayed``
-     - not yet written
+     - message model ``msg_core`` (worked timeline); ``mirror_worked_timeline``, ``mirror_soak_stream_delayed``
+     - model run passes; tests not written (mirroring not built)
    * - 6
      - Victims of lines granted long ago were not counted in the mirror data
        pool's bound, so the pool could fill and block DAT in for both roles.
@@ -82,7 +83,7 @@ every row, and gives the name the test is meant to have.
        writebacks waiting for a record (at most 48) stay, so 64 lines
        suffice.
      - ``mirror_soak_memory_starved``
-     - not yet written
+     - not written (mirroring not built)
    * - 7
      - RdOwn of a line pins way 3 in S4 while a miss of the same set in S3
        picks way 3 from the forwarded row without the new pin. The line is
@@ -90,8 +91,8 @@ every row, and gives the name the test is meant to have.
      - data corruption
      - The S4 forward carries the pinned way, and a same-set header waits one
        cycle in S2.
-     - pipeline model, ``pipe_same_set_victim``
-     - not yet written
+     - pipeline model; unit test ``sch_pipe/pipe_same_set``
+     - unit test passes; the model runs with one way per set, so it does not check this case
    * - 8
      - Mirroring is turned off, failover ends or the partner is reset while
        trackers wait for MirrorAcks or a Fill. Their lines stay Busy for
@@ -101,23 +102,23 @@ every row, and gives the name the test is meant to have.
        that the partner does not answer, which completes the awaited acks and
        turns Fills and Fetches into home reads.
      - ``mirror_off_mid_traffic``, ``mirror_partner_reset``
-     - not yet written
+     - not written (mirroring not built)
    * - 9
      - A double-bit error in an SF entry loses an Exclusive owner. A later
        RdOwn misses and grants the line to a second writer.
      - data corruption
      - The way is pinned out of use and its set tainted. A miss in a tainted
        set snoops all agents before it is granted.
-     - ``sf_ecc_double_exclusive``
-     - not yet written
+     - unit test ``sch_sf/sf_ecc_double_excl``; top-level ``ecc_double_excl``
+     - both pass
    * - 10
      - A slice reset in mid-traffic empties the SF while agents still hold M
        lines of its range.
      - data corruption
      - The reset is defined only together with a reset or flush of the
        agents' copies of the slice's lines.
-     - ``top_reset_mid_traffic`` (harness flushes those copies)
-     - not yet written
+     - top-level ``reset_traffic``, ``reset_traffic_s401`` and ``first_cycle``
+     - pass
    * - 11
      - With more requests open than trackers every read is retried once. A
        header used a pipe slot to learn that, and the reserved tracker idles
@@ -126,15 +127,15 @@ every row, and gives the name the test is meant to have.
      - S0 takes tracker credits and answers Retry without a pipe slot. The
        budget with every read retried once is 0.454 lines per cycle at
        F = 20.
-     - ``perf_read_throughput`` with oversubscribing agents
-     - not yet written
+     - top-level ``throughput`` with agents oversubscribing the trackers
+     - fails: 0.41 lines per cycle (minimal build), listed as a known issue
    * - 12
      - S1 stalling on every S4 write to its bank caps the pipe at 0.889
        headers per cycle, below the 0.9 needed for reads plus CleanEvicts.
      - throughput
      - A one-row posted write buffer per bank, forwarded to lookups.
-     - ``perf_read_throughput``, pipeline model
-     - not yet written
+     - unit test ``sch_sf/sf_bank_conflict``; top-level ``throughput``
+     - unit test passes; throughput target missed
    * - 13
      - With agents dropping Shared lines silently the SF fills and every miss
        evicts. Eight eviction entries of 2F + 5 cycles each cap throughput at
@@ -142,16 +143,16 @@ every row, and gives the name the test is meant to have.
      - throughput
      - Agents never drop lines silently, so evictions come only from set
        conflicts. The eviction buffer keeps its 8 entries.
-     - ``perf_read_throughput``, ``sf_eviction_stress``
-     - not yet written
+     - top-level ``random_sf_evict`` and ``throughput``
+     - ``random_sf_evict`` passes; throughput target missed
    * - 14
      - Mirror fills of Unowned lines send a nearby agent's read miss to the
        partner, so no AR is issued within 6 cycles and the tracker is held
        longer.
      - latency target
      - Fills only for RdShared that hits the SF in Shared.
-     - ``perf_ar_latency`` with mirroring on and a nearby requester
-     - not yet written
+     - top-level ``latency``
+     - passes with mirroring off (6 cycles); not run with mirroring on, which is not built
    * - 15
      - S3 needs sixteen 32-bit popcounts and a four-level minimum tree, about
        3.2 ns against 2.5, and AR has no slack for an extra stage.
@@ -159,8 +160,8 @@ every row, and gives the name the test is meant to have.
      - A 2-bit sharer class is stored in each entry so victim choice is a
        priority pick. AR may launch speculatively from S3 if a stage must be
        split.
-     - ``make synth`` timing report, ``perf_ar_latency``
-     - not yet run
+     - ``make synth``; top-level ``latency``
+     - synthesis meets 2.5 ns by the tool's layout estimate; ``latency`` passes
    * - 16
      - With direct transfer, owner Z holds the line dirty and gets InvFwd for
        a line that is not mirrored. It answers the home header-only and
@@ -170,7 +171,7 @@ every row, and gives the name the test is meant to have.
      - Forwarded data of a dirty line whose writeback did not reach memory
        carries M. The requester installs Modified and writes it back.
      - ``dct_dirty_forward_writeback``
-     - not yet written
+     - not written (direct transfer not built)
    * - 17
      - S4 evicts an owned mirrored line and gives its way to a new line. If
        the new line's Inv or Grant record reaches the mirror before the
@@ -179,8 +180,8 @@ every row, and gives the name the test is meant to have.
      - deadlock
      - The evicted line's OwnerSnoop is queued in the same S4 dispatch, ahead
        of any record of the line taking the way.
-     - message model, ``mirror_evict_owned_way_reuse``
-     - not yet written
+     - message model ``msg_core`` (eviction of an owned line); ``mirror_evict_owned_way_reuse``
+     - model run passes; test not written (mirroring not built)
    * - 18
      - RdOwn of a mirrored line reads memory and queues the Grant record in
        S4. The read comes back poisoned and the Fetch follows the Grant. The
@@ -189,8 +190,8 @@ every row, and gives the name the test is meant to have.
      - deadlock
      - The Grant record is queued only when the home holds good data, so a
        Fetch comes before it. The OwnAck still follows the record.
-     - ``mirror_poison_rdown_recovery``
-     - not yet written
+     - message model ``msg_amo`` (one poisoned home read); ``mirror_poison_rdown_recovery``
+     - model run passes; test not written (mirroring not built)
    * - 19
      - A RdShared misses in a tainted set and sends Dgd to all agents. The
        owner of the lost entry keeps a Shared copy that the new entry does
@@ -200,8 +201,8 @@ every row, and gives the name the test is meant to have.
      - A miss in a tainted set that allocates always sends Inv to all 32
        agents, so the new entry lists every remaining holder. A RdShared
        then grants Shared to the requester alone.
-     - ``sf_ecc_tainted_rdshared``
-     - not yet written
+     - top-level ``tainted_rdshared``; unit test ``sch_pipe/pipe_tainted``
+     - both pass
    * - 20
      - A poisoned read keeps its buffer line and sends a Fetch. The recovery
        data arrives on DAT in into a line outside the 56-line cap, so a
@@ -211,7 +212,7 @@ every row, and gives the name the test is meant to have.
      - The poisoned read frees its line and sends the Fetch only after
        taking a line that counts toward the 56-line cap.
      - ``dbuf_poison_recovery_burst``
-     - not yet written
+     - not written (poison recovery needs mirroring, not built)
    * - 21
      - An agent issues WrIO (or AMO or RdIO) to a line it holds M. The home
        sees a request from the recorded owner and waits for a VictimWB that
@@ -220,5 +221,5 @@ every row, and gives the name the test is meant to have.
      - Only RdShared, RdOwn and Upgrade from the recorded owner wait for its
        victim. AMO, RdIO and WrIO snoop the owner, and a crossing victim is
        covered by the victim-already-sent answer.
-     - ``top_io_from_owner``
-     - not yet written
+     - top-level ``io_from_owner``
+     - passes (RdIO and WrIO; AMO is not built)
