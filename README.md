@@ -1,27 +1,33 @@
 # Scilla-HN
 
-Scilla-HN is a directory home-node slice for a 32-agent coherent mesh. Each slice is home for a hashed sixteenth of physical memory and can keep a mirror copy of its partner slice's range in its own memory. It is written in Verilog-2005, talks to memory through an AXI4 master and to software through APB, and targets 400 MHz on ASAP7.
+Scilla-HN is a directory home-node slice for a 32-agent coherent mesh. Each slice is home for a hashed sixteenth of physical memory. It keeps an inclusive snoop filter of every line its agents hold, serializes requests per line, snoops holders, reads and writes memory through an AXI4 master and grants lines to the agents. Software reaches it through APB. The RTL is Verilog-2005, with SystemVerilog only in the bound checkers and testbenches, and targets one 400 MHz clock on ASAP7.
 
 ```
  REQ in ──► sch_ingress ──► sch_pipe (S0..S4) ──► sch_trk ──► sch_egress ──► SNP / RSP / DAT out
  RSP in ──►  checks,           │   ▲     │          │   ▲         ▲
  DAT in ──►  retry list        ▼   │     ▼          ▼   │         │
  SNP in ─┐                  sch_sf   sch_snp ───── sch_dbuf ◄── sch_mem ◄──► AXI4 master
-         │                  evict    sch_amo ──────┘               ▲
-         └─────────────────► sch_min (mirror role) ───────────────┘
-                             sch_mout (stream to partner) ──► sch_egress
+         │                  sch_sf_evict                          ▲
+         └───────── (mirror role, not built yet) ─────────────────┘
                              sch_ras ◄──► APB, irq
 ```
 
+The specification is in `doc/`: "Scilla-HN interface" (`doc/interface.rst`, everything seen at the ports and registers), "Scilla-HN architecture" (`doc/architecture.rst`), "Scilla-HN protocol models" (`doc/models.rst`), the design review (`doc/design_review.rst`) and the test plan (`doc/testplan.rst`). The C register header `sw/sch_regs.h` is generated from `rtl/include/sch_regs.vh` by `scripts/gen_regs_header.py`, and `make test` checks that it is current.
+
 ## Features
 
-The slice is specified with these features. The known-issues list below names the ones that are not built yet.
+Built and tested in the minimal build (`MIRROR_EN=0 AMO_EN=0 DCT_EN=0`):
 
-- 64 transaction trackers and a 32,768-entry inclusive snoop filter (16 ways by 2,048 sets) with full sharer vectors, SECDED per entry and an 8-entry eviction buffer
-- Four credited fabric channels with 52-bit addresses, 64-byte lines and a 256-bit data path
-- Far atomics (nine 64-bit operations) and direct owner-to-requester transfer
-- Mirroring into a partner slice with early grant, mirror fills, poison recovery and failover
-- Two shipped builds: default (`MIRROR_EN=1 AMO_EN=1 DCT_EN=1`) and minimal (all three 0)
+- Four credited fabric channels (REQ, SNP, RSP, DAT) with 52-bit addresses, 64-byte lines and a 256-bit data path, credits returned after reset and after the snoop filter clear walk
+- Request checks that log a malformed request and answer it with an error response, the per-agent limit of 8 open requests, and a retry list that serves each agent's retried requests oldest first with tracker reservations
+- Five-stage request pipeline with same-line parking in arrival order, same-set forwarding, posted snoop filter writes and no replay
+- 64 trackers with ack counters, owner-writeback capture, a parked-victim slot and a programmable progress timeout
+- Snoop filter of 16 ways by `SF_SETS` sets (2,048 by default, 32,768 entries) with full sharer vectors, SECDED per entry, class-then-pseudo-LRU victim choice, taint after an uncorrectable error, and an 8-entry eviction buffer that back-invalidates a victim's holders
+- RdShared, RdOwn, Upgrade, CleanEvict, VictimWB (clean and dirty, crossing a snoop), RdIO, WrIO (full and partial), CompAck closing every cacheable grant
+- 64-line data buffer with byte-mask merge and per-line poison, AXI4 master with 32 reads and 16 writes open, same-line write order, poison on RUSER and error responses
+- APB registers, error log, counters, interrupts and ECC injection
+
+Specified and not built yet: mirroring into the partner slice (`sch_mout`, `sch_min`), far atomics in the slice (the `sch_amo` unit exists and passes its own tests but no tracker drives it), and direct owner-to-requester transfer. The three build options are accepted by `sch_top` but change nothing yet, so the default build is the minimal build (see the known issues).
 
 ## Build and test
 
@@ -31,55 +37,39 @@ The CI command, which `.ci/run` calls after installing what is missing:
 make -k lint elab mutants test
 ```
 
-On two cores the whole of `.ci/run` took 6 min 42 s, most of it in the top-level tests.
-
 | Target | What it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on each shipped build. Until `sch_top` exists every module in the build's file list is linted on its own. Any warning fails. |
+| `make lint` | Verilator `-Wall` and slang on `sch_top` in each shipped build. Any warning fails. |
 | `make elab` | The synthesis tool's elaboration check on each shipped build, which fails on a latch, a combinational loop, or an undriven or multiply driven net. |
-| `make test` | Every unit test in `dv/unit/*/tests.txt` on the team simulator and on Verilator, then the top-level tests and the register header check. |
-| `make mutants` | The mutant rows of `dv/mutants/table.tsv` that are enabled for CI. |
-| `make synth` | Synthesis of the whole slice at the slow corner, once `sch_top` is in the build list (`make synth-units` synthesizes each unit on its own until then). See [syn/README.rst](syn/README.rst). |
-| `make model` | The protocol models (outside CI). |
+| `make test` | Every unit test in `dv/unit/*/tests.txt` on the team simulator and the subset in `dv/verilator_tests.txt` on Verilator, then the top-level tests (`dv/top`) and the register header check. Prints `N passed, N failed`. |
+| `make mutants` | The enabled rows of the mutant table `dv/mutants/table.tsv`. |
+| `make synth` | Synthesis of the whole slice at 2,048 sets at the slow corner (`make synth-units` does each unit). See `syn/README.rst`. Outside CI. |
+| `make model` | The protocol models with rumur. Outside CI. |
 
-The file lists of the two builds are `rtl/sch_default.f` and `rtl/sch_minimal.f`, one file per line after `+incdir+rtl/include`. Lint waivers go inline in the RTL or in `rtl/waivers.vlt`, each with its reason. Generated files go to `build/`. The tool versions and which tool runs each step are in [tools/README.rst](tools/README.rst).
+The file lists of the two builds are `rtl/sch_default.f` and `rtl/sch_minimal.f`. Lint waivers go inline in the RTL or in `rtl/waivers.vlt`, each with its reason. Generated files go to `build/`. The tool versions and which tool runs each step are in `tools/README.rst`.
 
-### Adding a unit
-
-A unit testbench lives in `dv/unit/<unit>/` as `tb_<unit>.sv`, with `files.f` (paths from the repository root, RTL first, then checkers, then the testbench) and `tests.txt` (one line per test, the test name and then its plusargs). A test prints exactly one line `TEST PASSED <name>` or `TEST FAILED <name>: <reason>` and calls `$finish`. The runner finds new units by themselves. Their RTL is added by hand to the file lists of the builds that contain it.
-
-The team simulator runs every unit test. Verilator runs the tests that `dv/verilator_tests.txt` selects, which is every unit test except those of `sch_sf`, whose bench took 327 s to build in Verilator and about a minute for each test (`make test` on 8 cores). Each test left out is printed as skipped.
-
-A failing test that may land is listed in `dv/known_issues.txt` as `<unit>/<test>`, a tab and the reason (`<unit>/<test>@verilator` or `@sim` limits it to one simulator). The runner reports such a test as known and prints a reminder once it passes again.
-
-### Mutants
-
-`python3 scripts/mutants.py draw --count 30` draws lines with `shuf` over `rtl/hn/*.v` and `rtl/lib/*.v`, about half of them control lines, and gives each one fault from a fixed list of operators. A row's unit is the module that `sch_top` instantiates above its line, or `lib` for a library cell. A drawn row names no test (`-`). The table is committed before any run, and later draws only add rows.
-
-Each row names one test as `<bench>/<test>`, for example `sch_mem/mem_random_1`, where the bench in `dv/unit/<bench>/` must compile the row's file. When the tests of a unit first pass, its rows get their tests and `python3 scripts/mutants.py enable <unit>` adds them to CI. The run first checks that each named test passes on the unmodified design, then applies each row to a copy of `rtl/` and `dv/` under `build/mutants/` and runs that one test in the team simulator. A row is killed when its test reports a failure or the simulator exits non-zero after the pass line. A build error, a wall-clock time-out or a run without a result line is reported and never counts as a kill. A surviving row fails the run unless it is listed in `dv/known_issues.txt` as `mutant/<id>` with its reason. `python3 scripts/mutants.py prune` drops rows whose line is gone, and a row that does not build is removed by hand with the reason in the commit message.
+A unit testbench lives in `dv/unit/<unit>/` as `tb_<unit>.sv`, `files.f` and `tests.txt`, and the runner finds it by itself. A failing test that may land is listed in `dv/known_issues.txt` with its reason. Mutants are drawn once with `python3 scripts/mutants.py draw`, and a unit's rows are enabled when its own tests pass.
 
 ## Results
 
-The figures below come from the top-level tests of `make test` (`top/latency` and `top/throughput`), which run the minimal build with `SF_SETS` at 64 and 256.
-
-| Target (from the specification) | Result | Measured by |
+| Target (from the requirements) | Result | Measured by |
 |---|---|---|
-| Random read misses from 32 agents, memory at 40 cycles, mirroring on: at least 0.45 lines per cycle | 0.31 lines per cycle in the minimal build (mirroring off), target missed; not measured with mirroring on | `make test` (`top/throughput`) |
-| Unloaded read miss reaches AXI AR within 6 cycles | 6 cycles (minimal build) | `make test` (`top/latency`) |
-| First data beat leaves within 3 cycles of the last memory beat | 3 cycles (minimal build) | `make test` (`top/latency`) |
-| Mirror-on upgrade from the sole sharer at most 2 cycles slower | not measured yet (mirroring not built) | `make test` |
-| Poisoned read of a mirrored line corrected within 150 cycles | not measured yet (mirroring not built) | `make test` |
-| 400 MHz at the slow corner on ASAP7 | not measured yet | `make synth`, `make pnr` |
+| Random read misses from 32 agents, memory at 40 cycles, mirroring on: at least 0.45 lines per cycle | Mirroring is not built, so not measured as specified. Mirroring off: 0.491 with 2 requests open per agent, 0.407 with 8 open per agent (missed) | `make test` (`top/throughput_two_open`, `top/throughput`) |
+| Unloaded read miss reaches AXI AR within 6 cycles | 6 cycles (mirroring off) | `make test` (`top/latency`) |
+| First data beat leaves within 3 cycles of the last memory beat | 3 cycles | `make test` (`top/latency`) |
+| Mirror-on upgrade from the sole sharer at most 2 cycles slower | not measured (mirroring not built) | |
+| Poisoned read of a mirrored line corrected within 150 cycles | not measured (mirroring not built) | |
+| 400 MHz at the slow corner on ASAP7 | met by the synthesis tool's layout estimate: +30 ps worst slack, 360,729 cells and 46 macros at 2,048 sets | `make synth` |
+
+The slow-corner figure is a synthesis estimate with buffering assumed. No layout has been run.
 
 ## Known issues
 
-- The mirror units sch_mout and sch_min are not built, and sch_amo is tested on its own but left out of the build lists, so mirroring, atomics and direct transfer do not work in the slice. The top-level tests run the minimal build only.
-- `top/throughput` gives 0.31 lines per cycle against the 0.45 target.
-- `top/reset_traffic` fails: after a reset in mid-traffic an agent receives stale data, which is a data corruption.
-- `top/wrio_victim_cross` fails: an IO read after a WrIO that met a crossing victim returns other data than the latest write, which is a data corruption.
-- `top/ecc_double_excl` does not settle after an injected double-bit error, and `top/bad_requests` gets another answer than the expected error response for one bad request.
-- slang warns that a function argument in sch_sf_update shadows a declaration, so `make lint` fails until it is renamed.
-- The elaboration check warns of a read that can pass the end of a 72-entry array in sch_pipe_park, where simulation gives X and a netlist any value, and of a function in sch_pipe that reads signals other than its arguments, which simulation and a netlist can evaluate differently. These warnings are shown but do not fail the check.
-- Two mutant rows (m005 and m007) survive their tests and are waived in `dv/known_issues.txt` with their reasons. m005 is argued equivalent but not proved.
-- Verilator runs no `sch_sf` unit test, because its bench takes minutes to build there.
-- `make pnr`, coverage and formal proofs are not set up yet, and `make synth` has not been run on `sch_top`.
+- Mirroring, far atomics in the slice and direct transfer are not built. `MIRROR_EN`, `AMO_EN` and `DCT_EN` have no effect, `BUILD` reads them as 0, and an AMO is answered with the `DISABLED` error response.
+- `top/throughput` reaches 0.407 lines per cycle against 0.45 when every agent keeps 8 requests open. Most reads are retried, and each retry costs the REQ link a Retry round trip and a resend, which caps the slice near 0.44 and in practice at about 0.41. With 2 open per agent it reaches 0.491. The plan's fallback, replaying retried headers from the retry list instead of a resend, is not built.
+- `top/random_hot_s210` fails: a RdOwn on a hot line stays open past the request bound. The cause is under investigation.
+- A retried request is granted only while at least two trackers are free, so while the slice runs at most one tracker short it can wait behind new requests. No test has shown this starving a request, and nothing bounds the wait.
+- The message model's runs are cut to fit five minutes, and both models leave features out (listed in "Scilla-HN protocol models"). Direct transfer and tainted sets are not model-checked.
+- Two mutant rows (m005, m007) survive and are waived with their reasons in `dv/known_issues.txt`. m005 is argued equivalent but not proved. Rows m003 and m011 left the table because their lines moved, and no rows have been drawn to replace them.
+- Verilator runs no `sch_sf` unit test, because its bench takes minutes to build there. The team simulator runs all of them.
+- Coverage, formal proofs, `make pnr` (256 sets, all 64 trackers) and equivalence checking are not set up yet.
