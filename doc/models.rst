@@ -1,13 +1,78 @@
 Scilla-HN protocol models
 =========================
 
-We check two Murphi models with rumur before the RTL of the home and the pipe
-is written. The message model (``model/hn_msg.m``) covers the fabric protocol
-between the home, the mirror and the agents. The pipeline model
+We check the home's protocol with two Murphi models before and beside the RTL.
+The message model (``model/hn_msg.m``) covers the fabric protocol between the
+home, the mirror and the agents, one message per rule. The pipeline model
 (``model/hn_pipe.m``) covers ``sch_pipe`` cycle by cycle with its tables. Both
-run with ``make model`` (or ``make -C model``), which builds every run in
-``build/model`` and fails if any run reports an error or does not finish. The
-runs are outside CI.
+are checked exhaustively by rumur at small sizes. What they found and what we
+had to decide while writing them is listed at the end of this page, and the
+"Scilla-HN architecture" and "Scilla-HN interface" take those rules.
+
+Running the models
+------------------
+
+``make model`` (or ``make -C model``) builds and runs every configuration of
+both models. Each run is a copy of the model with some constants changed by
+the Makefile. The message runs are built in ``build/model`` and the pipeline
+runs in ``build/model_pipe``, each with its log next to it. ``make -C model
+msg`` and ``make -C model pipe`` run one model, and a run can be named alone
+(``make -C model msg_amo``).
+
+A run passes only when the verifier exits 0 within 300 s of wall time and its
+log says "No error found". A run that times out, crashes, does not build or
+leaves no verdict fails. Every run is attempted even when an earlier one
+fails, and the summary at the end gives each run's verdict, state count and
+wall time. The target fails if any run failed. The runs are outside CI.
+
+.. list-table:: Runs measured by ``make model`` (2 threads)
+   :header-rows: 1
+
+   * - Run
+     - Model and bound
+     - States
+     - Wall time
+     - Result
+   * - ``msg_core``
+     - message model, core features, 2 requests
+     - 36,518
+     - 9 s
+     - pass
+   * - ``msg_chain``
+     - message model, RdOwn only, 3 requests
+     - 358,238
+     - 73 s
+     - pass
+   * - ``msg_one_line``
+     - message model, core features on one line, 3 requests
+     - 25,159
+     - 4 s
+     - pass
+   * - ``msg_amo``
+     - message model, AMO and one poisoned read, 2 requests
+     - 171,788
+     - 48 s
+     - pass
+   * - ``msg_modes``
+     - message model, Stop and failover, 2 requests
+     - 186,761
+     - 50 s
+     - pass
+   * - ``pipe_core``
+     - pipeline model, 2 lines in one set
+     - 179,085
+     - 10 s
+     - pass
+   * - ``pipe_sets``
+     - pipeline model, 3 lines in two sets of one bank
+     - 997,747
+     - 65 s
+     - pass
+
+The times are wall times of the verifier alone, on this machine with other
+jobs running beside it. Compiling each verifier takes between 20 s and a few
+minutes more. The message runs spend most of their time in the liveness pass
+that follows the exploration.
 
 Message model
 -------------
@@ -27,8 +92,8 @@ error.
 The model contains:
 
 * RdShared (Shared grant), RdOwn, Upgrade (served as RdOwn when the requester
-  is no longer a sharer), CleanEvict and VictimWB (header-only when clean), sent
-  to home and mirror when the grant said mirrored.
+  is no longer a sharer), CleanEvict and VictimWB (header-only when clean),
+  sent to home and mirror when the grant said mirrored.
 * A victim crossing an Inv or Dgd. The owner answers InvAck or DgdAck with
   "victim already sent", and the tracker takes the victim in whichever order
   the two arrive.
@@ -61,54 +126,67 @@ Properties checked:
   tracker, eviction entry or parked request, and no request open at any agent
   can be reached (a rumur ``liveness`` property). A deadlock fails this too.
 
-Runs
-~~~~
+Bounds of the runs
+~~~~~~~~~~~~~~~~~~
 
-The full model with three agents runs well past five minutes, so ``make
-model`` checks it in three runs with feature switches set by the Makefile, and
-every run bounds the scenario. Each agent has at most one request open over
-both lines, and the agents together issue at most three requests in a run
-(``REQUEST_BUDGET``). Stores, evictions and every fabric reordering are not
-bounded. Three requests are enough for the worked timeline of the
-requirements (three agents taking ownership of one line in turn while the
-mirror lags), for a victim crossing an Inv and for an eviction of an owned
-line by the other line's miss.
+Every run bounds the scenario. Each agent has at most one request open over
+both lines, and the agents together issue at most ``REQUEST_BUDGET`` requests
+in a run. Stores, evictions and every fabric reordering are not bounded. With
+every feature on and three requests the message model runs far past five
+minutes. The core features alone with three requests reach about 1.28
+million states. On two threads the exploration took 94 s, and the liveness
+pass still had over a million states to go when it was stopped at about
+270 s. So the features are split over five runs, and only the runs that need
+three requests get them, each with a narrower scenario. With three requests
+the AMO run had passed 5.3 million states after 689 s and the mode run 7.5
+million states after 1,200 s when they were stopped, which is why both now
+have two. rumur reports no
+coverage, so the scenarios below are the ones the bound allows, worked out by
+hand, not counted.
 
 .. list-table::
    :header-rows: 1
 
    * - Run
-     - Features
-     - States
-     - Time (2 cores)
-     - Result
+     - Settings
+     - Scenarios within the bound
+     - Left out because of the cut
    * - ``msg_core``
-     - requests, victims, fills, early grant, eviction
-     - 1,282,179
-     - 410 s (1 thread)
-     - no error
+     - ``REQUEST_BUDGET=2``, AMO, poison, Stop and failover off
+     - victim crossing an Inv or Dgd, early grant, eviction of an owned
+       mirrored line by the other line's miss, fills, Upgrade, CleanEvict
+     - every sequence of three requests (the next two runs take part of it)
+   * - ``msg_chain``
+     - ``REQUEST_BUDGET=3``, RdShared off, AMO, poison, Stop and failover off
+     - the worked timeline of the requirements (three agents take ownership
+       of one line in turn while the mirror lags, so three writebacks of the
+       line wait in three mirror source lists), a victim crossing an Inv,
+       early grant and eviction of an owned mirrored line, all with three
+       requests
+     - Shared lines with three requests on two lines: RdShared, Dgd,
+       Upgrade, CleanEvict and mirror fills
+   * - ``msg_one_line``
+     - ``NUM_LINES=1``, ``REQUEST_BUDGET=3``, AMO, poison, Stop and failover
+       off
+     - the worked timeline, three requests of every core kind on one line,
+       victims crossing an Inv or Dgd, Upgrade races, fills and early grant
+     - the second line, so no snoop filter eviction and no eviction entry
+       in this run
    * - ``msg_amo``
-     - as ``msg_core`` plus AMO and one poisoned home read
-     - over 5,320,000
-     - stopped at 689 s
-     - did not finish, fails
+     - ``REQUEST_BUDGET=2``, one poisoned home read, Stop and failover off
+     - an AMO recalling an owned or shared copy, an AMO meeting a victim, a
+       poisoned read served with Fetch
+     - an AMO together with two other requests, and a poisoned read in the
+       worked timeline
    * - ``msg_modes``
-     - as ``msg_core`` plus Stop and failover
-     - over 7,540,000
-     - timed out at 1,200 s (2 threads)
-     - did not finish, fails
+     - ``REQUEST_BUDGET=2``, AMO and poison off
+     - Stop and its drain, failover with the walk and Handover, Handover
+       taking a victim its shadow entry still waits for
+     - Stop or failover during a chain of three owners, so the worked
+       timeline is not checked across a failover
 
-All three were measured with ``make model`` (``msg_core`` and ``msg_amo`` side
-by side with one thread each, ``msg_modes`` alone with two). The exploration
-of ``msg_core`` ends after about 190 s, and the liveness pass takes the rest.
-No invariant or unexpected message was reported by any run before it ended,
-but a run that does not finish is not a pass. ``msg_core`` is also past the
-five-minute budget. The next cut is a request budget of two for the AMO and
-mode runs, or two agents besides the one that triggers the mode change, and
-either would have to be listed here as left out.
-
-Left out
-~~~~~~~~
+Left out of every message run
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 * Direct transfer (InvFwd and DgdFwd). The state count did not allow it, so
   the rule that forwarded dirty data carries M and must be written back by the
@@ -116,7 +194,7 @@ Left out
 * Tainted sets and their broadcast Inv.
 * RdIO and WrIO. AMO stands in for the recall and home write they share.
 * Retry lists, RetryGrant and reservations. A Retry ends the request and the
-  agent may send it again. The pipe model covers the retry causes.
+  agent may send it again. The pipeline model covers the retry causes.
 * Credits, the window of 32 records and the data pool bound. Channels are
   unbounded in effect (an overflow of the model's FIFO is an error).
 * The separate DAT transfer of HomeWrite data. The record carries the value.
@@ -131,122 +209,275 @@ Pipeline model
 --------------
 
 The pipeline model steps ``sch_pipe`` one clock per rule. The rule's
-parameters choose the cycle's new header (source, line and kind), an open
-tracker that completes and whether the eviction entry completes. Two sources
-send RdOwn and CleanEvict headers for three lines. Lines 0 and 1 share set 0,
-line 2 is in set 1, and both sets sit in one bank, so the posted write buffer
-can hold the other set's row. Each set has one way. There are two trackers,
-one eviction entry, two header slots (headers in the pipe or parked) and one
-park entry.
+parameters choose whether a source offers a new header (source, line and
+kind) and which way S3 takes as the victim, and separate rules let an open
+tracker or eviction entry finish at any time. Every header carries what the
+RTL carries: the same-line holder bits that S1 notes (open trackers, eviction
+entries, a non-empty park list), the snoop filter row it read, and from S3 on
+its hit, way and victim. Tracker and eviction completions and the S4 outcome
+of older headers update those bits and rows in S1 to S3, and S4 decides from
+them alone. Ghost state records what the pipe should have done, and the
+checks compare the two.
 
-The model contains exactly the plan's stalls and bypasses:
+Each cycle follows the pipeline rules of the "Scilla-HN architecture" step by
+step:
 
-* S1 notes every open tracker, the eviction entry, every parked header and
-  every older header in S2 to S4 for its line. Tracker and eviction
-  completions clear those notes in S1 to S3, and each S4 outcome is forwarded
-  (a header that allocated becomes its tracker, a parked header stays, any
-  other outcome is dropped). In S4 a RdOwn parks if any noted holder still
-  exists, and is decided as unmatched otherwise.
-* The S4 row of set s is forwarded to headers in S1 to S3 for set s. A header
-  in S2 waits one cycle when the header in S3 is for the same set.
-* The bank's one-row write buffer drains when S1 does not read the bank. S1
-  stalls for one cycle when S4 must post a row while the buffer holds the
-  other set's row.
+* S0 takes woken park heads first, then new headers. A read takes a tracker
+  credit in S0, and a read that finds none is answered with Retry there.
+* S1 captures the holder bits and the row, from the posted write buffer when
+  it holds the set. A header in S2 whose older same-set neighbour is in S3
+  waits one cycle. S1 stalls for one cycle when S4 must post a row to a bank
+  whose buffer holds another set, and the buffer drains in every cycle in
+  which S1 does not read its bank.
+* S3 picks a victim among unpinned ways: invalid first, then the lowest
+  sharer count, then any (this stands for the pseudo-LRU).
+* S4 parks, retries, allocates or answers, posts the row with the state the
+  transaction leaves behind, and forwards its result to S1 to S3.
 * A completion wakes the head of its line's park list, which goes back to S0
-  ahead of new headers. If the head does not allocate, the next head wakes.
-* Retry when trackers, park entries, unpinned ways or the eviction entry run
-  out. A CleanEvict never parks and clears its sender's bit in S4.
+  ahead of new headers. A CleanEvict never parks and clears its sender in S4.
 
-Properties checked:
+A source keeps at most one read open and sends CleanEvict only for a line the
+directory records it as sharing. Sources and trackers are scalarsets, so the
+checker merges states that differ only by their names. Arrival numbers are
+kept dense (each waiting read of a line is numbered by its rank), because a
+retried read would otherwise leave a gap and the numbers would run out.
 
-* Arrival order. A RdOwn that allocates a tracker has no older RdOwn for its
-  line still in the pipe or parked.
-* No lost update. The snoop filter image (the write buffer over the RAM) agrees
-  with a ghost directory updated by every S4 decision.
-* An open tracker's line stays in its way, and a way pinned by an open tracker
-  is never chosen as a victim (an assertion at the eviction).
-* No orphaned parked header. A non-empty park list always has an open tracker,
-  an eviction entry or a woken header of its line in flight.
-* Progress. From every state the pipe can drain (``liveness``).
+.. list-table:: Sizes
+   :header-rows: 1
+
+   * - Parameter
+     - ``pipe_core``
+     - ``pipe_sets``
+     - Design
+   * - Sources
+     - 2
+     - 2
+     - 32 agents
+   * - Lines
+     - 2 (one set)
+     - 3 (lines 0 and 2 in set 0, line 1 in set 1)
+     - any
+   * - Sets, banks, ways
+     - 1 set, 1 bank, 1 way
+     - 2 sets in 1 bank, 1 way
+     - 2,048 sets in 8 banks, 16 ways
+   * - Headers
+     - RdShared, RdOwn, CleanEvict
+     - RdShared, RdOwn, CleanEvict
+     -
+   * - Trackers
+     - 2
+     - 2
+     - 64
+   * - Eviction entries
+     - 1
+     - 1
+     - 8
+   * - Park entries
+     - 2
+     - 1
+     - 32
+   * - Headers in the pipe or parked (``HEADER_MAX``)
+     - not limited
+     - 2
+     -
+
+``pipe_core`` is where the same-line rules meet: two lines that conflict in
+the one way, so every miss evicts, with room for two parked headers.
+``pipe_sets`` adds a second set in the same bank, which is what exercises the
+posted write buffer holding the other set's row, the S1 stall when S4 must
+post while the buffer is full, the drain, and rows forwarded across sets. To
+stay under five minutes it has one park entry and at most two headers in the
+pipe or parked at once. With three lines in two sets, two park entries and no
+header limit the run passed 2 million states after 177 s and was stopped, and
+with a limit of three headers it passed 830,000 states after 74 s with its
+queue still growing (this one with one park entry), so neither is shipped.
+
+Checks
+~~~~~~
 
 .. list-table::
    :header-rows: 1
 
-   * - Run
-     - States
-     - Time
-     - Result
-   * - ``pipe``
-     - 90,463
-     - 60 s (1 thread)
-     - no error
+   * - Check
+     - How
+   * - Same-line requests allocate in arrival order
+     - Each read gets an arrival number per line in S0. At allocation no
+       older read of the line may still wait in the pipe or a park list.
+       Retried reads have left and are skipped.
+   * - No snoop filter update is lost
+     - A ghost directory per line is updated at every S4 decision from its
+       own previous value. The row seen through the posted buffer, or the
+       eviction entry holding the line, must equal it after every cycle.
+   * - A line is in one place
+     - Never in the snoop filter image and an eviction entry at once, and
+       never in two ways of a set.
+   * - No orphaned parked header
+     - The head of every park list either has an open tracker or eviction
+       entry for its line, or is woken and on its way through S0 to S4. Only
+       the head of a list is ever woken.
+   * - No eviction of a pinned way
+     - Asserted in S4 when a miss takes a way, and every open tracker must
+       find its line in its way after every cycle.
+   * - One holder per line
+     - Never two trackers, or a tracker and an eviction entry, for one line.
+       Asserted again at every allocation.
+   * - Tracker credits
+     - Reads in the pipe never hold more credits than there are free
+       trackers.
+   * - Posted row kept
+     - S4 never overwrites a posted row of another set.
+   * - No deadlock
+     - rumur's stuck-state search: every reachable state has an enabled
+       rule. Sources may stop offering headers at any time.
 
-This run was made with the same model and settings before the Makefile
-existed. ``make model`` stops at the first failing message run, so it has not
-reached the pipe run yet.
+Deliberate test bugs
+~~~~~~~~~~~~~~~~~~~~
 
-With three header slots and two park entries the run passed 1.6 million
-states after 509 s without finishing, so the shipped size has two header
-slots. To see that the checks can fail, two deliberate test bugs were applied
-to copies of the model in ``build/model`` (they are not part of the project).
+To see that the checks can fail, the following deliberate test bugs were
+applied one at a time to copies of both pipeline configurations in
+``build/model_pipe/bugs`` (they are not part of the project). Each copy was
+run like ``make model`` runs the shipped model.
 
 .. list-table::
    :header-rows: 1
 
    * - Deliberate test bug
-     - Result
-   * - S4 outcome of an older header is not forwarded (the note of the older
-       header stays set)
-     - caught, "no orphaned parked header"
-   * - The same-set wait in S2 is removed
-     - not caught, see the decisions below
+     - ``pipe_core``
+     - ``pipe_sets``
+   * - No forward of a new eviction entry to headers of the victim line
+     - caught, snoop filter image check
+     - caught, snoop filter image check
+   * - No forward of an older header's new tracker
+     - caught, "second tracker for a line"
+     - caught, "second tracker for a line"
+   * - Park list not matched in S4
+     - caught, "allocation out of arrival order"
+     - caught, "allocation out of arrival order"
+   * - Completing holder still counted in S4
+     - not caught
+     - not caught
+   * - No same-set wait in S2
+     - not caught
+     - not caught
+   * - Woken head allocates past a new holder
+     - not caught
+     - not caught
 
-Left out of the pipe model: RdShared and sharer sets (every request is an
-RdOwn that leaves its source as the only holder), ECC and tainted ways, the
-pseudo-LRU and class order (one way per set), the retry list, the internal
-walk, and the tracker's own progress (completion is a free choice).
+Three of the six are not caught at these sizes, and we list them as known
+weaknesses of the model. We have not traced why each escapes. Our guess is
+that counting a completing holder in S4 only costs a header one park and one
+wake, which no check treats as wrong, and that a woken head meeting a new
+holder needs a longer scenario than two sources and one way allow. The
+same-set wait is discussed in decision 10.
+
+Left out of the pipeline model
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* Upgrade, VictimWB, RdIO, WrIO and AMO. VictimWB never parks, so it does not
+  change the park rules, but its parked-victim slot is not checked here.
+* RetryGrant, reservations and the retry list. A retried read simply leaves.
+* Internal walk and eviction jobs in S0, and how an eviction entry does its
+  back-invalidation. Entries complete at any time.
+* Snoops, data, the mirror, SECDED and tainted sets.
+* More than one way per set, so the victim order among several ways and the
+  pseudo-LRU are not checked. A run with 3 lines in one set of two ways did
+  not finish within five minutes.
+* Liveness beyond deadlock. A header that is retried or stalled forever is
+  not reported.
 
 Decisions where the plan is silent
 ----------------------------------
 
-These were made while writing the models, and the RTL should follow them.
+These were made while writing the models. The models implement them, and the
+RTL must follow them.
 
-1. A woken park-list head notes only holders older than itself by arrival. It
-   does not note the parked headers behind it, or it would park behind its own
-   followers.
-2. A park list wakes its head only when no earlier woken head of that line is
-   still in flight. A woken head that is retried wakes the next head when the
-   line has no open tracker or eviction entry.
-3. A parked header is inserted in its line's list by arrival order, not
-   appended, because a woken head can re-enter the pipe behind a newer header
-   of the same line.
-4. The tracker writes captured owner data to home memory at once, so home
-   memory is current whenever no agent owns the line.
-5. A Dgd answered with "victim already sent" leaves the old owner in the
-   sharer vector written at decision time. The bit is stale but harmless (a
-   later Inv is answered with InvAck), because no tracker writes the snoop
-   filter at completion.
-6. For an ownership grant of a mirrored line the home sends the Inv record at
-   decision time and the Grant record when the grant leaves. For RdOwn with
-   an owner Z the order is OwnerSnoop(Z), Inv, Grant.
-7. The home sends Stop only when no open tracker or eviction entry still owes
-   a record. Transactions decided after the drain starts send no records and
-   mark their grants and snoops as not mirrored.
-8. Handover takes any victim that its shadow entry still waits for before the
-   mirror promotes (as rule 3 does for other records). This came from working
-   the failover through by hand while writing the model, not from a
-   counterexample: after the walk, a line whose victim the home has already
-   absorbed can still have its victim copy in the fabric to the mirror.
-9. With a same-cycle forward of the S4 row and pins into S3, the same-set wait
-   in S2 is not needed for correctness in the model (the second deliberate
-   test bug above was not caught). It stays in the plan, because the RTL
-   registers S3's inputs and cannot take this cycle's S4 result.
+Pipeline
+~~~~~~~~
+
+1. The S4 forward also names the victim line and its new eviction entry, and
+   headers of that line in S1 to S3 take the entry as a holder. This came
+   from a counterexample (below).
+2. A tracker or eviction entry whose completion pulse is in the current cycle
+   counts as gone for the header in S4. The wake of its park list happens
+   after the S4 park of the same cycle, so a header that parks in that cycle
+   is still woken in turn.
+3. A finished eviction entry takes effect before the S4 decision of its
+   cycle, so a read of its line in S4 that cycle is decided as a miss.
+4. A woken head keeps its park entry until it leaves S4. Until then the rest
+   of its list has no holder, and a new header of the line parks behind it,
+   because the list is still non-empty.
+5. A woken head notes only holders older than itself. It does not note the
+   parked headers behind it, or it would park behind its own followers.
+6. A woken head that finds a new holder in S4 (the line was evicted while it
+   travelled) parks again at the front of its list, ahead of the rest.
+7. A park list wakes its head only when no earlier woken head of that line is
+   still in flight. A woken head retried in S0 for want of a tracker credit,
+   or in S4, leaves its list, and the next head wakes.
+8. An S4 outcome is forwarded to S1 as well as to S2 and S3. The model takes
+   this as S1 capturing its holder bits and row after the cycle's S4 write.
+9. A CleanEvict clears its sender in the snoop filter way and in any
+   eviction entry that its holder bits name, and a way left with no sharers
+   is written invalid.
+10. With a same-cycle forward of the S4 row into S3, the same-set wait in S2
+    is not needed for correctness in the model (the deliberate test bug that
+    removes it is not caught). It stays, because the RTL registers the inputs
+    of S3 and cannot take this cycle's S4 result.
+
+Messages
+~~~~~~~~
+
+11. The tracker writes captured owner data to home memory at once, so home
+    memory is current whenever no agent owns the line.
+12. A Dgd answered with "victim already sent" leaves the old owner in the
+    sharer vector written at decision time. The bit is stale but harmless (a
+    later Inv is answered with InvAck), because no tracker writes the snoop
+    filter at completion.
+13. For an ownership grant of a mirrored line the home sends the Inv record
+    at decision time and the Grant record when the grant leaves. For RdOwn
+    with an owner Z the order is OwnerSnoop(Z), Inv, Grant.
+14. The home sends Stop only when no open tracker or eviction entry still
+    owes a record. Transactions decided after the drain starts send no
+    records and mark their grants and snoops as not mirrored.
+15. On Handover the mirror first takes any victim that its shadow entry still
+    waits for, as ordering rule 3 does for other records, and only then
+    promotes. After the walk a line whose victim the home has already taken
+    can still have its victim copy in the fabric on its way to the mirror,
+    and promoting without it would leave the mirror stale. This came from
+    working the failover through by hand while writing the model, and
+    ``msg_modes`` checks it (the promoted mirror must hold the last written
+    value of every line).
 
 Counterexamples
 ---------------
 
-No run has reported a protocol counterexample so far, so no directed case was
-written from the models. The only traces seen were model artefacts: a
+Victim-line forward (pipeline model)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The first run of the pipeline rules as the plan wrote them failed. A header whose line becomes the victim of an older
+header's S4 (the line moves into a new eviction entry) had passed S1 without
+seeing that entry, and the plan forwarded S4 outcomes only to headers of the
+same line. A CleanEvict of the victim line then cleared nothing and its
+update was lost. A read of the victim line would be decided as unmatched and
+open a tracker beside the eviction entry.
+
+For example, with lines A and B in one set of one way, A Shared by agent 1:
+RdShared B from agent 0 enters S0 in cycle 0 and CleanEvict A from agent 1 in
+cycle 2. In cycle 4 the RdShared misses, moves A to eviction entry E and
+takes the way, while the CleanEvict is in S2 and found no holder for A in S1.
+In cycle 6 the CleanEvict reaches S4 and its row no longer holds A.
+
+The rule change is decision 1: the S4 forward names the victim line and E,
+so the CleanEvict clears agent 1 in E. The deliberate test bug that removes
+this forward brings the failure back (table above). The case is
+written up in ``dv/tests/cases/model_pipe_victim_forward.txt`` and runs as
+the directed test ``model_pipe_victim_forward`` of the ``sch_pipe`` unit
+testbench.
+
+Message model
+~~~~~~~~~~~~~
+
+No message run has reported a protocol counterexample, so no directed case
+comes from the message model. The only traces seen were model artefacts: a
 deadlock report in a state where the request budget was spent and everything
-had drained (deadlock detection is now left to the liveness property), and
-the planted faults above.
+had drained (deadlock detection is now left to the liveness property).
