@@ -607,9 +607,10 @@ void Agent::tick() {
 
   for (auto& entry : open) {
     if (tb_cycle - entry.second.first_sent > (u64)cfg.request_bound) {
-      tb_fail("agent " + std::to_string(id) + " request txn " + std::to_string(entry.first) + " opcode " +
-              std::to_string(entry.second.opcode) + " line 0x" + std::to_string(entry.second.line) +
-              " open past the bound");
+      char text[160];
+      snprintf(text, sizeof text, "agent %d request txn %d opcode %d line 0x%llx open past the bound of %d cycles", id,
+               entry.first, entry.second.opcode, (unsigned long long)entry.second.line, cfg.request_bound);
+      tb_fail(text);
       return;
     }
   }

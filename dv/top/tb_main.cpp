@@ -40,13 +40,14 @@ int main(int argc, char** argv) {
       if (!missing.empty()) tb_fail("cover point not hit: " + missing.front());
     }
     if (cfg.verbose_cov || tb_failed()) env.cov.print();
+    // Counters live in the model, so they are written before it is deleted
+#if VM_COVERAGE
+    context->coveragep()->write();
+#endif
     printf("checked: %llu loads, %llu grants, %llu IO reads, %llu cycles\n", (unsigned long long)env.ref.loads_checked,
            (unsigned long long)env.ref.installs_checked, (unsigned long long)env.ref.io_reads_checked,
            (unsigned long long)tb_cycle);
   }
-#if VM_COVERAGE
-  context->coveragep()->write();
-#endif
   if (tb_failed()) {
     printf("TEST FAILED %s: %s\n", name.c_str(), tb_failure().c_str());
     return 1;

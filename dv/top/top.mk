@@ -23,7 +23,7 @@ TOP_PARAMS_def64 := -GMIRROR_EN=1 -GAMO_EN=1 -GDCT_EN=1 -GSF_SETS=64
 
 TOP_VFLAGS := --cc --exe --build -j $(TOP_JOBS) --top-module tb_pair \
   --assert --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
-  -Irtl/include -CFLAGS "-std=c++17 -O2 -DVL_USER_STOP -I$(abspath $(TOP_OUT)/gen) -I$(abspath $(TOP_TB_DIR))"
+  -Irtl/include -CFLAGS "-std=c++17 -O1 -DVL_USER_STOP -I$(abspath $(TOP_OUT)/gen) -I$(abspath $(TOP_TB_DIR))"
 
 .PHONY: top-build top-test top-cov
 
