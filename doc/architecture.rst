@@ -384,6 +384,13 @@ the Grant record. Were the Grant queued in S4, the mirror could see the new
 owner named before the Fetch and, under rule 3, hold the Fetch for a victim
 from an owner that does not have the line yet.
 
+The message model fixed the record order for an ownership grant of a mirrored
+line that has an owner: OwnerSnoop of the old owner, then Inv at decision time,
+then Grant when the grant leaves. It also fixed when Stop may go: only once no
+tracker or eviction entry still owes a record. Transactions decided after the
+drain starts send no records, and their grants and snoops are marked not
+mirrored.
+
 Mirror receiver
 ---------------
 

@@ -73,7 +73,7 @@ because its feature is not built yet.
      - deadlock
      - Source queues are linked lists from which the engine takes any entry
        by source and line. The side table is gone.
-     - message model ``msg_core`` (worked timeline); ``mirror_worked_timeline``, ``mirror_soak_stream_delayed``
+     - message model ``msg_chain`` and ``msg_one_line`` (worked timeline); ``mirror_worked_timeline``, ``mirror_soak_stream_delayed``
      - model run passes; tests not written (mirroring not built)
    * - 6
      - Victims of lines granted long ago were not counted in the mirror data
