@@ -1786,6 +1786,48 @@ module tb_sch_pipe;
     stimulus_on = 1'b0;
   endtask
 
+  task automatic test_ecc_scrub();
+    int scrubs;
+    int retries;
+    set_pool(1, 4);
+    agents_used = 4;
+    random_stimulus = 1'b0;
+    stimulus_on = 1'b1;
+    inject_expected = 1'b1;
+    issue_request(1, 0, REQ_RD_SHARED);
+    wait_idle(500);
+    run_cycles(20);
+
+    // Flip one bit of way 0 in the row of set 0, straight in the RAM, so the next lookup of the set
+    // reads a correctable error. A posted row would overwrite the flip, so none may be pending.
+    if (u_sf.g_bank[0].valid_q) fail("bank 0 still holds a posted row");
+    u_sf.g_bank[0].u_ram.mem[0][0] = !u_sf.g_bank[0].u_ram.mem[0][0];
+
+    // Misses with no data buffer or memory slot are retried at S4 and change no SF entry, so the
+    // corrected row can only go back through the scrub write.
+    dbuf_percent = 0;
+    mem_percent = 0;
+    retries = count_retry_s4;
+    scrubs = 0;
+    issue_request(2, 1, REQ_RD_SHARED);
+    repeat (60) begin
+      @(posedge clk);
+      if (pipe_sf_write_s4 && pipe_sf_scrub_s4) scrubs++;
+    end
+    if (count_retry_s4 == retries) fail("no Retry at S4 without a data buffer");
+    if (scrubs == 0) fail("a lookup that read an ECC error and changed no entry wrote no scrub");
+    snapshot = !snapshot;
+    #1;
+    probe_row = u_sf.g_bank[0].valid_q && u_sf.g_bank[0].addr_q == 0 ? u_sf.g_bank[0].row_q : bank_rows[0][0];
+    #1;
+    if (probe_single[0]) fail("set 0 way 0 still holds the single-bit error after the scrub");
+
+    dbuf_percent = 90;
+    mem_percent = 90;
+    wait_idle(2000);
+    stimulus_on = 1'b0;
+  endtask
+
   task automatic test_park_full();
     // more parked headers than the park list holds
     set_pool(1, 2);
@@ -1904,6 +1946,7 @@ module tb_sch_pipe;
           "pipe_retry": test_retry();
           "pipe_park_full": test_park_full();
           "pipe_tainted": test_tainted();
+          "pipe_ecc_scrub": test_ecc_scrub();
           "model_pipe_victim_forward": test_victim_forward();
           "pipe_random": begin
             set_pool(2, 20);
