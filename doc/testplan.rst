@@ -373,3 +373,8 @@ that the specification can settle them.
 * The SF set of a line is taken to be the low ``log2(SF_SETS)`` bits of the line
   address (the tag is all bits above the set index). Only ``sf_evict_open``
   relies on it.
+* The request bound is counted from a request's first send, across every
+  Retry and resend, because the requirement bounds the request and not the
+  tracker. The retry list serves agents in turn, but a resend that finds the
+  park list full again goes back to Retry, so the interface gives no bound on
+  how often one request can be retried while others win its line.
