@@ -353,6 +353,50 @@ test fails. A directed test fails when one of its required points was not hit.
    * - ``irq.bit<n>``, ``errlog.code<n>``, ``errlog.overflow``
      - Interrupt causes seen and error log entries read
 
+Second-review cases
+===================
+
+Each case from the second review of the plan has a rule in "Scilla-HN interface"
+and a test. Two run today. The others wait for their features and are listed here
+so that they are written with them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 50 24
+
+   * - Test
+     - What it checks
+     - State
+   * - ``tainted_rdshared``
+     - After a double-bit error on an Exclusive entry, a RdShared miss in the
+       tainted set invalidates every holder, the old owner ends Invalid, a
+       later RdOwn invalidates the reader, and every load sees the last store
+     - runs
+   * - ``io_from_owner``
+     - RdIO and WrIO from the agent that holds the line Modified snoop that
+       agent, complete, and merge its data
+     - runs
+   * - ``dct_dirty_forward_writeback``
+     - With direct transfer, an InvFwd of a dirty line that is not mirrored
+       forwards it in M, the requester evicts it before writing, and the next
+       reader sees the old owner's data
+     - not written, direct transfer not built
+   * - ``mirror_evict_owned_way_reuse``
+     - An SF eviction of an owned mirrored line queues its OwnerSnoop ahead of
+       the record of the line that takes the way, and the stream keeps moving
+     - not written, mirroring not built
+   * - ``mirror_poison_rdown_recovery``
+     - A RdOwn of a mirrored line whose home copy is poisoned gets the
+       mirror's data within 150 cycles of the poisoned beat
+     - not written, mirroring not built
+   * - ``dbuf_poison_recovery_burst``
+     - 64 poisoned reads of mirrored lines at once, with victims arriving,
+       all recover without DAT in stalling
+     - not written, mirroring not built
+   * - ``amo_from_owner``
+     - An AMO from the owner of the line snoops the owner and completes
+     - not written, atomics not built into the slice
+
 Open points
 ===========
 
