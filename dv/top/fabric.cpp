@@ -151,7 +151,6 @@ void Fabric::reset_slice(int slice) {
   for (int channel = 0; channel < CHANNELS; ++channel) {
     in_credits[slice][channel] = 0;
     out_to_return[slice][channel] = 0;
-    out_outstanding[slice][channel] = 0;
     out_release[slice][channel].clear();
   }
   out_initial_pending[slice] = true;

@@ -57,7 +57,6 @@ class Fabric {
   bool credit_held[SLICES_IN_TB][CHANNELS] = {};
   int in_credits[SLICES_IN_TB][CHANNELS] = {};
   int out_to_return[SLICES_IN_TB][CHANNELS] = {};
-  int out_outstanding[SLICES_IN_TB][CHANNELS] = {};
   std::multiset<u64> out_release[SLICES_IN_TB][CHANNELS];
   bool out_initial_pending[SLICES_IN_TB] = {true, true};
 };
