@@ -50,7 +50,9 @@ Parameters and ports
    * - ``SF_SETS``
      - 2048
      - SF sets, a power of two from 8 to 2048. The SF has 16 ways, so the
-       default holds 32,768 entries.
+       default holds 32,768 entries. A line's set is the low
+       log2(``SF_SETS``) bits of its line address (address bits 6 and up).
+       Lines that share those bits compete for one set's ways.
 
 The two shipped builds are all three options on and all three off.
 
@@ -1173,8 +1175,9 @@ Errors and poison
 
 Memory read data is poisoned when a beat has ``m_axi_ruser`` set or ``m_axi_rresp``
 is SLVERR or DECERR. Each case is logged (``MEM_POISON``, ``MEM_SLVERR`` or
-``MEM_DECERR``) and raises ``IRQ.MEM_POISON``. A poisoned read of a line that is
-not mirrored, or whose mirror copy is also poisoned, is granted with
+``MEM_DECERR``) and raises ``IRQ.MEM_POISON``. One event is logged for each
+poisoned beat, so a line with both beats poisoned logs two. A poisoned read of
+a line that is not mirrored, or whose mirror copy is also poisoned, is granted with
 ``DAT_POISON`` set on both beats and logged as ``POISON_FORWARDED``. The data
 buffer keeps one poison bit per line, so a single poisoned beat poisons the
 whole line. A
