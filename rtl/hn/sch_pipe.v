@@ -55,6 +55,8 @@ module sch_pipe (
     trk_pipe_rsv_txn,
     pipe_trk_rsv_release_s4,
     pipe_trk_rsv_release_id_s4,
+    trk_pipe_rsv_count,
+    pipe_trk_park_spare,
     evict_pipe_active,
     evict_pipe_line,
     evict_pipe_set,
@@ -207,6 +209,8 @@ module sch_pipe (
   input [TXN_W-1:0] trk_pipe_rsv_txn;
   output pipe_trk_rsv_release_s4;
   output [TRK_W-1:0] pipe_trk_rsv_release_id_s4;
+  input [TRK_W:0] trk_pipe_rsv_count;
+  output pipe_trk_park_spare;
   input [EVICT_ENTRIES-1:0] evict_pipe_active;
   input [EVICT_ENTRIES*LINE_ADDR_W-1:0] evict_pipe_line;
   input [EVICT_ENTRIES*SF_SET_W_MAX-1:0] evict_pipe_set;
@@ -432,10 +436,7 @@ module sch_pipe (
   wire [PARK_ENTRIES*LINE_ADDR_W-1:0] park_entry_lines;
   wire park_free_valid;
   wire [PARK_W-1:0] park_free_index;
-  // verilator lint_off UNUSEDSIGNAL
-  // Read by the bound checker only
   wire [PARK_W:0] park_count;
-  // verilator lint_on UNUSEDSIGNAL
 
   // S4 results used by the forwarding below
   reg [EVICT_W-1:0] evict_next_id;
@@ -831,6 +832,16 @@ module sch_pipe (
   wire vic_write;
   wire vic_unexpected;
 
+  // Park entries promised to reservations
+  // Every RetryGrant holds a park entry until its resend leaves S4. A grant
+  // needs one spare entry and an unreserved header two, because both can
+  // take one in the same cycle and the grant is not yet in the count.
+  wire [TRK_W+1:0] park_claimed = {{(TRK_W + 1 - PARK_W) {1'b0}}, park_count} +
+      {1'b0, trk_pipe_rsv_count};
+  assign pipe_trk_park_spare = park_claimed < PARK_ENTRIES[TRK_W+1:0];
+  wire park_open = park_claimed + 1'b1 < PARK_ENTRIES[TRK_W+1:0];
+  wire park_room_s4 = reserved_s4 ? park_free_valid : park_open;
+
   sch_pipe_decide u_decide (
       .is_request(request_s4),
       .is_victim(vic_s4),
@@ -851,7 +862,7 @@ module sch_pipe (
       .dbuf_avail(dbuf_pipe_avail),
       .dbuf_avail_dat_wait(dbuf_pipe_avail_dat_wait),
       .mem_rd_ok(mem_pipe_rd_ok),
-      .park_room(park_free_valid),
+      .park_room(park_room_s4),
       .vic_trk_capture(vic_trk_capture),
       .vic_trk_park(vic_trk_park),
       .vic_trk_keep(vic_trk_keep),

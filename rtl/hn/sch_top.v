@@ -380,6 +380,8 @@ module sch_top (
   wire [TRACKERS-1:0] trk_pipe_pinned;
   wire [TRACKERS-1:0] trk_pipe_done;
   wire [TRK_W:0] trk_pipe_free_count;
+  wire [TRK_W:0] trk_pipe_rsv_count;
+  wire pipe_trk_park_spare;
   wire trk_pipe_next_free_valid;
   wire [TRK_W-1:0] trk_pipe_next_free_id;
   wire [TRK_W-1:0] pipe_trk_rsv_id;
@@ -522,6 +524,8 @@ module sch_top (
       .trk_pipe_rsv_txn(trk_pipe_rsv_txn),
       .pipe_trk_rsv_release_s4(pipe_trk_rsv_release_s4),
       .pipe_trk_rsv_release_id_s4(pipe_trk_rsv_release_id_s4),
+      .trk_pipe_rsv_count(trk_pipe_rsv_count),
+      .pipe_trk_park_spare(pipe_trk_park_spare),
       .evict_pipe_active(evict_pipe_active),
       .evict_pipe_line(evict_pipe_line),
       .evict_pipe_set(evict_pipe_set),
@@ -682,6 +686,8 @@ module sch_top (
       .trk_pipe_rsv_txn(trk_pipe_rsv_txn),
       .pipe_trk_rsv_release_s4(pipe_trk_rsv_release_s4),
       .pipe_trk_rsv_release_id_s4(pipe_trk_rsv_release_id_s4),
+      .trk_pipe_rsv_count(trk_pipe_rsv_count),
+      .pipe_trk_park_spare(pipe_trk_park_spare),
       .pipe_trk_alloc_s4(pipe_trk_alloc_s4),
       .pipe_trk_id_s4(pipe_trk_id_s4),
       .pipe_trk_opcode_s4(pipe_trk_opcode_s4),

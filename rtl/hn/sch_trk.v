@@ -29,6 +29,8 @@ module sch_trk (
     trk_pipe_rsv_txn,
     pipe_trk_rsv_release_s4,
     pipe_trk_rsv_release_id_s4,
+    trk_pipe_rsv_count,
+    pipe_trk_park_spare,
     pipe_trk_alloc_s4,
     pipe_trk_id_s4,
     pipe_trk_opcode_s4,
@@ -169,6 +171,8 @@ module sch_trk (
   output [TXN_W-1:0] trk_pipe_rsv_txn;
   input pipe_trk_rsv_release_s4;
   input [TRK_W-1:0] pipe_trk_rsv_release_id_s4;
+  output [COUNT_W-1:0] trk_pipe_rsv_count;
+  input pipe_trk_park_spare;
   input pipe_trk_alloc_s4;
   input [TRK_W-1:0] pipe_trk_id_s4;
   // The grant field decides the sequence, and the low address bits only
@@ -381,7 +385,7 @@ module sch_trk (
   wire [TRACKERS-1:0] wake_taken;
   reg rsv_cand_valid;
   reg [TRK_W-1:0] rsv_cand_id;
-  wire rsv_take = ing_trk_rsv_valid && rsv_cand_valid;
+  wire rsv_take = ing_trk_rsv_valid && trk_ing_rsv_ready;
 
   generate
     for (g = 0; g < TRACKERS; g = g + 1) begin : g_trk
@@ -546,8 +550,34 @@ module sch_trk (
     end
   end
 
-  assign trk_ing_rsv_ready = rsv_cand_valid;
+  assign trk_ing_rsv_ready = rsv_cand_valid && pipe_trk_park_spare;
   assign trk_ing_rsv_trk   = rsv_cand_id;
+
+  // Park entries held by reservations
+  // The count is taken from registers and lags a cycle, so a grant is added
+  // back for the cycle after it. It may run high for a cycle after a release
+  // or a time-out, never low.
+  reg [COUNT_W-1:0] rsv_count_q;
+  reg rsv_took_q;
+  reg [COUNT_W-1:0] rsv_count_now;
+  always @(*) begin
+    rsv_count_now = {COUNT_W{1'b0}};
+    for (i = 0; i < TRACKERS; i = i + 1) begin
+      rsv_count_now = rsv_count_now + {{(COUNT_W - 1) {1'b0}}, rsv[i]};
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rsv_count_q <= {COUNT_W{1'b0}};
+      rsv_took_q  <= 1'b0;
+    end else begin
+      rsv_count_q <= rsv_count_now;
+      rsv_took_q  <= rsv_take;
+    end
+  end
+
+  assign trk_pipe_rsv_count = rsv_count_q + {{(COUNT_W - 1) {1'b0}}, rsv_took_q};
 
   // ---------------------------------------------------------------------
   // DAT grants to egress

@@ -95,6 +95,8 @@ module tb_sch_pipe;
   logic [TXN_W-1:0] trk_pipe_rsv_txn;
   logic pipe_trk_rsv_release_s4;
   logic [TRK_W-1:0] pipe_trk_rsv_release_id_s4;
+  logic [TRK_W:0] trk_pipe_rsv_count;
+  logic pipe_trk_park_spare;
   logic [EVICT_ENTRIES-1:0] evict_pipe_active;
   logic [EVICT_ENTRIES*LINE_ADDR_W-1:0] evict_pipe_line;
   logic [EVICT_ENTRIES*SF_SET_W_MAX-1:0] evict_pipe_set;
@@ -264,6 +266,8 @@ module tb_sch_pipe;
       .trk_pipe_rsv_txn(trk_pipe_rsv_txn),
       .pipe_trk_rsv_release_s4(pipe_trk_rsv_release_s4),
       .pipe_trk_rsv_release_id_s4(pipe_trk_rsv_release_id_s4),
+      .trk_pipe_rsv_count(trk_pipe_rsv_count),
+      .pipe_trk_park_spare(pipe_trk_park_spare),
       .evict_pipe_active(evict_pipe_active),
       .evict_pipe_line(evict_pipe_line),
       .evict_pipe_set(evict_pipe_set),
@@ -388,6 +392,8 @@ module tb_sch_pipe;
   int count_park;
   int count_retry_s0;
   int count_retry_s4;
+  int count_rsv_park;
+  int count_park_kept;
   int count_clean;
   int count_victims;
   int count_captured;
@@ -1021,6 +1027,7 @@ module tb_sch_pipe;
       count_alloc++;
     end else if (u_pipe.outcome_park) begin
       count_park++;
+      if (u_pipe.reserved_s4) count_rsv_park++;
       check_sf_write("park", line, 1'b0);
     end else if (u_pipe.outcome_retry) begin
       if (!(pipe_ing_retry_valid && pipe_ing_retry_agent == agent && pipe_ing_retry_txn == txn)) begin
@@ -1028,6 +1035,11 @@ module tb_sch_pipe;
       end
       if (pipe_ing_retry_front != txn_resent[agent][txn]) fail("retry front flag wrong");
       if (!trk_pipe_next_free_valid && !u_pipe.reserved_s4) count_no_tracker++;
+      if (u_pipe.hold_any && !u_pipe.woken_s4) begin
+        if (u_pipe.reserved_s4) fail($sformatf("reserved resend of agent %0d txn %0d retried on a busy line",
+                                               agent, txn));
+        else if (u_pipe.park_free_valid) count_park_kept++;
+      end
       check_sf_write("retry", line, 1'b0);
       drop_arrival(line, agent, txn);
       retried(agent, txn);
@@ -1062,7 +1074,7 @@ module tb_sch_pipe;
     resend_t r;
     int id;
     id = -1;
-    if ($urandom_range(0, 99) < reserve_percent && free_unreserved(-1) >= 2) begin
+    if ($urandom_range(0, 99) < reserve_percent && free_unreserved(-1) >= 2 && pipe_trk_park_spare) begin
       for (int t = trackers_usable - 1; t >= 0 && id < 0; t--) begin
         if (trk_phase[t] == T_FREE && !trk_reserved[t] && t != last_alloc_id) id = t;
       end
@@ -1216,11 +1228,13 @@ module tb_sch_pipe;
 
   task automatic drive_outputs();
     int free_cnt;
+    int rsv_cnt;
     int next_id;
     for (int t = 0; t < TRACKERS; t++) begin
       trk_active_m[t] = trk_phase[t] != T_FREE;
     end
     free_cnt = 0;
+    rsv_cnt  = 0;
     next_id  = -1;
     for (int t = 0; t < trackers_usable; t++) begin
       if (trk_phase[t] == T_FREE && !trk_reserved[t]) begin
@@ -1237,10 +1251,15 @@ module tb_sch_pipe;
       trk_pipe_pinned[t] <= trk_active_m[t] && trk_pinned_m[t];
       trk_pipe_done[t] <= trk_done_now[t];
       rsv_valid_q[t] <= trk_reserved[t];
+      if (trk_reserved[t]) rsv_cnt++;
       rsv_agent_q[t] <= AGENT_W'(trk_rsv_agent[t]);
       rsv_txn_q[t] <= TXN_W'(trk_rsv_txn[t]);
     end
     trk_pipe_free_count <= (TRK_W + 1)'(free_cnt);
+    trk_pipe_rsv_count <= (TRK_W + 1)'(rsv_cnt);
+    if (rst_n && int'(u_pipe.park_count) + rsv_cnt > PARK_ENTRIES) begin
+      fail($sformatf("%0d parked and %0d reserved exceed the park list", u_pipe.park_count, rsv_cnt));
+    end
     trk_pipe_next_free_valid <= next_id >= 0;
     trk_pipe_next_free_id <= next_id >= 0 ? TRK_W'(next_id) : '0;
     for (int e = 0; e < EVICT_ENTRIES; e++) begin
@@ -1855,6 +1874,37 @@ module tb_sch_pipe;
     wait_idle(20000);
   endtask
 
+  // A hot line fills the park list. A header that finds the last entry free is retried, because
+  // the entry is kept for the RetryGrant that follows, and the resend must then park.
+  task automatic test_park_reserved();
+    set_pool(1, 2);
+    agents_used = 32;
+    trk_delay_max = 3000;
+    done_delay_max = 4;
+    reserve_percent = 100;
+    random_stimulus = 1'b0;
+    stimulus_on = 1'b1;
+    issue_request(0, 0, REQ_RD_OWN);
+    run_cycles(8);
+    for (int a = 1; a < 32; a++) issue_request(a, 0, REQ_RD_SHARED);
+    for (int a = 1; a < 6; a++) begin
+      int txn;
+      txn = free_txn(a);
+      txn_busy[a][txn] = 1'b1;
+      txn_resent[a][txn] = 1'b0;
+      txn_line[a][txn] = 0;
+      txn_opcode[a][txn] = REQ_RD_IO;
+      req_queue.push_back(make_req(a, txn, 0, REQ_RD_IO, 1'b0, 0));
+      count_issued++;
+    end
+    run_cycles(300);
+    if (count_park_kept == 0) fail("no header was retried to keep a park entry for a reservation");
+    if (count_rsv_park == 0) fail("no reserved resend parked on the busy line");
+    if (u_pipe.park_count != PARK_ENTRIES) fail($sformatf("park list holds %0d, not full", u_pipe.park_count));
+    trk_delay_max = 6;
+    wait_idle(20000);
+  endtask
+
   // ---------------------------------------------------------------------------------------------
 
   initial begin
@@ -1945,6 +1995,7 @@ module tb_sch_pipe;
           "pipe_same_set": test_same_set();
           "pipe_retry": test_retry();
           "pipe_park_full": test_park_full();
+          "pipe_park_reserved": test_park_reserved();
           "pipe_tainted": test_tainted();
           "pipe_ecc_scrub": test_ecc_scrub();
           "model_pipe_victim_forward": test_victim_forward();

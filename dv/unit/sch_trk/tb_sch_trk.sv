@@ -228,6 +228,8 @@ module tb_sch_trk;
       .trk_pipe_rsv_txn(rsv_q_txn),
       .pipe_trk_rsv_release_s4(rsv_release),
       .pipe_trk_rsv_release_id_s4(rsv_release_id),
+      .trk_pipe_rsv_count(),
+      .pipe_trk_park_spare(1'b1),
       .pipe_trk_alloc_s4(alloc),
       .pipe_trk_id_s4(alloc_id),
       .pipe_trk_opcode_s4(alloc_opcode),
