@@ -103,6 +103,16 @@ without allocating (it parked, or it was retried for another resource and goes
 back to the head of its agent's queue), or when the resend has not arrived
 within ``RSV_TIMEOUT`` cycles, which is logged.
 
+A reservation also holds a park entry. Without that, a resend for a hot line
+could keep finding the park list full and be retried over and over, because
+nothing ordered the competition for an entry that had just been freed. The
+tracker pool reports how many reservations are open, and the pipe gives a
+grant only while a park entry is spare and lets an unreserved header park only
+while two are spare. A resend on a reservation parks whenever its line is Busy.
+The count is taken from registers a cycle late, so a grant is added back for
+the following cycle. It can run high for a cycle after a release or a time-out,
+which only delays a grant or a park by that cycle.
+
 Pipeline
 --------
 

@@ -1091,9 +1091,9 @@ the slice can see it, and otherwise has undefined results.
 Retry
 =====
 
-A request that needs a tracker when all 64 are taken, or that finds the park
-list full, a set whose 16 ways are all pinned by open transactions, or the
-eviction buffer full, is answered with Retry on RSP (``RSP_TXN`` the request's
+A request that needs a tracker when all 64 are taken, or that finds no park
+entry left for it, a set whose 16 ways are all pinned by open transactions, or
+the eviction buffer full, is answered with Retry on RSP (``RSP_TXN`` the request's
 id). During a failover drain every new request for the home's range is answered
 with Retry. CleanEvict is never retried.
 
@@ -1107,6 +1107,19 @@ never takes a reserved tracker. One free tracker is always left to new
 requests, because the pipe picks its next tracker a cycle ahead. Note that
 while no more than one tracker is ever free, retried requests are not granted
 and wait behind new ones.
+
+A RetryGrant also holds one of the 32 park entries for its resend, so a resend
+on a reservation that finds its line Busy always parks. Entries that are
+neither parked nor held are called spare here. A RetryGrant is sent only while
+at least one park entry is spare, and a request without a reservation parks
+only while at least two are spare. The second entry is needed because a
+RetryGrant and a new park can take an entry in the same cycle. For example,
+with 31 requests parked and no reservation open, a new request for a Busy line
+is answered Retry, and the last entry is kept for the RetryGrant that follows.
+
+The held park entry is given back when the resend leaves the pipeline, whatever
+its outcome (a resend that parks moves into the entry), or when the
+reservation times out.
 
 The reservation is released and the tracker becomes free again when:
 
@@ -1155,8 +1168,9 @@ different lines are independent and their order is free.
        victim-sent answer and the VictimWB complete the snoop.
    * - Trackers all taken
      - Retry, at once and without using a pipeline slot
-   * - Park list full (32 requests)
-     - Retry
+   * - Park list full (32 entries), or fewer than two spare entries for a
+       request without a reservation
+     - Retry. A resend on a reservation always parks in its held entry.
    * - All 16 ways of the set pinned by open transactions or eviction entries
      - Retry
    * - Eviction buffer full (8 entries) when the request needs an eviction
