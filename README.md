@@ -67,8 +67,8 @@ The slow-corner figure is a synthesis estimate with buffering assumed. No layout
 
 - Mirroring, far atomics in the slice and direct transfer are not built. `MIRROR_EN`, `AMO_EN` and `DCT_EN` have no effect, `BUILD` reads them as 0, and an AMO is answered with the `DISABLED` error response.
 - `top/throughput` reaches 0.407 lines per cycle against 0.45 when every agent keeps 8 requests open. Most reads are retried, and each retry costs the REQ link a Retry round trip and a resend, which caps the slice near 0.44 and in practice at about 0.41. With 2 open per agent it reaches 0.491. The plan's fallback, replaying retried headers from the retry list instead of a resend, is not built.
-- `top/random_hot_s210` fails: a RdOwn on a hot line stays open past the request bound, so the progress invariant does not hold under hot-line traffic. A reservation holds only a tracker, and on a hot line the resource that runs out is the park list. The resend keeps finding the 32 park entries full and is retried again, and nothing orders the competition for a freed entry. The proposed fix reserves a park entry with each RetryGrant and keeps one free for reserved resends.
-- A retried request is granted only while at least two trackers are free, so while the slice runs at most one tracker short it can wait behind new requests. No test has shown this starving a request, and nothing bounds the wait.
+- A reservation that times out while its resend is between S1 and S4 still lets that resend use the tracker and a held park entry. No test covers this window.
+- A retried request is granted only while at least two trackers are free, so while the slice runs at most one tracker short it can wait behind new requests. No test has shown this starving a request, and nothing bounds the wait in that case.
 - The message model's runs are cut to fit five minutes, and both models leave features out (listed in "Scilla-HN protocol models"). Direct transfer and tainted sets are not model-checked.
 - Two mutant rows (m005, m007) survive and are waived with their reasons in `dv/known_issues.txt`. m005 is argued equivalent but not proved. Row m031 (a reset value in `sch_trk_entry`) survives every tracker test and stays out of CI. A SymbiYosys miter run showed it equivalent under the assumption that reset is asserted in the first cycle, but that run is not part of the project. Rows m003, m011, m013 and m021 left the table because their lines changed, and m031 to m034 were drawn to keep 30 rows. The rows of `sch_top` are not enabled.
 - Verilator runs no `sch_sf` unit test, because its bench takes minutes to build there. The team simulator runs all of them.
