@@ -72,4 +72,4 @@ The slow-corner figure is a synthesis estimate with buffering assumed. No layout
 - The message model's runs are cut to fit five minutes, and both models leave features out (listed in "Scilla-HN protocol models"). Direct transfer and tainted sets are not model-checked.
 - Two mutant rows (m005, m007) survive and are waived with their reasons in `dv/known_issues.txt`. m005 is argued equivalent but not proved. Row m031 (a reset value in `sch_trk_entry`) survives every tracker test and stays out of CI. A SymbiYosys miter run showed it equivalent under the assumption that reset is asserted in the first cycle, but that run is not part of the project. Rows m003, m011, m013 and m021 left the table because their lines changed, and m031 to m034 were drawn to keep 30 rows. The rows of `sch_top` are not enabled.
 - Verilator runs no `sch_sf` unit test, because its bench takes minutes to build there. The team simulator runs all of them.
-- Coverage, formal proofs, `make pnr` (256 sets, all 64 trackers) and equivalence checking are not set up yet.
+- Line coverage is measured outside CI by `make top-cov` (Verilator, the minimal build at 64 sets): 95.2% of the line points over the top-level tests that run in that build. Branch coverage, the exclusion list and the test plan's cover points in the coverage report are not done. Formal proofs, `make pnr` (256 sets, all 64 trackers) and equivalence checking are not set up yet.
