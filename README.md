@@ -54,19 +54,19 @@ A unit testbench lives in `dv/unit/<unit>/` as `tb_<unit>.sv`, `files.f` and `te
 
 | Target (from the requirements) | Result | Measured by |
 |---|---|---|
-| Random read misses from 32 agents, memory at 40 cycles, mirroring on: at least 0.45 lines per cycle | Mirroring is not built, so not measured as specified. Mirroring off: 0.491 with 2 requests open per agent, 0.407 with 8 open per agent (missed) | `make test` (`top/throughput_two_open`, `top/throughput`) |
+| Random read misses from 32 agents, memory at 40 cycles, mirroring on: at least 0.45 lines per cycle | Mirroring is not built, so not measured as specified. Mirroring off: 0.491 with 2 requests open per agent, 0.408 with 8 open per agent (missed) | `make test` (`top/throughput_two_open`, `top/throughput`) |
 | Unloaded read miss reaches AXI AR within 6 cycles | 6 cycles (mirroring off) | `make test` (`top/latency`) |
 | First data beat leaves within 3 cycles of the last memory beat | 3 cycles | `make test` (`top/latency`) |
 | Mirror-on upgrade from the sole sharer at most 2 cycles slower | not measured (mirroring not built) | |
 | Poisoned read of a mirrored line corrected within 150 cycles | not measured (mirroring not built) | |
-| 400 MHz at the slow corner on ASAP7 | met by the synthesis tool's layout estimate: +30 ps worst slack, 360,729 cells and 46 macros at 2,048 sets | `make synth` |
+| 400 MHz at the slow corner on ASAP7 | met by the synthesis tool's layout estimate: +53 ps worst slack, 364,995 cells and 46 macros at 2,048 sets | `make synth` |
 
 The slow-corner figure is a synthesis estimate with buffering assumed. No layout has been run.
 
 ## Known issues
 
 - Mirroring, far atomics in the slice and direct transfer are not built. `MIRROR_EN`, `AMO_EN` and `DCT_EN` have no effect, `BUILD` reads them as 0, and an AMO is answered with the `DISABLED` error response.
-- `top/throughput` reaches 0.407 lines per cycle against 0.45 when every agent keeps 8 requests open. Most reads are retried, and each retry costs the REQ link a Retry round trip and a resend, which caps the slice near 0.44 and in practice at about 0.41. With 2 open per agent it reaches 0.491. The plan's fallback, replaying retried headers from the retry list instead of a resend, is not built.
+- `top/throughput` reaches 0.408 lines per cycle against 0.45 when every agent keeps 8 requests open. Most reads are retried, and each retry costs the REQ link a Retry round trip and a resend, which caps the slice near 0.44 and in practice at about 0.41. With 2 open per agent it reaches 0.491. The plan's fallback, replaying retried headers from the retry list instead of a resend, is not built.
 - A reservation that times out while its resend is between S1 and S4 still lets that resend use the tracker and a held park entry. No test covers this window.
 - A retried request is granted only while at least two trackers are free, so while the slice runs at most one tracker short it can wait behind new requests. No test has shown this starving a request, and nothing bounds the wait in that case.
 - The message model's runs are cut to fit five minutes, and both models leave features out (listed in "Scilla-HN protocol models"). Direct transfer and tainted sets are not model-checked.
