@@ -275,8 +275,6 @@ module sch_ingress (
   wire [RSP_W-1:0] rsp_head;
   wire [DAT_W-1:0] dat_head;
 
-  // Receive FIFO occupancy is not needed, the credits track it
-  /* verilator lint_off PINCONNECTEMPTY */
   // A request that finds its FIFO empty is offered straight from the input
   // register, so the pipe sees it one cycle after the port (AR latency target)
   wire req_fifo_empty;
@@ -286,6 +284,8 @@ module sch_ingress (
   assign req_empty = req_fifo_empty && !req_q_valid;
   assign req_head  = req_fifo_empty ? req_q_flit : req_fifo_head;
 
+  // Receive FIFO occupancy is not needed, the credits track it
+  /* verilator lint_off PINCONNECTEMPTY */
   sch_fifo #(
       .WIDTH(REQ_W),
       .DEPTH(REQ_IN_DEPTH)
@@ -856,8 +856,7 @@ module sch_ingress (
     end else begin
       open_count <= open_next;
       for (k = 0; k < AGENTS; k = k + 1) begin
-        open_full[k] <= (open_next[k*OPEN_CNT_W+:OPEN_CNT_W]
-            >= MAX_OPEN_PER_AGENT[OPEN_CNT_W-1:0]);
+        open_full[k] <= (open_next[k*OPEN_CNT_W+:OPEN_CNT_W] >= MAX_OPEN_PER_AGENT[OPEN_CNT_W-1:0]);
       end
     end
   end
