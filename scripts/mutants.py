@@ -416,10 +416,126 @@ def baseline(chosen, hook, out, timeout):
     return f"{name}: {reason}" if reason else None
 
 
+# Equivalence proofs for rows that no test can kill
+
+PORT_RE = re.compile(r"^\s*(input|output)\s+(?:reg\s+)?(?:\[[^\]]+\]\s*)?(\w+)\s*;")
+REG_RE = re.compile(r"^\s*(?:output\s+)?reg\s+(?:\[[^\]]+\]\s*)?(\w+)\s*;")
+PROOF_DIR = os.path.join("dv", "mutants", "proofs")
+
+
+def read_proof(path):
+    """Module name and {register: condition under which it may differ} from a proof file."""
+    module, relax = None, {}
+    with open(path) as handle:
+        for raw in handle:
+            words = raw.split("#")[0].split(None, 2)
+            if not words:
+                continue
+            if words[0] == "module" and len(words) == 2:
+                module = words[1]
+            elif words[0] == "relax" and len(words) == 3:
+                relax[words[1]] = words[2].strip()
+            else:
+                raise ValueError(f"{path}: cannot read '{raw.strip()}'")
+    if not module:
+        raise ValueError(f"{path}: no module line")
+    return module, relax
+
+
+def proof_miter(module, lines, relax, mutated):
+    """A miter that drives the unit and its mutant alike and asserts every output and register equal."""
+    ports = [m.groups() for m in map(PORT_RE.match, lines) if m]
+    regs = [m.group(1) for m in map(REG_RE.match, lines) if m]
+    missing = sorted(set(relax) - set(regs))
+    if missing:
+        raise ValueError(f"relaxed names that are not registers of {module}: {' '.join(missing)}")
+    wide = 1024
+    text = [f"module {module}_miter (", "    input clk,", "    input rst_n,"]
+    inputs = [name for kind, name in ports if kind == "input" and name not in ("clk", "rst_n")]
+    text += [f"    input [{wide - 1}:0] in_{name}," for name in inputs]
+    text[-1] = text[-1].rstrip(",")
+    text.append(");")
+    outputs = [name for kind, name in ports if kind == "output"]
+    for side in ("gold", "mutant"):
+        text += [f"  wire [{wide - 1}:0] {side}_{name};" for name in outputs]
+    for side, name in (("gold", module), ("mutant", module + "_mutant")):
+        connections = [".clk(clk)", ".rst_n(rst_n)"] + [f".{n}(in_{n})" for n in inputs]
+        connections += [f".{n}({side}_{n})" for n in outputs]
+        text.append(f"  {name} {side} (")
+        text.append(",\n".join(f"      {c}" for c in connections))
+        text.append("  );")
+    # Both copies start from one state, in reset, because flops without reset start unknown. The
+    # mutated register is left out, because its reset value may be the fault.
+    text += ["  reg first = 1'b1;", "  always @(posedge clk) first <= 1'b0;", "  always @(*) begin",
+             "    if (first) begin", "      assume (!rst_n);"]
+    text += [f"      assume (gold.{reg} == mutant.{reg});" for reg in regs if reg not in relax and reg != mutated]
+    text += ["    end else begin"]
+    text += [f"      assert (gold_{n} == mutant_{n});" for n in outputs]
+    for reg in regs:
+        if reg in relax:
+            text.append(f"      assert (({relax[reg]}) || (gold.{reg} == mutant.{reg}));")
+        else:
+            text.append(f"      assert (gold.{reg} == mutant.{reg});")
+    text += ["    end", "  end", "endmodule", ""]
+    return "\n".join(text)
+
+
+def run_proof(row, lines, index, out, timeout):
+    """Prove the mutant equal to the unit by induction; only a proof counts as equivalent."""
+    name = row["test"].partition("/")[2]
+    spec = os.path.join(PROOF_DIR, name)
+    if not os.path.isfile(spec):
+        return "NO-TEST", f"no proof file {spec}"
+    try:
+        module, relax = read_proof(spec)
+        target = re.match(r"\s*(\w+)", row["old"])
+        miter = proof_miter(module, lines, relax, target.group(1) if target else None)
+    except ValueError as error:
+        return "NO-VERDICT", str(error)
+    work = os.path.abspath(os.path.join(out, row["id"], "proof"))
+    if os.path.isdir(work):
+        shutil.rmtree(work)
+    os.makedirs(work)
+    mutated = list(lines)
+    indent = mutated[index][:len(mutated[index]) - len(mutated[index].lstrip())]
+    mutated[index] = indent + row["new"]
+    renamed = [re.sub(rf"^(\s*module\s+){module}\b", rf"\g<1>{module}_mutant", line) for line in mutated]
+    if renamed == mutated:
+        return "NO-VERDICT", f"{row['file']} does not declare module {module}"
+    with open(os.path.join(work, "mutant.v"), "w") as handle:
+        handle.write("\n".join(renamed) + "\n")
+    with open(os.path.join(work, "miter.sv"), "w") as handle:
+        handle.write(miter)
+    gold = os.path.abspath(row["file"])
+    include = os.path.abspath(os.path.join("rtl", "include"))
+    with open(os.path.join(work, "proof.sby"), "w") as handle:
+        handle.write("\n".join([
+            "[options]", "mode prove", "depth 3", "", "[engines]", "smtbmc yices", "", "[script]",
+            f"read_slang -I{include} --top {module}_miter gold.v mutant.v miter.sv",
+            f"prep -top {module}_miter", "async2sync", "", "[files]", f"gold.v {gold}", "mutant.v", "miter.sv", ""]))
+    try:
+        proc = subprocess.run(["sby", "-f", "proof.sby"], cwd=work, stdout=subprocess.PIPE,
+                              stderr=subprocess.STDOUT, text=True, timeout=timeout)
+    except FileNotFoundError:
+        return "NO-VERDICT", "the proof tool could not be started"
+    except subprocess.TimeoutExpired:
+        return "NO-VERDICT", "proof wall-clock time-out"
+    with open(os.path.join(work, "proof.log"), "w") as handle:
+        handle.write(proc.stdout)
+    done = [line for line in proc.stdout.splitlines() if " DONE (" in line]
+    if proc.returncode == 0 and done and "DONE (PASS" in done[-1]:
+        return "EQUIVALENT", f"proved equal by induction ({spec})"
+    if done and "DONE (FAIL" in done[-1]:
+        return "SURVIVED", f"the proof found a difference, see {os.path.join(work, 'proof.log')}"
+    return "NO-VERDICT", f"the proof gave no verdict, see {os.path.join(work, 'proof.log')}"
+
+
 def run_mutant(row, hook, out, timeout):
     index, lines = locate(row)
     if index is None:
         return "LINE-GONE", f"{row['file']}:{row['line']} no longer reads the old text"
+    if row["test"].startswith("proof/"):
+        return run_proof(row, lines, index, out, timeout)
     chosen, why = bench_test(row)
     if chosen is None:
         return "NO-TEST", why
@@ -493,14 +609,15 @@ def command_run(args):
         status, detail = outcomes[row["id"]]
         counts[status] = counts.get(status, 0) + 1
         listed = known.get(f"mutant/{row['id']}")
-        if status != "KILLED" and not listed:
+        if status not in ("KILLED", "EQUIVALENT") and not listed:
             bad += 1
         note = f" (known issue: {listed})" if listed and status != "KILLED" else ""
         print(f"{status:13s} {row['id']} {row['unit']} {row['file']}:{row['line']}: {detail}{note}")
         if status == "BUILD-ERROR":
             print(f"              {row['id']} does not build and should leave the table")
     print(", ".join(f"{count} {status.lower()}" for status, count in sorted(counts.items())))
-    print(f"mutants: {counts.get('KILLED', 0)} killed of {len(rows)}, {bad} unexplained")
+    print(f"mutants: {counts.get('KILLED', 0)} killed and {counts.get('EQUIVALENT', 0)} proved equivalent "
+          f"of {len(rows)}, {bad} unexplained")
     return 1 if bad else 0
 
 
