@@ -18,13 +18,22 @@ endif
 VERILATOR_LINT := verilator --lint-only -Wall -Irtl/include rtl/waivers.vlt --top-module {top} {gparams} -f {filelist}
 SLANG_LINT := slang -Wextra -Werror -Irtl/include --top {top} {gparams} -f {filelist}
 
-.PHONY: all lint elab test mutants model synth synth-units clean
+.PHONY: all lint lint-format elab test mutants model synth synth-units clean
 
 all: lint elab test
 
-lint:
+RTL_SOURCES := $(wildcard rtl/hn/*.v rtl/lib/*.v rtl/lib/syn/*.v)
+
+lint: lint-format
 	python3 scripts/check_tops.py --out $(BUILD)/lint --top $(TOP) --jobs $(JOBS) $(BUILD_ARGS) \
 	  --check 'verilator=$(VERILATOR_LINT)' --check 'slang=$(SLANG_LINT)'
+
+# Every RTL file must be as the formatter leaves it
+lint-format:
+	@command -v verible-verilog-format >/dev/null || { echo "verible-verilog-format is not installed" >&2; exit 1; }
+	@bad=0; for file in $(RTL_SOURCES); do \
+	  verible-verilog-format --verify $$file >/dev/null 2>&1 || { echo "$$file needs formatting"; bad=1; }; \
+	done; exit $$bad
 
 elab:
 	python3 scripts/check_tops.py --out $(BUILD)/elab --top $(TOP) --jobs $(JOBS) $(BUILD_ARGS) \

@@ -225,14 +225,15 @@ module sch_egress (
   wire rsp_credit_overflow = rsp_out_credit && !rsp_send && (rsp_credits == CREDIT_MAX);
 
   // The mirror receiver answers for its partner, whose requests are not open here
-  wire rsp_closes = rsp_send && ((rsp_grant[0] && ing_egr_rsp_final)
-      || (rsp_grant[1] && rsp_final(trk_egr_rsp_flit)));
+  wire rsp_closes = rsp_send && ((rsp_grant[0] && ing_egr_rsp_final) || (rsp_grant[1] && rsp_final(
+      trk_egr_rsp_flit
+  )));
   wire [AGENT_W-1:0] rsp_agent = rsp_grant[0] ? ing_egr_rsp_flit[RSP_TGT_LSB+:AGENT_W] :
       trk_egr_rsp_flit[RSP_TGT_LSB+:AGENT_W];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rsp_credits   <= {CREDIT_W{1'b0}};
+      rsp_credits <= {CREDIT_W{1'b0}};
       rsp_out_valid <= 1'b0;
       egr_ing_close_rsp_valid <= 1'b0;
     end else begin
@@ -349,8 +350,11 @@ module sch_egress (
   wire load_any = load_beat0 || line_rd1 || accept_hdr_only || egr_min_dat_ready;
 
   // A tracker line closes its request with the last flit, beat 1 or the header
-  wire dat_closes = (line_rd1 && !line_client && dat_final(line_hdr))
-      || (accept_hdr_only && egr_trk_dat_ready && dat_final(accept_hdr));
+  wire dat_closes = (line_rd1 && !line_client && dat_final(
+      line_hdr
+  )) || (accept_hdr_only && egr_trk_dat_ready && dat_final(
+      accept_hdr
+  ));
   wire [AGENT_W-1:0] dat_agent = line_rd1 ? line_hdr[DAT_TGT_LSB+:AGENT_W] :
       accept_hdr[DAT_TGT_LSB+:AGENT_W];
 
@@ -380,7 +384,7 @@ module sch_egress (
       if (egr_min_dat_ready) begin
         min_locked <= !min_locked && !min_hdr_only;
       end
-      egr_trk_dat_sent  <= (line_rd1 && !line_client) || (accept_hdr_only && egr_trk_dat_ready);
+      egr_trk_dat_sent <= (line_rd1 && !line_client) || (accept_hdr_only && egr_trk_dat_ready);
       egr_mout_dat_sent <= (line_rd1 && line_client) || (accept_hdr_only && egr_mout_dat_ready);
       egr_ing_close_dat_valid <= dat_closes;
     end
