@@ -1,0 +1,383 @@
+// Mirror sender. Records from the S4 dispatch (two slots, first priority) and
+// from the trackers are queued in order, numbered and sent to the partner on
+// SNP while fewer than 32 are unretired. MirrorAck credits retire them in
+// order, and each retirement is handed back to the tracker or eviction entry
+// that queued the record. The unit also runs turn-on, the drain with its Stop
+// record, the abort of a drain and the MirrorAck timeout.
+
+module sch_mout (
+    clk,
+    rst_n,
+    strap_slice_id,
+    strap_partner_id,
+    ras_mirror_on,
+    ras_fill_en,
+    ras_mirror_abort,
+    ras_mirror_timeout,
+    mout_ras_mirror_active,
+    mout_ras_mirror_draining,
+    mout_ras_mirror_timeout,
+    mout_ras_mirror_off_done,
+    pipe_mout_rec_valid_s4,
+    pipe_mout_rec_s4,
+    mout_pipe_room,
+    mout_pipe_mirrored,
+    mout_pipe_fill_en,
+    trk_mout_rec_valid,
+    trk_mout_rec,
+    mout_trk_rec_ready,
+    trk_mout_owed,
+    mout_retire_valid,
+    mout_retire_xid,
+    mout_abort,
+    ing_mout_rsp_valid,
+    ing_mout_rsp_flit,
+    mout_egr_snp_valid,
+    mout_egr_snp_flit,
+    egr_mout_snp_ready,
+    mout_ras_err_valid,
+    mout_ras_err_event
+);
+  `include "sch_params.vh"
+  `include "sch_msg.vh"
+  `include "sch_regs.vh"
+
+  // Queue entry: the record fields, without SRC, TGT and SEQ
+  localparam TAIL_LSB = SNP_REC_OWNER_LSB;
+  localparam TAIL_W = SNP_W - SNP_REC_OWNER_LSB;
+  localparam E_OPC_LSB = 0;
+  localparam E_XID_LSB = E_OPC_LSB + SNP_OPC_W;
+  localparam E_LINE_LSB = E_XID_LSB + XID_W;
+  localparam E_TAIL_LSB = E_LINE_LSB + LINE_ADDR_W;
+  localparam ENTRY_W = E_TAIL_LSB + TAIL_W;
+
+  localparam QPTR_W = 4;
+  localparam QCNT_W = 5;
+  localparam WPTR_W = 5;
+  localparam WCNT_W = 6;
+  localparam CREDITS_W = 6;
+  localparam SETTLE_CYCLES = 3;
+  localparam SETTLE_W = 2;
+
+  localparam [1:0] ST_OFF = 2'd0;
+  localparam [1:0] ST_ON = 2'd1;
+  localparam [1:0] ST_DRAIN = 2'd2;
+  localparam [1:0] ST_STOP = 2'd3;
+
+  input clk;
+  input rst_n;
+  input [SLICE_W-1:0] strap_slice_id;
+  input [SLICE_W-1:0] strap_partner_id;
+  input ras_mirror_on;
+  input ras_fill_en;
+  input ras_mirror_abort;
+  input [TIMER_W-1:0] ras_mirror_timeout;
+  output mout_ras_mirror_active;
+  output mout_ras_mirror_draining;
+  output reg mout_ras_mirror_timeout;
+  output reg mout_ras_mirror_off_done;
+  input [1:0] pipe_mout_rec_valid_s4;
+  input [2*SNP_W-1:0] pipe_mout_rec_s4;
+  output reg mout_pipe_room;
+  output mout_pipe_mirrored;
+  output mout_pipe_fill_en;
+  input trk_mout_rec_valid;
+  input [SNP_W-1:0] trk_mout_rec;
+  output mout_trk_rec_ready;
+  input trk_mout_owed;
+  output reg mout_retire_valid;
+  output reg [XID_W-1:0] mout_retire_xid;
+  output reg mout_abort;
+  input ing_mout_rsp_valid;
+  // Ingress has checked the target, and a MirrorAck names no line or id
+  /* verilator lint_off UNUSEDSIGNAL */
+  input [RSP_W-1:0] ing_mout_rsp_flit;
+  /* verilator lint_on UNUSEDSIGNAL */
+  output mout_egr_snp_valid;
+  output reg [SNP_W-1:0] mout_egr_snp_flit;
+  input egr_mout_snp_ready;
+  output reg mout_ras_err_valid;
+  output reg [ERR_EVENT_W-1:0] mout_ras_err_event;
+
+  // Only the record fields of a flit are kept
+  /* verilator lint_off UNUSEDSIGNAL */
+  function [ENTRY_W-1:0] pack_record;
+    input [SNP_W-1:0] flit;
+    begin
+      pack_record = {
+        flit[TAIL_LSB+:TAIL_W],
+        flit[SNP_ADDR_LSB+LINE_OFS_W+:LINE_ADDR_W],
+        flit[SNP_XID_LSB+:XID_W],
+        flit[SNP_OPC_LSB+:SNP_OPC_W]
+      };
+    end
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  wire [NODE_W-1:0] own_node = SLICE_NODE_BASE[NODE_W-1:0] + {2'b00, strap_slice_id};
+  wire [NODE_W-1:0] partner_node = SLICE_NODE_BASE[NODE_W-1:0] + {2'b00, strap_partner_id};
+
+  reg [1:0] state;
+  reg [SETTLE_W-1:0] settle;
+  reg [SEQ_W-1:0] seq;
+
+  wire running = (state != ST_OFF);
+  wire draining = (state == ST_DRAIN) || (state == ST_STOP);
+
+  assign mout_ras_mirror_active = running;
+  assign mout_ras_mirror_draining = draining;
+  assign mout_pipe_mirrored = (state == ST_ON);
+  assign mout_pipe_fill_en = (state == ST_ON) && ras_fill_en;
+
+  // ---------------------------------------------------------------------
+  // Record queue
+
+  reg [ENTRY_W-1:0] queue[0:MOUT_QUEUE-1];
+  reg [QPTR_W-1:0] q_head;
+  reg [QPTR_W-1:0] q_tail;
+  reg [QCNT_W-1:0] q_count;
+  reg trk_room;
+
+  wire [1:0] s4_push = pipe_mout_rec_valid_s4 & {2{running}};
+  wire [1:0] s4_pushes = {1'b0, s4_push[0]} + {1'b0, s4_push[1]};
+  wire [ENTRY_W-1:0] s4_entry0 = pack_record(pipe_mout_rec_s4[0+:SNP_W]);
+  wire [ENTRY_W-1:0] s4_entry1 = pack_record(pipe_mout_rec_s4[SNP_W+:SNP_W]);
+
+  // A tracker record is dropped while mirroring is off, which after an
+  // abort keeps a late record from hanging its tracker
+  assign mout_trk_rec_ready = trk_room || !running;
+  wire trk_take = trk_mout_rec_valid && mout_trk_rec_ready;
+  wire trk_push = trk_take && running;
+
+  // Stop goes once no earlier decision can still queue a record
+  wire stop_push = (state == ST_DRAIN) && (settle == SETTLE_CYCLES[SETTLE_W-1:0])
+      && !trk_mout_owed && !trk_mout_rec_valid && (s4_push == 2'b00)
+      && (q_count != MOUT_QUEUE[QCNT_W-1:0]);
+  wire [ENTRY_W-1:0] stop_entry = {{(ENTRY_W - SNP_OPC_W) {1'b0}}, REC_STOP};
+
+  wire [QCNT_W-1:0] q_pushes = {3'b000, s4_pushes} + {{(QCNT_W - 1) {1'b0}}, trk_push}
+      + {{(QCNT_W - 1) {1'b0}}, stop_push};
+
+  // ---------------------------------------------------------------------
+  // Window of sent, unretired records: the xid of each, in order
+
+  reg [XID_W:0] window[0:MIRROR_WINDOW-1];
+  reg [WPTR_W-1:0] w_head;
+  reg [WPTR_W-1:0] w_tail;
+  reg [WCNT_W-1:0] w_count;
+  reg [WCNT_W-1:0] w_retired;
+
+  wire [ENTRY_W-1:0] q_head_entry = queue[q_head];
+  wire [SNP_OPC_W-1:0] head_opc = q_head_entry[E_OPC_LSB+:SNP_OPC_W];
+  wire head_notifies = (head_opc != REC_STOP) && (head_opc != REC_HANDOVER);
+
+  assign mout_egr_snp_valid = running && (q_count != {QCNT_W{1'b0}})
+      && (w_count != MIRROR_WINDOW[WCNT_W-1:0]);
+  wire send = mout_egr_snp_valid && egr_mout_snp_ready;
+
+  always @(*) begin
+    mout_egr_snp_flit = {SNP_W{1'b0}};
+    mout_egr_snp_flit[SNP_OPC_LSB+:SNP_OPC_W] = head_opc;
+    mout_egr_snp_flit[SNP_SRC_LSB+:NODE_W] = own_node;
+    mout_egr_snp_flit[SNP_TGT_LSB+:NODE_W] = partner_node;
+    mout_egr_snp_flit[SNP_XID_LSB+:XID_W] = q_head_entry[E_XID_LSB+:XID_W];
+    mout_egr_snp_flit[SNP_ADDR_LSB+LINE_OFS_W+:LINE_ADDR_W] = q_head_entry[E_LINE_LSB+:LINE_ADDR_W];
+    mout_egr_snp_flit[SNP_SEQ_LSB+:SEQ_W] = seq;
+    mout_egr_snp_flit[TAIL_LSB+:TAIL_W] = q_head_entry[E_TAIL_LSB+:TAIL_W];
+  end
+
+  // ---------------------------------------------------------------------
+  // MirrorAck and FillFail
+
+  wire [RSP_OPC_W-1:0] rsp_opc = ing_mout_rsp_flit[RSP_OPC_LSB+:RSP_OPC_W];
+  wire [CREDITS_W-1:0] rsp_credits = ing_mout_rsp_flit[RSP_CREDITS_LSB+:CREDITS_W];
+  wire mirror_ack = ing_mout_rsp_valid && (rsp_opc == RSP_MIRROR_ACK);
+  wire fill_fail = ing_mout_rsp_valid && (rsp_opc == RSP_FILL_FAIL);
+
+  // Credits beyond the unretired records are dropped and logged
+  wire [WCNT_W-1:0] unretired = w_count - w_retired;
+  wire ack_excess = mirror_ack && ((unretired == {WCNT_W{1'b0}})
+      || ({{(WCNT_W - CREDITS_W) {1'b0}}, rsp_credits} > unretired));
+  wire [WCNT_W-1:0] ack_credits = !mirror_ack ? {WCNT_W{1'b0}} :
+      (ack_excess ? unretired : {{(WCNT_W - CREDITS_W) {1'b0}}, rsp_credits});
+  wire rsp_unexpected = ack_excess || (fill_fail && !running);
+
+  // One retirement handed back per cycle
+  wire retire_pop = (w_retired != {WCNT_W{1'b0}});
+  wire [XID_W:0] retire_head = window[w_head];
+
+  // ---------------------------------------------------------------------
+  // Turn-on, drain and abort
+
+  wire abort_take = ras_mirror_abort && (draining || ((state == ST_ON) && !ras_mirror_on));
+  wire drain_done = (state == ST_STOP) && (q_count == {QCNT_W{1'b0}})
+      && (w_count == {WCNT_W{1'b0}});
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state <= ST_OFF;
+      settle <= {SETTLE_W{1'b0}};
+      mout_abort <= 1'b0;
+      mout_ras_mirror_off_done <= 1'b0;
+    end else begin
+      mout_abort <= abort_take;
+      mout_ras_mirror_off_done <= abort_take || drain_done;
+      if (abort_take) begin
+        state <= ST_OFF;
+      end else begin
+        case (state)
+          ST_OFF:
+          if (ras_mirror_on) begin
+            state <= ST_ON;
+          end
+          ST_ON:
+          if (!ras_mirror_on) begin
+            state  <= ST_DRAIN;
+            settle <= {SETTLE_W{1'b0}};
+          end
+          ST_DRAIN: begin
+            if (settle != SETTLE_CYCLES[SETTLE_W-1:0]) begin
+              settle <= settle + 1'b1;
+            end
+            if (stop_push) begin
+              state <= ST_STOP;
+            end
+          end
+          default: begin
+            if (drain_done) begin
+              state <= ST_OFF;
+            end
+          end
+        endcase
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Queue and window state
+
+  wire [QCNT_W-1:0] q_count_next = q_count + q_pushes - {{(QCNT_W - 1) {1'b0}}, send};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      q_head <= {QPTR_W{1'b0}};
+      q_tail <= {QPTR_W{1'b0}};
+      q_count <= {QCNT_W{1'b0}};
+      mout_pipe_room <= 1'b0;
+      trk_room <= 1'b0;
+      seq <= {SEQ_W{1'b0}};
+      w_head <= {WPTR_W{1'b0}};
+      w_tail <= {WPTR_W{1'b0}};
+      w_count <= {WCNT_W{1'b0}};
+      w_retired <= {WCNT_W{1'b0}};
+      mout_retire_valid <= 1'b0;
+    end else if (abort_take) begin
+      q_head <= {QPTR_W{1'b0}};
+      q_tail <= {QPTR_W{1'b0}};
+      q_count <= {QCNT_W{1'b0}};
+      mout_pipe_room <= 1'b1;
+      trk_room <= 1'b1;
+      w_head <= {WPTR_W{1'b0}};
+      w_tail <= {WPTR_W{1'b0}};
+      w_count <= {WCNT_W{1'b0}};
+      w_retired <= {WCNT_W{1'b0}};
+      mout_retire_valid <= 1'b0;
+    end else begin
+      q_head <= q_head + {{(QPTR_W - 1) {1'b0}}, send};
+      q_tail <= q_tail + q_pushes[QPTR_W-1:0];
+      q_count <= q_count_next;
+
+      // S4 may write two records, a tracker one more
+      mout_pipe_room <= (q_count_next <= MOUT_QUEUE[QCNT_W-1:0] - 5'd2);
+      trk_room <= (q_count_next <= MOUT_QUEUE[QCNT_W-1:0] - 5'd3);
+
+      if ((state == ST_OFF) && ras_mirror_on) begin
+        seq <= {SEQ_W{1'b0}};
+      end else if (send) begin
+        seq <= seq + 1'b1;
+      end
+
+      w_tail <= w_tail + {{(WPTR_W - 1) {1'b0}}, send};
+      w_head <= w_head + {{(WPTR_W - 1) {1'b0}}, retire_pop};
+      w_count <= w_count + {{(WCNT_W - 1) {1'b0}}, send} - {{(WCNT_W - 1) {1'b0}}, retire_pop};
+      w_retired <= w_retired + ack_credits - {{(WCNT_W - 1) {1'b0}}, retire_pop};
+      mout_retire_valid <= retire_pop && retire_head[XID_W];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s4_push[0]) begin
+      queue[q_tail] <= s4_entry0;
+    end
+    if (s4_push[1]) begin
+      queue[q_tail+{3'b000, s4_push[0]}] <= s4_entry1;
+    end
+    if (trk_push) begin
+      queue[q_tail+{2'b00, s4_pushes}] <= pack_record(trk_mout_rec);
+    end
+    if (stop_push) begin
+      queue[q_tail] <= stop_entry;
+    end
+    if (send) begin
+      window[w_tail] <= {head_notifies, q_head_entry[E_XID_LSB+:XID_W]};
+    end
+    mout_retire_xid <= retire_head[XID_W-1:0];
+  end
+
+  // ---------------------------------------------------------------------
+  // MirrorAck timeout, raised once per silence
+
+  reg [TIMER_W-1:0] silence;
+  reg timed_out;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      silence <= {TIMER_W{1'b0}};
+      timed_out <= 1'b0;
+      mout_ras_mirror_timeout <= 1'b0;
+    end else begin
+      mout_ras_mirror_timeout <= 1'b0;
+      if (mirror_ack || (unretired == {WCNT_W{1'b0}}) || abort_take) begin
+        silence   <= {TIMER_W{1'b0}};
+        timed_out <= 1'b0;
+      end else if (!timed_out) begin
+        if (silence >= ras_mirror_timeout) begin
+          timed_out <= 1'b1;
+          mout_ras_mirror_timeout <= 1'b1;
+        end else begin
+          silence <= silence + 1'b1;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Error events. An abort event waits one cycle behind an unexpected answer.
+
+  reg abort_log;
+  wire [ERR_EVENT_W-1:0] rsp_event = {
+    ERR_RSP_UNEXPECTED,
+    ing_mout_rsp_flit[RSP_ADDR_LSB+:ADDR_W],
+    ing_mout_rsp_flit[RSP_SRC_LSB+:NODE_W],
+    {(ERR_ID_W - RSP_OPC_W) {1'b0}},
+    rsp_opc
+  };
+  wire [ERR_EVENT_W-1:0] abort_event = {
+    ERR_MIRROR_ABORT, {ADDR_W{1'b0}}, partner_node, {ERR_ID_W{1'b0}}
+  };
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abort_log <= 1'b0;
+      mout_ras_err_valid <= 1'b0;
+    end else begin
+      abort_log <= (abort_log || abort_take) && rsp_unexpected;
+      mout_ras_err_valid <= rsp_unexpected || abort_log || abort_take;
+    end
+  end
+
+  always @(posedge clk) begin
+    mout_ras_err_event <= rsp_unexpected ? rsp_event : abort_event;
+  end
+
+endmodule
