@@ -1,0 +1,102 @@
+// Bound assertions for the mirror sender
+
+module sch_mout_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic [1:0] state,
+    input logic [1:0] pipe_mout_rec_valid_s4,
+    input logic mout_pipe_room,
+    input logic mout_pipe_mirrored,
+    input logic trk_mout_rec_valid,
+    input logic mout_trk_rec_ready,
+    input logic trk_mout_owed,
+    input logic stop_push,
+    input logic abort_take,
+    input logic send,
+    input logic mout_egr_snp_valid,
+    input logic [165:0] mout_egr_snp_flit,
+    input logic [4:0] q_count,
+    input logic [5:0] w_count,
+    input logic [5:0] w_retired,
+    input logic mout_retire_valid,
+    input logic mout_abort,
+    input logic mout_ras_mirror_active,
+    input logic mout_ras_mirror_draining
+);
+  `include "sch_params.vh"
+  `include "sch_msg.vh"
+
+  localparam logic [1:0] ST_OFF = 2'd0;
+
+  a_queue_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) q_count <= MOUT_QUEUE);
+  a_window_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) w_count <= MIRROR_WINDOW);
+  a_retired_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) w_retired <= w_count);
+  a_send_in_window :
+  assert property (@(posedge clk) disable iff (!rst_n) send |-> w_count < MIRROR_WINDOW);
+
+  // S4 writes only with room, and only for a mirrored decision
+  a_s4_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pipe_mout_rec_valid_s4 != 2'b00 |-> mout_pipe_room);
+  a_s4_mirrored :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pipe_mout_rec_valid_s4 != 2'b00 |-> mout_pipe_mirrored);
+
+  // The tracker port never takes the room promised to S4
+  a_trk_behind_s4 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trk_mout_rec_valid && mout_trk_rec_ready && state != ST_OFF
+      |-> q_count + 3 <= MOUT_QUEUE);
+
+  a_stop_after_owed :
+  assert property (@(posedge clk) disable iff (!rst_n) stop_push |-> !trk_mout_owed);
+  a_draining_is_active :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mout_ras_mirror_draining |-> mout_ras_mirror_active);
+  a_mirrored_not_draining :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mout_pipe_mirrored |-> mout_ras_mirror_active && !mout_ras_mirror_draining);
+
+  // A record offered to egress stays until taken, unless an abort clears it
+  a_egr_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mout_egr_snp_valid && !send && !abort_take |=> mout_egr_snp_valid
+      && $stable(mout_egr_snp_flit));
+  a_egr_record :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mout_egr_snp_valid |-> mout_egr_snp_flit[SNP_OPC_LSB+:SNP_OPC_W] >= REC_INV
+      && mout_egr_snp_flit[SNP_OPC_LSB+:SNP_OPC_W] <= REC_HANDOVER
+      && mout_egr_snp_flit[SNP_VEC_LSB+:AGENTS] == '0);
+
+  // Nothing retires after an abort or while off
+  a_no_retire_with_abort :
+  assert property (@(posedge clk) disable iff (!rst_n) mout_abort |-> !mout_retire_valid);
+  a_off_empty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state == ST_OFF |-> q_count == 0 && w_count == 0);
+
+  // Consecutive records carry consecutive sequence numbers within one turn-on
+  logic [SEQ_W-1:0] next_seq;
+  logic seq_known;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_known <= 1'b0;
+      next_seq  <= '0;
+    end else if (state == ST_OFF) begin
+      seq_known <= 1'b1;
+      next_seq  <= '0;
+    end else if (send) begin
+      a_seq_order :
+      assert (!seq_known || mout_egr_snp_flit[SNP_SEQ_LSB+:SEQ_W] == next_seq)
+      else $error("record sent with SEQ %0d, expected %0d",
+                  mout_egr_snp_flit[SNP_SEQ_LSB+:SEQ_W], next_seq);
+      next_seq <= mout_egr_snp_flit[SNP_SEQ_LSB+:SEQ_W] + 1'b1;
+    end
+  end
+
+endmodule
+
+bind sch_mout sch_mout_chk u_mout_chk (.*);

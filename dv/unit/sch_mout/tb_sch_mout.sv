@@ -1,0 +1,555 @@
+// Testbench for sch_mout: drivers for S4, the tracker port and the partner,
+// and a scoreboard of the record stream and the retirements
+
+module tb_sch_mout;
+  `include "sch_params.vh"
+  `include "sch_msg.vh"
+  `include "sch_regs.vh"
+
+  localparam int WATCHDOG_CYCLES = 200000;
+  localparam logic [SLICE_W-1:0] SLICE = 4'd3;
+  localparam logic [SLICE_W-1:0] PARTNER = 4'd9;
+  localparam logic [NODE_W-1:0] OWN_NODE = 6'd35;
+  localparam logic [NODE_W-1:0] PARTNER_NODE = 6'd41;
+
+  typedef logic [SNP_W-1:0] snp_t;
+  typedef logic [RSP_W-1:0] rsp_t;
+  typedef logic [ERR_EVENT_W-1:0] err_t;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+  always #5 clk = ~clk;
+
+  string test_name;
+  int cycle = 0;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  logic ras_mirror_on = 1'b0, ras_fill_en = 1'b0, ras_mirror_abort = 1'b0;
+  logic [TIMER_W-1:0] ras_mirror_timeout = 20'd65536;
+  logic mout_ras_mirror_active, mout_ras_mirror_draining;
+  logic mout_ras_mirror_timeout, mout_ras_mirror_off_done;
+  logic [1:0] pipe_mout_rec_valid_s4 = 2'b00;
+  logic [2*SNP_W-1:0] pipe_mout_rec_s4 = '0;
+  logic mout_pipe_room, mout_pipe_mirrored, mout_pipe_fill_en;
+  logic trk_mout_rec_valid = 1'b0;
+  snp_t trk_mout_rec = '0;
+  logic mout_trk_rec_ready;
+  logic trk_mout_owed = 1'b0;
+  logic mout_retire_valid;
+  logic [XID_W-1:0] mout_retire_xid;
+  logic mout_abort;
+  logic ing_mout_rsp_valid = 1'b0;
+  rsp_t ing_mout_rsp_flit = '0;
+  logic mout_egr_snp_valid;
+  snp_t mout_egr_snp_flit;
+  logic egr_mout_snp_ready = 1'b0;
+  logic mout_ras_err_valid;
+  err_t mout_ras_err_event;
+
+  sch_mout dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .strap_slice_id(SLICE),
+      .strap_partner_id(PARTNER),
+      .ras_mirror_on(ras_mirror_on),
+      .ras_fill_en(ras_fill_en),
+      .ras_mirror_abort(ras_mirror_abort),
+      .ras_mirror_timeout(ras_mirror_timeout),
+      .mout_ras_mirror_active(mout_ras_mirror_active),
+      .mout_ras_mirror_draining(mout_ras_mirror_draining),
+      .mout_ras_mirror_timeout(mout_ras_mirror_timeout),
+      .mout_ras_mirror_off_done(mout_ras_mirror_off_done),
+      .pipe_mout_rec_valid_s4(pipe_mout_rec_valid_s4),
+      .pipe_mout_rec_s4(pipe_mout_rec_s4),
+      .mout_pipe_room(mout_pipe_room),
+      .mout_pipe_mirrored(mout_pipe_mirrored),
+      .mout_pipe_fill_en(mout_pipe_fill_en),
+      .trk_mout_rec_valid(trk_mout_rec_valid),
+      .trk_mout_rec(trk_mout_rec),
+      .mout_trk_rec_ready(mout_trk_rec_ready),
+      .trk_mout_owed(trk_mout_owed),
+      .mout_retire_valid(mout_retire_valid),
+      .mout_retire_xid(mout_retire_xid),
+      .mout_abort(mout_abort),
+      .ing_mout_rsp_valid(ing_mout_rsp_valid),
+      .ing_mout_rsp_flit(ing_mout_rsp_flit),
+      .mout_egr_snp_valid(mout_egr_snp_valid),
+      .mout_egr_snp_flit(mout_egr_snp_flit),
+      .egr_mout_snp_ready(egr_mout_snp_ready),
+      .mout_ras_err_valid(mout_ras_err_valid),
+      .mout_ras_err_event(mout_ras_err_event)
+  );
+
+  // ---------------------------------------------------------------------
+  // Failure and watchdog
+
+  task automatic fail(string reason);
+    $display("TEST FAILED %s: %s (cycle %0d)", test_name, reason, cycle);
+    $fatal(1, "test failed");
+  endtask
+
+  always @(posedge clk) begin
+    if (cycle > WATCHDOG_CYCLES) fail("cycle watchdog expired");
+  end
+
+  task automatic wait_cycles(int n);
+    repeat (n) @(negedge clk);
+  endtask
+
+  // ---------------------------------------------------------------------
+  // Records
+
+  function automatic snp_t random_record();
+    snp_t r;
+    logic [4:0] opc;
+    r = '0;
+    for (int w = 0; w < SNP_W; w += 32) r[w+:32] = $urandom();
+    opc = REC_INV + 5'($urandom_range(5));
+    r[SNP_OPC_LSB+:SNP_OPC_W] = opc;
+    r[SNP_XID_LSB+:XID_W] = 7'($urandom_range(XIDS - 1));
+    return r;
+  endfunction
+
+  // What the partner must see for a record queued as r
+  function automatic snp_t expected_flit(snp_t r, logic [SEQ_W-1:0] seq);
+    snp_t f;
+    f = '0;
+    f[SNP_OPC_LSB+:SNP_OPC_W] = r[SNP_OPC_LSB+:SNP_OPC_W];
+    f[SNP_SRC_LSB+:NODE_W] = OWN_NODE;
+    f[SNP_TGT_LSB+:NODE_W] = PARTNER_NODE;
+    f[SNP_XID_LSB+:XID_W] = r[SNP_XID_LSB+:XID_W];
+    f[SNP_ADDR_LSB+LINE_OFS_W+:LINE_ADDR_W] = r[SNP_ADDR_LSB+LINE_OFS_W+:LINE_ADDR_W];
+    f[SNP_SEQ_LSB+:SEQ_W] = seq;
+    f[SNP_REC_OWNER_LSB+:SNP_W-SNP_REC_OWNER_LSB] = r[SNP_REC_OWNER_LSB+:SNP_W-SNP_REC_OWNER_LSB];
+    return f;
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // Scoreboard
+
+  snp_t expect_q[$];
+  logic [XID_W:0] sent_q[$];  // {notifies, xid} sent and not yet acknowledged
+  logic [XID_W-1:0] acked_q[$];  // retirements owed to trackers, in order
+  int sent_total = 0, stop_sent = 0, retired_total = 0, off_done_count = 0;
+  int timeout_count = 0, abort_count = 0;
+  int max_unacked = 0;
+  logic [SEQ_W-1:0] expect_seq = '0;
+  err_t errors[$];
+  logic allow_s4_while_off = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      // Queued this cycle: S4 slots first, then the tracker
+      if (mout_ras_mirror_active) begin
+        if (pipe_mout_rec_valid_s4[0]) expect_q.push_back(pipe_mout_rec_s4[0+:SNP_W]);
+        if (pipe_mout_rec_valid_s4[1]) expect_q.push_back(pipe_mout_rec_s4[SNP_W+:SNP_W]);
+        if (trk_mout_rec_valid && mout_trk_rec_ready) expect_q.push_back(trk_mout_rec);
+      end
+      if (mout_egr_snp_valid && egr_mout_snp_ready) begin
+        snp_t want;
+        logic [4:0] opc;
+        opc = mout_egr_snp_flit[SNP_OPC_LSB+:SNP_OPC_W];
+        if (opc == REC_STOP) begin
+          if (expect_q.size() != 0) fail($sformatf("Stop sent ahead of %0d records", expect_q.size()));
+          if (trk_mout_owed) fail("Stop sent while a tracker owes a record");
+          want = '0;
+          want[SNP_OPC_LSB+:SNP_OPC_W] = REC_STOP;
+          want = expected_flit(want, expect_seq);
+          stop_sent++;
+        end else begin
+          if (expect_q.size() == 0) fail("record sent that was never queued");
+          want = expected_flit(expect_q.pop_front(), expect_seq);
+        end
+        if (mout_egr_snp_flit !== want)
+          fail($sformatf("record %0d: sent %h, expected %h", sent_total, mout_egr_snp_flit, want));
+        sent_q.push_back({opc != REC_STOP, mout_egr_snp_flit[SNP_XID_LSB+:XID_W]});
+        if (sent_q.size() > MIRROR_WINDOW) fail("more than 32 records unretired");
+        if (sent_q.size() > max_unacked) max_unacked = sent_q.size();
+        expect_seq++;
+        sent_total++;
+      end
+      if (mout_retire_valid) begin
+        if (acked_q.size() == 0) fail($sformatf("retirement of xid %0d never acknowledged", mout_retire_xid));
+        if (mout_retire_xid !== acked_q[0])
+          fail($sformatf("retired xid %0d, expected %0d", mout_retire_xid, acked_q[0]));
+        void'(acked_q.pop_front());
+        retired_total++;
+      end
+      if (mout_ras_mirror_off_done) off_done_count++;
+      if (mout_ras_mirror_timeout) timeout_count++;
+      if (mout_abort) abort_count++;
+      if (mout_ras_err_valid) errors.push_back(mout_ras_err_event);
+      if (mout_ras_mirror_draining && !mout_ras_mirror_active) fail("draining while not active");
+      if (mout_pipe_mirrored != (mout_ras_mirror_active && !mout_ras_mirror_draining))
+        fail("mirrored does not follow the status bits");
+      if (mout_pipe_fill_en != (mout_pipe_mirrored && ras_fill_en)) fail("fill enable");
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Drivers
+
+  int s4_rate = 0;  // percent of cycles S4 writes
+  int trk_rate = 0;  // percent of cycles a tracker offers a record
+  int egr_rate = 100;  // percent of cycles egress takes a record
+  int ack_rate = 0;  // percent of cycles the partner acknowledges
+  int ack_max = 32;
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      egr_mout_snp_ready <= ($urandom_range(99) < egr_rate);
+    end
+  end
+
+  // S4: one or two slots, only with room and while mirrored
+  always @(negedge clk) begin
+    pipe_mout_rec_valid_s4 <= 2'b00;
+    if (rst_n && mout_pipe_room && mout_pipe_mirrored && ($urandom_range(99) < s4_rate)) begin
+      logic [1:0] slots;
+      slots = 2'($urandom_range(1, 3));
+      pipe_mout_rec_valid_s4 <= slots;
+      pipe_mout_rec_s4 <= {random_record(), random_record()};
+    end
+  end
+
+  // Tracker: a record stays offered until taken
+  logic mout_trk_rec_ready_seen = 1'b0;
+  always @(posedge clk) mout_trk_rec_ready_seen <= mout_trk_rec_ready;
+
+  logic trk_auto = 1'b0;
+  always @(negedge clk) begin
+    if (rst_n && trk_auto) begin
+      if (trk_mout_rec_valid && mout_trk_rec_ready_seen) begin
+        trk_mout_rec_valid <= 1'b0;
+      end
+      if ((!trk_mout_rec_valid || mout_trk_rec_ready_seen) && ($urandom_range(99) < trk_rate)) begin
+        trk_mout_rec_valid <= 1'b1;
+        trk_mout_rec <= random_record();
+      end
+    end
+  end
+
+  // Partner: MirrorAck for some of what it has received
+  task automatic send_rsp(logic [4:0] opc, int credits, logic [XID_W-1:0] xid);
+    rsp_t f;
+    f = '0;
+    f[RSP_OPC_LSB+:RSP_OPC_W] = opc;
+    f[RSP_SRC_LSB+:NODE_W] = PARTNER_NODE;
+    f[RSP_TGT_LSB+:NODE_W] = OWN_NODE;
+    f[RSP_XID_LSB+:XID_W] = xid;
+    f[RSP_ADDR_LSB+:ADDR_W] = {$urandom(), $urandom()};
+    f[RSP_CREDITS_LSB+:6] = credits[5:0];
+    ing_mout_rsp_flit = f;
+    ing_mout_rsp_valid = 1'b1;
+    @(negedge clk);
+    ing_mout_rsp_valid = 1'b0;
+  endtask
+
+  // Acknowledge n of the records sent so far, as the partner would
+  task automatic ack(int n);
+    for (int k = 0; k < n; k++) begin
+      logic [XID_W:0] s;
+      s = sent_q.pop_front();
+      if (s[XID_W]) acked_q.push_back(s[XID_W-1:0]);
+    end
+    send_rsp(RSP_MIRROR_ACK, n, '0);
+  endtask
+
+  always @(negedge clk) begin
+    if (rst_n && !ing_mout_rsp_valid && sent_q.size() != 0 && ($urandom_range(99) < ack_rate)) begin
+      int n;
+      n = $urandom_range(1, sent_q.size() < ack_max ? sent_q.size() : ack_max);
+      ack(n);
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Helpers
+
+  task automatic start();
+    #1 rst_n = 1'b0;
+    wait_cycles(3);
+    rst_n = 1'b1;
+    wait_cycles(2);
+  endtask
+
+  task automatic turn_on();
+    ras_mirror_on = 1'b1;
+    wait_cycles(2);
+    if (!mout_ras_mirror_active || !mout_pipe_mirrored) fail("mirroring did not turn on");
+    expect_seq = '0;
+  endtask
+
+  task automatic wait_for(ref int counter, input int value, input int limit, input string what);
+    int n;
+    n = 0;
+    while (counter < value) begin
+      @(negedge clk);
+      if (++n > limit) fail($sformatf("timed out waiting for %s", what));
+    end
+  endtask
+
+  task automatic expect_error(int code, string what);
+    err_t e;
+    if (errors.size() == 0) fail($sformatf("%s: no event logged", what));
+    e = errors.pop_front();
+    if (e[ERR_EVENT_W-1-:ERR_CODE_W] != code[ERR_CODE_W-1:0])
+      fail($sformatf("%s: logged code %0d, expected %0d", what, e[ERR_EVENT_W-1-:ERR_CODE_W], code));
+  endtask
+
+  task automatic expect_no_error(string what);
+    if (errors.size() != 0)
+      fail($sformatf("%s: unexpected event with code %0d", what, errors[0][ERR_EVENT_W-1-:ERR_CODE_W]));
+  endtask
+
+  // Offer n tracker records one after another
+  task automatic tracker_records(int n);
+    for (int k = 0; k < n; k++) begin
+      trk_mout_rec_valid = 1'b1;
+      trk_mout_rec = random_record();
+      do @(posedge clk); while (!mout_trk_rec_ready);
+      @(negedge clk);
+      trk_mout_rec_valid = 1'b0;
+    end
+  endtask
+
+  // One S4 dispatch with the given slots, waiting for room
+  logic [1:0] forced_slots;
+  logic [2*SNP_W-1:0] forced_records;
+  task automatic s4_dispatch(logic [1:0] slots);
+    while (!(mout_pipe_room && mout_pipe_mirrored)) @(negedge clk);
+    forced_slots = slots;
+    forced_records = {random_record(), random_record()};
+    force pipe_mout_rec_valid_s4 = forced_slots;
+    force pipe_mout_rec_s4 = forced_records;
+    @(negedge clk);
+    release pipe_mout_rec_valid_s4;
+    release pipe_mout_rec_s4;
+    pipe_mout_rec_valid_s4 = 2'b00;
+  endtask
+
+  task automatic drain_and_check();
+    int done_before;
+    done_before = off_done_count;
+    ras_mirror_on = 1'b0;
+    wait_cycles(1);
+    if (mout_pipe_mirrored || !mout_ras_mirror_draining) fail("drain did not start");
+    wait_for(off_done_count, done_before + 1, 20000, "the end of the drain");
+    wait_cycles(1);
+    if (mout_ras_mirror_active || mout_ras_mirror_draining) fail("status after the drain");
+    if (expect_q.size() != 0 || sent_q.size() != 0 || acked_q.size() != 0)
+      fail($sformatf("drain ended with %0d queued, %0d unacknowledged, %0d unretired", expect_q.size(),
+                     sent_q.size(), acked_q.size()));
+  endtask
+
+  // ---------------------------------------------------------------------
+  // Tests
+
+  task automatic test_stream();
+    start();
+    if (mout_ras_mirror_active || mout_egr_snp_valid || !mout_pipe_room) fail("state after reset");
+    ras_fill_en = 1'b1;
+    turn_on();
+    egr_rate = 100;
+    s4_dispatch(2'b01);
+    s4_dispatch(2'b11);
+    s4_dispatch(2'b10);
+    tracker_records(3);
+    wait_cycles(10);
+    if (sent_total != 7) fail($sformatf("%0d records sent, expected 7", sent_total));
+    ack(3);
+    ack(4);
+    wait_cycles(10);
+    if (retired_total != 7) fail($sformatf("%0d retirements, expected 7", retired_total));
+    expect_no_error("stream");
+    ack_rate = 30;
+    drain_and_check();
+    if (stop_sent != 1) fail("no Stop");
+    // The next turn-on numbers from zero again
+    ack_rate = 0;
+    turn_on();
+    s4_dispatch(2'b11);
+    wait_cycles(5);
+    if (sent_total != 10) fail("records after the second turn-on");
+    ack_rate = 50;
+    drain_and_check();
+    expect_no_error("second turn-on");
+  endtask
+
+  task automatic test_window();
+    int t0;
+    start();
+    ras_mirror_timeout = 20'd200;
+    turn_on();
+    t0 = cycle;
+    // 48 records fill the window and the queue
+    for (int k = 0; k < 24; k++) s4_dispatch(2'b11);
+    wait_cycles(20);
+    if (sent_total != MIRROR_WINDOW) fail($sformatf("%0d sent into a window of 32", sent_total));
+    if (mout_pipe_room) fail("room with 16 records queued");
+    if (mout_trk_rec_ready) fail("tracker port ready with 16 records queued");
+    wait_for(timeout_count, 1, 400, "the MirrorAck timeout");
+    if (cycle - t0 < 195) fail($sformatf("timeout after %0d cycles", cycle - t0));
+    wait_cycles(400);
+    if (timeout_count != 1) fail("timeout raised more than once in one silence");
+    ack(5);
+    wait_cycles(10);
+    if (sent_total != MIRROR_WINDOW + 5) fail("credits did not reopen the window");
+    if (retired_total != 5) fail("retirements after the first MirrorAck");
+    ack_rate = 20;
+    drain_and_check();
+    expect_no_error("window");
+  endtask
+
+  task automatic test_drain_owed();
+    start();
+    turn_on();
+    ack_rate = 40;
+    s4_dispatch(2'b11);
+    trk_mout_owed = 1'b1;
+    ras_mirror_on = 1'b0;
+    wait_cycles(2);
+    if (mout_pipe_mirrored || !mout_ras_mirror_draining || !mout_ras_mirror_active)
+      fail("status at the drain");
+    // Trackers decided before the drain still send their records
+    tracker_records(4);
+    wait_cycles(50);
+    if (stop_sent != 0) fail("Stop sent while a tracker owed a record");
+    tracker_records(2);
+    trk_mout_owed = 1'b0;
+    wait_for(off_done_count, 1, 2000, "the end of the drain");
+    if (stop_sent != 1) fail("no Stop");
+    if (sent_total != 9) fail($sformatf("%0d records, expected 9", sent_total));
+    wait_cycles(2);
+    if (expect_q.size() != 0 || acked_q.size() != 0) fail("records left after the drain");
+    expect_no_error("drain");
+  endtask
+
+  task automatic test_abort();
+    int retired_at_abort;
+    start();
+    turn_on();
+    for (int k = 0; k < 20; k++) s4_dispatch(2'b11);
+    wait_cycles(20);
+    ack(10);
+    wait_cycles(20);
+    ras_mirror_on = 1'b0;
+    wait_cycles(30);
+    if (!mout_ras_mirror_draining) fail("not draining");
+    if (off_done_count != 0) fail("drain ended without MirrorAcks");
+    retired_at_abort = retired_total;
+    ras_mirror_abort = 1'b1;
+    @(negedge clk);
+    ras_mirror_abort = 1'b0;
+    wait_cycles(3);
+    if (abort_count != 1) fail("no abort pulse");
+    if (off_done_count != 1) fail("no off-done at the abort");
+    if (mout_ras_mirror_active || mout_ras_mirror_draining || mout_egr_snp_valid) fail("state after the abort");
+    expect_error(ERR_MIRROR_ABORT, "abort");
+    // Acknowledgments and fill failures that arrive afterwards are unexpected
+    send_rsp(RSP_MIRROR_ACK, 4, '0);
+    send_rsp(RSP_FILL_FAIL, 0, 7'd12);
+    wait_cycles(3);
+    if (retired_total != retired_at_abort) fail("retirement after the abort");
+    expect_error(ERR_RSP_UNEXPECTED, "MirrorAck after the abort");
+    expect_error(ERR_RSP_UNEXPECTED, "FillFail after the abort");
+    expect_no_error("abort");
+    // A tracker record after the abort is taken and dropped
+    tracker_records(2);
+    wait_cycles(5);
+    if (mout_egr_snp_valid || mout_retire_valid) fail("record after the abort");
+    expect_q.delete();
+    sent_q.delete();
+    acked_q.delete();
+    // Abort while mirroring runs is ignored
+    turn_on();
+    ras_mirror_abort = 1'b1;
+    @(negedge clk);
+    ras_mirror_abort = 1'b0;
+    wait_cycles(3);
+    if (abort_count != 1 || !mout_pipe_mirrored) fail("abort outside a drain took effect");
+    s4_dispatch(2'b01);
+    ack_rate = 50;
+    drain_and_check();
+    expect_no_error("after the abort");
+  endtask
+
+  task automatic test_excess_credits();
+    start();
+    turn_on();
+    send_rsp(RSP_MIRROR_ACK, 1, '0);
+    wait_cycles(3);
+    expect_error(ERR_RSP_UNEXPECTED, "MirrorAck with nothing unretired");
+    s4_dispatch(2'b11);
+    s4_dispatch(2'b01);
+    wait_cycles(5);
+    // Three unretired, five credits
+    for (int k = 0; k < 3; k++) begin
+      logic [XID_W:0] s;
+      s = sent_q.pop_front();
+      acked_q.push_back(s[XID_W-1:0]);
+    end
+    send_rsp(RSP_MIRROR_ACK, 5, '0);
+    wait_cycles(6);
+    expect_error(ERR_RSP_UNEXPECTED, "excess credits");
+    if (retired_total != 3) fail($sformatf("%0d retirements, expected 3", retired_total));
+    // The window is still right: 32 more go out
+    for (int k = 0; k < 17; k++) s4_dispatch(2'b11);
+    wait_cycles(20);
+    if (sent_total != 3 + MIRROR_WINDOW) fail($sformatf("%0d sent after the excess", sent_total));
+    ack_rate = 50;
+    drain_and_check();
+    expect_no_error("excess");
+  endtask
+
+  // Random traffic on every port, then a drain
+  task automatic test_random();
+    int rounds;
+    start();
+    rounds = 4;
+    for (int r = 0; r < rounds; r++) begin
+      ras_fill_en = $urandom_range(1);
+      turn_on();
+      s4_rate = $urandom_range(10, 70);
+      trk_rate = $urandom_range(5, 60);
+      trk_auto = 1'b1;
+      egr_rate = $urandom_range(20, 100);
+      ack_rate = $urandom_range(2, 30);
+      ack_max = $urandom_range(1, 32);
+      wait_cycles(3000);
+      s4_rate = 0;
+      trk_mout_owed = 1'b1;
+      ras_mirror_on = 1'b0;
+      wait_cycles(200);
+      trk_rate = 0;
+      wait_cycles(5);
+      trk_mout_owed = 1'b0;
+      if (!mout_ras_mirror_active) fail("drain ended while a tracker owed");
+      wait_for(off_done_count, r + 1, 50000, "the end of the drain");
+      wait_cycles(2);
+      if (expect_q.size() != 0 || sent_q.size() != 0 || acked_q.size() != 0) fail("records left");
+      if (stop_sent != r + 1) fail("Stop count");
+    end
+    if (max_unacked < 20) fail($sformatf("window never filled beyond %0d", max_unacked));
+    expect_no_error("random");
+    $display("random: %0d records, %0d retirements, window up to %0d", sent_total, retired_total, max_unacked);
+  endtask
+
+  initial begin
+    string which;
+    if (!$value$plusargs("test=%s", which)) which = "stream";
+    if (!$value$plusargs("name=%s", test_name)) test_name = which;
+    case (which)
+      "stream": test_stream();
+      "window": test_window();
+      "drain_owed": test_drain_owed();
+      "abort": test_abort();
+      "excess_credits": test_excess_credits();
+      "random": test_random();
+      default: fail("unknown test");
+    endcase
+    $display("TEST PASSED %s", test_name);
+    $finish;
+  end
+
+endmodule
