@@ -435,9 +435,9 @@ module sch_ras (
     irq_set[IRQ_SF_UNCORRECTABLE] = seen_sf_uncorrectable;
     irq_set[IRQ_TRK_TIMEOUT] = seen_trk_timeout;
     irq_set[IRQ_MEM_POISON] = seen_mem_error;
-    irq_set[IRQ_MIRROR_TIMEOUT] = mout_ras_mirror_timeout;
-    irq_set[IRQ_FAILOVER_DONE] = mout_ras_failover_done;
-    irq_set[IRQ_MIRROR_OFF_DONE] = mout_ras_mirror_off_done;
+    irq_set[IRQ_MIRROR_TIMEOUT] = mirror_built && mout_ras_mirror_timeout;
+    irq_set[IRQ_FAILOVER_DONE] = mirror_built && mout_ras_failover_done;
+    irq_set[IRQ_MIRROR_OFF_DONE] = mirror_built && mout_ras_mirror_off_done;
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -503,11 +503,11 @@ module sch_ras (
       end
       REG_STATUS: begin
         read_word[STATUS_INIT_DONE_BIT] = sf_ras_init_done;
-        read_word[STATUS_MIRROR_ACTIVE_BIT] = mout_ras_mirror_active;
-        read_word[STATUS_MIRROR_DRAINING_BIT] = mout_ras_mirror_draining;
-        read_word[STATUS_FAILOVER_DRAINING_BIT] = mout_ras_failover_draining;
-        read_word[STATUS_HANDED_OVER_BIT] = mout_ras_handed_over;
-        read_word[STATUS_PROMOTED_BIT] = min_ras_promoted;
+        read_word[STATUS_MIRROR_ACTIVE_BIT] = mirror_built && mout_ras_mirror_active;
+        read_word[STATUS_MIRROR_DRAINING_BIT] = mirror_built && mout_ras_mirror_draining;
+        read_word[STATUS_FAILOVER_DRAINING_BIT] = mirror_built && mout_ras_failover_draining;
+        read_word[STATUS_HANDED_OVER_BIT] = mirror_built && mout_ras_handed_over;
+        read_word[STATUS_PROMOTED_BIT] = mirror_built && min_ras_promoted;
         read_word[STATUS_SLICE_ID_LSB+:SLICE_W] = strap_slice_id;
         read_word[STATUS_PARTNER_ID_LSB+:SLICE_W] = strap_partner_id;
         read_word[STATUS_OPEN_TRACKERS_LSB+:OPEN_TRK_W] = trk_ras_open_trackers;

@@ -35,6 +35,8 @@ module tb_sch_ras;
   logic ras_ecc_inject_arm, ras_ecc_inject_double;
   logic [ECC_BIT_INDEX_W-1:0] ras_ecc_inject_bit_a, ras_ecc_inject_bit_b;
   logic off_mirror_on, off_fill_en, off_failover_start, off_mirror_abort;
+  logic [AGENTS-1:0] off_nearby_mask;
+  logic [TIMER_W-1:0] off_starve_bound, off_mirror_timeout;
 
   sch_ras #(
       .MIRROR_EN(1),
@@ -106,25 +108,25 @@ module tb_sch_ras;
       .ras_err_valid_in(err_valid),
       .ras_err_event_in(err_event),
       .sf_ras_init_done(init_done),
-      .mout_ras_mirror_active(1'b0),
-      .mout_ras_mirror_draining(1'b0),
-      .mout_ras_failover_draining(1'b0),
-      .mout_ras_handed_over(1'b0),
-      .min_ras_promoted(1'b0),
+      .mout_ras_mirror_active(mirror_active),
+      .mout_ras_mirror_draining(mirror_draining),
+      .mout_ras_failover_draining(failover_draining),
+      .mout_ras_handed_over(handed_over),
+      .min_ras_promoted(promoted),
       .trk_ras_open_trackers(open_trackers),
-      .mout_ras_mirror_timeout(1'b0),
-      .mout_ras_failover_done(1'b0),
-      .mout_ras_mirror_off_done(1'b0),
+      .mout_ras_mirror_timeout(mirror_timeout),
+      .mout_ras_failover_done(failover_done),
+      .mout_ras_mirror_off_done(mirror_off_done),
       .sf_ras_inject_done(inject_done),
       .ras_mirror_on(off_mirror_on),
       .ras_fill_en(off_fill_en),
       .ras_failover_start(off_failover_start),
       .ras_mirror_abort(off_mirror_abort),
-      .ras_nearby_mask(),
+      .ras_nearby_mask(off_nearby_mask),
       .ras_progress_timeout(),
       .ras_rsv_timeout(),
-      .ras_starve_bound(),
-      .ras_mirror_timeout(),
+      .ras_starve_bound(off_starve_bound),
+      .ras_mirror_timeout(off_mirror_timeout),
       .ras_ecc_inject_arm(),
       .ras_ecc_inject_double(),
       .ras_ecc_inject_bit_a(),
@@ -578,6 +580,68 @@ module tb_sch_ras;
     if (start_pulses != 1) fail("failover with the threshold off");
   endtask
 
+  // Mirror control and status in both builds: the reduced build shows no
+  // mirror state and raises no mirror interrupt, whatever its inputs say
+  task automatic test_mirror_fields();
+    logic [31:0] got;
+    start();
+    init_done = 1'b1;
+    apb_write(REG_CTRL, 32'h1);
+    if (!ras_mirror_on || ras_fill_en || abort_pulses != 0) fail("MIRROR_ON alone");
+    expect_read(REG_CTRL, 32'h1, "MIRROR_ON");
+    if (last_off_data !== 32'h0) fail("reduced CTRL after MIRROR_ON");
+    apb_write(REG_CTRL, 32'h9);
+    expect_read(REG_CTRL, 32'h9, "MIRROR_ON and FILL_EN");
+    // Clearing MIRROR_ON with the abort bit pulses abort once and keeps FILL_EN as written
+    apb_write(REG_CTRL, 32'hC);
+    wait_cycles(3);
+    if (ras_mirror_on || !ras_fill_en || abort_pulses != 1 || start_pulses != 0)
+      fail("abort write");
+    expect_read(REG_CTRL, 32'h8, "abort reads as zero");
+    if (off_mirror_on || off_fill_en || off_pulses != 0) fail("reduced build took a CTRL write");
+    // STATUS follows the sender
+    for (int k = 0; k < 4; k++) begin
+      mirror_active = k[0];
+      mirror_draining = k[1];
+      failover_draining = k[0];
+      handed_over = k[1];
+      promoted = k[0];
+      @(negedge clk);
+      expect_read(REG_STATUS, {16'h0, 4'd6, 4'd5, 2'b00, k[0], k[1], k[0], k[1], k[0], 1'b1},
+                  $sformatf("STATUS mirror bits %0d", k));
+      if (last_off_data !== 32'h0000_6501) fail($sformatf("reduced STATUS %h", last_off_data));
+    end
+    mirror_active = 1'b0;
+    mirror_draining = 1'b0;
+    failover_draining = 1'b0;
+    handed_over = 1'b0;
+    promoted = 1'b0;
+    // Timeout and off-done interrupts
+    apb_write(REG_IRQ_ENABLE, 32'hA0);
+    mirror_timeout = 1'b1;
+    @(negedge clk);
+    mirror_timeout = 1'b0;
+    wait_cycles(3);
+    if (!irq || off_irq) fail("mirror timeout interrupt");
+    expect_read(REG_IRQ_STATUS, 32'h20, "MIRROR_TIMEOUT");
+    if (last_off_data !== 32'h0) fail("reduced build raised MIRROR_TIMEOUT");
+    apb_write(REG_IRQ_STATUS, 32'h20);
+    mirror_off_done = 1'b1;
+    @(negedge clk);
+    mirror_off_done = 1'b0;
+    wait_cycles(3);
+    expect_read(REG_IRQ_STATUS, 32'h80, "MIRROR_OFF_DONE");
+    if (last_off_data !== 32'h0) fail("reduced build raised MIRROR_OFF_DONE");
+    // Mirror configuration reaches the units
+    apb_write(REG_NEARBY_MASK, 32'h8000_0001);
+    apb_write(REG_MIRROR_TIMEOUT, 32'd300);
+    apb_write(REG_STARVE_BOUND, 32'd17);
+    if (ras_nearby_mask != 32'h8000_0001 || ras_mirror_timeout != 20'd300 || ras_starve_bound != 20'd17)
+      fail("mirror configuration outputs");
+    apb_read(REG_NEARBY_MASK, got);
+    if (got !== 32'h8000_0001) fail("NEARBY_MASK read");
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "reset_values";
     case (test_name)
@@ -590,6 +654,7 @@ module tb_sch_ras;
       "irq": test_irq();
       "ecc_inject": test_ecc_inject();
       "threshold": test_threshold();
+      "mirror_fields": test_mirror_fields();
       default: fail("unknown test");
     endcase
     $display("TEST PASSED %s", test_name);
