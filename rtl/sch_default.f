@@ -14,6 +14,7 @@ rtl/hn/sch_mem.v
 rtl/hn/sch_mem_queue.v
 rtl/hn/sch_mem_rd.v
 rtl/hn/sch_mem_wr.v
+rtl/hn/sch_mout.v
 rtl/hn/sch_pipe.v
 rtl/hn/sch_pipe_decide.v
 rtl/hn/sch_pipe_park.v

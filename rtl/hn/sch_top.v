@@ -2,8 +2,9 @@
 // against the snoop filter and hands them to the trackers, which snoop, read
 // memory and grant. Ingress and egress hold the four credited fabric channels,
 // the memory master the AXI4 port and the register block the APB port.
-// The mirror role, far atomics and direct transfer are not built yet, so the
-// three build options are accepted but every unit is built without them.
+// With MIRROR_EN the mirror sender and receiver are built as well. Far atomics
+// and direct transfer are not built yet, so their options are accepted but the
+// units are built without them.
 
 module sch_top (
     clk,
@@ -77,16 +78,16 @@ module sch_top (
   `include "sch_dir.vh"
   `include "sch_regs.vh"
 
-  // The three options are accepted for the build flow but have no effect yet
-  /* verilator lint_off UNUSEDPARAM */
   parameter MIRROR_EN = 1;
+  // Accepted for the build flow, but without effect until their units exist
+  /* verilator lint_off UNUSEDPARAM */
   parameter AMO_EN = 1;
   parameter DCT_EN = 1;
   /* verilator lint_on UNUSEDPARAM */
   parameter SF_SETS = 2048;
 
-  // Options as built. None of the three feature units exists yet.
-  localparam MIRROR_BUILT = 0;
+  // Options as built
+  localparam MIRROR_BUILT = (MIRROR_EN != 0) ? 1 : 0;
   localparam AMO_BUILT = 0;
   localparam DCT_BUILT = 0;
 
@@ -170,8 +171,11 @@ module sch_top (
       .rst_n_out(core_rst_n)
   );
 
-  // Ingress to pipe, trackers and data buffer
+  // Ingress to pipe, trackers and data buffer. REQ and SNP credits wait for
+  // the shadow directory walk as well as the SF walk.
   wire sf_init_done;
+  wire min_init_done;
+  wire init_done = sf_init_done && min_init_done;
   wire ing_pipe_req_valid;
   wire [REQ_W-1:0] ing_pipe_req_flit;
   wire pipe_ing_req_ready;
@@ -220,9 +224,12 @@ module sch_top (
   wire ing_ras_err_valid;
   wire [ERR_EVENT_W-1:0] ing_ras_err_event;
 
-  // Mirror-role streams of ingress have no receiver in this build
   /* verilator lint_off UNUSEDSIGNAL */
   wire [ADDR_W-1:0] ing_trk_rsv_addr;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Mirror-role streams of ingress, unused in a build without mirroring
+  /* verilator lint_off UNUSEDSIGNAL */
   wire ing_mout_rsp_valid;
   wire [RSP_W-1:0] ing_mout_rsp_flit;
   wire ing_min_snp_valid;
@@ -230,6 +237,8 @@ module sch_top (
   wire ing_min_dat_valid;
   wire [DAT_W-1:0] ing_min_dat_flit;
   /* verilator lint_on UNUSEDSIGNAL */
+  wire min_ing_snp_ready;
+  wire min_ing_dat_ready;
 
   sch_ingress #(
       .MIRROR_EN(MIRROR_BUILT),
@@ -239,7 +248,7 @@ module sch_top (
       .rst_n(core_rst_n),
       .strap_slice_id(strap_slice_id),
       .strap_partner_id(strap_partner_id),
-      .sf_init_done(sf_init_done),
+      .sf_init_done(init_done),
       .req_in_valid(req_in_valid),
       .req_in_flit(req_in_flit),
       .req_in_credit(req_in_credit),
@@ -280,7 +289,7 @@ module sch_top (
       .ing_mout_rsp_flit(ing_mout_rsp_flit),
       .ing_min_snp_valid(ing_min_snp_valid),
       .ing_min_snp_flit(ing_min_snp_flit),
-      .min_ing_snp_ready(1'b0),
+      .min_ing_snp_ready(min_ing_snp_ready),
       .ing_trk_xid(ing_trk_xid),
       .trk_ing_buf(trk_ing_buf),
       .trk_ing_buf_ok(trk_ing_buf_ok),
@@ -305,7 +314,7 @@ module sch_top (
       .pipe_ing_vic_ready(pipe_ing_vic_ready),
       .ing_min_dat_valid(ing_min_dat_valid),
       .ing_min_dat_flit(ing_min_dat_flit),
-      .min_ing_dat_ready(1'b0),
+      .min_ing_dat_ready(min_ing_dat_ready),
       .ing_ras_err_valid(ing_ras_err_valid),
       .ing_ras_err_event(ing_ras_err_event)
   );
@@ -1104,12 +1113,24 @@ module sch_top (
   );
 
   // Egress
+  wire mout_egr_snp_valid;
+  wire [SNP_W-1:0] mout_egr_snp_flit;
+  wire min_egr_rsp_valid;
+  wire [RSP_W-1:0] min_egr_rsp_flit;
+  wire min_egr_dat_valid;
+  wire [DAT_W-1:0] min_egr_dat_flit;
+
+  // Unused in a build without mirroring
   /* verilator lint_off UNUSEDSIGNAL */
   wire egr_mout_snp_ready;
   wire egr_min_rsp_ready;
+  wire egr_min_dat_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // HomeData leaves from the trackers' own DAT port
+  /* verilator lint_off UNUSEDSIGNAL */
   wire egr_mout_dat_ready;
   wire egr_mout_dat_sent;
-  wire egr_min_dat_ready;
   /* verilator lint_on UNUSEDSIGNAL */
 
   sch_egress #(
@@ -1129,8 +1150,8 @@ module sch_top (
       .snp_egr_valid(snp_egr_valid),
       .snp_egr_flit(snp_egr_flit),
       .egr_snp_ready(egr_snp_ready),
-      .mout_egr_snp_valid(1'b0),
-      .mout_egr_snp_flit({SNP_W{1'b0}}),
+      .mout_egr_snp_valid(mout_egr_snp_valid),
+      .mout_egr_snp_flit(mout_egr_snp_flit),
       .egr_mout_snp_ready(egr_mout_snp_ready),
       .ing_egr_rsp_valid(ing_egr_rsp_valid),
       .ing_egr_rsp_flit(ing_egr_rsp_flit),
@@ -1143,8 +1164,8 @@ module sch_top (
       .trk_egr_rsp_valid(trk_egr_rsp_valid),
       .trk_egr_rsp_flit(trk_egr_rsp_flit),
       .egr_trk_rsp_ready(egr_trk_rsp_ready),
-      .min_egr_rsp_valid(1'b0),
-      .min_egr_rsp_flit({RSP_W{1'b0}}),
+      .min_egr_rsp_valid(min_egr_rsp_valid),
+      .min_egr_rsp_flit(min_egr_rsp_flit),
       .egr_min_rsp_ready(egr_min_rsp_ready),
       .trk_egr_dat_valid(trk_egr_dat_valid),
       .trk_egr_dat_hdr(trk_egr_dat_hdr),
@@ -1158,8 +1179,8 @@ module sch_top (
       .mout_egr_dat_hdr_only(1'b0),
       .egr_mout_dat_ready(egr_mout_dat_ready),
       .egr_mout_dat_sent(egr_mout_dat_sent),
-      .min_egr_dat_valid(1'b0),
-      .min_egr_dat_flit({DAT_W{1'b0}}),
+      .min_egr_dat_valid(min_egr_dat_valid),
+      .min_egr_dat_flit(min_egr_dat_flit),
       .egr_min_dat_ready(egr_min_dat_ready),
       .egr_dbuf_rd_valid(egr_dbuf_rd_valid),
       .egr_dbuf_rd_line(egr_dbuf_rd_line),
@@ -1169,34 +1190,130 @@ module sch_top (
       .dbuf_egr_rd_poison(dbuf_egr_rd_poison)
   );
 
+  // Mirror sender and receiver
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire ras_mirror_on;
+  wire ras_fill_en;
+  wire ras_mirror_abort;
+  wire [TIMER_W-1:0] ras_mirror_timeout;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire mout_ras_mirror_active;
+  wire mout_ras_mirror_draining;
+  wire mout_ras_mirror_timeout;
+  wire mout_ras_mirror_off_done;
+  wire mout_ras_err_valid;
+  wire [ERR_EVENT_W-1:0] mout_ras_err_event;
+  wire min_ras_err_valid;
+  wire [ERR_EVENT_W-1:0] min_ras_err_event;
+  wire min_ras_promoted;
+
+  // Failover is not built: its start and the nearby mask have no client yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire ras_failover_start;
+  wire [AGENTS-1:0] ras_nearby_mask;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Record ports of the pipe and trackers, not built on the home side yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [1:0] pipe_mout_rec_valid_s4 = 2'b00;
+  wire [2*SNP_W-1:0] pipe_mout_rec_s4 = {(2 * SNP_W) {1'b0}};
+  wire trk_mout_rec_valid = 1'b0;
+  wire [SNP_W-1:0] trk_mout_rec = {SNP_W{1'b0}};
+  wire trk_mout_owed = 1'b0;
+  wire mout_pipe_room;
+  wire mout_pipe_mirrored;
+  wire mout_pipe_fill_en;
+  wire mout_trk_rec_ready;
+  wire mout_retire_valid;
+  wire [XID_W-1:0] mout_retire_xid;
+  wire mout_abort;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  generate
+    if (MIRROR_BUILT != 0) begin : g_mirror
+      sch_mout u_mout (
+          .clk(clk),
+          .rst_n(core_rst_n),
+          .strap_slice_id(strap_slice_id),
+          .strap_partner_id(strap_partner_id),
+          .ras_mirror_on(ras_mirror_on),
+          .ras_fill_en(ras_fill_en),
+          .ras_mirror_abort(ras_mirror_abort),
+          .ras_mirror_timeout(ras_mirror_timeout),
+          .mout_ras_mirror_active(mout_ras_mirror_active),
+          .mout_ras_mirror_draining(mout_ras_mirror_draining),
+          .mout_ras_mirror_timeout(mout_ras_mirror_timeout),
+          .mout_ras_mirror_off_done(mout_ras_mirror_off_done),
+          .pipe_mout_rec_valid_s4(pipe_mout_rec_valid_s4),
+          .pipe_mout_rec_s4(pipe_mout_rec_s4),
+          .mout_pipe_room(mout_pipe_room),
+          .mout_pipe_mirrored(mout_pipe_mirrored),
+          .mout_pipe_fill_en(mout_pipe_fill_en),
+          .trk_mout_rec_valid(trk_mout_rec_valid),
+          .trk_mout_rec(trk_mout_rec),
+          .mout_trk_rec_ready(mout_trk_rec_ready),
+          .trk_mout_owed(trk_mout_owed),
+          .mout_retire_valid(mout_retire_valid),
+          .mout_retire_xid(mout_retire_xid),
+          .mout_abort(mout_abort),
+          .ing_mout_rsp_valid(ing_mout_rsp_valid),
+          .ing_mout_rsp_flit(ing_mout_rsp_flit),
+          .mout_egr_snp_valid(mout_egr_snp_valid),
+          .mout_egr_snp_flit(mout_egr_snp_flit),
+          .egr_mout_snp_ready(egr_mout_snp_ready),
+          .mout_ras_err_valid(mout_ras_err_valid),
+          .mout_ras_err_event(mout_ras_err_event)
+      );
+    end else begin : g_no_mirror
+      assign mout_ras_mirror_active = 1'b0;
+      assign mout_ras_mirror_draining = 1'b0;
+      assign mout_ras_mirror_timeout = 1'b0;
+      assign mout_ras_mirror_off_done = 1'b0;
+      assign mout_pipe_room = 1'b0;
+      assign mout_pipe_mirrored = 1'b0;
+      assign mout_pipe_fill_en = 1'b0;
+      assign mout_trk_rec_ready = 1'b0;
+      assign mout_retire_valid = 1'b0;
+      assign mout_retire_xid = {XID_W{1'b0}};
+      assign mout_abort = 1'b0;
+      assign mout_egr_snp_valid = 1'b0;
+      assign mout_egr_snp_flit = {SNP_W{1'b0}};
+      assign mout_ras_err_valid = 1'b0;
+      assign mout_ras_err_event = {ERR_EVENT_W{1'b0}};
+    end
+  endgenerate
+
+  // Receiver, not merged yet
+  assign min_init_done = 1'b1;
+  assign min_ing_snp_ready = 1'b0;
+  assign min_ing_dat_ready = 1'b0;
+  assign min_egr_rsp_valid = 1'b0;
+  assign min_egr_rsp_flit = {RSP_W{1'b0}};
+  assign min_egr_dat_valid = 1'b0;
+  assign min_egr_dat_flit = {DAT_W{1'b0}};
+  assign min_ras_err_valid = 1'b0;
+  assign min_ras_err_event = {ERR_EVENT_W{1'b0}};
+  assign min_ras_promoted = 1'b0;
+
   // Registers and error collection
   wire [ERR_SRCS-1:0] ras_err_valid;
   wire [ERR_SRCS*ERR_EVENT_W-1:0] ras_err_event;
 
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire ras_mirror_on;
-  wire ras_fill_en;
-  wire ras_failover_start;
-  wire ras_mirror_abort;
-  wire [AGENTS-1:0] ras_nearby_mask;
-  wire [TIMER_W-1:0] ras_mirror_timeout;
-  /* verilator lint_on UNUSEDSIGNAL */
-
   assign ras_err_valid = {
-    1'b0,
+    min_ras_err_valid,
     1'b0,
     mem_ras_err_valid,
-    1'b0,
+    mout_ras_err_valid,
     trk_ras_err_valid,
     sf_ras_err_valid,
     pipe_ras_err_valid,
     ing_ras_err_valid
   };
   assign ras_err_event = {
-    {ERR_EVENT_W{1'b0}},
+    min_ras_err_event,
     {ERR_EVENT_W{1'b0}},
     mem_ras_err_event,
-    {ERR_EVENT_W{1'b0}},
+    mout_ras_err_event,
     trk_ras_err_event,
     sf_ras_err_event,
     pipe_ras_err_event,
@@ -1224,16 +1341,16 @@ module sch_top (
       .irq(irq),
       .ras_err_valid_in(ras_err_valid),
       .ras_err_event_in(ras_err_event),
-      .sf_ras_init_done(sf_init_done),
-      .mout_ras_mirror_active(1'b0),
-      .mout_ras_mirror_draining(1'b0),
+      .sf_ras_init_done(init_done),
+      .mout_ras_mirror_active(mout_ras_mirror_active),
+      .mout_ras_mirror_draining(mout_ras_mirror_draining),
       .mout_ras_failover_draining(1'b0),
       .mout_ras_handed_over(1'b0),
-      .min_ras_promoted(1'b0),
+      .min_ras_promoted(min_ras_promoted),
       .trk_ras_open_trackers(trk_ras_open_trackers),
-      .mout_ras_mirror_timeout(1'b0),
+      .mout_ras_mirror_timeout(mout_ras_mirror_timeout),
       .mout_ras_failover_done(1'b0),
-      .mout_ras_mirror_off_done(1'b0),
+      .mout_ras_mirror_off_done(mout_ras_mirror_off_done),
       .sf_ras_inject_done(sf_ras_inject_done),
       .ras_mirror_on(ras_mirror_on),
       .ras_fill_en(ras_fill_en),
