@@ -401,6 +401,40 @@ tracker or eviction entry still owes a record. Transactions decided after the
 drain starts send no records, and their grants and snoops are marked not
 mirrored.
 
+Mirror sender
+-------------
+
+``sch_mout`` keeps the 16-record queue in flops, because three records can be
+written in one cycle: two from the S4 dispatch (slot 0 ahead of slot 1) and one
+from the tracker port behind them. Only the record fields are stored, and the
+source, target and sequence number are added as a record leaves. The queue
+gives S4 priority through two registered room signals. ``mout_pipe_room`` is
+high while at least two entries are free, and the tracker port is ready only
+while three are free, so a tracker record never takes the room that S4 was
+promised in the same cycle.
+
+A record leaves for egress while fewer than 32 are unretired. Its tracker or
+eviction id then enters a 32-entry window FIFO in send order, with a flag that
+is clear for Stop and Handover. A MirrorAck adds its credits to a count of
+retired entries, and the FIFO hands back one retirement a cycle
+(``mout_retire_valid``). The window counts an entry until it has been handed
+back, so a MirrorAck of 32 reopens the window over 32 cycles. Records are
+sparse next to the one-a-cycle retirement, so we do not expect this to matter.
+
+Turning mirroring on clears the sequence number and sets
+``mout_pipe_mirrored`` in the next cycle. Clearing ``CTRL.MIRROR_ON`` drops
+``mout_pipe_mirrored`` and ``mout_pipe_fill_en`` at once, so S4 makes no more
+records. The trackers raise ``trk_mout_owed`` while any tracker or eviction
+entry decided as mirrored may still queue a record (a Grant after good data, a
+Fetch, a HomeWrite or an OwnerSnoop). Stop is queued once that is low, no
+tracker record is offered and three cycles have passed since the drain started,
+which covers a record decided in the cycle the drain began. The drain ends when
+Stop has been retired and the queue and window are empty. An abort clears the
+queue and the window in one cycle and pulses ``mout_abort``, and no retirement
+is handed back for a record queued before it. While mirroring is off, tracker
+records are taken and dropped, so that a tracker that sends one after an abort
+does not hang.
+
 Mirror receiver
 ---------------
 

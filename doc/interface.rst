@@ -297,7 +297,9 @@ SNP flit (166 bits)
    * - ``SNP_XID``
      - [55:49]
      - Home id of the snoop (tracker 0 to 63, eviction entry 64 to 71). In a
-       Fill, Fetch or HomeWrite record, the home tracker.
+       record, the tracker or eviction entry that waits for its retirement,
+       and zero in Stop and Handover. The mirror uses it only in Fill, Fetch
+       and HomeWrite.
    * - ``SNP_ADDR``
      - [107:56]
      - Line address
@@ -1453,7 +1455,8 @@ them are ignored.
      - Mirroring of this slice's range is on
    * - ``MIRROR_DRAINING``
      - 2
-     - Mirroring is being turned off (Stop sent, window not yet empty)
+     - Mirroring is being turned off (set when ``CTRL.MIRROR_ON`` is cleared,
+       cleared when Stop is retired or the drain is aborted)
    * - ``FAILOVER_DRAINING``
      - 3
      - The failover drain is running
@@ -1672,8 +1675,10 @@ and logs any record it receives as ``SNP_UNEXPECTED``.
 
 The home role and the mirror role are both present in every slice built with
 ``MIRROR_EN``. The home of range H mirrors into its partner P. A line of H is
-*mirrored* while ``STATUS.MIRROR_ACTIVE`` is set at the home, and the home then
-sets ``SNP_MIRRORED`` and ``DAT_MIRRORED`` in every snoop and grant of the line.
+*mirrored* while ``STATUS.MIRROR_ACTIVE`` is set and ``STATUS.MIRROR_DRAINING``
+is clear at the home, and the home then sets ``SNP_MIRRORED`` and
+``DAT_MIRRORED`` in every snoop and grant of the line. The whole hashed range
+of the home is mirrored this way, and no register selects a part of it.
 
 Record stream
 -------------
@@ -1685,6 +1690,18 @@ window). The mirror takes records in sequence order, retires them in that order
 and returns MirrorAck on RSP with ``RSP_CREDITS`` the number retired since its
 last MirrorAck. A snoop or grant that a record describes is sent only after the
 record.
+
+The mirror expects ``SNP_SEQ`` 0 after its own reset and after it retires Stop.
+A record with another ``SNP_SEQ`` than the one expected is logged as
+``SNP_UNEXPECTED`` and dropped, and no MirrorAck counts it. On retiring Stop
+the mirror clears every shadow entry (a walk of ``SF_SETS`` cycles) before it
+takes the next record, and it drops writeback copies until the next record with
+``SNP_SEQ`` 0 arrives.
+
+The home counts the records it has sent and not yet seen retired. A MirrorAck
+whose ``RSP_CREDITS`` exceeds that count, or that arrives while it is zero, is
+logged as ``RSP_UNEXPECTED``, and only the count is retired. For example, with
+3 records unretired a MirrorAck of 5 retires the 3 and logs one event.
 
 .. list-table:: Records
    :header-rows: 1
@@ -1805,18 +1822,27 @@ Turning mirroring off and abort
 -------------------------------
 
 Mirroring is turned on by setting ``CTRL.MIRROR_ON`` while no traffic runs and
-after software has made the two copies identical. Clearing it starts a drain:
-the home stops sending new records and Fills, sends Stop, and sets
-``STATUS.MIRROR_DRAINING``. When Stop is retired the window is empty, every
-tracker has had its MirrorAck, ``MIRROR_ACTIVE`` and ``MIRROR_DRAINING`` clear
-and ``IRQ.MIRROR_OFF_DONE`` is set. The mirror drops writeback copies that
-arrive after Stop.
+after software has made the two copies identical. ``STATUS.MIRROR_ACTIVE`` is
+set in the next cycle and the first record carries ``SNP_SEQ`` 0. Clearing
+``CTRL.MIRROR_ON`` starts a drain and sets ``STATUS.MIRROR_DRAINING``. The home
+stops making new records and Fills at once, waits until no transaction decided
+before the drain still has a record to send, and then sends Stop behind every
+earlier record. When Stop is retired the window is empty, every tracker has had
+its MirrorAck, ``MIRROR_ACTIVE`` and ``MIRROR_DRAINING`` clear and
+``IRQ.MIRROR_OFF_DONE`` is set. The mirror drops writeback copies that arrive
+after Stop. If ``CTRL.MIRROR_ON`` is set again during a drain, mirroring turns
+on again once the drain has ended.
 
-If the partner does not answer (``IRQ.MIRROR_TIMEOUT``), software may write
-``CTRL.MIRROR_ABORT``. The home then treats every awaited MirrorAck as
-received, turns open Fills and Fetches into home reads, clears the window,
-logs ``MIRROR_ABORT`` and ends the drain as above. MirrorAcks or FillFails that
-arrive after an abort are logged as ``RSP_UNEXPECTED`` and dropped.
+``IRQ.MIRROR_TIMEOUT`` is raised once when records have been unretired and no
+MirrorAck has arrived for ``MIRROR_TIMEOUT`` cycles. It is raised again only
+after a MirrorAck, or after the window has been empty. If the partner does not
+answer, software may write ``CTRL.MIRROR_ABORT``. The write takes effect while
+the drain runs, or when the same write clears ``CTRL.MIRROR_ON``, and is ignored
+otherwise. The home then treats every awaited MirrorAck as received, turns open
+Fills and Fetches into home reads, clears the window and the records not yet
+sent, logs ``MIRROR_ABORT`` and ends the drain as above. MirrorAcks or
+FillFails that arrive after an abort, or at any time while mirroring is off,
+are logged as ``RSP_UNEXPECTED`` and dropped.
 
 Failover
 --------
