@@ -25,6 +25,8 @@ u64 Fabric::delay() {
 void Fabric::send(int src, int dst, int channel, const Flit& flit) {
   Queue& target = queue(src, dst, channel);
   u64 ready = tb_cycle + delay();
+  auto extra = extra_delay.find(queue_key(src, dst, channel));
+  if (extra != extra_delay.end()) ready += (u64)extra->second;
   // Order per pair and channel: never ahead of the previous message
   if (ready < target.last_ready) ready = target.last_ready;
   target.last_ready = ready;
@@ -36,6 +38,13 @@ void Fabric::hold(int src, int dst, int channel, bool on) {
     held.insert(queue_key(src, dst, channel));
   else
     held.erase(queue_key(src, dst, channel));
+}
+
+void Fabric::lag(int src, int dst, int channel, int cycles) {
+  if (cycles > 0)
+    extra_delay[queue_key(src, dst, channel)] = cycles;
+  else
+    extra_delay.erase(queue_key(src, dst, channel));
 }
 
 void Fabric::hold_credits(int slice, int channel, bool on) { credit_held[slice][channel] = on; }

@@ -28,6 +28,8 @@ class Fabric {
 
   void send(int src, int dst, int channel, const Flit& flit);
   void hold(int src, int dst, int channel, bool on);
+  // Extra latency for every later message of one pair and channel
+  void lag(int src, int dst, int channel, int cycles);
   void hold_credits(int slice, int channel, bool on);
   bool empty() const;
   size_t in_flight() const;
@@ -54,6 +56,7 @@ class Fabric {
   std::map<u32, Queue> queues;
   std::vector<Queue*> by_dst[NODES][CHANNELS];
   std::set<u32> held;
+  std::map<u32, int> extra_delay;
   bool credit_held[SLICES_IN_TB][CHANNELS] = {};
   int in_credits[SLICES_IN_TB][CHANNELS] = {};
   int out_to_return[SLICES_IN_TB][CHANNELS] = {};
