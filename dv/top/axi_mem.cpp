@@ -83,6 +83,8 @@ AxiMem::Drive AxiMem::drive(bool in_reset) {
     bool stored_poison = found != poisoned.end() && found->second[(size_t)read.beat];
     out.ruser = stored_poison || ((read.poison_mask >> read.beat) & 1);
     out.rresp = read.resp;
+    if (cfg.garble_poison && (out.ruser || read.resp != AXI_RESP_OKAY))
+      for (int i = 0; i < BEAT_BYTES_TB; ++i) out.rline.b[read.beat * BEAT_BYTES_TB + i] ^= 0x5a;
   }
 
   if (!b_queue.empty() && b_queue.front().ready <= tb_cycle) {
@@ -132,6 +134,7 @@ void AxiMem::commit(const Sample& in, const Drive& driven) {
     if (driven.rresp == AXI_RESP_DECERR) ref.expect_error(slice, ERR_MEM_DECERR, 0, 1);
     if (driven.rresp != AXI_RESP_OKAY) ref.expect_error(slice, ERR_POISON_FORWARDED, 0, 1);
     if (driven.ruser || driven.rresp != AXI_RESP_OKAY) read.poison_mask |= 0x100;
+    if (on_r_beat) on_r_beat(read.line, read.beat, driven.ruser || driven.rresp != AXI_RESP_OKAY, tb_cycle);
     read.beat++;
     if (read.beat == BEATS) {
       if (read.poison_mask & 0x100) {
@@ -179,6 +182,7 @@ void AxiMem::commit(const Sample& in, const Drive& driven) {
       if (data.strb != 0) poison[(size_t)beat] = data.user;
     }
     if (poison[0] || poison[1]) cov.hit("poison.memory_write");
+    if (on_write) on_write(write.line, poison[0] || poison[1], tb_cycle);
     writes++;
     b_queue.push_back({write.id, tb_cycle + 4 + (u64)rng.range(0, latency_rand / 4 + 1), AXI_RESP_OKAY, write.line});
   }

@@ -39,6 +39,16 @@ class AxiMem {
   // Injection for directed tests: next read of the line poisons these beats
   void poison_next_read(u64 axi_line, int beat_mask) { poison_once[axi_line] = beat_mask; }
   void error_next_read(u64 axi_line, int resp) { error_once[axi_line] = resp; }
+  // Stored poison: every read returns it until the beat is written again
+  void poison_stored(u64 axi_line, int beat_mask) {
+    for (int beat = 0; beat < BEATS; ++beat)
+      if ((beat_mask >> beat) & 1) poisoned[axi_line][(size_t)beat] = true;
+  }
+  // Backdoor write, as software copying a line
+  void write_line(u64 axi_line, const LineData& data) {
+    image[axi_line] = data;
+    poisoned.erase(axi_line);
+  }
   int latency;
   int latency_rand;
   int ready_bp;
@@ -48,6 +58,8 @@ class AxiMem {
   u64 reads = 0, writes = 0;
   std::function<void(u64 axi_line, u64 cycle)> on_ar;
   std::function<void(u64 axi_line, u64 cycle)> on_last_r;
+  std::function<void(u64 axi_line, int beat, bool poisoned, u64 cycle)> on_r_beat;
+  std::function<void(u64 axi_line, bool poisoned, u64 cycle)> on_write;
 
  private:
   struct Read {
