@@ -118,6 +118,14 @@ void Config::parse(int argc, char** argv) {
     if (found != extra.end()) field = strtol(found->second.c_str(), nullptr, 0) != 0;
   };
   if (extra.count("test")) test = extra["test"];
+  // The build name sets its options and SF size; plusargs below may override them
+  if (extra.count("build")) {
+    const std::string& build = extra["build"];
+    bool full = build.compare(0, 3, "def") == 0;
+    mirror_en = amo_en = dct_en = mirror_on = full;
+    size_t digits = build.find_first_of("0123456789");
+    if (digits != std::string::npos) sf_sets = (int)strtol(build.c_str() + digits, nullptr, 10);
+  }
   if (extra.count("seed")) seed = strtoull(extra["seed"].c_str(), nullptr, 0);
   if (extra.count("cycles")) max_cycles = strtoull(extra["cycles"].c_str(), nullptr, 0);
   number("fabric_latency", fabric_latency);
@@ -149,6 +157,10 @@ void Config::parse(int argc, char** argv) {
   flag("amo_en", amo_en);
   flag("dct_en", dct_en);
   flag("mirror_on", mirror_on);
+  number("mirror_slices", mirror_slices);
+  flag("fill_en", fill_en);
+  if (extra.count("nearby_mask")) nearby_mask = (u32)strtoul(extra["nearby_mask"].c_str(), nullptr, 0);
+  flag("garble_poison", garble_poison);
   flag("trace", trace);
   number("trace_depth", trace_depth);
   flag("cov", verbose_cov);

@@ -27,6 +27,8 @@ constexpr int SLICES_IN_TB = 2;
 constexpr int BEAT_BYTES_TB = 32;
 
 inline int slice_node(int slice) { return SLICE_NODE_BASE + slice; }
+// Address of a line's copy in its partner's memory (addr[52] set)
+inline u64 mirror_line(u64 line) { return line | (1ULL << LINE_ADDR_W); }
 inline bool is_agent(int node) { return node >= 0 && node < AGENTS; }
 const char* channel_name(int channel);
 const char* state_name(int state);
@@ -119,6 +121,10 @@ struct Config {
   bool amo_en = false;
   bool dct_en = false;
   bool mirror_on = false;
+  int mirror_slices = 3;       // slices that turn mirroring of their range on
+  bool fill_en = false;
+  u32 nearby_mask = 0;
+  bool garble_poison = false;  // poisoned read beats return corrupted bytes
   bool trace = false;
   int trace_depth = 40;
   bool verbose_cov = false;

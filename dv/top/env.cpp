@@ -123,7 +123,8 @@ void Env::count_answer(int channel, const Flit& flit) {
   } else if (channel == CH_DAT) {
     int opcode = (int)flit.get(DAT_OPC_LSB, DAT_OPC_W);
     line = flit.get(DAT_ADDR_LSB, ADDR_W) >> LINE_OFS_W;
-    final_answer = flit.bit(DAT_BEAT_LSB) && (opcode == DAT_DATA_ACK || opcode == DAT_OWN_ACK || opcode == DAT_IO_RD_DATA);
+    final_answer = flit.bit(DAT_BEAT_LSB) && (opcode == DAT_DATA_ACK || opcode == DAT_OWN_ACK ||
+                                              opcode == DAT_IO_RD_DATA || opcode == DAT_FILL_DATA);
   }
   if (!final_answer) return;
   auto found = open_at_home.find(line);
@@ -142,14 +143,30 @@ static bool reserved_clear(int channel, const Flit& flit, std::string& what) {
     field(SNP_OPC_LSB, SNP_OPC_W);
     field(SNP_SRC_LSB, NODE_W);
     field(SNP_ADDR_LSB, ADDR_W);
-    if (opcode >= REC_INV) return true;
-    field(SNP_VEC_LSB, AGENTS);
-    field(SNP_XID_LSB, XID_W);
-    field(SNP_MIRRORED_LSB, 1);
-    if (opcode == SNP_INV_FWD || opcode == SNP_DGD_FWD) {
-      field(SNP_FWD_NODE_LSB, NODE_W);
-      field(SNP_FWD_TXN_LSB, TXN_W);
-      field(SNP_FWD_STATE_LSB, DAT_STATE_W);
+    if (opcode >= REC_INV) {
+      field(SNP_TGT_LSB, NODE_W);
+      field(SNP_SEQ_LSB, SEQ_W);
+      if (opcode == REC_STOP || opcode == REC_HANDOVER) {
+        allowed.set(SNP_ADDR_LSB, ADDR_W, 0);
+      } else {
+        field(SNP_REC_SET_LSB, SF_SET_W_MAX);
+        field(SNP_REC_WAY_LSB, WAY_W);
+      }
+      if (opcode == REC_GRANT || opcode == REC_OWNER_SNOOP) field(SNP_REC_OWNER_LSB, NODE_W);
+      if (opcode == REC_FILL || opcode == REC_FETCH || opcode == REC_HOME_WRITE) field(SNP_XID_LSB, XID_W);
+      if (opcode == REC_FILL) {
+        field(SNP_REC_NODE_LSB, NODE_W);
+        field(SNP_REC_TXN_LSB, TXN_W);
+      }
+    } else {
+      field(SNP_VEC_LSB, AGENTS);
+      field(SNP_XID_LSB, XID_W);
+      field(SNP_MIRRORED_LSB, 1);
+      if (opcode == SNP_INV_FWD || opcode == SNP_DGD_FWD) {
+        field(SNP_FWD_NODE_LSB, NODE_W);
+        field(SNP_FWD_TXN_LSB, TXN_W);
+        field(SNP_FWD_STATE_LSB, DAT_STATE_W);
+      }
     }
   } else if (channel == CH_RSP) {
     width = RSP_W;
@@ -168,7 +185,20 @@ static bool reserved_clear(int channel, const Flit& flit, std::string& what) {
       field(RSP_ERR_LSB, RSP_ERR_W);
       field(RSP_NODE_LSB, NODE_W);
     }
-    if (opcode >= RSP_MIRROR_ACK && opcode != RSP_WR_DONE) return true;
+    if (opcode == RSP_MIRROR_ACK || opcode == RSP_FILL_FAIL) {
+      allowed = Flit();
+      field(RSP_OPC_LSB, RSP_OPC_W);
+      field(RSP_SRC_LSB, NODE_W);
+      field(RSP_TGT_LSB, NODE_W);
+      if (opcode == RSP_MIRROR_ACK) {
+        field(RSP_CREDITS_LSB, CREDIT_W);
+      } else {
+        field(RSP_ADDR_LSB, ADDR_W);
+        field(RSP_XID_LSB, XID_W);
+      }
+    } else if (opcode >= RSP_MIRROR_ACK && opcode != RSP_WR_DONE) {
+      return true;
+    }
   } else if (channel == CH_DAT) {
     width = DAT_W;
     opcode = (int)flit.get(DAT_OPC_LSB, DAT_OPC_W);
@@ -186,6 +216,13 @@ static bool reserved_clear(int channel, const Flit& flit, std::string& what) {
       field(DAT_MIRRORED_LSB, 1);
     } else if (opcode == DAT_IO_RD_DATA) {
       field(DAT_TXN_LSB, TXN_W);
+    } else if (opcode == DAT_FILL_DATA) {
+      field(DAT_TXN_LSB, TXN_W);
+      field(DAT_XID_LSB, XID_W);
+      field(DAT_STATE_LSB, DAT_STATE_W);
+      field(DAT_MIRRORED_LSB, 1);
+    } else if (opcode == DAT_RECOVERY_DATA || opcode == DAT_HOME_DATA) {
+      field(DAT_XID_LSB, XID_W);
     } else {
       return true;
     }
@@ -239,7 +276,117 @@ void Env::observe_out(int s, int channel, const Flit& flit) {
     // A build without mirroring sends no record
     if (!cfg.mirror_en && flit.get(SNP_OPC_LSB, SNP_OPC_W) >= (u64)REC_INV) tb_fail("record sent by a build without mirroring");
   }
+  observe_mirror(s, channel, flit);
   if (on_slice_out) on_slice_out(s, channel, flit);
+}
+
+// Record stream, mirror answers and mirrored bits against what the testbench turned on
+void Env::observe_mirror(int s, int channel, const Flit& flit) {
+  static const char* records[] = {"inv", "grant", "owner_snoop", "fill", "fetch", "home_write", "stop", "handover"};
+  int partner = 1 - s;
+  char text[240];
+  auto fail = [&](const char* what, u64 line) {
+    snprintf(text, sizeof text, "slice %d: %s (line 0x%llx)", s, what, (unsigned long long)line);
+    tb_fail(text);
+  };
+
+  if (channel == CH_SNP) {
+    int opcode = (int)flit.get(SNP_OPC_LSB, SNP_OPC_W);
+    u64 line = flit.get(SNP_ADDR_LSB, ADDR_W) >> LINE_OFS_W;
+    if (opcode < REC_INV) {
+      if (check_mirrored_bits && flit.bit(SNP_MIRRORED_LSB) != mirror_active[home_slice_of(line)])
+        fail(mirror_active[home_slice_of(line)] ? "snoop of a mirrored line without SNP_MIRRORED"
+                                                : "snoop with SNP_MIRRORED while mirroring is off",
+             line);
+      return;
+    }
+    if (opcode > REC_HANDOVER) {
+      fail("unknown record opcode", line);
+      return;
+    }
+    cov.hit(std::string("mirror.rec.") + records[opcode - REC_INV]);
+    RecordStream& records_out = stream[s];
+    if (!mirror_active[s] && opcode != REC_STOP && opcode != REC_HANDOVER) fail("record sent while mirroring is off", line);
+    if ((int)flit.get(SNP_TGT_LSB, NODE_W) != slice_node(partner)) fail("record not addressed to the partner", line);
+    int seq = (int)flit.get(SNP_SEQ_LSB, SEQ_W);
+    if (seq != records_out.next_seq) {
+      snprintf(text, sizeof text, "slice %d: record SEQ %d, expected %d", s, seq, records_out.next_seq);
+      tb_fail(text);
+    }
+    records_out.next_seq = (seq + 1) % (1 << SEQ_W);
+    if (++records_out.unretired > MIRROR_WINDOW) fail("more than 32 records unretired", line);
+    if (opcode == REC_STOP || opcode == REC_HANDOVER) return;
+    if (home_slice_of(line) != s) fail("record for a line homed elsewhere", line);
+    if (flit.get(SNP_REC_SET_LSB, SF_SET_W_MAX) != (line & (u64)(sf_sets - 1))) fail("record SET is not the line's SF set", line);
+    if (opcode == REC_FILL || opcode == REC_FETCH || opcode == REC_HOME_WRITE) {
+      int xid = (int)flit.get(SNP_XID_LSB, XID_W);
+      MirrorRequest request{opcode, line, (int)flit.get(SNP_REC_NODE_LSB, NODE_W), (int)flit.get(SNP_REC_TXN_LSB, TXN_W)};
+      if (records_out.open.count(xid)) fail("Fill, Fetch or HomeWrite for a tracker that already has one open", line);
+      records_out.open[xid] = request;
+      if (opcode == REC_FILL && (!cfg.fill_en || !is_agent(request.node) || !((cfg.nearby_mask >> request.node) & 1)))
+        fail("Fill record for an agent outside NEARBY_MASK or with fills off", line);
+    }
+    return;
+  }
+
+  if (channel == CH_RSP) {
+    int opcode = (int)flit.get(RSP_OPC_LSB, RSP_OPC_W);
+    u64 line = flit.get(RSP_ADDR_LSB, ADDR_W) >> LINE_OFS_W;
+    if (opcode == RSP_MIRROR_ACK) {
+      cov.hit("mirror.mirror_ack");
+      int credits = (int)flit.get(RSP_CREDITS_LSB, CREDIT_W);
+      if ((int)flit.get(RSP_TGT_LSB, NODE_W) != slice_node(partner)) fail("MirrorAck not addressed to the partner", 0);
+      if (credits < 1 || credits > MIRROR_WINDOW) fail("MirrorAck with RSP_CREDITS outside 1 to 32", 0);
+      stream[partner].unretired -= credits;
+      if (stream[partner].unretired < 0) fail("MirrorAck retires more records than were sent", 0);
+    } else if (opcode == RSP_FILL_FAIL) {
+      cov.hit("mirror.fill_fail");
+      int xid = (int)flit.get(RSP_XID_LSB, XID_W);
+      auto found = stream[partner].open.find(xid);
+      if ((int)flit.get(RSP_TGT_LSB, NODE_W) != slice_node(partner)) fail("FillFail not addressed to the home", line);
+      if (found == stream[partner].open.end() || found->second.kind == REC_HOME_WRITE || found->second.line != line)
+        fail("FillFail for no open Fill or Fetch of its line", line);
+      else
+        stream[partner].open.erase(found);
+    }
+    return;
+  }
+
+  if (channel != CH_DAT) return;
+  int opcode = (int)flit.get(DAT_OPC_LSB, DAT_OPC_W);
+  u64 line = flit.get(DAT_ADDR_LSB, ADDR_W) >> LINE_OFS_W;
+  int xid = (int)flit.get(DAT_XID_LSB, XID_W);
+  bool last = flit.bit(DAT_BEAT_LSB);
+  if (opcode == DAT_DATA_ACK || opcode == DAT_OWN_ACK) {
+    if (check_mirrored_bits && flit.bit(DAT_MIRRORED_LSB) != mirror_active[s])
+      fail(mirror_active[s] ? "grant of a mirrored line without DAT_MIRRORED" : "grant with DAT_MIRRORED while mirroring is off",
+           line);
+    return;
+  }
+  int kind = opcode == DAT_FILL_DATA ? REC_FILL : opcode == DAT_RECOVERY_DATA ? REC_FETCH : opcode == DAT_HOME_DATA ? REC_HOME_WRITE : 0;
+  if (!kind) return;
+  // FillData and RecoveryData answer the partner's records, HomeData follows this slice's own
+  RecordStream& owner = stream[kind == REC_HOME_WRITE ? s : partner];
+  auto found = owner.open.find(xid);
+  if (found == owner.open.end() || found->second.kind != kind || found->second.line != line) {
+    fail(kind == REC_FILL ? "FillData for no open Fill" : kind == REC_FETCH ? "RecoveryData for no open Fetch"
+                                                                            : "HomeData for no open HomeWrite",
+         line);
+    return;
+  }
+  int target = (int)flit.get(DAT_TGT_LSB, NODE_W);
+  if (kind == REC_FILL) {
+    if (target != found->second.node || (int)flit.get(DAT_TXN_LSB, TXN_W) != found->second.txn)
+      fail("FillData not sent to the Fill record's node and transaction", line);
+    if (flit.get(DAT_STATE_LSB, DAT_STATE_W) != (u64)GRANT_S || !flit.bit(DAT_MIRRORED_LSB))
+      fail("FillData not in state S with DAT_MIRRORED", line);
+  } else if (target != slice_node(partner)) {
+    fail(kind == REC_FETCH ? "RecoveryData not sent to the home" : "HomeData not sent to the mirror", line);
+  }
+  if (last) {
+    cov.hit(kind == REC_FILL ? "mirror.fill_data" : kind == REC_FETCH ? "mirror.recovery_data" : "mirror.home_data");
+    owner.open.erase(found);
+  }
 }
 
 void Env::sample_slice(int s) {
@@ -442,7 +589,26 @@ void Env::start(bool check_build) {
     wait_until([&] { return (read_reg(s, REG_STATUS) >> STATUS_INIT_DONE_BIT) & 1; }, 20000, "STATUS.INIT_DONE");
   // Both copies start identical because unwritten memory is a function of the line address
   if (cfg.mirror_on)
-    for (int s = 0; s < SLICES_IN_TB; ++s) write_reg(s, REG_CTRL, 1u << CTRL_MIRROR_ON_BIT);
+    for (int s = 0; s < SLICES_IN_TB; ++s)
+      if ((cfg.mirror_slices >> s) & 1) mirror_on(s);
+}
+
+void Env::mirror_on(int s) {
+  stream[s] = RecordStream();
+  if (cfg.nearby_mask) write_reg(s, REG_NEARBY_MASK, cfg.nearby_mask);
+  u32 ctrl = (1u << CTRL_MIRROR_ON_BIT) | (cfg.fill_en ? 1u << CTRL_FILL_EN_BIT : 0u);
+  write_reg(s, REG_CTRL, ctrl);
+  mirror_active[s] = true;
+  if (!wait_until([&] { return (read_reg(s, REG_STATUS) >> STATUS_MIRROR_ACTIVE_BIT) & 1; }, 2000,
+                  "STATUS.MIRROR_ACTIVE after CTRL.MIRROR_ON"))
+    return;
+  u32 seen = read_reg(s, REG_CTRL);
+  if (seen != ctrl) tb_fail("CTRL reads " + std::to_string(seen) + " after writing " + std::to_string(ctrl));
+}
+
+void Env::copy_to_mirror(int s) {
+  for (u64 line : ref.touched)
+    if (home_slice_of(line) == s) mem[1 - s]->write_line(mirror_line(line), mem[s]->line_or_initial(line));
 }
 
 void Env::reset_slice(int s, int cycles, bool apb_in_first_cycle) {
@@ -457,6 +623,7 @@ void Env::reset_slice(int s, int cycles, bool apb_in_first_cycle) {
   apb[s].phase = 0;
   irq_busy[s] = false;
   for (auto& agent : agents) agent->drop_slice(s);
+  stream[s] = RecordStream();
   ref.slice_reset(s, [this, s](u64 line) { return mem[s]->line_or_initial(line); });
   ref.reset_errors(s);
   run((u64)cycles);
@@ -518,16 +685,21 @@ void Env::finish_checks() {
   ref.final_check([this](u64 line, LineData& data, bool poison[2]) {
     return mem[home_slice_of(line)]->read_line(line, data, poison);
   });
-  // No line is Exclusive after the drain, so every mirror copy equals its home copy
-  if (!cfg.mirror_on || tb_failed()) return;
+  // No line is Exclusive after the drain, so every mirror copy holds the model value
+  if (tb_failed()) return;
   for (u64 line : ref.touched) {
     int home = home_slice_of(line);
-    LineData home_copy, mirror_copy;
-    bool home_poison[2], mirror_poison[2];
-    mem[home]->read_line(line, home_copy, home_poison);
-    mem[1 - home]->read_line(line | (1ULL << LINE_ADDR_W), mirror_copy, mirror_poison);
-    if (home_copy != mirror_copy && !home_poison[0] && !home_poison[1]) {
-      tb_fail("mirror copy of line 0x" + std::to_string(line) + " differs from its home copy after the drain");
+    if (!mirror_active[home]) continue;
+    LineData copy;
+    bool poison[2];
+    mem[1 - home]->read_line(mirror_line(line), copy, poison);
+    const LineData& expected = ref.golden(line);
+    for (int i = 0; i < LINE_BYTES; ++i) {
+      if (poison[i / BEAT_BYTES_TB] || copy.b[i] == expected.b[i]) continue;
+      char text[400];
+      snprintf(text, sizeof text, "mirror copy of line 0x%llx after the drain: expected %s, seen %s",
+               (unsigned long long)line, hex_line(expected).c_str(), hex_line(copy).c_str());
+      tb_fail(text);
       return;
     }
   }

@@ -45,6 +45,10 @@ class Env {
   void start(bool check_build = true);
   void setup_registers(int slice);
   void reset_slice(int slice, int cycles, bool apb_in_first_cycle);
+  // CTRL.MIRROR_ON, CTRL.FILL_EN and NEARBY_MASK from the configuration, then STATUS.MIRROR_ACTIVE
+  void mirror_on(int slice);
+  // Software copy of every touched line of a slice's range into its partner's mirror region
+  void copy_to_mirror(int slice);
   bool drain();
   void finish_checks();
   bool all_idle() const;
@@ -69,6 +73,22 @@ class Env {
   std::function<void(int slice, int channel, const Flit& flit)> on_slice_in;
   u64 dat_grants_out[SLICES_IN_TB] = {};
 
+  // Mirroring as the testbench set it, and the record stream of each home
+  struct MirrorRequest {
+    int kind;
+    u64 line;
+    int node;
+    int txn;
+  };
+  struct RecordStream {
+    int next_seq = 0;
+    int unretired = 0;
+    std::map<int, MirrorRequest> open;  // Fill, Fetch and HomeWrite by home tracker
+  };
+  bool mirror_active[SLICES_IN_TB] = {};
+  bool check_mirrored_bits = true;
+  RecordStream stream[SLICES_IN_TB];
+
  private:
   void drive_slice(int slice);
   void sample_slice(int slice);
@@ -76,6 +96,7 @@ class Env {
   void service_irq(int slice);
   void drain_log(int slice, u32 status);
   void observe_out(int slice, int channel, const Flit& flit);
+  void observe_mirror(int slice, int channel, const Flit& flit);
 
   Vtb_pair* top;
   VerilatedContext* ctx;
