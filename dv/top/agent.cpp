@@ -401,8 +401,19 @@ void Agent::grant_data(const Flit& flit) {
   if (opcode == DAT_DATA_ACK && granted != GRANT_S) tb_fail("DataAck with a state other than S");
   if (opcode == DAT_OWN_ACK && !wants_owner) tb_fail("OwnAck for RdShared");
   if (request.opcode == REQ_UPGRADE) cov.hit("upgrade.served_as_rdown");
+  // A mirror fill comes from the home's partner and answers only RdShared
+  if (opcode == DAT_FILL_DATA) {
+    if ((int)flit.get(DAT_SRC_LSB, NODE_W) != slice_node(partner_of(request.home)))
+      tb_fail("agent " + std::to_string(id) + " got FillData from node " + std::to_string(flit.get(DAT_SRC_LSB, NODE_W)) +
+              ", not from the home's partner");
+    if (request.opcode != REQ_RD_SHARED) tb_fail("FillData for a request that is not RdShared");
+    cov.hit("agent.fill_data");
+  }
 
-  const char* what = opcode == DAT_DATA_ACK ? "DataAck" : opcode == DAT_OWN_ACK ? "OwnAck" : "forwarded data";
+  const char* what = opcode == DAT_DATA_ACK  ? "DataAck"
+                     : opcode == DAT_OWN_ACK ? "OwnAck"
+                     : opcode == DAT_FILL_DATA ? "FillData"
+                                               : "forwarded data";
   ref.check_install(id, line, request.data, request.poison, what);
   CacheLine& entry = cache[line];
   entry.data = request.data;
