@@ -348,6 +348,7 @@ module tb_sch_mout;
   task automatic test_stream();
     start();
     if (mout_ras_mirror_active || mout_egr_snp_valid || !mout_pipe_room) fail("state after reset");
+    if (off_done_count != 0 || timeout_count != 0 || errors.size() != 0) fail("pulse after reset");
     ras_fill_en = 1'b1;
     turn_on();
     egr_rate = 100;
