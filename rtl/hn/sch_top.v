@@ -910,6 +910,9 @@ module sch_top (
   wire dbuf_mem_rd_ready;
   wire [DATA_W-1:0] dbuf_mem_rd_data;
   wire dbuf_mem_rd_poison;
+  wire dbuf_home_rd_ready;
+  wire [DATA_W-1:0] dbuf_home_rd_data;
+  wire dbuf_home_rd_poison;
   wire [DBUF_LINES-1:0] mem_dbuf_free;
   wire egr_dbuf_rd_valid;
   wire [DBUF_W-1:0] egr_dbuf_rd_line;
@@ -971,11 +974,11 @@ module sch_top (
       .dbuf_egr_rd_data(dbuf_egr_rd_data),
       .dbuf_egr_rd_poison(dbuf_egr_rd_poison),
       .mem_dbuf_rd_valid(mem_dbuf_rd_valid && !mem_dbuf_rd_pool),
-      .dbuf_mem_rd_ready(dbuf_mem_rd_ready),
+      .dbuf_mem_rd_ready(dbuf_home_rd_ready),
       .mem_dbuf_rd_line(mem_dbuf_rd_line),
       .mem_dbuf_rd_beat(mem_dbuf_rd_beat),
-      .dbuf_mem_rd_data(dbuf_mem_rd_data),
-      .dbuf_mem_rd_poison(dbuf_mem_rd_poison),
+      .dbuf_mem_rd_data(dbuf_home_rd_data),
+      .dbuf_mem_rd_poison(dbuf_home_rd_poison),
       .amo_dbuf_rd_valid(1'b0),
       .dbuf_amo_rd_ready(dbuf_amo_rd_ready),
       .amo_dbuf_rd_line({DBUF_W{1'b0}}),
@@ -1229,8 +1232,31 @@ module sch_top (
   wire mout_abort;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Mirror data pool read port, unused in a build without mirroring
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire min_mem_pool_rd_ready;
+  wire [DATA_W-1:0] min_mem_pool_rd_data;
+  wire min_mem_pool_rd_poison;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   generate
     if (MIRROR_BUILT != 0) begin : g_mirror
+      // W-data reads go to the pool or the data buffer by their pool flag.
+      // Read data follows the accept by one cycle, so its select is registered.
+      reg pool_rd_q;
+
+      always @(posedge clk or negedge core_rst_n) begin
+        if (!core_rst_n) begin
+          pool_rd_q <= 1'b0;
+        end else begin
+          pool_rd_q <= mem_dbuf_rd_pool;
+        end
+      end
+
+      assign dbuf_mem_rd_ready = mem_dbuf_rd_pool ? min_mem_pool_rd_ready : dbuf_home_rd_ready;
+      assign dbuf_mem_rd_data = pool_rd_q ? min_mem_pool_rd_data : dbuf_home_rd_data;
+      assign dbuf_mem_rd_poison = pool_rd_q ? min_mem_pool_rd_poison : dbuf_home_rd_poison;
+
       sch_mout u_mout (
           .clk(clk),
           .rst_n(core_rst_n),
@@ -1265,6 +1291,9 @@ module sch_top (
           .mout_ras_err_event(mout_ras_err_event)
       );
     end else begin : g_no_mirror
+      assign dbuf_mem_rd_ready = dbuf_home_rd_ready;
+      assign dbuf_mem_rd_data = dbuf_home_rd_data;
+      assign dbuf_mem_rd_poison = dbuf_home_rd_poison;
       assign mout_ras_mirror_active = 1'b0;
       assign mout_ras_mirror_draining = 1'b0;
       assign mout_ras_mirror_timeout = 1'b0;
@@ -1284,6 +1313,9 @@ module sch_top (
   endgenerate
 
   // Receiver, not merged yet
+  assign min_mem_pool_rd_ready = 1'b0;
+  assign min_mem_pool_rd_data = {DATA_W{1'b0}};
+  assign min_mem_pool_rd_poison = 1'b0;
   assign min_init_done = 1'b1;
   assign min_ing_snp_ready = 1'b0;
   assign min_ing_dat_ready = 1'b0;
