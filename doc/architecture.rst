@@ -424,7 +424,7 @@ sparse next to the one-a-cycle retirement, so we do not expect this to matter.
 Turning mirroring on clears the sequence number and sets
 ``mout_pipe_mirrored`` in the next cycle. Clearing ``CTRL.MIRROR_ON`` drops
 ``mout_pipe_mirrored`` and ``mout_pipe_fill_en`` at once, so S4 makes no more
-records. The trackers raise ``trk_mout_owed`` while any tracker or eviction
+records. The trackers raise ``trk_mout_rec_owed`` while any tracker or eviction
 entry decided as mirrored may still queue a record (a Grant after good data, a
 Fetch, a HomeWrite or an OwnerSnoop). Stop is queued once that is low, no
 tracker record is offered and three cycles have passed since the drain started,

@@ -9,7 +9,7 @@ module sch_mout_chk (
     input logic mout_pipe_mirrored,
     input logic trk_mout_rec_valid,
     input logic mout_trk_rec_ready,
-    input logic trk_mout_owed,
+    input logic trk_mout_rec_owed,
     input logic stop_push,
     input logic abort_take,
     input logic send,
@@ -52,7 +52,7 @@ module sch_mout_chk (
       |-> q_count + 3 <= MOUT_QUEUE);
 
   a_stop_after_owed :
-  assert property (@(posedge clk) disable iff (!rst_n) stop_push |-> !trk_mout_owed);
+  assert property (@(posedge clk) disable iff (!rst_n) stop_push |-> !trk_mout_rec_owed);
   a_draining_is_active :
   assert property (@(posedge clk) disable iff (!rst_n)
       mout_ras_mirror_draining |-> mout_ras_mirror_active);

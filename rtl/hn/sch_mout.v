@@ -26,7 +26,7 @@ module sch_mout (
     trk_mout_rec_valid,
     trk_mout_rec,
     mout_trk_rec_ready,
-    trk_mout_owed,
+    trk_mout_rec_owed,
     mout_retire_valid,
     mout_retire_xid,
     mout_abort,
@@ -84,7 +84,7 @@ module sch_mout (
   input trk_mout_rec_valid;
   input [SNP_W-1:0] trk_mout_rec;
   output mout_trk_rec_ready;
-  input trk_mout_owed;
+  input trk_mout_rec_owed;
   output reg mout_retire_valid;
   output reg [XID_W-1:0] mout_retire_xid;
   output reg mout_abort;
@@ -151,7 +151,7 @@ module sch_mout (
 
   // Stop goes once no earlier decision can still queue a record
   wire stop_push = (state == ST_DRAIN) && (settle == SETTLE_CYCLES[SETTLE_W-1:0])
-      && !trk_mout_owed && !trk_mout_rec_valid && (s4_push == 2'b00)
+      && !trk_mout_rec_owed && !trk_mout_rec_valid && (s4_push == 2'b00)
       && (q_count != MOUT_QUEUE[QCNT_W-1:0]);
   wire [ENTRY_W-1:0] stop_entry = {{(ENTRY_W - SNP_OPC_W) {1'b0}}, REC_STOP};
 

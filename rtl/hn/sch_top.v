@@ -1222,7 +1222,7 @@ module sch_top (
   wire [2*SNP_W-1:0] pipe_mout_rec_s4 = {(2 * SNP_W) {1'b0}};
   wire trk_mout_rec_valid = 1'b0;
   wire [SNP_W-1:0] trk_mout_rec = {SNP_W{1'b0}};
-  wire trk_mout_owed = 1'b0;
+  wire trk_mout_rec_owed = 1'b0;
   wire mout_pipe_room;
   wire mout_pipe_mirrored;
   wire mout_pipe_fill_en;
@@ -1278,7 +1278,7 @@ module sch_top (
           .trk_mout_rec_valid(trk_mout_rec_valid),
           .trk_mout_rec(trk_mout_rec),
           .mout_trk_rec_ready(mout_trk_rec_ready),
-          .trk_mout_owed(trk_mout_owed),
+          .trk_mout_rec_owed(trk_mout_rec_owed),
           .mout_retire_valid(mout_retire_valid),
           .mout_retire_xid(mout_retire_xid),
           .mout_abort(mout_abort),

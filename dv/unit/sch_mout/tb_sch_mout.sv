@@ -34,7 +34,7 @@ module tb_sch_mout;
   logic trk_mout_rec_valid = 1'b0;
   snp_t trk_mout_rec = '0;
   logic mout_trk_rec_ready;
-  logic trk_mout_owed = 1'b0;
+  logic trk_mout_rec_owed = 1'b0;
   logic mout_retire_valid;
   logic [XID_W-1:0] mout_retire_xid;
   logic mout_abort;
@@ -67,7 +67,7 @@ module tb_sch_mout;
       .trk_mout_rec_valid(trk_mout_rec_valid),
       .trk_mout_rec(trk_mout_rec),
       .mout_trk_rec_ready(mout_trk_rec_ready),
-      .trk_mout_owed(trk_mout_owed),
+      .trk_mout_rec_owed(trk_mout_rec_owed),
       .mout_retire_valid(mout_retire_valid),
       .mout_retire_xid(mout_retire_xid),
       .mout_abort(mout_abort),
@@ -151,7 +151,7 @@ module tb_sch_mout;
         opc = mout_egr_snp_flit[SNP_OPC_LSB+:SNP_OPC_W];
         if (opc == REC_STOP) begin
           if (expect_q.size() != 0) fail($sformatf("Stop sent ahead of %0d records", expect_q.size()));
-          if (trk_mout_owed) fail("Stop sent while a tracker owes a record");
+          if (trk_mout_rec_owed) fail("Stop sent while a tracker owes a record");
           want = '0;
           want[SNP_OPC_LSB+:SNP_OPC_W] = REC_STOP;
           want = expected_flit(want, expect_seq);
@@ -407,7 +407,7 @@ module tb_sch_mout;
     turn_on();
     ack_rate = 40;
     s4_dispatch(2'b11);
-    trk_mout_owed = 1'b1;
+    trk_mout_rec_owed = 1'b1;
     ras_mirror_on = 1'b0;
     wait_cycles(2);
     if (mout_pipe_mirrored || !mout_ras_mirror_draining || !mout_ras_mirror_active)
@@ -417,7 +417,7 @@ module tb_sch_mout;
     wait_cycles(50);
     if (stop_sent != 0) fail("Stop sent while a tracker owed a record");
     tracker_records(2);
-    trk_mout_owed = 1'b0;
+    trk_mout_rec_owed = 1'b0;
     wait_for(off_done_count, 1, 2000, "the end of the drain");
     if (stop_sent != 1) fail("no Stop");
     if (sent_total != 9) fail($sformatf("%0d records, expected 9", sent_total));
@@ -519,12 +519,12 @@ module tb_sch_mout;
       ack_max = $urandom_range(1, 32);
       wait_cycles(3000);
       s4_rate = 0;
-      trk_mout_owed = 1'b1;
+      trk_mout_rec_owed = 1'b1;
       ras_mirror_on = 1'b0;
       wait_cycles(200);
       trk_rate = 0;
       wait_cycles(5);
-      trk_mout_owed = 1'b0;
+      trk_mout_rec_owed = 1'b0;
       if (!mout_ras_mirror_active) fail("drain ended while a tracker owed");
       wait_for(off_done_count, r + 1, 50000, "the end of the drain");
       wait_cycles(2);
