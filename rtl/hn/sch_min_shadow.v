@@ -1,0 +1,200 @@
+// Shadow directory of the mirror receiver: SF_SETS sets by 16 ways in one single-port RAM, one set
+// per row, SECDED per entry. An entry holds the tag, the owner and a valid bit. A row is read in
+// one cycle and corrected and compared in the next, where the decoded row is kept for the write
+// that follows. The clear walk runs after reset and again when asked, one set per cycle.
+
+module sch_min_shadow (
+    clk,
+    rst_n,
+    shd_init_done,
+    shd_walking,
+    eng_shd_walk_start,
+    eng_shd_rd_valid,
+    eng_shd_rd_set,
+    eng_shd_rd_tag,
+    shd_eng_entries,
+    shd_eng_hit,
+    shd_eng_hit_way,
+    eng_shd_wr_valid,
+    eng_shd_wr_set,
+    eng_shd_wr_clear,
+    eng_shd_wr_put,
+    eng_shd_wr_way,
+    eng_shd_wr_entry
+);
+  `include "sch_params.vh"
+  `include "sch_msg.vh"
+  `include "sch_min.vh"
+  parameter SF_SETS = 2048;
+
+  function integer entry_check_bits;
+    input integer width;
+    integer bits;
+    begin
+      bits = 1;
+      while ((1 << bits) < width + bits + 1) begin
+        bits = bits + 1;
+      end
+      entry_check_bits = bits;
+    end
+  endfunction
+
+  localparam SET_W = $clog2(SF_SETS);
+  localparam TAG_W = LINE_ADDR_W - SET_W;
+  localparam ENTRY_W = SHD_TAG_LSB + TAG_W;
+  localparam CODE_W = ENTRY_W + entry_check_bits(ENTRY_W) + 1;
+  localparam ROW_BITS = SF_WAYS * CODE_W;
+  localparam [SET_W-1:0] LAST_SET = {SET_W{1'b1}};
+
+  input clk;
+  input rst_n;
+  output reg shd_init_done;
+  output reg shd_walking;
+  input eng_shd_walk_start;
+  input eng_shd_rd_valid;
+  input [SET_W-1:0] eng_shd_rd_set;
+  input [TAG_W-1:0] eng_shd_rd_tag;
+  output reg [SF_WAYS*ENTRY_W-1:0] shd_eng_entries;
+  output reg shd_eng_hit;
+  output reg [WAY_W-1:0] shd_eng_hit_way;
+  input eng_shd_wr_valid;
+  input [SET_W-1:0] eng_shd_wr_set;
+  input [SF_WAYS-1:0] eng_shd_wr_clear;
+  input eng_shd_wr_put;
+  input [WAY_W-1:0] eng_shd_wr_way;
+  input [ENTRY_W-1:0] eng_shd_wr_entry;
+
+  genvar g;
+  integer way;
+
+  // Clear walk
+  reg [SET_W-1:0] walk_set;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_set <= {SET_W{1'b0}};
+      shd_walking <= 1'b1;
+      shd_init_done <= 1'b0;
+    end else if (shd_walking) begin
+      walk_set <= walk_set + 1'b1;
+      if (walk_set == LAST_SET) begin
+        shd_walking <= 1'b0;
+        shd_init_done <= 1'b1;
+      end
+    end else if (eng_shd_walk_start) begin
+      walk_set <= {SET_W{1'b0}};
+      shd_walking <= 1'b1;
+    end
+  end
+
+  // Row write: each way keeps its corrected entry, is cleared, or takes the new one
+  wire [ROW_BITS-1:0] write_row;
+  generate
+    for (g = 0; g < SF_WAYS; g = g + 1) begin : g_enc
+      localparam [WAY_W-1:0] WAY = g;
+      wire [ENTRY_W-1:0] kept = shd_eng_entries[g*ENTRY_W+:ENTRY_W];
+      wire [ENTRY_W-1:0] next = (eng_shd_wr_put && eng_shd_wr_way == WAY) ? eng_shd_wr_entry :
+          (eng_shd_wr_clear[g] ? {ENTRY_W{1'b0}} : kept);
+      sch_secded_enc #(
+          .DATA_W(ENTRY_W)
+      ) u_enc (
+          .data(next),
+          .code(write_row[g*CODE_W+:CODE_W])
+      );
+    end
+  endgenerate
+
+  // The walk writes the code of an all-zero entry, which is invalid
+  wire [CODE_W-1:0] invalid_code;
+  sch_secded_enc #(
+      .DATA_W(ENTRY_W)
+  ) u_invalid_enc (
+      .data({ENTRY_W{1'b0}}),
+      .code(invalid_code)
+  );
+
+  wire [ROW_BITS-1:0] read_row;
+  wire ram_write = shd_walking || eng_shd_wr_valid;
+
+  sch_ram_sp #(
+      .WIDTH(ROW_BITS),
+      .DEPTH(SF_SETS)
+  ) u_ram (
+      .clk(clk),
+      .en(ram_write || eng_shd_rd_valid),
+      .we(ram_write),
+      .addr(shd_walking ? walk_set : (eng_shd_wr_valid ? eng_shd_wr_set : eng_shd_rd_set)),
+      .wdata(shd_walking ? {SF_WAYS{invalid_code}} : write_row),
+      .rdata(read_row)
+  );
+
+  // Correct and compare in the cycle after the read
+  reg read_s2;
+  reg [TAG_W-1:0] tag_s2;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_s2 <= 1'b0;
+    end else begin
+      read_s2 <= eng_shd_rd_valid && !ram_write;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (eng_shd_rd_valid) begin
+      tag_s2 <= eng_shd_rd_tag;
+    end
+  end
+
+  wire [SF_WAYS*ENTRY_W-1:0] fixed_s2;
+  wire [SF_WAYS-1:0] double_s2;
+  // A corrected entry goes back to the RAM only with the next change of its row
+  // verilator lint_off UNUSEDSIGNAL
+  wire [SF_WAYS-1:0] single_s2;
+  // verilator lint_on UNUSEDSIGNAL
+  generate
+    for (g = 0; g < SF_WAYS; g = g + 1) begin : g_dec
+      sch_secded_dec #(
+          .DATA_W(ENTRY_W)
+      ) u_dec (
+          .code(read_row[g*CODE_W+:CODE_W]),
+          .data(fixed_s2[g*ENTRY_W+:ENTRY_W]),
+          .single_error(single_s2[g]),
+          .double_error(double_s2[g])
+      );
+    end
+  endgenerate
+
+  // An entry with two bad bits is taken as invalid, and the next write of its row clears it
+  reg [SF_WAYS*ENTRY_W-1:0] entries_s2;
+  reg [SF_WAYS-1:0] hit_s2;
+  reg [WAY_W-1:0] hit_way_s2;
+  always @(*) begin
+    hit_way_s2 = {WAY_W{1'b0}};
+    for (way = 0; way < SF_WAYS; way = way + 1) begin
+      entries_s2[way*ENTRY_W+:ENTRY_W] = double_s2[way] ? {ENTRY_W{1'b0}} :
+          fixed_s2[way*ENTRY_W+:ENTRY_W];
+      hit_s2[way] = entries_s2[way*ENTRY_W+SHD_VALID_BIT] &&
+          (entries_s2[way*ENTRY_W+SHD_TAG_LSB+:TAG_W] == tag_s2);
+      if (hit_s2[way]) begin
+        hit_way_s2 = hit_way_s2 | way[WAY_W-1:0];
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shd_eng_hit <= 1'b0;
+    end else if (read_s2) begin
+      shd_eng_hit <= |hit_s2;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (read_s2) begin
+      shd_eng_entries <= entries_s2;
+      shd_eng_hit_way <= hit_way_s2;
+    end
+  end
+
+endmodule
