@@ -23,6 +23,7 @@ int main(int argc, char** argv) {
 
   std::string name = cfg.extra.count("name") ? cfg.extra["name"] : cfg.test;
   auto table = test_table();
+  table.insert(mirror_test_table().begin(), mirror_test_table().end());
   auto found = table.find(cfg.test);
   if (found == table.end()) {
     printf("TEST FAILED %s: no such test %s\n", name.c_str(), cfg.test.c_str());

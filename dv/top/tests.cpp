@@ -535,7 +535,8 @@ void test_throughput(Env& env) {
     agent->generating = false;
     agent->fresh_line = nullptr;
   }
-  printf("measured: %.3f lines per cycle on the data port of slice 0 (target 0.45, mirroring off)\n", rate);
+  printf("measured: %.3f lines per cycle on the data port of slice 0 (target 0.45, mirroring %s)\n", rate,
+         env.mirror_active[0] ? "on" : "off");
   expect(rate >= 0.45, "throughput " + std::to_string(rate) + " lines per cycle is below 0.45");
 }
 
