@@ -1,0 +1,776 @@
+// Directed mirroring tests and measured mirroring figures of the default build
+#include "tests.h"
+
+namespace {
+
+const int HOME = 0;
+const int MIRROR = 1;
+
+void expect(bool condition, const std::string& what) {
+  if (!condition) tb_fail(what);
+}
+
+Agent& agent(Env& env, int id) { return *env.agents[(size_t)id]; }
+
+void issue(Env& env, int id, int op, u64 line, int offset = 0, u64 value = 0, u64 mask = 0) {
+  env.wait_until([&] { return agent(env, id).start(op, line, offset, value, mask); }, 20000,
+                 "agent " + std::to_string(id) + " to take an operation");
+}
+
+void settle(Env& env, u64 limit = 20000) {
+  env.wait_until([&] { return env.all_idle(); }, limit, "the traffic to settle");
+  env.run(20);
+}
+
+void finish(Env& env, int id, const std::string& what, u64 limit = 20000) {
+  env.wait_until([&] { return agent(env, id).idle(); }, limit, what);
+}
+
+// Wait without failing, false when the limit passed
+bool wait_for(Env& env, const std::function<bool()>& done, u64 limit) {
+  u64 end = tb_cycle + limit;
+  while (!done() && !tb_failed() && tb_cycle < end) env.step();
+  return done();
+}
+
+void expect_state(Env& env, int id, u64 line, int wanted) {
+  int seen = agent(env, id).state(line);
+  if (seen != wanted)
+    tb_fail("agent " + std::to_string(id) + " holds the line in " + state_name(seen) + ", expected " + state_name(wanted));
+}
+
+bool poisoned(Env& env, int id, u64 line) { return agent(env, id).line_poison(line, 0) || agent(env, id).line_poison(line, 1); }
+
+u64 value_of(int id, int round) { return 0x0101010101010101ULL * (u64)(id + 1) + (u64)round * 0x100; }
+
+// Records leaving each home and entering each mirror, and writeback copies entering a mirror.
+// Every port and memory hook that a test sets is cleared with the log, before the drain.
+struct StreamLog {
+  Env* env = nullptr;
+  ~StreamLog() {
+    if (!env) return;
+    env->on_slice_out = nullptr;
+    env->on_slice_in = nullptr;
+    for (auto& memory : env->mem) {
+      memory->on_ar = nullptr;
+      memory->on_last_r = nullptr;
+      memory->on_r_beat = nullptr;
+      memory->on_write = nullptr;
+    }
+  }
+
+  struct Record {
+    u64 cycle;
+    int slice;
+    int opcode;
+    u64 line;
+    int owner;
+    int set;
+    int way;
+    int seq;
+  };
+  struct Copy {
+    u64 cycle;
+    int src;
+    int opcode;
+    u64 line;
+  };
+  std::vector<Record> sent;
+  std::vector<Record> received;
+  std::vector<Copy> copies;
+  std::function<void(int, int, const Flit&)> also_out;
+  std::function<void(int, int, const Flit&)> also_in;
+
+  static Record decode(int slice, const Flit& flit) {
+    return {tb_cycle,
+            slice,
+            (int)flit.get(SNP_OPC_LSB, SNP_OPC_W),
+            flit.get(SNP_ADDR_LSB, ADDR_W) >> LINE_OFS_W,
+            (int)flit.get(SNP_REC_OWNER_LSB, NODE_W),
+            (int)flit.get(SNP_REC_SET_LSB, SF_SET_W_MAX),
+            (int)flit.get(SNP_REC_WAY_LSB, WAY_W),
+            (int)flit.get(SNP_SEQ_LSB, SEQ_W)};
+  }
+
+  void attach(Env& target) {
+    env = &target;
+    env->on_slice_out = [this](int slice, int channel, const Flit& flit) {
+      if (channel == CH_SNP && flit.get(SNP_OPC_LSB, SNP_OPC_W) >= (u64)REC_INV) sent.push_back(decode(slice, flit));
+      if (also_out) also_out(slice, channel, flit);
+    };
+    env->on_slice_in = [this](int slice, int channel, const Flit& flit) {
+      if (channel == CH_SNP && flit.get(SNP_OPC_LSB, SNP_OPC_W) >= (u64)REC_INV) received.push_back(decode(slice, flit));
+      if (channel == CH_DAT) {
+        int opcode = (int)flit.get(DAT_OPC_LSB, DAT_OPC_W);
+        int src = (int)flit.get(DAT_SRC_LSB, NODE_W);
+        bool writeback = opcode == DAT_VICTIM_WB || opcode == DAT_INV_WB || opcode == DAT_DGD_WB;
+        u64 line = flit.get(DAT_ADDR_LSB, ADDR_W) >> LINE_OFS_W;
+        // Only the first beat, and only copies: a mirror is not the home of the line
+        if (writeback && is_agent(src) && !flit.bit(DAT_BEAT_LSB) && home_slice_of(line) != slice)
+          copies.push_back({tb_cycle, src, opcode, line});
+      }
+      if (also_in) also_in(slice, channel, flit);
+    };
+  }
+
+  static int find(const std::vector<Record>& list, int opcode, u64 line, int owner = -1) {
+    for (size_t i = 0; i < list.size(); ++i)
+      if (list[i].opcode == opcode && list[i].line == line && (owner < 0 || list[i].owner == owner)) return (int)i;
+    return -1;
+  }
+  int count_sent(int opcode, u64 line) const {
+    int count = 0;
+    for (auto& record : sent)
+      if (record.opcode == opcode && record.line == line) count++;
+    return count;
+  }
+};
+
+// Cycles of a poisoned home read and of what follows it for one line
+struct RecoveryProbe {
+  u64 line = 0;
+  u64 poisoned_beat = 0;
+  u64 grant_beat1 = 0;
+  bool grant_poison = false;
+  u64 rewrite = 0;
+  bool rewrite_poisoned = false;
+
+  void attach(Env& env, StreamLog& log) {
+    env.mem[HOME]->on_r_beat = [this](u64 axi_line, int, bool poison, u64 cycle) {
+      if (axi_line == line && poison && !poisoned_beat) poisoned_beat = cycle;
+    };
+    env.mem[HOME]->on_write = [this](u64 axi_line, bool poison, u64 cycle) {
+      if (axi_line == line && poisoned_beat && !rewrite) {
+        rewrite = cycle;
+        rewrite_poisoned = poison;
+      }
+    };
+    log.also_out = [this](int slice, int channel, const Flit& flit) {
+      if (slice != HOME || channel != CH_DAT || !flit.bit(DAT_BEAT_LSB)) return;
+      int opcode = (int)flit.get(DAT_OPC_LSB, DAT_OPC_W);
+      if ((opcode == DAT_DATA_ACK || opcode == DAT_OWN_ACK) && (flit.get(DAT_ADDR_LSB, ADDR_W) >> LINE_OFS_W) == line &&
+          !grant_beat1) {
+        grant_beat1 = tb_cycle;
+        grant_poison = flit.bit(DAT_POISON_LSB);
+      }
+    };
+  }
+  void arm(u64 target) {
+    line = target;
+    poisoned_beat = grant_beat1 = rewrite = 0;
+    grant_poison = rewrite_poisoned = false;
+  }
+};
+
+// Three agents take turns writing and reading one line while the record stream
+// lags and each owner's copies reach the mirror at a different delay
+void test_worked_timeline(Env& env) {
+  u64 line = env.random_line(HOME);
+  int home = slice_node(HOME), mirror = slice_node(MIRROR);
+  StreamLog log;
+  log.attach(env);
+  env.fabric.lag(home, mirror, CH_SNP, 300);
+  env.fabric.lag(0, mirror, CH_DAT, 150);
+  env.fabric.lag(2, mirror, CH_DAT, 400);
+  struct Step {
+    int id;
+    int op;
+  };
+  const Step steps[] = {{0, OP_STORE}, {1, OP_STORE}, {2, OP_LOAD}, {2, OP_STORE},
+                        {0, OP_LOAD},  {3, OP_LOAD},  {1, OP_LOAD}, {1, OP_STORE}};
+  int round = 0;
+  for (const Step& step : steps) {
+    issue(env, step.id, step.op, line, 8 * (round % 8), value_of(step.id, round));
+    finish(env, step.id, "timeline step " + std::to_string(round), 30000);
+    round++;
+  }
+  settle(env, 40000);
+
+  // Every owner's writeback reached the mirror, and most of them before the record that takes it
+  int waited = 0;
+  std::string summary;
+  for (int owner = 0; owner < 3; ++owner) {
+    int record = StreamLog::find(log.received, REC_OWNER_SNOOP, line, owner);
+    int copy = -1;
+    for (size_t i = 0; i < log.copies.size(); ++i)
+      if (log.copies[i].src == owner && log.copies[i].line == line && log.copies[i].opcode != DAT_VICTIM_WB) copy = (int)i;
+    if (record < 0 || copy < 0) {
+      tb_fail("no OwnerSnoop record or no writeback copy at the mirror for owner " + std::to_string(owner));
+      return;
+    }
+    long gap = (long)log.received[(size_t)record].cycle - (long)log.copies[(size_t)copy].cycle;
+    if (gap > 0) waited++;
+    summary += " agent " + std::to_string(owner) + " " + std::to_string(gap);
+  }
+  printf("measured: writeback copies waited at the mirror for their OwnerSnoop (cycles, negative when the record waited):%s\n",
+         summary.c_str());
+  expect(waited >= 2, "fewer than two writeback copies reached the mirror ahead of their record");
+  env.cov.require("mirror.fill_data");
+  env.cov.require("mirror.rec.owner_snoop");
+  expect_state(env, 1, line, ST_M);
+  env.fabric.lag(home, mirror, CH_SNP, 0);
+  env.fabric.lag(0, mirror, CH_DAT, 0);
+  env.fabric.lag(2, mirror, CH_DAT, 0);
+}
+
+// The owner's victim crosses the Inv of another agent's RdOwn, and the mirror
+// has written the victim copy before the lagging OwnerSnoop arrives
+void test_victim_crosses_inv(Env& env) {
+  u64 line = env.random_line(HOME);
+  int home = slice_node(HOME), mirror = slice_node(MIRROR);
+  int owner = 4, requester = 5;
+  StreamLog log;
+  log.attach(env);
+  issue(env, owner, OP_STORE, line, 0, value_of(owner, 1));
+  settle(env);
+  env.fabric.lag(home, mirror, CH_SNP, 200);
+  env.fabric.hold(owner, home, CH_DAT, true);
+  issue(env, owner, OP_EVICT, line);
+  env.run(5);
+  issue(env, requester, OP_STORE, line, 8, value_of(requester, 1));
+
+  bool retired = wait_for(env, [&] {
+    return StreamLog::find(log.received, REC_OWNER_SNOOP, line, owner) >= 0 && env.stream[HOME].unretired == 0;
+  }, 3000);
+  expect(retired, "OwnerSnoop of an owner whose victim copy the mirror already had was not retired");
+  expect(!agent(env, requester).idle(), "RdOwn completed without the crossing victim");
+  LineData copy;
+  bool copy_poison[2];
+  env.mem[MIRROR]->read_line(mirror_line(line), copy, copy_poison);
+  expect(copy == env.ref.golden(line), "mirror copy does not hold the victim data while the home waits for the victim");
+
+  env.fabric.hold(owner, home, CH_DAT, false);
+  settle(env);
+  env.fabric.lag(home, mirror, CH_SNP, 0);
+  expect_state(env, requester, line, ST_M);
+  env.cov.require("snoop.victim_sent_answer");
+  env.cov.require("mirror.rec.owner_snoop");
+  issue(env, 6, OP_LOAD, line, 0);
+  settle(env);
+}
+
+// The victim copy of a mirrored line is held in the fabric while a Fill and then
+// a Fetch of its line reach the mirror, which must take the victim first
+void test_victim_held_in_fabric(Env& env) {
+  int mirror = slice_node(MIRROR);
+  int owner = 3, reader = 5, nearby = 6, recovering = 7;
+  StreamLog log;
+  log.attach(env);
+
+  u64 line = env.random_line(HOME);
+  issue(env, owner, OP_STORE, line, 16, value_of(owner, 3));
+  settle(env);
+  env.fabric.hold(owner, mirror, CH_DAT, true);
+  issue(env, owner, OP_EVICT, line);
+  env.run(200);
+  issue(env, reader, OP_LOAD, line, 16);
+  finish(env, reader, "read from memory after the victim");
+  env.run(50);
+  issue(env, nearby, OP_LOAD, line, 16);
+  env.run(400);
+  expect(StreamLog::find(log.sent, REC_FILL, line) >= 0, "no Fill record for a nearby RdShared of a Shared line");
+  expect(!agent(env, nearby).idle(), "FillData sent before the mirror had the held victim copy of its line");
+  env.fabric.hold(owner, mirror, CH_DAT, false);
+  finish(env, nearby, "FillData after the victim copy");
+  settle(env);
+  env.cov.require("mirror.fill_data");
+
+  u64 second = env.random_line(HOME);
+  issue(env, owner, OP_STORE, second, 40, value_of(owner, 4));
+  settle(env);
+  env.fabric.hold(owner, mirror, CH_DAT, true);
+  issue(env, owner, OP_EVICT, second);
+  env.run(200);
+  env.mem[HOME]->poison_next_read(second, 1);
+  issue(env, recovering, OP_LOAD, second, 40);
+  env.run(400);
+  expect(StreamLog::find(log.sent, REC_FETCH, second) >= 0, "no Fetch record for a poisoned home read of a mirrored line");
+  expect(!agent(env, recovering).idle(), "RecoveryData sent before the mirror had the held victim copy of its line");
+  env.fabric.hold(owner, mirror, CH_DAT, false);
+  finish(env, recovering, "recovered read after the victim copy");
+  settle(env);
+  expect(!poisoned(env, recovering, second), "recovered read delivered with poison");
+  env.cov.require("mirror.recovery_data");
+}
+
+// Grants on RSP and DAT overtake a held snoop on SNP, so the owner's early
+// victims sit ahead of its InvWB in the mirror's queue for that agent
+void test_early_victims(Env& env) {
+  int home = slice_node(HOME);
+  int owner = 8, requester = 9;
+  StreamLog log;
+  log.attach(env);
+  u64 line = env.random_line(HOME);
+  issue(env, owner, OP_STORE, line, 0, value_of(owner, 0));
+  settle(env);
+  env.fabric.hold(home, owner, CH_SNP, true);
+  issue(env, requester, OP_STORE, line, 8, value_of(requester, 0));
+  env.run(150);
+
+  int early = 0;
+  for (int i = 0; i < 20; ++i) {
+    u64 next = env.random_line(HOME);
+    issue(env, owner, OP_STORE, next, 8 * (i % 8), value_of(owner, i + 1));
+    if (!wait_for(env, [&] { return agent(env, owner).state(next) == ST_M; }, 1500)) break;
+    early++;
+    issue(env, owner, OP_EVICT, next);
+  }
+  env.run(200);
+  int ahead = 0;
+  for (auto& copy : log.copies)
+    if (copy.src == owner && copy.opcode == DAT_VICTIM_WB) ahead++;
+  printf("measured: %d grants reached agent %d while its snoop was held, %d victim copies reached the mirror ahead of its InvWB\n",
+         early, owner, ahead);
+  // The window holds the OwnerSnoop and Grant of the snooped line and two records for each of 15 lines
+  expect(early >= 15, "only " + std::to_string(early) + " early grants while the snoop was held, 15 fit the window");
+  expect(ahead >= 15, "only " + std::to_string(ahead) + " victim copies reached the mirror ahead of the InvWB");
+  env.fabric.hold(home, owner, CH_SNP, false);
+  settle(env, 60000);
+  expect_state(env, requester, line, ST_M);
+}
+
+// Poisoned home reads of mirrored lines whose owner has a writeback pending
+void test_poison_wb_pending(Env& env) {
+  int home = slice_node(HOME), mirror = slice_node(MIRROR);
+  u64 line = env.random_line(HOME);
+  issue(env, 1, OP_STORE, line, 0, value_of(1, 12));
+  settle(env);
+  env.mem[HOME]->poison_next_read(line, 3);
+  issue(env, 0, OP_LOAD, line, 0);
+  settle(env);
+  expect(!poisoned(env, 0, line), "poisoned data granted although the owner had dirty data");
+
+  u64 second = env.random_line(HOME);
+  issue(env, 1, OP_STORE, second, 8, value_of(1, 13));
+  settle(env);
+  env.fabric.hold(1, home, CH_DAT, true);
+  env.fabric.hold(1, mirror, CH_DAT, true);
+  issue(env, 1, OP_EVICT, second);
+  env.mem[HOME]->poison_next_read(second, 3);
+  issue(env, 2, OP_STORE, second, 16, value_of(2, 13));
+  env.run(300);
+  env.fabric.hold(1, home, CH_DAT, false);
+  env.run(300);
+  env.fabric.hold(1, mirror, CH_DAT, false);
+  settle(env);
+  expect(!poisoned(env, 2, second), "poisoned data granted although a dirty victim was pending");
+
+  // A poisoned read after the victim, with the victim copy still on its way to the mirror
+  u64 third = env.random_line(HOME);
+  issue(env, 1, OP_STORE, third, 24, value_of(1, 14));
+  settle(env);
+  env.fabric.hold(1, mirror, CH_DAT, true);
+  issue(env, 1, OP_EVICT, third);
+  env.run(200);
+  env.mem[HOME]->poison_next_read(third, 3);
+  issue(env, 3, OP_LOAD, third, 24);
+  env.run(300);
+  env.fabric.hold(1, mirror, CH_DAT, false);
+  settle(env);
+  expect(!poisoned(env, 3, third), "poisoned data granted although the mirror had the victim's data");
+  env.mem[HOME]->poison_next_read(line, 0);
+  env.mem[HOME]->poison_next_read(second, 0);
+  env.mem[HOME]->poison_next_read(third, 0);
+}
+
+// One poisoned home read, repaired from the mirror. Returns the cycles from the
+// poisoned beat to beat 1 of the grant, or -1 on a failure already reported.
+long poison_round(Env& env, StreamLog& log, RecoveryProbe& probe, int requester, bool own, int beat_mask, int round) {
+  u64 line = env.random_line(HOME);
+  int writer = (requester + 1) % AGENTS;
+  // New data in both copies first, so that the repaired line differs from the initial image
+  issue(env, writer, OP_STORE, line, 8 * (round % 8), value_of(writer, round));
+  settle(env);
+  issue(env, writer, OP_EVICT, line);
+  settle(env);
+  if (!own) {
+    // A sharer that is not nearby, so the read goes to memory
+    issue(env, writer, OP_LOAD, line, 0);
+    settle(env);
+  }
+  LineData before = env.ref.golden(line);
+  size_t sent_before = log.sent.size();
+  probe.arm(line);
+  env.mem[HOME]->poison_next_read(line, beat_mask);
+  issue(env, requester, own ? OP_STORE : OP_LOAD, line, 8 * (round % 8), value_of(requester, round + 50));
+  finish(env, requester, "poisoned read of a mirrored line");
+  settle(env);
+  if (tb_failed()) return -1;
+  std::string what = std::string(own ? "RdOwn" : "RdShared") + " of a mirrored line with a poisoned home read";
+  if (!probe.poisoned_beat || !probe.grant_beat1) {
+    tb_fail(what + ": no poisoned beat or no grant seen");
+    return -1;
+  }
+  expect(!probe.grant_poison && !poisoned(env, requester, line), what + " was granted with poison");
+  expect(probe.rewrite && !probe.rewrite_poisoned, what + ": home copy not rewritten with good data");
+  LineData home_copy;
+  bool home_poison[2];
+  env.mem[HOME]->read_line(line, home_copy, home_poison);
+  expect(home_copy == before && !home_poison[0] && !home_poison[1], what + ": home copy not repaired");
+
+  std::vector<StreamLog::Record> records(log.sent.begin() + (long)sent_before, log.sent.end());
+  int fetch = StreamLog::find(records, REC_FETCH, line);
+  expect(fetch >= 0, what + ": no Fetch record");
+  if (own) {
+    // The Grant record waits for good data, and the OwnAck for the Grant record
+    int grant = StreamLog::find(records, REC_GRANT, line, requester);
+    expect(grant > fetch, what + ": Grant record not after the Fetch");
+    expect(grant >= 0 && records[(size_t)grant].cycle <= probe.grant_beat1, what + ": OwnAck before its Grant record");
+  }
+  return (long)(probe.grant_beat1 - probe.poisoned_beat);
+}
+
+void test_poison_recovery(Env& env, bool own) {
+  StreamLog log;
+  log.attach(env);
+  RecoveryProbe probe;
+  probe.attach(env, log);
+  for (int round = 0; round < 3 && !tb_failed(); ++round) poison_round(env, log, probe, 10 + round, own, round + 1, round);
+  env.cov.require("mirror.recovery_data");
+}
+
+// Poisoned read of a mirrored line, corrected within 150 cycles of the poisoned beat
+void test_poison_time(Env& env) {
+  StreamLog log;
+  log.attach(env);
+  RecoveryProbe probe;
+  probe.attach(env, log);
+  long worst = 0;
+  for (int round = 0; round < 8 && !tb_failed(); ++round) {
+    long cycles = poison_round(env, log, probe, 12 + round, round & 1, 1 + (round >> 1) % 3, round);
+    worst = std::max(worst, cycles);
+  }
+  if (tb_failed()) return;
+  printf("measured: poisoned beat to beat 1 of the corrected grant %ld cycles (target 150), home copy rewritten\n", worst);
+  expect(worst <= 150, "poison recovery took " + std::to_string(worst) + " cycles, target 150");
+}
+
+// Mirror fills: nearby RdShared of a Shared line, a reader that is not nearby,
+// a nearby miss and a nearby read with fills turned off
+void test_fill(Env& env) {
+  StreamLog log;
+  log.attach(env);
+  std::map<u64, int> reads;
+  env.mem[HOME]->on_ar = [&](u64 axi_line, u64) { reads[axi_line]++; };
+  int nearby = 4;
+  expect((env.cfg.nearby_mask >> nearby) & 1, "test needs agent 4 in NEARBY_MASK");
+
+  u64 line = env.random_line(HOME);
+  issue(env, 1, OP_STORE, line, 0, value_of(1, 20));
+  settle(env);
+  issue(env, 2, OP_LOAD, line, 0);
+  settle(env);
+  int before = reads[line];
+  issue(env, nearby, OP_LOAD, line, 0);
+  settle(env);
+  expect(log.count_sent(REC_FILL, line) == 1, "no Fill record for a nearby read of a Shared line");
+  expect(reads[line] == before, "home read memory for a mirror fill");
+  expect_state(env, nearby, line, ST_S);
+  env.cov.require("agent.fill_data");
+
+  before = reads[line];
+  issue(env, 6, OP_LOAD, line, 0);
+  settle(env);
+  expect(log.count_sent(REC_FILL, line) == 1, "Fill record for a reader outside NEARBY_MASK");
+  expect(reads[line] == before + 1, "read outside NEARBY_MASK not served from home memory");
+
+  u64 miss = env.random_line(HOME);
+  issue(env, 5, OP_LOAD, miss, 0);
+  settle(env);
+  expect(log.count_sent(REC_FILL, miss) == 0, "a nearby miss used a mirror fill");
+  expect(reads[miss] == 1, "nearby miss did not read home memory");
+
+  // Fills off, mirroring still on
+  env.cfg.fill_en = false;
+  env.write_reg(HOME, REG_CTRL, 1u << CTRL_MIRROR_ON_BIT);
+  u64 other = env.random_line(HOME);
+  issue(env, 2, OP_LOAD, other, 0);
+  settle(env);
+  issue(env, nearby, OP_LOAD, other, 0);
+  settle(env);
+  expect(log.count_sent(REC_FILL, other) == 0, "Fill record with CTRL.FILL_EN clear");
+  expect(reads[other] == 2, "nearby read with fills off not served from home memory");
+  env.cfg.fill_en = true;
+  env.write_reg(HOME, REG_CTRL, (1u << CTRL_MIRROR_ON_BIT) | (1u << CTRL_FILL_EN_BIT));
+  env.mem[HOME]->on_ar = nullptr;
+}
+
+// The mirror copy is poisoned in the partner's memory: FillFail, then a home read
+void test_fill_fail(Env& env) {
+  StreamLog log;
+  log.attach(env);
+  int nearby = 4;
+  u64 line = env.random_line(HOME);
+  issue(env, 1, OP_LOAD, line, 0);
+  settle(env);
+  env.mem[MIRROR]->poison_stored(mirror_line(line), 1);
+  env.ref.expect_error(MIRROR, ERR_MIRROR_FILL_FAIL, 1, 1);
+  env.ref.expect_error(HOME, ERR_MIRROR_FILL_FAIL, 0, 1);
+  int reads = 0;
+  env.mem[HOME]->on_ar = [&](u64 axi_line, u64) {
+    if (axi_line == line) reads++;
+  };
+  issue(env, nearby, OP_LOAD, line, 0);
+  settle(env);
+  expect(log.count_sent(REC_FILL, line) == 1, "no Fill record for a nearby read of a Shared line");
+  expect(reads == 1, "home did not read its memory after FillFail");
+  expect(!poisoned(env, nearby, line), "read after FillFail delivered with poison");
+  expect_state(env, nearby, line, ST_S);
+  env.cov.require("mirror.fill_fail");
+  env.mem[HOME]->on_ar = nullptr;
+
+  // A new owner's writeback rewrites the mirror copy and clears its poison
+  issue(env, 2, OP_STORE, line, 8, value_of(2, 30));
+  settle(env);
+  issue(env, 2, OP_EVICT, line);
+  settle(env);
+  env.run(300);
+  LineData copy;
+  bool copy_poison[2];
+  env.mem[MIRROR]->read_line(mirror_line(line), copy, copy_poison);
+  expect(!copy_poison[0] && !copy_poison[1] && copy == env.ref.golden(line), "mirror copy not rewritten by the next writeback");
+}
+
+// Sixteen owned lines fill one SF set and further lines of the set take their
+// ways. Each evicted owner's OwnerSnoop must reach the stream before any record
+// of the line that takes its way.
+void test_evict_owned_way_reuse(Env& env) {
+  int home = slice_node(HOME), mirror = slice_node(MIRROR);
+  int set = 9 % env.sf_sets;
+  StreamLog log;
+  log.attach(env);
+  std::vector<u64> lines;
+  for (int i = 0; i < SF_WAYS + 4; ++i) lines.push_back(env.line_in_set(HOME, set, i));
+  for (int i = 0; i < SF_WAYS; ++i) issue(env, i, OP_STORE, lines[(size_t)i], 0, value_of(i, 40));
+  settle(env);
+  env.fabric.lag(home, mirror, CH_SNP, 150);
+  for (int i = 0; i < 4; ++i) env.fabric.lag(i, mirror, CH_DAT, 100 * i);
+  for (int i = SF_WAYS; i < SF_WAYS + 4; ++i) {
+    issue(env, i, OP_STORE, lines[(size_t)i], 8, value_of(i, 41));
+    finish(env, i, "RdOwn that evicts an owned line");
+  }
+  settle(env, 40000);
+  for (int i = 0; i < 4; ++i) env.fabric.lag(i, mirror, CH_DAT, 0);
+  env.fabric.lag(home, mirror, CH_SNP, 0);
+
+  // Replay the stream of the set: a way named by a Grant stays owned until its OwnerSnoop
+  std::map<int, std::pair<u64, int>> owned;
+  int reused = 0;
+  for (auto& record : log.sent) {
+    if (record.set != set || record.slice != HOME) continue;
+    auto held = owned.find(record.way);
+    if (record.opcode == REC_OWNER_SNOOP && held != owned.end() && held->second.first == record.line) {
+      owned.erase(held);
+      continue;
+    }
+    if ((record.opcode == REC_INV || record.opcode == REC_GRANT) && held != owned.end() && held->second.first != record.line) {
+      char text[200];
+      snprintf(text, sizeof text, "record of line 0x%llx takes way %d before the OwnerSnoop of owned line 0x%llx",
+               (unsigned long long)record.line, record.way, (unsigned long long)held->second.first);
+      tb_fail(text);
+      return;
+    }
+    for (int i = SF_WAYS; i < SF_WAYS + 4; ++i)
+      if (record.opcode == REC_INV && record.line == lines[(size_t)i]) reused++;
+    if (record.opcode == REC_GRANT) owned[record.way] = {record.line, record.owner};
+  }
+  expect(reused == 4, "expected one Inv record for each of the four lines that take a way");
+  for (int i = SF_WAYS; i < SF_WAYS + 4; ++i) expect_state(env, i, lines[(size_t)i], ST_M);
+  env.cov.require("snoop.back_invalidate");
+  env.cov.require("mirror.rec.owner_snoop");
+}
+
+// 64 poisoned home reads of mirrored lines at once while owners' victims arrive
+void test_recovery_burst(Env& env) {
+  StreamLog log;
+  log.attach(env);
+  std::vector<u64> owned;
+  for (int a = 16; a < AGENTS; ++a)
+    for (int k = 0; k < 2; ++k) {
+      u64 line = env.random_line(HOME);
+      owned.push_back(line);
+      issue(env, a, OP_STORE, line, 8 * k, value_of(a, 60 + k));
+    }
+  settle(env);
+  std::vector<u64> reads;
+  std::set<u64> rewritten;
+  for (int i = 0; i < 64; ++i) {
+    u64 line = env.random_line(HOME);
+    reads.push_back(line);
+    env.mem[HOME]->poison_next_read(line, 1 + i % 3);
+  }
+  env.mem[HOME]->on_write = [&](u64 axi_line, bool poison, u64) {
+    if (!poison) rewritten.insert(axi_line);
+  };
+  u64 start = tb_cycle;
+  for (int i = 0; i < 64; ++i) issue(env, i % AGENTS, OP_LOAD, reads[(size_t)i], 8 * (i % 8));
+  for (size_t k = 0; k < owned.size(); ++k) issue(env, 16 + (int)k / 2, OP_EVICT, owned[k]);
+  settle(env, 60000);
+  u64 took = tb_cycle - start;
+  int clean = 0, repaired = 0;
+  for (int i = 0; i < 64; ++i) {
+    u64 line = reads[(size_t)i];
+    if (agent(env, i % AGENTS).state(line) == ST_S && !poisoned(env, i % AGENTS, line)) clean++;
+    if (rewritten.count(line)) repaired++;
+  }
+  printf("measured: 64 poisoned reads of mirrored lines with 32 victims arriving: %d granted clean, %d home copies rewritten, %llu cycles\n",
+         clean, repaired, (unsigned long long)took);
+  expect(clean == 64, std::to_string(64 - clean) + " poisoned reads not repaired from the mirror");
+  expect(repaired == 64, std::to_string(64 - repaired) + " home copies not rewritten");
+  expect(env.cov.get("mirror.recovery_data") >= 64, "fewer than 64 RecoveryData");
+  env.mem[HOME]->on_write = nullptr;
+}
+
+void start_random(Env& env, int slice, int ops) {
+  env.pool.clear();
+  for (int i = 0; i < env.cfg.lines; ++i) env.pool.push_back(env.random_line(slice));
+  for (auto& each : env.agents) {
+    each->pool = &env.pool;
+    each->ops_left = ops;
+    each->generating = true;
+  }
+}
+
+void wait_random(Env& env) {
+  env.wait_until(
+      [&] {
+        for (auto& each : env.agents)
+          if (each->generating && each->ops_left > 0) return false;
+        return true;
+      },
+      env.cfg.max_cycles, "random operations to finish");
+}
+
+// Traffic from the first cycles of mirroring, then mirroring off, a reset of
+// slice 1 with credits and an APB access in its first cycle, and mirroring on again
+void test_first_cycle(Env& env) {
+  start_random(env, -1, env.cfg.ops);
+  wait_random(env);
+  if (!env.drain()) return;
+  env.finish_checks();
+  if (tb_failed()) return;
+  for (int s = 0; s < SLICES_IN_TB; ++s) env.write_reg(s, REG_CTRL, 0);
+  for (int s = 0; s < SLICES_IN_TB; ++s) {
+    env.wait_until([&] { return ((env.read_reg(s, REG_STATUS) >> STATUS_MIRROR_ACTIVE_BIT) & 1) == 0; }, 5000,
+                   "STATUS.MIRROR_ACTIVE to clear");
+    env.mirror_active[s] = false;
+  }
+  env.run(200);
+  env.cov.require("irq.bit" + std::to_string(IRQ_MIRROR_OFF_DONE));
+  env.reset_slice(MIRROR, 5, true);
+  env.wait_until([&] { return (env.read_reg(MIRROR, REG_STATUS) >> STATUS_INIT_DONE_BIT) & 1; }, 20000,
+                 "STATUS.INIT_DONE after the reset");
+  for (int s = 0; s < SLICES_IN_TB; ++s) env.copy_to_mirror(s);
+  for (int s = 0; s < SLICES_IN_TB; ++s) env.mirror_on(s);
+  start_random(env, -1, env.cfg.ops);
+  wait_random(env);
+}
+
+// Unloaded read misses from nearby agents with fills on: AR within 6 cycles, no fill
+void test_latency(Env& env) {
+  u64 request_cycle = 0, ar_cycle = 0, last_r_cycle = 0, beat_cycle = 0, target = 0;
+  u64 worst_ar = 0, worst_beat = 0;
+  StreamLog log;
+  log.attach(env);
+  log.also_in = [&](int slice, int channel, const Flit& flit) {
+    if (slice == HOME && channel == CH_REQ && (flit.get(REQ_ADDR_LSB, ADDR_W) >> LINE_OFS_W) == target) request_cycle = tb_cycle;
+  };
+  log.also_out = [&](int slice, int channel, const Flit& flit) {
+    if (slice == HOME && channel == CH_DAT && !flit.bit(DAT_BEAT_LSB) &&
+        (flit.get(DAT_ADDR_LSB, ADDR_W) >> LINE_OFS_W) == target && !beat_cycle)
+      beat_cycle = tb_cycle;
+  };
+  env.mem[HOME]->on_ar = [&](u64 line, u64 cycle) {
+    if (line == target && !ar_cycle) ar_cycle = cycle;
+  };
+  env.mem[HOME]->on_last_r = [&](u64 line, u64 cycle) {
+    if (line == target) last_r_cycle = cycle;
+  };
+  expect(env.mirror_active[HOME] && env.cfg.fill_en, "test needs mirroring and fills on");
+  for (int round = 0; round < 8; ++round) {
+    int id = round;
+    expect((env.cfg.nearby_mask >> id) & 1, "test needs agents 0 to 7 in NEARBY_MASK");
+    target = env.random_line(HOME);
+    request_cycle = ar_cycle = last_r_cycle = beat_cycle = 0;
+    issue(env, id, OP_LOAD, target);
+    settle(env);
+    if (!request_cycle || !ar_cycle || !last_r_cycle || !beat_cycle) {
+      tb_fail("latency probe saw no request, AR, R or DAT");
+      return;
+    }
+    expect(log.count_sent(REC_FILL, target) == 0, "a nearby read miss used a mirror fill");
+    worst_ar = std::max(worst_ar, ar_cycle - request_cycle);
+    worst_beat = std::max(worst_beat, beat_cycle - last_r_cycle);
+  }
+  printf("measured: request to AR %llu cycles (target 6), last R beat to first DAT beat %llu cycles (target 3), "
+         "mirroring on, nearby requesters, fills on\n",
+         (unsigned long long)worst_ar, (unsigned long long)worst_beat);
+  expect(worst_ar <= 6, "request to AR took " + std::to_string(worst_ar) + " cycles, target 6");
+  expect(worst_beat <= 3, "last R beat to first DAT beat took " + std::to_string(worst_beat) + " cycles, target 3");
+  env.mem[HOME]->on_ar = nullptr;
+  env.mem[HOME]->on_last_r = nullptr;
+}
+
+// Upgrade from the sole sharer with mirroring on (slice 0) and off (slice 1) in one build
+void test_upgrade_delta(Env& env) {
+  expect(env.mirror_active[0] && !env.mirror_active[1], "test needs mirroring on at slice 0 only (+mirror_slices=1)");
+  u64 target = 0;
+  u64 request_cycle = 0, ack_cycle = 0;
+  StreamLog log;
+  log.attach(env);
+  log.also_in = [&](int, int channel, const Flit& flit) {
+    if (channel == CH_REQ && flit.get(REQ_OPC_LSB, REQ_OPC_W) == (u64)REQ_UPGRADE &&
+        (flit.get(REQ_ADDR_LSB, ADDR_W) >> LINE_OFS_W) == target)
+      request_cycle = tb_cycle;
+  };
+  log.also_out = [&](int, int channel, const Flit& flit) {
+    if (channel == CH_RSP && flit.get(RSP_OPC_LSB, RSP_OPC_W) == (u64)RSP_UPGRADE_ACK &&
+        (flit.get(RSP_ADDR_LSB, ADDR_W) >> LINE_OFS_W) == target && !ack_cycle)
+      ack_cycle = tb_cycle;
+  };
+  u64 worst[2] = {0, 0}, best[2] = {~0ULL, ~0ULL};
+  for (int round = 0; round < 16; ++round) {
+    int slice = round & 1;
+    int id = round / 2;
+    target = env.random_line(slice);
+    issue(env, id, OP_LOAD, target);
+    settle(env);
+    request_cycle = ack_cycle = 0;
+    issue(env, id, OP_STORE, target, 0, value_of(id, round));
+    settle(env);
+    if (!request_cycle || !ack_cycle) {
+      tb_fail("upgrade probe saw no Upgrade or no UpgradeAck");
+      return;
+    }
+    worst[slice] = std::max(worst[slice], ack_cycle - request_cycle);
+    best[slice] = std::min(best[slice], ack_cycle - request_cycle);
+  }
+  printf("measured: sole-sharer upgrade %llu to %llu cycles with mirroring on, %llu to %llu with it off (target at most 2 more)\n",
+         (unsigned long long)best[0], (unsigned long long)worst[0], (unsigned long long)best[1], (unsigned long long)worst[1]);
+  expect(worst[0] <= worst[1] + 2, "mirror-on upgrade is " + std::to_string((long)worst[0] - (long)worst[1]) +
+                                       " cycles slower than mirror-off, target 2");
+  env.cov.require("mirror.rec.grant");
+}
+
+}  // namespace
+
+const std::map<std::string, std::function<void(Env&)>>& mirror_test_table() {
+  static const std::map<std::string, std::function<void(Env&)>> table = {
+      {"mirror_worked_timeline", test_worked_timeline},
+      {"mirror_victim_crosses_inv", test_victim_crosses_inv},
+      {"mirror_victim_held_in_fabric", test_victim_held_in_fabric},
+      {"mirror_early_victims", test_early_victims},
+      {"mirror_poison_wb_pending", test_poison_wb_pending},
+      {"mirror_poison_rdshared", [](Env& env) { test_poison_recovery(env, false); }},
+      {"mirror_poison_rdown_recovery", [](Env& env) { test_poison_recovery(env, true); }},
+      {"mirror_poison_time", test_poison_time},
+      {"mirror_fill", test_fill},
+      {"mirror_fill_fail", test_fill_fail},
+      {"mirror_evict_owned_way_reuse", test_evict_owned_way_reuse},
+      {"dbuf_poison_recovery_burst", test_recovery_burst},
+      {"mirror_first_cycle", test_first_cycle},
+      {"mirror_latency", test_latency},
+      {"mirror_upgrade_delta", test_upgrade_delta},
+  };
+  return table;
+}
