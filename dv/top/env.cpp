@@ -151,9 +151,9 @@ static bool reserved_clear(int channel, const Flit& flit, std::string& what) {
       } else {
         field(SNP_REC_SET_LSB, SF_SET_W_MAX);
         field(SNP_REC_WAY_LSB, WAY_W);
+        field(SNP_XID_LSB, XID_W);
       }
       if (opcode == REC_GRANT || opcode == REC_OWNER_SNOOP) field(SNP_REC_OWNER_LSB, NODE_W);
-      if (opcode == REC_FILL || opcode == REC_FETCH || opcode == REC_HOME_WRITE) field(SNP_XID_LSB, XID_W);
       if (opcode == REC_FILL) {
         field(SNP_REC_NODE_LSB, NODE_W);
         field(SNP_REC_TXN_LSB, TXN_W);
