@@ -992,7 +992,24 @@ module sch_top (
   wire mem_ras_err_valid;
   wire [ERR_EVENT_W-1:0] mem_ras_err_event;
 
-  // Mirror-role ports of the memory master have no client in this build
+  // Mirror-role ports of the memory master
+  wire min_mem_rd_valid;
+  wire [LINE_ADDR_W-1:0] min_mem_rd_line_addr;
+  wire min_mem_rd_mirror;
+  wire [DBUF_W-1:0] min_mem_rd_buf;
+  wire [MEM_TAG_W-1:0] min_mem_rd_tag;
+  wire [MEM_CLASS_W-1:0] min_mem_rd_class;
+  wire min_mem_wr_valid;
+  wire [LINE_ADDR_W-1:0] min_mem_wr_line_addr;
+  wire min_mem_wr_mirror;
+  wire [DBUF_W-1:0] min_mem_wr_buf;
+  wire [MEM_TAG_W-1:0] min_mem_wr_tag;
+  wire [MEM_CLASS_W-1:0] min_mem_wr_class;
+  wire [MASK_W-1:0] min_mem_wr_strb;
+  wire min_mem_wr_poison;
+  wire min_mem_wr_free;
+
+  // Unused in a build without mirroring
   /* verilator lint_off UNUSEDSIGNAL */
   wire mem_min_rd_ready;
   wire mem_min_wr_ready;
@@ -1024,13 +1041,13 @@ module sch_top (
       .trk_mem_rd_buf(trk_mem_rd_buf),
       .trk_mem_rd_tag(trk_mem_rd_tag),
       .trk_mem_rd_class(trk_mem_rd_class),
-      .min_mem_rd_valid(1'b0),
+      .min_mem_rd_valid(min_mem_rd_valid),
       .mem_min_rd_ready(mem_min_rd_ready),
-      .min_mem_rd_line_addr({LINE_ADDR_W{1'b0}}),
-      .min_mem_rd_mirror(1'b0),
-      .min_mem_rd_buf({DBUF_W{1'b0}}),
-      .min_mem_rd_tag({MEM_TAG_W{1'b0}}),
-      .min_mem_rd_class({MEM_CLASS_W{1'b0}}),
+      .min_mem_rd_line_addr(min_mem_rd_line_addr),
+      .min_mem_rd_mirror(min_mem_rd_mirror),
+      .min_mem_rd_buf(min_mem_rd_buf),
+      .min_mem_rd_tag(min_mem_rd_tag),
+      .min_mem_rd_class(min_mem_rd_class),
       .trk_mem_wr_valid(trk_mem_wr_valid),
       .mem_trk_wr_ready(mem_trk_wr_ready),
       .trk_mem_wr_line_addr(trk_mem_wr_line_addr),
@@ -1041,16 +1058,16 @@ module sch_top (
       .trk_mem_wr_strb(trk_mem_wr_strb),
       .trk_mem_wr_poison(trk_mem_wr_poison),
       .trk_mem_wr_free(trk_mem_wr_free),
-      .min_mem_wr_valid(1'b0),
+      .min_mem_wr_valid(min_mem_wr_valid),
       .mem_min_wr_ready(mem_min_wr_ready),
-      .min_mem_wr_line_addr({LINE_ADDR_W{1'b0}}),
-      .min_mem_wr_mirror(1'b0),
-      .min_mem_wr_buf({DBUF_W{1'b0}}),
-      .min_mem_wr_tag({MEM_TAG_W{1'b0}}),
-      .min_mem_wr_class({MEM_CLASS_W{1'b0}}),
-      .min_mem_wr_strb({MASK_W{1'b0}}),
-      .min_mem_wr_poison(1'b0),
-      .min_mem_wr_free(1'b0),
+      .min_mem_wr_line_addr(min_mem_wr_line_addr),
+      .min_mem_wr_mirror(min_mem_wr_mirror),
+      .min_mem_wr_buf(min_mem_wr_buf),
+      .min_mem_wr_tag(min_mem_wr_tag),
+      .min_mem_wr_class(min_mem_wr_class),
+      .min_mem_wr_strb(min_mem_wr_strb),
+      .min_mem_wr_poison(min_mem_wr_poison),
+      .min_mem_wr_free(min_mem_wr_free),
       .mem_dbuf_wr_valid(mem_dbuf_wr_valid),
       .mem_dbuf_wr_pool(mem_dbuf_wr_pool),
       .mem_dbuf_wr_line(mem_dbuf_wr_line),
@@ -1290,6 +1307,67 @@ module sch_top (
           .mout_ras_err_valid(mout_ras_err_valid),
           .mout_ras_err_event(mout_ras_err_event)
       );
+
+      sch_min #(
+          .SF_SETS(SF_SETS)
+      ) u_min (
+          .clk(clk),
+          .rst_n(core_rst_n),
+          .strap_slice_id(strap_slice_id),
+          .strap_partner_id(strap_partner_id),
+          .ing_min_snp_valid(ing_min_snp_valid),
+          .ing_min_snp_flit(ing_min_snp_flit),
+          .min_ing_snp_ready(min_ing_snp_ready),
+          .ing_min_dat_valid(ing_min_dat_valid),
+          .ing_min_dat_flit(ing_min_dat_flit),
+          .min_ing_dat_ready(min_ing_dat_ready),
+          .min_egr_rsp_valid(min_egr_rsp_valid),
+          .min_egr_rsp_flit(min_egr_rsp_flit),
+          .egr_min_rsp_ready(egr_min_rsp_ready),
+          .min_egr_dat_valid(min_egr_dat_valid),
+          .min_egr_dat_flit(min_egr_dat_flit),
+          .egr_min_dat_ready(egr_min_dat_ready),
+          .min_mem_rd_valid(min_mem_rd_valid),
+          .mem_min_rd_ready(mem_min_rd_ready),
+          .min_mem_rd_line_addr(min_mem_rd_line_addr),
+          .min_mem_rd_mirror(min_mem_rd_mirror),
+          .min_mem_rd_buf(min_mem_rd_buf),
+          .min_mem_rd_tag(min_mem_rd_tag),
+          .min_mem_rd_class(min_mem_rd_class),
+          .mem_min_rd_done(mem_min_rd_done),
+          .mem_min_rd_tag(mem_min_rd_tag),
+          .mem_min_rd_buf(mem_min_rd_buf),
+          .mem_min_rd_poisoned(mem_min_rd_poisoned),
+          .min_mem_wr_valid(min_mem_wr_valid),
+          .mem_min_wr_ready(mem_min_wr_ready),
+          .min_mem_wr_line_addr(min_mem_wr_line_addr),
+          .min_mem_wr_mirror(min_mem_wr_mirror),
+          .min_mem_wr_buf(min_mem_wr_buf),
+          .min_mem_wr_tag(min_mem_wr_tag),
+          .min_mem_wr_class(min_mem_wr_class),
+          .min_mem_wr_strb(min_mem_wr_strb),
+          .min_mem_wr_poison(min_mem_wr_poison),
+          .min_mem_wr_free(min_mem_wr_free),
+          .mem_min_wr_done(mem_min_wr_done),
+          .mem_min_wr_tag(mem_min_wr_tag),
+          .mem_min_wr_error(mem_min_wr_error),
+          .mem_min_free(mem_min_free),
+          .mem_min_pool_wr_valid(mem_dbuf_wr_valid && mem_dbuf_wr_pool),
+          .mem_min_pool_wr_line(mem_dbuf_wr_line),
+          .mem_min_pool_wr_beat(mem_dbuf_wr_beat),
+          .mem_min_pool_wr_data(mem_dbuf_wr_data),
+          .mem_min_pool_wr_poison(mem_dbuf_wr_poison),
+          .mem_min_pool_rd_valid(mem_dbuf_rd_valid && mem_dbuf_rd_pool),
+          .mem_min_pool_rd_line(mem_dbuf_rd_line),
+          .mem_min_pool_rd_beat(mem_dbuf_rd_beat),
+          .min_mem_pool_rd_ready(min_mem_pool_rd_ready),
+          .min_mem_pool_rd_data(min_mem_pool_rd_data),
+          .min_mem_pool_rd_poison(min_mem_pool_rd_poison),
+          .min_init_done(min_init_done),
+          .min_ras_err_valid(min_ras_err_valid),
+          .min_ras_err_event(min_ras_err_event),
+          .min_ras_promoted(min_ras_promoted)
+      );
     end else begin : g_no_mirror
       assign dbuf_mem_rd_ready = dbuf_home_rd_ready;
       assign dbuf_mem_rd_data = dbuf_home_rd_data;
@@ -1309,23 +1387,36 @@ module sch_top (
       assign mout_egr_snp_flit = {SNP_W{1'b0}};
       assign mout_ras_err_valid = 1'b0;
       assign mout_ras_err_event = {ERR_EVENT_W{1'b0}};
+      assign min_mem_pool_rd_ready = 1'b0;
+      assign min_mem_pool_rd_data = {DATA_W{1'b0}};
+      assign min_mem_pool_rd_poison = 1'b0;
+      assign min_init_done = 1'b1;
+      assign min_ing_snp_ready = 1'b0;
+      assign min_ing_dat_ready = 1'b0;
+      assign min_egr_rsp_valid = 1'b0;
+      assign min_egr_rsp_flit = {RSP_W{1'b0}};
+      assign min_egr_dat_valid = 1'b0;
+      assign min_egr_dat_flit = {DAT_W{1'b0}};
+      assign min_mem_rd_valid = 1'b0;
+      assign min_mem_rd_line_addr = {LINE_ADDR_W{1'b0}};
+      assign min_mem_rd_mirror = 1'b0;
+      assign min_mem_rd_buf = {DBUF_W{1'b0}};
+      assign min_mem_rd_tag = {MEM_TAG_W{1'b0}};
+      assign min_mem_rd_class = {MEM_CLASS_W{1'b0}};
+      assign min_mem_wr_valid = 1'b0;
+      assign min_mem_wr_line_addr = {LINE_ADDR_W{1'b0}};
+      assign min_mem_wr_mirror = 1'b0;
+      assign min_mem_wr_buf = {DBUF_W{1'b0}};
+      assign min_mem_wr_tag = {MEM_TAG_W{1'b0}};
+      assign min_mem_wr_class = {MEM_CLASS_W{1'b0}};
+      assign min_mem_wr_strb = {MASK_W{1'b0}};
+      assign min_mem_wr_poison = 1'b0;
+      assign min_mem_wr_free = 1'b0;
+      assign min_ras_err_valid = 1'b0;
+      assign min_ras_err_event = {ERR_EVENT_W{1'b0}};
+      assign min_ras_promoted = 1'b0;
     end
   endgenerate
-
-  // Receiver, not merged yet
-  assign min_mem_pool_rd_ready = 1'b0;
-  assign min_mem_pool_rd_data = {DATA_W{1'b0}};
-  assign min_mem_pool_rd_poison = 1'b0;
-  assign min_init_done = 1'b1;
-  assign min_ing_snp_ready = 1'b0;
-  assign min_ing_dat_ready = 1'b0;
-  assign min_egr_rsp_valid = 1'b0;
-  assign min_egr_rsp_flit = {RSP_W{1'b0}};
-  assign min_egr_dat_valid = 1'b0;
-  assign min_egr_dat_flit = {DAT_W{1'b0}};
-  assign min_ras_err_valid = 1'b0;
-  assign min_ras_err_event = {ERR_EVENT_W{1'b0}};
-  assign min_ras_promoted = 1'b0;
 
   // Registers and error collection
   wire [ERR_SRCS-1:0] ras_err_valid;
