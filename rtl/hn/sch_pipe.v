@@ -128,6 +128,19 @@ module sch_pipe (
     dbuf_pipe_line,
     pipe_dbuf_alloc_s4,
     pipe_dbuf_alloc_dat_wait_s4,
+    mout_pipe_room,
+    mout_pipe_mirrored,
+    mout_pipe_fill_en,
+    ras_pipe_nearby_mask,
+    pipe_mout_rec_valid_s4,
+    pipe_mout_rec_s4,
+    pipe_trk_mirrored_s4,
+    pipe_trk_rec_count_s4,
+    pipe_trk_rec_hold_s4,
+    pipe_trk_fill_s4,
+    pipe_snp_mirrored_s4,
+    pipe_evict_mirrored_s4,
+    pipe_evict_rec_s4,
     pipe_ras_err_valid,
     pipe_ras_err_event
 );
@@ -135,9 +148,9 @@ module sch_pipe (
   `include "sch_msg.vh"
   `include "sch_dir.vh"
   `include "sch_regs.vh"
-  // Mirror records, forwarded snoops and atomics are decided in S4 once those builds exist
-  /* verilator lint_off UNUSEDPARAM */
+  // Forwarded snoops and atomics are decided in S4 once those builds exist
   parameter MIRROR_EN = 1;
+  /* verilator lint_off UNUSEDPARAM */
   parameter DCT_EN = 1;
   /* verilator lint_on UNUSEDPARAM */
   parameter AMO_EN = 1;
@@ -285,6 +298,19 @@ module sch_pipe (
   input [DBUF_W-1:0] dbuf_pipe_line;
   output pipe_dbuf_alloc_s4;
   output pipe_dbuf_alloc_dat_wait_s4;
+  input mout_pipe_room;
+  input mout_pipe_mirrored;
+  input mout_pipe_fill_en;
+  input [AGENTS-1:0] ras_pipe_nearby_mask;
+  output [1:0] pipe_mout_rec_valid_s4;
+  output [2*SNP_W-1:0] pipe_mout_rec_s4;
+  output pipe_trk_mirrored_s4;
+  output [1:0] pipe_trk_rec_count_s4;
+  output pipe_trk_rec_hold_s4;
+  output pipe_trk_fill_s4;
+  output pipe_snp_mirrored_s4;
+  output pipe_evict_mirrored_s4;
+  output pipe_evict_rec_s4;
   output reg pipe_ras_err_valid;
   output reg [ERR_EVENT_W-1:0] pipe_ras_err_event;
 
@@ -417,6 +443,7 @@ module sch_pipe (
   // verilator lint_on UNUSEDSIGNAL
   reg tainted_s4;
   reg ecc_s4;
+  reg nearby_s4;
 
   // Tracker facts the pipe keeps for VictimWB routing, written at allocation
   reg [TRACKERS-1:0] table_owner_wait;
@@ -763,6 +790,7 @@ module sch_pipe (
     victim_entry_s4 <= sf_pipe_victim_entry_s3;
     tainted_s4 <= sf_pipe_tainted_s3;
     ecc_s4 <= sf_pipe_ecc_s3;
+    nearby_s4 <= ras_pipe_nearby_mask[agent_s3];
   end
 
   // ---------------------------------------------------------------------------------------------
@@ -831,6 +859,15 @@ module sch_pipe (
   wire vic_to_evict;
   wire vic_write;
   wire vic_unexpected;
+  wire [1:0] rec_first;
+  wire rec_grant;
+  wire rec_evict;
+  wire rec_hold;
+  wire fill;
+
+  // Mirroring state for this decision, from registers in sch_mout
+  wire mirrored_s4 = (MIRROR_EN != 0) && mout_pipe_mirrored;
+  wire fill_ok_s4 = (MIRROR_EN != 0) && mout_pipe_fill_en && nearby_s4;
 
   // Park entries promised to reservations
   // Every RetryGrant holds a park entry until its resend leaves S4. A grant
@@ -868,6 +905,9 @@ module sch_pipe (
       .vic_trk_keep(vic_trk_keep),
       .vic_evict(|evict_hold_now),
       .vic_has_data(vic_data_s4),
+      .mirrored(mirrored_s4),
+      .fill_ok(fill_ok_s4),
+      .rec_room(mout_pipe_room),
       .outcome_alloc(outcome_alloc),
       .outcome_park(outcome_park),
       .outcome_retry(outcome_retry),
@@ -892,7 +932,12 @@ module sch_pipe (
       .vic_capture(vic_capture),
       .vic_to_evict(vic_to_evict),
       .vic_write(vic_write),
-      .vic_unexpected(vic_unexpected)
+      .vic_unexpected(vic_unexpected),
+      .rec_first(rec_first),
+      .rec_grant(rec_grant),
+      .rec_evict(rec_evict),
+      .rec_hold(rec_hold),
+      .fill(fill)
   );
 
   assign s4_alloc = outcome_alloc;
@@ -1118,6 +1163,62 @@ module sch_pipe (
   assign pipe_trk_vwr_s4 = vic_write;
   assign pipe_trk_vwr_line_addr_s4 = line_s4;
   assign pipe_trk_vwr_buf_s4 = vic_buf_s4;
+
+  // Mirror records
+  // The victim's OwnerSnoop takes slot 0, so the mirror sees the owner snooped before the
+  // record that gives its set and way to the new line.
+  wire [XID_W-1:0] evict_xid_s4 = EVICT_XID_BASE[XID_W-1:0] + {{(XID_W - EVICT_W) {1'b0}}, evict_next_id};
+
+  function [SNP_W-1:0] record;
+    input [SNP_OPC_W-1:0] opcode;
+    input [LINE_ADDR_W-1:0] line;
+    input [WAY_W-1:0] way;
+    input [AGENT_W-1:0] owner;
+    input [XID_W-1:0] xid;
+    begin
+      record = {SNP_W{1'b0}};
+      record[SNP_OPC_LSB+:SNP_OPC_W] = opcode;
+      record[SNP_XID_LSB+:XID_W] = xid;
+      record[SNP_ADDR_LSB+:ADDR_W] = {line, {LINE_OFS_W{1'b0}}};
+      record[SNP_REC_OWNER_LSB+:NODE_W] = {1'b0, owner};
+      record[SNP_REC_SET_LSB+:SF_SET_W_MAX] = {{(SF_SET_W_MAX - SET_W) {1'b0}}, line[SET_W-1:0]};
+      record[SNP_REC_WAY_LSB+:WAY_W] = way;
+    end
+  endfunction
+
+  reg [SNP_W-1:0] rec_trans;
+  always @(*) begin
+    case (rec_first)
+      2'd1: rec_trans = record(REC_INV, line_s4, sf_way, {AGENT_W{1'b0}}, {1'b0, tracker_s4});
+      2'd2: rec_trans = record(REC_OWNER_SNOOP, line_s4, hit_way_s4, owner_s4, {1'b0, tracker_s4});
+      default: rec_trans = record(REC_FILL, line_s4, sf_way, {AGENT_W{1'b0}}, {1'b0, tracker_s4});
+    endcase
+    if (rec_first == 2'd3) begin
+      rec_trans[SNP_REC_NODE_LSB+:NODE_W] = {1'b0, agent_s4};
+      rec_trans[SNP_REC_TXN_LSB+:TXN_W] = req_txn_s4;
+    end
+  end
+
+  wire [AGENT_W-1:0] victim_owner_s4 = encode_agent(victim_entry_s4[SF_SHARERS_LSB+:AGENTS]);
+  wire [SNP_W-1:0] rec_evict_flit = record(REC_OWNER_SNOOP, s4_victim_line, victim_way_s4,
+                                           victim_owner_s4, evict_xid_s4);
+  wire [SNP_W-1:0] rec_grant_flit = record(REC_GRANT, line_s4, sf_way, agent_s4, {1'b0, tracker_s4});
+  wire rec_trans_valid = outcome_alloc && rec_first != 2'd0;
+  wire rec_evict_valid = evict_alloc && rec_evict;
+
+  assign pipe_mout_rec_valid_s4 = {
+    rec_evict_valid ? rec_trans_valid : outcome_alloc && rec_grant,
+    rec_evict_valid || rec_trans_valid
+  };
+  assign pipe_mout_rec_s4 = rec_evict_valid ? {rec_trans, rec_evict_flit} : {rec_grant_flit, rec_trans};
+
+  assign pipe_trk_mirrored_s4 = mirrored_s4;
+  assign pipe_trk_rec_count_s4 = {1'b0, rec_first != 2'd0} + {1'b0, rec_grant};
+  assign pipe_trk_rec_hold_s4 = rec_hold;
+  assign pipe_trk_fill_s4 = fill;
+  assign pipe_snp_mirrored_s4 = mirrored_s4;
+  assign pipe_evict_mirrored_s4 = mirrored_s4;
+  assign pipe_evict_rec_s4 = rec_evict;
 
   // Error event
   always @(posedge clk or negedge rst_n) begin

@@ -29,6 +29,9 @@ module sch_pipe_decide (
     vic_trk_keep,
     vic_evict,
     vic_has_data,
+    mirrored,
+    fill_ok,
+    rec_room,
     outcome_alloc,
     outcome_park,
     outcome_retry,
@@ -53,7 +56,12 @@ module sch_pipe_decide (
     vic_capture,
     vic_to_evict,
     vic_write,
-    vic_unexpected
+    vic_unexpected,
+    rec_first,
+    rec_grant,
+    rec_evict,
+    rec_hold,
+    fill
 );
   `include "sch_params.vh"
   `include "sch_msg.vh"
@@ -68,6 +76,10 @@ module sch_pipe_decide (
   localparam GRANT_UPGRADE = 3'd3;
   localparam GRANT_IO_READ = 3'd4;
   localparam GRANT_IO_WRITE = 3'd5;
+  localparam REC_NONE = 2'd0;
+  localparam REC_FIRST_INV = 2'd1;
+  localparam REC_FIRST_OWNER = 2'd2;
+  localparam REC_FIRST_FILL = 2'd3;
 
   input is_request;
   input is_victim;
@@ -94,6 +106,9 @@ module sch_pipe_decide (
   input vic_trk_keep;
   input vic_evict;
   input vic_has_data;
+  input mirrored;
+  input fill_ok;
+  input rec_room;
   output reg outcome_alloc;
   output reg outcome_park;
   output reg outcome_retry;
@@ -119,6 +134,11 @@ module sch_pipe_decide (
   output reg vic_to_evict;
   output reg vic_write;
   output reg vic_unexpected;
+  output reg [1:0] rec_first;
+  output reg rec_grant;
+  output reg rec_evict;
+  output reg rec_hold;
+  output reg fill;
 
   wire [AGENTS-1:0] requester_bit = {{(AGENTS - 1) {1'b0}}, 1'b1} << requester;
   wire hit_excl = hit && hit_state == SF_EXCL;
@@ -142,6 +162,7 @@ module sch_pipe_decide (
   reg need_evict;
   reg need_mem;
   reg resources_ok;
+  reg rec_need;
 
   always @(*) begin
     outcome_alloc = 1'b0;
@@ -174,6 +195,11 @@ module sch_pipe_decide (
     need_evict = 1'b0;
     need_mem = 1'b0;
     resources_ok = 1'b0;
+    rec_first = REC_NONE;
+    rec_grant = 1'b0;
+    rec_evict = 1'b0;
+    rec_hold = 1'b0;
+    fill = 1'b0;
 
     // Transaction plan, as if the header were to allocate
     if (is_request && cacheable) begin
@@ -253,12 +279,36 @@ module sch_pipe_decide (
       end
     end
 
+    // Mirror records, in S4 order: the victim's OwnerSnoop, then the first record of the
+    // transaction, then the Grant of an Upgrade that keeps its data. The Grant of an OwnAck is
+    // queued by the tracker once its data is good.
+    if (mirrored && is_request && (cacheable || op_rd_io || op_wr_io)) begin
+      if (cacheable && !hit && tainted) begin
+        rec_first = op_rd_shared ? REC_NONE : REC_FIRST_INV;
+        rec_hold  = !op_rd_shared;
+      end else if (hit_excl) begin
+        rec_first = REC_FIRST_OWNER;
+        rec_hold  = cacheable && !op_rd_shared;
+      end else if (cacheable && !op_rd_shared) begin
+        rec_first = REC_FIRST_INV;
+        rec_grant = upgrade_kept;
+        rec_hold  = |others;
+      end else if (op_rd_shared && hit && fill_ok) begin
+        rec_first = REC_FIRST_FILL;
+        fill = 1'b1;
+        need_mem = 1'b0;
+      end
+      rec_evict = cacheable && need_evict && victim_state == SF_EXCL;
+    end
+    rec_need = rec_first != REC_NONE || rec_evict;
+
     // Outcome
     if (is_request && op_clean_evict) begin
       drop_sender = 1'b1;
     end else if (is_request) begin
       resources_ok = tracker_ok && (!need_way || hit || victim_ok) && (!need_evict || evict_avail) &&
-          (!buf_need || (buf_dat_wait ? dbuf_avail_dat_wait : dbuf_avail)) && (!need_mem || mem_rd_ok);
+          (!buf_need || (buf_dat_wait ? dbuf_avail_dat_wait : dbuf_avail)) && (!need_mem || mem_rd_ok) &&
+          (!rec_need || rec_room);
       if (hold_any) begin
         outcome_park  = woken || park_room;
         outcome_retry = !outcome_park;
