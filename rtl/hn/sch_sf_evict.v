@@ -2,7 +2,9 @@
 // were taken for new lines. An entry holds its line Busy, sends one Inv to the
 // holders, counts their answers and writes the owner's dirty data to memory.
 // An entry whose victim was Exclusive first takes a data buffer line so that
-// the owner's writeback has somewhere to land.
+// the owner's writeback has somewhere to land. On a mirrored line the entry
+// marks its snoop mirrored and, for an owned victim, stays open until the
+// mirror retires the OwnerSnoop record that S4 queued for it.
 
 module sch_sf_evict (
     clk,
@@ -13,6 +15,11 @@ module sch_sf_evict (
     pipe_evict_way_s4,
     pipe_evict_state_s4,
     pipe_evict_sharers_s4,
+    pipe_evict_mirrored_s4,
+    pipe_evict_rec_s4,
+    mout_retire_valid,
+    mout_retire_xid,
+    mout_abort,
     evict_pipe_avail,
     evict_pipe_active,
     evict_pipe_line,
@@ -31,6 +38,7 @@ module sch_sf_evict (
     evict_snp_id,
     evict_snp_vec,
     evict_snp_line,
+    evict_snp_mirrored,
     snp_evict_rsp_valid,
     snp_evict_rsp_flit,
     snp_evict_dat_valid,
@@ -50,6 +58,8 @@ module sch_sf_evict (
   `include "sch_msg.vh"
   `include "sch_dir.vh"
 
+  parameter MIRROR_EN = 1;
+
   localparam ACK_W = AGENT_W + 1;
 
   input clk;
@@ -60,6 +70,11 @@ module sch_sf_evict (
   input [WAY_W-1:0] pipe_evict_way_s4;
   input [SF_STATE_W-1:0] pipe_evict_state_s4;
   input [AGENTS-1:0] pipe_evict_sharers_s4;
+  input pipe_evict_mirrored_s4;
+  input pipe_evict_rec_s4;
+  input mout_retire_valid;
+  input [XID_W-1:0] mout_retire_xid;
+  input mout_abort;
   output reg evict_pipe_avail;
   output [EVICT_ENTRIES-1:0] evict_pipe_active;
   output [EVICT_ENTRIES*LINE_ADDR_W-1:0] evict_pipe_line;
@@ -81,6 +96,7 @@ module sch_sf_evict (
   output [EVICT_W-1:0] evict_snp_id;
   output [AGENTS-1:0] evict_snp_vec;
   output [LINE_ADDR_W-1:0] evict_snp_line;
+  output evict_snp_mirrored;
   input snp_evict_rsp_valid;
   input [RSP_W-1:0] snp_evict_rsp_flit;
   input snp_evict_dat_valid;
@@ -112,6 +128,9 @@ module sch_sf_evict (
   reg [EVICT_ENTRIES-1:0] dirty;
   reg [EVICT_ENTRIES-1:0] wr_req;
   reg [EVICT_ENTRIES-1:0] wait_released;
+  reg [EVICT_ENTRIES-1:0] written;
+  reg [EVICT_ENTRIES-1:0] mirrored;
+  reg [EVICT_ENTRIES-1:0] rec_pend;
   reg [ACK_W-1:0] acks[0:EVICT_ENTRIES-1];
   reg [LINE_ADDR_W-1:0] line[0:EVICT_ENTRIES-1];
   reg [SF_SET_W_MAX-1:0] set[0:EVICT_ENTRIES-1];
@@ -185,6 +204,7 @@ module sch_sf_evict (
   assign evict_snp_id = snoop_pick;
   assign evict_snp_vec = sharers[snoop_pick];
   assign evict_snp_line = line[snoop_pick];
+  assign evict_snp_mirrored = mirrored[snoop_pick];
   assign evict_trk_wr_valid = |wr_req;
   assign evict_trk_wr_id = wr_pick;
   assign evict_trk_wr_line_addr = line[wr_pick];
@@ -204,14 +224,23 @@ module sch_sf_evict (
   assign evict_snp_buf_ok = active[snp_evict_xid] && buf_valid[snp_evict_xid] &&
       owner_pend[snp_evict_xid];
 
+  // Mirror record retirements
+  wire retire_evict = (MIRROR_EN != 0) && mout_retire_valid &&
+      (mout_retire_xid >= EVICT_XID_BASE[XID_W-1:0]);
+  wire [EVICT_W-1:0] retire_id = mout_retire_xid[EVICT_W-1:0];
+  wire abort = (MIRROR_EN != 0) && mout_abort;
+
+  // A dirty line is done once its write is taken, and the entry also waits for its record
   reg [EVICT_ENTRIES-1:0] resolved;
+  reg [EVICT_ENTRIES-1:0] wr_go;
   reg [EVICT_ENTRIES-1:0] finish;
   always @(*) begin
     for (i = 0; i < EVICT_ENTRIES; i = i + 1) begin
       resolved[i] = active[i] && acks_loaded[i] && (acks[i] == {ACK_W{1'b0}}) && !owner_pend[i]
           && !snoop_req[i];
-      finish[i] = resolved[i] && (dirty[i] ? (wr_req[i] && trk_evict_wr_ready &&
-          (wr_pick == i[EVICT_W-1:0])) : 1'b1);
+      wr_go[i] = wr_req[i] && trk_evict_wr_ready && (wr_pick == i[EVICT_W-1:0]);
+      finish[i] = resolved[i] && (dirty[i] ? (wr_go[i] || written[i]) : 1'b1) &&
+          !(rec_pend[i] && !abort && !(retire_evict && retire_id == i[EVICT_W-1:0]));
     end
   end
 
@@ -226,6 +255,9 @@ module sch_sf_evict (
       dirty <= {EVICT_ENTRIES{1'b0}};
       wr_req <= {EVICT_ENTRIES{1'b0}};
       wait_released <= {EVICT_ENTRIES{1'b0}};
+      written <= {EVICT_ENTRIES{1'b0}};
+      mirrored <= {EVICT_ENTRIES{1'b0}};
+      rec_pend <= {EVICT_ENTRIES{1'b0}};
       evict_pipe_done <= {EVICT_ENTRIES{1'b0}};
       evict_pipe_avail <= 1'b0;
       wr_hold <= 1'b0;
@@ -260,6 +292,9 @@ module sch_sf_evict (
           dirty[i] <= 1'b0;
           wr_req[i] <= 1'b0;
           wait_released[i] <= 1'b0;
+          written[i] <= 1'b0;
+          mirrored[i] <= (MIRROR_EN != 0) && pipe_evict_mirrored_s4;
+          rec_pend[i] <= (MIRROR_EN != 0) && pipe_evict_rec_s4;
         end else if (active[i]) begin
           if (load_q && (load_id == i[EVICT_W-1:0])) begin
             acks_loaded[i] <= 1'b1;
@@ -305,8 +340,17 @@ module sch_sf_evict (
               evict_dbuf_dat_wait_done[data_line[i]] <= 1'b1;
             end
           end
-          if (resolved[i] && dirty[i] && !wr_req[i]) begin
+          if (resolved[i] && dirty[i] && !wr_req[i] && !written[i]) begin
             wr_req[i] <= 1'b1;
+          end
+          if (wr_go[i]) begin
+            wr_req[i]  <= 1'b0;
+            written[i] <= 1'b1;
+          end
+
+          // The OwnerSnoop record retires in stream order, and an abort retires it at once
+          if (abort || (retire_evict && retire_id == i[EVICT_W-1:0])) begin
+            rec_pend[i] <= 1'b0;
           end
 
           // A written line is freed by the memory master after the write

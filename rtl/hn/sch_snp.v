@@ -14,10 +14,12 @@ module sch_snp (
     pipe_snp_vec_s4,
     pipe_snp_xid_s4,
     pipe_snp_addr_s4,
+    pipe_snp_mirrored_s4,
     evict_snp_valid,
     evict_snp_id,
     evict_snp_vec,
     evict_snp_line,
+    evict_snp_mirrored,
     snp_egr_valid,
     snp_egr_flit,
     egr_snp_ready,
@@ -51,7 +53,7 @@ module sch_snp (
   localparam SNP_KIND_W = 2;
   localparam [SNP_KIND_W-1:0] SNP_KIND_INV = 2'd1;
   localparam [SNP_KIND_W-1:0] SNP_KIND_DGD = 2'd2;
-  localparam QUEUE_W = SNP_KIND_W + AGENTS + XID_W + LINE_ADDR_W;
+  localparam QUEUE_W = 1 + SNP_KIND_W + AGENTS + XID_W + LINE_ADDR_W;
   localparam XID_EVICT_BIT = XID_W - 1;
   localparam QUEUES = 2;
   localparam QUEUE_TRK = 0;
@@ -68,10 +70,12 @@ module sch_snp (
   /* verilator lint_off UNUSEDSIGNAL */
   input [ADDR_W-1:0] pipe_snp_addr_s4;
   /* verilator lint_on UNUSEDSIGNAL */
+  input pipe_snp_mirrored_s4;
   input evict_snp_valid;
   input [EVICT_W-1:0] evict_snp_id;
   input [AGENTS-1:0] evict_snp_vec;
   input [LINE_ADDR_W-1:0] evict_snp_line;
+  input evict_snp_mirrored;
   output snp_egr_valid;
   output [SNP_W-1:0] snp_egr_flit;
   input egr_snp_ready;
@@ -111,11 +115,17 @@ module sch_snp (
   // Tracker snoops queue their ids, and each id keeps its snoop in flops of
   // its own, because a 64-deep queue of whole snoops is too large a memory
   wire [QUEUE_W-1:0] trk_in = {
-    pipe_snp_kind_s4, pipe_snp_vec_s4, pipe_snp_xid_s4, pipe_snp_addr_s4[ADDR_W-1:LINE_OFS_W]
+    pipe_snp_mirrored_s4,
+    pipe_snp_kind_s4,
+    pipe_snp_vec_s4,
+    pipe_snp_xid_s4,
+    pipe_snp_addr_s4[ADDR_W-1:LINE_OFS_W]
   };
   wire [QUEUE_W-1:0] trk_slot[0:TRACKERS-1];
   wire [TRK_W-1:0] trk_head_id;
-  wire [QUEUE_W-1:0] evict_in = {SNP_KIND_INV, evict_snp_vec, evict_xid, evict_snp_line};
+  wire [QUEUE_W-1:0] evict_in = {
+    evict_snp_mirrored, SNP_KIND_INV, evict_snp_vec, evict_xid, evict_snp_line
+  };
 
   genvar g;
   generate
@@ -197,7 +207,8 @@ module sch_snp (
   /* verilator lint_on PINCONNECTEMPTY */
 
   wire [QUEUE_W-1:0] queue_head = queue_grant[QUEUE_EVICT] ? evict_head : trk_slot[trk_head_id];
-  wire [SNP_KIND_W-1:0] head_kind = queue_head[QUEUE_W-1-:SNP_KIND_W];
+  wire head_mirrored = queue_head[QUEUE_W-1];
+  wire [SNP_KIND_W-1:0] head_kind = queue_head[QUEUE_W-2-:SNP_KIND_W];
   wire [AGENTS-1:0] head_vec = queue_head[XID_W+LINE_ADDR_W+:AGENTS];
   wire [XID_W-1:0] head_xid = queue_head[LINE_ADDR_W+:XID_W];
   wire [LINE_ADDR_W-1:0] head_line = queue_head[LINE_ADDR_W-1:0];
@@ -210,6 +221,7 @@ module sch_snp (
     flit[SNP_VEC_LSB+:AGENTS] = head_vec;
     flit[SNP_XID_LSB+:XID_W] = head_xid;
     flit[SNP_ADDR_LSB+:ADDR_W] = {head_line, {LINE_OFS_W{1'b0}}};
+    flit[SNP_MIRRORED_LSB] = head_mirrored;
   end
 
   assign snp_egr_valid = queue_any;
