@@ -3,12 +3,15 @@
 // and reads and writes on the memory master. Every tracker is a sch_trk_entry
 // in flops; events are decoded by id and requests are picked by round-robin
 // trees. The memory write port also serves the eviction entries and a queue of
-// victim writebacks for idle lines.
+// victim writebacks for idle lines. With mirroring the trackers also put their
+// own records on a port to the record stream, take retirements back by id, and
+// take data buffer lines for poison recovery.
 
 module sch_trk (
     clk,
     rst_n,
     strap_slice_id,
+    strap_partner_id,
     ras_progress_timeout,
     ras_rsv_timeout,
     trk_ras_open_trackers,
@@ -51,6 +54,10 @@ module sch_trk (
     pipe_trk_mem_read_s4,
     pipe_trk_read_after_s4,
     pipe_trk_grant_s4,
+    pipe_trk_mirrored_s4,
+    pipe_trk_rec_count_s4,
+    pipe_trk_rec_hold_s4,
+    pipe_trk_fill_s4,
     pipe_trk_vic_s4,
     pipe_trk_vic_id_s4,
     pipe_trk_vic_capture_s4,
@@ -119,17 +126,26 @@ module sch_trk (
     evict_dbuf_free,
     evict_dbuf_dat_wait_done,
     trk_dbuf_free,
-    trk_dbuf_dat_wait_done
+    trk_dbuf_dat_wait_done,
+    trk_mout_rec_valid,
+    trk_mout_rec,
+    mout_trk_rec_ready,
+    trk_mout_rec_owed,
+    mout_retire_valid,
+    mout_retire_xid,
+    mout_abort,
+    trk_dbuf_alloc_req,
+    trk_dbuf_alloc_gnt,
+    dbuf_trk_line
 );
   `include "sch_params.vh"
   `include "sch_msg.vh"
   `include "sch_dir.vh"
   `include "sch_regs.vh"
 
-  // Build options. The trackers of this revision serve the non-mirrored
-  // request set, and the options only size what later parts will use.
-  /* verilator lint_off UNUSEDPARAM */
+  // Build options. Atomics and direct transfer are not served by the trackers yet.
   parameter MIRROR_EN = 1;
+  /* verilator lint_off UNUSEDPARAM */
   parameter AMO_EN = 1;
   parameter DCT_EN = 1;
   /* verilator lint_on UNUSEDPARAM */
@@ -151,6 +167,7 @@ module sch_trk (
   input clk;
   input rst_n;
   input [SLICE_W-1:0] strap_slice_id;
+  input [SLICE_W-1:0] strap_partner_id;
   input [TIMER_W-1:0] ras_progress_timeout;
   input [TIMER_W-1:0] ras_rsv_timeout;
   output reg [OPEN_TRK_W-1:0] trk_ras_open_trackers;
@@ -197,6 +214,10 @@ module sch_trk (
   input pipe_trk_mem_read_s4;
   input pipe_trk_read_after_s4;
   input [GRANT_W-1:0] pipe_trk_grant_s4;
+  input pipe_trk_mirrored_s4;
+  input [1:0] pipe_trk_rec_count_s4;
+  input pipe_trk_rec_hold_s4;
+  input pipe_trk_fill_s4;
   input pipe_trk_vic_s4;
   input [TRK_W-1:0] pipe_trk_vic_id_s4;
   input pipe_trk_vic_capture_s4;
@@ -278,12 +299,24 @@ module sch_trk (
   input [DBUF_LINES-1:0] evict_dbuf_dat_wait_done;
   output [DBUF_LINES-1:0] trk_dbuf_free;
   output [DBUF_LINES-1:0] trk_dbuf_dat_wait_done;
+  output trk_mout_rec_valid;
+  output [SNP_W-1:0] trk_mout_rec;
+  input mout_trk_rec_ready;
+  output trk_mout_rec_owed;
+  input mout_retire_valid;
+  input [XID_W-1:0] mout_retire_xid;
+  input mout_abort;
+  output trk_dbuf_alloc_req;
+  input trk_dbuf_alloc_gnt;
+  input [DBUF_W-1:0] dbuf_trk_line;
 
   integer i;
   genvar g;
 
   wire [NODE_W-1:0] own_node = SLICE_NODE_BASE[NODE_W-1:0] + {{(NODE_W - SLICE_W) {1'b0}},
       strap_slice_id};
+  wire [NODE_W-1:0] partner_node = SLICE_NODE_BASE[NODE_W-1:0] + {{(NODE_W - SLICE_W) {1'b0}},
+      strap_partner_id};
 
   // ---------------------------------------------------------------------
   // Tracker outputs
@@ -326,7 +359,15 @@ module sch_trk (
   // Read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
   wire [ACK_W-1:0] acks[0:TRACKERS-1];
+  wire [2:0] recs[0:TRACKERS-1];
   /* verilator lint_on UNUSEDSIGNAL */
+  wire [TRACKERS-1:0] mirrored;
+  wire [TRACKERS-1:0] rec_req;
+  wire [SNP_OPC_W-1:0] rec_opcode[0:TRACKERS-1];
+  wire [TRACKERS-1:0] rec_owed;
+  wire [TRACKERS-1:0] buf_req;
+  wire [TRACKERS-1:0] fetch_ok;
+  wire [TRACKERS-1:0] fail_owed;
 
   // ---------------------------------------------------------------------
   // Events by id
@@ -365,6 +406,13 @@ module sch_trk (
   wire rsp_in_snoop_ack = snp_trk_rsp_valid && ((rsp_in_opc == RSP_INV_ACK) ||
       (rsp_in_opc == RSP_DGD_ACK));
   wire rsp_in_comp_ack = snp_trk_rsp_valid && (rsp_in_opc == RSP_COMP_ACK);
+  wire rsp_in_fill_fail = (MIRROR_EN != 0) && snp_trk_rsp_valid && (rsp_in_opc == RSP_FILL_FAIL);
+
+  // Mirror events by id
+  wire mirror_abort = (MIRROR_EN != 0) && mout_abort;
+  wire retire_valid = (MIRROR_EN != 0) && mout_retire_valid && !mout_retire_xid[XID_W-1];
+  wire [TRK_W-1:0] retire_id = mout_retire_xid[TRK_W-1:0];
+  wire alloc_mirrored = (MIRROR_EN != 0) && pipe_trk_mirrored_s4;
 
   wire [DAT_OPC_W-1:0] dat_in_opc = snp_trk_dat_flit[DAT_OPC_LSB+:DAT_OPC_W];
   wire [TRK_W-1:0] dat_in_xid = snp_trk_dat_flit[DAT_XID_LSB+:TRK_W];
@@ -383,6 +431,8 @@ module sch_trk (
   wire [TRACKERS-1:0] rd_taken;
   wire [TRACKERS-1:0] wr_taken;
   wire [TRACKERS-1:0] wake_taken;
+  wire [TRACKERS-1:0] rec_taken;
+  wire [TRACKERS-1:0] buf_gnt;
   reg rsv_cand_valid;
   reg [TRK_W-1:0] rsv_cand_id;
   wire rsv_take = ing_trk_rsv_valid && trk_ing_rsv_ready;
@@ -411,6 +461,10 @@ module sch_trk (
           .alloc_mem_read(pipe_trk_mem_read_s4),
           .alloc_read_after(pipe_trk_read_after_s4),
           .alloc_grant(pipe_trk_grant_s4),
+          .alloc_mirrored(alloc_mirrored),
+          .alloc_rec_count(alloc_mirrored ? pipe_trk_rec_count_s4 : 2'd0),
+          .alloc_rec_hold(alloc_mirrored && pipe_trk_rec_hold_s4),
+          .alloc_fill(alloc_mirrored && pipe_trk_fill_s4),
           .ack_load(ack_load_q && (ack_load_id_q == ID)),
           .ack_load_count(ack_load_count),
           .snoop_ack(rsp_in_snoop_ack && (rsp_in_xid == ID)),
@@ -439,6 +493,12 @@ module sch_trk (
           .reserve_agent(ing_trk_rsv_agent),
           .reserve_txn(ing_trk_rsv_txn),
           .rsv_release(pipe_trk_rsv_release_s4 && (pipe_trk_rsv_release_id_s4 == ID)),
+          .retire(retire_valid && (retire_id == ID)),
+          .mirror_abort(mirror_abort),
+          .fill_fail(rsp_in_fill_fail && (rsp_in_xid == ID)),
+          .rec_taken(rec_taken[g]),
+          .buf_gnt(buf_gnt[g]),
+          .buf_gnt_line(dbuf_trk_line),
           .active(active[g]),
           .line(line[g]),
           .set(set[g]),
@@ -474,7 +534,15 @@ module sch_trk (
           .poison_sent(poison_sent[g]),
           .ack_unexpected(ack_unexpected[g]),
           .comp_owed(comp_owed[g]),
-          .acks(acks[g])
+          .acks(acks[g]),
+          .mirrored(mirrored[g]),
+          .recs(recs[g]),
+          .rec_req(rec_req[g]),
+          .rec_opcode(rec_opcode[g]),
+          .rec_owed(rec_owed[g]),
+          .buf_req(buf_req[g]),
+          .fetch_ok(fetch_ok[g]),
+          .fail_owed(fail_owed[g])
       );
 
       assign trk_pipe_line[g*LINE_ADDR_W+:LINE_ADDR_W] = line[g];
@@ -588,7 +656,8 @@ module sch_trk (
 
   // A read that completes while no grant is waiting goes to egress in the
   // same cycle, because a pending bit and a pick would cost a cycle
-  wire dat_fast = !dat_any && mem_rd_home && dat_fast_ok[mem_rd_id];
+  wire dat_fast = !dat_any && mem_rd_home && dat_fast_ok[mem_rd_id] &&
+      !(mem_trk_rd_poisoned && fetch_ok[mem_rd_id]);
   wire [TRK_W-1:0] dat_sel_id = dat_fast ? mem_rd_id : dat_arb_id;
 
   sch_trk_arb u_dat_arb (
@@ -603,17 +672,20 @@ module sch_trk (
 
   wire [DAT_OPC_W-1:0] dat_sel_opc = dat_opcode[dat_sel_id];
   wire dat_sel_xid_used = (dat_sel_opc != DAT_IO_RD_DATA);
+  wire dat_sel_home = (dat_sel_opc == DAT_HOME_DATA);
+  wire dat_sel_grant = (dat_sel_opc == DAT_DATA_ACK) || (dat_sel_opc == DAT_OWN_ACK);
 
   reg [DAT_W-1:0] dat_hdr;
   always @(*) begin
     dat_hdr = {DAT_W{1'b0}};
     dat_hdr[DAT_OPC_LSB+:DAT_OPC_W] = dat_sel_opc;
     dat_hdr[DAT_SRC_LSB+:NODE_W] = own_node;
-    dat_hdr[DAT_TGT_LSB+:NODE_W] = requester[dat_sel_id];
-    dat_hdr[DAT_TXN_LSB+:TXN_W] = txn[dat_sel_id];
+    dat_hdr[DAT_TGT_LSB+:NODE_W] = dat_sel_home ? partner_node : requester[dat_sel_id];
+    dat_hdr[DAT_TXN_LSB+:TXN_W] = dat_sel_home ? {TXN_W{1'b0}} : txn[dat_sel_id];
     dat_hdr[DAT_XID_LSB+:XID_W] = dat_sel_xid_used ? {1'b0, dat_sel_id} : {XID_W{1'b0}};
     dat_hdr[DAT_ADDR_LSB+:ADDR_W] = {line[dat_sel_id], {LINE_OFS_W{1'b0}}};
     dat_hdr[DAT_STATE_LSB+:DAT_STATE_W] = dat_state[dat_sel_id];
+    dat_hdr[DAT_MIRRORED_LSB] = dat_sel_grant && mirrored[dat_sel_id];
   end
 
   assign trk_egr_dat_valid = dat_any || dat_fast;
@@ -854,6 +926,60 @@ module sch_trk (
   assign wake_taken = pipe_trk_vic_wake_ready ? wake_arb_grant : {TRACKERS{1'b0}};
 
   // ---------------------------------------------------------------------
+  // Mirror records the trackers queue themselves: Grant, Fetch and HomeWrite.
+  // A record for a line without an SF entry names way zero.
+
+  wire rec_any;
+  wire [TRACKERS-1:0] rec_arb_grant;
+  wire [TRK_W-1:0] rec_sel_id;
+
+  sch_trk_arb u_rec_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req(rec_req),
+      .advance(mout_trk_rec_ready && !mirror_abort),
+      .grant(rec_arb_grant),
+      .grant_id(rec_sel_id),
+      .any(rec_any)
+  );
+
+  reg [SNP_W-1:0] rec_flit;
+  always @(*) begin
+    rec_flit = {SNP_W{1'b0}};
+    rec_flit[SNP_OPC_LSB+:SNP_OPC_W] = rec_opcode[rec_sel_id];
+    rec_flit[SNP_XID_LSB+:XID_W] = {1'b0, rec_sel_id};
+    rec_flit[SNP_ADDR_LSB+:ADDR_W] = {line[rec_sel_id], {LINE_OFS_W{1'b0}}};
+    rec_flit[SNP_REC_SET_LSB+:SF_SET_W_MAX] = set[rec_sel_id];
+    rec_flit[SNP_REC_WAY_LSB+:WAY_W] = pinned[rec_sel_id] ? way[rec_sel_id] : {WAY_W{1'b0}};
+    if (rec_opcode[rec_sel_id] == REC_GRANT) begin
+      rec_flit[SNP_REC_OWNER_LSB+:NODE_W] = requester[rec_sel_id];
+    end
+  end
+
+  assign trk_mout_rec_valid = (MIRROR_EN != 0) && rec_any && !mirror_abort;
+  assign trk_mout_rec = rec_flit;
+  assign rec_taken = (trk_mout_rec_valid && mout_trk_rec_ready) ? rec_arb_grant : {TRACKERS{1'b0}};
+  assign trk_mout_rec_owed = (MIRROR_EN != 0) && (|rec_owed);
+
+  // Data buffer lines for recovery data, taken on the pipe's port when S4 leaves it free
+  wire buf_any;
+  wire [TRACKERS-1:0] buf_arb_grant;
+  /* verilator lint_off PINCONNECTEMPTY */
+  sch_trk_arb u_buf_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req(buf_req),
+      .advance(trk_dbuf_alloc_gnt),
+      .grant(buf_arb_grant),
+      .grant_id(),
+      .any(buf_any)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign trk_dbuf_alloc_req = (MIRROR_EN != 0) && buf_any;
+  assign buf_gnt = trk_dbuf_alloc_gnt ? buf_arb_grant : {TRACKERS{1'b0}};
+
+  // ---------------------------------------------------------------------
   // Data buffer releases
 
   reg [DBUF_LINES-1:0] free_lines;
@@ -884,7 +1010,8 @@ module sch_trk (
   // An RSP that names no waiting tracker
   wire comp_ack_bad = rsp_in_comp_ack && !(active[rsp_in_xid] && comp_owed[rsp_in_xid]);
   wire snoop_ack_bad = rsp_in_snoop_ack && (!active[rsp_in_xid] || ack_unexpected[rsp_in_xid]);
-  wire rsp_bad = comp_ack_bad || snoop_ack_bad;
+  wire fill_fail_bad = rsp_in_fill_fail && !fail_owed[rsp_in_xid];
+  wire rsp_bad = comp_ack_bad || snoop_ack_bad || fill_fail_bad;
 
   // Events wait in per-tracker pending bits and leave one per cycle
   reg [TRACKERS-1:0] timeout_pend;

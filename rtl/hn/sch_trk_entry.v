@@ -3,6 +3,9 @@
 // ack counter down, owner data lands in the tracker's data buffer line, and a
 // memory read waits until no dirty owner data can come. Between transactions
 // the same flops hold a reservation for a retried request.
+// On a mirrored line the entry also counts its records until the mirror has
+// retired them, queues the Grant, Fetch and HomeWrite records it owes, and
+// falls back to a home read when a mirror fill or fetch fails.
 
 module sch_trk_entry (
     clk,
@@ -25,6 +28,10 @@ module sch_trk_entry (
     alloc_mem_read,
     alloc_read_after,
     alloc_grant,
+    alloc_mirrored,
+    alloc_rec_count,
+    alloc_rec_hold,
+    alloc_fill,
     ack_load,
     ack_load_count,
     snoop_ack,
@@ -53,6 +60,12 @@ module sch_trk_entry (
     reserve_agent,
     reserve_txn,
     rsv_release,
+    retire,
+    mirror_abort,
+    fill_fail,
+    rec_taken,
+    buf_gnt,
+    buf_gnt_line,
     active,
     line,
     set,
@@ -88,7 +101,15 @@ module sch_trk_entry (
     poison_sent,
     ack_unexpected,
     comp_owed,
-    acks
+    acks,
+    mirrored,
+    recs,
+    rec_req,
+    rec_opcode,
+    rec_owed,
+    buf_req,
+    fetch_ok,
+    fail_owed
 );
   `include "sch_params.vh"
   `include "sch_msg.vh"
@@ -102,6 +123,7 @@ module sch_trk_entry (
   localparam [GRANT_W-1:0] GRANT_IO_WRITE = 3'd5;
   localparam ACK_W = AGENT_W + 1;
   localparam HDR_W = DAT_DATA_LSB;
+  localparam REC_W = 3;
 
   input clk;
   input rst_n;
@@ -123,6 +145,10 @@ module sch_trk_entry (
   input alloc_mem_read;
   input alloc_read_after;
   input [GRANT_W-1:0] alloc_grant;
+  input alloc_mirrored;
+  input [1:0] alloc_rec_count;
+  input alloc_rec_hold;
+  input alloc_fill;
   input ack_load;
   input [ACK_W-1:0] ack_load_count;
   input snoop_ack;
@@ -151,6 +177,12 @@ module sch_trk_entry (
   input [AGENT_W-1:0] reserve_agent;
   input [TXN_W-1:0] reserve_txn;
   input rsv_release;
+  input retire;
+  input mirror_abort;
+  input fill_fail;
+  input rec_taken;
+  input buf_gnt;
+  input [DBUF_W-1:0] buf_gnt_line;
   output reg active;
   output reg [LINE_ADDR_W-1:0] line;
   output reg [SF_SET_W_MAX-1:0] set;
@@ -187,6 +219,14 @@ module sch_trk_entry (
   output ack_unexpected;
   output reg comp_owed;
   output reg [ACK_W-1:0] acks;
+  output reg mirrored;
+  output reg [REC_W-1:0] recs;
+  output rec_req;
+  output [SNP_OPC_W-1:0] rec_opcode;
+  output rec_owed;
+  output buf_req;
+  output fetch_ok;
+  output fail_owed;
 
   reg [GRANT_W-1:0] grant;
   reg acks_loaded;
@@ -211,6 +251,19 @@ module sch_trk_entry (
   reg timed_out;
   reg parked;
   reg [TIMER_W-1:0] timer;
+
+  // Mirror state
+  reg hold_pend;
+  reg fill_pend;
+  reg mirror_failed;
+  reg fetch_buf;
+  reg fetch_rec;
+  reg fetch_wait;
+  reg recovered;
+  reg grant_rec_req;
+  reg grant_rec_done;
+  reg hw_rec;
+  reg hw_dat_open;
 
   // Snoop answers
   wire owner_wb = dat_notice && ((dat_notice_opcode == DAT_INV_WB) ||
@@ -244,20 +297,45 @@ module sch_trk_entry (
   wire read_wanted = rd_need && !owner_dirty;
   // A read issued while an older one is open could be overtaken by its stale fill
   assign rd_req = resolved && read_wanted && !vic_wr_open && !rd_pend;
-  wire data_ready = resolved && !read_wanted && (!rd_pend || rd_done);
-
   wire is_dat_grant = (grant == GRANT_DATA_ACK) || (grant == GRANT_OWN_ACK) ||
       (grant == GRANT_IO_READ);
-  wire launch = data_ready && !launched;
+
+  // Poison recovery. A poisoned home read of a mirrored line gives its buffer line back and takes
+  // one that counts toward the DAT-in cap, sends a Fetch, and waits for RecoveryData there. A
+  // FillFail or an abort ends the wait with a second home read into the new line.
+  assign fetch_ok = mirrored && !mirror_failed && is_dat_grant;
+  wire fetch_start = rd_done && rd_poisoned && fetch_ok;
+  wire fetching = fetch_buf || fetch_rec || fetch_wait;
+  wire recovery_in = dat_notice && (dat_notice_opcode == DAT_RECOVERY_DATA) && fetch_wait;
+  wire fetch_fail = fetch_wait && (fill_fail || mirror_abort);
+  wire fetch_drop = fetch_rec && mirror_abort;
+  wire fill_open = fill_pend && !comp_in;
+  wire fill_lost = fill_open && (fill_fail || mirror_abort);
+  assign fail_owed = active && (fill_open || fetch_wait);
+
+  wire data_ready = resolved && !read_wanted && (!rd_pend || rd_done) && !fetch_start && !fetching;
+
+  // An OwnAck of a mirrored line follows its Grant record, and a held grant waits for the
+  // retirement of the first record of the transaction
+  wire grant_rec_need = mirrored && (grant == GRANT_OWN_ACK);
+  wire launch = data_ready && !launched && !hold_pend && (!grant_rec_need || grant_rec_done);
+  wire hw_need = mirrored && (grant == GRANT_IO_WRITE);
   wire poison_now = rd_poison || (rd_done && rd_poisoned);
 
-  assign dat_fast_ok = resolved && rd_pend && !read_wanted && !launched && is_dat_grant;
-  assign buf_ok = active && buf_valid && (!acks_clear || owner_pend || io_wait);
+  assign rec_req = fetch_rec || grant_rec_req || hw_rec;
+  assign rec_opcode = fetch_rec ? REC_FETCH : (hw_rec ? REC_HOME_WRITE : REC_GRANT);
+  assign rec_owed = active && mirrored && (rec_req || !launched);
+  assign buf_req = fetch_buf && !mirror_abort;
+
+  assign dat_fast_ok = resolved && rd_pend && !read_wanted && !launched && is_dat_grant &&
+      !hold_pend && !grant_rec_need && !fetching;
+  assign buf_ok = active && buf_valid && (!acks_clear || owner_pend || io_wait || fetch_wait);
 
   assign dat_opcode = (grant == GRANT_DATA_ACK) ? DAT_DATA_ACK :
-      ((grant == GRANT_OWN_ACK) ? DAT_OWN_ACK : DAT_IO_RD_DATA);
+      ((grant == GRANT_OWN_ACK) ? DAT_OWN_ACK : ((grant == GRANT_IO_WRITE) ? DAT_HOME_DATA :
+      DAT_IO_RD_DATA));
   assign dat_state = (grant == GRANT_DATA_ACK) ? GRANT_S : ((grant == GRANT_OWN_ACK) ?
-      (owner_dirty ? GRANT_M : GRANT_E) : GRANT_I);
+      ((owner_dirty && !mirrored) ? GRANT_M : GRANT_E) : GRANT_I);
 
   assign wr_buf = vic_wr_req ? vic_line : data_line;
 
@@ -266,11 +344,14 @@ module sch_trk_entry (
   wire finished = launched && (((grant == GRANT_DATA_ACK) || (grant == GRANT_OWN_ACK)) ?
       (dat_done && comp_in && no_write) : ((grant == GRANT_UPGRADE_ACK) ? (rsp_done && comp_in) :
       ((grant == GRANT_IO_READ) ? (dat_done && no_write) : rsp_done)));
-  wire complete = active && finished;
+  wire mirror_done = (recs == {REC_W{1'b0}}) && !rec_req && !hw_dat_open && !dat_req;
+  wire complete = active && finished && mirror_done;
 
   // A cacheable grant gives its buffer line back once the data has left and no
-  // write needs it, instead of holding it through the CompAck round trip
-  wire buf_spent = active && buf_valid && launched && dat_done && no_write && !complete;
+  // write needs it, instead of holding it through the CompAck round trip. An open
+  // fill keeps its line for the home read that a FillFail needs.
+  wire buf_spent = active && buf_valid && launched && dat_done && no_write && !complete &&
+      !fill_pend && !hw_need;
 
   wire [ACK_W-1:0] ack_base = ack_load ? ack_load_count : acks;
   wire ack_dec = answer_in && !ack_unexpected && (acks_loaded || ack_load);
@@ -315,6 +396,19 @@ module sch_trk_entry (
       rsv_expired <= 1'b0;
       poison_sent <= 1'b0;
       pinned <= 1'b0;
+      mirrored <= 1'b0;
+      recs <= {REC_W{1'b0}};
+      hold_pend <= 1'b0;
+      fill_pend <= 1'b0;
+      mirror_failed <= 1'b0;
+      fetch_buf <= 1'b0;
+      fetch_rec <= 1'b0;
+      fetch_wait <= 1'b0;
+      recovered <= 1'b0;
+      grant_rec_req <= 1'b0;
+      grant_rec_done <= 1'b0;
+      hw_rec <= 1'b0;
+      hw_dat_open <= 1'b0;
     end else begin
       done <= complete;
       free_valid <= 1'b0;
@@ -340,9 +434,9 @@ module sch_trk_entry (
         wr_pend <= 1'b0;
         vic_wr_req <= 1'b0;
         vic_wr_pend <= 1'b0;
-        launched <= 1'b0;
+        launched <= alloc_fill;
         dat_req <= 1'b0;
-        dat_done <= 1'b0;
+        dat_done <= alloc_fill;
         rsp_req <= (alloc_grant == GRANT_IO_WRITE);
         rsp_opcode <= RSP_WR_PULL;
         parked <= 1'b0;
@@ -354,6 +448,19 @@ module sch_trk_entry (
         timed_out <= 1'b0;
         timer <= {TIMER_W{1'b0}};
         rsv <= 1'b0;
+        mirrored <= alloc_mirrored;
+        recs <= {1'b0, alloc_rec_count};
+        hold_pend <= alloc_rec_hold;
+        fill_pend <= alloc_fill;
+        mirror_failed <= 1'b0;
+        fetch_buf <= 1'b0;
+        fetch_rec <= 1'b0;
+        fetch_wait <= 1'b0;
+        recovered <= 1'b0;
+        grant_rec_req <= 1'b0;
+        grant_rec_done <= 1'b0;
+        hw_rec <= 1'b0;
+        hw_dat_open <= 1'b0;
       end else if (active) begin
         // Ack counter
         if (ack_load) begin
@@ -400,7 +507,7 @@ module sch_trk_entry (
         end
         if (rd_done) begin
           rd_pend   <= 1'b0;
-          rd_poison <= rd_poison || rd_poisoned;
+          rd_poison <= rd_poison || (rd_poisoned && !fetch_start);
         end
 
         // DAT in no longer awaited
@@ -414,20 +521,23 @@ module sch_trk_entry (
           launched <= 1'b1;
           if (is_dat_grant) begin
             dat_req <= !dat_taken;
-            wr_req  <= owner_dirty && (grant != GRANT_OWN_ACK);
+            wr_req  <= (owner_dirty && ((grant != GRANT_OWN_ACK) || mirrored)) || recovered;
           end else if (grant == GRANT_UPGRADE_ACK) begin
             rsp_req <= 1'b1;
             rsp_opcode <= RSP_UPGRADE_ACK;
           end else begin
             wr_req <= 1'b1;
+            hw_rec <= hw_need;
           end
         end
         if (dat_taken) begin
           dat_req <= 1'b0;
-          poison_sent <= poison_now;
+          poison_sent <= poison_now && is_dat_grant;
+          hw_dat_open <= !is_dat_grant;
         end
         if (dat_sent) begin
           dat_done <= 1'b1;
+          hw_dat_open <= 1'b0;
         end
         if (rsp_taken) begin
           rsp_req <= 1'b0;
@@ -464,6 +574,78 @@ module sch_trk_entry (
         if (buf_spent) begin
           free_valid <= 1'b1;
           buf_valid  <= 1'b0;
+        end
+
+        // Mirror records and their retirement
+        if (mirror_abort) begin
+          recs <= {REC_W{1'b0}};
+        end else begin
+          recs <= recs + {{(REC_W - 1) {1'b0}}, rec_taken} - {{(REC_W - 1) {1'b0}}, retire};
+        end
+        if (retire || mirror_abort) begin
+          hold_pend <= 1'b0;
+        end
+        if (mirror_abort) begin
+          mirrored <= 1'b0;
+          grant_rec_req <= 1'b0;
+          hw_rec <= 1'b0;
+          if (hw_need && dat_req && !dat_taken) begin
+            dat_req <= 1'b0;
+          end
+        end else begin
+          if (data_ready && grant_rec_need && !grant_rec_req && !grant_rec_done) begin
+            grant_rec_req <= 1'b1;
+          end
+          if (rec_taken && !fetch_rec && !hw_rec) begin
+            grant_rec_req  <= 1'b0;
+            grant_rec_done <= 1'b1;
+          end
+          if (rec_taken && hw_rec) begin
+            hw_rec  <= 1'b0;
+            dat_req <= 1'b1;
+          end
+        end
+
+        // Mirror fill: the grant is the mirror's, and a FillFail or an abort makes it a home read
+        if (comp_ack) begin
+          fill_pend <= 1'b0;
+        end
+        if (fill_lost) begin
+          fill_pend <= 1'b0;
+          mirror_failed <= 1'b1;
+          launched <= 1'b0;
+          dat_done <= 1'b0;
+          rd_need <= 1'b1;
+        end
+
+        // Fetch for a poisoned read
+        if (fetch_start) begin
+          fetch_buf <= 1'b1;
+        end
+        if (fetch_buf && mirror_abort) begin
+          fetch_buf <= 1'b0;
+          mirror_failed <= 1'b1;
+          rd_poison <= 1'b1;
+        end else if (buf_gnt) begin
+          fetch_buf <= 1'b0;
+          fetch_rec <= 1'b1;
+          free_valid <= 1'b1;
+        end
+        if (fetch_rec && rec_taken) begin
+          fetch_rec  <= 1'b0;
+          fetch_wait <= 1'b1;
+        end
+        if (recovery_in) begin
+          fetch_wait <= 1'b0;
+          recovered <= 1'b1;
+          dat_wait_done <= 1'b1;
+        end
+        if (fetch_fail || fetch_drop) begin
+          fetch_rec <= 1'b0;
+          fetch_wait <= 1'b0;
+          mirror_failed <= 1'b1;
+          rd_need <= 1'b1;
+          dat_wait_done <= 1'b1;
         end
 
         // Progress timer
@@ -519,13 +701,15 @@ module sch_trk_entry (
       data_line <= alloc_buf;
     end else if (active && swap_capture) begin
       data_line <= vic_buf;
+    end else if (active && buf_gnt) begin
+      data_line <= buf_gnt_line;
     end
     if (active && io_capture) begin
       vic_line <= vic_buf;
     end
     if (active && vic_wr_done) begin
       free_line <= vic_line;
-    end else if (active && (complete || buf_spent || swap_capture)) begin
+    end else if (active && (complete || buf_spent || swap_capture || buf_gnt)) begin
       free_line <= data_line;
     end
     if (active && park) begin
