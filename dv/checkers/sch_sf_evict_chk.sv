@@ -19,7 +19,11 @@ module sch_sf_evict_chk (
     input logic [2:0] evict_trk_wr_id,
     input logic [45:0] evict_trk_wr_line_addr,
     input logic [5:0] evict_trk_wr_buf,
-    input logic [7:0] evict_pipe_done
+    input logic [7:0] evict_pipe_done,
+    input logic [7:0] rec_pend,
+    input logic retire_evict,
+    input logic [2:0] retire_id,
+    input logic abort
 );
 
   a_alloc_avail :
@@ -37,7 +41,7 @@ module sch_sf_evict_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       evict_pipe_done != 0 |-> (evict_pipe_done & active) == 0);
 
-  // An entry completes only with every answer in
+  // An entry completes only with every answer in and its record retired
   always @(posedge clk) begin
     if (rst_n) begin
       for (int e = 0; e < 8; e++) begin
@@ -45,7 +49,15 @@ module sch_sf_evict_chk (
           a_done_acks :
           assert (acks_loaded[e] && acks[e] == 0 && !owner_pend[e] && !snoop_req[e])
           else $error("eviction entry %0d completes with answers outstanding", e);
+          a_done_retired :
+          assert (!rec_pend[e] || abort || (retire_evict && retire_id == e))
+          else $error("eviction entry %0d completes with its OwnerSnoop unretired", e);
         end
+      end
+      if (retire_evict && !abort) begin
+        a_retire_owed :
+        assert (active[retire_id] && rec_pend[retire_id])
+        else $error("retirement for eviction entry %0d, which owes no record", retire_id);
       end
     end
   end

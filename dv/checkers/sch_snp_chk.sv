@@ -18,7 +18,10 @@ module sch_snp_chk (
     input logic snp_trk_dat_valid,
     input logic snp_evict_dat_valid,
     input logic ing_trk_rsp_valid,
-    input logic ing_trk_dat_valid
+    input logic ing_trk_dat_valid,
+    input logic pipe_snp_mirrored_s4,
+    input logic evict_snp_mirrored,
+    input logic head_mirrored
 );
   `include "sch_params.vh"
   `include "sch_msg.vh"
@@ -43,6 +46,18 @@ a_trk_room :
   a_evict_xid :
   assert property (@(posedge clk) disable iff (!rst_n)
       snp_evict_rsp_valid |-> snp_evict_rsp_flit[RSP_XID_LSB+:XID_W] >= EVICT_XID_BASE);
+
+  // A snoop keeps the mirrored bit it was queued with
+  logic [XIDS-1:0] queued_mirrored;
+  always @(posedge clk) begin
+    if (rst_n && send) begin
+      a_mirrored_kept :
+      assert (head_mirrored == queued_mirrored[head_xid])
+      else $error("snoop for id %0d sent with another mirrored bit", head_xid);
+    end
+    if (pipe_snp_valid_s4) queued_mirrored[pipe_snp_xid_s4] <= pipe_snp_mirrored_s4;
+    if (evict_snp_valid) queued_mirrored[evict_xid] <= evict_snp_mirrored;
+  end
 
   // At most one queued snoop per id
   logic [XIDS-1:0] queued;
@@ -89,5 +104,8 @@ bind sch_snp sch_snp_chk u_snp_chk (
     .snp_trk_dat_valid(snp_trk_dat_valid),
     .snp_evict_dat_valid(snp_evict_dat_valid),
     .ing_trk_rsp_valid(ing_trk_rsp_valid),
-    .ing_trk_dat_valid(ing_trk_dat_valid)
+    .ing_trk_dat_valid(ing_trk_dat_valid),
+    .pipe_snp_mirrored_s4(pipe_snp_mirrored_s4),
+    .evict_snp_mirrored(evict_snp_mirrored),
+    .head_mirrored(head_mirrored)
 );

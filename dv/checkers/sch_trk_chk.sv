@@ -32,9 +32,18 @@ module sch_trk_chk (
     wake_req,
     free_valid,
     free_line,
-    evict_dbuf_free
+    evict_dbuf_free,
+    trk_dbuf_alloc_gnt,
+    dbuf_trk_line,
+    trk_mout_rec_valid,
+    trk_mout_rec,
+    mout_abort,
+    mout_retire_valid,
+    mout_retire_xid,
+    recs
 );
   `include "sch_params.vh"
+  `include "sch_msg.vh"
 
   input logic clk;
   input logic rst_n;
@@ -67,6 +76,28 @@ module sch_trk_chk (
   input logic [TRACKERS-1:0] free_valid;
   input logic [DBUF_W-1:0] free_line[TRACKERS];
   input logic [DBUF_LINES-1:0] evict_dbuf_free;
+  input logic trk_dbuf_alloc_gnt;
+  input logic [DBUF_W-1:0] dbuf_trk_line;
+  input logic trk_mout_rec_valid;
+  input logic [SNP_W-1:0] trk_mout_rec;
+  input logic mout_abort;
+  input logic mout_retire_valid;
+  input logic [XID_W-1:0] mout_retire_xid;
+  input logic [2:0] recs[TRACKERS];
+
+  // Records the trackers queue: their own kinds and ids, never in an abort cycle
+  wire [SNP_OPC_W-1:0] rec_opc = trk_mout_rec[SNP_OPC_LSB+:SNP_OPC_W];
+  wire [XID_W-1:0] rec_xid = trk_mout_rec[SNP_XID_LSB+:XID_W];
+  a_rec_kind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trk_mout_rec_valid |-> (rec_opc == REC_GRANT || rec_opc == REC_FETCH ||
+      rec_opc == REC_HOME_WRITE) && rec_xid < TRACKERS && active[rec_xid[TRK_W-1:0]]);
+  a_rec_not_aborted :
+  assert property (@(posedge clk) disable iff (!rst_n) mout_abort |-> !trk_mout_rec_valid);
+  a_retire_owed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mout_retire_valid && !mout_abort && mout_retire_xid < TRACKERS |->
+      active[mout_retire_xid[TRK_W-1:0]] && recs[mout_retire_xid[TRK_W-1:0]] != 0);
 
   wire [TRACKERS-1:0] free_now = ~active & ~wake_req & ~rsv;
   wire [LINE_ADDR_W-1:0] alloc_line = pipe_trk_addr_s4[ADDR_W-1:LINE_OFS_W];
@@ -114,6 +145,7 @@ module sch_trk_chk (
     if (pipe_trk_alloc_s4 && pipe_trk_buf_valid_s4) take[pipe_trk_buf_s4] = 1'b1;
     if (pipe_trk_vic_s4 && pipe_trk_vic_has_data_s4 && adopt[pipe_trk_vic_id_s4])
       take[pipe_trk_vic_buf_s4] = 1'b1;
+    if (trk_dbuf_alloc_gnt) take[dbuf_trk_line] = 1'b1;
   end
 
   always @(posedge clk or negedge rst_n) begin

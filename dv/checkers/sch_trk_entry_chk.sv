@@ -31,7 +31,23 @@ module sch_trk_entry_chk (
     input logic vic_wr_req,
     input logic vic_wr_pend,
     input logic rsp_req,
-    input logic [4:0] rsp_opcode
+    input logic [4:0] rsp_opcode,
+    input logic mirrored,
+    input logic [2:0] recs,
+    input logic retire,
+    input logic mirror_abort,
+    input logic rec_req,
+    input logic rec_taken,
+    input logic launch,
+    input logic grant_rec_need,
+    input logic grant_rec_done,
+    input logic hold_pend,
+    input logic fetch_buf,
+    input logic fetch_rec,
+    input logic fetch_wait,
+    input logic fill_pend,
+    input logic buf_req,
+    input logic buf_gnt
 );
   `include "sch_params.vh"
   `include "sch_msg.vh"
@@ -94,6 +110,32 @@ module sch_trk_entry_chk (
   a_wr_done_after_victim :
   assert property (@(posedge clk) disable iff (!rst_n)
       rsp_req && (rsp_opcode == RSP_WR_DONE) |-> !vic_wr_req && !vic_wr_pend);
+
+  // Mirror records: counted out and in, the line held until every one is retired
+  a_done_retired :
+  assert property (@(posedge clk) disable iff (!rst_n) complete |-> recs == 0 && !rec_req);
+  a_retire_counted :
+  assert property (@(posedge clk) disable iff (!rst_n) retire && !mirror_abort |-> recs != 0);
+  a_abort_clears :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mirror_abort && !alloc |=> recs == 0 && !mirrored);
+  a_rec_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) rec_taken |-> rec_req && active);
+  a_unmirrored_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      active && !mirrored |-> !rec_req && !fetch_buf && !fetch_rec && !fetch_wait && !fill_pend);
+
+  // An OwnAck follows its Grant record, and a held grant its first retirement
+  a_grant_after_record :
+  assert property (@(posedge clk) disable iff (!rst_n) launch && grant_rec_need |-> grant_rec_done);
+  a_grant_held :
+  assert property (@(posedge clk) disable iff (!rst_n) launch |-> !hold_pend);
+
+  // Recovery steps one at a time, the new line only when asked for
+  a_fetch_step :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({fetch_buf, fetch_rec, fetch_wait}));
+  a_buf_gnt :
+  assert property (@(posedge clk) disable iff (!rst_n) buf_gnt |-> buf_req && fetch_buf);
 
 endmodule
 

@@ -98,6 +98,21 @@ module tb_sch_pipe;
   logic [TRK_W:0] trk_pipe_rsv_count;
   logic pipe_trk_park_spare;
   logic [EVICT_ENTRIES-1:0] evict_pipe_active;
+
+  // Mirror sender model
+  logic mout_room = 1'b1;
+  logic mout_mirrored = 1'b0;
+  logic mout_fill_en = 1'b0;
+  logic [AGENTS-1:0] nearby_mask = '0;
+  wire [1:0] rec_valid_s4;
+  wire [2*SNP_W-1:0] rec_s4;
+  wire trk_mirrored_s4;
+  wire [1:0] trk_rec_count_s4;
+  wire trk_rec_hold_s4;
+  wire trk_fill_s4;
+  wire snp_mirrored_s4;
+  wire evict_mirrored_s4;
+  wire evict_rec_s4;
   logic [EVICT_ENTRIES*LINE_ADDR_W-1:0] evict_pipe_line;
   logic [EVICT_ENTRIES*SF_SET_W_MAX-1:0] evict_pipe_set;
   logic [EVICT_ENTRIES*WAY_W-1:0] evict_pipe_way;
@@ -211,7 +226,7 @@ module tb_sch_pipe;
   );
 
   sch_pipe #(
-      .MIRROR_EN(0),
+      .MIRROR_EN(1),
       .AMO_EN(0),
       .DCT_EN(0),
       .SF_SETS(SF_SETS)
@@ -339,6 +354,19 @@ module tb_sch_pipe;
       .dbuf_pipe_line(dbuf_pipe_line),
       .pipe_dbuf_alloc_s4(pipe_dbuf_alloc_s4),
       .pipe_dbuf_alloc_dat_wait_s4(pipe_dbuf_alloc_dat_wait_s4),
+      .mout_pipe_room(mout_room),
+      .mout_pipe_mirrored(mout_mirrored),
+      .mout_pipe_fill_en(mout_fill_en),
+      .ras_pipe_nearby_mask(nearby_mask),
+      .pipe_mout_rec_valid_s4(rec_valid_s4),
+      .pipe_mout_rec_s4(rec_s4),
+      .pipe_trk_mirrored_s4(trk_mirrored_s4),
+      .pipe_trk_rec_count_s4(trk_rec_count_s4),
+      .pipe_trk_rec_hold_s4(trk_rec_hold_s4),
+      .pipe_trk_fill_s4(trk_fill_s4),
+      .pipe_snp_mirrored_s4(snp_mirrored_s4),
+      .pipe_evict_mirrored_s4(evict_mirrored_s4),
+      .pipe_evict_rec_s4(evict_rec_s4),
       .pipe_ras_err_valid(pipe_ras_err_valid),
       .pipe_ras_err_event(pipe_ras_err_event)
   );
@@ -565,6 +593,153 @@ module tb_sch_pipe;
     return 1'b0;
   endfunction
 
+  // Mirror records expected for a decision, from "Records per transaction"
+  localparam [1:0] R_NONE = 2'd0;
+  localparam [1:0] R_INV = 2'd1;
+  localparam [1:0] R_OWNER = 2'd2;
+  localparam [1:0] R_FILL = 2'd3;
+
+  typedef struct packed {
+    logic [1:0] first;
+    logic grant;
+    logic hold;
+    logic fill;
+  } mplan_t;
+
+  bit mirror_random;
+  int room_percent;
+  int count_rec_decisions;
+  int count_fills;
+  int count_evict_snoops;
+  int count_upgrade_records;
+  int count_room_retry;
+  int count_held;
+
+  function automatic mplan_t mirror_plan(input logic [REQ_OPC_W-1:0] opcode, input int agent,
+                                         input logic [SF_STATE_W-1:0] state,
+                                         input logic [AGENTS-1:0] sharers, input bit tainted,
+                                         input bit mirrored, input bit fill_on);
+    mplan_t m;
+    logic [AGENTS-1:0] rbit;
+    bit own;
+    bit kept;
+    rbit = AGENTS'(1) << agent;
+    m = '0;
+    if (!mirrored) return m;
+    kept = opcode == REQ_UPGRADE && state == SF_SHARED && (sharers & rbit) != 0;
+    own = opcode == REQ_RD_OWN || opcode == REQ_UPGRADE;
+    case (opcode)
+      REQ_RD_SHARED, REQ_RD_OWN, REQ_UPGRADE: begin
+        if (tainted && state == SF_INVALID) begin
+          m.first = own ? R_INV : R_NONE;
+          m.hold = own;
+        end else if (state == SF_EXCL) begin
+          m.first = R_OWNER;
+          m.hold = own;
+        end else if (own) begin
+          // the mirror is the only other copy when no agent but R holds the line
+          m.first = R_INV;
+          m.grant = kept;
+          m.hold = (sharers & ~rbit) != 0;
+        end else if (state == SF_SHARED && fill_on) begin
+          m.first = R_FILL;
+          m.fill = 1'b1;
+        end
+      end
+      REQ_RD_IO, REQ_WR_IO: m.first = state == SF_EXCL ? R_OWNER : R_NONE;
+      default: ;
+    endcase
+    return m;
+  endfunction
+
+  function automatic logic [SNP_W-1:0] expect_record(input logic [SNP_OPC_W-1:0] opc,
+                                                     input logic [LINE_ADDR_W-1:0] line_addr,
+                                                     input logic [WAY_W-1:0] way,
+                                                     input int owner, input int xid);
+    logic [SNP_W-1:0] r;
+    r = '0;
+    r[SNP_OPC_LSB+:SNP_OPC_W] = opc;
+    r[SNP_XID_LSB+:XID_W] = XID_W'(xid);
+    r[SNP_ADDR_LSB+:ADDR_W] = {line_addr, {LINE_OFS_W{1'b0}}};
+    r[SNP_REC_OWNER_LSB+:NODE_W] = NODE_W'(owner);
+    r[SNP_REC_SET_LSB+:SF_SET_W_MAX] = SF_SET_W_MAX'(line_addr[SET_W-1:0]);
+    r[SNP_REC_WAY_LSB+:WAY_W] = way;
+    return r;
+  endfunction
+
+  // Checks the S4 record slots and the mirror fields of an allocation
+  function automatic void check_records(input int line, input int agent, input int txn,
+                                        input logic [REQ_OPC_W-1:0] opcode, input mplan_t m,
+                                        input logic [SF_STATE_W-1:0] state,
+                                        input logic [AGENTS-1:0] sharers);
+    logic [SNP_W-1:0] trans;
+    logic [SNP_W-1:0] slot[2];
+    logic [1:0] expect_valid;
+    bit evict_owned;
+    int victim_line;
+    int owner;
+    evict_owned = 1'b0;
+    if (mout_mirrored && pipe_evict_alloc_s4) begin
+      victim_line = line_index(pipe_evict_line_s4);
+      evict_owned = victim_line >= 0 && ghost_state[victim_line] == SF_EXCL &&
+          (opcode == REQ_RD_SHARED || opcode == REQ_RD_OWN || opcode == REQ_UPGRADE);
+    end
+    owner = low_agent(sharers);
+    case (m.first)
+      R_INV: trans = expect_record(REC_INV, pool_line[line], pipe_trk_way_s4, 0, pipe_trk_id_s4);
+      R_OWNER: trans = expect_record(REC_OWNER_SNOOP, pool_line[line], pipe_trk_way_s4, owner, pipe_trk_id_s4);
+      R_FILL: begin
+        trans = expect_record(REC_FILL, pool_line[line], pipe_trk_way_s4, 0, pipe_trk_id_s4);
+        trans[SNP_REC_NODE_LSB+:NODE_W] = NODE_W'(agent);
+        trans[SNP_REC_TXN_LSB+:TXN_W] = TXN_W'(txn);
+      end
+      default: trans = '0;
+    endcase
+    expect_valid = '0;
+    slot[0] = '0;
+    slot[1] = '0;
+    if (evict_owned) begin
+      slot[0] = expect_record(REC_OWNER_SNOOP, pipe_evict_line_s4, pipe_evict_way_s4,
+                              low_agent(pipe_evict_sharers_s4), EVICT_XID_BASE + ev_next);
+      expect_valid[0] = 1'b1;
+      if (m.first != R_NONE) begin
+        slot[1] = trans;
+        expect_valid[1] = 1'b1;
+      end
+      count_evict_snoops++;
+    end else if (m.first != R_NONE) begin
+      slot[0] = trans;
+      expect_valid[0] = 1'b1;
+      if (m.grant) begin
+        slot[1] = expect_record(REC_GRANT, pool_line[line], pipe_trk_way_s4, agent, pipe_trk_id_s4);
+        expect_valid[1] = 1'b1;
+        count_upgrade_records++;
+      end
+    end
+    if (rec_valid_s4 != expect_valid)
+      fail($sformatf("agent %0d op %0d line %0d state %0d: record slots %b, expected %b", agent,
+                     opcode, line, state, rec_valid_s4, expect_valid));
+    for (int k = 0; k < 2; k++) begin
+      if (expect_valid[k] && rec_s4[k*SNP_W+:SNP_W] != slot[k])
+        fail($sformatf("agent %0d op %0d line %0d: record slot %0d is %h, expected %h", agent,
+                       opcode, line, k, rec_s4[k*SNP_W+:SNP_W], slot[k]));
+    end
+    if (expect_valid != 0) begin
+      count_rec_decisions++;
+      if (!mout_room) fail("records written while the mirror sender had no room");
+    end
+    if (trk_mirrored_s4 != mout_mirrored || trk_rec_count_s4 != 2'(m.first != R_NONE) + 2'(m.grant) ||
+        trk_rec_hold_s4 != m.hold || trk_fill_s4 != m.fill)
+      fail($sformatf("agent %0d op %0d line %0d: tracker mirror fields %0d %0d %0d %0d, expected %0d %0d %0d %0d",
+                     agent, opcode, line, trk_mirrored_s4, trk_rec_count_s4, trk_rec_hold_s4,
+                     trk_fill_s4, mout_mirrored, 2'(m.first != R_NONE) + 2'(m.grant), m.hold, m.fill));
+    if (pipe_snp_valid_s4 && snp_mirrored_s4 != mout_mirrored) fail("snoop mirrored bit wrong");
+    if (pipe_evict_alloc_s4 && (evict_mirrored_s4 != mout_mirrored || evict_rec_s4 != evict_owned))
+      fail("eviction mirror fields wrong");
+    if (m.fill) count_fills++;
+    if (m.hold) count_held++;
+  endfunction
+
   // Expected dispatch from the ghost directory, per the transaction tables
   typedef struct packed {
     logic [1:0] kind;
@@ -740,6 +915,7 @@ module tb_sch_pipe;
     int txn;
     logic [REQ_OPC_W-1:0] opcode;
     plan_t p;
+    mplan_t m;
     bit had_bit;
     int holder_trk;
     int holder_ev;
@@ -885,6 +1061,12 @@ module tb_sch_pipe;
           ghost_sharers[line],
           tainted_set[pool_line[line][SET_W-1:0]]
       );
+      m = mirror_plan(opcode, agent, ghost_state[line], ghost_sharers[line],
+                      tainted_set[pool_line[line][SET_W-1:0]], mout_mirrored,
+                      mout_fill_en && nearby_mask[agent]);
+      // a mirror fill adds the sharer and reads no memory
+      if (m.fill) p.mem_read = 1'b0;
+      check_records(line, agent, txn, opcode, m, ghost_state[line], ghost_sharers[line]);
       if (arrival[line].size() == 0 || arrival[line][0] != agent * TXNS + txn) begin
         fail($sformatf("agent %0d txn %0d allocated line %0d out of arrival order", agent, txn, line
              ));
@@ -1030,6 +1212,11 @@ module tb_sch_pipe;
       if (u_pipe.reserved_s4) count_rsv_park++;
       check_sf_write("park", line, 1'b0);
     end else if (u_pipe.outcome_retry) begin
+      m = mirror_plan(opcode, agent, ghost_state[line], ghost_sharers[line],
+                      tainted_set[pool_line[line][SET_W-1:0]], mout_mirrored,
+                      mout_fill_en && nearby_mask[agent]);
+      if (!mout_room && !u_pipe.hold_any && (m.first != R_NONE || u_pipe.rec_evict)) count_room_retry++;
+      if (rec_valid_s4 != 2'b00) fail("records written for a retried header");
       if (!(pipe_ing_retry_valid && pipe_ing_retry_agent == agent && pipe_ing_retry_txn == txn)) begin
         fail($sformatf("S4 retry of agent %0d txn %0d not reported", agent, txn));
       end
@@ -1353,6 +1540,7 @@ module tb_sch_pipe;
 
     ev_next = free_low < 0 ? 0 : free_low;
     evict_pipe_avail <= free_low >= 0 && ($urandom_range(0, 99) < evict_avail_percent);
+    if (mirror_random) mout_room <= $urandom_range(0, 99) < room_percent;
 
     step_trackers();
     step_evictions();
@@ -1931,6 +2119,8 @@ module tb_sch_pipe;
     reserve_percent = 30;
     random_stimulus = 1'b0;
     stimulus_on = 1'b0;
+    mirror_random = 1'b0;
+    room_percent = 100;
     hold_line = -1;
     hold_until_s2 = 1'b0;
     watch_line = -1;
@@ -1999,6 +2189,27 @@ module tb_sch_pipe;
           "pipe_tainted": test_tainted();
           "pipe_ecc_scrub": test_ecc_scrub();
           "model_pipe_victim_forward": test_victim_forward();
+          "pipe_mirror": begin
+            // A small pool with many agents, so lines are owned, shared and evicted
+            set_pool(2, 24);
+            agents_used = 8;
+            trackers_usable = 24;
+            reserve_percent = 30;
+            mout_mirrored = 1'b1;
+            mout_fill_en = 1'b1;
+            nearby_mask = 32'h0000_00a5;
+            mirror_random = 1'b1;
+            room_percent = 85;
+            random_stimulus = 1'b1;
+            stimulus_on = 1'b1;
+            run_cycles(stimulus_cycles);
+            stimulus_on = 1'b0;
+            if (count_fills == 0 || count_evict_snoops == 0 || count_upgrade_records == 0 ||
+                count_room_retry == 0 || count_held == 0)
+              fail($sformatf("mirror paths not all reached: fills %0d evictions %0d upgrades %0d room %0d held %0d",
+                             count_fills, count_evict_snoops, count_upgrade_records,
+                             count_room_retry, count_held));
+          end
           "pipe_random": begin
             set_pool(2, 20);
             agents_used = 8;
@@ -2026,6 +2237,10 @@ module tb_sch_pipe;
             report_name, count_issued, count_alloc, count_park, count_retry_s0, count_retry_s4,
             count_clean, count_victims, count_captured, count_slot, count_evicted, count_evict_vic,
             count_resend, count_no_tracker, count_retry_woken, count_clean_evict, count_sf_lines);
+        if (mout_mirrored)
+          $display("%s: record decisions %0d fills %0d eviction snoops %0d upgrades %0d held %0d room retries %0d",
+                   report_name, count_rec_decisions, count_fills, count_evict_snoops,
+                   count_upgrade_records, count_held, count_room_retry);
         if (count_alloc == 0) fail("nothing was allocated");
         if (errors == 0) $display("TEST PASSED %s", report_name);
         else $fatal(1, "%0d errors", errors);

@@ -19,6 +19,8 @@ module tb_sch_trk;
   localparam logic [1:0] K_DGD = 2'd2;
   localparam logic [SLICE_W-1:0] SLICE = 4'd3;
   localparam logic [NODE_W-1:0] OWN_NODE = SLICE_NODE_BASE + SLICE;
+  localparam logic [SLICE_W-1:0] PARTNER = 4'd9;
+  localparam logic [NODE_W-1:0] PARTNER_NODE = SLICE_NODE_BASE + PARTNER;
   localparam int MEM_LATENCY = 6;
   localparam int SENT_LATENCY = 3;
 
@@ -57,6 +59,14 @@ module tb_sch_trk;
   logic [2:0] alloc_grant;
 
   logic next_any_owner = 1'b0;
+  logic next_mirrored = 1'b0;
+  logic [1:0] next_rec_count = 2'd0;
+  logic next_rec_hold = 1'b0;
+  logic next_fill = 1'b0;
+  logic alloc_mirrored = 1'b0;
+  logic [1:0] alloc_rec_count = 2'd0;
+  logic alloc_rec_hold = 1'b0;
+  logic alloc_fill = 1'b0;
   logic rsv_release = 1'b0;
   logic [TRK_W-1:0] rsv_release_id = '0;
   logic [TRK_W-1:0] rsv_query_id = '0;
@@ -83,6 +93,16 @@ module tb_sch_trk;
   logic [DBUF_W-1:0] evict_vic_buf = '0;
   logic evict_vic_has_data = 1'b0;
   logic evict_gnt_ok = 1'b1;
+  logic evict_mirrored = 1'b0;
+  logic evict_rec = 1'b0;
+
+  // Mirror sender and data buffer port models
+  logic rec_ok = 1'b1;
+  logic retire_valid = 1'b0;
+  logic [XID_W-1:0] retire_xid = '0;
+  logic mirror_abort = 1'b0;
+  logic buf_gnt_ok = 1'b1;
+  logic [DBUF_W-1:0] buf_gnt_line = 6'd50;
 
   logic rsv_valid = 1'b0;
   logic [AGENT_W-1:0] rsv_agent = '0;
@@ -199,15 +219,23 @@ module tb_sch_trk;
   wire [EVICT_W-1:0] evict_snp_id;
   wire [AGENTS-1:0] evict_snp_vec;
   wire [LINE_ADDR_W-1:0] evict_snp_line;
+  wire evict_snp_mirrored;
+  wire rec_valid;
+  wire [SNP_W-1:0] rec_flit;
+  wire rec_ready = rec_valid && rec_ok;
+  wire rec_owed;
+  wire buf_req;
+  wire buf_gnt = buf_req && buf_gnt_ok;
 
   sch_trk #(
-      .MIRROR_EN(0),
+      .MIRROR_EN(1),
       .AMO_EN(0),
       .DCT_EN(0)
   ) dut (
       .clk(clk),
       .rst_n(rst_n),
       .strap_slice_id(SLICE),
+      .strap_partner_id(PARTNER),
       .ras_progress_timeout(progress_timeout),
       .ras_rsv_timeout(rsv_timeout),
       .trk_ras_open_trackers(open_trackers),
@@ -250,6 +278,10 @@ module tb_sch_trk;
       .pipe_trk_mem_read_s4(alloc_mem_read),
       .pipe_trk_read_after_s4(alloc_read_after),
       .pipe_trk_grant_s4(alloc_grant),
+      .pipe_trk_mirrored_s4(alloc_mirrored),
+      .pipe_trk_rec_count_s4(alloc_rec_count),
+      .pipe_trk_rec_hold_s4(alloc_rec_hold),
+      .pipe_trk_fill_s4(alloc_fill),
       .pipe_trk_vic_s4(vic),
       .pipe_trk_vic_id_s4(vic_id),
       .pipe_trk_vic_capture_s4(vic_capture),
@@ -318,7 +350,17 @@ module tb_sch_trk;
       .evict_dbuf_free(evict_free),
       .evict_dbuf_dat_wait_done(evict_wait_done),
       .trk_dbuf_free(trk_free),
-      .trk_dbuf_dat_wait_done(trk_wait_done)
+      .trk_dbuf_dat_wait_done(trk_wait_done),
+      .trk_mout_rec_valid(rec_valid),
+      .trk_mout_rec(rec_flit),
+      .mout_trk_rec_ready(rec_ready),
+      .trk_mout_rec_owed(rec_owed),
+      .mout_retire_valid(retire_valid),
+      .mout_retire_xid(retire_xid),
+      .mout_abort(mirror_abort),
+      .trk_dbuf_alloc_req(buf_req),
+      .trk_dbuf_alloc_gnt(buf_gnt),
+      .dbuf_trk_line(buf_gnt_line)
   );
 
   sch_snp u_snp (
@@ -330,10 +372,12 @@ module tb_sch_trk;
       .pipe_snp_vec_s4(alloc_vec),
       .pipe_snp_xid_s4({1'b0, alloc_id}),
       .pipe_snp_addr_s4(alloc_addr),
+      .pipe_snp_mirrored_s4(alloc_mirrored),
       .evict_snp_valid(evict_snp_valid),
       .evict_snp_id(evict_snp_id),
       .evict_snp_vec(evict_snp_vec),
       .evict_snp_line(evict_snp_line),
+      .evict_snp_mirrored(evict_snp_mirrored),
       .snp_egr_valid(snp_valid),
       .snp_egr_flit(snp_flit),
       .egr_snp_ready(snp_ready),
@@ -371,6 +415,11 @@ module tb_sch_trk;
       .pipe_evict_way_s4(evict_way),
       .pipe_evict_state_s4(evict_state),
       .pipe_evict_sharers_s4(evict_sharers),
+      .pipe_evict_mirrored_s4(evict_mirrored),
+      .pipe_evict_rec_s4(evict_rec),
+      .mout_retire_valid(retire_valid),
+      .mout_retire_xid(retire_xid),
+      .mout_abort(mirror_abort),
       .evict_pipe_avail(evict_avail),
       .evict_pipe_active(evict_active),
       .evict_pipe_line(evict_line_out),
@@ -389,6 +438,7 @@ module tb_sch_trk;
       .evict_snp_id(evict_snp_id),
       .evict_snp_vec(evict_snp_vec),
       .evict_snp_line(evict_snp_line),
+      .evict_snp_mirrored(evict_snp_mirrored),
       .snp_evict_rsp_valid(snp_evict_rsp_valid),
       .snp_evict_rsp_flit(snp_evict_rsp_flit),
       .snp_evict_dat_valid(snp_evict_dat_valid),
@@ -445,6 +495,19 @@ module tb_sch_trk;
       if (rsp_ready) rsp_log.push_back(rsp_flit);
       if (snp_ready) snp_log.push_back(snp_flit);
     end
+  end
+
+  // Mirror sender model: records the trackers queue
+  typedef struct {
+    int cycle;
+    logic [SNP_W-1:0] flit;
+  } rec_msg_t;
+  rec_msg_t rec_log[$];
+  logic dat_mirrored_expect = 1'b0;
+  logic snp_mirrored_expect = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n && rec_ready) rec_log.push_back('{cycle, rec_flit});
   end
 
   always @(negedge clk) begin
@@ -590,8 +653,14 @@ module tb_sch_trk;
       alloc_mem_read = mem_read;
       alloc_read_after = read_after;
       alloc_grant = grant;
+      alloc_mirrored = next_mirrored;
+      alloc_rec_count = next_rec_count;
+      alloc_rec_hold = next_rec_hold;
+      alloc_fill = next_fill;
       @(negedge clk);
       alloc = 1'b0;
+      alloc_mirrored = 1'b0;
+      alloc_fill = 1'b0;
     end
   endtask
 
@@ -684,6 +753,9 @@ module tb_sch_trk;
         fail($sformatf("DAT from line %0d, expected %0d", msg.buf_line, buf_line));
       if (msg.hdr[DAT_DATA_LSB+:DATA_W] != '0 || msg.hdr[DAT_BEAT_LSB] || msg.hdr[DAT_POISON_LSB])
         fail("DAT header has reserved fields set");
+      if (msg.hdr[DAT_MIRRORED_LSB] !== (dat_mirrored_expect && opc != DAT_IO_RD_DATA))
+        fail($sformatf("DAT mirrored bit %0d, expected %0d", msg.hdr[DAT_MIRRORED_LSB],
+                       dat_mirrored_expect));
     end
   endtask
 
@@ -723,6 +795,7 @@ module tb_sch_trk;
       if (flit[SNP_XID_LSB+:XID_W] != xid) fail("snoop xid mismatch");
       if (flit[SNP_ADDR_LSB+:ADDR_W] != addr) fail("snoop address mismatch");
       if (flit[SNP_SRC_LSB+:NODE_W] != OWN_NODE) fail("snoop source is not this slice");
+      if (flit[SNP_MIRRORED_LSB] !== snp_mirrored_expect) fail("snoop mirrored bit mismatch");
     end
   endtask
 
@@ -1416,6 +1489,546 @@ module tb_sch_trk;
   endtask
 
   // ---------------------------------------------------------------------------------------------
+  // Mirrored lines
+
+  task automatic retire(input logic [XID_W-1:0] xid);
+    begin
+      @(negedge clk);
+      retire_valid = 1'b1;
+      retire_xid = xid;
+      @(negedge clk);
+      retire_valid = 1'b0;
+    end
+  endtask
+
+  task automatic abort_mirror;
+    begin
+      @(negedge clk);
+      mirror_abort = 1'b1;
+      @(negedge clk);
+      mirror_abort = 1'b0;
+    end
+  endtask
+
+  task automatic mirror_next(input logic [1:0] count, input logic hold, input logic is_fill);
+    begin
+      next_mirrored = 1'b1;
+      next_rec_count = count;
+      next_rec_hold = hold;
+      next_fill = is_fill;
+    end
+  endtask
+
+  task automatic mirror_clear;
+    begin
+      next_mirrored = 1'b0;
+      next_rec_count = 2'd0;
+      next_rec_hold = 1'b0;
+      next_fill = 1'b0;
+    end
+  endtask
+
+  // Waits for the next record a tracker queued and checks it; returns its cycle
+  task automatic expect_rec(input logic [SNP_OPC_W-1:0] opc, input logic [XID_W-1:0] xid,
+                            input logic [ADDR_W-1:0] addr, input logic [WAY_W-1:0] way,
+                            input logic [NODE_W-1:0] owner, output int at);
+    int waited;
+    rec_msg_t msg;
+    begin
+      waited = 0;
+      while (rec_log.size() == 0) begin
+        @(negedge clk);
+        if (++waited > WAIT_LIMIT) fail($sformatf("no record, expected opcode %0d", opc));
+      end
+      msg = rec_log.pop_front();
+      at  = msg.cycle;
+      if (msg.flit[SNP_OPC_LSB+:SNP_OPC_W] != opc)
+        fail($sformatf("record opcode %0d, expected %0d", msg.flit[SNP_OPC_LSB+:SNP_OPC_W], opc));
+      if (msg.flit[SNP_XID_LSB+:XID_W] != xid) fail("record xid mismatch");
+      if (msg.flit[SNP_ADDR_LSB+:ADDR_W] != addr) fail("record address mismatch");
+      if (msg.flit[SNP_REC_SET_LSB+:SF_SET_W_MAX] != SF_SET_W_MAX'(addr[LINE_OFS_W+:SF_SET_W_MAX]))
+        fail("record set mismatch");
+      if (msg.flit[SNP_REC_WAY_LSB+:WAY_W] != way) fail("record way mismatch");
+      if (msg.flit[SNP_REC_OWNER_LSB+:NODE_W] != owner) fail("record owner mismatch");
+      if (msg.flit[SNP_SRC_LSB+:NODE_W] != '0 || msg.flit[SNP_TGT_LSB+:NODE_W] != '0 ||
+          msg.flit[SNP_SEQ_LSB+:SEQ_W] != '0 || msg.flit[SNP_VEC_LSB+:AGENTS] != '0)
+        fail("record fields left to the mirror sender are not zero");
+    end
+  endtask
+
+  task automatic expect_no_rec(input int cycles);
+    repeat (cycles) begin
+      @(negedge clk);
+      if (rec_log.size() != 0) fail("unexpected record");
+    end
+  endtask
+
+  // Cycle of the last DAT grant taken, read before expect_dat pops it
+  function automatic int first_dat_cycle();
+    return dat_log.size() > 0 ? dat_log[0].cycle : -1;
+  endfunction
+
+  task automatic wait_dat;
+    int waited;
+    begin
+      waited = 0;
+      while (dat_log.size() == 0) begin
+        @(negedge clk);
+        if (++waited > WAIT_LIMIT) fail("no DAT grant");
+      end
+    end
+  endtask
+
+  // RdOwn of an Unowned mirrored line: the Inv went in S4, the tracker queues the Grant
+  // once the memory data is in, and the OwnAck follows it without waiting for a MirrorAck
+  task automatic case_mirror_rdown_early;
+    logic [ADDR_W-1:0] a;
+    int rec_at;
+    begin
+      a = line_addr(40);
+      mirror_next(2'd1, 0, 0);
+      start(6'd20, G_OWN, 6'd4, 8'h41, a, K_NONE, '0, 0, 0, 1, 6'd8, 1, 0, '1);
+      mirror_clear();
+      expect_rec(REC_GRANT, 7'd20, a, 4'd2, 6'd4, rec_at);
+      wait_dat();
+      if (first_dat_cycle() <= rec_at) fail("OwnAck not after its Grant record");
+      dat_mirrored_expect = 1'b1;
+      expect_dat(DAT_OWN_ACK, GRANT_E, 6'd4, 8'h41, 7'd20, a, 6'd8);
+      dat_mirrored_expect = 1'b0;
+      send_rsp(RSP_COMP_ACK, 6'd4, 7'd20, 0);
+      expect_not_done(6'd20, 0, 10);
+      if (!rec_owed) begin
+        // The grant has left and the Grant record is queued, nothing more is owed
+      end
+      retire(7'd20);
+      expect_not_done(6'd20, 0, 10);
+      retire(7'd20);
+      expect_done(6'd20, 1);
+      expect_freed(6'd8, 1);
+    end
+  endtask
+
+  // RdOwn of a line Shared by others: the OwnAck waits for the Inv record's retirement
+  task automatic case_mirror_rdown_held;
+    logic [ADDR_W-1:0] a;
+    int rec_at;
+    begin
+      a = line_addr(41);
+      snp_mirrored_expect = 1'b1;
+      mirror_next(2'd1, 1, 0);
+      start(6'd21, G_OWN, 6'd1, 8'h42, a, K_INV, 32'h0000_0300, 0, 0, 1, 6'd9, 1, 0, '1);
+      mirror_clear();
+      expect_snp(SNP_INV, 32'h0000_0300, 7'd21, a);
+      snp_mirrored_expect = 1'b0;
+      send_rsp(RSP_INV_ACK, 6'd8, 7'd21, 0);
+      send_rsp(RSP_INV_ACK, 6'd9, 7'd21, 0);
+      expect_rec(REC_GRANT, 7'd21, a, 4'd2, 6'd1, rec_at);
+      expect_quiet(20);
+      retire(7'd21);
+      dat_mirrored_expect = 1'b1;
+      expect_dat(DAT_OWN_ACK, GRANT_E, 6'd1, 8'h42, 7'd21, a, 6'd9);
+      dat_mirrored_expect = 1'b0;
+      send_rsp(RSP_COMP_ACK, 6'd1, 7'd21, 0);
+      expect_not_done(6'd21, 0, 10);
+      retire(7'd21);
+      expect_done(6'd21, 1);
+      expect_freed(6'd9, 1);
+    end
+  endtask
+
+  // Upgrade from the sole sharer: Inv and Grant went in S4, and the UpgradeAck leaves as
+  // soon as it does with mirroring off
+  task automatic case_mirror_upgrade_sole;
+    logic [ADDR_W-1:0] a;
+    int plain;
+    int mirrored;
+    int t0;
+    begin
+      a = line_addr(42);
+      t0 = cycle;
+      start(6'd22, G_UPGRADE, 6'd3, 8'h43, a, K_NONE, '0, 0, 0, 0, 6'd0, 0, 0, '1);
+      while (rsp_log.size() == 0) @(negedge clk);
+      plain = cycle - t0;
+      expect_rsp(RSP_UPGRADE_ACK, 6'd3, 8'h43, 7'd22);
+      send_rsp(RSP_COMP_ACK, 6'd3, 7'd22, 0);
+      expect_done(6'd22, 1);
+
+      mirror_next(2'd2, 0, 0);
+      t0 = cycle;
+      start(6'd22, G_UPGRADE, 6'd3, 8'h44, a, K_NONE, '0, 0, 0, 0, 6'd0, 0, 0, '1);
+      mirror_clear();
+      while (rsp_log.size() == 0) @(negedge clk);
+      mirrored = cycle - t0;
+      if (mirrored != plain)
+        fail($sformatf("mirrored UpgradeAck after %0d cycles, %0d without mirroring", mirrored, plain));
+      expect_rsp(RSP_UPGRADE_ACK, 6'd3, 8'h44, 7'd22);
+      send_rsp(RSP_COMP_ACK, 6'd3, 7'd22, 0);
+      expect_no_rec(5);
+      expect_not_done(6'd22, 1, 10);
+      retire(7'd22);
+      expect_not_done(6'd22, 1, 10);
+      retire(7'd22);
+      expect_done(6'd22, 2);
+    end
+  endtask
+
+  // RdOwn from a dirty owner of a mirrored line: OwnerSnoop in S4, the data is written to
+  // memory and granted E, after the Grant record and the OwnerSnoop's retirement
+  task automatic case_mirror_owner_dirty;
+    logic [ADDR_W-1:0] a;
+    int rec_at;
+    begin
+      a = line_addr(43);
+      snp_mirrored_expect = 1'b1;
+      mirror_next(2'd1, 1, 0);
+      start(6'd23, G_OWN, 6'd6, 8'h45, a, K_INV, 32'h0000_1000, 1, 5'd12, 1, 6'd10, 0, 1, '1);
+      mirror_clear();
+      expect_snp(SNP_INV, 32'h0000_1000, 7'd23, a);
+      snp_mirrored_expect = 1'b0;
+      send_dat(DAT_INV_WB, 6'd12, 7'd23, 0, 6'd10);
+      expect_rec(REC_GRANT, 7'd23, a, 4'd2, 6'd6, rec_at);
+      expect_quiet(10);
+      retire(7'd23);
+      dat_mirrored_expect = 1'b1;
+      expect_dat(DAT_OWN_ACK, GRANT_E, 6'd6, 8'h45, 7'd23, a, 6'd10);
+      dat_mirrored_expect = 1'b0;
+      expect_write(a, 6'd10, 8'd23, 0);
+      if (rd_q_log.size() != 0) fail("memory read although the owner sent dirty data");
+      send_rsp(RSP_COMP_ACK, 6'd6, 7'd23, 0);
+      retire(7'd23);
+      expect_done(6'd23, 1);
+      expect_freed(6'd10, 1);
+    end
+  endtask
+
+  // RdShared from memory: no record, the DataAck carries the mirrored bit and still leaves in
+  // the cycle of the last memory beat
+  task automatic case_mirror_rdshared_memory;
+    logic [ADDR_W-1:0] a;
+    int hits;
+    begin
+      a = line_addr(44);
+      hits = fast_hits;
+      mirror_next(2'd0, 0, 0);
+      start(6'd24, G_DATA, 6'd4, 8'h46, a, K_NONE, '0, 0, 0, 1, 6'd11, 1, 0, '1);
+      mirror_clear();
+      dat_mirrored_expect = 1'b1;
+      expect_dat(DAT_DATA_ACK, GRANT_S, 6'd4, 8'h46, 7'd24, a, 6'd11);
+      dat_mirrored_expect = 1'b0;
+      if (fast_hits == hits) fail("mirrored grant did not take the fast path");
+      send_rsp(RSP_COMP_ACK, 6'd4, 7'd24, 0);
+      expect_done(6'd24, 1);
+      expect_no_rec(2);
+    end
+  endtask
+
+  // Mirror fill: the mirror grants, the tracker waits for CompAck and the Fill's retirement
+  task automatic case_mirror_fill;
+    logic [ADDR_W-1:0] a;
+    begin
+      a = line_addr(45);
+      mirror_next(2'd1, 0, 1);
+      start(6'd25, G_DATA, 6'd5, 8'h47, a, K_NONE, '0, 0, 0, 1, 6'd12, 0, 0, '1);
+      mirror_clear();
+      expect_quiet(20);
+      if (rd_q_log.size() != 0) fail("memory read for a mirror fill");
+      expect_no_rec(1);
+      send_rsp(RSP_COMP_ACK, 6'd5, 7'd25, 0);
+      expect_not_done(6'd25, 0, 10);
+      retire(7'd25);
+      expect_done(6'd25, 1);
+      expect_freed(6'd12, 1);
+    end
+  endtask
+
+  // FillFail: the tracker reads home memory into its line and grants DataAck
+  task automatic case_mirror_fill_fail;
+    logic [ADDR_W-1:0] a;
+    begin
+      a = line_addr(46);
+      mirror_next(2'd1, 0, 1);
+      start(6'd26, G_DATA, 6'd5, 8'h48, a, K_NONE, '0, 0, 0, 1, 6'd13, 0, 0, '1);
+      mirror_clear();
+      expect_quiet(10);
+      send_rsp(RSP_FILL_FAIL, PARTNER_NODE, 7'd26, 0);
+      dat_mirrored_expect = 1'b1;
+      expect_dat(DAT_DATA_ACK, GRANT_S, 6'd5, 8'h48, 7'd26, a, 6'd13);
+      dat_mirrored_expect = 1'b0;
+      if (rd_q_log.size() != 1 || rd_q_log[0] != 8'd26 || rd_q_buf_log[rd_q_buf_log.size()-1] != 6'd13)
+        fail("FillFail did not read home memory into the tracker's line");
+      void'(rd_q_log.pop_front());
+      send_rsp(RSP_COMP_ACK, 6'd5, 7'd26, 0);
+      retire(7'd26);
+      expect_done(6'd26, 1);
+      expect_freed(6'd13, 1);
+    end
+  endtask
+
+  // Poisoned home read: a new line that counts toward the DAT-in cap is taken, the old one
+  // freed, and only then the Fetch goes out. RecoveryData is granted and written home.
+  task automatic case_mirror_fetch;
+    logic [ADDR_W-1:0] a;
+    int rec_at;
+    int waited;
+    begin
+      a = line_addr(47);
+      buf_gnt_ok = 1'b0;
+      poison_tag[27] = 1'b1;
+      mirror_next(2'd0, 0, 0);
+      start(6'd27, G_DATA, 6'd4, 8'h49, a, K_NONE, '0, 0, 0, 1, 6'd14, 1, 0, '1);
+      mirror_clear();
+      waited = 0;
+      while (!buf_req) begin
+        @(negedge clk);
+        if (++waited > WAIT_LIMIT) fail("no data buffer line asked for the recovery");
+      end
+      poison_tag[27] = 1'b0;
+      expect_no_rec(10);
+      expect_quiet(1);
+      if (free_count_line[14] != 0) fail("poisoned line freed before a new line was taken");
+      buf_gnt_ok = 1'b1;
+      expect_rec(REC_FETCH, 7'd27, a, 4'd2, 6'd0, rec_at);
+      if (free_count_line[14] != 1) fail("poisoned line not freed when the new line was taken");
+      expect_quiet(10);
+      send_dat(DAT_RECOVERY_DATA, PARTNER_NODE, 7'd27, 0, 6'd50);
+      dat_mirrored_expect = 1'b1;
+      expect_dat(DAT_DATA_ACK, GRANT_S, 6'd4, 8'h49, 7'd27, a, 6'd50);
+      dat_mirrored_expect = 1'b0;
+      expect_write(a, 6'd50, 8'd27, 0);
+      if (wait_done_line[50] != 1) fail("recovery line's DAT-in wait not released");
+      send_rsp(RSP_COMP_ACK, 6'd4, 7'd27, 0);
+      expect_not_done(6'd27, 0, 10);
+      retire(7'd27);
+      expect_done(6'd27, 1);
+      expect_freed(6'd50, 1);
+    end
+  endtask
+
+  // Poisoned read for a RdOwn: Fetch first, the Grant record only after the recovery data
+  task automatic case_mirror_fetch_rdown;
+    logic [ADDR_W-1:0] a;
+    int fetch_at;
+    int grant_at;
+    begin
+      a = line_addr(48);
+      poison_tag[28] = 1'b1;
+      buf_gnt_line = 6'd51;
+      mirror_next(2'd1, 0, 0);
+      start(6'd28, G_OWN, 6'd7, 8'h4a, a, K_NONE, '0, 0, 0, 1, 6'd15, 1, 0, '1);
+      mirror_clear();
+      expect_rec(REC_FETCH, 7'd28, a, 4'd2, 6'd0, fetch_at);
+      poison_tag[28] = 1'b0;
+      expect_no_rec(10);
+      expect_quiet(1);
+      send_dat(DAT_RECOVERY_DATA, PARTNER_NODE, 7'd28, 0, 6'd51);
+      expect_rec(REC_GRANT, 7'd28, a, 4'd2, 6'd7, grant_at);
+      wait_dat();
+      if (first_dat_cycle() <= grant_at) fail("OwnAck not after its Grant record");
+      dat_mirrored_expect = 1'b1;
+      expect_dat(DAT_OWN_ACK, GRANT_E, 6'd7, 8'h4a, 7'd28, a, 6'd51);
+      dat_mirrored_expect = 1'b0;
+      expect_write(a, 6'd51, 8'd28, 0);
+      send_rsp(RSP_COMP_ACK, 6'd7, 7'd28, 0);
+      retire(7'd28);
+      retire(7'd28);
+      expect_not_done(6'd28, 0, 10);
+      retire(7'd28);
+      expect_done(6'd28, 1);
+      expect_freed(6'd15, 1);
+      expect_freed(6'd51, 1);
+      buf_gnt_line = 6'd50;
+    end
+  endtask
+
+  // FillFail to a Fetch: the home reads again into the new line and forwards the poison
+  task automatic case_mirror_fetch_fail;
+    logic [ADDR_W-1:0] a;
+    int rec_at;
+    begin
+      a = line_addr(49);
+      poison_tag[29] = 1'b1;
+      mirror_next(2'd0, 0, 0);
+      start(6'd29, G_DATA, 6'd4, 8'h4b, a, K_NONE, '0, 0, 0, 1, 6'd16, 1, 0, '1);
+      mirror_clear();
+      expect_rec(REC_FETCH, 7'd29, a, 4'd2, 6'd0, rec_at);
+      send_rsp(RSP_FILL_FAIL, PARTNER_NODE, 7'd29, 0);
+      dat_mirrored_expect = 1'b1;
+      expect_dat(DAT_DATA_ACK, GRANT_S, 6'd4, 8'h4b, 7'd29, a, 6'd50);
+      dat_mirrored_expect = 1'b0;
+      if (rd_q_log.size() != 1 || rd_q_buf_log[rd_q_buf_log.size()-1] != 6'd50)
+        fail("Fetch failure did not read home memory into the new line");
+      void'(rd_q_log.pop_front());
+      expect_err(ERR_POISON_FORWARDED, 8'd29);
+      if (wait_done_line[50] != 2) fail("new line's DAT-in wait not released on the FillFail");
+      send_rsp(RSP_COMP_ACK, 6'd4, 7'd29, 0);
+      expect_not_done(6'd29, 0, 5);
+      retire(7'd29);
+      expect_done(6'd29, 1);
+      poison_tag[29] = 1'b0;
+      if (wr_log.size() != 0) fail("poisoned data written back home");
+    end
+  endtask
+
+  // WrIO of an owned mirrored line: OwnerSnoop in S4, then HomeWrite and HomeData from the
+  // tracker's line, next to the merged memory write
+  task automatic case_mirror_wrio;
+    logic [ADDR_W-1:0] a;
+    int rec_at;
+    dat_msg_t msg;
+    begin
+      a = line_addr(50);
+      snp_mirrored_expect = 1'b1;
+      mirror_next(2'd1, 0, 0);
+      start(6'd30, G_IO_WRITE, 6'd7, 8'h4c, a, K_INV, 32'h0010_0000, 1, 5'd20, 1, 6'd17, 0, 1,
+            64'hff);
+      mirror_clear();
+      expect_rsp(RSP_WR_PULL, 6'd7, 8'h4c, 7'd30);
+      expect_snp(SNP_INV, 32'h0010_0000, 7'd30, a);
+      snp_mirrored_expect = 1'b0;
+      send_dat(DAT_INV_WB, 6'd20, 7'd30, 0, 6'd17);
+      expect_no_rec(3);
+      send_dat(DAT_IO_WR_DATA, 6'd7, 7'd30, 0, 6'd17);
+      expect_rec(REC_HOME_WRITE, 7'd30, a, 4'd0, 6'd0, rec_at);
+      wait_dat();
+      msg = dat_log.pop_front();
+      if (msg.cycle <= rec_at) fail("HomeData ahead of its HomeWrite record");
+      if (msg.hdr[DAT_OPC_LSB+:DAT_OPC_W] != DAT_HOME_DATA || msg.hdr[DAT_TGT_LSB+:NODE_W] != PARTNER_NODE ||
+          msg.hdr[DAT_XID_LSB+:XID_W] != 7'd30 || msg.hdr[DAT_ADDR_LSB+:ADDR_W] != a ||
+          msg.hdr[DAT_TXN_LSB+:TXN_W] != '0 || msg.hdr[DAT_MIRRORED_LSB] || msg.buf_line != 6'd17)
+        fail("HomeData header or line mismatch");
+      expect_write(a, 6'd17, 8'd30, 0);
+      expect_rsp(RSP_WR_DONE, 6'd7, 8'h4c, 7'd0);
+      retire(7'd30);
+      expect_not_done(6'd30, 0, 10);
+      if (free_count_line[17] != 0) fail("line freed before the transaction completed");
+      retire(7'd30);
+      expect_done(6'd30, 1);
+      expect_freed(6'd17, 1);
+    end
+  endtask
+
+  // Abort: every awaited retirement counts as done, the open Fill and Fetch read home memory
+  task automatic case_mirror_abort;
+    logic [ADDR_W-1:0] a_fill;
+    logic [ADDR_W-1:0] a_fetch;
+    logic [ADDR_W-1:0] a_held;
+    int rec_at;
+    int got_fill;
+    int got_fetch;
+    int got_held;
+    int waited;
+    begin
+      a_fill = line_addr(51);
+      a_fetch = line_addr(52);
+      a_held = line_addr(53);
+      mirror_next(2'd1, 0, 1);
+      start(6'd31, G_DATA, 6'd5, 8'h4d, a_fill, K_NONE, '0, 0, 0, 1, 6'd18, 0, 0, '1);
+      poison_tag[32] = 1'b1;
+      mirror_next(2'd0, 0, 0);
+      start(6'd32, G_DATA, 6'd6, 8'h4e, a_fetch, K_NONE, '0, 0, 0, 1, 6'd19, 1, 0, '1);
+      mirror_next(2'd1, 1, 0);
+      start(6'd33, G_OWN, 6'd7, 8'h4f, a_held, K_NONE, '0, 0, 0, 1, 6'd20, 1, 0, '1);
+      mirror_clear();
+      expect_rec(REC_FETCH, 7'd32, a_fetch, 4'd2, 6'd0, rec_at);
+      expect_rec(REC_GRANT, 7'd33, a_held, 4'd2, 6'd7, rec_at);
+      expect_quiet(10);
+      if (!rec_owed) fail("records still owed but not reported");
+      abort_mirror();
+      got_fill = 0;
+      got_fetch = 0;
+      got_held = 0;
+      waited = 0;
+      while (got_fill + got_fetch + got_held < 3) begin
+        dat_msg_t msg;
+        @(negedge clk);
+        if (++waited > WAIT_LIMIT) fail("grants missing after the abort");
+        if (dat_log.size() > 0) begin
+          msg = dat_log.pop_front();
+          if (msg.hdr[DAT_MIRRORED_LSB]) fail("grant after the abort marked mirrored");
+          case (msg.hdr[DAT_XID_LSB+:XID_W])
+            7'd31: begin
+              got_fill++;
+              if (msg.buf_line != 6'd18) fail("aborted fill granted from the wrong line");
+            end
+            7'd32: begin
+              got_fetch++;
+              if (msg.buf_line != 6'd50) fail("aborted fetch granted from the wrong line");
+            end
+            7'd33: got_held++;
+            default: fail("grant from an unexpected tracker");
+          endcase
+        end
+      end
+      if (rd_q_log.size() != 2) fail("abort did not turn the fill and the fetch into home reads");
+      rd_q_log.delete();
+      expect_err(ERR_POISON_FORWARDED, 8'd32);
+      poison_tag[32] = 1'b0;
+      if (rec_owed) fail("records reported owed after the abort");
+      send_rsp(RSP_COMP_ACK, 6'd5, 7'd31, 0);
+      send_rsp(RSP_COMP_ACK, 6'd6, 7'd32, 0);
+      send_rsp(RSP_COMP_ACK, 6'd7, 7'd33, 0);
+      expect_done(6'd31, 1);
+      expect_done(6'd32, 1);
+      expect_done(6'd33, 1);
+      expect_no_rec(5);
+      // A FillFail that arrives after the abort names no waiting tracker
+      send_rsp(RSP_FILL_FAIL, PARTNER_NODE, 7'd31, 0);
+      expect_err(ERR_RSP_UNEXPECTED, 8'd31);
+    end
+  endtask
+
+  // Eviction of an owned mirrored line: mirrored snoop, open until its OwnerSnoop retires
+  task automatic case_mirror_evict;
+    int waited;
+    begin
+      @(negedge clk);
+      evict_alloc = 1'b1;
+      evict_line = line_addr(54) >> LINE_OFS_W;
+      evict_state = SF_EXCL;
+      evict_sharers = 32'h0000_0040;
+      evict_mirrored = 1'b1;
+      evict_rec = 1'b1;
+      @(negedge clk);
+      evict_alloc = 1'b0;
+      evict_mirrored = 1'b0;
+      evict_rec = 1'b0;
+      snp_mirrored_expect = 1'b1;
+      expect_snp(SNP_INV, 32'h0000_0040, 7'd64, line_addr(54));
+      snp_mirrored_expect = 1'b0;
+      send_dat(DAT_INV_WB, 6'd6, 7'd64, 1, 6'd0);
+      idle(10);
+      if (evict_done_count[0] != 0) fail("eviction completed before its OwnerSnoop retired");
+      retire(7'd64);
+      idle(3);
+      if (evict_done_count[0] != 1 || evict_active[0]) fail("eviction did not complete on retirement");
+
+      // Dirty owner: the write goes out at once, the entry still waits for the record
+      @(negedge clk);
+      evict_alloc = 1'b1;
+      evict_line = line_addr(55) >> LINE_OFS_W;
+      evict_state = SF_EXCL;
+      evict_sharers = 32'h0000_0080;
+      evict_mirrored = 1'b1;
+      evict_rec = 1'b1;
+      @(negedge clk);
+      evict_alloc = 1'b0;
+      evict_mirrored = 1'b0;
+      evict_rec = 1'b0;
+      snp_mirrored_expect = 1'b1;
+      expect_snp(SNP_INV, 32'h0000_0080, 7'd64, line_addr(55));
+      snp_mirrored_expect = 1'b0;
+      send_dat(DAT_INV_WB, 6'd7, 7'd64, 0, dbuf_line);
+      expect_write(line_addr(55), dbuf_line, 8'd64, 1);
+      idle(10);
+      if (evict_done_count[0] != 1) fail("dirty eviction completed before its OwnerSnoop retired");
+      abort_mirror();
+      idle(3);
+      if (evict_done_count[0] != 2 || evict_active[0]) fail("abort did not end the eviction's wait");
+      if (wr_log.size() != 0) fail("eviction wrote its line twice");
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
   // Main
 
   initial begin
@@ -1471,6 +2084,25 @@ module tb_sch_trk;
         case_wrio_clean_victim();
       end
       "random": case_random(6);
+      "mirror_grant": begin
+        case_mirror_rdown_early();
+        case_mirror_rdown_held();
+        case_mirror_upgrade_sole();
+        case_mirror_owner_dirty();
+        case_mirror_rdshared_memory();
+      end
+      "mirror_fill": begin
+        case_mirror_fill();
+        case_mirror_fill_fail();
+      end
+      "mirror_fetch": begin
+        case_mirror_fetch();
+        case_mirror_fetch_rdown();
+        case_mirror_fetch_fail();
+      end
+      "mirror_wrio": case_mirror_wrio();
+      "mirror_abort": case_mirror_abort();
+      "mirror_evict": case_mirror_evict();
       default: fail({"unknown test ", test_kind});
     endcase
 
