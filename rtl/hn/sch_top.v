@@ -477,6 +477,34 @@ module sch_top (
   wire pipe_ras_err_valid;
   wire [ERR_EVENT_W-1:0] pipe_ras_err_event;
 
+  // Records from S4 and the trackers to the mirror sender, and its answers.
+  // Records are unused in a build without mirroring.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [1:0] pipe_mout_rec_valid_s4;
+  wire [2*SNP_W-1:0] pipe_mout_rec_s4;
+  wire trk_mout_rec_valid;
+  wire [SNP_W-1:0] trk_mout_rec;
+  wire trk_mout_rec_owed;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire trk_dbuf_alloc_req;
+  wire trk_dbuf_alloc_gnt;
+  wire mout_pipe_room;
+  wire mout_pipe_mirrored;
+  wire mout_pipe_fill_en;
+  wire [AGENTS-1:0] ras_nearby_mask;
+  wire pipe_trk_mirrored_s4;
+  wire [1:0] pipe_trk_rec_count_s4;
+  wire pipe_trk_rec_hold_s4;
+  wire pipe_trk_fill_s4;
+  wire pipe_snp_mirrored_s4;
+  wire pipe_evict_mirrored_s4;
+  wire pipe_evict_rec_s4;
+  wire mout_trk_rec_ready;
+  wire mout_retire_valid;
+  wire [XID_W-1:0] mout_retire_xid;
+  wire mout_abort;
+  wire evict_snp_mirrored;
+
   sch_pipe #(
       .MIRROR_EN(MIRROR_BUILT),
       .DCT_EN(DCT_BUILT),
@@ -606,6 +634,19 @@ module sch_top (
       .dbuf_pipe_line(dbuf_pipe_line),
       .pipe_dbuf_alloc_s4(pipe_dbuf_alloc_s4),
       .pipe_dbuf_alloc_dat_wait_s4(pipe_dbuf_alloc_dat_wait_s4),
+      .mout_pipe_room(mout_pipe_room),
+      .mout_pipe_mirrored(mout_pipe_mirrored),
+      .mout_pipe_fill_en(mout_pipe_fill_en),
+      .ras_pipe_nearby_mask(ras_nearby_mask),
+      .pipe_mout_rec_valid_s4(pipe_mout_rec_valid_s4),
+      .pipe_mout_rec_s4(pipe_mout_rec_s4),
+      .pipe_trk_mirrored_s4(pipe_trk_mirrored_s4),
+      .pipe_trk_rec_count_s4(pipe_trk_rec_count_s4),
+      .pipe_trk_rec_hold_s4(pipe_trk_rec_hold_s4),
+      .pipe_trk_fill_s4(pipe_trk_fill_s4),
+      .pipe_snp_mirrored_s4(pipe_snp_mirrored_s4),
+      .pipe_evict_mirrored_s4(pipe_evict_mirrored_s4),
+      .pipe_evict_rec_s4(pipe_evict_rec_s4),
       .pipe_ras_err_valid(pipe_ras_err_valid),
       .pipe_ras_err_event(pipe_ras_err_event)
   );
@@ -675,6 +716,7 @@ module sch_top (
       .clk(clk),
       .rst_n(core_rst_n),
       .strap_slice_id(strap_slice_id),
+      .strap_partner_id(strap_partner_id),
       .ras_progress_timeout(ras_progress_timeout),
       .ras_rsv_timeout(ras_rsv_timeout),
       .trk_ras_open_trackers(trk_ras_open_trackers),
@@ -785,7 +827,21 @@ module sch_top (
       .evict_dbuf_free(evict_dbuf_free),
       .evict_dbuf_dat_wait_done(evict_dbuf_dat_wait_done),
       .trk_dbuf_free(trk_dbuf_free),
-      .trk_dbuf_dat_wait_done(trk_dbuf_dat_wait_done)
+      .trk_dbuf_dat_wait_done(trk_dbuf_dat_wait_done),
+      .pipe_trk_mirrored_s4(pipe_trk_mirrored_s4),
+      .pipe_trk_rec_count_s4(pipe_trk_rec_count_s4),
+      .pipe_trk_rec_hold_s4(pipe_trk_rec_hold_s4),
+      .pipe_trk_fill_s4(pipe_trk_fill_s4),
+      .trk_mout_rec_valid(trk_mout_rec_valid),
+      .trk_mout_rec(trk_mout_rec),
+      .mout_trk_rec_ready(mout_trk_rec_ready),
+      .trk_mout_rec_owed(trk_mout_rec_owed),
+      .mout_retire_valid(mout_retire_valid),
+      .mout_retire_xid(mout_retire_xid),
+      .mout_abort(mout_abort),
+      .trk_dbuf_alloc_req(trk_dbuf_alloc_req),
+      .trk_dbuf_alloc_gnt(trk_dbuf_alloc_gnt),
+      .dbuf_trk_line(dbuf_pipe_line)
   );
 
   // Snoop sender and answer routing
@@ -813,10 +869,12 @@ module sch_top (
       .pipe_snp_vec_s4(pipe_snp_vec_s4),
       .pipe_snp_xid_s4(pipe_snp_xid_s4),
       .pipe_snp_addr_s4(pipe_snp_addr_s4),
+      .pipe_snp_mirrored_s4(pipe_snp_mirrored_s4),
       .evict_snp_valid(evict_snp_valid),
       .evict_snp_id(evict_snp_id),
       .evict_snp_vec(evict_snp_vec),
       .evict_snp_line(evict_snp_line),
+      .evict_snp_mirrored(evict_snp_mirrored),
       .snp_egr_valid(snp_egr_valid),
       .snp_egr_flit(snp_egr_flit),
       .egr_snp_ready(egr_snp_ready),
@@ -845,13 +903,18 @@ module sch_top (
       .evict_snp_buf_ok(evict_snp_buf_ok)
   );
 
-  // Eviction buffer, sharing data buffer port A behind the pipe
+  // Eviction buffer and trackers, sharing data buffer port A behind the pipe.
+  // Both take their line as one that waits on DAT in.
   wire evict_dbuf_alloc_req;
   wire evict_dbuf_alloc_gnt;
 
   assign evict_dbuf_alloc_gnt = evict_dbuf_alloc_req && !pipe_dbuf_alloc_s4 && dbuf_pipe_avail_dat_wait;
+  assign trk_dbuf_alloc_gnt = trk_dbuf_alloc_req && !evict_dbuf_alloc_req && !pipe_dbuf_alloc_s4
+      && dbuf_pipe_avail_dat_wait;
 
-  sch_sf_evict u_evict (
+  sch_sf_evict #(
+      .MIRROR_EN(MIRROR_BUILT)
+  ) u_evict (
       .clk(clk),
       .rst_n(core_rst_n),
       .pipe_evict_alloc_s4(pipe_evict_alloc_s4),
@@ -891,7 +954,13 @@ module sch_top (
       .evict_trk_wr_buf(evict_trk_wr_buf),
       .trk_evict_wr_ready(trk_evict_wr_ready),
       .evict_dbuf_free(evict_dbuf_free),
-      .evict_dbuf_dat_wait_done(evict_dbuf_dat_wait_done)
+      .evict_dbuf_dat_wait_done(evict_dbuf_dat_wait_done),
+      .pipe_evict_mirrored_s4(pipe_evict_mirrored_s4),
+      .pipe_evict_rec_s4(pipe_evict_rec_s4),
+      .mout_retire_valid(mout_retire_valid),
+      .mout_retire_xid(mout_retire_xid),
+      .mout_abort(mout_abort),
+      .evict_snp_mirrored(evict_snp_mirrored)
   );
 
   // Data buffer
@@ -929,8 +998,9 @@ module sch_top (
   wire dbuf_amo_rd_poison;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign dbuf_alloc_a = pipe_dbuf_alloc_s4 || evict_dbuf_alloc_gnt;
-  assign dbuf_alloc_a_dat_wait = pipe_dbuf_alloc_s4 ? pipe_dbuf_alloc_dat_wait_s4 : evict_dbuf_alloc_gnt;
+  assign dbuf_alloc_a = pipe_dbuf_alloc_s4 || evict_dbuf_alloc_gnt || trk_dbuf_alloc_gnt;
+  assign dbuf_alloc_a_dat_wait = pipe_dbuf_alloc_s4 ? pipe_dbuf_alloc_dat_wait_s4 :
+      (evict_dbuf_alloc_gnt || trk_dbuf_alloc_gnt);
 
   sch_dbuf u_dbuf (
       .clk(clk),
@@ -1227,26 +1297,9 @@ module sch_top (
   wire [ERR_EVENT_W-1:0] min_ras_err_event;
   wire min_ras_promoted;
 
-  // Failover is not built: its start and the nearby mask have no client yet
+  // Failover is not built, so its start has no client
   /* verilator lint_off UNUSEDSIGNAL */
   wire ras_failover_start;
-  wire [AGENTS-1:0] ras_nearby_mask;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  // Record ports of the pipe and trackers, not built on the home side yet
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [1:0] pipe_mout_rec_valid_s4 = 2'b00;
-  wire [2*SNP_W-1:0] pipe_mout_rec_s4 = {(2 * SNP_W) {1'b0}};
-  wire trk_mout_rec_valid = 1'b0;
-  wire [SNP_W-1:0] trk_mout_rec = {SNP_W{1'b0}};
-  wire trk_mout_rec_owed = 1'b0;
-  wire mout_pipe_room;
-  wire mout_pipe_mirrored;
-  wire mout_pipe_fill_en;
-  wire mout_trk_rec_ready;
-  wire mout_retire_valid;
-  wire [XID_W-1:0] mout_retire_xid;
-  wire mout_abort;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Mirror data pool read port, unused in a build without mirroring
