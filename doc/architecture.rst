@@ -404,14 +404,21 @@ mirrored.
 Mirror sender
 -------------
 
-``sch_mout`` keeps the 16-record queue in flops, because three records can be
-written in one cycle: two from the S4 dispatch (slot 0 ahead of slot 1) and one
-from the tracker port behind them. Only the record fields are stored, and the
-source, target and sequence number are added as a record leaves. The queue
-gives S4 priority through two registered room signals. ``mout_pipe_room`` is
-high while at least two entries are free, and the tracker port is ready only
-while three are free, so a tracker record never takes the room that S4 was
-promised in the same cycle.
+``sch_mout`` keeps the 16-record queue in flops, because the S4 dispatch can
+write two records in one cycle (slot 0 ahead of slot 1). Only the record fields
+are stored, and the source, target and sequence number are added as a record
+leaves. ``mout_pipe_room`` is registered and is high while at least two entries
+are free.
+
+A tracker record is not queued. The tracker port is ready only in a cycle in
+which the queue is empty, S4 cannot write and egress takes the record, so the
+record is on its way before anything its tracker sends afterwards. This keeps
+an OwnAck behind its Grant record and HomeData behind its HomeWrite record
+even when the window is full. A tracker record that waits drops
+``mout_pipe_room`` in the next cycle, so S4 stops adding records (its
+decisions that need one are retried) until the queue has drained and the
+tracker record has left. For example, a Grant record offered while three S4
+records are queued and credit is available leaves four cycles later.
 
 A record leaves for egress while fewer than 32 are unretired. Its tracker or
 eviction id then enters a 32-entry window FIFO in send order, with a flag that

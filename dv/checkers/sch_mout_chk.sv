@@ -12,6 +12,7 @@ module sch_mout_chk (
     input logic trk_mout_rec_owed,
     input logic stop_push,
     input logic abort_take,
+    input logic trk_turn,
     input logic send,
     input logic mout_egr_snp_valid,
     input logic [165:0] mout_egr_snp_flit,
@@ -45,11 +46,12 @@ module sch_mout_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       pipe_mout_rec_valid_s4 != 2'b00 |-> mout_pipe_mirrored);
 
-  // The tracker port never takes the room promised to S4
-  a_trk_behind_s4 :
+  // A tracker record is taken only as it leaves, behind every queued record
+  // and never in a cycle in which S4 writes
+  a_trk_flow_through :
   assert property (@(posedge clk) disable iff (!rst_n)
       trk_mout_rec_valid && mout_trk_rec_ready && state != ST_OFF
-      |-> q_count + 3 <= MOUT_QUEUE);
+      |-> send && trk_turn && q_count == 0 && pipe_mout_rec_valid_s4 == 2'b00);
 
   a_stop_after_owed :
   assert property (@(posedge clk) disable iff (!rst_n) stop_push |-> !trk_mout_rec_owed);
@@ -60,10 +62,10 @@ module sch_mout_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       mout_pipe_mirrored |-> mout_ras_mirror_active && !mout_ras_mirror_draining);
 
-  // A record offered to egress stays until taken, unless an abort clears it
+  // A queued record offered to egress stays until taken, unless an abort clears it
   a_egr_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      mout_egr_snp_valid && !send && !abort_take |=> mout_egr_snp_valid
+      mout_egr_snp_valid && !trk_turn && !send && !abort_take |=> mout_egr_snp_valid
       && $stable(mout_egr_snp_flit));
   a_egr_record :
   assert property (@(posedge clk) disable iff (!rst_n)

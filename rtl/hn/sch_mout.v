@@ -1,9 +1,11 @@
-// Mirror sender. Records from the S4 dispatch (two slots, first priority) and
-// from the trackers are queued in order, numbered and sent to the partner on
-// SNP while fewer than 32 are unretired. MirrorAck credits retire them in
-// order, and each retirement is handed back to the tracker or eviction entry
-// that queued the record. The unit also runs turn-on, the drain with its Stop
-// record, the abort of a drain and the MirrorAck timeout.
+// Mirror sender. Records from the S4 dispatch (two slots) are queued in order,
+// numbered and sent to the partner on SNP while fewer than 32 are unretired.
+// A tracker record is taken only as it leaves for egress, once the queue is
+// empty, so whatever its tracker sends after it follows it on the fabric.
+// MirrorAck credits retire records in order, and each retirement is handed back
+// to the tracker or eviction entry that queued the record. The unit also runs
+// turn-on, the drain with its Stop record, the abort of a drain and the
+// MirrorAck timeout.
 
 module sch_mout (
     clk,
@@ -136,18 +138,11 @@ module sch_mout (
   reg [QPTR_W-1:0] q_head;
   reg [QPTR_W-1:0] q_tail;
   reg [QCNT_W-1:0] q_count;
-  reg trk_room;
 
   wire [1:0] s4_push = pipe_mout_rec_valid_s4 & {2{running}};
   wire [1:0] s4_pushes = {1'b0, s4_push[0]} + {1'b0, s4_push[1]};
   wire [ENTRY_W-1:0] s4_entry0 = pack_record(pipe_mout_rec_s4[0+:SNP_W]);
   wire [ENTRY_W-1:0] s4_entry1 = pack_record(pipe_mout_rec_s4[SNP_W+:SNP_W]);
-
-  // A tracker record is dropped while mirroring is off, which after an
-  // abort keeps a late record from hanging its tracker
-  assign mout_trk_rec_ready = trk_room || !running;
-  wire trk_take = trk_mout_rec_valid && mout_trk_rec_ready;
-  wire trk_push = trk_take && running;
 
   // Stop goes once no earlier decision can still queue a record
   wire stop_push = (state == ST_DRAIN) && (settle == SETTLE_CYCLES[SETTLE_W-1:0])
@@ -155,8 +150,7 @@ module sch_mout (
       && (q_count != MOUT_QUEUE[QCNT_W-1:0]);
   wire [ENTRY_W-1:0] stop_entry = {{(ENTRY_W - SNP_OPC_W) {1'b0}}, REC_STOP};
 
-  wire [QCNT_W-1:0] q_pushes = {3'b000, s4_pushes} + {{(QCNT_W - 1) {1'b0}}, trk_push}
-      + {{(QCNT_W - 1) {1'b0}}, stop_push};
+  wire [QCNT_W-1:0] q_pushes = {3'b000, s4_pushes} + {{(QCNT_W - 1) {1'b0}}, stop_push};
 
   // ---------------------------------------------------------------------
   // Window of sent, unretired records: the xid of each, in order
@@ -167,13 +161,23 @@ module sch_mout (
   reg [WCNT_W-1:0] w_count;
   reg [WCNT_W-1:0] w_retired;
 
-  wire [ENTRY_W-1:0] q_head_entry = queue[q_head];
+  // A waiting tracker record lowers the room, so S4 stops writing, the queue
+  // drains and the record goes next. S4 never writes in the cycle it goes.
+  wire q_empty = (q_count == {QCNT_W{1'b0}});
+  wire window_open = (w_count != MIRROR_WINDOW[WCNT_W-1:0]);
+  wire trk_turn = running && q_empty && !mout_pipe_room && trk_mout_rec_valid;
+  wire [ENTRY_W-1:0] q_head_entry = trk_turn ? pack_record(trk_mout_rec) : queue[q_head];
   wire [SNP_OPC_W-1:0] head_opc = q_head_entry[E_OPC_LSB+:SNP_OPC_W];
   wire head_notifies = (head_opc != REC_STOP) && (head_opc != REC_HANDOVER);
 
-  assign mout_egr_snp_valid = running && (q_count != {QCNT_W{1'b0}})
-      && (w_count != MIRROR_WINDOW[WCNT_W-1:0]);
+  assign mout_egr_snp_valid = running && window_open && (!q_empty || trk_turn);
   wire send = mout_egr_snp_valid && egr_mout_snp_ready;
+  wire q_pop = send && !trk_turn;
+
+  // A tracker record is dropped while mirroring is off, which after an
+  // abort keeps a late record from hanging its tracker
+  assign mout_trk_rec_ready = (trk_turn && send) || !running;
+  wire trk_wait = running && trk_mout_rec_valid && !mout_trk_rec_ready;
 
   always @(*) begin
     mout_egr_snp_flit = {SNP_W{1'b0}};
@@ -256,7 +260,7 @@ module sch_mout (
   // ---------------------------------------------------------------------
   // Queue and window state
 
-  wire [QCNT_W-1:0] q_count_next = q_count + q_pushes - {{(QCNT_W - 1) {1'b0}}, send};
+  wire [QCNT_W-1:0] q_count_next = q_count + q_pushes - {{(QCNT_W - 1) {1'b0}}, q_pop};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -264,7 +268,6 @@ module sch_mout (
       q_tail <= {QPTR_W{1'b0}};
       q_count <= {QCNT_W{1'b0}};
       mout_pipe_room <= 1'b0;
-      trk_room <= 1'b0;
       seq <= {SEQ_W{1'b0}};
       w_head <= {WPTR_W{1'b0}};
       w_tail <= {WPTR_W{1'b0}};
@@ -276,20 +279,17 @@ module sch_mout (
       q_tail <= {QPTR_W{1'b0}};
       q_count <= {QCNT_W{1'b0}};
       mout_pipe_room <= 1'b1;
-      trk_room <= 1'b1;
       w_head <= {WPTR_W{1'b0}};
       w_tail <= {WPTR_W{1'b0}};
       w_count <= {WCNT_W{1'b0}};
       w_retired <= {WCNT_W{1'b0}};
       mout_retire_valid <= 1'b0;
     end else begin
-      q_head <= q_head + {{(QPTR_W - 1) {1'b0}}, send};
+      q_head <= q_head + {{(QPTR_W - 1) {1'b0}}, q_pop};
       q_tail <= q_tail + q_pushes[QPTR_W-1:0];
       q_count <= q_count_next;
 
-      // S4 may write two records, a tracker one more
-      mout_pipe_room <= (q_count_next <= MOUT_QUEUE[QCNT_W-1:0] - 5'd2);
-      trk_room <= (q_count_next <= MOUT_QUEUE[QCNT_W-1:0] - 5'd3);
+      mout_pipe_room <= (q_count_next <= MOUT_QUEUE[QCNT_W-1:0] - 5'd2) && !trk_wait;
 
       if ((state == ST_OFF) && ras_mirror_on) begin
         seq <= {SEQ_W{1'b0}};
@@ -311,9 +311,6 @@ module sch_mout (
     end
     if (s4_push[1]) begin
       queue[q_tail+{3'b000, s4_push[0]}] <= s4_entry1;
-    end
-    if (trk_push) begin
-      queue[q_tail+{2'b00, s4_pushes}] <= pack_record(trk_mout_rec);
     end
     if (stop_push) begin
       queue[q_tail] <= stop_entry;
