@@ -74,6 +74,7 @@ module sch_min (
   localparam ENTRY_W = SHD_TAG_LSB + TAG_W;
   localparam STREAM_CNT_W = $clog2(MIN_STREAM_QUEUE + 1);
   localparam ACK_W = 7;
+  localparam OWNED_W = SET_W + WAY_W + 1;
 
   // Engine states
   localparam ST_W = 4;
@@ -473,6 +474,7 @@ module sch_min (
   end
 
   wire own_victim = own_found && (own_opc == DAT_VICTIM_WB);
+  reg [OWNED_W-1:0] owned_q;
   wire act = (state_q == ST_ACT);
   reg act_retire;
   reg act_wait;
@@ -543,7 +545,7 @@ module sch_min (
           act_wait = 1'b1;
         end
       end else if (is_hand) begin
-        if (writes_idle) begin
+        if (writes_idle && (owned_q == {OWNED_W{1'b0}})) begin
           act_retire = 1'b1;
         end else begin
           act_wait = 1'b1;
@@ -556,6 +558,33 @@ module sch_min (
 
   always @(*) begin
     rd_alloc = act_read;
+  end
+
+  // Entries that name an owner, so Handover can wait until each has taken its victim
+  reg [SF_WAYS-1:0] owned_before;
+  reg [SF_WAYS-1:0] owned_after;
+  reg [OWNED_W-1:0] owned_delta;
+  integer way;
+  always @(*) begin
+    owned_delta = {OWNED_W{1'b0}};
+    for (way = 0; way < SF_WAYS; way = way + 1) begin
+      owned_before[way] = shd_entries[way*ENTRY_W+SHD_VALID_BIT] &&
+          shd_entries[way*ENTRY_W+SHD_OWNED_BIT];
+      owned_after[way] = (shd_wr_put && (job_way_q == way[WAY_W-1:0])) ?
+          shd_wr_entry[SHD_OWNED_BIT] : (owned_before[way] && !shd_wr_clear[way]);
+      owned_delta = owned_delta + {{(OWNED_W - 1) {1'b0}}, owned_after[way]} -
+          {{(OWNED_W - 1) {1'b0}}, owned_before[way]};
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      owned_q <= {OWNED_W{1'b0}};
+    end else if (stop_retire) begin
+      owned_q <= {OWNED_W{1'b0}};
+    end else if (shd_wr_valid) begin
+      owned_q <= owned_q + owned_delta;
+    end
   end
 
   // ---------------------------------------------------------------------

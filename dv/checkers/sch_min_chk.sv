@@ -1,0 +1,305 @@
+// Bound assertions for the mirror receiver and its descriptor pool
+
+module sch_min_chk (
+    clk,
+    rst_n,
+    ing_min_snp_valid,
+    min_ing_snp_ready,
+    min_egr_rsp_valid,
+    min_egr_rsp_flit,
+    egr_min_rsp_ready,
+    min_egr_dat_valid,
+    min_egr_dat_flit,
+    egr_min_dat_ready,
+    min_mem_rd_valid,
+    mem_min_rd_ready,
+    min_mem_rd_line_addr,
+    min_mem_rd_buf,
+    min_mem_rd_tag,
+    min_mem_rd_class,
+    min_mem_wr_valid,
+    mem_min_wr_ready,
+    min_mem_wr_line_addr,
+    min_mem_wr_buf,
+    min_mem_wr_tag,
+    min_ras_err_valid,
+    min_ras_err_event,
+    min_ras_promoted,
+    snp_push,
+    stream_count,
+    retire,
+    stop_pend_q,
+    shd_walking,
+    shd_init_done,
+    credit_q,
+    state_q
+);
+  `include "sch_params.vh"
+  `include "sch_dir.vh"
+  `include "sch_regs.vh"
+  `include "sch_msg.vh"
+
+  input clk;
+  input rst_n;
+  input ing_min_snp_valid;
+  input min_ing_snp_ready;
+  input min_egr_rsp_valid;
+  input [RSP_W-1:0] min_egr_rsp_flit;
+  input egr_min_rsp_ready;
+  input min_egr_dat_valid;
+  input [DAT_W-1:0] min_egr_dat_flit;
+  input egr_min_dat_ready;
+  input min_mem_rd_valid;
+  input mem_min_rd_ready;
+  input [LINE_ADDR_W-1:0] min_mem_rd_line_addr;
+  input [DBUF_W-1:0] min_mem_rd_buf;
+  input [MEM_TAG_W-1:0] min_mem_rd_tag;
+  input [MEM_CLASS_W-1:0] min_mem_rd_class;
+  input min_mem_wr_valid;
+  input mem_min_wr_ready;
+  input [LINE_ADDR_W-1:0] min_mem_wr_line_addr;
+  input [DBUF_W-1:0] min_mem_wr_buf;
+  input [MEM_TAG_W-1:0] min_mem_wr_tag;
+  input min_ras_err_valid;
+  input [ERR_EVENT_W-1:0] min_ras_err_event;
+  input min_ras_promoted;
+  input snp_push;
+  input [5:0] stream_count;
+  input retire;
+  input stop_pend_q;
+  input shd_walking;
+  input shd_init_done;
+  input [6:0] credit_q;
+  input [3:0] state_q;
+
+  // Handshakes hold their payload
+  a_rsp_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      min_egr_rsp_valid && !egr_min_rsp_ready |=> min_egr_rsp_valid && $stable(min_egr_rsp_flit));
+  a_dat_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      min_egr_dat_valid && !egr_min_dat_ready |=> min_egr_dat_valid && $stable(min_egr_dat_flit));
+  a_rd_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      min_mem_rd_valid && !mem_min_rd_ready |=> min_mem_rd_valid && $stable(
+      {min_mem_rd_line_addr, min_mem_rd_buf, min_mem_rd_tag, min_mem_rd_class}));
+  a_wr_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      min_mem_wr_valid && !mem_min_wr_ready |=> min_mem_wr_valid && $stable(
+      {min_mem_wr_line_addr, min_mem_wr_buf, min_mem_wr_tag}));
+
+  // Mirror role tags name their pool line
+  a_rd_tag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      min_mem_rd_valid |-> min_mem_rd_tag[MEM_TAG_MIRROR_BIT] &&
+      min_mem_rd_tag[DBUF_W-1:0] == min_mem_rd_buf && min_mem_rd_class != MEM_CLASS_HOME);
+  a_wr_tag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      min_mem_wr_valid |-> min_mem_wr_tag[MEM_TAG_MIRROR_BIT] &&
+      min_mem_wr_tag[DBUF_W-1:0] == min_mem_wr_buf);
+
+  // DAT out: two beats back to back, never header-only
+  reg beat1_due;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat1_due <= 1'b0;
+    end else if (min_egr_dat_valid && egr_min_dat_ready) begin
+      beat1_due <= !min_egr_dat_flit[DAT_BEAT_LSB];
+    end
+  end
+  a_dat_beats :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      min_egr_dat_valid |-> min_egr_dat_flit[DAT_BEAT_LSB] == beat1_due &&
+      !min_egr_dat_flit[DAT_HDR_ONLY_LSB] && !min_egr_dat_flit[DAT_POISON_LSB]);
+
+  // MirrorAck credits: 1 to 32, and never more than the records taken
+  wire ack_sent = min_egr_rsp_valid && egr_min_rsp_ready &&
+      min_egr_rsp_flit[RSP_OPC_LSB+:RSP_OPC_W] == RSP_MIRROR_ACK;
+  wire [5:0] ack_credits = min_egr_rsp_flit[RSP_CREDITS_LSB+:6];
+  a_ack_credits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      min_egr_rsp_valid && min_egr_rsp_flit[RSP_OPC_LSB+:RSP_OPC_W] == RSP_MIRROR_ACK |->
+      ack_credits != 6'd0 && ack_credits <= MIRROR_WINDOW);
+
+  // Records taken and not yet acknowledged: the window
+  int unacked;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      unacked <= 0;
+    end else begin
+      unacked <= unacked + (snp_push ? 1 : 0) - (ack_sent ? int'(ack_credits) : 0);
+    end
+  end
+  a_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      unacked >= 0 && unacked <= MIRROR_WINDOW && stream_count <= MIN_STREAM_QUEUE);
+  wire ack_held = min_egr_rsp_valid && min_egr_rsp_flit[RSP_OPC_LSB+:RSP_OPC_W] == RSP_MIRROR_ACK;
+  a_credit_track :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      int'(credit_q) + int'(stream_count) + (ack_held ? int'(ack_credits) : 0) == unacked);
+
+  // Records retire from a non-empty queue and are not taken during the walk or behind Stop
+  a_retire_queued :
+  assert property (@(posedge clk) disable iff (!rst_n) retire |-> stream_count != 0);
+  a_no_take_walking :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      min_ing_snp_ready |-> shd_init_done && !shd_walking && !stop_pend_q);
+  a_engine_idle_walking :
+  assert property (@(posedge clk) disable iff (!rst_n) shd_walking |-> state_q == 4'd0);
+
+  // Events carry a code, and failover is not built
+  a_event_code :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      min_ras_err_valid |-> min_ras_err_event[ERR_EVENT_W-1-:ERR_CODE_W] != '0);
+  a_not_promoted : assert property (@(posedge clk) disable iff (!rst_n) !min_ras_promoted);
+
+endmodule
+
+module sch_min_pool_chk (
+    clk,
+    rst_n,
+    fill_q,
+    held_q,
+    waitq_q,
+    writing_q,
+    reading_q,
+    older_q,
+    pend_valid_q,
+    pend_idx_q,
+    src_q,
+    age_q,
+    dat_alloc,
+    dat_idx,
+    two_free,
+    free_vec,
+    eng_pool_rd_alloc,
+    high_free,
+    eng_pool_take,
+    eng_pool_take_idx,
+    eng_pool_rd_free,
+    eng_pool_rd_free_idx,
+    mem_min_free,
+    min_mem_wr_valid,
+    min_mem_wr_buf,
+    mem_min_pool_wr_valid,
+    mem_min_pool_wr_line,
+    mem_min_pool_rd_valid,
+    mem_min_pool_rd_line
+);
+  `include "sch_params.vh"
+  `include "sch_msg.vh"
+  `include "sch_min.vh"
+
+  input clk;
+  input rst_n;
+  input [MIN_DESC-1:0] fill_q;
+  input [MIN_DESC-1:0] held_q;
+  input [MIN_DESC-1:0] waitq_q;
+  input [MIN_DESC-1:0] writing_q;
+  input [MIN_DESC-1:0] reading_q;
+  input [MIN_DESC-1:0] older_q[0:MIN_DESC-1];
+  input [MIN_SOURCES-1:0] pend_valid_q;
+  input [MIN_DESC_W-1:0] pend_idx_q[0:MIN_SOURCES-1];
+  input [NODE_W-1:0] src_q[0:MIN_DESC-1];
+  input [MIN_AGE_W-1:0] age_q[0:MIN_DESC-1];
+  input dat_alloc;
+  input [MIN_DESC_W-1:0] dat_idx;
+  input two_free;
+  input [MIN_DESC-1:0] free_vec;
+  input eng_pool_rd_alloc;
+  input [MIN_DESC_W-1:0] high_free;
+  input eng_pool_take;
+  input [MIN_DESC_W-1:0] eng_pool_take_idx;
+  input eng_pool_rd_free;
+  input [MIN_DESC_W-1:0] eng_pool_rd_free_idx;
+  input [DBUF_LINES-1:0] mem_min_free;
+  input min_mem_wr_valid;
+  input [DBUF_W-1:0] min_mem_wr_buf;
+  input mem_min_pool_wr_valid;
+  input [DBUF_W-1:0] mem_min_pool_wr_line;
+  input mem_min_pool_rd_valid;
+  input [DBUF_W-1:0] mem_min_pool_rd_line;
+
+  wire [MIN_DESC-1:0] list_vec = fill_q | held_q | waitq_q | writing_q;
+
+  // Each descriptor is in one state at most
+  function automatic bit states_ok();
+    for (int i = 0; i < MIN_DESC; i++) begin
+      if (int'(fill_q[i]) + int'(held_q[i]) + int'(waitq_q[i]) + int'(writing_q[i]) +
+          int'(reading_q[i]) > 1)
+        return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // Lists are well formed: of two descriptors in the lists exactly one is the older
+  function automatic bit lists_ok();
+    for (int i = 0; i < MIN_DESC; i++) begin
+      if (older_q[i][i] && list_vec[i]) return 1'b0;
+      for (int j = i + 1; j < MIN_DESC; j++) begin
+        if (list_vec[i] && list_vec[j] && (older_q[i][j] == older_q[j][i])) return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  // Every half-received copy is its source's pending entry and the reverse
+  function automatic bit pend_ok();
+    int count;
+    count = 0;
+    for (int s = 0; s < MIN_SOURCES; s++) begin
+      if (pend_valid_q[s]) begin
+        count++;
+        if (!fill_q[pend_idx_q[s]]) return 1'b0;
+        if ((s < AGENTS) ? (src_q[pend_idx_q[s]] != NODE_W'(s)) :
+            (src_q[pend_idx_q[s]] < NODE_W'(AGENTS)))
+          return 1'b0;
+      end
+    end
+    return count == $countones(fill_q);
+  endfunction
+
+  function automatic bit ages_ok();
+    for (int i = 0; i < MIN_DESC; i++) begin
+      if ((fill_q[i] || held_q[i]) && age_q[i] > MIN_AGE_W'(MIN_STALE_AGE)) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  a_states : assert property (@(posedge clk) disable iff (!rst_n) states_ok());
+  a_lists : assert property (@(posedge clk) disable iff (!rst_n) lists_ok());
+  a_pending : assert property (@(posedge clk) disable iff (!rst_n) pend_ok());
+  a_ages : assert property (@(posedge clk) disable iff (!rst_n) ages_ok());
+
+  // Never over-allocated: copies take a free line and leave one, the engine takes another
+  a_alloc_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dat_alloc |-> free_vec[dat_idx] && two_free);
+  a_read_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      eng_pool_rd_alloc |-> free_vec[high_free] && !(dat_alloc && dat_idx == high_free));
+
+  // Transitions start from the right state
+  a_take_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      eng_pool_take |-> held_q[eng_pool_take_idx]);
+  a_read_release :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      eng_pool_rd_free |-> reading_q[eng_pool_rd_free_idx]);
+  a_write_queued :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      min_mem_wr_valid |-> waitq_q[min_mem_wr_buf]);
+  a_write_release :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (mem_min_free[MIN_DESC-1:0] & ~writing_q) == '0);
+  a_beat_to_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mem_min_pool_wr_valid |-> reading_q[mem_min_pool_wr_line]);
+  a_data_of_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mem_min_pool_rd_valid |-> writing_q[mem_min_pool_rd_line]);
+
+endmodule
+
+bind sch_min sch_min_chk u_min_chk (.*);
+bind sch_min_pool sch_min_pool_chk u_min_pool_chk (.*);

@@ -1,0 +1,1385 @@
+// Mirror receiver testbench: a partner home and its agents send records and writeback copies, the
+// memory master and an AXI slave model hold the mirror image, and a protocol model of the bench
+// predicts that image, every FillData and RecoveryData, and the logged events
+
+module tb_sch_min;
+  `include "sch_params.vh"
+  `include "sch_dir.vh"
+  `include "sch_regs.vh"
+  `include "sch_msg.vh"
+
+  localparam SF_SETS = 64;
+  localparam SET_W = 6;
+  localparam LINE_BITS = LINE_BYTES * 8;
+  localparam SRCS = AGENTS + 1;
+  localparam HOME_SRC = AGENTS;
+  localparam [SLICE_W-1:0] OWN_SLICE = 4'd1;
+  localparam [SLICE_W-1:0] PARTNER_SLICE = 4'd2;
+  localparam [NODE_W-1:0] OWN_NODE = SLICE_NODE_BASE + OWN_SLICE;
+  localparam [NODE_W-1:0] PARTNER_NODE = SLICE_NODE_BASE + PARTNER_SLICE;
+  // The home may queue 16 records and send 32 ahead of the mirror
+  localparam HOME_AHEAD = MIRROR_WINDOW + MOUT_QUEUE;
+
+  typedef logic [LINE_ADDR_W-1:0] line_t;
+  typedef logic [LINE_BITS-1:0] data_t;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1 clk = ~clk;
+
+  // ---------------------------------------------------------------------------------------------
+  // DUT, memory master and the pool routing of the top
+
+  logic snp_valid;
+  logic [SNP_W-1:0] snp_flit;
+  wire snp_ready;
+  logic dat_valid;
+  logic [DAT_W-1:0] dat_flit;
+  wire dat_ready;
+  wire rsp_valid;
+  wire [RSP_W-1:0] rsp_flit;
+  logic rsp_ready;
+  wire dout_valid;
+  wire [DAT_W-1:0] dout_flit;
+  logic dout_ready;
+
+  wire min_rd_valid;
+  wire mem_rd_ready;
+  wire [LINE_ADDR_W-1:0] min_rd_line;
+  wire min_rd_mirror;
+  wire [DBUF_W-1:0] min_rd_buf;
+  wire [MEM_TAG_W-1:0] min_rd_tag;
+  wire [MEM_CLASS_W-1:0] min_rd_class;
+  wire rd_done;
+  wire [MEM_TAG_W-1:0] rd_done_tag;
+  wire [DBUF_W-1:0] rd_done_buf;
+  wire rd_done_poisoned;
+  wire min_wr_valid;
+  wire mem_wr_ready;
+  wire [LINE_ADDR_W-1:0] min_wr_line;
+  wire min_wr_mirror;
+  wire [DBUF_W-1:0] min_wr_buf;
+  wire [MEM_TAG_W-1:0] min_wr_tag;
+  wire [MEM_CLASS_W-1:0] min_wr_class;
+  wire [MASK_W-1:0] min_wr_strb;
+  wire min_wr_poison;
+  wire min_wr_free;
+  wire wr_done;
+  wire [MEM_TAG_W-1:0] wr_done_tag;
+  wire wr_done_error;
+  wire [DBUF_LINES-1:0] pool_free;
+  wire [DBUF_LINES-1:0] dbuf_free;
+
+  wire beat_valid;
+  wire beat_pool;
+  wire [DBUF_W-1:0] beat_line;
+  wire [BEAT_W-1:0] beat_num;
+  wire [DATA_W-1:0] beat_data;
+  wire beat_poison;
+  wire wread_valid;
+  wire wread_pool;
+  wire [DBUF_W-1:0] wread_line;
+  wire [BEAT_W-1:0] wread_beat;
+  wire wread_ready;
+  wire [DATA_W-1:0] wread_data;
+  wire wread_poison;
+
+  wire err_valid;
+  wire [ERR_EVENT_W-1:0] err_event;
+  wire init_done;
+  wire promoted;
+
+  // Unused completions of the home side
+  wire trk_rd_done;
+  wire [MEM_TAG_W-1:0] trk_rd_tag;
+  wire [DBUF_W-1:0] trk_rd_buf;
+  wire trk_rd_poisoned;
+  wire trk_wr_done;
+  wire [MEM_TAG_W-1:0] trk_wr_tag;
+  wire trk_wr_error;
+  wire mem_err_valid;
+  wire [ERR_EVENT_W-1:0] mem_err_event;
+  wire pipe_rd_ok;
+  wire trk_rd_ready;
+  wire trk_wr_ready;
+
+  wire awvalid;
+  logic awready;
+  wire [AXI_ID_W-1:0] awid;
+  wire [AXI_ADDR_W-1:0] awaddr;
+  wire [AXI_LEN_W-1:0] awlen;
+  wire [2:0] awsize;
+  wire [1:0] awburst;
+  wire wvalid;
+  logic wready;
+  wire [AXI_DATA_W-1:0] wdata;
+  wire [AXI_STRB_W-1:0] wstrb;
+  wire wlast;
+  wire wuser;
+  logic bvalid;
+  wire bready;
+  logic [AXI_ID_W-1:0] bid;
+  logic [1:0] bresp;
+  wire arvalid;
+  logic arready;
+  wire [AXI_ID_W-1:0] arid;
+  wire [AXI_ADDR_W-1:0] araddr;
+  wire [AXI_LEN_W-1:0] arlen;
+  wire [2:0] arsize;
+  wire [1:0] arburst;
+  logic rvalid;
+  wire rready;
+  logic [AXI_ID_W-1:0] rid;
+  logic [AXI_DATA_W-1:0] rdata;
+  logic [1:0] rresp;
+  logic rlast;
+  logic ruser;
+
+  wire pool_rd_ready;
+  wire [DATA_W-1:0] pool_rd_data;
+  wire pool_rd_poison;
+  assign wread_ready = wread_pool && pool_rd_ready;
+  assign wread_data = pool_rd_data;
+  assign wread_poison = pool_rd_poison;
+
+  sch_min #(
+      .SF_SETS(SF_SETS)
+  ) u_min (
+      .clk(clk),
+      .rst_n(rst_n),
+      .strap_slice_id(OWN_SLICE),
+      .strap_partner_id(PARTNER_SLICE),
+      .ing_min_snp_valid(snp_valid),
+      .ing_min_snp_flit(snp_flit),
+      .min_ing_snp_ready(snp_ready),
+      .ing_min_dat_valid(dat_valid),
+      .ing_min_dat_flit(dat_flit),
+      .min_ing_dat_ready(dat_ready),
+      .min_egr_rsp_valid(rsp_valid),
+      .min_egr_rsp_flit(rsp_flit),
+      .egr_min_rsp_ready(rsp_ready),
+      .min_egr_dat_valid(dout_valid),
+      .min_egr_dat_flit(dout_flit),
+      .egr_min_dat_ready(dout_ready),
+      .min_mem_rd_valid(min_rd_valid),
+      .mem_min_rd_ready(mem_rd_ready),
+      .min_mem_rd_line_addr(min_rd_line),
+      .min_mem_rd_mirror(min_rd_mirror),
+      .min_mem_rd_buf(min_rd_buf),
+      .min_mem_rd_tag(min_rd_tag),
+      .min_mem_rd_class(min_rd_class),
+      .mem_min_rd_done(rd_done),
+      .mem_min_rd_tag(rd_done_tag),
+      .mem_min_rd_buf(rd_done_buf),
+      .mem_min_rd_poisoned(rd_done_poisoned),
+      .min_mem_wr_valid(min_wr_valid),
+      .mem_min_wr_ready(mem_wr_ready),
+      .min_mem_wr_line_addr(min_wr_line),
+      .min_mem_wr_mirror(min_wr_mirror),
+      .min_mem_wr_buf(min_wr_buf),
+      .min_mem_wr_tag(min_wr_tag),
+      .min_mem_wr_class(min_wr_class),
+      .min_mem_wr_strb(min_wr_strb),
+      .min_mem_wr_poison(min_wr_poison),
+      .min_mem_wr_free(min_wr_free),
+      .mem_min_wr_done(wr_done),
+      .mem_min_wr_tag(wr_done_tag),
+      .mem_min_wr_error(wr_done_error),
+      .mem_min_free(pool_free),
+      .mem_min_pool_wr_valid(beat_valid && beat_pool),
+      .mem_min_pool_wr_line(beat_line),
+      .mem_min_pool_wr_beat(beat_num),
+      .mem_min_pool_wr_data(beat_data),
+      .mem_min_pool_wr_poison(beat_poison),
+      .mem_min_pool_rd_valid(wread_valid && wread_pool),
+      .mem_min_pool_rd_line(wread_line),
+      .mem_min_pool_rd_beat(wread_beat),
+      .min_mem_pool_rd_ready(pool_rd_ready),
+      .min_mem_pool_rd_data(pool_rd_data),
+      .min_mem_pool_rd_poison(pool_rd_poison),
+      .min_init_done(init_done),
+      .min_ras_err_valid(err_valid),
+      .min_ras_err_event(err_event),
+      .min_ras_promoted(promoted)
+  );
+
+  sch_mem u_mem (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ras_mem_starve_bound(TIMER_W'(64)),
+      .mem_pipe_rd_ok(pipe_rd_ok),
+      .pipe_mem_rd_s4(1'b0),
+      .pipe_mem_rd_line_addr_s4({LINE_ADDR_W{1'b0}}),
+      .pipe_mem_rd_mirror_s4(1'b0),
+      .pipe_mem_rd_buf_s4({DBUF_W{1'b0}}),
+      .pipe_mem_rd_tag_s4({MEM_TAG_W{1'b0}}),
+      .pipe_mem_rd_class_s4(MEM_CLASS_HOME),
+      .trk_mem_rd_valid(1'b0),
+      .mem_trk_rd_ready(trk_rd_ready),
+      .trk_mem_rd_line_addr({LINE_ADDR_W{1'b0}}),
+      .trk_mem_rd_mirror(1'b0),
+      .trk_mem_rd_buf({DBUF_W{1'b0}}),
+      .trk_mem_rd_tag({MEM_TAG_W{1'b0}}),
+      .trk_mem_rd_class(MEM_CLASS_HOME),
+      .min_mem_rd_valid(min_rd_valid),
+      .mem_min_rd_ready(mem_rd_ready),
+      .min_mem_rd_line_addr(min_rd_line),
+      .min_mem_rd_mirror(min_rd_mirror),
+      .min_mem_rd_buf(min_rd_buf),
+      .min_mem_rd_tag(min_rd_tag),
+      .min_mem_rd_class(min_rd_class),
+      .trk_mem_wr_valid(1'b0),
+      .mem_trk_wr_ready(trk_wr_ready),
+      .trk_mem_wr_line_addr({LINE_ADDR_W{1'b0}}),
+      .trk_mem_wr_mirror(1'b0),
+      .trk_mem_wr_buf({DBUF_W{1'b0}}),
+      .trk_mem_wr_tag({MEM_TAG_W{1'b0}}),
+      .trk_mem_wr_class(MEM_CLASS_HOME),
+      .trk_mem_wr_strb({MASK_W{1'b0}}),
+      .trk_mem_wr_poison(1'b0),
+      .trk_mem_wr_free(1'b0),
+      .min_mem_wr_valid(min_wr_valid),
+      .mem_min_wr_ready(mem_wr_ready),
+      .min_mem_wr_line_addr(min_wr_line),
+      .min_mem_wr_mirror(min_wr_mirror),
+      .min_mem_wr_buf(min_wr_buf),
+      .min_mem_wr_tag(min_wr_tag),
+      .min_mem_wr_class(min_wr_class),
+      .min_mem_wr_strb(min_wr_strb),
+      .min_mem_wr_poison(min_wr_poison),
+      .min_mem_wr_free(min_wr_free),
+      .mem_dbuf_wr_valid(beat_valid),
+      .mem_dbuf_wr_pool(beat_pool),
+      .mem_dbuf_wr_line(beat_line),
+      .mem_dbuf_wr_beat(beat_num),
+      .mem_dbuf_wr_data(beat_data),
+      .mem_dbuf_wr_poison(beat_poison),
+      .mem_dbuf_rd_valid(wread_valid),
+      .mem_dbuf_rd_pool(wread_pool),
+      .mem_dbuf_rd_line(wread_line),
+      .mem_dbuf_rd_beat(wread_beat),
+      .dbuf_mem_rd_ready(wread_ready),
+      .dbuf_mem_rd_data(wread_data),
+      .dbuf_mem_rd_poison(wread_poison),
+      .mem_trk_rd_done(trk_rd_done),
+      .mem_trk_rd_tag(trk_rd_tag),
+      .mem_trk_rd_buf(trk_rd_buf),
+      .mem_trk_rd_poisoned(trk_rd_poisoned),
+      .mem_min_rd_done(rd_done),
+      .mem_min_rd_tag(rd_done_tag),
+      .mem_min_rd_buf(rd_done_buf),
+      .mem_min_rd_poisoned(rd_done_poisoned),
+      .mem_trk_wr_done(trk_wr_done),
+      .mem_trk_wr_tag(trk_wr_tag),
+      .mem_trk_wr_error(trk_wr_error),
+      .mem_min_wr_done(wr_done),
+      .mem_min_wr_tag(wr_done_tag),
+      .mem_min_wr_error(wr_done_error),
+      .mem_dbuf_free(dbuf_free),
+      .mem_min_free(pool_free),
+      .mem_ras_err_valid(mem_err_valid),
+      .mem_ras_err_event(mem_err_event),
+      .m_axi_awvalid(awvalid),
+      .m_axi_awready(awready),
+      .m_axi_awid(awid),
+      .m_axi_awaddr(awaddr),
+      .m_axi_awlen(awlen),
+      .m_axi_awsize(awsize),
+      .m_axi_awburst(awburst),
+      .m_axi_wvalid(wvalid),
+      .m_axi_wready(wready),
+      .m_axi_wdata(wdata),
+      .m_axi_wstrb(wstrb),
+      .m_axi_wlast(wlast),
+      .m_axi_wuser(wuser),
+      .m_axi_bvalid(bvalid),
+      .m_axi_bready(bready),
+      .m_axi_bid(bid),
+      .m_axi_bresp(bresp),
+      .m_axi_arvalid(arvalid),
+      .m_axi_arready(arready),
+      .m_axi_arid(arid),
+      .m_axi_araddr(araddr),
+      .m_axi_arlen(arlen),
+      .m_axi_arsize(arsize),
+      .m_axi_arburst(arburst),
+      .m_axi_rvalid(rvalid),
+      .m_axi_rready(rready),
+      .m_axi_rid(rid),
+      .m_axi_rdata(rdata),
+      .m_axi_rresp(rresp),
+      .m_axi_rlast(rlast),
+      .m_axi_ruser(ruser)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // Failure reporting
+
+  int cyc;
+  int max_cycles;
+  bit failed;
+  string fail_reason;
+  string test_name;
+  string report_name;
+
+  function automatic void fail(string why);
+    if (!failed) begin
+      failed = 1'b1;
+      fail_reason = why;
+      $display("[%0d] FAIL: %s", cyc, why);
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    cyc <= cyc + 1;
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // AXI slave: reads and write responses after a programmable latency, images of the mirror region
+
+  data_t axi_img[line_t];
+  bit axi_psn[line_t];
+  int rd_lat_min = 20;
+  int rd_lat_max = 40;
+  int b_lat = 4;
+  int ar_pct = 100;
+  int aw_pct = 100;
+  int w_pct = 100;
+
+  typedef struct {
+    logic [AXI_ID_W-1:0] id;
+    line_t line;
+    int due;
+  } axi_req_t;
+  axi_req_t ar_q[$];
+  axi_req_t aw_q[$];
+  axi_req_t b_q[$];
+  logic [AXI_DATA_W-1:0] w_data_q[$];
+  bit w_user_q[$];
+  bit r_busy;
+  bit r_beat;
+  axi_req_t r_cur;
+  int axi_wr_open;
+
+  function automatic data_t line_init(line_t line);
+    data_t v;
+    for (int w = 0; w < LINE_BITS / 32; w++) begin
+      v[w*32+:32] = line[31:0] * 32'h9E3779B1 ^ (w * 32'h85EBCA6B) ^ {18'd0, line[LINE_ADDR_W-1:32]};
+    end
+    return v;
+  endfunction
+
+  function automatic data_t axi_get(line_t line);
+    return axi_img.exists(line) ? axi_img[line] : line_init(line);
+  endfunction
+
+  function automatic line_t axi_line(logic [AXI_ADDR_W-1:0] addr);
+    if (!addr[AXI_MIRROR_BIT]) fail($sformatf("mirror role access outside the mirror region: %h", addr));
+    if (addr[LINE_OFS_W-1:0] != '0) fail($sformatf("unaligned line address %h", addr));
+    return addr[ADDR_W-1:LINE_OFS_W];
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ar_q.delete();
+      aw_q.delete();
+      b_q.delete();
+      w_data_q.delete();
+      w_user_q.delete();
+      r_busy = 1'b0;
+      axi_wr_open = 0;
+      arready <= 1'b0;
+      awready <= 1'b0;
+      wready <= 1'b0;
+      rvalid <= 1'b0;
+      bvalid <= 1'b0;
+      rlast <= 1'b0;
+      ruser <= 1'b0;
+      rresp <= AXI_RESP_OKAY;
+      bresp <= AXI_RESP_OKAY;
+    end else begin
+      // AR
+      if (arvalid && arready) begin
+        axi_req_t a;
+        if (arlen != AXI_LINE_LEN || arsize != AXI_BEAT_SIZE || arburst != AXI_BURST_INCR)
+          fail("AR is not one line");
+        a.id = arid;
+        a.line = axi_line(araddr);
+        a.due = cyc + rd_lat_min + $urandom_range(rd_lat_max - rd_lat_min);
+        ar_q.push_back(a);
+      end
+      arready <= ($urandom_range(99) < ar_pct);
+
+      // R, one line at a time in AR order
+      if (rvalid && rready) begin
+        if (r_beat) r_busy = 1'b0;
+        r_beat = !r_beat;
+      end
+      if (!r_busy && ar_q.size() > 0 && ar_q[0].due <= cyc) begin
+        r_cur = ar_q.pop_front();
+        r_busy = 1'b1;
+        r_beat = 1'b0;
+      end
+      rvalid <= r_busy;
+      if (r_busy) begin
+        data_t v;
+        v = axi_get(r_cur.line);
+        rid <= r_cur.id;
+        rdata <= r_beat ? v[LINE_BITS-1:AXI_DATA_W] : v[AXI_DATA_W-1:0];
+        rlast <= r_beat;
+        ruser <= axi_psn.exists(r_cur.line) && axi_psn[r_cur.line];
+      end
+
+      // AW and W, joined in order
+      if (awvalid && awready) begin
+        axi_req_t a;
+        if (awlen != AXI_LINE_LEN || awsize != AXI_BEAT_SIZE || awburst != AXI_BURST_INCR)
+          fail("AW is not one line");
+        a.id = awid;
+        a.line = axi_line(awaddr);
+        aw_q.push_back(a);
+        axi_wr_open++;
+      end
+      awready <= ($urandom_range(99) < aw_pct);
+      if (wvalid && wready) begin
+        if (wstrb != '1) fail("a mirror line write without all strobes");
+        if (wlast != (w_data_q.size() % 2 == 1)) fail("WLAST out of place");
+        w_data_q.push_back(wdata);
+        w_user_q.push_back(wuser);
+      end
+      wready <= ($urandom_range(99) < w_pct);
+      if (aw_q.size() > 0 && w_data_q.size() >= 2) begin
+        axi_req_t a;
+        a = aw_q.pop_front();
+        axi_img[a.line] = {w_data_q[1], w_data_q[0]};
+        axi_psn[a.line] = w_user_q[0] || w_user_q[1];
+        void'(w_data_q.pop_front());
+        void'(w_data_q.pop_front());
+        void'(w_user_q.pop_front());
+        void'(w_user_q.pop_front());
+        a.due = cyc + b_lat;
+        b_q.push_back(a);
+      end
+
+      // B
+      if (bvalid && bready) begin
+        void'(b_q.pop_front());
+        axi_wr_open--;
+      end
+      bvalid <= b_q.size() > 0 && b_q[0].due <= cyc && !(bvalid && bready && b_q.size() == 0);
+      if (b_q.size() > 0) bid <= b_q[0].id;
+    end
+  end
+
+  function automatic bit axi_idle();
+    return ar_q.size() == 0 && !r_busy && aw_q.size() == 0 && b_q.size() == 0 &&
+        w_data_q.size() == 0 && axi_wr_open == 0 && !arvalid && !awvalid && !wvalid;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // Partner home: record queue, sequence numbers and the window
+
+  logic [SNP_W-1:0] home_q[$];
+  bit home_bad_q[$];
+  bit rec_hold;
+  int rec_gap_pct = 20;
+  int seq_next;
+  int rec_gen;
+  int rec_taken;
+  int acked;
+  bit snp_busy;
+  bit snp_bad;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      snp_busy = 1'b0;
+      snp_valid <= 1'b0;
+    end else begin
+      if (snp_busy && snp_ready) begin
+        snp_busy = 1'b0;
+        if (!snp_bad) rec_taken++;
+      end
+      if (!snp_busy && home_q.size() > 0 && !rec_hold && ($urandom_range(99) >= rec_gap_pct) &&
+          (home_bad_q[0] || rec_taken - acked < MIRROR_WINDOW)) begin
+        logic [SNP_W-1:0] f;
+        f = home_q.pop_front();
+        snp_bad = home_bad_q.pop_front();
+        f[SNP_SEQ_LSB+:SEQ_W] = snp_bad ? SEQ_W'(seq_next + 9) : SEQ_W'(seq_next);
+        if (!snp_bad) seq_next = (f[SNP_OPC_LSB+:SNP_OPC_W] == REC_STOP) ? 0 : seq_next + 1;
+        snp_flit <= f;
+        snp_busy = 1'b1;
+      end
+      snp_valid <= snp_busy;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Agents and the home's HomeData: one queue of DAT flits per source, interleaved by flit
+
+  logic [DAT_W-1:0] src_q[SRCS][$];
+  bit src_hold[SRCS];
+  int dat_gap_pct = 20;
+  bit dat_busy;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dat_busy = 1'b0;
+      dat_valid <= 1'b0;
+    end else begin
+      if (dat_busy && dat_ready) dat_busy = 1'b0;
+      if (!dat_busy && ($urandom_range(99) >= dat_gap_pct)) begin
+        int ready_srcs[$];
+        ready_srcs.delete();
+        for (int s = 0; s < SRCS; s++) begin
+          if (src_q[s].size() > 0 && !src_hold[s]) ready_srcs.push_back(s);
+        end
+        if (ready_srcs.size() > 0) begin
+          int pick;
+          pick = ready_srcs[$urandom_range(ready_srcs.size() - 1)];
+          dat_flit <= src_q[pick].pop_front();
+          dat_busy = 1'b1;
+        end
+      end
+      dat_valid <= dat_busy;
+    end
+  end
+
+  function automatic bit dat_empty();
+    for (int s = 0; s < SRCS; s++) begin
+      if (src_q[s].size() > 0) return 1'b0;
+    end
+    return !dat_busy;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // Protocol model: line owners, the mirror image in protocol order and the answers it predicts
+
+  data_t exp_img[line_t];
+  bit exp_psn[line_t];
+  int owner[line_t];
+  data_t owner_val[line_t];
+  bit owner_dirty[line_t];
+  int way_of[line_t];
+  int ways_used[SF_SETS];
+  int xid_next;
+  int wb_poison_pct;
+  int cross_pct = 30;
+
+  typedef struct {
+    bit fill;
+    bit fail;
+    int xid;
+    int node;
+    int txn;
+    line_t line;
+    data_t data;
+  } answer_t;
+  answer_t exp_q[$];
+  int answers;
+  int exp_ev[64];
+  int got_ev[64];
+
+  function automatic data_t rand_line();
+    data_t v;
+    for (int w = 0; w < LINE_BITS / 32; w++) v[w*32+:32] = $urandom;
+    return v;
+  endfunction
+
+  function automatic data_t exp_get(line_t line);
+    return exp_img.exists(line) ? exp_img[line] : line_init(line);
+  endfunction
+
+  function automatic bit psn_get(line_t line);
+    return exp_psn.exists(line) && exp_psn[line];
+  endfunction
+
+  function automatic int owner_of(line_t line);
+    return owner.exists(line) ? owner[line] : -1;
+  endfunction
+
+  function automatic int way(line_t line);
+    if (!way_of.exists(line)) begin
+      way_of[line] = ways_used[line[SET_W-1:0]] % SF_WAYS;
+      ways_used[line[SET_W-1:0]]++;
+    end
+    return way_of[line];
+  endfunction
+
+  task automatic rec(logic [SNP_OPC_W-1:0] opc, line_t line, int who = 0, int xid = 0,
+                     int node = 0, int txn = 0, bit bad = 1'b0);
+    logic [SNP_W-1:0] f;
+    f = '0;
+    f[SNP_OPC_LSB+:SNP_OPC_W] = opc;
+    f[SNP_SRC_LSB+:NODE_W] = PARTNER_NODE;
+    f[SNP_TGT_LSB+:NODE_W] = OWN_NODE;
+    if (opc != REC_STOP && opc != REC_HANDOVER) begin
+      f[SNP_XID_LSB+:XID_W] = XID_W'(xid);
+      f[SNP_ADDR_LSB+:ADDR_W] = {line, {LINE_OFS_W{1'b0}}};
+      f[SNP_REC_OWNER_LSB+:NODE_W] = NODE_W'(who);
+      f[SNP_REC_SET_LSB+:SET_W] = line[SET_W-1:0];
+      f[SNP_REC_WAY_LSB+:WAY_W] = WAY_W'(way(line));
+      f[SNP_REC_NODE_LSB+:NODE_W] = NODE_W'(node);
+      f[SNP_REC_TXN_LSB+:TXN_W] = TXN_W'(txn);
+    end
+    home_q.push_back(f);
+    home_bad_q.push_back(bad);
+    if (!bad) rec_gen++;
+  endtask
+
+  task automatic copy(int src, logic [DAT_OPC_W-1:0] opc, line_t line, data_t data, bit hdr,
+                      bit psn, int xid = 0);
+    logic [DAT_W-1:0] f;
+    int q;
+    q = (src == HOME_SRC) ? HOME_SRC : src;
+    f = '0;
+    f[DAT_OPC_LSB+:DAT_OPC_W] = opc;
+    f[DAT_SRC_LSB+:NODE_W] = (src == HOME_SRC) ? PARTNER_NODE : NODE_W'(src);
+    f[DAT_TGT_LSB+:NODE_W] = OWN_NODE;
+    f[DAT_XID_LSB+:XID_W] = XID_W'(xid);
+    f[DAT_ADDR_LSB+:ADDR_W] = {line, {LINE_OFS_W{1'b0}}};
+    f[DAT_HDR_ONLY_LSB] = hdr;
+    f[DAT_STATE_LSB+:DAT_STATE_W] = hdr ? GRANT_E : GRANT_M;
+    f[DAT_MIRRORED_LSB] = (src != HOME_SRC);
+    if (hdr) begin
+      src_q[q].push_back(f);
+    end else begin
+      f[DAT_POISON_LSB] = psn;
+      f[DAT_DATA_LSB+:DATA_W] = data[DATA_W-1:0];
+      src_q[q].push_back(f);
+      f[DAT_BEAT_LSB] = 1'b1;
+      f[DAT_DATA_LSB+:DATA_W] = data[LINE_BITS-1:DATA_W];
+      src_q[q].push_back(f);
+    end
+  endtask
+
+  // The owner's writeback reaches the mirror as a copy, and dirty data becomes the image
+  task automatic writeback(line_t line, logic [DAT_OPC_W-1:0] opc);
+    int z;
+    bit psn;
+    z = owner_of(line);
+    psn = ($urandom_range(99) < wb_poison_pct);
+    copy(z, opc, line, owner_val[line], !owner_dirty[line], psn);
+    if (owner_dirty[line]) begin
+      exp_img[line] = owner_val[line];
+      exp_psn[line] = psn;
+    end
+    owner[line] = -1;
+  endtask
+
+  function automatic logic [DAT_OPC_W-1:0] snoop_answer(logic [DAT_OPC_W-1:0] opc);
+    return ($urandom_range(99) < cross_pct) ? DAT_VICTIM_WB : opc;
+  endfunction
+
+  // Ownership to agent r, recalling the old owner first
+  task automatic op_grant(line_t line, int r, bit dirty = 1'b1);
+    // An owner does not ask for its own line
+    if (r == owner_of(line)) r = (r + 1) % AGENTS;
+    if (owner_of(line) >= 0) begin
+      rec(REC_OWNER_SNOOP, line, owner_of(line));
+      writeback(line, snoop_answer(DAT_INV_WB));
+    end
+    rec(REC_INV, line);
+    rec(REC_GRANT, line, r);
+    owner[line] = r;
+    owner_dirty[line] = dirty;
+    owner_val[line] = dirty ? rand_line() : exp_get(line);
+  endtask
+
+  task automatic op_evict(line_t line);
+    writeback(line, DAT_VICTIM_WB);
+  endtask
+
+  task automatic op_downgrade(line_t line);
+    rec(REC_OWNER_SNOOP, line, owner_of(line));
+    writeback(line, snoop_answer(DAT_DGD_WB));
+  endtask
+
+  task automatic op_home_write(line_t line, bit data_first = 1'b0);
+    data_t v;
+    int x;
+    if (owner_of(line) >= 0) begin
+      rec(REC_OWNER_SNOOP, line, owner_of(line));
+      writeback(line, snoop_answer(DAT_INV_WB));
+    end
+    x = xid_next;
+    xid_next = (xid_next + 1) % TRACKERS;
+    v = rand_line();
+    if (data_first) copy(HOME_SRC, DAT_HOME_DATA, line, v, 1'b0, 1'b0, x);
+    rec(REC_HOME_WRITE, line, 0, x);
+    if (!data_first) copy(HOME_SRC, DAT_HOME_DATA, line, v, 1'b0, 1'b0, x);
+    exp_img[line] = v;
+    exp_psn[line] = 1'b0;
+  endtask
+
+  task automatic op_read(line_t line, bit fill);
+    answer_t a;
+    a.fill = fill;
+    a.fail = psn_get(line);
+    a.xid = xid_next;
+    xid_next = (xid_next + 1) % TRACKERS;
+    a.node = $urandom_range(AGENTS - 1);
+    a.txn = $urandom_range(255);
+    a.line = line;
+    a.data = exp_get(line);
+    exp_q.push_back(a);
+    if (a.fail) begin
+      exp_ev[ERR_MIRROR_FILL_FAIL]++;
+    end
+    rec(fill ? REC_FILL : REC_FETCH, line, 0, a.xid, a.node, a.txn);
+  endtask
+
+  // Poison a mirror line in memory, as a failing memory would
+  task automatic poison_line(line_t line);
+    axi_img[line] = axi_get(line);
+    axi_psn[line] = 1'b1;
+    exp_img[line] = exp_get(line);
+    exp_psn[line] = 1'b1;
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
+  // Egress stand-in and monitors
+
+  int rsp_ready_pct = 80;
+  int dout_ready_pct = 80;
+  bit dout_mid;
+  int acks;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rsp_ready  <= 1'b0;
+      dout_ready <= 1'b0;
+      dout_mid = 1'b0;
+    end else begin
+      rsp_ready  <= ($urandom_range(99) < rsp_ready_pct);
+      dout_ready <= ($urandom_range(99) < dout_ready_pct);
+    end
+  end
+
+  // Anything on the outputs during reset is an error
+  always @(posedge clk) begin
+    if (!rst_n && (rsp_valid || dout_valid || err_valid || min_rd_valid || min_wr_valid))
+      fail("an output is valid during reset");
+    if (!rst_n && (snp_ready || init_done)) fail("records taken or init done during reset");
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && rsp_valid && rsp_ready) begin
+      logic [RSP_OPC_W-1:0] opc;
+      opc = rsp_flit[RSP_OPC_LSB+:RSP_OPC_W];
+      if (rsp_flit[RSP_SRC_LSB+:NODE_W] != OWN_NODE || rsp_flit[RSP_TGT_LSB+:NODE_W] != PARTNER_NODE)
+        fail("RSP source or target wrong");
+      if (opc == RSP_MIRROR_ACK) begin
+        int c;
+        c = rsp_flit[RSP_CREDITS_LSB+:SEQ_W];
+        if (c < 1 || c > MIRROR_WINDOW) fail($sformatf("MirrorAck with %0d credits", c));
+        acked += c;
+        acks++;
+        if (acked > rec_taken) fail("more credits than records taken");
+      end else if (opc == RSP_FILL_FAIL) begin
+        answer_t a;
+        if (exp_q.size() == 0) begin
+          fail("FillFail without a Fill or Fetch");
+        end else begin
+          a = exp_q.pop_front();
+          answers++;
+          if (!a.fail) fail($sformatf("FillFail for line %h whose mirror copy is good", a.line));
+          if (rsp_flit[RSP_XID_LSB+:XID_W] != XID_W'(a.xid)) fail("FillFail XID wrong");
+          if (rsp_flit[RSP_ADDR_LSB+:ADDR_W] != {a.line, 6'd0}) fail("FillFail address wrong");
+        end
+      end else begin
+        fail($sformatf("unexpected RSP opcode %0d", opc));
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && dout_valid && dout_ready) begin
+      answer_t a;
+      bit beat;
+      beat = dout_flit[DAT_BEAT_LSB];
+      if (beat != dout_mid) fail("DAT out beats out of order");
+      if (exp_q.size() == 0) begin
+        fail("FillData or RecoveryData without a record");
+      end else begin
+        a = exp_q[0];
+        if (a.fail) fail($sformatf("data sent for line %h whose mirror copy is poisoned", a.line));
+        if (dout_flit[DAT_OPC_LSB+:DAT_OPC_W] != (a.fill ? DAT_FILL_DATA : DAT_RECOVERY_DATA))
+          fail("DAT out opcode wrong");
+        if (dout_flit[DAT_SRC_LSB+:NODE_W] != OWN_NODE) fail("DAT out source wrong");
+        if (dout_flit[DAT_TGT_LSB+:NODE_W] != (a.fill ? NODE_W'(a.node) : PARTNER_NODE))
+          fail("DAT out target wrong");
+        if (dout_flit[DAT_XID_LSB+:XID_W] != XID_W'(a.xid)) fail("DAT out XID wrong");
+        if (dout_flit[DAT_ADDR_LSB+:ADDR_W] != {a.line, 6'd0}) fail("DAT out address wrong");
+        if (a.fill && (dout_flit[DAT_TXN_LSB+:TXN_W] != TXN_W'(a.txn) ||
+            dout_flit[DAT_STATE_LSB+:DAT_STATE_W] != GRANT_S || !dout_flit[DAT_MIRRORED_LSB]))
+          fail("FillData fields wrong");
+        if (dout_flit[DAT_POISON_LSB] || dout_flit[DAT_HDR_ONLY_LSB]) fail("DAT out flags wrong");
+        if (dout_flit[DAT_DATA_LSB+:DATA_W] != a.data[beat*DATA_W+:DATA_W])
+          fail($sformatf("stale data for line %h beat %0d", a.line, beat));
+        if (beat) begin
+          void'(exp_q.pop_front());
+          answers++;
+        end
+      end
+      dout_mid = !beat;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && err_valid) begin
+      int code;
+      code = err_event[ERR_EVENT_W-1-:ERR_CODE_W];
+      got_ev[code]++;
+      $display("[%0d] event %0d line %h node %0d id %0d", cyc, code,
+               err_event[ERR_EVENT_W-ERR_CODE_W-1-:ADDR_W], err_event[ERR_ID_W+:NODE_W],
+               err_event[ERR_ID_W-1:0]);
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Test helpers
+
+  task automatic step(int n = 1);
+    repeat (n) @(posedge clk);
+  endtask
+
+  function automatic int held_count();
+    return $countones(u_min.u_pool.held_q | u_min.u_pool.fill_q);
+  endfunction
+
+  function automatic bit settled();
+    return home_q.size() == 0 && !snp_busy && dat_empty() && acked == rec_taken &&
+        exp_q.size() == 0 && axi_idle() && u_min.state_q == 0 &&
+        u_min.u_pool.pool_eng_writes_idle && !rsp_valid;
+  endfunction
+
+  task automatic quiesce(int limit = 200000);
+    int start;
+    start = cyc;
+    while (!settled() && !failed) begin
+      step();
+      if (cyc - start > limit) begin
+        fail($sformatf("watchdog: not settled after %0d cycles (records %0d of %0d acked, %0d answers due, %0d held)",
+                       limit, acked, rec_gen, exp_q.size(), held_count()));
+      end
+    end
+    step(20);
+  endtask
+
+  // Wait until the home has room for n more records
+  task automatic home_room(int n);
+    int start;
+    start = cyc;
+    while (rec_gen - acked + n > HOME_AHEAD && !failed) begin
+      step();
+      // Stalls end after a while, as a fabric's do
+      if (cyc - start == 300) begin
+        rec_hold = 1'b0;
+        for (int s = 0; s < SRCS; s++) src_hold[s] = 1'b0;
+      end
+      if (cyc - start > 100000) fail("watchdog: home queue never drains");
+    end
+  endtask
+
+  task automatic wait_acked(int n, int limit = 100000);
+    int start;
+    start = cyc;
+    while (acked < n && !failed) begin
+      step();
+      if (cyc - start > limit) fail($sformatf("watchdog: %0d of %0d records acknowledged", acked, n));
+    end
+  endtask
+
+  task automatic do_reset();
+    rst_n = 1'b0;
+    step(5);
+    @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  task automatic check_image();
+    foreach (exp_img[line]) begin
+      if (axi_get(line) != exp_img[line]) begin
+        fail($sformatf("mirror image of line %h differs: %h, expected %h", line, axi_get(line),
+                       exp_img[line]));
+        return;
+      end
+      if ((axi_psn.exists(line) && axi_psn[line]) != psn_get(line)) begin
+        fail($sformatf("mirror poison of line %h differs", line));
+        return;
+      end
+    end
+  endtask
+
+  // Random traffic on a few lines by a few agents, with the stream and the copies lagging
+  task automatic random_traffic(int count, int lines, int agents, line_t base);
+    for (int n = 0; n < count && !failed; n++) begin
+      line_t line;
+      int pick;
+      home_room(4);
+      // Lines spread over eight sets, so several tags share each set
+      pick = (n * 7 + $urandom_range(lines - 1)) % lines;
+      line = base + line_t'(pick % 8) + line_t'(pick / 8) * SF_SETS;
+      pick = $urandom_range(99);
+      if (owner_of(line) >= 0) begin
+        if (pick < 35) op_grant(line, $urandom_range(agents - 1), $urandom_range(3) != 0);
+        else if (pick < 60) op_evict(line);
+        else if (pick < 80) op_downgrade(line);
+        else op_home_write(line, $urandom_range(1));
+      end else begin
+        if (pick < 45) op_grant(line, $urandom_range(agents - 1), $urandom_range(3) != 0);
+        else if (pick < 65) op_read(line, 1'b1);
+        else if (pick < 80) op_read(line, 1'b0);
+        else op_home_write(line, $urandom_range(1));
+      end
+      // Stalls of the stream or of one agent's copies
+      if ($urandom_range(99) < 4) rec_hold = !rec_hold;
+      if ($urandom_range(99) < 4) begin
+        int a;
+        a = $urandom_range(agents - 1);
+        src_hold[a] = !src_hold[a];
+      end
+      if ($urandom_range(99) < 30) step($urandom_range(20));
+    end
+    rec_hold = 1'b0;
+    for (int s = 0; s < SRCS; s++) src_hold[s] = 1'b0;
+    // Owners give their lines back so that the image is final
+    foreach (owner[line]) begin
+      if (owner[line] >= 0) op_evict(line);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
+  // Tests
+
+  line_t line_a = 46'h0000_1234_0005;
+  line_t line_b = 46'h0000_1234_0009;
+  line_t line_c = 46'h0000_5678_0011;
+
+  task automatic t_records_credits();
+    // Many records, the RSP port often blocked so that MirrorAcks batch
+    rsp_ready_pct = 30;
+    for (int n = 0; n < 300 && !failed; n++) begin
+      line_t line;
+      home_room(3);
+      line = line_a + line_t'(n % 40);
+      if (owner_of(line) >= 0 && $urandom_range(1)) op_evict(line);
+      else op_grant(line, n % 8, 1'b1);
+    end
+    foreach (owner[line]) if (owner[line] >= 0) op_evict(line);
+    quiesce();
+    if (acks >= rec_gen) fail($sformatf("%0d MirrorAcks for %0d records: none batched", acks, rec_gen));
+  endtask
+
+  task automatic t_worked_timeline();
+    // Three agents take the line in turn while the stream is held, so their three writebacks
+    // wait in three source lists; the last owner's victim must be the final image
+    int acked_then;
+    cross_pct = 0;
+    acked_then = acked;
+    rec_hold = 1'b1;
+    op_grant(line_a, 3);
+    op_grant(line_a, 7);
+    op_grant(line_a, 12);
+    op_evict(line_a);
+    while (!dat_empty() && !failed) step();
+    step(50);
+    if (held_count() != 3) fail($sformatf("%0d copies held, expected three", held_count()));
+    begin
+      int held_srcs[int];
+      for (int i = 0; i < MIN_DESC; i++) begin
+        if (u_min.u_pool.held_q[i]) held_srcs[int'(u_min.u_pool.src_q[i])] = 1;
+      end
+      if (held_srcs.num() != 3) fail("the three writebacks are not in three source lists");
+    end
+    if (acked != acked_then) fail("records acknowledged while the stream was held");
+    rec_hold = 1'b0;
+    quiesce();
+    op_read(line_a, 1'b1);
+    quiesce();
+  endtask
+
+  task automatic t_victim_before_grant();
+    // The victim arrives before the Grant that names its sender, and waits for it
+    rec_hold = 1'b1;
+    op_grant(line_a, 5);
+    op_evict(line_a);
+    while (!dat_empty() && !failed) step();
+    step(40);
+    if (held_count() != 1) fail("victim not held before its Grant");
+    if (axi_get(line_a) == exp_get(line_a)) fail("victim written before its Grant");
+    rec_hold = 1'b0;
+    quiesce();
+    // A victim of a line granted long ago is written at once, with no record after it
+    op_grant(line_b, 6);
+    quiesce();
+    op_evict(line_b);
+    while (!dat_empty() && !failed) step();
+    step(200);
+    if (axi_get(line_b) != exp_get(line_b)) fail("victim of an owned line not written at once");
+    op_read(line_a, 1'b1);
+    op_read(line_b, 1'b0);
+    quiesce();
+  endtask
+
+  task automatic t_victim_crosses_osnp();
+    // The owner's victim crosses the home's snoop. First the copy is late, so the OwnerSnoop
+    // takes it; then the copy is early, is written at once, and the OwnerSnoop retires at once.
+    cross_pct = 100;
+    op_grant(line_a, 4);
+    quiesce();
+    src_hold[4] = 1'b1;
+    op_grant(line_a, 9);
+    step(300);
+    if (acked >= rec_gen - 2) fail("OwnerSnoop retired without the victim");
+    src_hold[4] = 1'b0;
+    quiesce();
+    rec_hold = 1'b1;
+    op_grant(line_a, 11);
+    while (!dat_empty() && !failed) step();
+    step(100);
+    if (axi_get(line_a) != exp_get(line_a)) fail("victim of the named owner not written at once");
+    rec_hold = 1'b0;
+    quiesce();
+    cross_pct = 0;
+    op_grant(line_a, 2);
+    op_read(line_b, 1'b1);
+    op_evict(line_a);
+    op_read(line_a, 1'b1);
+    quiesce();
+  endtask
+
+  task automatic t_rule3_reads();
+    // Victims still in the fabric when a Fill, a Fetch and a HomeWrite of their lines arrive
+    op_grant(line_a, 1);
+    op_grant(line_b, 2);
+    op_grant(line_c, 3);
+    quiesce();
+    src_hold[1] = 1'b1;
+    src_hold[2] = 1'b1;
+    src_hold[3] = 1'b1;
+    op_evict(line_a);
+    op_evict(line_b);
+    op_evict(line_c);
+    op_read(line_a, 1'b1);
+    op_read(line_b, 1'b0);
+    op_home_write(line_c);
+    step(400);
+    if (answers != 0) fail("a Fill or Fetch answered before the victim of its line");
+    if (acked != rec_taken - 3 && acked != rec_taken - 4)
+      fail($sformatf("records retired past the waiting Fill: %0d of %0d", acked, rec_taken));
+    src_hold[1] = 1'b0;
+    step(200);
+    if (answers != 1) fail("Fill not answered once its victim arrived");
+    src_hold[2] = 1'b0;
+    src_hold[3] = 1'b0;
+    quiesce();
+  endtask
+
+  task automatic t_fill_poison();
+    poison_line(line_b);
+    op_read(line_a, 1'b1);
+    op_read(line_b, 1'b1);
+    op_grant(line_c, 6);
+    op_evict(line_c);
+    op_read(line_c, 1'b1);
+    quiesce();
+  endtask
+
+  task automatic t_fetch_poison();
+    poison_line(line_b);
+    op_read(line_a, 1'b0);
+    op_read(line_b, 1'b0);
+    // A good victim write clears the poison, so the next Fetch gets the data
+    op_grant(line_b, 6);
+    op_evict(line_b);
+    op_read(line_b, 1'b0);
+    quiesce();
+  endtask
+
+  task automatic t_home_write();
+    // HomeData first, while the record is held
+    rec_hold = 1'b1;
+    op_home_write(line_a, 1'b1);
+    while (!dat_empty() && !failed) step();
+    step(20);
+    rec_hold = 1'b0;
+    quiesce();
+    // HomeData after the record, which waits for it
+    src_hold[HOME_SRC] = 1'b1;
+    op_home_write(line_b, 1'b0);
+    step(200);
+    if (acked == rec_taken) fail("HomeWrite retired without its HomeData");
+    src_hold[HOME_SRC] = 1'b0;
+    quiesce();
+    // Owned line: OwnerSnoop and the owner's data, then the home's write
+    op_grant(line_c, 8);
+    op_home_write(line_c, 1'b0);
+    op_read(line_a, 1'b1);
+    op_read(line_b, 1'b1);
+    op_read(line_c, 1'b1);
+    quiesce();
+  endtask
+
+  task automatic t_bad_seq();
+    // Records with a wrong sequence number are logged and dropped and earn no credit
+    for (int n = 0; n < 40 && !failed; n++) begin
+      home_room(3);
+      if (n % 9 == 4) begin
+        rec(REC_INV, line_c, 0, 0, 0, 0, 1'b1);
+        exp_ev[ERR_SNP_UNEXPECTED]++;
+      end
+      op_grant(line_a + line_t'(n % 5), n % 4);
+    end
+    foreach (owner[line]) if (owner[line] >= 0) op_evict(line);
+    quiesce();
+  endtask
+
+  task automatic t_unmatched_copy();
+    logic [DAT_W-1:0] f;
+    // A victim that no record will ever match is dropped once 48 records have retired
+    copy(20, DAT_VICTIM_WB, line_c, rand_line(), 1'b0, 1'b0);
+    exp_ev[ERR_DAT_UNEXPECTED]++;
+    // A second beat with no first is dropped at once
+    f = '0;
+    f[DAT_OPC_LSB+:DAT_OPC_W] = DAT_VICTIM_WB;
+    f[DAT_SRC_LSB+:NODE_W] = 21;
+    f[DAT_TGT_LSB+:NODE_W] = OWN_NODE;
+    f[DAT_ADDR_LSB+:ADDR_W] = {line_c, 6'd0};
+    f[DAT_BEAT_LSB] = 1'b1;
+    src_q[21].push_back(f);
+    exp_ev[ERR_DAT_UNEXPECTED]++;
+    while (!dat_empty() && !failed) step();
+    step(50);
+    if (held_count() != 1) fail("unmatched victim not held");
+    for (int n = 0; n < 30 && !failed; n++) begin
+      home_room(3);
+      op_grant(line_a + line_t'(n % 3), n % 4);
+    end
+    foreach (owner[line]) if (owner[line] >= 0) op_evict(line);
+    quiesce();
+    if (held_count() != 0) fail("unmatched victim still held after 48 records");
+    if (axi_img.exists(line_c)) fail("unmatched victim was written");
+  endtask
+
+  task automatic t_stop_late();
+    int answers_then;
+    // Agent 9 owns line a when Stop comes; an unmatched copy is held
+    op_grant(line_a, 9);
+    quiesce();
+    copy(14, DAT_VICTIM_WB, line_c, rand_line(), 1'b0, 1'b0);
+    while (!dat_empty() && !failed) step();
+    step(20);
+    rec(REC_STOP, line_a);
+    exp_ev[ERR_DAT_UNEXPECTED]++;
+    wait_acked(rec_gen);
+    step(5);
+    // Late copies after Stop are dropped without an event
+    copy(9, DAT_VICTIM_WB, line_a, rand_line(), 1'b0, 1'b0);
+    copy(3, DAT_INV_WB, line_b, rand_line(), 1'b0, 1'b0);
+    owner[line_a] = -1;
+    while (!dat_empty() && !failed) step();
+    step(SF_SETS + 20);
+    if (held_count() != 0) fail("copies held after Stop");
+    if (axi_img.exists(line_a) || axi_img.exists(line_c)) fail("a copy after Stop was written");
+    // The next turn-on starts at SEQ 0 and the walk has cleared the entry naming agent 9
+    answers_then = answers;
+    op_read(line_a, 1'b1);
+    quiesce();
+    if (answers != answers_then + 1) fail("Fill after Stop not answered");
+  endtask
+
+  task automatic t_memory_starved();
+    // Slow memory while copies stream in: the data pool must keep taking DAT in
+    rd_lat_min = 150;
+    rd_lat_max = 400;
+    b_lat = 150;
+    aw_pct = 20;
+    w_pct = 30;
+    cross_pct = 30;
+    wb_poison_pct = 2;
+    random_traffic(400, 24, 12, line_a);
+    quiesce(400000);
+  endtask
+
+  task automatic t_reset_mid();
+    int start;
+    int took;
+    random_traffic(150, 16, 8, line_a);
+    step($urandom_range(200));
+    @(negedge clk);
+    rst_n = 1'b0;
+    step(3);
+    // Channels and the model start again; memory keeps what was written
+    home_q.delete();
+    home_bad_q.delete();
+    for (int s = 0; s < SRCS; s++) src_q[s].delete();
+    exp_q.delete();
+    owner.delete();
+    exp_img.delete();
+    exp_psn.delete();
+    foreach (axi_img[line]) begin
+      exp_img[line] = axi_img[line];
+      exp_psn[line] = axi_psn[line];
+    end
+    for (int c = 0; c < 64; c++) begin
+      exp_ev[c] = got_ev[c];
+    end
+    seq_next = 0;
+    rec_gen = 0;
+    rec_taken = 0;
+    acked = 0;
+    rec_gap_pct = 0;
+    step(2);
+    rec(REC_INV, line_b);
+    rec(REC_GRANT, line_b, 3);
+    owner[line_b] = 3;
+    owner_dirty[line_b] = 1'b1;
+    owner_val[line_b] = rand_line();
+    @(negedge clk);
+    rst_n = 1'b1;
+    start = cyc;
+    took = -1;
+    while (took < 0 && !failed) begin
+      @(posedge clk);
+      if (snp_valid && snp_ready) took = cyc;
+      if (snp_ready && !init_done) fail("record taken during the walk");
+      // The record waiting since reset goes in the first cycle after the walk
+      if (init_done && snp_valid && !snp_ready) fail("record not taken in the first cycle after the walk");
+      if (cyc - start > 4 * SF_SETS) fail("record not taken after the walk");
+    end
+    if (took - start > SF_SETS + 4) fail($sformatf("first record taken %0d cycles after reset", took - start));
+    rec_gap_pct = 20;
+    random_traffic(150, 16, 8, line_a);
+    quiesce();
+  endtask
+
+  task automatic t_way_reuse();
+    // Agent 4's victim of line a is in the fabric when line b takes its set and way
+    line_b = line_a + (line_t'(1) << SET_W);
+    way_of[line_b] = way(line_a);
+    op_grant(line_a, 4);
+    quiesce();
+    src_hold[4] = 1'b1;
+    op_evict(line_a);
+    op_grant(line_b, 6);
+    op_read(line_a, 1'b1);
+    step(300);
+    if (acked != rec_taken - 2 && acked != rec_taken - 3)
+      fail("the Inv of the new line retired before the old owner's victim");
+    src_hold[4] = 1'b0;
+    quiesce();
+    op_evict(line_b);
+    op_read(line_b, 1'b0);
+    quiesce();
+  endtask
+
+  task automatic t_handover();
+    int index;
+    b_lat = 300;
+    for (int n = 0; n < 12; n++) begin
+      op_grant(line_a + line_t'(n), n % 5);
+      op_evict(line_a + line_t'(n));
+    end
+    rec(REC_HANDOVER, line_a);
+    index = rec_gen;
+    while (acked < index && !failed) begin
+      step();
+      if (acked >= index && !axi_idle()) fail("Handover retired with memory writes open");
+      if (cyc > max_cycles) fail("watchdog: Handover never retired");
+    end
+    if (promoted) fail("promoted, but failover is not built");
+    quiesce();
+  endtask
+
+  task automatic t_random();
+    cross_pct = 30;
+    wb_poison_pct = 3;
+    poison_line(line_a + 3);
+    random_traffic(600, 20, 10, line_a);
+    quiesce();
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
+  // Run
+
+  initial begin
+    int seed;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "random";
+    if (!$value$plusargs("name=%s", report_name)) report_name = test_name;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    max_cycles = 2000000;
+    cyc = 0;
+    for (int c = 0; c < 64; c++) begin
+      exp_ev[c] = 0;
+      got_ev[c] = 0;
+    end
+    rec_hold = 1'b0;
+    for (int s = 0; s < SRCS; s++) src_hold[s] = 1'b0;
+    wb_poison_pct = 0;
+    snp_flit = '0;
+    dat_flit = '0;
+    rst_n = 1'b0;
+    step(5);
+    @(negedge clk);
+    rst_n = 1'b1;
+
+    // Mirroring starts with a record, as the home's first record comes before any grant it
+    // describes; copies before it are dropped (see the turn_on_race test)
+    if (test_name != "turn_on_race") begin
+      rec(REC_OWNER_SNOOP, line_t'(46'h3f_0000_0000), 0);
+      wait_acked(1);
+    end
+
+    case (test_name)
+      "records_credits": t_records_credits();
+      "worked_timeline": t_worked_timeline();
+      "victim_before_grant": t_victim_before_grant();
+      "victim_crosses_osnp": t_victim_crosses_osnp();
+      "rule3_reads": t_rule3_reads();
+      "fill_poison": t_fill_poison();
+      "fetch_poison": t_fetch_poison();
+      "home_write": t_home_write();
+      "bad_seq": t_bad_seq();
+      "unmatched_copy": t_unmatched_copy();
+      "stop_late": t_stop_late();
+      "memory_starved": t_memory_starved();
+      "reset_mid": t_reset_mid();
+      "way_reuse": t_way_reuse();
+      "handover": t_handover();
+      "random": t_random();
+      default: fail($sformatf("unknown test %s", test_name));
+    endcase
+
+    if (!failed) quiesce();
+    if (!failed) check_image();
+    if (!failed && held_count() != 0) fail($sformatf("%0d copies left in the pool", held_count()));
+    if (!failed) begin
+      for (int c = 0; c < 64; c++) begin
+        if (got_ev[c] != exp_ev[c])
+          fail($sformatf("%0d events of code %0d, expected %0d", got_ev[c], c, exp_ev[c]));
+      end
+    end
+    if (!failed && rec_taken != rec_gen) fail("records left at the home");
+    $display("stats: cycles %0d records %0d acks %0d answers %0d lines %0d", cyc, rec_gen, acks,
+             answers, exp_img.num());
+    if (failed) begin
+      $display("TEST FAILED %s: %s", report_name, fail_reason);
+      $error("test failed");
+    end else begin
+      $display("TEST PASSED %s", report_name);
+    end
+    $finish;
+  end
+
+  // Cycle watchdog
+  always @(posedge clk) begin
+    if (cyc > max_cycles && !failed) begin
+      fail("watchdog: cycle limit");
+      $display("TEST FAILED %s: %s", report_name, fail_reason);
+      $finish;
+    end
+  end
+
+endmodule
