@@ -1812,6 +1812,18 @@ tracker has had its MirrorAck, ``MIRROR_ACTIVE`` and ``MIRROR_DRAINING`` clear
 and ``IRQ.MIRROR_OFF_DONE`` is set. The mirror drops writeback copies that
 arrive after Stop.
 
+A writeback copy waits at the mirror only for a record that the home queued
+before the copy was sent. The home queues at most 16 records and sends at most
+32 ahead of the mirror, so a copy that is still held after 48 records have
+retired since its arrival can match no record. The mirror logs it as
+``DAT_UNEXPECTED`` (node the sender, ID its opcode) and drops it. When Stop
+retires, every copy still held is logged and dropped in the same way and the
+shadow directory is cleared. From then until a record with ``SEQ`` 0 is taken,
+and from reset until the first record, the mirror drops arriving copies without
+logging them, because late copies of lines granted before the drain are
+normal. A copy flit out of beat order for its sender is logged as
+``DAT_UNEXPECTED`` and dropped.
+
 If the partner does not answer (``IRQ.MIRROR_TIMEOUT``), software may write
 ``CTRL.MIRROR_ABORT``. The home then treats every awaited MirrorAck as
 received, turns open Fills and Fetches into home reads, clears the window,
