@@ -755,11 +755,11 @@ module tb_sch_min;
     end
   end
 
-  // Anything on the outputs during reset is an error
+  // Anything on the outputs during reset is an error, once the first edge has applied it
   always @(posedge clk) begin
-    if (!rst_n && (rsp_valid || dout_valid || err_valid || min_rd_valid || min_wr_valid))
+    if (!rst_n && cyc > 1 && (rsp_valid || dout_valid || err_valid || min_rd_valid || min_wr_valid))
       fail("an output is valid during reset");
-    if (!rst_n && (snp_ready || init_done)) fail("records taken or init done during reset");
+    if (!rst_n && cyc > 1 && (snp_ready || init_done)) fail("records taken or init done during reset");
   end
 
   always @(posedge clk) begin
@@ -1292,6 +1292,18 @@ module tb_sch_min;
     quiesce();
   endtask
 
+  task automatic t_turn_on_race();
+    // The first grant's victim overtakes the first records after reset. The mirror drops copies
+    // until a record arrives, so this copy is lost and the final image check fails.
+    rec_hold = 1'b1;
+    op_grant(line_a, 5);
+    op_evict(line_a);
+    while (!dat_empty() && !failed) step();
+    step(20);
+    rec_hold = 1'b0;
+    quiesce();
+  endtask
+
   task automatic t_random();
     cross_pct = 30;
     wb_poison_pct = 3;
@@ -1348,6 +1360,7 @@ module tb_sch_min;
       "reset_mid": t_reset_mid();
       "way_reuse": t_way_reuse();
       "handover": t_handover();
+      "turn_on_race": t_turn_on_race();
       "random": t_random();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
