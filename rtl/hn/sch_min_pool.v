@@ -222,10 +222,29 @@ module sch_min_pool (
   wire dat_hdr = ing_min_dat_flit[DAT_HDR_ONLY_LSB];
   wire dat_poison = ing_min_dat_flit[DAT_POISON_LSB];
   wire [DATA_W-1:0] dat_data = ing_min_dat_flit[DAT_DATA_LSB+:DATA_W];
-  wire [MIN_SRC_W-1:0] dat_list = (dat_src < AGENTS[NODE_W-1:0]) ? dat_src : MIN_SRC_PARTNER;
+  wire [NODE_W-1:0] drop_src;
 
-  wire dat_pend = pend_valid_q[dat_list];
-  wire [MIN_DESC_W-1:0] dat_pend_idx = pend_idx_q[dat_list];
+  // Source list of the flit and of a dropped copy: one per agent, the last for the partner
+  reg [MIN_SOURCES-1:0] dat_list;
+  reg [MIN_SOURCES-1:0] drop_list;
+  reg dat_pend;
+  reg [MIN_DESC_W-1:0] dat_pend_idx;
+  always @(*) begin
+    dat_pend_idx = {MIN_DESC_W{1'b0}};
+    for (i = 0; i < MIN_SOURCES; i = i + 1) begin
+      if (i < AGENTS) begin
+        dat_list[i]  = (dat_src == i[NODE_W-1:0]);
+        drop_list[i] = (drop_src == i[NODE_W-1:0]);
+      end else begin
+        dat_list[i]  = (dat_src >= AGENTS[NODE_W-1:0]);
+        drop_list[i] = (drop_src >= AGENTS[NODE_W-1:0]);
+      end
+      if (dat_list[i]) begin
+        dat_pend_idx = dat_pend_idx | pend_idx_q[i];
+      end
+    end
+    dat_pend = |(pend_valid_q & dat_list);
+  end
   wire dat_order_ok = dat_hdr ? (!dat_beat && !dat_pend) : (dat_beat == dat_pend);
   wire dat_room = (dat_beat || two_free) && (dat_hdr || !mem_min_pool_wr_valid);
   wire dat_err_req = ing_min_dat_valid && !eng_pool_stopped && !dat_order_ok;
@@ -262,8 +281,7 @@ module sch_min_pool (
   // The engine searches the pool only while it is busy, so drops wait for it to be idle
   wire drop_req = |drop_vec && eng_pool_idle && !dat_err_req;
   wire drop_go = drop_req && pool_err_ready;
-  wire [NODE_W-1:0] drop_src = src_q[drop_idx];
-  wire [MIN_SRC_W-1:0] drop_list = (drop_src < AGENTS[NODE_W-1:0]) ? drop_src : MIN_SRC_PARTNER;
+  assign drop_src = src_q[drop_idx];
 
   assign pool_err_valid = dat_err_req || drop_req;
   assign pool_err_event = dat_err_req ?
@@ -529,18 +547,21 @@ module sch_min_pool (
     if (!rst_n) begin
       pend_valid_q <= {MIN_SOURCES{1'b0}};
     end else begin
-      if (drop_go && fill_q[drop_idx]) begin
-        pend_valid_q[drop_list] <= 1'b0;
-      end
-      if (dat_take && !dat_hdr) begin
-        pend_valid_q[dat_list] <= !dat_beat;
+      for (i = 0; i < MIN_SOURCES; i = i + 1) begin
+        if (dat_take && !dat_hdr && dat_list[i]) begin
+          pend_valid_q[i] <= !dat_beat;
+        end else if (drop_go && fill_q[drop_idx] && drop_list[i]) begin
+          pend_valid_q[i] <= 1'b0;
+        end
       end
     end
   end
 
   always @(posedge clk) begin
-    if (dat_alloc && !dat_hdr) begin
-      pend_idx_q[dat_list] <= dat_idx;
+    for (i = 0; i < MIN_SOURCES; i = i + 1) begin
+      if (dat_alloc && !dat_hdr && dat_list[i]) begin
+        pend_idx_q[i] <= dat_idx;
+      end
     end
   end
 
