@@ -172,6 +172,7 @@ module sch_min_pool_chk (
     dat_idx,
     two_free,
     free_vec,
+    free_count_q,
     eng_pool_rd_alloc,
     high_free,
     eng_pool_take,
@@ -206,6 +207,7 @@ module sch_min_pool_chk (
   input [MIN_DESC_W-1:0] dat_idx;
   input two_free;
   input [MIN_DESC-1:0] free_vec;
+  input [MIN_DESC_W:0] free_count_q;
   input eng_pool_rd_alloc;
   input [MIN_DESC_W-1:0] high_free;
   input eng_pool_take;
@@ -266,6 +268,8 @@ module sch_min_pool_chk (
     return 1'b1;
   endfunction
 
+  a_free_count :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(free_count_q) == $countones(free_vec));
   a_states : assert property (@(posedge clk) disable iff (!rst_n) states_ok());
   a_lists : assert property (@(posedge clk) disable iff (!rst_n) lists_ok());
   a_pending : assert property (@(posedge clk) disable iff (!rst_n) pend_ok());

@@ -206,9 +206,11 @@ module sch_min_pool (
     end
   end
 
-  // Copies leave one free line for the engine
-  wire two_free = |free_vec && (low_free != high_free);
-  assign pool_eng_rd_avail = |free_vec;
+  // Free lines are counted so that DAT in sees room straight from a register. Copies leave one
+  // free line for the engine.
+  reg [MIN_DESC_W:0] free_count_q;
+  wire two_free = (free_count_q >= 2);
+  assign pool_eng_rd_avail = (free_count_q != {(MIN_DESC_W + 1) {1'b0}});
   assign pool_eng_rd_idx = high_free;
 
   // ---------------------------------------------------------------------
@@ -503,6 +505,21 @@ module sch_min_pool (
       flush_q <= eng_pool_flush ? (fill_q | held_q) : (flush_q & ~drop_one);
       pool_eng_event <= dat_complete || eng_pool_take || wq_pop || (|mem_free_vec) || drop_go
           || eng_pool_rd_free;
+    end
+  end
+
+  // A write releases at most one line a cycle
+  wire [MIN_DESC_W:0] lines_taken = {{MIN_DESC_W{1'b0}}, dat_alloc} +
+      {{MIN_DESC_W{1'b0}}, eng_pool_rd_alloc};
+  wire [MIN_DESC_W:0] lines_freed = {{MIN_DESC_W{1'b0}}, |mem_free_vec} +
+      {{MIN_DESC_W{1'b0}}, eng_pool_take && hdr_q[eng_pool_take_idx]} +
+      {{MIN_DESC_W{1'b0}}, drop_go} + {{MIN_DESC_W{1'b0}}, eng_pool_rd_free};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_count_q <= MIN_DESC[MIN_DESC_W:0];
+    end else begin
+      free_count_q <= free_count_q - lines_taken + lines_freed;
     end
   end
 

@@ -757,6 +757,9 @@ module tb_sch_min;
 
   // Anything on the outputs during reset is an error, once the first edge has applied it
   always @(posedge clk) begin
+    if (cyc > 1 && $isunknown({rsp_valid, dout_valid, err_valid, snp_ready, dat_ready, min_rd_valid,
+                               min_wr_valid, init_done, promoted, arvalid, awvalid, wvalid}))
+      fail("a valid, ready or status output is unknown");
     if (!rst_n && cyc > 1 && (rsp_valid || dout_valid || err_valid || min_rd_valid || min_wr_valid))
       fail("an output is valid during reset");
     if (!rst_n && cyc > 1 && (snp_ready || init_done)) fail("records taken or init done during reset");
@@ -766,7 +769,7 @@ module tb_sch_min;
     if (rst_n && rsp_valid && rsp_ready) begin
       logic [RSP_OPC_W-1:0] opc;
       opc = rsp_flit[RSP_OPC_LSB+:RSP_OPC_W];
-      if (rsp_flit[RSP_SRC_LSB+:NODE_W] != OWN_NODE || rsp_flit[RSP_TGT_LSB+:NODE_W] != PARTNER_NODE)
+      if (rsp_flit[RSP_SRC_LSB+:NODE_W] !== OWN_NODE || rsp_flit[RSP_TGT_LSB+:NODE_W] !== PARTNER_NODE)
         fail("RSP source or target wrong");
       if (opc == RSP_MIRROR_ACK) begin
         int c;
@@ -783,8 +786,8 @@ module tb_sch_min;
           a = exp_q.pop_front();
           answers++;
           if (!a.fail) fail($sformatf("FillFail for line %h whose mirror copy is good", a.line));
-          if (rsp_flit[RSP_XID_LSB+:XID_W] != XID_W'(a.xid)) fail("FillFail XID wrong");
-          if (rsp_flit[RSP_ADDR_LSB+:ADDR_W] != {a.line, 6'd0}) fail("FillFail address wrong");
+          if (rsp_flit[RSP_XID_LSB+:XID_W] !== XID_W'(a.xid)) fail("FillFail XID wrong");
+          if (rsp_flit[RSP_ADDR_LSB+:ADDR_W] !== {a.line, 6'd0}) fail("FillFail address wrong");
         end
       end else begin
         fail($sformatf("unexpected RSP opcode %0d", opc));
@@ -797,24 +800,24 @@ module tb_sch_min;
       answer_t a;
       bit beat;
       beat = dout_flit[DAT_BEAT_LSB];
-      if (beat != dout_mid) fail("DAT out beats out of order");
+      if (beat !== dout_mid) fail("DAT out beats out of order");
       if (exp_q.size() == 0) begin
         fail("FillData or RecoveryData without a record");
       end else begin
         a = exp_q[0];
         if (a.fail) fail($sformatf("data sent for line %h whose mirror copy is poisoned", a.line));
-        if (dout_flit[DAT_OPC_LSB+:DAT_OPC_W] != (a.fill ? DAT_FILL_DATA : DAT_RECOVERY_DATA))
+        if (dout_flit[DAT_OPC_LSB+:DAT_OPC_W] !== (a.fill ? DAT_FILL_DATA : DAT_RECOVERY_DATA))
           fail("DAT out opcode wrong");
-        if (dout_flit[DAT_SRC_LSB+:NODE_W] != OWN_NODE) fail("DAT out source wrong");
-        if (dout_flit[DAT_TGT_LSB+:NODE_W] != (a.fill ? NODE_W'(a.node) : PARTNER_NODE))
+        if (dout_flit[DAT_SRC_LSB+:NODE_W] !== OWN_NODE) fail("DAT out source wrong");
+        if (dout_flit[DAT_TGT_LSB+:NODE_W] !== (a.fill ? NODE_W'(a.node) : PARTNER_NODE))
           fail("DAT out target wrong");
-        if (dout_flit[DAT_XID_LSB+:XID_W] != XID_W'(a.xid)) fail("DAT out XID wrong");
-        if (dout_flit[DAT_ADDR_LSB+:ADDR_W] != {a.line, 6'd0}) fail("DAT out address wrong");
-        if (a.fill && (dout_flit[DAT_TXN_LSB+:TXN_W] != TXN_W'(a.txn) ||
-            dout_flit[DAT_STATE_LSB+:DAT_STATE_W] != GRANT_S || !dout_flit[DAT_MIRRORED_LSB]))
+        if (dout_flit[DAT_XID_LSB+:XID_W] !== XID_W'(a.xid)) fail("DAT out XID wrong");
+        if (dout_flit[DAT_ADDR_LSB+:ADDR_W] !== {a.line, 6'd0}) fail("DAT out address wrong");
+        if (a.fill && (dout_flit[DAT_TXN_LSB+:TXN_W] !== TXN_W'(a.txn) ||
+            dout_flit[DAT_STATE_LSB+:DAT_STATE_W] !== GRANT_S || dout_flit[DAT_MIRRORED_LSB] !== 1'b1))
           fail("FillData fields wrong");
-        if (dout_flit[DAT_POISON_LSB] || dout_flit[DAT_HDR_ONLY_LSB]) fail("DAT out flags wrong");
-        if (dout_flit[DAT_DATA_LSB+:DATA_W] != a.data[beat*DATA_W+:DATA_W])
+        if ({dout_flit[DAT_POISON_LSB], dout_flit[DAT_HDR_ONLY_LSB]} !== 2'b00) fail("DAT out flags wrong");
+        if (dout_flit[DAT_DATA_LSB+:DATA_W] !== a.data[beat*DATA_W+:DATA_W])
           fail($sformatf("stale data for line %h beat %0d", a.line, beat));
         if (beat) begin
           void'(exp_q.pop_front());
@@ -899,12 +902,12 @@ module tb_sch_min;
 
   task automatic check_image();
     foreach (exp_img[line]) begin
-      if (axi_get(line) != exp_img[line]) begin
+      if (axi_get(line) !== exp_img[line]) begin
         fail($sformatf("mirror image of line %h differs: %h, expected %h", line, axi_get(line),
                        exp_img[line]));
         return;
       end
-      if ((axi_psn.exists(line) && axi_psn[line]) != psn_get(line)) begin
+      if ((axi_psn.exists(line) && axi_psn[line]) !== psn_get(line)) begin
         fail($sformatf("mirror poison of line %h differs", line));
         return;
       end
@@ -1007,7 +1010,7 @@ module tb_sch_min;
     while (!dat_empty() && !failed) step();
     step(40);
     if (held_count() != 1) fail("victim not held before its Grant");
-    if (axi_get(line_a) == exp_get(line_a)) fail("victim written before its Grant");
+    if (axi_get(line_a) === exp_get(line_a)) fail("victim written before its Grant");
     rec_hold = 1'b0;
     quiesce();
     // A victim of a line granted long ago is written at once, with no record after it
@@ -1016,7 +1019,7 @@ module tb_sch_min;
     op_evict(line_b);
     while (!dat_empty() && !failed) step();
     step(200);
-    if (axi_get(line_b) != exp_get(line_b)) fail("victim of an owned line not written at once");
+    if (axi_get(line_b) !== exp_get(line_b)) fail("victim of an owned line not written at once");
     op_read(line_a, 1'b1);
     op_read(line_b, 1'b0);
     quiesce();
@@ -1038,7 +1041,7 @@ module tb_sch_min;
     op_grant(line_a, 11);
     while (!dat_empty() && !failed) step();
     step(100);
-    if (axi_get(line_a) != exp_get(line_a)) fail("victim of the named owner not written at once");
+    if (axi_get(line_a) !== exp_get(line_a)) fail("victim of the named owner not written at once");
     rec_hold = 1'b0;
     quiesce();
     cross_pct = 0;
