@@ -279,6 +279,8 @@ module sch_min (
   wire [SF_WAYS*ENTRY_W-1:0] shd_entries;
   wire shd_hit;
   wire [WAY_W-1:0] shd_hit_way;
+  wire [ENTRY_W-1:0] found;
+  wire [ENTRY_W-1:0] named;
   reg shd_wr_valid;
   reg [SF_WAYS-1:0] shd_wr_clear;
   reg shd_wr_put;
@@ -301,9 +303,12 @@ module sch_min (
       .eng_shd_rd_valid(start_rec || start_chk),
       .eng_shd_rd_set(start_rec ? head_set : pool_chk_line[SET_W-1:0]),
       .eng_shd_rd_tag(rd_line[LINE_ADDR_W-1:SET_W]),
+      .eng_shd_rd_way(head[REC_WAY_LSB+:WAY_W]),
       .shd_eng_entries(shd_entries),
       .shd_eng_hit(shd_hit),
       .shd_eng_hit_way(shd_hit_way),
+      .shd_eng_found(found),
+      .shd_eng_named(named),
       .eng_shd_wr_valid(shd_wr_valid),
       .eng_shd_wr_set(job_set_q),
       .eng_shd_wr_clear(shd_wr_clear),
@@ -440,8 +445,6 @@ module sch_min (
   wire is_place = is_inv || is_grant;
   wire is_read = is_fill || is_fetch;
 
-  wire [ENTRY_W-1:0] named = shd_entries[job_way_q*ENTRY_W+:ENTRY_W];
-  wire [ENTRY_W-1:0] found = shd_entries[shd_hit_way*ENTRY_W+:ENTRY_W];
   wire named_owned = named[SHD_VALID_BIT] && named[SHD_OWNED_BIT];
   wire [AGENT_W-1:0] named_owner = named[SHD_OWNER_LSB+:AGENT_W];
   wire [LINE_ADDR_W-1:0] named_line = {named[SHD_TAG_LSB+:TAG_W], job_set_q};

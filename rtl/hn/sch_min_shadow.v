@@ -12,9 +12,12 @@ module sch_min_shadow (
     eng_shd_rd_valid,
     eng_shd_rd_set,
     eng_shd_rd_tag,
+    eng_shd_rd_way,
     shd_eng_entries,
     shd_eng_hit,
     shd_eng_hit_way,
+    shd_eng_found,
+    shd_eng_named,
     eng_shd_wr_valid,
     eng_shd_wr_set,
     eng_shd_wr_clear,
@@ -54,9 +57,12 @@ module sch_min_shadow (
   input eng_shd_rd_valid;
   input [SET_W-1:0] eng_shd_rd_set;
   input [TAG_W-1:0] eng_shd_rd_tag;
+  input [WAY_W-1:0] eng_shd_rd_way;
   output reg [SF_WAYS*ENTRY_W-1:0] shd_eng_entries;
   output reg shd_eng_hit;
   output reg [WAY_W-1:0] shd_eng_hit_way;
+  output reg [ENTRY_W-1:0] shd_eng_found;
+  output reg [ENTRY_W-1:0] shd_eng_named;
   input eng_shd_wr_valid;
   input [SET_W-1:0] eng_shd_wr_set;
   input [SF_WAYS-1:0] eng_shd_wr_clear;
@@ -131,6 +137,7 @@ module sch_min_shadow (
   // Correct and compare in the cycle after the read
   reg read_s2;
   reg [TAG_W-1:0] tag_s2;
+  reg [WAY_W-1:0] way_s2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -143,6 +150,7 @@ module sch_min_shadow (
   always @(posedge clk) begin
     if (eng_shd_rd_valid) begin
       tag_s2 <= eng_shd_rd_tag;
+      way_s2 <= eng_shd_rd_way;
     end
   end
 
@@ -166,11 +174,16 @@ module sch_min_shadow (
   endgenerate
 
   // An entry with two bad bits is taken as invalid, and the next write of its row clears it
+  // The entry of the hit and the entry of the job's way are kept apart for the search that follows
   reg [SF_WAYS*ENTRY_W-1:0] entries_s2;
   reg [SF_WAYS-1:0] hit_s2;
   reg [WAY_W-1:0] hit_way_s2;
+  reg [ENTRY_W-1:0] found_s2;
+  reg [ENTRY_W-1:0] named_s2;
   always @(*) begin
     hit_way_s2 = {WAY_W{1'b0}};
+    found_s2 = {ENTRY_W{1'b0}};
+    named_s2 = {ENTRY_W{1'b0}};
     for (way = 0; way < SF_WAYS; way = way + 1) begin
       entries_s2[way*ENTRY_W+:ENTRY_W] = double_s2[way] ? {ENTRY_W{1'b0}} :
           fixed_s2[way*ENTRY_W+:ENTRY_W];
@@ -178,6 +191,10 @@ module sch_min_shadow (
           (entries_s2[way*ENTRY_W+SHD_TAG_LSB+:TAG_W] == tag_s2);
       if (hit_s2[way]) begin
         hit_way_s2 = hit_way_s2 | way[WAY_W-1:0];
+        found_s2 = found_s2 | entries_s2[way*ENTRY_W+:ENTRY_W];
+      end
+      if (way_s2 == way[WAY_W-1:0]) begin
+        named_s2 = entries_s2[way*ENTRY_W+:ENTRY_W];
       end
     end
   end
@@ -194,6 +211,8 @@ module sch_min_shadow (
     if (read_s2) begin
       shd_eng_entries <= entries_s2;
       shd_eng_hit_way <= hit_way_s2;
+      shd_eng_found <= found_s2;
+      shd_eng_named <= named_s2;
     end
   end
 

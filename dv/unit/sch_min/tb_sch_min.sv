@@ -839,6 +839,17 @@ module tb_sch_min;
     end
   end
 
+  // Pool use and DAT in back-pressure
+  int pool_peak;
+  int dat_stall_cycles;
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (MIN_DESC - int'(u_min.u_pool.free_count_q) > pool_peak)
+        pool_peak = MIN_DESC - int'(u_min.u_pool.free_count_q);
+      if (dat_valid && !dat_ready) dat_stall_cycles++;
+    end
+  end
+
   // ---------------------------------------------------------------------------------------------
   // Test helpers
 
@@ -1203,6 +1214,20 @@ module tb_sch_min;
     wb_poison_pct = 2;
     random_traffic(400, 24, 12, line_a);
     quiesce(400000);
+    // Then a burst of victims of lines granted earlier, all written at once: the writes back
+    // up into the pool, DAT in waits for lines and Fills still get theirs
+    for (int n = 0; n < 120 && !failed; n++) begin
+      home_room(3);
+      op_grant(line_c + line_t'(n), n % 30);
+    end
+    quiesce(400000);
+    for (int n = 0; n < 120; n++) begin
+      op_evict(line_c + line_t'(n));
+      if (n % 20 == 0) op_read(line_c + line_t'(n), 1'b1);
+    end
+    quiesce(400000);
+    if (pool_peak < MIN_DESC - 2) fail($sformatf("the pool peaked at %0d lines", pool_peak));
+    if (dat_stall_cycles == 0) fail("DAT in never waited for the pool");
   endtask
 
   task automatic t_reset_mid();
@@ -1279,6 +1304,11 @@ module tb_sch_min;
 
   task automatic t_handover();
     int index;
+    // Agent 7's victim of an owned line is still in the fabric when Handover arrives
+    op_grant(line_c, 7);
+    quiesce();
+    src_hold[7] = 1'b1;
+    op_evict(line_c);
     b_lat = 300;
     for (int n = 0; n < 12; n++) begin
       op_grant(line_a + line_t'(n), n % 5);
@@ -1286,12 +1316,40 @@ module tb_sch_min;
     end
     rec(REC_HANDOVER, line_a);
     index = rec_gen;
+    wait_acked(index - 1);
+    step(400);
+    if (acked >= index) fail("Handover retired while a shadow entry waits for its victim");
+    src_hold[7] = 1'b0;
     while (acked < index && !failed) begin
       step();
       if (acked >= index && !axi_idle()) fail("Handover retired with memory writes open");
       if (cyc > max_cycles) fail("watchdog: Handover never retired");
     end
     if (promoted) fail("promoted, but failover is not built");
+    quiesce();
+  endtask
+
+  task automatic t_shadow_ecc();
+    int set;
+    int code_w;
+    // A single flipped bit in an owned entry and in an invalid one is corrected on read, so the
+    // Fill still waits for the owner's victim
+    op_grant(line_a, 5);
+    quiesce();
+    set = line_a[SET_W-1:0];
+    code_w = $bits(u_min.u_shadow.u_ram.mem[0]) / SF_WAYS;
+    u_min.u_shadow.u_ram.mem[set][way(line_a) * code_w + 9] = !u_min.u_shadow.u_ram.mem[set][way(line_a) * code_w + 9];
+    u_min.u_shadow.u_ram.mem[set][5 * code_w + 2] = !u_min.u_shadow.u_ram.mem[set][5 * code_w + 2];
+    src_hold[5] = 1'b1;
+    op_evict(line_a);
+    op_read(line_a, 1'b1);
+    step(300);
+    if (answers != 0) fail("Fill answered before the victim named by a corrected entry");
+    src_hold[5] = 1'b0;
+    quiesce();
+    op_grant(line_a, 6);
+    op_evict(line_a);
+    op_read(line_a, 1'b0);
     quiesce();
   endtask
 
@@ -1364,6 +1422,7 @@ module tb_sch_min;
       "way_reuse": t_way_reuse();
       "handover": t_handover();
       "turn_on_race": t_turn_on_race();
+      "shadow_ecc": t_shadow_ecc();
       "random": t_random();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
@@ -1378,8 +1437,8 @@ module tb_sch_min;
       end
     end
     if (!failed && rec_taken != rec_gen) fail("records left at the home");
-    $display("stats: cycles %0d records %0d acks %0d answers %0d lines %0d", cyc, rec_gen, acks,
-             answers, exp_img.num());
+    $display("stats: cycles %0d records %0d acks %0d answers %0d lines %0d pool peak %0d DAT stalls %0d",
+             cyc, rec_gen, acks, answers, exp_img.num(), pool_peak, dat_stall_cycles);
     if (failed) begin
       $display("TEST FAILED %s: %s", report_name, fail_reason);
       $error("test failed");
