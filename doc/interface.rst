@@ -1833,6 +1833,18 @@ its MirrorAck, ``MIRROR_ACTIVE`` and ``MIRROR_DRAINING`` clear and
 after Stop. If ``CTRL.MIRROR_ON`` is set again during a drain, mirroring turns
 on again once the drain has ended.
 
+A writeback copy waits at the mirror only for a record that the home queued
+before the copy was sent. The home queues at most 16 records and sends at most
+32 ahead of the mirror, so a copy that is still held after 48 records have
+retired since its arrival can match no record. The mirror logs it as
+``DAT_UNEXPECTED`` (node the sender, ID its opcode) and drops it. When Stop
+retires, every copy still held is logged and dropped in the same way and the
+shadow directory is cleared. From then until a record with ``SEQ`` 0 is taken,
+and from reset until the first record, the mirror drops arriving copies without
+logging them, because late copies of lines granted before the drain are
+normal. A copy flit out of beat order for its sender is logged as
+``DAT_UNEXPECTED`` and dropped.
+
 ``IRQ.MIRROR_TIMEOUT`` is raised once when records have been unretired and no
 MirrorAck has arrived for ``MIRROR_TIMEOUT`` cycles. It is raised again only
 after a MirrorAck, or after the window has been empty. If the partner does not
