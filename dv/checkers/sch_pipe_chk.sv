@@ -11,7 +11,8 @@ module sch_pipe_chk #(
     parameter int PARK_ENTRIES = 32,
     parameter int PARK_W = 5,
     parameter int XID_W = 7,
-    parameter int EVICT_XID_BASE = 64
+    parameter int EVICT_XID_BASE = 64,
+    parameter int SNP_FLIT_W = 166
 ) (
     input logic clk,
     input logic rst_n,
@@ -46,7 +47,13 @@ module sch_pipe_chk #(
     input logic park_room,
     input logic pipe_ing_retry_valid,
     input logic outcome_retry,
-    input logic s0_retry
+    input logic s0_retry,
+    input logic [1:0] rec_valid,
+    input logic [2*SNP_FLIT_W-1:0] rec_flits,
+    input logic rec_room,
+    input logic mirrored,
+    input logic evict_rec,
+    input logic [1:0] trk_rec_count
 );
   localparam int SET_W = $clog2(SF_SETS);
 
@@ -56,6 +63,35 @@ module sch_pipe_chk #(
 
   logic [LINE_ADDR_W-1:0] alloc_line;
   assign alloc_line = pipe_trk_addr_s4[ADDR_W-1:ADDR_W-LINE_ADDR_W];
+
+  // Mirror records: written only by a mirrored allocation with room, slot 0 first, the
+  // victim's OwnerSnoop ahead of the record of the line that takes its way, and one record
+  // counted by the tracker for every record of the transaction
+  `include "sch_msg.vh"
+  wire [SNP_OPC_W-1:0] slot0_opc = rec_flits[SNP_OPC_LSB+:SNP_OPC_W];
+  wire [XID_W-1:0] slot0_xid = rec_flits[SNP_XID_LSB+:XID_W];
+  wire [XID_W-1:0] slot1_xid = rec_flits[SNP_W+SNP_XID_LSB+:XID_W];
+  wire [1:0] trans_count = 2'(rec_valid[0]) + 2'(rec_valid[1]) - 2'(pipe_evict_alloc_s4 && evict_rec);
+
+  a_rec_alloc :
+  assert property (rec_valid != 0 |-> pipe_trk_alloc_s4 && mirrored && rec_room)
+  else $error("sch_pipe: records written without a mirrored allocation with room");
+  a_rec_order :
+  assert property (rec_valid[1] |-> rec_valid[0])
+  else $error("sch_pipe: record slot 1 written without slot 0");
+  a_rec_evict_first :
+  assert property (pipe_evict_alloc_s4 && evict_rec |->
+      rec_valid[0] && slot0_opc == REC_OWNER_SNOOP && slot0_xid == XID_W'(EVICT_XID_BASE) + XID_W'(evict_next_id))
+  else $error("sch_pipe: owned victim's OwnerSnoop not in slot 0");
+  a_rec_evict_only :
+  assert property (rec_valid[0] && slot0_xid >= XID_W'(EVICT_XID_BASE) |-> pipe_evict_alloc_s4 && evict_rec)
+  else $error("sch_pipe: eviction record without an owned victim");
+  a_rec_tracker_xid :
+  assert property (rec_valid[1] |-> slot1_xid == {1'b0, pipe_trk_id_s4})
+  else $error("sch_pipe: record slot 1 names another tracker");
+  a_rec_count :
+  assert property (pipe_trk_alloc_s4 && mirrored |-> trk_rec_count == trans_count)
+  else $error("sch_pipe: tracker record count %0d, %0d records written", trk_rec_count, trans_count);
 
   // Allocation
   logic line_open;
@@ -201,5 +237,11 @@ bind sch_pipe sch_pipe_chk #(
     .park_room(park_free_valid),
     .pipe_ing_retry_valid(pipe_ing_retry_valid),
     .outcome_retry(outcome_retry),
-    .s0_retry(s0_retry)
+    .s0_retry(s0_retry),
+    .rec_valid(pipe_mout_rec_valid_s4),
+    .rec_flits(pipe_mout_rec_s4),
+    .rec_room(mout_pipe_room),
+    .mirrored(mirrored_s4),
+    .evict_rec(pipe_evict_rec_s4),
+    .trk_rec_count(pipe_trk_rec_count_s4)
 );

@@ -263,7 +263,7 @@ module sch_trk_entry (
   reg grant_rec_req;
   reg grant_rec_done;
   reg hw_rec;
-  reg hw_dat_open;
+  reg hw_dat;
 
   // Snoop answers
   wire owner_wb = dat_notice && ((dat_notice_opcode == DAT_INV_WB) ||
@@ -319,6 +319,8 @@ module sch_trk_entry (
   // retirement of the first record of the transaction
   wire grant_rec_need = mirrored && (grant == GRANT_OWN_ACK);
   wire launch = data_ready && !launched && !hold_pend && (!grant_rec_need || grant_rec_done);
+  // A HomeWrite is queued when the line's new contents are final, and its HomeData leaves from
+  // the tracker's line once the record is taken. The IO write starts it at its memory write.
   wire hw_need = mirrored && (grant == GRANT_IO_WRITE);
   wire poison_now = rd_poison || (rd_done && rd_poisoned);
 
@@ -331,9 +333,8 @@ module sch_trk_entry (
       !hold_pend && !grant_rec_need && !fetching;
   assign buf_ok = active && buf_valid && (!acks_clear || owner_pend || io_wait || fetch_wait);
 
-  assign dat_opcode = (grant == GRANT_DATA_ACK) ? DAT_DATA_ACK :
-      ((grant == GRANT_OWN_ACK) ? DAT_OWN_ACK : ((grant == GRANT_IO_WRITE) ? DAT_HOME_DATA :
-      DAT_IO_RD_DATA));
+  assign dat_opcode = hw_dat ? DAT_HOME_DATA : ((grant == GRANT_DATA_ACK) ? DAT_DATA_ACK :
+      ((grant == GRANT_OWN_ACK) ? DAT_OWN_ACK : DAT_IO_RD_DATA));
   assign dat_state = (grant == GRANT_DATA_ACK) ? GRANT_S : ((grant == GRANT_OWN_ACK) ?
       ((owner_dirty && !mirrored) ? GRANT_M : GRANT_E) : GRANT_I);
 
@@ -344,7 +345,7 @@ module sch_trk_entry (
   wire finished = launched && (((grant == GRANT_DATA_ACK) || (grant == GRANT_OWN_ACK)) ?
       (dat_done && comp_in && no_write) : ((grant == GRANT_UPGRADE_ACK) ? (rsp_done && comp_in) :
       ((grant == GRANT_IO_READ) ? (dat_done && no_write) : rsp_done)));
-  wire mirror_done = (recs == {REC_W{1'b0}}) && !rec_req && !hw_dat_open && !dat_req;
+  wire mirror_done = (recs == {REC_W{1'b0}}) && !rec_req && !hw_dat;
   wire complete = active && finished && mirror_done;
 
   // A cacheable grant gives its buffer line back once the data has left and no
@@ -408,7 +409,7 @@ module sch_trk_entry (
       grant_rec_req <= 1'b0;
       grant_rec_done <= 1'b0;
       hw_rec <= 1'b0;
-      hw_dat_open <= 1'b0;
+      hw_dat <= 1'b0;
     end else begin
       done <= complete;
       free_valid <= 1'b0;
@@ -460,7 +461,7 @@ module sch_trk_entry (
         grant_rec_req <= 1'b0;
         grant_rec_done <= 1'b0;
         hw_rec <= 1'b0;
-        hw_dat_open <= 1'b0;
+        hw_dat <= 1'b0;
       end else if (active) begin
         // Ack counter
         if (ack_load) begin
@@ -532,12 +533,11 @@ module sch_trk_entry (
         end
         if (dat_taken) begin
           dat_req <= 1'b0;
-          poison_sent <= poison_now && is_dat_grant;
-          hw_dat_open <= !is_dat_grant;
+          poison_sent <= poison_now && !hw_dat;
         end
         if (dat_sent) begin
           dat_done <= 1'b1;
-          hw_dat_open <= 1'b0;
+          hw_dat <= 1'b0;
         end
         if (rsp_taken) begin
           rsp_req <= 1'b0;
@@ -589,8 +589,9 @@ module sch_trk_entry (
           mirrored <= 1'b0;
           grant_rec_req <= 1'b0;
           hw_rec <= 1'b0;
-          if (hw_need && dat_req && !dat_taken) begin
+          if (hw_dat && dat_req && !dat_taken) begin
             dat_req <= 1'b0;
+            hw_dat  <= 1'b0;
           end
         end else begin
           if (data_ready && grant_rec_need && !grant_rec_req && !grant_rec_done) begin
@@ -602,6 +603,7 @@ module sch_trk_entry (
           end
           if (rec_taken && hw_rec) begin
             hw_rec  <= 1'b0;
+            hw_dat  <= 1'b1;
             dat_req <= 1'b1;
           end
         end

@@ -588,6 +588,8 @@ module tb_sch_trk;
   int evict_free_line[DBUF_LINES];
   int wr_done_count[TRACKERS];
   int rd_done_count[TRACKERS];
+  int rd_done_cycle[TRACKERS];
+  int notice_cycle;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -595,7 +597,11 @@ module tb_sch_trk;
       for (int t = 0; t < TRACKERS; t++) if (trk_done[t]) done_count[t]++;
       for (int e = 0; e < EVICT_ENTRIES; e++) if (evict_done[e]) evict_done_count[e]++;
       if (wr_done && wr_done_tag < TRACKERS) wr_done_count[wr_done_tag[TRK_W-1:0]]++;
-      if (rd_done && rd_done_tag < TRACKERS) rd_done_count[rd_done_tag[TRK_W-1:0]]++;
+      if (rd_done && rd_done_tag < TRACKERS) begin
+        rd_done_count[rd_done_tag[TRK_W-1:0]]++;
+        rd_done_cycle[rd_done_tag[TRK_W-1:0]] = cycle;
+      end
+      if (dat_in_valid) notice_cycle = cycle;
       for (int l = 0; l < DBUF_LINES; l++) begin
         if (trk_free[l]) free_count_line[l]++;
         if (trk_wait_done[l]) wait_done_line[l]++;
@@ -1820,10 +1826,18 @@ module tb_sch_trk;
       poison_tag[28] = 1'b0;
       expect_no_rec(10);
       expect_quiet(1);
+      // Home side of the recovery budget: record out within 3 cycles of the poisoned read,
+      // and data out within 5 of the recovery data's notice
+      if (fetch_at - rd_done_cycle[28] > 3)
+        fail($sformatf("Fetch queued %0d cycles after the poisoned read", fetch_at - rd_done_cycle[28]));
       send_dat(DAT_RECOVERY_DATA, PARTNER_NODE, 7'd28, 0, 6'd51);
       expect_rec(REC_GRANT, 7'd28, a, 4'd2, 6'd7, grant_at);
       wait_dat();
       if (first_dat_cycle() <= grant_at) fail("OwnAck not after its Grant record");
+      if (first_dat_cycle() - notice_cycle > 5)
+        fail($sformatf("recovered OwnAck taken %0d cycles after the recovery data", first_dat_cycle() - notice_cycle));
+      $display("recovery at home: Fetch %0d cycles after the poisoned read, OwnAck %0d after the data",
+               fetch_at - rd_done_cycle[28], first_dat_cycle() - notice_cycle);
       dat_mirrored_expect = 1'b1;
       expect_dat(DAT_OWN_ACK, GRANT_E, 6'd7, 8'h4a, 7'd28, a, 6'd51);
       dat_mirrored_expect = 1'b0;
