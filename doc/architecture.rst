@@ -185,8 +185,9 @@ There is no replay. A tracker or eviction entry that completes wakes the head
 of its park list, which returns to S0 with priority. The rest of the list
 follows the tracker that the head allocates, or the next head wakes if the
 first allocates none. A full park list (32 entries), a set whose 16 ways are all
-pinned by open trackers or eviction entries, or a full eviction buffer answers
-Retry.
+pinned by open trackers or eviction entries, a full eviction buffer, or a
+mirrored decision that needs records while ``sch_mout`` has no room for two
+answers Retry.
 
 A CleanEvict never parks. In S4 it clears its sender's bit wherever the line is
 tracked, Busy or not. A VictimWB never needs a park entry either: only the
@@ -319,7 +320,10 @@ tracker completes, and completion needs only RSP in.
 A read whose memory data comes back poisoned frees its buffer line, and sends
 the Fetch only after taking a new line that counts toward the 56-line cap. The
 recovery data arrives on DAT in, and a Fetch sent without such a line could
-leave that data with nowhere to land.
+leave that data with nowhere to land. The tracker takes the new line on the
+pipe's allocation port in a cycle that S4 and the eviction buffer leave free.
+When the Fetch fails, the tracker reads home memory again into the new line
+and forwards what it gets.
 
 Memory master
 =============
@@ -394,12 +398,52 @@ the Grant record. Were the Grant queued in S4, the mirror could see the new
 owner named before the Fetch and, under rule 3, hold the Fetch for a victim
 from an owner that does not have the line yet.
 
-The message model fixed the record order for an ownership grant of a mirrored
-line that has an owner: OwnerSnoop of the old owner, then Inv at decision time,
-then Grant when the grant leaves. It also fixed when Stop may go: only once no
-tracker or eviction entry still owes a record. Transactions decided after the
-drain starts send no records, and their grants and snoops are marked not
-mirrored.
+The message model sent an Inv between the OwnerSnoop of the old owner and the
+Grant of an ownership grant of an owned line. The interface sends no Inv there,
+because the Grant record places the shadow entry itself, and the RTL follows
+the interface. The model also fixed when Stop may go: only once no tracker or
+eviction entry still owes a record. Transactions decided after the drain
+starts send no records, and their grants and snoops are marked not mirrored.
+
+Records at the home
+-------------------
+
+S4 writes the records of a decision into two slots that ``sch_mout`` queues in
+one cycle, slot 0 first. An owned victim's OwnerSnoop takes slot 0, the first
+record of the transaction (Inv, OwnerSnoop or Fill) follows it, and an Upgrade
+that keeps its data adds its Grant. A decision that needs a slot while
+``sch_mout`` reports no room is answered Retry, so S4 never waits for the
+stream. Every other record comes from the tracker that owes it, on a port that
+``sch_mout`` serves behind S4.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Record
+     - Queued by
+   * - Inv, OwnerSnoop, Fill
+     - S4, with the snoop of the same decision
+   * - OwnerSnoop of a victim
+     - S4, slot 0 of the dispatch that takes its way
+   * - Grant of an UpgradeAck
+     - S4, beside the Inv
+   * - Grant of an OwnAck
+     - The tracker, once its data is good, and the OwnAck waits for it
+   * - Fetch
+     - The tracker, after a poisoned read has a recovery line
+   * - HomeWrite
+     - The tracker, at the write of the merged line. HomeData follows on the
+       tracker's own DAT port, addressed to the partner.
+
+Each tracker and eviction entry counts the records queued for it, and each
+retirement that ``sch_mout`` reports by id counts one back. The line stays Busy
+until the count is zero. A held grant waits only for the first retirement of its
+transaction, which is the Inv or OwnerSnoop, because retirements come in
+stream order. The trackers also tell ``sch_mout`` whether any of them may still
+queue a record, and Stop waits until none may. An abort sets every count to
+zero, drops records not yet queued and turns an open Fill or Fetch into a home
+read, whose grant is then marked not mirrored.
 
 Mirror receiver
 ---------------

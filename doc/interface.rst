@@ -1092,9 +1092,10 @@ Retry
 =====
 
 A request that needs a tracker when all 64 are taken, or that finds no park
-entry left for it, a set whose 16 ways are all pinned by open transactions, or
-the eviction buffer full, is answered with Retry on RSP (``RSP_TXN`` the request's
-id). During a failover drain every new request for the home's range is answered
+entry left for it, a set whose 16 ways are all pinned by open transactions,
+the eviction buffer full, or, while mirroring is active, no room in the home's
+record queue for the records its transaction sends, is answered with Retry on
+RSP (``RSP_TXN`` the request's id). During a failover drain every new request for the home's range is answered
 with Retry. CleanEvict is never retried.
 
 The slice keeps every retried request in its agent's list, in arrival order.
@@ -1174,6 +1175,9 @@ different lines are independent and their order is free.
    * - All 16 ways of the set pinned by open transactions or eviction entries
      - Retry
    * - Eviction buffer full (8 entries) when the request needs an eviction
+     - Retry
+   * - No room in the home's record queue for the records of a mirrored
+       transaction
      - Retry
    * - SF eviction of a line with an open tracker
      - Can not happen. A way with an open tracker or eviction entry is never
@@ -1768,6 +1772,13 @@ Records per transaction
    * - Shared grant from memory
      - none
 
+A line Exclusive to the requester (its VictimWB is in flight) counts as
+Exclusive to Z with Z = R, so the OwnerSnoop names R and takes R's VictimWB
+copy. A miss in a tainted set counts as a line Shared by other agents: an
+ownership grant sends Inv and then Grant and waits for the MirrorAck, and a
+RdShared sends no record. In an SF eviction's OwnerSnoop, ``SNP_XID`` is the
+eviction entry.
+
 An ownership grant waits for the MirrorAck that retires the Inv or OwnerSnoop
 before it, as for any other invalidation, except when the mirror is the only
 copy to invalidate (line Unowned, or Shared by R alone). Then the grant is not
@@ -1778,6 +1789,14 @@ holds good data, so a Fetch for the line comes before it, and OwnAck follows
 the Grant record. With ``DCT_EN`` the OwnerSnoop and Grant records are sent
 ahead of the InvFwd and the forward is not held. In every case the line stays
 Busy until every record of the transaction is retired.
+
+Only ownership grants wait for a MirrorAck. DataAck and IoRdData after an
+OwnerSnoop leave as soon as the home has the data. The Grant record of an OwnAck
+is sent once the grant's data is good, whether it came from memory, from a
+recovery or from the old owner, so the OwnerSnoop or Inv always comes first.
+The HomeWrite of a WrIO is sent when the merged line is complete, and its
+HomeData (two beats, ``DAT_TGT`` the partner) follows the record. WrDone does
+not wait for the MirrorAck.
 
 Mirror fills
 ------------
@@ -1800,6 +1819,13 @@ record. The mirror reads its copy at home priority and returns RecoveryData
 rewrites its own copy in memory. When the mirror copy is poisoned too, the
 mirror answers FillFail and the home sends its poisoned data with
 ``DAT_POISON`` set and logs ``POISON_FORWARDED``.
+
+The home reads its memory again for that answer, because it gave the poisoned
+buffer line back when it sent the Fetch. A second poisoned read is forwarded,
+and its poisoned beats are logged again. An abort while a Fetch is open does
+the same. Fetch repairs the reads behind DataAck, OwnAck and IoRdData. The read
+that fills the bytes around a WrIO's data is not repaired, so a poisoned
+merge is written to memory, and sent as HomeData, with its poison.
 
 Turning mirroring off and abort
 -------------------------------
