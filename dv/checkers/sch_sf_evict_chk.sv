@@ -50,7 +50,7 @@ module sch_sf_evict_chk (
           assert (acks_loaded[e] && acks[e] == 0 && !owner_pend[e] && !snoop_req[e])
           else $error("eviction entry %0d completes with answers outstanding", e);
           a_done_retired :
-          assert (!rec_pend[e] || abort || (retire_evict && retire_id == e))
+          assert (!rec_pend[e] || abort || (retire_evict && retire_id == 3'(e)))
           else $error("eviction entry %0d completes with its OwnerSnoop unretired", e);
         end
       end

@@ -309,7 +309,7 @@ module sch_trk_entry (
   wire recovery_in = dat_notice && (dat_notice_opcode == DAT_RECOVERY_DATA) && fetch_wait;
   wire fetch_fail = fetch_wait && (fill_fail || mirror_abort);
   wire fetch_drop = fetch_rec && mirror_abort;
-  wire fill_open = fill_pend && !comp_in;
+  wire fill_open = fill_pend && !comp_in && !comp_ack;
   wire fill_lost = fill_open && (fill_fail || mirror_abort);
   assign fail_owed = active && (fill_open || fetch_wait);
 
