@@ -2042,6 +2042,212 @@ module tb_sch_trk;
     end
   endtask
 
+  // Random mirrored traffic: the mirror sender model retires records in stream order after a
+  // random delay, answers Fills and Fetches at random, and every tracker must complete only
+  // after its last record is retired
+  localparam int K_MEM_READ = 0;
+  localparam int K_FILL = 1;
+  localparam int K_OWN_EARLY = 2;
+  localparam int K_OWN_HELD = 3;
+  localparam int K_UPGRADE = 4;
+
+  bit pool_mode = 1'b0;
+  bit pool_used[DBUF_LINES];
+
+  always @(posedge clk) begin
+    if (rst_n && pool_mode) begin
+      if (buf_gnt) pool_used[buf_gnt_line] = 1'b1;
+      for (int l = 40; l < DBUF_LINES; l++) if (trk_free[l]) pool_used[l] = 1'b0;
+    end
+  end
+
+  always @(negedge clk) begin
+    if (pool_mode) begin
+      for (int l = DBUF_LINES - 1; l >= 40; l--) if (!pool_used[l]) buf_gnt_line = DBUF_W'(l);
+    end
+  end
+
+  task automatic case_mirror_random(input int rounds);
+    int kind[TRACKERS];
+    int owed[TRACKERS];
+    int seen_done[TRACKERS];
+    bit fill_fails[TRACKERS];
+    bit fetch_fails[TRACKERS];
+    int retire_due[$];
+    logic [XID_W-1:0] retire_q[$];
+    int fill_due[$];
+    int fill_id[$];
+    int recoveries;
+    int forwards;
+    pool_mode = 1'b1;
+    for (int l = 0; l < DBUF_LINES; l++) pool_used[l] = 1'b0;
+    for (int t = 0; t < TRACKERS; t++) seen_done[t] = done_count[t];
+    for (int r = 0; r < rounds; r++) begin
+      int n;
+      int finished;
+      int waited;
+      n = 1 + ($urandom % 24);
+      recoveries = 0;
+      forwards = 0;
+      for (int k = 0; k < n; k++) begin
+        logic [AGENTS-1:0] vec;
+        logic [1:0] count;
+        kind[k] = $urandom % 5;
+        owed[k] = 0;
+        fill_fails[k] = ($urandom % 3) == 0;
+        fetch_fails[k] = ($urandom % 3) == 0;
+        poison_tag[k] = ($urandom % 3) == 0;
+        vec = (32'h1 << (8 + ($urandom % 8))) | (32'h1 << (16 + ($urandom % 8)));
+        case (kind[k])
+          K_MEM_READ: begin
+            mirror_next(2'd0, 0, 0);
+            start(TRK_W'(k), G_DATA, NODE_W'(k % 8), TXN_W'(r), line_addr(200 + k), K_NONE, '0,
+                  0, 0, 1, DBUF_W'(k), 1, 0, '1);
+          end
+          K_FILL: begin
+            mirror_next(2'd1, 0, 1);
+            start(TRK_W'(k), G_DATA, NODE_W'(k % 8), TXN_W'(r), line_addr(200 + k), K_NONE, '0,
+                  0, 0, 1, DBUF_W'(k), 0, 0, '1);
+            fill_due.push_back(cycle + 5 + ($urandom % 30));
+            fill_id.push_back(k);
+          end
+          K_OWN_EARLY: begin
+            mirror_next(2'd1, 0, 0);
+            start(TRK_W'(k), G_OWN, NODE_W'(k % 8), TXN_W'(r), line_addr(200 + k), K_NONE, '0,
+                  0, 0, 1, DBUF_W'(k), 1, 0, '1);
+          end
+          K_OWN_HELD: begin
+            mirror_next(2'd1, 1, 0);
+            start(TRK_W'(k), G_OWN, NODE_W'(k % 8), TXN_W'(r), line_addr(200 + k), K_INV, vec,
+                  0, 0, 1, DBUF_W'(k), 1, 0, '1);
+          end
+          default: begin
+            mirror_next(2'd2, 0, 0);
+            start(TRK_W'(k), G_UPGRADE, NODE_W'(k % 8), TXN_W'(r), line_addr(200 + k), K_NONE,
+                  '0, 0, 0, 0, DBUF_W'(k), 0, 0, '1);
+          end
+        endcase
+        count = next_rec_count;
+        for (int c = 0; c < count; c++) begin
+          retire_q.push_back(XID_W'(k));
+          retire_due.push_back(cycle + 10 + ($urandom % 40));
+          owed[k]++;
+        end
+      end
+      mirror_clear();
+      fork
+        begin
+          repeat (300) begin
+            @(negedge clk);
+            egr_dat_ok = ($urandom % 3) != 0;
+            rec_ok = ($urandom % 3) != 0;
+            buf_gnt_ok = ($urandom % 2) != 0;
+          end
+          egr_dat_ok = 1'b1;
+          rec_ok = 1'b1;
+          buf_gnt_ok = 1'b1;
+        end
+      join_none
+
+      finished = 0;
+      waited = 0;
+      while (finished < n) begin
+        @(negedge clk);
+        if (++waited > 20 * WAIT_LIMIT) fail("mirrored random round stuck");
+        for (int k = 0; k < n; k++) begin
+          if (done_count[k] != seen_done[k]) begin
+            if (owed[k] != 0) fail($sformatf("tracker %0d completed with %0d records unretired", k, owed[k]));
+            seen_done[k] = done_count[k];
+            finished++;
+          end
+        end
+        if (snp_log.size() > 0) begin
+          logic [SNP_W-1:0] flit;
+          flit = snp_log.pop_front();
+          if (!flit[SNP_MIRRORED_LSB]) fail("snoop of a mirrored tracker not marked");
+          for (int b = 0; b < AGENTS; b++) begin
+            if (flit[SNP_VEC_LSB+b]) send_rsp(RSP_INV_ACK, NODE_W'(b), flit[SNP_XID_LSB+:XID_W], 0);
+          end
+        end
+        if (rec_log.size() > 0) begin
+          rec_msg_t msg;
+          logic [XID_W-1:0] x;
+          msg = rec_log.pop_front();
+          x = msg.flit[SNP_XID_LSB+:XID_W];
+          retire_q.push_back(x);
+          retire_due.push_back(cycle + 5 + ($urandom % 40));
+          owed[x]++;
+          if (msg.flit[SNP_OPC_LSB+:SNP_OPC_W] == REC_FETCH) begin
+            if (fetch_fails[x]) begin
+              send_rsp(RSP_FILL_FAIL, PARTNER_NODE, x, 0);
+              forwards++;
+            end else begin
+              @(negedge clk);
+              lookup_xid = x;
+              @(posedge clk);
+              if (!ing_buf_ok) fail("recovery data refused");
+              send_dat(DAT_RECOVERY_DATA, PARTNER_NODE, x, 0, ing_buf);
+              recoveries++;
+            end
+          end else if (msg.flit[SNP_OPC_LSB+:SNP_OPC_W] == REC_GRANT) begin
+            if (kind[x] != K_OWN_EARLY && kind[x] != K_OWN_HELD) fail("Grant record from a tracker that grants no ownership");
+          end else begin
+            fail("unexpected record kind");
+          end
+        end
+        if (fill_due.size() > 0 && fill_due[0] <= cycle) begin
+          int k;
+          void'(fill_due.pop_front());
+          k = fill_id.pop_front();
+          if (fill_fails[k]) begin
+            send_rsp(RSP_FILL_FAIL, PARTNER_NODE, XID_W'(k), 0);
+            if (poison_tag[k]) forwards++;
+          end else begin
+            send_rsp(RSP_COMP_ACK, NODE_W'(k % 8), XID_W'(k), 0);
+          end
+        end
+        if (retire_q.size() > 0 && retire_due[0] <= cycle) begin
+          logic [XID_W-1:0] x;
+          void'(retire_due.pop_front());
+          x = retire_q.pop_front();
+          retire(x);
+          owed[x]--;
+        end
+        if (dat_log.size() > 0) begin
+          dat_msg_t msg;
+          logic [XID_W-1:0] x;
+          msg = dat_log.pop_front();
+          x = msg.hdr[DAT_XID_LSB+:XID_W];
+          if (!msg.hdr[DAT_MIRRORED_LSB]) fail("grant of a mirrored tracker not marked");
+          if (kind[x] == K_FILL && !fill_fails[x]) fail("home grant for a fill that did not fail");
+          send_rsp(RSP_COMP_ACK, msg.hdr[DAT_TGT_LSB+:NODE_W], x, 0);
+        end
+        if (rsp_log.size() > 0) begin
+          logic [RSP_W-1:0] flit;
+          flit = rsp_log.pop_front();
+          if (flit[RSP_OPC_LSB+:RSP_OPC_W] != RSP_UPGRADE_ACK) fail("unexpected RSP");
+          send_rsp(RSP_COMP_ACK, flit[RSP_TGT_LSB+:NODE_W], flit[RSP_XID_LSB+:XID_W], 0);
+        end
+      end
+      idle(20);
+      $display("mirrored round %0d: %0d trackers, %0d recoveries, %0d forwarded", r, n, recoveries,
+               forwards);
+      if (rec_owed) fail("records reported owed after the round");
+      if (open_trackers != 0) fail("open tracker count not zero after the round");
+      for (int k = 0; k < n; k++) poison_tag[k] = 1'b0;
+      // Every recovered line is written home, and every failed repair forwards its poison
+      if (wr_log.size() != recoveries)
+        fail($sformatf("%0d memory writes for %0d recoveries", wr_log.size(), recoveries));
+      wr_log.delete();
+      rd_q_log.delete();
+      rd_q_buf_log.delete();
+      for (int e = 0; e < forwards; e++) expect_err(ERR_POISON_FORWARDED, err_id(err_log[0]));
+      if (err_log.size() != 0) fail("error events beyond the forwarded poison");
+    end
+    pool_mode = 1'b0;
+    buf_gnt_line = 6'd50;
+  endtask
+
   // ---------------------------------------------------------------------------------------------
   // Main
 
@@ -2117,6 +2323,7 @@ module tb_sch_trk;
       "mirror_wrio": case_mirror_wrio();
       "mirror_abort": case_mirror_abort();
       "mirror_evict": case_mirror_evict();
+      "mirror_random": case_mirror_random(8);
       default: fail({"unknown test ", test_kind});
     endcase
 
