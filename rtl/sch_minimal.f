@@ -17,6 +17,7 @@ rtl/hn/sch_mem_wr.v
 rtl/hn/sch_pipe.v
 rtl/hn/sch_pipe_decide.v
 rtl/hn/sch_pipe_park.v
+rtl/hn/sch_pipe_rec.v
 rtl/hn/sch_ras.v
 rtl/hn/sch_sf.v
 rtl/hn/sch_sf_dec.v

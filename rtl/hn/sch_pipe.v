@@ -1165,55 +1165,34 @@ module sch_pipe (
   assign pipe_trk_vwr_buf_s4 = vic_buf_s4;
 
   // Mirror records
-  // The victim's OwnerSnoop takes slot 0, so the mirror sees the owner snooped before the
-  // record that gives its set and way to the new line.
-  wire [XID_W-1:0] evict_xid_s4 = EVICT_XID_BASE[XID_W-1:0] + {{(XID_W - EVICT_W) {1'b0}}, evict_next_id};
+  wire [1:0] trk_rec_count;
 
-  function [SNP_W-1:0] record;
-    input [SNP_OPC_W-1:0] opcode;
-    input [LINE_ADDR_W-1:0] line;
-    input [WAY_W-1:0] way;
-    input [AGENT_W-1:0] owner;
-    input [XID_W-1:0] xid;
-    begin
-      record = {SNP_W{1'b0}};
-      record[SNP_OPC_LSB+:SNP_OPC_W] = opcode;
-      record[SNP_XID_LSB+:XID_W] = xid;
-      record[SNP_ADDR_LSB+:ADDR_W] = {line, {LINE_OFS_W{1'b0}}};
-      record[SNP_REC_OWNER_LSB+:NODE_W] = {1'b0, owner};
-      record[SNP_REC_SET_LSB+:SF_SET_W_MAX] = {{(SF_SET_W_MAX - SET_W) {1'b0}}, line[SET_W-1:0]};
-      record[SNP_REC_WAY_LSB+:WAY_W] = way;
-    end
-  endfunction
-
-  reg [SNP_W-1:0] rec_trans;
-  always @(*) begin
-    case (rec_first)
-      2'd1: rec_trans = record(REC_INV, line_s4, sf_way, {AGENT_W{1'b0}}, {1'b0, tracker_s4});
-      2'd2: rec_trans = record(REC_OWNER_SNOOP, line_s4, hit_way_s4, owner_s4, {1'b0, tracker_s4});
-      default: rec_trans = record(REC_FILL, line_s4, sf_way, {AGENT_W{1'b0}}, {1'b0, tracker_s4});
-    endcase
-    if (rec_first == 2'd3) begin
-      rec_trans[SNP_REC_NODE_LSB+:NODE_W] = {1'b0, agent_s4};
-      rec_trans[SNP_REC_TXN_LSB+:TXN_W] = req_txn_s4;
-    end
-  end
-
-  wire [AGENT_W-1:0] victim_owner_s4 = encode_agent(victim_entry_s4[SF_SHARERS_LSB+:AGENTS]);
-  wire [SNP_W-1:0] rec_evict_flit = record(REC_OWNER_SNOOP, s4_victim_line, victim_way_s4,
-                                           victim_owner_s4, evict_xid_s4);
-  wire [SNP_W-1:0] rec_grant_flit = record(REC_GRANT, line_s4, sf_way, agent_s4, {1'b0, tracker_s4});
-  wire rec_trans_valid = outcome_alloc && rec_first != 2'd0;
-  wire rec_evict_valid = evict_alloc && rec_evict;
-
-  assign pipe_mout_rec_valid_s4 = {
-    rec_evict_valid ? rec_trans_valid : outcome_alloc && rec_grant,
-    rec_evict_valid || rec_trans_valid
-  };
-  assign pipe_mout_rec_s4 = rec_evict_valid ? {rec_trans, rec_evict_flit} : {rec_grant_flit, rec_trans};
+  sch_pipe_rec #(
+      .SF_SETS(SF_SETS)
+  ) u_rec (
+      .alloc(outcome_alloc),
+      .evict_alloc(evict_alloc),
+      .rec_first(rec_first),
+      .rec_grant(rec_grant),
+      .rec_evict(rec_evict),
+      .line(line_s4),
+      .way(sf_way),
+      .hit_way(hit_way_s4),
+      .owner(owner_s4),
+      .requester(agent_s4),
+      .txn(req_txn_s4),
+      .tracker(tracker_s4),
+      .victim_line(s4_victim_line),
+      .victim_way(victim_way_s4),
+      .victim_sharers(victim_entry_s4[SF_SHARERS_LSB+:AGENTS]),
+      .evict_id(evict_next_id),
+      .rec_valid(pipe_mout_rec_valid_s4),
+      .rec_flits(pipe_mout_rec_s4),
+      .trk_rec_count(trk_rec_count)
+  );
 
   assign pipe_trk_mirrored_s4 = mirrored_s4;
-  assign pipe_trk_rec_count_s4 = {1'b0, rec_first != 2'd0} + {1'b0, rec_grant};
+  assign pipe_trk_rec_count_s4 = trk_rec_count;
   assign pipe_trk_rec_hold_s4 = rec_hold;
   assign pipe_trk_fill_s4 = fill;
   assign pipe_snp_mirrored_s4 = mirrored_s4;

@@ -9,6 +9,7 @@ rtl/hn/sch_sf_update.v
 rtl/hn/sch_sf.v
 rtl/hn/sch_pipe_decide.v
 rtl/hn/sch_pipe_park.v
+rtl/hn/sch_pipe_rec.v
 rtl/hn/sch_pipe.v
 dv/checkers/sch_sf_chk.sv
 dv/checkers/sch_pipe_chk.sv
