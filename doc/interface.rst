@@ -1092,11 +1092,11 @@ Retry
 =====
 
 A request that needs a tracker when all 64 are taken, or that finds no park
-entry left for it, a set whose 16 ways are all pinned by open transactions,
-the eviction buffer full, or, while mirroring is active, no room in the home's
+entry left for it, a set whose 16 ways are all pinned by open transactions, the
+eviction buffer full, or, while mirroring is active, no room in the home's
 record queue for the records its transaction sends, is answered with Retry on
-RSP (``RSP_TXN`` the request's id). During a failover drain every new request for the home's range is answered
-with Retry. CleanEvict is never retried.
+RSP (``RSP_TXN`` the request's id). During a failover drain every new request
+for the home's range is answered with Retry. CleanEvict is never retried.
 
 The slice keeps every retried request in its agent's list, in arrival order.
 Whenever at least two trackers are free and not reserved and the lists are not
