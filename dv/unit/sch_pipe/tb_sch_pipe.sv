@@ -1885,6 +1885,71 @@ module tb_sch_pipe;
     stimulus_on = 1'b0;
   endtask
 
+  // Directed mirror cases: the owned victim's OwnerSnoop ahead of the new line's Inv, a refusal
+  // for lack of room, a fill and the two S4 records of a sole-sharer Upgrade
+  int pair_seen;
+  always @(posedge clk) begin
+    if (rst_n && rec_valid_s4 == 2'b11 && rec_s4[SNP_OPC_LSB+:SNP_OPC_W] == REC_OWNER_SNOOP &&
+        rec_s4[SNP_XID_LSB+:XID_W] >= EVICT_XID_BASE && rec_s4[SNP_W+SNP_OPC_LSB+:SNP_OPC_W] == REC_INV &&
+        rec_s4[SNP_W+SNP_XID_LSB+:XID_W] < TRACKERS)
+      pair_seen++;
+  end
+
+  task automatic test_mirror_directed();
+    int mark;
+    no_resource_retry();
+    set_pool(1, 24);
+    agents_used = 6;
+    mout_mirrored = 1'b1;
+    mout_fill_en = 1'b1;
+    nearby_mask = 32'h0000_0002;
+    random_stimulus = 1'b0;
+    stimulus_on = 1'b1;
+
+    // Sixteen owned lines fill the set, each with an Inv and no wait for it
+    for (int l = 0; l < 16; l++) issue_request(l % agents_used, l, REQ_RD_OWN);
+    wait_idle(3000);
+    if (count_rec_decisions != 16) fail($sformatf("%0d decisions with records, expected 16", count_rec_decisions));
+    if (count_held != 0) fail("a grant of an Unowned line was held for the mirror");
+
+    // A miss in the full set evicts an owned line: its OwnerSnoop in slot 0, the Inv behind it
+    issue_request(0, 16, REQ_RD_OWN);
+    wait_idle(3000);
+    if (pair_seen != 1 || count_evict_snoops != 1)
+      fail("owned victim's OwnerSnoop not queued ahead of the new line's Inv");
+
+    // No room: a RdShared of an owned line needs an OwnerSnoop and is answered Retry
+    mout_room = 1'b0;
+    mark = count_retry_s4;
+    issue_request(5, 1, REQ_RD_SHARED);
+    repeat (20) @(posedge clk);
+    if (count_retry_s4 != mark + 1 || count_room_retry != 1) fail("no Retry for lack of record room");
+    mout_room = 1'b1;
+    wait_idle(3000);
+
+    // A line Shared by agent 0: a nearby RdShared becomes a fill, then agent 0's Upgrade is
+    // not the sole sharer any more and waits for the mirror
+    issue_request(0, 20, REQ_RD_SHARED);
+    wait_idle(3000);
+    issue_request(1, 20, REQ_RD_SHARED);
+    wait_idle(3000);
+    if (count_fills != 1) fail("nearby RdShared of a Shared line did not become a fill");
+    mark = count_held;
+    issue_request(0, 20, REQ_UPGRADE);
+    wait_idle(3000);
+    if (count_held != mark + 1) fail("Upgrade with another sharer not held for the mirror");
+
+    // Sole sharer: Inv and Grant in one dispatch, grant not held
+    issue_request(3, 21, REQ_RD_SHARED);
+    wait_idle(3000);
+    mark = count_held;
+    issue_request(3, 21, REQ_UPGRADE);
+    wait_idle(3000);
+    if (count_upgrade_records != 2 || count_held != mark)
+      fail("sole-sharer Upgrade did not send Inv and Grant at once");
+    stimulus_on = 1'b0;
+  endtask
+
   task automatic test_retry();
     set_pool(4, 3);
     agents_used = 32;
@@ -2189,6 +2254,7 @@ module tb_sch_pipe;
           "pipe_tainted": test_tainted();
           "pipe_ecc_scrub": test_ecc_scrub();
           "model_pipe_victim_forward": test_victim_forward();
+          "pipe_mirror_directed": test_mirror_directed();
           "pipe_mirror": begin
             // A small pool with many agents, so lines are owned, shared and evicted
             set_pool(2, 24);
