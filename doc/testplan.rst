@@ -37,11 +37,19 @@ Builds
      - As ``min64`` with ``SF_SETS=256``, so that the SF (4,096 entries) is
        larger than the agents' caches together (2,048 lines) in the throughput
        test.
+   * - ``def64``
+     - ``MIRROR_EN=1``, ``AMO_EN=1``, ``DCT_EN=1``, ``SF_SETS=64``. The
+       mirroring tests and figures.
+   * - ``def256``
+     - As ``def64`` with ``SF_SETS=256``, for the throughput test with
+       mirroring on.
 
-The builds with mirroring, atomics and direct transfer will be added as further
-entries of the same table. The agents already copy writebacks to the mirror
-when a grant or snoop says the line is mirrored, answer InvFwd and DgdFwd, and
-can send AMO requests.
+A test names its build with ``+build``. The name also sets the harness's view of
+the options and the SF size, and a ``def`` build turns mirroring on for both
+slices after ``STATUS.INIT_DONE`` (``+mirror_on=0`` leaves it off,
+``+mirror_slices`` picks the slices by bit). The agents copy writebacks to the
+mirror when a grant or snoop says the line is mirrored, answer InvFwd and
+DgdFwd, and can send AMO requests.
 
 Every build compiles with ``--assert``, ``--x-assign unique`` and
 ``--x-initial unique``, and every run passes ``+verilator+rand+reset+2``, so
@@ -112,7 +120,10 @@ credits per channel after reset (from ``+credit_delay`` cycles after release)
 and one for every freed buffer, some of them late (``+credit_bp``). Agents
 refuse a channel in a random share of cycles (``+agent_stall``). A test can hold
 the traffic of one source, destination and channel, which is how a victim is
-made to cross a snoop.
+made to cross a snoop, and can add a fixed delay to every later message of one
+source, destination and channel (``Fabric::lag``). The mirroring tests use the
+delay to make the record stream from a home to its partner lag, or one agent's
+writeback copies to the mirror.
 
 Memory and registers
 --------------------
@@ -122,12 +133,47 @@ address. Read latency is fixed (``+mem_latency``, 40) or has a random part, read
 data of different IDs interleave, every ready has random backpressure
 (``+mem_bp``), write strobes and ``wuser`` are honoured, and a test can poison
 the next read of a line per beat or answer it with SLVERR or DECERR. A random
-share of read beats can be poisoned (``+mem_poison``, per mille).
+share of read beats can be poisoned (``+mem_poison``, per mille). A test can
+also store poison with a line, so that every read returns it until the beat is
+written again, which is how a mirror copy is poisoned in the partner's memory.
+With ``+garble_poison=1`` a poisoned beat returns corrupted bytes, so a slice
+that passed memory data on without its poison would be caught by the data
+check.
 
 The APB driver checks ``ID`` and ``BUILD`` after reset, sets ``PROGRESS_TIMEOUT``
 and ``IRQ_ENABLE``, and waits for ``STATUS.INIT_DONE``. On ``irq`` it reads
 ``IRQ_STATUS``, pops every error log entry into the reference model and clears
 the status.
+
+Mirroring
+---------
+
+To turn mirroring on, the driver writes ``NEARBY_MASK`` (``+nearby_mask``) and
+``CTRL`` with ``MIRROR_ON`` and, with ``+fill_en=1``, ``FILL_EN``. It then waits
+for ``STATUS.MIRROR_ACTIVE`` and reads ``CTRL`` back. Both copies of a line start
+identical, because a line never written holds the same function of its address
+in the home image and in the mirror region.
+
+A monitor on the slice ports checks what mirroring adds to the messages:
+
+* Every record leaves for the partner's node id, with ``SNP_SEQ`` counting from
+  0 after each turn-on, at most 32 records unretired, and each MirrorAck
+  retiring between 1 and 32 of them and never more than were sent.
+* A record's ``SNP_REC_SET`` is the SF set of its line, and its line is homed
+  at the sender.
+* A Fill names an agent in ``NEARBY_MASK`` and is sent only with ``FILL_EN``.
+* FillData goes to the node and transaction of an open Fill, in state S with
+  ``DAT_MIRRORED``, and RecoveryData and FillFail go to the home for an open
+  Fetch or Fill of their line. HomeData follows an open HomeWrite. The ``XID``
+  of each must be the one the record carried.
+* Every snoop and grant of a line carries ``SNP_MIRRORED`` or ``DAT_MIRRORED``
+  exactly when mirroring of its home is on. A build without mirroring never
+  sets them.
+* Every bit outside the fields of the record or mirror message is zero.
+
+An agent takes FillData only from the home's partner and only for RdShared,
+installs it Shared after the data check and answers the home with CompAck
+carrying the ``DAT_XID`` of the FillData.
 
 Reference model
 ===============
@@ -153,6 +199,9 @@ between the request and the data. Beats that arrive poisoned are not compared.
 After the traffic drains (every agent flushes its cache, the fabric and memories
 are idle and ``STATUS.OPEN_TRACKERS`` reads zero), every line that was touched
 must hold the model value in its home memory, except beats stored as poisoned.
+No line is held at all after the drain, so when mirroring of its home is on,
+every touched line must also hold the model value in its partner's mirror
+region (``addr[52]`` set), except beats stored there as poisoned.
 
 Errors are checked by count. The model keeps, per slice and code, a lower and an
 upper bound on the events the slice must log, and fails a test on a log entry
@@ -175,6 +224,9 @@ beyond the upper bound and on an ``ERR_COUNT`` outside the bounds at the end.
    * - ``REQ_MALFORMED``, ``REQ_WRONG_SLICE``, ``REQ_TOO_MANY``
      - Exactly one per request that a test sends against that check (an AMO to
        a build without atomics counts as malformed)
+   * - ``MIRROR_FILL_FAIL``
+     - Exactly one at the mirror for each Fill that a test poisons, and at most
+       one at the home
    * - any other
      - None
 
@@ -308,15 +360,118 @@ Tests
      - 32 agents issue random-address reads to slice 0 that all miss the SF,
        memory at 40 cycles, F = 20. DataAck and OwnAck lines on slice 0's data
        port per cycle over a 10,000-cycle window after 2,000 cycles of warm-up
-       must be at least 0.45. This runs with mirroring off. The figure with
-       mirroring on, which is the target as specified, is measured once the
-       default build is added.
+       must be at least 0.45. This runs with mirroring off in ``min256``.
+       ``throughput_mirror`` runs the same test in ``def256`` with mirroring
+       on, which is the target as specified.
      - none
    * - ``throughput_two_open``
      - As ``throughput`` with at most two reads open per agent, so that 64
        reads are open at most and few are retried. A second measurement of the
        same target.
      - none
+
+Mirroring tests
+---------------
+
+These run in ``def64`` with mirroring on for both slices. Slice 0 is the home of
+every line the tests use and slice 1 its mirror. The last column names the row
+of "Design review" that the test covers.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 60 16
+
+   * - Test
+     - Stimulus and check
+     - Review row
+   * - ``mirror_worked_timeline``
+     - Three agents take turns writing and reading one line (store, store,
+       load, store, load, then a nearby fill, a load and a store) while the
+       record stream lags by 300 cycles and two owners' copies lag by 150 and
+       400. Each of the three owners' writebacks waits in its own source queue
+       at the mirror, at least two of them ahead of their OwnerSnoop and one
+       behind it. The fill in the middle must carry the last store.
+     - 5
+   * - ``mirror_victim_crosses_inv``
+     - The owner's VictimWB to the home is held while another agent's RdOwn
+       snoops it, and the record stream lags. The mirror must write the victim
+       copy on arrival, retire the late OwnerSnoop without a writeback, and the
+       RdOwn must complete from the victim once it is released.
+     - 4
+   * - ``mirror_victim_held_in_fabric``
+     - The owner's victim copy to the mirror is held after the home took the
+       victim. A nearby reader's Fill, and then a poisoned home read's Fetch,
+       of the line must wait for that copy and return the owner's data.
+     - 3
+   * - ``mirror_early_victims``
+     - A snoop of one owner is held while that agent takes and evicts 20 more
+       lines, so early grants overtake the snoop and their victim copies reach
+       the mirror ahead of its InvWB. At least 15 must (the window of 32
+       records holds the OwnerSnoop and Grant of the snooped line and two
+       records for each of 15 lines), and everything completes when the snoop
+       is released.
+     - 5, 6
+   * - ``mirror_poison_wb_pending``
+     - Poisoned home reads of mirrored lines with the owner's data pending: a
+       dirty owner, a victim held on its way to the home and the mirror, and a
+       victim copy held on its way to the mirror only. No grant carries poison.
+     - none
+   * - ``mirror_poison_rdshared``, ``mirror_poison_rdown_recovery``
+     - RdShared of a Shared line and RdOwn of an Unowned line whose home read
+       is poisoned on beat 0, beat 1 or both. The requester gets the last
+       stored data without poison, a Fetch record is sent, the home copy is
+       rewritten with good data, and for RdOwn the Grant record follows the
+       Fetch and precedes the OwnAck.
+     - 18
+   * - ``mirror_fill``
+     - A nearby RdShared of a Shared line is served by FillData and the home
+       reads no memory. A reader outside ``NEARBY_MASK``, a nearby miss and a
+       nearby read with ``FILL_EN`` clear are served from home memory with no
+       Fill record.
+     - 14
+   * - ``mirror_fill_fail``
+     - The mirror copy is poisoned in the partner's memory. A nearby fill gets
+       FillFail, the home reads its memory and grants good data, and the next
+       owner's writeback rewrites the mirror copy without poison.
+     - none
+   * - ``mirror_evict_owned_way_reuse``
+     - Sixteen agents own the sixteen lines of one SF set, and four more lines
+       of the set are taken with ownership while the stream and some owners'
+       copies lag. Replaying the records of the set, no Inv or Grant of a line
+       may take a way before the OwnerSnoop of the owned line it evicts.
+     - 17
+   * - ``dbuf_poison_recovery_burst``
+     - 64 reads of mirrored lines at once, every home read poisoned, while 16
+       agents send 32 dirty victims. All 64 are granted without poison and
+       all 64 home copies are rewritten.
+     - 20
+   * - ``mirror_first_cycle``
+     - The fabric returns credits in the first cycle after release and the
+       first APB access comes in that cycle. Random traffic with mirroring on
+       and fills for half of the agents, then mirroring is turned off, slice 1
+       is reset (again with credits and APB in the first cycle), mirroring is
+       turned on again and the traffic runs once more.
+     - none
+   * - ``mirror_latency``
+     - Eight unloaded read misses from nearby agents with fills on. Request to
+       AR at most 6 cycles, last R beat to the first DAT beat at most 3, and
+       no Fill record.
+     - 14, 15
+   * - ``mirror_upgrade_delta``
+     - Mirroring on at slice 0 only. Eight sole-sharer upgrades at each slice,
+       from ``req_in_valid`` to the UpgradeAck on ``rsp_out_valid``. The worst
+       case with mirroring on may be at most 2 cycles longer than with it off.
+     - none
+   * - ``mirror_poison_time``
+     - Eight poisoned reads of mirrored lines (RdShared and RdOwn, each beat
+       pattern) at the nominal latencies. From the R handshake of the first
+       poisoned beat to ``dat_out_valid`` with beat 1 of the correct grant at
+       most 150 cycles, and the home copy rewritten.
+     - 18
+   * - ``throughput_mirror``
+     - ``throughput`` in ``def256`` with mirroring on. Target 0.45 lines per
+       cycle.
+     - 11
 
 Cover points
 ============
@@ -352,6 +507,14 @@ test fails. A directed test fails when one of its required points was not hit.
        on DAT out
    * - ``irq.bit<n>``, ``errlog.code<n>``, ``errlog.overflow``
      - Interrupt causes seen and error log entries read
+   * - ``mirror.rec.<record>``, ``mirror.mirror_ack``
+     - A record of that kind (``inv``, ``grant``, ``owner_snoop``, ``fill``,
+       ``fetch``, ``home_write``, ``stop``, ``handover``) or a MirrorAck leaves a
+       slice
+   * - ``mirror.fill_data``, ``mirror.recovery_data``, ``mirror.home_data``,
+       ``mirror.fill_fail``, ``agent.fill_data``
+     - The last beat of FillData, RecoveryData or HomeData, or a FillFail,
+       leaves a slice, or an agent installs FillData
 
 Second-review cases
 ===================
@@ -384,15 +547,16 @@ so that they are written with them.
    * - ``mirror_evict_owned_way_reuse``
      - An SF eviction of an owned mirrored line queues its OwnerSnoop ahead of
        the record of the line that takes the way, and the stream keeps moving
-     - not written, mirroring not built
+     - written, see `Mirroring tests`_
    * - ``mirror_poison_rdown_recovery``
      - A RdOwn of a mirrored line whose home copy is poisoned gets the
-       mirror's data within 150 cycles of the poisoned beat
-     - not written, mirroring not built
+       mirror's data, and the Grant record follows the Fetch. The 150-cycle
+       bound is measured by ``mirror_poison_time``.
+     - written, see `Mirroring tests`_
    * - ``dbuf_poison_recovery_burst``
      - 64 poisoned reads of mirrored lines at once, with victims arriving,
        all recover without DAT in stalling
-     - not written, mirroring not built
+     - written, see `Mirroring tests`_
    * - ``amo_from_owner``
      - An AMO from the owner of the line snoops the owner and completes
      - not written, atomics not built into the slice
@@ -417,6 +581,13 @@ that the specification can settle them.
 * The SF set of a line is taken to be the low ``log2(SF_SETS)`` bits of the line
   address (the tag is all bits above the set index). Only ``sf_evict_open``
   relies on it.
+* ``MIRROR_FILL_FAIL`` is expected once at the mirror for a poisoned Fill and at
+  most once at the home. The error code table says "received or sent", while
+  the mirror fill section names only the mirror as logging it.
+* Three writebacks of one line can not all wait at the mirror at once, because
+  the line stays Busy until every record of its transaction is retired. The
+  worked timeline therefore makes each owner's writeback wait in its own source
+  queue in turn, ahead of its record or behind it.
 * The request bound is counted from a request's first send, across every
   Retry and resend, because the requirement bounds the request and not the
   tracker. The retry list serves agents in turn, but a resend that finds the
