@@ -18,6 +18,7 @@ static void from_port(const VlWide<N>& port, Flit& flit) {
 Env::Env(const Config& config, VerilatedContext* context)
     : cfg(config), rng(config.seed), ref(cfg), fabric(cfg, rng), ctx(context) {
   top = new Vtb_pair(ctx);
+  check_mirrored_bits = cfg.get_int("check_mirrored", 1) != 0;
   for (int a = 0; a < AGENTS; ++a)
     agents.emplace_back(new Agent(a, cfg, fabric, ref, cov, cfg.seed * 1000003ULL + (u64)a * 7919ULL));
   for (int s = 0; s < SLICES_IN_TB; ++s) mem[s].reset(new AxiMem(s, cfg, ref, cov, cfg.seed * 31ULL + (u64)s));
