@@ -225,8 +225,8 @@ beyond the upper bound and on an ``ERR_COUNT`` outside the bounds at the end.
      - Exactly one per request that a test sends against that check (an AMO to
        a build without atomics counts as malformed)
    * - ``MIRROR_FILL_FAIL``
-     - Exactly one at the mirror for each Fill that a test poisons, and at most
-       one at the home
+     - Exactly one at the mirror for every mirror read with a poisoned beat
+       (a Fill or Fetch answered with FillFail), and at most one at the home
    * - any other
      - None
 

@@ -142,6 +142,11 @@ void AxiMem::commit(const Sample& in, const Drive& driven) {
         if (read.resp == AXI_RESP_SLVERR) ref.expect_error(slice, ERR_MEM_SLVERR, 1, 0);
         else if (read.resp == AXI_RESP_DECERR) ref.expect_error(slice, ERR_MEM_DECERR, 1, 0);
         else ref.expect_error(slice, ERR_MEM_POISON, 1, 0);
+        // A poisoned mirror read (Fill or Fetch) is answered FillFail, logged where sent and received
+        if ((read.line >> LINE_ADDR_W) & 1) {
+          ref.expect_error(slice, ERR_MIRROR_FILL_FAIL, 1, 1);
+          ref.expect_error(1 - slice, ERR_MIRROR_FILL_FAIL, 0, 1);
+        }
       }
       if (on_last_r) on_last_r(read.line, tb_cycle);
       reads_open.erase(reads_open.begin() + current_read);

@@ -504,8 +504,6 @@ void test_fill_fail(Env& env) {
   issue(env, 1, OP_LOAD, line, 0);
   settle(env);
   env.mem[MIRROR]->poison_stored(mirror_line(line), 1);
-  env.ref.expect_error(MIRROR, ERR_MIRROR_FILL_FAIL, 1, 1);
-  env.ref.expect_error(HOME, ERR_MIRROR_FILL_FAIL, 0, 1);
   int reads = 0;
   env.mem[HOME]->on_ar = [&](u64 axi_line, u64) {
     if (axi_line == line) reads++;

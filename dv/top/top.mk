@@ -14,7 +14,8 @@ TOP_CXX_PATHS := $(abspath $(addprefix $(TOP_TB_DIR)/,$(TOP_CXX)))
 TOP_SV := $(TOP_TB_DIR)/tb_pair.sv $(TOP_TB_DIR)/sch_top_if_chk.sv
 TOP_INCLUDES := rtl/include/sch_params.vh rtl/include/sch_msg.vh rtl/include/sch_dir.vh rtl/include/sch_regs.vh
 
-# Minimal and default builds at regression SF size, and a larger SF for the throughput tests
+# Minimal build at regression SF size, and a larger SF for the throughput test.
+# def64 and def256 are the default build (mirroring, atomics, direct transfer) at the same two sizes.
 TOP_BUILDS ?= min64 min256 def64 def256
 TOP_PARAMS_min64 := -GMIRROR_EN=0 -GAMO_EN=0 -GDCT_EN=0 -GSF_SETS=64
 TOP_PARAMS_min256 := -GMIRROR_EN=0 -GAMO_EN=0 -GDCT_EN=0 -GSF_SETS=256
