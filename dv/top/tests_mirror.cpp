@@ -602,7 +602,9 @@ void test_recovery_burst(Env& env) {
   };
   u64 start = tb_cycle;
   for (int i = 0; i < 64; ++i) issue(env, i % AGENTS, OP_LOAD, reads[(size_t)i], 8 * (i % 8));
-  for (size_t k = 0; k < owned.size(); ++k) issue(env, 16 + (int)k / 2, OP_EVICT, owned[k]);
+  // An owned line may already have left to make room for a read
+  for (size_t k = 0; k < owned.size(); ++k)
+    if (agent(env, 16 + (int)k / 2).state(owned[k]) != ST_I) issue(env, 16 + (int)k / 2, OP_EVICT, owned[k]);
   settle(env, 60000);
   u64 took = tb_cycle - start;
   int clean = 0, repaired = 0;
