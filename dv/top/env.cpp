@@ -19,6 +19,7 @@ Env::Env(const Config& config, VerilatedContext* context)
     : cfg(config), rng(config.seed), ref(cfg), fabric(cfg, rng), ctx(context) {
   top = new Vtb_pair(ctx);
   check_mirrored_bits = cfg.get_int("check_mirrored", 1) != 0;
+  check_record_order = cfg.get_int("check_record_order", 1) != 0;
   for (int a = 0; a < AGENTS; ++a)
     agents.emplace_back(new Agent(a, cfg, fabric, ref, cov, cfg.seed * 1000003ULL + (u64)a * 7919ULL));
   for (int s = 0; s < SLICES_IN_TB; ++s) mem[s].reset(new AxiMem(s, cfg, ref, cov, cfg.seed * 31ULL + (u64)s));
@@ -299,6 +300,25 @@ void Env::observe_mirror(int s, int channel, const Flit& flit) {
         fail(mirror_active[home_slice_of(line)] ? "snoop of a mirrored line without SNP_MIRRORED"
                                                 : "snoop with SNP_MIRRORED while mirroring is off",
              line);
+      // The owner that a Grant record named is snooped only after an OwnerSnoop naming it,
+      // and a forward after the Grant record of its requester. A broadcast knows no owner.
+      RecordStream& records_out = stream[s];
+      u64 vector = flit.get(SNP_VEC_LSB, AGENTS);
+      if (!check_record_order || !mirror_active[s] || vector == (u64)0xffffffffULL) return;
+      auto named = records_out.owner.find(line);
+      if (named != records_out.owner.end() && ((vector >> named->second) & 1)) {
+        int state = ref.holder_state(named->second, line);
+        if (state == ST_E || state == ST_M) {
+          if (!records_out.owner_snooped.erase({line, named->second})) fail("snoop of the owner of a mirrored line before its OwnerSnoop record", line);
+        }
+      }
+      if (opcode == SNP_INV_FWD) {
+        auto unsent = records_out.grant_unsent.find(line);
+        if (unsent == records_out.grant_unsent.end() || unsent->second != (int)flit.get(SNP_FWD_NODE_LSB, NODE_W))
+          fail("InvFwd of a mirrored line before the Grant record of its requester", line);
+        else
+          records_out.grant_unsent.erase(unsent);
+      }
       return;
     }
     if (opcode > REC_HANDOVER) {
@@ -318,6 +338,13 @@ void Env::observe_mirror(int s, int channel, const Flit& flit) {
     if (++records_out.unretired > MIRROR_WINDOW) fail("more than 32 records unretired", line);
     if (opcode == REC_STOP || opcode == REC_HANDOVER) return;
     if (home_slice_of(line) != s) fail("record for a line homed elsewhere", line);
+    int named = (int)flit.get(SNP_REC_OWNER_LSB, NODE_W);
+    if (opcode == REC_GRANT) {
+      records_out.owner[line] = named;
+      records_out.grant_unsent[line] = named;
+      for (int a = 0; a < AGENTS; ++a) records_out.owner_snooped.erase({line, a});
+    }
+    if (opcode == REC_OWNER_SNOOP) records_out.owner_snooped.insert({line, named});
     if (flit.get(SNP_REC_SET_LSB, SF_SET_W_MAX) != (line & (u64)(sf_sets - 1))) fail("record SET is not the line's SF set", line);
     if (opcode == REC_FILL || opcode == REC_FETCH || opcode == REC_HOME_WRITE) {
       int xid = (int)flit.get(SNP_XID_LSB, XID_W);
@@ -330,9 +357,20 @@ void Env::observe_mirror(int s, int channel, const Flit& flit) {
     return;
   }
 
+  // An ownership grant of a mirrored line leaves after the Grant record naming its requester
+  auto granted = [&](u64 line, int requester, const char* what) {
+    if (!check_record_order || !mirror_active[s]) return;
+    auto unsent = stream[s].grant_unsent.find(line);
+    if (unsent == stream[s].grant_unsent.end() || unsent->second != requester)
+      fail(what, line);
+    else
+      stream[s].grant_unsent.erase(unsent);
+  };
+
   if (channel == CH_RSP) {
     int opcode = (int)flit.get(RSP_OPC_LSB, RSP_OPC_W);
     u64 line = flit.get(RSP_ADDR_LSB, ADDR_W) >> LINE_OFS_W;
+    if (opcode == RSP_UPGRADE_ACK) granted(line, (int)flit.get(RSP_TGT_LSB, NODE_W), "UpgradeAck of a mirrored line before its Grant record");
     if (opcode == RSP_MIRROR_ACK) {
       cov.hit("mirror.mirror_ack");
       int credits = (int)flit.get(RSP_CREDITS_LSB, CREDIT_W);
@@ -362,6 +400,7 @@ void Env::observe_mirror(int s, int channel, const Flit& flit) {
     if (check_mirrored_bits && flit.bit(DAT_MIRRORED_LSB) != mirror_active[s])
       fail(mirror_active[s] ? "grant of a mirrored line without DAT_MIRRORED" : "grant with DAT_MIRRORED while mirroring is off",
            line);
+    if (opcode == DAT_OWN_ACK && !last) granted(line, (int)flit.get(DAT_TGT_LSB, NODE_W), "OwnAck of a mirrored line before its Grant record");
     return;
   }
   int kind = opcode == DAT_FILL_DATA ? REC_FILL : opcode == DAT_RECOVERY_DATA ? REC_FETCH : opcode == DAT_HOME_DATA ? REC_HOME_WRITE : 0;

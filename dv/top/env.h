@@ -84,9 +84,13 @@ class Env {
     int next_seq = 0;
     int unretired = 0;
     std::map<int, MirrorRequest> open;  // Fill, Fetch and HomeWrite by home tracker
+    std::map<u64, int> owner;            // agent named by the last Grant record of a line
+    std::map<u64, int> grant_unsent;     // Grant records whose grant has not left yet
+    std::set<std::pair<u64, int>> owner_snooped;
   };
   bool mirror_active[SLICES_IN_TB] = {};
   bool check_mirrored_bits = true;
+  bool check_record_order = true;
   RecordStream stream[SLICES_IN_TB];
 
  private:
