@@ -169,6 +169,12 @@ A monitor on the slice ports checks what mirroring adds to the messages:
 * Every snoop and grant of a line carries ``SNP_MIRRORED`` or ``DAT_MIRRORED``
   exactly when mirroring of its home is on. A build without mirroring never
   sets them.
+* A record leaves before the snoop or grant that it describes. An OwnAck,
+  UpgradeAck or InvFwd of a mirrored line needs a Grant record naming its
+  requester that no earlier grant has used, and a snoop of the agent that the
+  last Grant record named, while that agent still holds the line E or M, needs
+  an OwnerSnoop record naming it. A snoop to all 32 agents (a tainted set) is
+  left out, because the home knows no owner there.
 * Every bit outside the fields of the record or mirror message is zero.
 
 An agent takes FillData only from the home's partner and only for RdShared,
