@@ -433,7 +433,9 @@ of "Design review" that the test covers.
      - A nearby RdShared of a Shared line is served by FillData and the home
        reads no memory. A reader outside ``NEARBY_MASK``, a nearby miss and a
        nearby read with ``FILL_EN`` clear are served from home memory with no
-       Fill record.
+       Fill record. Eight more fills of one agent and then eight open misses
+       from it must not trip ``TOO_MANY``, because a Fill record closes the
+       request at the home.
      - 14
    * - ``mirror_fill_fail``
      - The mirror copy is poisoned in the partner's memory. A nearby fill gets

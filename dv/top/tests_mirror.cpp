@@ -493,6 +493,21 @@ void test_fill(Env& env) {
   env.cfg.fill_en = true;
   env.write_reg(HOME, REG_CTRL, (1u << CTRL_MIRROR_ON_BIT) | (1u << CTRL_FILL_EN_BIT));
   env.mem[HOME]->on_ar = nullptr;
+
+  // A Fill record closes the request at the home, so eight fills and then
+  // eight open misses never make a ninth open request
+  for (int i = 0; i < MAX_OPEN_PER_AGENT; ++i) {
+    u64 shared = env.random_line(HOME);
+    issue(env, 2, OP_LOAD, shared, 0);
+    settle(env);
+    issue(env, nearby, OP_LOAD, shared, 0);
+    settle(env);
+  }
+  env.mem[HOME]->latency = 400;
+  for (int i = 0; i < MAX_OPEN_PER_AGENT; ++i) issue(env, nearby, OP_LOAD, env.random_line(HOME), 0);
+  settle(env);
+  env.mem[HOME]->latency = env.cfg.mem_latency;
+  expect(env.cov.get("agent.fill_data") >= 1 + MAX_OPEN_PER_AGENT, "fewer fills than nearby reads of Shared lines");
 }
 
 // The mirror copy is poisoned in the partner's memory: FillFail, then a home read
