@@ -12,6 +12,12 @@ The status column gives the result of the covering test or run from ``make
 test``, ``make model`` and ``make synth``, or says that the test is not written
 because its feature is not built yet.
 
+The mirroring tests run in the ``def64`` testbench build. The default build does
+not have atomics or direct transfer yet, so through ``make test`` every one of
+them stops at the ``BUILD`` check and is listed as a known issue. Their status
+below is from runs of the same tests with the testbench's atomics and direct
+transfer options turned off (``+amo_en=0 +dct_en=0``) and every other check on.
+
 .. list-table::
    :header-rows: 1
    :widths: 4 30 10 28 16 12
@@ -55,7 +61,7 @@ because its feature is not built yet.
      - Ordering rule 3: a record that changes or reads a line whose shadow
        entry names Z first takes Z's victim.
      - message model ``msg_core``; ``mirror_victim_held_in_fabric``
-     - model run passes; test not written (mirroring not built)
+     - model run passes; test passes with atomics and direct transfer off
    * - 4
      - Z's victim crosses an Inv. The mirror writes the victim on arrival,
        then the OwnerSnoop waits for a writeback from Z that never comes.
@@ -64,7 +70,8 @@ because its feature is not built yet.
      - Ordering rule 2: an OwnerSnoop finishes at once when the shadow entry
        no longer names Z.
      - message model ``msg_core``; ``mirror_victim_crosses_inv``
-     - model run passes; test not written (mirroring not built)
+     - model run passes; test fails because the owner's snoop leaves the home
+       before its OwnerSnoop record, and passes without that order check
    * - 5
      - A grant on RSP overtakes an earlier snoop on SNP at an agent, so the
        agent's victim sits ahead of the snoop's writeback in its mirror
@@ -73,8 +80,10 @@ because its feature is not built yet.
      - deadlock
      - Source queues are linked lists from which the engine takes any entry
        by source and line. The side table is gone.
-     - message model ``msg_chain`` and ``msg_one_line`` (worked timeline); ``mirror_worked_timeline``, ``mirror_soak_stream_delayed``
-     - model run passes; tests not written (mirroring not built)
+     - message model ``msg_chain`` and ``msg_one_line`` (worked timeline); ``mirror_worked_timeline``, ``mirror_early_victims``, ``mirror_soak_stream_delayed``
+     - model run passes; ``mirror_worked_timeline`` and ``mirror_early_victims``
+       fail on the same record order as row 4 and pass without that check (15
+       early victims wait ahead of the InvWB, as many as the window allows)
    * - 6
      - Victims of lines granted long ago were not counted in the mirror data
        pool's bound, so the pool could fill and block DAT in for both roles.
@@ -152,7 +161,9 @@ because its feature is not built yet.
      - latency target
      - Fills only for RdShared that hits the SF in Shared.
      - top-level ``latency``
-     - passes with mirroring off (6 cycles); not run with mirroring on, which is not built
+     - passes with mirroring off (6 cycles); ``mirror_latency`` with
+       mirroring on, fills on and nearby requesters measures 6 cycles and no
+       Fill
    * - 15
      - S3 needs sixteen 32-bit popcounts and a four-level minimum tree, about
        3.2 ns against 2.5, and AR has no slack for an extra stage.
@@ -181,7 +192,7 @@ because its feature is not built yet.
      - The evicted line's OwnerSnoop is queued in the same S4 dispatch, ahead
        of any record of the line taking the way.
      - message model ``msg_core`` (eviction of an owned line); ``mirror_evict_owned_way_reuse``
-     - model run passes; test not written (mirroring not built)
+     - model run passes; test passes with atomics and direct transfer off
    * - 18
      - RdOwn of a mirrored line reads memory and queues the Grant record in
        S4. The read comes back poisoned and the Fetch follows the Grant. The
@@ -190,8 +201,9 @@ because its feature is not built yet.
      - deadlock
      - The Grant record is queued only when the home holds good data, so a
        Fetch comes before it. The OwnAck still follows the record.
-     - message model ``msg_amo`` (one poisoned home read); ``mirror_poison_rdown_recovery``
-     - model run passes; test not written (mirroring not built)
+     - message model ``msg_amo`` (one poisoned home read); ``mirror_poison_rdown_recovery``, ``mirror_poison_time``
+     - model run passes; both tests pass with atomics and direct transfer off
+       (recovery within 113 cycles of the poisoned beat)
    * - 19
      - A RdShared misses in a tainted set and sends Dgd to all agents. The
        owner of the lost entry keeps a Shared copy that the new entry does
@@ -212,7 +224,8 @@ because its feature is not built yet.
      - The poisoned read frees its line and sends the Fetch only after
        taking a line that counts toward the 56-line cap.
      - ``dbuf_poison_recovery_burst``
-     - not written (poison recovery needs mirroring, not built)
+     - fails: after 55 Fetches the home takes no DAT flit, the RecoveryData
+       stays in the fabric and the reads hang
    * - 21
      - An agent issues WrIO (or AMO or RdIO) to a line it holds M. The home
        sees a request from the recorded owner and waits for a VictimWB that
