@@ -595,6 +595,7 @@ void test_evict_owned_way_reuse(Env& env) {
 
 // 64 poisoned home reads of mirrored lines at once while owners' victims arrive
 void test_recovery_burst(Env& env) {
+  int burst = env.cfg.get_int("burst", 64);
   StreamLog log;
   log.attach(env);
   std::vector<u64> owned;
@@ -607,7 +608,7 @@ void test_recovery_burst(Env& env) {
   settle(env);
   std::vector<u64> reads;
   std::set<u64> rewritten;
-  for (int i = 0; i < 64; ++i) {
+  for (int i = 0; i < burst; ++i) {
     u64 line = env.random_line(HOME);
     reads.push_back(line);
     env.mem[HOME]->poison_next_read(line, 1 + i % 3);
@@ -616,23 +617,23 @@ void test_recovery_burst(Env& env) {
     if (!poison) rewritten.insert(axi_line);
   };
   u64 start = tb_cycle;
-  for (int i = 0; i < 64; ++i) issue(env, i % AGENTS, OP_LOAD, reads[(size_t)i], 8 * (i % 8));
+  for (int i = 0; i < burst; ++i) issue(env, i % AGENTS, OP_LOAD, reads[(size_t)i], 8 * (i % 8));
   // An owned line may already have left to make room for a read
   for (size_t k = 0; k < owned.size(); ++k)
     if (agent(env, 16 + (int)k / 2).state(owned[k]) != ST_I) issue(env, 16 + (int)k / 2, OP_EVICT, owned[k]);
   settle(env, 60000);
   u64 took = tb_cycle - start;
   int clean = 0, repaired = 0;
-  for (int i = 0; i < 64; ++i) {
+  for (int i = 0; i < burst; ++i) {
     u64 line = reads[(size_t)i];
     if (agent(env, i % AGENTS).state(line) == ST_S && !poisoned(env, i % AGENTS, line)) clean++;
     if (rewritten.count(line)) repaired++;
   }
-  printf("measured: 64 poisoned reads of mirrored lines with 32 victims arriving: %d granted clean, %d home copies rewritten, %llu cycles\n",
-         clean, repaired, (unsigned long long)took);
-  expect(clean == 64, std::to_string(64 - clean) + " poisoned reads not repaired from the mirror");
-  expect(repaired == 64, std::to_string(64 - repaired) + " home copies not rewritten");
-  expect(env.cov.get("mirror.recovery_data") >= 64, "fewer than 64 RecoveryData");
+  printf("measured: %d poisoned reads of mirrored lines with 32 victims arriving: %d granted clean, %d home copies rewritten, %llu cycles\n",
+         burst, clean, repaired, (unsigned long long)took);
+  expect(clean == burst, std::to_string(burst - clean) + " poisoned reads not repaired from the mirror");
+  expect(repaired == burst, std::to_string(burst - repaired) + " home copies not rewritten");
+  expect(env.cov.get("mirror.recovery_data") >= (u64)burst, "fewer RecoveryData than poisoned reads");
   env.mem[HOME]->on_write = nullptr;
 }
 
