@@ -224,8 +224,9 @@ transfer options turned off (``+amo_en=0 +dct_en=0``) and every other check on.
      - The poisoned read frees its line and sends the Fetch only after
        taking a line that counts toward the 56-line cap.
      - ``dbuf_poison_recovery_burst``
-     - fails: after 55 Fetches the home takes no DAT flit, the RecoveryData
-       stays in the fabric and the reads hang
+     - fails: with 55 or more poisoned reads at once (54 recover) the home
+       takes no DAT flit after its Fetches, the RecoveryData stays in the
+       fabric and the reads hang
    * - 21
      - An agent issues WrIO (or AMO or RdIO) to a line it holds M. The home
        sees a request from the recorded owner and waits for a VictimWB that
