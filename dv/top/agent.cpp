@@ -404,8 +404,8 @@ void Agent::grant_data(const Flit& flit) {
   // A mirror fill comes from the home's partner and answers only RdShared
   if (opcode == DAT_FILL_DATA) {
     if ((int)flit.get(DAT_SRC_LSB, NODE_W) != slice_node(partner_of(request.home)))
-      tb_fail("agent " + std::to_string(id) + " got FillData from node " + std::to_string(flit.get(DAT_SRC_LSB, NODE_W)) +
-              ", not from the home's partner");
+      tb_fail("agent " + std::to_string(id) + " got FillData from node " +
+              std::to_string(flit.get(DAT_SRC_LSB, NODE_W)) + ", not from the home's partner");
     if (request.opcode != REQ_RD_SHARED) tb_fail("FillData for a request that is not RdShared");
     cov.hit("agent.fill_data");
   }

@@ -309,7 +309,8 @@ void Env::observe_mirror(int s, int channel, const Flit& flit) {
       if (named != records_out.owner.end() && ((vector >> named->second) & 1)) {
         int state = ref.holder_state(named->second, line);
         if (state == ST_E || state == ST_M) {
-          if (!records_out.owner_snooped.erase({line, named->second})) fail("snoop of the owner of a mirrored line before its OwnerSnoop record", line);
+          if (!records_out.owner_snooped.erase({line, named->second}))
+            fail("snoop of the owner of a mirrored line before its OwnerSnoop record", line);
         }
       }
       if (opcode == SNP_INV_FWD) {
@@ -327,7 +328,8 @@ void Env::observe_mirror(int s, int channel, const Flit& flit) {
     }
     cov.hit(std::string("mirror.rec.") + records[opcode - REC_INV]);
     RecordStream& records_out = stream[s];
-    if (!mirror_active[s] && opcode != REC_STOP && opcode != REC_HANDOVER) fail("record sent while mirroring is off", line);
+    if (!mirror_active[s] && opcode != REC_STOP && opcode != REC_HANDOVER)
+      fail("record sent while mirroring is off", line);
     if ((int)flit.get(SNP_TGT_LSB, NODE_W) != slice_node(partner)) fail("record not addressed to the partner", line);
     int seq = (int)flit.get(SNP_SEQ_LSB, SEQ_W);
     if (seq != records_out.next_seq) {
@@ -345,10 +347,12 @@ void Env::observe_mirror(int s, int channel, const Flit& flit) {
       for (int a = 0; a < AGENTS; ++a) records_out.owner_snooped.erase({line, a});
     }
     if (opcode == REC_OWNER_SNOOP) records_out.owner_snooped.insert({line, named});
-    if (flit.get(SNP_REC_SET_LSB, SF_SET_W_MAX) != (line & (u64)(sf_sets - 1))) fail("record SET is not the line's SF set", line);
+    if (flit.get(SNP_REC_SET_LSB, SF_SET_W_MAX) != (line & (u64)(sf_sets - 1)))
+      fail("record SET is not the line's SF set", line);
     if (opcode == REC_FILL || opcode == REC_FETCH || opcode == REC_HOME_WRITE) {
       int xid = (int)flit.get(SNP_XID_LSB, XID_W);
-      MirrorRequest request{opcode, line, (int)flit.get(SNP_REC_NODE_LSB, NODE_W), (int)flit.get(SNP_REC_TXN_LSB, TXN_W)};
+      MirrorRequest request{opcode, line, (int)flit.get(SNP_REC_NODE_LSB, NODE_W),
+                            (int)flit.get(SNP_REC_TXN_LSB, TXN_W)};
       if (records_out.open.count(xid)) fail("Fill, Fetch or HomeWrite for a tracker that already has one open", line);
       records_out.open[xid] = request;
       if (opcode == REC_FILL && (!cfg.fill_en || !is_agent(request.node) || !((cfg.nearby_mask >> request.node) & 1)))
@@ -370,7 +374,8 @@ void Env::observe_mirror(int s, int channel, const Flit& flit) {
   if (channel == CH_RSP) {
     int opcode = (int)flit.get(RSP_OPC_LSB, RSP_OPC_W);
     u64 line = flit.get(RSP_ADDR_LSB, ADDR_W) >> LINE_OFS_W;
-    if (opcode == RSP_UPGRADE_ACK) granted(line, (int)flit.get(RSP_TGT_LSB, NODE_W), "UpgradeAck of a mirrored line before its Grant record");
+    if (opcode == RSP_UPGRADE_ACK)
+      granted(line, (int)flit.get(RSP_TGT_LSB, NODE_W), "UpgradeAck of a mirrored line before its Grant record");
     if (opcode == RSP_MIRROR_ACK) {
       cov.hit("mirror.mirror_ack");
       int credits = (int)flit.get(RSP_CREDITS_LSB, CREDIT_W);
@@ -398,12 +403,17 @@ void Env::observe_mirror(int s, int channel, const Flit& flit) {
   bool last = flit.bit(DAT_BEAT_LSB);
   if (opcode == DAT_DATA_ACK || opcode == DAT_OWN_ACK) {
     if (check_mirrored_bits && flit.bit(DAT_MIRRORED_LSB) != mirror_active[s])
-      fail(mirror_active[s] ? "grant of a mirrored line without DAT_MIRRORED" : "grant with DAT_MIRRORED while mirroring is off",
+      fail(mirror_active[s] ? "grant of a mirrored line without DAT_MIRRORED"
+                            : "grant with DAT_MIRRORED while mirroring is off",
            line);
-    if (opcode == DAT_OWN_ACK && !last) granted(line, (int)flit.get(DAT_TGT_LSB, NODE_W), "OwnAck of a mirrored line before its Grant record");
+    if (opcode == DAT_OWN_ACK && !last)
+      granted(line, (int)flit.get(DAT_TGT_LSB, NODE_W), "OwnAck of a mirrored line before its Grant record");
     return;
   }
-  int kind = opcode == DAT_FILL_DATA ? REC_FILL : opcode == DAT_RECOVERY_DATA ? REC_FETCH : opcode == DAT_HOME_DATA ? REC_HOME_WRITE : 0;
+  int kind = opcode == DAT_FILL_DATA       ? REC_FILL
+             : opcode == DAT_RECOVERY_DATA ? REC_FETCH
+             : opcode == DAT_HOME_DATA     ? REC_HOME_WRITE
+                                           : 0;
   if (!kind) return;
   // FillData and RecoveryData answer the partner's records, HomeData follows this slice's own
   RecordStream& owner = stream[kind == REC_HOME_WRITE ? s : partner];
