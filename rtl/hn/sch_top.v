@@ -1202,8 +1202,10 @@ module sch_top (
       .m_axi_ruser(m_axi_ruser)
   );
 
-  // Egress
+  // Egress. A snoop waits while the mirror sender has a record to send, so a
+  // snoop leaves behind the records decided with it unless the window is full.
   wire mout_egr_snp_valid;
+  wire snp_egr_offer = snp_egr_valid && !mout_egr_snp_valid;
   wire [SNP_W-1:0] mout_egr_snp_flit;
   wire min_egr_rsp_valid;
   wire [RSP_W-1:0] min_egr_rsp_flit;
@@ -1237,7 +1239,7 @@ module sch_top (
       .dat_out_valid(dat_out_valid),
       .dat_out_flit(dat_out_flit),
       .dat_out_credit(dat_out_credit),
-      .snp_egr_valid(snp_egr_valid),
+      .snp_egr_valid(snp_egr_offer),
       .snp_egr_flit(snp_egr_flit),
       .egr_snp_ready(egr_snp_ready),
       .mout_egr_snp_valid(mout_egr_snp_valid),
