@@ -472,6 +472,13 @@ retired entries, and the FIFO hands back one retirement a cycle
 back, so a MirrorAck of 32 reopens the window over 32 cycles. Records are
 sparse next to the one-a-cycle retirement, so we do not expect this to matter.
 
+Snoops and records share SNP out. In ``sch_top`` a snoop from ``sch_snp`` is
+held while ``sch_mout`` offers a record, so a snoop decided in the same S4
+dispatch as its OwnerSnoop or Inv record leaves after it. When the window is
+full the records wait and the snoop does not, so the snoop can then leave
+first. Holding it for the window needs each snoop to know how many records
+were queued with it, which ``sch_snp`` does not keep yet.
+
 Turning mirroring on clears the sequence number and sets
 ``mout_pipe_mirrored`` in the next cycle. Clearing ``CTRL.MIRROR_ON`` drops
 ``mout_pipe_mirrored`` and ``mout_pipe_fill_en`` at once, so S4 makes no more
