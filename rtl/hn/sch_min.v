@@ -332,7 +332,7 @@ module sch_min (
   reg [MIN_DESC_W-1:0] take_idx;
   wire rd_avail;
   wire [MIN_DESC_W-1:0] rd_avail_idx;
-  reg rd_alloc;
+  wire rd_alloc;
   wire rd_free;
   reg data_rd;
   reg [BEAT_W-1:0] data_beat;
@@ -559,9 +559,7 @@ module sch_min (
     end
   end
 
-  always @(*) begin
-    rd_alloc = act_read;
-  end
+  assign rd_alloc = act_read;
 
   // Entries that name an owner, so Handover can wait until each has taken its victim
   reg [SF_WAYS-1:0] owned_before;

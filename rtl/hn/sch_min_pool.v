@@ -1,9 +1,7 @@
 // Descriptor pool and mirror data pool of the mirror receiver. Every writeback copy and every
-// HomeData takes one of 64 descriptors, whose number is also its line in the data pool. The
-// descriptors of one source form its list in arrival order, kept as an age matrix, so the engine
-// can take the oldest entry of a source and line from anywhere in the list. Taken entries queue
-// for a memory write and are freed by its B. A held copy that can no longer match a record, or
-// that is still held when Stop retires, is logged and dropped.
+// HomeData takes one of 64 descriptors, whose number is also its line in the data pool. An age
+// matrix keeps each source's list in arrival order, so the engine can take the oldest entry of a
+// source and line from anywhere in it. Taken entries queue for a memory write and are freed by its B.
 
 module sch_min_pool (
     clk,
@@ -280,7 +278,8 @@ module sch_min_pool (
     end
   end
 
-  // The engine searches the pool only while it is busy, so drops wait for it to be idle
+  // A copy that can match no record is dropped. Drops wait for an idle engine, so that nothing
+  // it has found in the pool goes away under it.
   wire drop_req = |drop_vec && eng_pool_idle && !dat_err_req;
   wire drop_go = drop_req && pool_err_ready;
   assign drop_src = src_q[drop_idx];

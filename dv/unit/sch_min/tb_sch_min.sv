@@ -1,6 +1,4 @@
-// Mirror receiver testbench: a partner home and its agents send records and writeback copies, the
-// memory master and an AXI slave model hold the mirror image, and a protocol model of the bench
-// predicts that image, every FillData and RecoveryData, and the logged events
+// Mirror receiver testbench, with the memory master, an AXI slave and a protocol model
 
 module tb_sch_min;
   `include "sch_params.vh"
