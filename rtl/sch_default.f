@@ -16,6 +16,7 @@ rtl/hn/sch_mem_rd.v
 rtl/hn/sch_mem_wr.v
 rtl/hn/sch_min.v
 rtl/hn/sch_min_pool.v
+rtl/hn/sch_min_read.v
 rtl/hn/sch_min_shadow.v
 rtl/hn/sch_pipe.v
 rtl/hn/sch_pipe_decide.v

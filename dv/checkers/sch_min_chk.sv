@@ -32,7 +32,9 @@ module sch_min_chk (
     shd_walking,
     shd_init_done,
     credit_q,
-    state_q
+    state_q,
+    wr_hold,
+    unproc_count
 );
   `include "sch_params.vh"
   `include "sch_dir.vh"
@@ -70,7 +72,9 @@ module sch_min_chk (
   input shd_walking;
   input shd_init_done;
   input [6:0] credit_q;
-  input [3:0] state_q;
+  input [1:0] state_q;
+  input wr_hold;
+  input [5:0] unproc_count;
 
   // Handshakes hold their payload
   a_rsp_hold :
@@ -145,7 +149,13 @@ module sch_min_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       min_ing_snp_ready |-> shd_init_done && !shd_walking && !stop_pend_q);
   a_engine_idle_walking :
-  assert property (@(posedge clk) disable iff (!rst_n) shd_walking |-> state_q == 4'd0);
+  assert property (@(posedge clk) disable iff (!rst_n) shd_walking |-> state_q == 2'd0);
+
+  // A write never passes an open read of its line, and the engine works only on queued records
+  a_write_after_read :
+  assert property (@(posedge clk) disable iff (!rst_n) min_mem_wr_valid |-> !wr_hold);
+  a_unprocessed :
+  assert property (@(posedge clk) disable iff (!rst_n) unproc_count <= stream_count);
 
   // Events carry a code, and failover is not built
   a_event_code :

@@ -1,8 +1,8 @@
 // Mirror receiver. Records from the partner home are checked for sequence, queued in the 32-entry
 // stream queue and taken in order by the ordering engine, which also checks arriving victims
 // against the shadow directory. Each job reads its shadow row, corrects and compares it, searches
-// the descriptor pool and then acts: it writes the row, takes a copy for its memory write, or reads
-// the mirror copy for a Fill or Fetch. Retired records go back to the home as MirrorAck credits.
+// the descriptor pool and then acts: it writes the row, takes a copy for its memory write, or hands
+// a Fill or Fetch to a read slot. Records retire in order and go back as MirrorAck credits.
 
 module sch_min (
     clk,
@@ -72,24 +72,16 @@ module sch_min (
   localparam SET_W = $clog2(SF_SETS);
   localparam TAG_W = LINE_ADDR_W - SET_W;
   localparam ENTRY_W = SHD_TAG_LSB + TAG_W;
-  localparam STREAM_CNT_W = $clog2(MIN_STREAM_QUEUE + 1);
+  localparam STREAM_CNT_W = MIN_STREAM_W + 1;
   localparam ACK_W = 7;
   localparam OWNED_W = SET_W + WAY_W + 1;
 
   // Engine states
-  localparam ST_W = 4;
-  localparam [ST_W-1:0] ST_IDLE = 4'd0;
-  localparam [ST_W-1:0] ST_DECODE = 4'd1;
-  localparam [ST_W-1:0] ST_PICK = 4'd2;
-  localparam [ST_W-1:0] ST_ACT = 4'd3;
-  localparam [ST_W-1:0] ST_MEM_RD = 4'd4;
-  localparam [ST_W-1:0] ST_MEM_WAIT = 4'd5;
-  localparam [ST_W-1:0] ST_FAIL = 4'd6;
-  localparam [ST_W-1:0] ST_DATA0 = 4'd7;
-  localparam [ST_W-1:0] ST_DATA1 = 4'd8;
-  localparam [ST_W-1:0] ST_DATA2 = 4'd9;
-  localparam [ST_W-1:0] ST_SEND0 = 4'd10;
-  localparam [ST_W-1:0] ST_SEND1 = 4'd11;
+  localparam ST_W = 2;
+  localparam [ST_W-1:0] ST_IDLE = 2'd0;
+  localparam [ST_W-1:0] ST_DECODE = 2'd1;
+  localparam [ST_W-1:0] ST_PICK = 2'd2;
+  localparam [ST_W-1:0] ST_ACT = 2'd3;
 
   input clk;
   input rst_n;
@@ -115,7 +107,7 @@ module sch_min (
 
   // FillData and RecoveryData
   output min_egr_dat_valid;
-  output reg [DAT_W-1:0] min_egr_dat_flit;
+  output [DAT_W-1:0] min_egr_dat_flit;
   input egr_min_dat_ready;
 
   // Memory reads
@@ -205,14 +197,9 @@ module sch_min (
   reg stop_pend_q;
   reg stopped_q;
   reg [ACK_W-1:0] credit_q;
-  wire stream_empty;
-  wire stream_full;
-  // The set field is stored at full width and read at this build's width. The level is read
-  // by the bound checker.
-  // verilator lint_off UNUSEDSIGNAL
-  wire [REC_W-1:0] head;
-  wire [STREAM_CNT_W-1:0] stream_count;
-  // verilator lint_on UNUSEDSIGNAL
+  reg [STREAM_CNT_W-1:0] stream_count;
+  reg [STREAM_CNT_W-1:0] unproc_count;
+  wire stream_full = (stream_count == MIN_STREAM_QUEUE[STREAM_CNT_W-1:0]);
 
   // While Stop waits to retire and the walk after it runs, no record is taken
   wire snp_open = shd_init_done && !shd_walking && !stop_pend_q && !credit_q[ACK_W-1];
@@ -222,25 +209,66 @@ module sch_min (
   wire snp_push = ing_min_snp_valid && snp_open && seq_ok && !stream_full;
   assign min_ing_snp_ready = snp_open && (seq_ok ? !stream_full : !eng_err_go);
 
-  sch_fifo #(
-      .WIDTH(REC_W),
-      .DEPTH(MIN_STREAM_QUEUE)
-  ) u_stream (
-      .clk(clk),
-      .rst_n(rst_n),
-      .push(snp_push),
-      .push_data(snp_rec),
-      .pop(retire),
-      .pop_data(head),
-      .empty(stream_empty),
-      .full(stream_full),
-      .count(stream_count)
-  );
+  // Stream queue: records from the oldest to proc_q are done with or in a read slot, the rest
+  // wait for the engine. Each record retires when it and every one before it are done.
+  reg [REC_W-1:0] stream_q[0:MIN_STREAM_QUEUE-1];
+  reg [MIN_STREAM_QUEUE-1:0] done_q;
+  reg [MIN_STREAM_W-1:0] oldest_q;
+  reg [MIN_STREAM_W-1:0] proc_q;
+  reg [MIN_STREAM_W-1:0] tail_q;
+  wire proc_step;
+  wire mark_done;
+  wire rd_done_valid;
+  wire [MIN_STREAM_W-1:0] rd_done_index;
+  assign retire = (stream_count != unproc_count) && done_q[oldest_q];
 
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      oldest_q <= {MIN_STREAM_W{1'b0}};
+      proc_q <= {MIN_STREAM_W{1'b0}};
+      tail_q <= {MIN_STREAM_W{1'b0}};
+      stream_count <= {STREAM_CNT_W{1'b0}};
+      unproc_count <= {STREAM_CNT_W{1'b0}};
+      done_q <= {MIN_STREAM_QUEUE{1'b0}};
+    end else begin
+      if (snp_push) begin
+        tail_q <= tail_q + 1'b1;
+        done_q[tail_q] <= 1'b0;
+      end
+      if (proc_step) begin
+        proc_q <= proc_q + 1'b1;
+      end
+      if (mark_done) begin
+        done_q[proc_q] <= 1'b1;
+      end
+      if (rd_done_valid) begin
+        done_q[rd_done_index] <= 1'b1;
+      end
+      if (retire) begin
+        oldest_q <= oldest_q + 1'b1;
+      end
+      stream_count <= stream_count + {{(STREAM_CNT_W - 1) {1'b0}}, snp_push} -
+          {{(STREAM_CNT_W - 1) {1'b0}}, retire};
+      unproc_count <= unproc_count + {{(STREAM_CNT_W - 1) {1'b0}}, snp_push} -
+          {{(STREAM_CNT_W - 1) {1'b0}}, proc_step};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (snp_push) begin
+      stream_q[tail_q] <= snp_rec;
+    end
+  end
+
+  // The set field is stored at full width and read at this build's width
+  // verilator lint_off UNUSEDSIGNAL
+  wire [REC_W-1:0] head = stream_q[proc_q];
+  wire [REC_W-1:0] oldest = stream_q[oldest_q];
+  // verilator lint_on UNUSEDSIGNAL
   wire [SNP_OPC_W-1:0] head_opc = head[REC_OPC_LSB+:SNP_OPC_W];
   wire [LINE_ADDR_W-1:0] head_line = head[REC_LINE_LSB+:LINE_ADDR_W];
   wire [SET_W-1:0] head_set = head[REC_SET_LSB+:SET_W];
-  wire stop_retire = retire && (head_opc == REC_STOP);
+  wire stop_retire = retire && (oldest[REC_OPC_LSB+:SNP_OPC_W] == REC_STOP);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -272,7 +300,6 @@ module sch_min (
   reg [TXN_W-1:0] job_txn_q;
   reg [MIN_DESC_W-1:0] job_desc_q;
   reg [NODE_W-1:0] job_src_q;
-  reg [MIN_DESC_W-1:0] rd_idx_q;
 
   wire start_rec;
   wire start_chk;
@@ -334,9 +361,13 @@ module sch_min (
   wire [MIN_DESC_W-1:0] rd_avail_idx;
   wire rd_alloc;
   wire rd_free;
-  reg data_rd;
-  reg [BEAT_W-1:0] data_beat;
+  wire [MIN_DESC_W-1:0] rd_free_idx;
+  wire data_rd;
+  wire [MIN_DESC_W-1:0] data_idx;
+  wire [BEAT_W-1:0] data_beat;
   wire [DATA_W-1:0] pool_data;
+  wire wr_hold;
+  wire slot_free;
   wire pool_event;
   wire writes_idle;
 
@@ -374,13 +405,14 @@ module sch_min (
       .pool_eng_rd_idx(rd_avail_idx),
       .eng_pool_rd_alloc(rd_alloc),
       .eng_pool_rd_free(rd_free),
-      .eng_pool_rd_free_idx(rd_idx_q),
+      .eng_pool_rd_free_idx(rd_free_idx),
       .eng_pool_data_rd(data_rd),
-      .eng_pool_data_idx(rd_idx_q),
+      .eng_pool_data_idx(data_idx),
       .eng_pool_data_beat(data_beat),
       .pool_eng_data(pool_data),
       .pool_eng_event(pool_event),
       .pool_eng_writes_idle(writes_idle),
+      .eng_pool_wr_hold(wr_hold),
       .min_mem_wr_valid(min_mem_wr_valid),
       .mem_min_wr_ready(mem_min_wr_ready),
       .min_mem_wr_line_addr(min_mem_wr_line_addr),
@@ -412,7 +444,7 @@ module sch_min (
   reg event_seen_q;
   reg last_rec_q;
   wire can_start = (state_q == ST_IDLE) && shd_init_done && !shd_walking;
-  wire rec_ok = !stream_empty && !rec_wait_q;
+  wire rec_ok = (unproc_count != {STREAM_CNT_W{1'b0}}) && !rec_wait_q;
   assign start_rec = can_start && rec_ok && (!pool_chk_valid || !last_rec_q);
   assign start_chk = can_start && pool_chk_valid && !start_rec;
 
@@ -534,7 +566,7 @@ module sch_min (
           act_wait = 1'b1;
         end
       end else if (is_read) begin
-        if (line_queued || !rd_avail) begin
+        if (line_queued || !rd_avail || !slot_free) begin
           act_wait = 1'b1;
         end else begin
           act_read = 1'b1;
@@ -591,12 +623,14 @@ module sch_min (
   // ---------------------------------------------------------------------
   // Engine state
 
-  wire send_ok = egr_min_dat_ready && min_egr_dat_valid;
   wire rsp_free = !min_egr_rsp_valid || egr_min_rsp_ready;
-  wire rd_match = mem_min_rd_done && (mem_min_rd_buf == rd_idx_q);
-  assign eng_err_go = (state_q == ST_FAIL) && rsp_free;
-  assign rd_free = eng_err_go || ((state_q == ST_SEND1) && send_ok);
-  assign retire = (act && act_retire) || rd_free;
+  wire rd_fail_valid;
+  wire [XID_W-1:0] rd_fail_xid;
+  wire [LINE_ADDR_W-1:0] rd_fail_line;
+  wire [NODE_W-1:0] fail_node;
+  assign eng_err_go = rd_fail_valid && rsp_free;
+  assign proc_step = act && (act_retire || act_read);
+  assign mark_done = act && act_retire;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -614,35 +648,6 @@ module sch_min (
         end
         ST_DECODE: state_q <= ST_PICK;
         ST_PICK: state_q <= ST_ACT;
-        ST_ACT: state_q <= act_read ? ST_MEM_RD : ST_IDLE;
-        ST_MEM_RD: begin
-          if (mem_min_rd_ready) begin
-            state_q <= ST_MEM_WAIT;
-          end
-        end
-        ST_MEM_WAIT: begin
-          if (rd_match) begin
-            state_q <= mem_min_rd_poisoned ? ST_FAIL : ST_DATA0;
-          end
-        end
-        ST_FAIL: begin
-          if (eng_err_go) begin
-            state_q <= ST_IDLE;
-          end
-        end
-        ST_DATA0: state_q <= ST_DATA1;
-        ST_DATA1: state_q <= ST_DATA2;
-        ST_DATA2: state_q <= ST_SEND0;
-        ST_SEND0: begin
-          if (send_ok) begin
-            state_q <= ST_SEND1;
-          end
-        end
-        ST_SEND1: begin
-          if (send_ok) begin
-            state_q <= ST_IDLE;
-          end
-        end
         default: state_q <= ST_IDLE;
       endcase
 
@@ -660,59 +665,52 @@ module sch_min (
     end
   end
 
-  always @(posedge clk) begin
-    if (act_read) begin
-      rd_idx_q <= rd_avail_idx;
-    end
-  end
-
   // ---------------------------------------------------------------------
-  // Mirror read and the data sent from it
+  // Mirror reads
 
-  assign min_mem_rd_valid = (state_q == ST_MEM_RD);
-  assign min_mem_rd_line_addr = job_line_q;
-  assign min_mem_rd_mirror = 1'b1;
-  assign min_mem_rd_buf = rd_idx_q;
-  assign min_mem_rd_tag = {1'b1, {(MEM_TAG_W - 1 - MIN_DESC_W) {1'b0}}, rd_idx_q};
-  assign min_mem_rd_class = is_fetch ? MEM_CLASS_RECOVERY : MEM_CLASS_MIRROR;
-
-  reg [DATA_W-1:0] beat0_q;
-  reg [DATA_W-1:0] beat1_q;
-
-  always @(*) begin
-    data_rd = (state_q == ST_DATA0) || (state_q == ST_DATA1);
-    data_beat = (state_q == ST_DATA1);
-  end
-
-  always @(posedge clk) begin
-    if (state_q == ST_DATA1) begin
-      beat0_q <= pool_data;
-    end
-    if (state_q == ST_DATA2) begin
-      beat1_q <= pool_data;
-    end
-  end
-
-  assign min_egr_dat_valid = (state_q == ST_SEND0) || (state_q == ST_SEND1);
-
-  always @(*) begin
-    min_egr_dat_flit = {DAT_W{1'b0}};
-    min_egr_dat_flit[DAT_SRC_LSB+:NODE_W] = own_node;
-    min_egr_dat_flit[DAT_XID_LSB+:XID_W] = job_xid_q;
-    min_egr_dat_flit[DAT_ADDR_LSB+:ADDR_W] = {job_line_q, {LINE_OFS_W{1'b0}}};
-    min_egr_dat_flit[DAT_BEAT_LSB] = (state_q == ST_SEND1);
-    min_egr_dat_flit[DAT_DATA_LSB+:DATA_W] = (state_q == ST_SEND1) ? beat1_q : beat0_q;
-    if (is_fill) begin
-      min_egr_dat_flit[DAT_OPC_LSB+:DAT_OPC_W] = DAT_FILL_DATA;
-      min_egr_dat_flit[DAT_TGT_LSB+:NODE_W] = job_node_q;
-      min_egr_dat_flit[DAT_TXN_LSB+:TXN_W] = job_txn_q;
-      min_egr_dat_flit[DAT_STATE_LSB+:DAT_STATE_W] = GRANT_S;
-      min_egr_dat_flit[DAT_MIRRORED_LSB] = 1'b1;
-    end else begin
-      min_egr_dat_flit[DAT_OPC_LSB+:DAT_OPC_W] = DAT_RECOVERY_DATA;
-      min_egr_dat_flit[DAT_TGT_LSB+:NODE_W] = partner_node;
-    end
-  end
+  sch_min_read u_read (
+      .clk(clk),
+      .rst_n(rst_n),
+      .own_node(own_node),
+      .partner_node(partner_node),
+      .eng_rd_start(act_read),
+      .eng_rd_buf(rd_avail_idx),
+      .eng_rd_index(proc_q),
+      .eng_rd_line(job_line_q),
+      .eng_rd_fill(is_fill),
+      .eng_rd_xid(job_xid_q),
+      .eng_rd_node(job_node_q),
+      .eng_rd_txn(job_txn_q),
+      .rd_eng_slot_free(slot_free),
+      .min_mem_rd_valid(min_mem_rd_valid),
+      .mem_min_rd_ready(mem_min_rd_ready),
+      .min_mem_rd_line_addr(min_mem_rd_line_addr),
+      .min_mem_rd_mirror(min_mem_rd_mirror),
+      .min_mem_rd_buf(min_mem_rd_buf),
+      .min_mem_rd_tag(min_mem_rd_tag),
+      .min_mem_rd_class(min_mem_rd_class),
+      .mem_min_rd_done(mem_min_rd_done),
+      .mem_min_rd_buf(mem_min_rd_buf),
+      .mem_min_rd_poisoned(mem_min_rd_poisoned),
+      .rd_pool_data_rd(data_rd),
+      .rd_pool_data_idx(data_idx),
+      .rd_pool_data_beat(data_beat),
+      .pool_rd_data(pool_data),
+      .rd_pool_free(rd_free),
+      .rd_pool_free_idx(rd_free_idx),
+      .min_egr_dat_valid(min_egr_dat_valid),
+      .min_egr_dat_flit(min_egr_dat_flit),
+      .egr_min_dat_ready(egr_min_dat_ready),
+      .rd_fail_valid(rd_fail_valid),
+      .rd_fail_xid(rd_fail_xid),
+      .rd_fail_line(rd_fail_line),
+      .rd_fail_node(fail_node),
+      .rd_fail_go(eng_err_go),
+      .rd_done_valid(rd_done_valid),
+      .rd_done_index(rd_done_index),
+      .wr_line(min_mem_wr_line_addr),
+      .rd_wr_hold(wr_hold)
+  );
 
   // ---------------------------------------------------------------------
   // MirrorAck and FillFail
@@ -743,8 +741,8 @@ module sch_min (
       min_egr_rsp_flit[RSP_TGT_LSB+:NODE_W] <= partner_node;
       if (eng_err_go) begin
         min_egr_rsp_flit[RSP_OPC_LSB+:RSP_OPC_W] <= RSP_FILL_FAIL;
-        min_egr_rsp_flit[RSP_XID_LSB+:XID_W] <= job_xid_q;
-        min_egr_rsp_flit[RSP_ADDR_LSB+:ADDR_W] <= {job_line_q, {LINE_OFS_W{1'b0}}};
+        min_egr_rsp_flit[RSP_XID_LSB+:XID_W] <= rd_fail_xid;
+        min_egr_rsp_flit[RSP_ADDR_LSB+:ADDR_W] <= {rd_fail_line, {LINE_OFS_W{1'b0}}};
       end else begin
         min_egr_rsp_flit[RSP_OPC_LSB+:RSP_OPC_W] <= RSP_MIRROR_ACK;
         min_egr_rsp_flit[RSP_CREDITS_LSB+:SEQ_W] <= ack_credits[SEQ_W-1:0];
@@ -755,7 +753,6 @@ module sch_min (
   // ---------------------------------------------------------------------
   // Events: FillFail first, then the sequence check, then the pool
 
-  wire [NODE_W-1:0] fail_node = is_fill ? job_node_q : partner_node;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -767,8 +764,8 @@ module sch_min (
 
   always @(posedge clk) begin
     if (eng_err_go) begin
-      min_ras_err_event <= {ERR_MIRROR_FILL_FAIL, job_line_q, {LINE_OFS_W{1'b0}}, fail_node,
-                            {(ERR_ID_W - XID_W) {1'b0}}, job_xid_q};
+      min_ras_err_event <= {ERR_MIRROR_FILL_FAIL, rd_fail_line, {LINE_OFS_W{1'b0}}, fail_node,
+                            {(ERR_ID_W - XID_W) {1'b0}}, rd_fail_xid};
     end else if (snp_err_go) begin
       min_ras_err_event <= {ERR_SNP_UNEXPECTED, snp_addr, snp_src,
                             {(ERR_ID_W - SNP_OPC_W) {1'b0}}, snp_opc};

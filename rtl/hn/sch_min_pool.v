@@ -44,6 +44,7 @@ module sch_min_pool (
     pool_eng_data,
     pool_eng_event,
     pool_eng_writes_idle,
+    eng_pool_wr_hold,
     min_mem_wr_valid,
     mem_min_wr_ready,
     min_mem_wr_line_addr,
@@ -130,6 +131,7 @@ module sch_min_pool (
 
   output reg pool_eng_event;
   output pool_eng_writes_idle;
+  input eng_pool_wr_hold;
 
   // Memory writes
   output min_mem_wr_valid;
@@ -397,7 +399,8 @@ module sch_min_pool (
       .count(wq_count)
   );
 
-  assign min_mem_wr_valid = !wq_empty;
+  // A write of a line whose mirror read has not returned waits for it
+  assign min_mem_wr_valid = !wq_empty && !eng_pool_wr_hold;
   assign min_mem_wr_line_addr = line_q[wq_head];
   assign min_mem_wr_mirror = 1'b1;
   assign min_mem_wr_buf = wq_head;

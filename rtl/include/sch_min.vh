@@ -14,6 +14,11 @@ localparam MIN_SRC_W = 6;
 localparam [MIN_SRC_W-1:0] MIN_SRC_PARTNER = AGENTS;
 localparam MIN_DESC_W = 6;
 
+// Stream queue index and mirror reads open at once
+localparam MIN_STREAM_W = 5;
+localparam MIN_READS = 4;
+localparam MIN_READ_W = 2;
+
 // A held copy can wait at most for the records the home may queue and send ahead of its own
 localparam MIN_STALE_AGE = MIRROR_WINDOW + MOUT_QUEUE;
 localparam MIN_AGE_W = 6;

@@ -5,6 +5,7 @@ module tb_sch_min;
   `include "sch_dir.vh"
   `include "sch_regs.vh"
   `include "sch_msg.vh"
+  `include "sch_min.vh"
 
   localparam SF_SETS = 64;
   localparam SET_W = 6;
@@ -737,6 +738,14 @@ module tb_sch_min;
   // ---------------------------------------------------------------------------------------------
   // Egress stand-in and monitors
 
+  // Answers to different records may come in any order; each is found by its tracker id
+  function automatic int answer_of(logic [XID_W-1:0] xid);
+    foreach (exp_q[k]) begin
+      if (XID_W'(exp_q[k].xid) === xid) return k;
+    end
+    return -1;
+  endfunction
+
   int rsp_ready_pct = 80;
   int dout_ready_pct = 80;
   bit dout_mid;
@@ -778,10 +787,13 @@ module tb_sch_min;
         if (acked > rec_taken) fail("more credits than records taken");
       end else if (opc == RSP_FILL_FAIL) begin
         answer_t a;
-        if (exp_q.size() == 0) begin
+        int k;
+        k = answer_of(rsp_flit[RSP_XID_LSB+:XID_W]);
+        if (k < 0) begin
           fail("FillFail without a Fill or Fetch");
         end else begin
-          a = exp_q.pop_front();
+          a = exp_q[k];
+          exp_q.delete(k);
           answers++;
           if (!a.fail) fail($sformatf("FillFail for line %h whose mirror copy is good", a.line));
           if (rsp_flit[RSP_XID_LSB+:XID_W] !== XID_W'(a.xid)) fail("FillFail XID wrong");
@@ -797,12 +809,14 @@ module tb_sch_min;
     if (rst_n && dout_valid && dout_ready) begin
       answer_t a;
       bit beat;
+      int k;
       beat = dout_flit[DAT_BEAT_LSB];
       if (beat !== dout_mid) fail("DAT out beats out of order");
-      if (exp_q.size() == 0) begin
+      k = answer_of(dout_flit[DAT_XID_LSB+:XID_W]);
+      if (k < 0) begin
         fail("FillData or RecoveryData without a record");
       end else begin
-        a = exp_q[0];
+        a = exp_q[k];
         if (a.fail) fail($sformatf("data sent for line %h whose mirror copy is poisoned", a.line));
         if (dout_flit[DAT_OPC_LSB+:DAT_OPC_W] !== (a.fill ? DAT_FILL_DATA : DAT_RECOVERY_DATA))
           fail("DAT out opcode wrong");
@@ -818,7 +832,7 @@ module tb_sch_min;
         if (dout_flit[DAT_DATA_LSB+:DATA_W] !== a.data[beat*DATA_W+:DATA_W])
           fail($sformatf("stale data for line %h beat %0d", a.line, beat));
         if (beat) begin
-          void'(exp_q.pop_front());
+          exp_q.delete(k);
           answers++;
         end
       end
@@ -837,11 +851,13 @@ module tb_sch_min;
     end
   end
 
-  // Pool use and DAT in back-pressure
+  // Pool use, DAT in back-pressure and mirror reads open at once
   int pool_peak;
   int dat_stall_cycles;
+  int read_peak;
   always @(posedge clk) begin
     if (rst_n) begin
+      if ($countones(u_min.u_read.valid_q) > read_peak) read_peak = $countones(u_min.u_read.valid_q);
       if (MIN_DESC - int'(u_min.u_pool.free_count_q) > pool_peak)
         pool_peak = MIN_DESC - int'(u_min.u_pool.free_count_q);
       if (dat_valid && !dat_ready) dat_stall_cycles++;
@@ -861,7 +877,7 @@ module tb_sch_min;
 
   function automatic bit settled();
     return home_q.size() == 0 && !snp_busy && dat_empty() && acked == rec_taken &&
-        exp_q.size() == 0 && axi_idle() && u_min.state_q == 0 &&
+        exp_q.size() == 0 && axi_idle() && u_min.state_q == 0 && u_min.u_read.valid_q == 0 &&
         u_min.u_pool.pool_eng_writes_idle && !rsp_valid;
   endfunction
 
@@ -1351,6 +1367,26 @@ module tb_sch_min;
     quiesce();
   endtask
 
+  task automatic t_read_overlap();
+    int start;
+    // Fills and Fetches of eight lines with slow memory overlap, and a write of a line whose read
+    // is still open waits for it, so that read still gets the old copy
+    rd_lat_min = 200;
+    rd_lat_max = 260;
+    start = cyc;
+    op_read(line_a, 1'b1);
+    op_home_write(line_a);
+    op_read(line_a + 1, 1'b0);
+    op_grant(line_a + 1, 3);
+    op_evict(line_a + 1);
+    for (int n = 2; n < 8; n++) op_read(line_a + line_t'(n), n % 2 == 0);
+    op_read(line_a, 1'b1);
+    op_read(line_a + 1, 1'b0);
+    quiesce();
+    if (read_peak < MIN_READS) fail($sformatf("only %0d mirror reads open at once", read_peak));
+    if (cyc - start > 6 * rd_lat_max) fail($sformatf("ten reads took %0d cycles", cyc - start));
+  endtask
+
   task automatic t_turn_on_race();
     // The first grant's victim overtakes the first records after reset. The mirror drops copies
     // until a record arrives, so this copy is lost and the final image check fails.
@@ -1421,6 +1457,7 @@ module tb_sch_min;
       "handover": t_handover();
       "turn_on_race": t_turn_on_race();
       "shadow_ecc": t_shadow_ecc();
+      "read_overlap": t_read_overlap();
       "random": t_random();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
@@ -1435,8 +1472,8 @@ module tb_sch_min;
       end
     end
     if (!failed && rec_taken != rec_gen) fail("records left at the home");
-    $display("stats: cycles %0d records %0d acks %0d answers %0d lines %0d pool peak %0d DAT stalls %0d",
-             cyc, rec_gen, acks, answers, exp_img.num(), pool_peak, dat_stall_cycles);
+    $display("stats: cycles %0d records %0d acks %0d answers %0d lines %0d pool peak %0d DAT stalls %0d reads open %0d",
+             cyc, rec_gen, acks, answers, exp_img.num(), pool_peak, dat_stall_cycles, read_peak);
     if (failed) begin
       $display("TEST FAILED %s: %s", report_name, fail_reason);
       $error("test failed");
