@@ -195,6 +195,7 @@ module sch_min (
 
   reg [SEQ_W-1:0] expect_q;
   reg stop_pend_q;
+  reg walk_pend_q;
   reg stopped_q;
   reg [ACK_W-1:0] credit_q;
   reg [STREAM_CNT_W-1:0] stream_count;
@@ -202,7 +203,8 @@ module sch_min (
   wire stream_full = (stream_count == MIN_STREAM_QUEUE[STREAM_CNT_W-1:0]);
 
   // While Stop waits to retire and the walk after it runs, no record is taken
-  wire snp_open = shd_init_done && !shd_walking && !stop_pend_q && !credit_q[ACK_W-1];
+  wire snp_open = shd_init_done && !shd_walking && !walk_pend_q && !stop_pend_q &&
+      !credit_q[ACK_W-1];
   wire seq_ok = (snp_seq == expect_q);
   wire snp_err_req = ing_min_snp_valid && snp_open && !seq_ok;
   wire snp_err_go = snp_err_req && !eng_err_go;
@@ -270,6 +272,19 @@ module sch_min (
   wire [SET_W-1:0] head_set = head[REC_SET_LSB+:SET_W];
   wire stop_retire = retire && (oldest[REC_OPC_LSB+:SNP_OPC_W] == REC_STOP);
 
+  // Stop can retire while the engine still checks a victim, so the walk starts once it is idle
+  wire walk_go = walk_pend_q && (state_q == ST_IDLE);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_pend_q <= 1'b0;
+    end else if (stop_retire) begin
+      walk_pend_q <= 1'b1;
+    end else if (walk_go) begin
+      walk_pend_q <= 1'b0;
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       expect_q <= {SEQ_W{1'b0}};
@@ -326,7 +341,7 @@ module sch_min (
       .rst_n(rst_n),
       .shd_init_done(shd_init_done),
       .shd_walking(shd_walking),
-      .eng_shd_walk_start(stop_retire),
+      .eng_shd_walk_start(walk_go),
       .eng_shd_rd_valid(start_rec || start_chk),
       .eng_shd_rd_set(start_rec ? head_set : pool_chk_line[SET_W-1:0]),
       .eng_shd_rd_tag(rd_line[LINE_ADDR_W-1:SET_W]),
@@ -443,7 +458,7 @@ module sch_min (
   reg rec_wait_q;
   reg event_seen_q;
   reg last_rec_q;
-  wire can_start = (state_q == ST_IDLE) && shd_init_done && !shd_walking;
+  wire can_start = (state_q == ST_IDLE) && shd_init_done && !shd_walking && !walk_pend_q;
   wire rec_ok = (unproc_count != {STREAM_CNT_W{1'b0}}) && !rec_wait_q;
   assign start_rec = can_start && rec_ok && (!pool_chk_valid || !last_rec_q);
   assign start_chk = can_start && pool_chk_valid && !start_rec;
@@ -613,7 +628,7 @@ module sch_min (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       owned_q <= {OWNED_W{1'b0}};
-    end else if (stop_retire) begin
+    end else if (walk_go) begin
       owned_q <= {OWNED_W{1'b0}};
     end else if (shd_wr_valid) begin
       owned_q <= owned_q + owned_delta;

@@ -1217,6 +1217,31 @@ module tb_sch_min;
     if (answers != answers_then + 1) fail("Fill after Stop not answered");
   endtask
 
+  task automatic t_stop_during_read();
+    // Stop waits behind a slow Fill; a victim whose entry names its sender arrives meanwhile and
+    // is still written, and the walk after Stop clears the shadow directory
+    op_grant(line_a, 9);
+    quiesce();
+    rd_lat_min = 300;
+    rd_lat_max = 300;
+    op_read(line_b, 1'b1);
+    rec(REC_STOP, line_a);
+    step(60);
+    if (acked == rec_gen) fail("Stop retired before the Fill ahead of it");
+    op_evict(line_a);
+    wait_acked(rec_gen);
+    quiesce();
+    rd_lat_min = 20;
+    rd_lat_max = 40;
+    // Copies of the next turn-on follow its first records (see turn_on_race)
+    op_grant(line_b, 4);
+    wait_acked(rec_gen);
+    op_read(line_a, 1'b1);
+    op_evict(line_b);
+    op_read(line_b, 1'b0);
+    quiesce();
+  endtask
+
   task automatic t_memory_starved();
     // Slow memory while copies stream in: the data pool must keep taking DAT in
     rd_lat_min = 150;
@@ -1451,6 +1476,7 @@ module tb_sch_min;
       "bad_seq": t_bad_seq();
       "unmatched_copy": t_unmatched_copy();
       "stop_late": t_stop_late();
+      "stop_during_read": t_stop_during_read();
       "memory_starved": t_memory_starved();
       "reset_mid": t_reset_mid();
       "way_reuse": t_way_reuse();
