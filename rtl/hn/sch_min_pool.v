@@ -1,9 +1,7 @@
 // Descriptor pool and mirror data pool of the mirror receiver. Every writeback copy and every
-// HomeData takes one of 64 descriptors, whose number is also its line in the data pool. The
-// descriptors of one source form its list in arrival order, kept as an age matrix, so the engine
-// can take the oldest entry of a source and line from anywhere in the list. Taken entries queue
-// for a memory write and are freed by its B. A held copy that can no longer match a record, or
-// that is still held when Stop retires, is logged and dropped.
+// HomeData takes one of 64 descriptors, whose number is also its line in the data pool. An age
+// matrix keeps each source's list in arrival order, so the engine can take the oldest entry of a
+// source and line from anywhere in it. Taken entries queue for a memory write and are freed by its B.
 
 module sch_min_pool (
     clk,
@@ -46,6 +44,7 @@ module sch_min_pool (
     pool_eng_data,
     pool_eng_event,
     pool_eng_writes_idle,
+    eng_pool_wr_hold,
     min_mem_wr_valid,
     mem_min_wr_ready,
     min_mem_wr_line_addr,
@@ -132,6 +131,7 @@ module sch_min_pool (
 
   output reg pool_eng_event;
   output pool_eng_writes_idle;
+  input eng_pool_wr_hold;
 
   // Memory writes
   output min_mem_wr_valid;
@@ -280,7 +280,8 @@ module sch_min_pool (
     end
   end
 
-  // The engine searches the pool only while it is busy, so drops wait for it to be idle
+  // A copy that can match no record is dropped. Drops wait for an idle engine, so that nothing
+  // it has found in the pool goes away under it.
   wire drop_req = |drop_vec && eng_pool_idle && !dat_err_req;
   wire drop_go = drop_req && pool_err_ready;
   assign drop_src = src_q[drop_idx];
@@ -398,7 +399,8 @@ module sch_min_pool (
       .count(wq_count)
   );
 
-  assign min_mem_wr_valid = !wq_empty;
+  // A write of a line whose mirror read has not returned waits for it
+  assign min_mem_wr_valid = !wq_empty && !eng_pool_wr_hold;
   assign min_mem_wr_line_addr = line_q[wq_head];
   assign min_mem_wr_mirror = 1'b1;
   assign min_mem_wr_buf = wq_head;
@@ -502,7 +504,8 @@ module sch_min_pool (
       reading_q <= (reading_q | rd_alloc_vec) & ~rd_free_vec;
       check_q <= (check_q | done_victim_vec | (same_src_vec & held_q)) & ~chk_take_vec &
           ~take_vec & ~drop_one;
-      flush_q <= eng_pool_flush ? (fill_q | held_q) : (flush_q & ~drop_one);
+      flush_q <= eng_pool_flush ? (fill_q | held_q) : (flush_q & (fill_q | held_q) & ~drop_one &
+          ~take_vec);
       pool_eng_event <= dat_complete || eng_pool_take || wq_pop || (|mem_free_vec) || drop_go
           || eng_pool_rd_free;
     end
