@@ -366,7 +366,6 @@ module sch_trk (
   wire [SNP_OPC_W-1:0] rec_opcode[0:TRACKERS-1];
   wire [TRACKERS-1:0] rec_owed;
   wire [TRACKERS-1:0] buf_req;
-  wire [TRACKERS-1:0] fetch_ok;
   wire [TRACKERS-1:0] fail_owed;
 
   // ---------------------------------------------------------------------
@@ -541,7 +540,6 @@ module sch_trk (
           .rec_opcode(rec_opcode[g]),
           .rec_owed(rec_owed[g]),
           .buf_req(buf_req[g]),
-          .fetch_ok(fetch_ok[g]),
           .fail_owed(fail_owed[g])
       );
 
@@ -656,8 +654,7 @@ module sch_trk (
 
   // A read that completes while no grant is waiting goes to egress in the
   // same cycle, because a pending bit and a pick would cost a cycle
-  wire dat_fast = !dat_any && mem_rd_home && dat_fast_ok[mem_rd_id] &&
-      !(mem_trk_rd_poisoned && fetch_ok[mem_rd_id]);
+  wire dat_fast = !dat_any && mem_rd_home && dat_fast_ok[mem_rd_id];
   wire [TRK_W-1:0] dat_sel_id = dat_fast ? mem_rd_id : dat_arb_id;
 
   sch_trk_arb u_dat_arb (
@@ -672,20 +669,32 @@ module sch_trk (
 
   wire [DAT_OPC_W-1:0] dat_sel_opc = dat_opcode[dat_sel_id];
   wire dat_sel_xid_used = (dat_sel_opc != DAT_IO_RD_DATA);
-  wire dat_sel_home = (dat_sel_opc == DAT_HOME_DATA);
-  wire dat_sel_grant = (dat_sel_opc == DAT_DATA_ACK) || (dat_sel_opc == DAT_OWN_ACK);
+
+  // Target, txn and mirrored bit per tracker, so the header pick stays one mux deep
+  wire [NODE_W-1:0] dat_target[0:TRACKERS-1];
+  wire [TXN_W-1:0] dat_txn[0:TRACKERS-1];
+  wire [TRACKERS-1:0] dat_mirrored;
+  generate
+    for (g = 0; g < TRACKERS; g = g + 1) begin : g_dat_fields
+      wire home_data = (dat_opcode[g] == DAT_HOME_DATA);
+      assign dat_target[g] = home_data ? partner_node : requester[g];
+      assign dat_txn[g] = home_data ? {TXN_W{1'b0}} : txn[g];
+      assign dat_mirrored[g] = mirrored[g] && ((dat_opcode[g] == DAT_DATA_ACK) ||
+          (dat_opcode[g] == DAT_OWN_ACK));
+    end
+  endgenerate
 
   reg [DAT_W-1:0] dat_hdr;
   always @(*) begin
     dat_hdr = {DAT_W{1'b0}};
     dat_hdr[DAT_OPC_LSB+:DAT_OPC_W] = dat_sel_opc;
     dat_hdr[DAT_SRC_LSB+:NODE_W] = own_node;
-    dat_hdr[DAT_TGT_LSB+:NODE_W] = dat_sel_home ? partner_node : requester[dat_sel_id];
-    dat_hdr[DAT_TXN_LSB+:TXN_W] = dat_sel_home ? {TXN_W{1'b0}} : txn[dat_sel_id];
+    dat_hdr[DAT_TGT_LSB+:NODE_W] = dat_target[dat_sel_id];
+    dat_hdr[DAT_TXN_LSB+:TXN_W] = dat_txn[dat_sel_id];
     dat_hdr[DAT_XID_LSB+:XID_W] = dat_sel_xid_used ? {1'b0, dat_sel_id} : {XID_W{1'b0}};
     dat_hdr[DAT_ADDR_LSB+:ADDR_W] = {line[dat_sel_id], {LINE_OFS_W{1'b0}}};
     dat_hdr[DAT_STATE_LSB+:DAT_STATE_W] = dat_state[dat_sel_id];
-    dat_hdr[DAT_MIRRORED_LSB] = dat_sel_grant && mirrored[dat_sel_id];
+    dat_hdr[DAT_MIRRORED_LSB] = dat_mirrored[dat_sel_id];
   end
 
   assign trk_egr_dat_valid = dat_any || dat_fast;

@@ -108,7 +108,6 @@ module sch_trk_entry (
     rec_opcode,
     rec_owed,
     buf_req,
-    fetch_ok,
     fail_owed
 );
   `include "sch_params.vh"
@@ -225,7 +224,6 @@ module sch_trk_entry (
   output [SNP_OPC_W-1:0] rec_opcode;
   output rec_owed;
   output buf_req;
-  output fetch_ok;
   output fail_owed;
 
   reg [GRANT_W-1:0] grant;
@@ -303,7 +301,7 @@ module sch_trk_entry (
   // Poison recovery. A poisoned home read of a mirrored line gives its buffer line back and takes
   // one that counts toward the DAT-in cap, sends a Fetch, and waits for RecoveryData there. A
   // FillFail or an abort ends the wait with a second home read into the new line.
-  assign fetch_ok = mirrored && !mirror_failed && is_dat_grant;
+  wire fetch_ok = mirrored && !mirror_failed && is_dat_grant;
   wire fetch_start = rd_done && rd_poisoned && fetch_ok;
   wire fetching = fetch_buf || fetch_rec || fetch_wait;
   wire recovery_in = dat_notice && (dat_notice_opcode == DAT_RECOVERY_DATA) && fetch_wait;
@@ -329,8 +327,10 @@ module sch_trk_entry (
   assign rec_owed = active && mirrored && (rec_req || !launched);
   assign buf_req = fetch_buf && !mirror_abort;
 
+  // The poison gate is taken here, ahead of the tracker mux, because the fast grant path has
+  // no time to spare
   assign dat_fast_ok = resolved && rd_pend && !read_wanted && !launched && is_dat_grant &&
-      !hold_pend && !grant_rec_need && !fetching;
+      !hold_pend && !grant_rec_need && !fetching && !(rd_poisoned && fetch_ok);
   assign buf_ok = active && buf_valid && (!acks_clear || owner_pend || io_wait || fetch_wait);
 
   assign dat_opcode = hw_dat ? DAT_HOME_DATA : ((grant == GRANT_DATA_ACK) ? DAT_DATA_ACK :
