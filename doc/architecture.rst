@@ -320,10 +320,12 @@ tracker completes, and completion needs only RSP in.
 A read whose memory data comes back poisoned frees its buffer line, and sends
 the Fetch only after taking a new line that counts toward the 56-line cap. The
 recovery data arrives on DAT in, and a Fetch sent without such a line could
-leave that data with nowhere to land. The tracker takes the new line on the
-pipe's allocation port in a cycle that S4 and the eviction buffer leave free.
-When the Fetch fails, the tracker reads home memory again into the new line
-and forwards what it gets.
+leave that data with nowhere to land. The tracker gives the poisoned line back
+as soon as the read completes rather than holding it while it waits, because
+that line may be one of the eight that reads and victims rely on. It takes the
+new line on the pipe's allocation port in a cycle that S4 and the eviction
+buffer leave free. When the Fetch fails or is aborted, the tracker reads home
+memory again into the new line and forwards what it gets.
 
 Memory master
 =============

@@ -1821,7 +1821,7 @@ mirror answers FillFail and the home sends its poisoned data with
 ``DAT_POISON`` set and logs ``POISON_FORWARDED``.
 
 The home reads its memory again for that answer, because it gave the poisoned
-buffer line back when it sent the Fetch. A second poisoned read is forwarded,
+buffer line back when the read completed. A second poisoned read is forwarded,
 and its poisoned beats are logged again. An abort while a Fetch is open does
 the same. Fetch repairs the reads behind DataAck, OwnAck and IoRdData. The read
 that fills the bytes around a WrIO's data is not repaired, so a poisoned

@@ -123,7 +123,7 @@ module sch_trk_entry_chk (
   assert property (@(posedge clk) disable iff (!rst_n) rec_taken |-> rec_req && active);
   a_unmirrored_quiet :
   assert property (@(posedge clk) disable iff (!rst_n)
-      active && !mirrored |-> !rec_req && !fetch_buf && !fetch_rec && !fetch_wait && !fill_pend);
+      active && !mirrored |-> !rec_req && !fetch_rec && !fetch_wait && !fill_pend);
 
   // An OwnAck follows its Grant record, and a held grant its first retirement
   a_grant_after_record :

@@ -298,9 +298,11 @@ module sch_trk_entry (
   wire is_dat_grant = (grant == GRANT_DATA_ACK) || (grant == GRANT_OWN_ACK) ||
       (grant == GRANT_IO_READ);
 
-  // Poison recovery. A poisoned home read of a mirrored line gives its buffer line back and takes
-  // one that counts toward the DAT-in cap, sends a Fetch, and waits for RecoveryData there. A
-  // FillFail or an abort ends the wait with a second home read into the new line.
+  // Poison recovery. A poisoned home read of a mirrored line gives its buffer line back at once,
+  // takes one that counts toward the DAT-in cap, sends a Fetch, and waits for RecoveryData there.
+  // The old line is not kept while the new one is awaited, because it may be one of the lines
+  // that reads and victims must always find. A FillFail or an abort ends the recovery with a
+  // second home read into the new line.
   wire fetch_ok = mirrored && !mirror_failed && is_dat_grant;
   wire fetch_start = rd_done && rd_poisoned && fetch_ok;
   wire fetching = fetch_buf || fetch_rec || fetch_wait;
@@ -325,7 +327,7 @@ module sch_trk_entry (
   assign rec_req = fetch_rec || grant_rec_req || hw_rec;
   assign rec_opcode = fetch_rec ? REC_FETCH : (hw_rec ? REC_HOME_WRITE : REC_GRANT);
   assign rec_owed = active && mirrored && (rec_req || !launched);
-  assign buf_req = fetch_buf && !mirror_abort;
+  assign buf_req = fetch_buf;
 
   // The poison gate is taken here, ahead of the tracker mux, because the fast grant path has
   // no time to spare
@@ -622,16 +624,22 @@ module sch_trk_entry (
 
         // Fetch for a poisoned read
         if (fetch_start) begin
-          fetch_buf <= 1'b1;
+          fetch_buf  <= 1'b1;
+          buf_valid  <= 1'b0;
+          free_valid <= 1'b1;
         end
         if (fetch_buf && mirror_abort) begin
-          fetch_buf <= 1'b0;
           mirror_failed <= 1'b1;
-          rd_poison <= 1'b1;
-        end else if (buf_gnt) begin
+        end
+        if (buf_gnt) begin
           fetch_buf <= 1'b0;
-          fetch_rec <= 1'b1;
-          free_valid <= 1'b1;
+          buf_valid <= 1'b1;
+          if (mirror_failed || mirror_abort) begin
+            rd_need <= 1'b1;
+            dat_wait_done <= 1'b1;
+          end else begin
+            fetch_rec <= 1'b1;
+          end
         end
         if (fetch_rec && rec_taken) begin
           fetch_rec  <= 1'b0;
@@ -711,7 +719,7 @@ module sch_trk_entry (
     end
     if (active && vic_wr_done) begin
       free_line <= vic_line;
-    end else if (active && (complete || buf_spent || swap_capture || buf_gnt)) begin
+    end else if (active && (complete || buf_spent || swap_capture || fetch_start)) begin
       free_line <= data_line;
     end
     if (active && park) begin

@@ -1770,8 +1770,9 @@ module tb_sch_trk;
     end
   endtask
 
-  // Poisoned home read: a new line that counts toward the DAT-in cap is taken, the old one
-  // freed, and only then the Fetch goes out. RecoveryData is granted and written home.
+  // Poisoned home read: the poisoned line is given back at once, and the Fetch goes out only
+  // once a new line that counts toward the DAT-in cap is taken. RecoveryData is granted and
+  // written home.
   task automatic case_mirror_fetch;
     logic [ADDR_W-1:0] a;
     int rec_at;
@@ -1791,10 +1792,10 @@ module tb_sch_trk;
       poison_tag[27] = 1'b0;
       expect_no_rec(10);
       expect_quiet(1);
-      if (free_count_line[14] != 0) fail("poisoned line freed before a new line was taken");
+      if (free_count_line[14] != 1) fail("poisoned line kept while the new line is awaited");
       buf_gnt_ok = 1'b1;
       expect_rec(REC_FETCH, 7'd27, a, 4'd2, 6'd0, rec_at);
-      if (free_count_line[14] != 1) fail("poisoned line not freed when the new line was taken");
+      if (free_count_line[14] != 1) fail("poisoned line released twice");
       expect_quiet(10);
       send_dat(DAT_RECOVERY_DATA, PARTNER_NODE, 7'd27, 0, 6'd50);
       dat_mirrored_expect = 1'b1;
@@ -1930,8 +1931,11 @@ module tb_sch_trk;
     int got_fill;
     int got_fetch;
     int got_held;
+    int got_waiting;
     int waited;
+    logic [ADDR_W-1:0] a_waiting;
     begin
+      a_waiting = line_addr(56);
       a_fill = line_addr(51);
       a_fetch = line_addr(52);
       a_held = line_addr(53);
@@ -1945,14 +1949,28 @@ module tb_sch_trk;
       mirror_clear();
       expect_rec(REC_FETCH, 7'd32, a_fetch, 4'd2, 6'd0, rec_at);
       expect_rec(REC_GRANT, 7'd33, a_held, 4'd2, 6'd7, rec_at);
-      expect_quiet(10);
+      // A fourth read is poisoned while no recovery line can be had
+      buf_gnt_ok = 1'b0;
+      poison_tag[34] = 1'b1;
+      mirror_next(2'd0, 0, 0);
+      start(6'd34, G_DATA, 6'd8, 8'h50, a_waiting, K_NONE, '0, 0, 0, 1, 6'd21, 1, 0, '1);
+      mirror_clear();
+      waited = 0;
+      while (!buf_req) begin
+        @(negedge clk);
+        if (++waited > WAIT_LIMIT) fail("no recovery line asked for");
+      end
+      expect_quiet(5);
       if (!rec_owed) fail("records still owed but not reported");
       abort_mirror();
+      buf_gnt_line = 6'd51;
+      buf_gnt_ok = 1'b1;
       got_fill = 0;
       got_fetch = 0;
       got_held = 0;
+      got_waiting = 0;
       waited = 0;
-      while (got_fill + got_fetch + got_held < 3) begin
+      while (got_fill + got_fetch + got_held + got_waiting < 4) begin
         dat_msg_t msg;
         @(negedge clk);
         if (++waited > WAIT_LIMIT) fail("grants missing after the abort");
@@ -1969,21 +1987,37 @@ module tb_sch_trk;
               if (msg.buf_line != 6'd50) fail("aborted fetch granted from the wrong line");
             end
             7'd33: got_held++;
+            7'd34: begin
+              got_waiting++;
+              if (msg.buf_line != 6'd51) fail("recovery that had no line granted from the wrong line");
+            end
             default: fail("grant from an unexpected tracker");
           endcase
         end
       end
-      if (rd_q_log.size() != 2) fail("abort did not turn the fill and the fetch into home reads");
+      if (rd_q_log.size() != 3) fail("abort did not turn the fill and the fetches into home reads");
       rd_q_log.delete();
-      expect_err(ERR_POISON_FORWARDED, 8'd32);
+      rd_q_buf_log.delete();
+      // Both failed recoveries forward their poison, in either order
+      idle(5);
+      if (err_log.size() != 2 || err_code(err_log[0]) != ERR_POISON_FORWARDED ||
+          err_code(err_log[1]) != ERR_POISON_FORWARDED ||
+          (err_id(err_log[0]) + err_id(err_log[1])) != 8'd66 || err_id(err_log[0]) == err_id(err_log[1]))
+        fail("poison not forwarded once by each failed recovery");
+      err_log.delete();
+      if (wait_done_line[51] != 1) fail("DAT-in wait of a line taken after the abort not released");
       poison_tag[32] = 1'b0;
+      poison_tag[34] = 1'b0;
+      buf_gnt_line = 6'd50;
       if (rec_owed) fail("records reported owed after the abort");
       send_rsp(RSP_COMP_ACK, 6'd5, 7'd31, 0);
       send_rsp(RSP_COMP_ACK, 6'd6, 7'd32, 0);
       send_rsp(RSP_COMP_ACK, 6'd7, 7'd33, 0);
+      send_rsp(RSP_COMP_ACK, 6'd8, 7'd34, 0);
       expect_done(6'd31, 1);
       expect_done(6'd32, 1);
       expect_done(6'd33, 1);
+      expect_done(6'd34, 1);
       expect_no_rec(5);
       // A FillFail that arrives after the abort names no waiting tracker
       send_rsp(RSP_FILL_FAIL, PARTNER_NODE, 7'd31, 0);
