@@ -407,7 +407,11 @@ of "Design review" that the test covers.
    * - ``mirror_victim_held_in_fabric``
      - The owner's victim copy to the mirror is held after the home took the
        victim. A nearby reader's Fill, and then a poisoned home read's Fetch,
-       of the line must wait for that copy and return the owner's data.
+       of the line must wait for that copy and return the owner's data. Then
+       fifteen Shared lines and the victim's line fill one SF set, and while
+       the victim copy is held a new line takes the way it freed. Its Inv
+       record may not retire before the victim, and a later fill of the
+       victim's line must carry the owner's data.
      - 3
    * - ``mirror_early_victims``
      - A snoop of one owner is held while that agent takes and evicts 20 more

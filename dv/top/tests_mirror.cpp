@@ -291,6 +291,37 @@ void test_victim_held_in_fabric(Env& env) {
   settle(env);
   expect(!poisoned(env, recovering, second), "recovered read delivered with poison");
   env.cov.require("mirror.recovery_data");
+
+  // Another line takes the victim's SF way: fifteen Shared lines and the
+  // victim's line fill one set, so the new line gets the way the victim freed
+  int set = 11 % env.sf_sets;
+  std::vector<u64> lines;
+  for (int i = 0; i <= SF_WAYS; ++i) lines.push_back(env.line_in_set(HOME, set, i));
+  issue(env, owner, OP_STORE, lines[0], 0, value_of(owner, 5));
+  for (int i = 1; i < SF_WAYS; ++i) issue(env, 16 + i % 15, OP_LOAD, lines[(size_t)i], 0);
+  settle(env);
+  int granted = StreamLog::find(log.sent, REC_GRANT, lines[0], owner);
+  env.fabric.hold(owner, mirror, CH_DAT, true);
+  issue(env, owner, OP_EVICT, lines[0]);
+  env.run(200);
+  size_t mark = log.sent.size();
+  issue(env, 31, OP_STORE, lines[SF_WAYS], 8, value_of(31, 5));
+  env.run(400);
+  std::vector<StreamLog::Record> later(log.sent.begin() + (long)mark, log.sent.end());
+  int taking = StreamLog::find(later, REC_INV, lines[SF_WAYS]);
+  if (granted < 0 || taking < 0) {
+    tb_fail("no Grant record for the owner or no Inv record for the line taking the way");
+    return;
+  }
+  expect(later[(size_t)taking].way == log.sent[(size_t)granted].way, "the new line did not take the way the victim freed");
+  expect(env.stream[HOME].unretired > 0, "a record of a line taking the way of a held victim was retired before the victim");
+  env.fabric.hold(owner, mirror, CH_DAT, false);
+  settle(env);
+  issue(env, reader, OP_LOAD, lines[0], 0);
+  settle(env);
+  issue(env, nearby, OP_LOAD, lines[0], 0);
+  settle(env);
+  expect(log.count_sent(REC_FILL, lines[0]) == 1, "no Fill record for the victim's line");
 }
 
 // Grants on RSP and DAT overtake a held snoop on SNP, so the owner's early
