@@ -1094,10 +1094,11 @@ Retry
 =====
 
 A request that needs a tracker when all 64 are taken, or that finds no park
-entry left for it, a set whose 16 ways are all pinned by open transactions, or
-the eviction buffer full, is answered with Retry on RSP (``RSP_TXN`` the request's
-id). During a failover drain every new request for the home's range is answered
-with Retry. CleanEvict is never retried.
+entry left for it, a set whose 16 ways are all pinned by open transactions, the
+eviction buffer full, or, while mirroring is active, no room in the home's
+record queue for the records its transaction sends, is answered with Retry on
+RSP (``RSP_TXN`` the request's id). During a failover drain every new request
+for the home's range is answered with Retry. CleanEvict is never retried.
 
 The slice keeps every retried request in its agent's list, in arrival order.
 Whenever at least two trackers are free and not reserved and the lists are not
@@ -1176,6 +1177,9 @@ different lines are independent and their order is free.
    * - All 16 ways of the set pinned by open transactions or eviction entries
      - Retry
    * - Eviction buffer full (8 entries) when the request needs an eviction
+     - Retry
+   * - No room in the home's record queue for the records of a mirrored
+       transaction
      - Retry
    * - SF eviction of a line with an open tracker
      - Can not happen. A way with an open tracker or eviction entry is never
@@ -1785,6 +1789,13 @@ Records per transaction
    * - Shared grant from memory
      - none
 
+A line Exclusive to the requester (its VictimWB is in flight) counts as
+Exclusive to Z with Z = R, so the OwnerSnoop names R and takes R's VictimWB
+copy. A miss in a tainted set counts as a line Shared by other agents: an
+ownership grant sends Inv and then Grant and waits for the MirrorAck, and a
+RdShared sends no record. In an SF eviction's OwnerSnoop, ``SNP_XID`` is the
+eviction entry.
+
 An ownership grant waits for the MirrorAck that retires the Inv or OwnerSnoop
 before it, as for any other invalidation, except when the mirror is the only
 copy to invalidate (line Unowned, or Shared by R alone). Then the grant is not
@@ -1795,6 +1806,14 @@ holds good data, so a Fetch for the line comes before it, and OwnAck follows
 the Grant record. With ``DCT_EN`` the OwnerSnoop and Grant records are sent
 ahead of the InvFwd and the forward is not held. In every case the line stays
 Busy until every record of the transaction is retired.
+
+Only ownership grants wait for a MirrorAck. DataAck and IoRdData after an
+OwnerSnoop leave as soon as the home has the data. The Grant record of an OwnAck
+is sent once the grant's data is good, whether it came from memory, from a
+recovery or from the old owner, so the OwnerSnoop or Inv always comes first.
+The HomeWrite of a WrIO is sent when the merged line is complete, and its
+HomeData (two beats, ``DAT_TGT`` the partner) follows the record. WrDone does
+not wait for the MirrorAck.
 
 Mirror fills
 ------------
@@ -1818,6 +1837,13 @@ rewrites its own copy in memory. When the mirror copy is poisoned too, the
 mirror answers FillFail and the home sends its poisoned data with
 ``DAT_POISON`` set and logs ``POISON_FORWARDED``.
 
+The home reads its memory again for that answer, because it gave the poisoned
+buffer line back when it sent the Fetch. A second poisoned read is forwarded,
+and its poisoned beats are logged again. An abort while a Fetch is open does
+the same. Fetch repairs the reads behind DataAck, OwnAck and IoRdData. The read
+that fills the bytes around a WrIO's data is not repaired, so a poisoned
+merge is written to memory, and sent as HomeData, with its poison.
+
 Turning mirroring off and abort
 -------------------------------
 
@@ -1832,6 +1858,18 @@ its MirrorAck, ``MIRROR_ACTIVE`` and ``MIRROR_DRAINING`` clear and
 ``IRQ.MIRROR_OFF_DONE`` is set. The mirror drops writeback copies that arrive
 after Stop. If ``CTRL.MIRROR_ON`` is set again during a drain, mirroring turns
 on again once the drain has ended.
+
+A writeback copy waits at the mirror only for a record that the home queued
+before the copy was sent. The home queues at most 16 records and sends at most
+32 ahead of the mirror, so a copy that is still held after 48 records have
+retired since its arrival can match no record. The mirror logs it as
+``DAT_UNEXPECTED`` (node the sender, ID its opcode) and drops it. When Stop
+retires, every copy still held is logged and dropped in the same way and the
+shadow directory is cleared. From then until a record with ``SEQ`` 0 is taken,
+and from reset until the first record, the mirror drops arriving copies without
+logging them, because late copies of lines granted before the drain are
+normal. A copy flit out of beat order for its sender is logged as
+``DAT_UNEXPECTED`` and dropped.
 
 ``IRQ.MIRROR_TIMEOUT`` is raised once when records have been unretired and no
 MirrorAck has arrived for ``MIRROR_TIMEOUT`` cycles. It is raised again only

@@ -74,6 +74,7 @@ module sch_min (
   localparam ENTRY_W = SHD_TAG_LSB + TAG_W;
   localparam STREAM_CNT_W = $clog2(MIN_STREAM_QUEUE + 1);
   localparam ACK_W = 7;
+  localparam OWNED_W = SET_W + WAY_W + 1;
 
   // Engine states
   localparam ST_W = 4;
@@ -278,6 +279,8 @@ module sch_min (
   wire [SF_WAYS*ENTRY_W-1:0] shd_entries;
   wire shd_hit;
   wire [WAY_W-1:0] shd_hit_way;
+  wire [ENTRY_W-1:0] found;
+  wire [ENTRY_W-1:0] named;
   reg shd_wr_valid;
   reg [SF_WAYS-1:0] shd_wr_clear;
   reg shd_wr_put;
@@ -300,9 +303,12 @@ module sch_min (
       .eng_shd_rd_valid(start_rec || start_chk),
       .eng_shd_rd_set(start_rec ? head_set : pool_chk_line[SET_W-1:0]),
       .eng_shd_rd_tag(rd_line[LINE_ADDR_W-1:SET_W]),
+      .eng_shd_rd_way(head[REC_WAY_LSB+:WAY_W]),
       .shd_eng_entries(shd_entries),
       .shd_eng_hit(shd_hit),
       .shd_eng_hit_way(shd_hit_way),
+      .shd_eng_found(found),
+      .shd_eng_named(named),
       .eng_shd_wr_valid(shd_wr_valid),
       .eng_shd_wr_set(job_set_q),
       .eng_shd_wr_clear(shd_wr_clear),
@@ -439,8 +445,6 @@ module sch_min (
   wire is_place = is_inv || is_grant;
   wire is_read = is_fill || is_fetch;
 
-  wire [ENTRY_W-1:0] named = shd_entries[job_way_q*ENTRY_W+:ENTRY_W];
-  wire [ENTRY_W-1:0] found = shd_entries[shd_hit_way*ENTRY_W+:ENTRY_W];
   wire named_owned = named[SHD_VALID_BIT] && named[SHD_OWNED_BIT];
   wire [AGENT_W-1:0] named_owner = named[SHD_OWNER_LSB+:AGENT_W];
   wire [LINE_ADDR_W-1:0] named_line = {named[SHD_TAG_LSB+:TAG_W], job_set_q};
@@ -473,6 +477,7 @@ module sch_min (
   end
 
   wire own_victim = own_found && (own_opc == DAT_VICTIM_WB);
+  reg [OWNED_W-1:0] owned_q;
   wire act = (state_q == ST_ACT);
   reg act_retire;
   reg act_wait;
@@ -543,7 +548,7 @@ module sch_min (
           act_wait = 1'b1;
         end
       end else if (is_hand) begin
-        if (writes_idle) begin
+        if (writes_idle && (owned_q == {OWNED_W{1'b0}})) begin
           act_retire = 1'b1;
         end else begin
           act_wait = 1'b1;
@@ -556,6 +561,33 @@ module sch_min (
 
   always @(*) begin
     rd_alloc = act_read;
+  end
+
+  // Entries that name an owner, so Handover can wait until each has taken its victim
+  reg [SF_WAYS-1:0] owned_before;
+  reg [SF_WAYS-1:0] owned_after;
+  reg [OWNED_W-1:0] owned_delta;
+  integer way;
+  always @(*) begin
+    owned_delta = {OWNED_W{1'b0}};
+    for (way = 0; way < SF_WAYS; way = way + 1) begin
+      owned_before[way] = shd_entries[way*ENTRY_W+SHD_VALID_BIT] &&
+          shd_entries[way*ENTRY_W+SHD_OWNED_BIT];
+      owned_after[way] = (shd_wr_put && (job_way_q == way[WAY_W-1:0])) ?
+          shd_wr_entry[SHD_OWNED_BIT] : (owned_before[way] && !shd_wr_clear[way]);
+      owned_delta = owned_delta + {{(OWNED_W - 1) {1'b0}}, owned_after[way]} -
+          {{(OWNED_W - 1) {1'b0}}, owned_before[way]};
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      owned_q <= {OWNED_W{1'b0}};
+    end else if (stop_retire) begin
+      owned_q <= {OWNED_W{1'b0}};
+    end else if (shd_wr_valid) begin
+      owned_q <= owned_q + owned_delta;
+    end
   end
 
   // ---------------------------------------------------------------------
