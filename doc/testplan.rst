@@ -177,6 +177,11 @@ A monitor on the slice ports checks what mirroring adds to the messages:
   left out, because the home knows no owner there.
 * Every bit outside the fields of the record or mirror message is zero.
 
+The worked timeline, the crossing victim, the early victims and the way reuse
+tests also compare the mirror copies once their traffic is quiet: every touched
+line of a mirrored home that no agent holds E or M must hold the model value in
+the mirror region.
+
 An agent takes FillData only from the home's partner and only for RdShared,
 installs it Shared after the data check and answers the home with CompAck
 carrying the ``DAT_XID`` of the FillData.

@@ -41,6 +41,35 @@ void expect_state(Env& env, int id, u64 line, int wanted) {
 
 bool poisoned(Env& env, int id, u64 line) { return agent(env, id).line_poison(line, 0) || agent(env, id).line_poison(line, 1); }
 
+// Once traffic is quiet, the mirror copy of every touched line of a mirrored home
+// that no agent holds E or M must hold the model value
+void check_mirror_copies(Env& env, const std::string& when) {
+  settle(env);
+  env.run(200);
+  for (u64 line : env.ref.touched) {
+    int home = home_slice_of(line);
+    if (!env.mirror_active[home]) continue;
+    bool owned = false;
+    for (int a = 0; a < AGENTS; ++a) {
+      int state = env.ref.holder_state(a, line);
+      if (state == ST_E || state == ST_M) owned = true;
+    }
+    if (owned) continue;
+    LineData copy;
+    bool poison[2];
+    env.mem[1 - home]->read_line(mirror_line(line), copy, poison);
+    const LineData& expected = env.ref.golden(line);
+    for (int i = 0; i < LINE_BYTES; ++i) {
+      if (poison[i / BEAT_BYTES_TB] || copy.b[i] == expected.b[i]) continue;
+      char text[200];
+      snprintf(text, sizeof text, "mirror copy of line 0x%llx, which no agent owns, is stale %s", (unsigned long long)line,
+               when.c_str());
+      tb_fail(text);
+      return;
+    }
+  }
+}
+
 u64 value_of(int id, int round) { return 0x0101010101010101ULL * (u64)(id + 1) + (u64)round * 0x100; }
 
 // Records leaving each home and entering each mirror, and writeback copies entering a mirror.
@@ -185,6 +214,7 @@ void test_worked_timeline(Env& env) {
     round++;
   }
   settle(env, 40000);
+  check_mirror_copies(env, "after the timeline");
 
   // Every owner's writeback reached the mirror, and most of them before the record that takes it
   int waited = 0;
@@ -246,7 +276,7 @@ void test_victim_crosses_inv(Env& env) {
   env.cov.require("snoop.victim_sent_answer");
   env.cov.require("mirror.rec.owner_snoop");
   issue(env, 6, OP_LOAD, line, 0);
-  settle(env);
+  check_mirror_copies(env, "after the read that downgraded the new owner");
 }
 
 // The victim copy of a mirrored line is held in the fabric while a Fill and then
@@ -358,6 +388,7 @@ void test_early_victims(Env& env) {
   env.fabric.hold(home, owner, CH_SNP, false);
   settle(env, 60000);
   expect_state(env, requester, line, ST_M);
+  check_mirror_copies(env, "after the held snoop was answered");
 }
 
 // Poisoned home reads of mirrored lines whose owner has a writeback pending
@@ -619,6 +650,7 @@ void test_evict_owned_way_reuse(Env& env) {
     if (record.opcode == REC_GRANT) owned[record.way] = {record.line, record.owner};
   }
   expect(reused == 4, "expected one Inv record for each of the four lines that take a way");
+  check_mirror_copies(env, "after the evictions");
   for (int i = SF_WAYS; i < SF_WAYS + 4; ++i) expect_state(env, i, lines[(size_t)i], ST_M);
   env.cov.require("snoop.back_invalidate");
   env.cov.require("mirror.rec.owner_snoop");
