@@ -309,8 +309,11 @@ void Env::observe_mirror(int s, int channel, const Flit& flit) {
       if (named != records_out.owner.end() && ((vector >> named->second) & 1)) {
         int state = ref.holder_state(named->second, line);
         if (state == ST_E || state == ST_M) {
-          if (!records_out.owner_snooped.erase({line, named->second}))
-            fail("snoop of the owner of a mirrored line before its OwnerSnoop record", line);
+          if (!records_out.owner_snooped.erase({line, named->second})) {
+            std::string what = "snoop of the owner of a mirrored line before its OwnerSnoop record, " +
+                               std::to_string(records_out.unretired) + " records unretired";
+            fail(what.c_str(), line);
+          }
         }
       }
       if (opcode == SNP_INV_FWD) {
