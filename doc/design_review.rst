@@ -70,8 +70,7 @@ transfer options turned off (``+amo_en=0 +dct_en=0``) and every other check on.
      - Ordering rule 2: an OwnerSnoop finishes at once when the shadow entry
        no longer names Z.
      - message model ``msg_core``; ``mirror_victim_crosses_inv``
-     - model run passes; test fails because the owner's snoop leaves the home
-       before its OwnerSnoop record, and passes without that order check
+     - model run passes; test passes with atomics and direct transfer off
    * - 5
      - A grant on RSP overtakes an earlier snoop on SNP at an agent, so the
        agent's victim sits ahead of the snoop's writeback in its mirror
@@ -81,9 +80,9 @@ transfer options turned off (``+amo_en=0 +dct_en=0``) and every other check on.
      - Source queues are linked lists from which the engine takes any entry
        by source and line. The side table is gone.
      - message model ``msg_chain`` and ``msg_one_line`` (worked timeline); ``mirror_worked_timeline``, ``mirror_early_victims``, ``mirror_soak_stream_delayed``
-     - model run passes; ``mirror_worked_timeline`` and ``mirror_early_victims``
-       fail on the same record order as row 4 and pass without that check (15
-       early victims wait ahead of the InvWB, as many as the window allows)
+     - model run passes; both tests pass with atomics and direct transfer off
+       (15 early victims wait ahead of the InvWB, as many as the window
+       allows)
    * - 6
      - Victims of lines granted long ago were not counted in the mirror data
        pool's bound, so the pool could fill and block DAT in for both roles.
