@@ -423,8 +423,10 @@ of "Design review" that the test covers.
        lines, so early grants overtake the snoop and their victim copies reach
        the mirror ahead of its InvWB. At least 15 must (the window of 32
        records holds the OwnerSnoop and Grant of the snooped line and two
-       records for each of 15 lines), and everything completes when the snoop
-       is released.
+       records for each of 15 lines). With the window full, another agent's
+       RdOwn of a line owned by a third agent may not snoop that owner, because
+       its OwnerSnoop record can not leave. Everything completes when the
+       snoop is released.
      - 5, 6
    * - ``mirror_poison_wb_pending``
      - Poisoned home reads of mirrored lines with the owner's data pending: a

@@ -363,6 +363,9 @@ void test_early_victims(Env& env) {
   log.attach(env);
   u64 line = env.random_line(HOME);
   issue(env, owner, OP_STORE, line, 0, value_of(owner, 0));
+  u64 other = env.random_line(HOME);
+  int other_owner = 11, other_requester = 10;
+  issue(env, other_owner, OP_STORE, other, 0, value_of(other_owner, 0));
   settle(env);
   env.fabric.hold(home, owner, CH_SNP, true);
   issue(env, requester, OP_STORE, line, 8, value_of(requester, 0));
@@ -385,9 +388,16 @@ void test_early_victims(Env& env) {
   // The window holds the OwnerSnoop and Grant of the snooped line and two records for each of 15 lines
   expect(early >= 15, "only " + std::to_string(early) + " early grants while the snoop was held, 15 fit the window");
   expect(ahead >= 15, "only " + std::to_string(ahead) + " victim copies reached the mirror ahead of the InvWB");
+
+  // With the window full, the OwnerSnoop of another owner can not leave, so neither may its snoop
+  int snoops_before = agent(env, other_owner).snoops_seen;
+  issue(env, other_requester, OP_STORE, other, 8, value_of(other_requester, 0));
+  env.run(400);
+  expect(agent(env, other_owner).snoops_seen == snoops_before, "owner snooped while the record window was full");
   env.fabric.hold(home, owner, CH_SNP, false);
   settle(env, 60000);
   expect_state(env, requester, line, ST_M);
+  expect_state(env, other_requester, other, ST_M);
   check_mirror_copies(env, "after the held snoop was answered");
 }
 
