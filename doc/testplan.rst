@@ -423,9 +423,9 @@ of "Design review" that the test covers.
        lines, so early grants overtake the snoop and their victim copies reach
        the mirror ahead of its InvWB. At least 15 must (the window of 32
        records holds the OwnerSnoop and Grant of the snooped line and two
-       records for each of 15 lines). With the window full, another agent's
-       RdOwn of a line owned by a third agent may not snoop that owner, because
-       its OwnerSnoop record can not leave. Everything completes when the
+       records for each of 15 lines). With the window full, a RdOwn and a
+       RdShared of lines owned by other agents may not snoop those owners,
+       because their OwnerSnoop records can not leave. Everything completes when the
        snoop is released.
      - 5, 6
    * - ``mirror_poison_wb_pending``

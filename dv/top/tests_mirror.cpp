@@ -366,6 +366,9 @@ void test_early_victims(Env& env) {
   u64 other = env.random_line(HOME);
   int other_owner = 11, other_requester = 10;
   issue(env, other_owner, OP_STORE, other, 0, value_of(other_owner, 0));
+  u64 read_line = env.random_line(HOME);
+  int read_owner = 13, reader = 12;
+  issue(env, read_owner, OP_STORE, read_line, 0, value_of(read_owner, 0));
   settle(env);
   env.fabric.hold(home, owner, CH_SNP, true);
   issue(env, requester, OP_STORE, line, 8, value_of(requester, 0));
@@ -391,13 +394,17 @@ void test_early_victims(Env& env) {
 
   // With the window full, the OwnerSnoop of another owner can not leave, so neither may its snoop
   int snoops_before = agent(env, other_owner).snoops_seen;
+  int read_snoops_before = agent(env, read_owner).snoops_seen;
   issue(env, other_requester, OP_STORE, other, 8, value_of(other_requester, 0));
+  issue(env, reader, OP_LOAD, read_line, 8);
   env.run(400);
-  expect(agent(env, other_owner).snoops_seen == snoops_before, "owner snooped while the record window was full");
+  expect(agent(env, other_owner).snoops_seen == snoops_before, "owner invalidated while the record window was full");
+  expect(agent(env, read_owner).snoops_seen == read_snoops_before, "owner downgraded while the record window was full");
   env.fabric.hold(home, owner, CH_SNP, false);
   settle(env, 60000);
   expect_state(env, requester, line, ST_M);
   expect_state(env, other_requester, other, ST_M);
+  expect_state(env, reader, read_line, ST_S);
   check_mirror_copies(env, "after the held snoop was answered");
 }
 
