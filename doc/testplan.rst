@@ -177,6 +177,11 @@ A monitor on the slice ports checks what mirroring adds to the messages:
   left out, because the home knows no owner there.
 * Every bit outside the fields of the record or mirror message is zero.
 
+The worked timeline, the crossing victim, the early victims and the way reuse
+tests also compare the mirror copies once their traffic is quiet: every touched
+line of a mirrored home that no agent holds E or M must hold the model value in
+the mirror region.
+
 An agent takes FillData only from the home's partner and only for RdShared,
 installs it Shared after the data check and answers the home with CompAck
 carrying the ``DAT_XID`` of the FillData.
@@ -407,15 +412,21 @@ of "Design review" that the test covers.
    * - ``mirror_victim_held_in_fabric``
      - The owner's victim copy to the mirror is held after the home took the
        victim. A nearby reader's Fill, and then a poisoned home read's Fetch,
-       of the line must wait for that copy and return the owner's data.
+       of the line must wait for that copy and return the owner's data. Then
+       fifteen Shared lines and the victim's line fill one SF set, and while
+       the victim copy is held a new line takes the way it freed. Its Inv
+       record may not retire before the victim, and a later fill of the
+       victim's line must carry the owner's data.
      - 3
    * - ``mirror_early_victims``
      - A snoop of one owner is held while that agent takes and evicts 20 more
        lines, so early grants overtake the snoop and their victim copies reach
        the mirror ahead of its InvWB. At least 15 must (the window of 32
        records holds the OwnerSnoop and Grant of the snooped line and two
-       records for each of 15 lines), and everything completes when the snoop
-       is released.
+       records for each of 15 lines). With the window full, a RdOwn and a
+       RdShared of lines owned by other agents may not snoop those owners,
+       because their OwnerSnoop records can not leave. Everything completes when the
+       snoop is released.
      - 5, 6
    * - ``mirror_poison_wb_pending``
      - Poisoned home reads of mirrored lines with the owner's data pending: a

@@ -41,6 +41,35 @@ void expect_state(Env& env, int id, u64 line, int wanted) {
 
 bool poisoned(Env& env, int id, u64 line) { return agent(env, id).line_poison(line, 0) || agent(env, id).line_poison(line, 1); }
 
+// Once traffic is quiet, the mirror copy of every touched line of a mirrored home
+// that no agent holds E or M must hold the model value
+void check_mirror_copies(Env& env, const std::string& when) {
+  settle(env);
+  env.run(200);
+  for (u64 line : env.ref.touched) {
+    int home = home_slice_of(line);
+    if (!env.mirror_active[home]) continue;
+    bool owned = false;
+    for (int a = 0; a < AGENTS; ++a) {
+      int state = env.ref.holder_state(a, line);
+      if (state == ST_E || state == ST_M) owned = true;
+    }
+    if (owned) continue;
+    LineData copy;
+    bool poison[2];
+    env.mem[1 - home]->read_line(mirror_line(line), copy, poison);
+    const LineData& expected = env.ref.golden(line);
+    for (int i = 0; i < LINE_BYTES; ++i) {
+      if (poison[i / BEAT_BYTES_TB] || copy.b[i] == expected.b[i]) continue;
+      char text[200];
+      snprintf(text, sizeof text, "mirror copy of line 0x%llx, which no agent owns, is stale %s", (unsigned long long)line,
+               when.c_str());
+      tb_fail(text);
+      return;
+    }
+  }
+}
+
 u64 value_of(int id, int round) { return 0x0101010101010101ULL * (u64)(id + 1) + (u64)round * 0x100; }
 
 // Records leaving each home and entering each mirror, and writeback copies entering a mirror.
@@ -185,6 +214,7 @@ void test_worked_timeline(Env& env) {
     round++;
   }
   settle(env, 40000);
+  check_mirror_copies(env, "after the timeline");
 
   // Every owner's writeback reached the mirror, and most of them before the record that takes it
   int waited = 0;
@@ -246,7 +276,7 @@ void test_victim_crosses_inv(Env& env) {
   env.cov.require("snoop.victim_sent_answer");
   env.cov.require("mirror.rec.owner_snoop");
   issue(env, 6, OP_LOAD, line, 0);
-  settle(env);
+  check_mirror_copies(env, "after the read that downgraded the new owner");
 }
 
 // The victim copy of a mirrored line is held in the fabric while a Fill and then
@@ -291,6 +321,37 @@ void test_victim_held_in_fabric(Env& env) {
   settle(env);
   expect(!poisoned(env, recovering, second), "recovered read delivered with poison");
   env.cov.require("mirror.recovery_data");
+
+  // Another line takes the victim's SF way: fifteen Shared lines and the
+  // victim's line fill one set, so the new line gets the way the victim freed
+  int set = 11 % env.sf_sets;
+  std::vector<u64> lines;
+  for (int i = 0; i <= SF_WAYS; ++i) lines.push_back(env.line_in_set(HOME, set, i));
+  issue(env, owner, OP_STORE, lines[0], 0, value_of(owner, 5));
+  for (int i = 1; i < SF_WAYS; ++i) issue(env, 16 + i % 15, OP_LOAD, lines[(size_t)i], 0);
+  settle(env);
+  int granted = StreamLog::find(log.sent, REC_GRANT, lines[0], owner);
+  env.fabric.hold(owner, mirror, CH_DAT, true);
+  issue(env, owner, OP_EVICT, lines[0]);
+  env.run(200);
+  size_t mark = log.sent.size();
+  issue(env, 31, OP_STORE, lines[SF_WAYS], 8, value_of(31, 5));
+  env.run(400);
+  std::vector<StreamLog::Record> later(log.sent.begin() + (long)mark, log.sent.end());
+  int taking = StreamLog::find(later, REC_INV, lines[SF_WAYS]);
+  if (granted < 0 || taking < 0) {
+    tb_fail("no Grant record for the owner or no Inv record for the line taking the way");
+    return;
+  }
+  expect(later[(size_t)taking].way == log.sent[(size_t)granted].way, "the new line did not take the way the victim freed");
+  expect(env.stream[HOME].unretired > 0, "a record of a line taking the way of a held victim was retired before the victim");
+  env.fabric.hold(owner, mirror, CH_DAT, false);
+  settle(env);
+  issue(env, reader, OP_LOAD, lines[0], 0);
+  settle(env);
+  issue(env, nearby, OP_LOAD, lines[0], 0);
+  settle(env);
+  expect(log.count_sent(REC_FILL, lines[0]) == 1, "no Fill record for the victim's line");
 }
 
 // Grants on RSP and DAT overtake a held snoop on SNP, so the owner's early
@@ -302,6 +363,12 @@ void test_early_victims(Env& env) {
   log.attach(env);
   u64 line = env.random_line(HOME);
   issue(env, owner, OP_STORE, line, 0, value_of(owner, 0));
+  u64 other = env.random_line(HOME);
+  int other_owner = 11, other_requester = 10;
+  issue(env, other_owner, OP_STORE, other, 0, value_of(other_owner, 0));
+  u64 read_line = env.random_line(HOME);
+  int read_owner = 13, reader = 12;
+  issue(env, read_owner, OP_STORE, read_line, 0, value_of(read_owner, 0));
   settle(env);
   env.fabric.hold(home, owner, CH_SNP, true);
   issue(env, requester, OP_STORE, line, 8, value_of(requester, 0));
@@ -324,9 +391,21 @@ void test_early_victims(Env& env) {
   // The window holds the OwnerSnoop and Grant of the snooped line and two records for each of 15 lines
   expect(early >= 15, "only " + std::to_string(early) + " early grants while the snoop was held, 15 fit the window");
   expect(ahead >= 15, "only " + std::to_string(ahead) + " victim copies reached the mirror ahead of the InvWB");
+
+  // With the window full, the OwnerSnoop of another owner can not leave, so neither may its snoop
+  int snoops_before = agent(env, other_owner).snoops_seen;
+  int read_snoops_before = agent(env, read_owner).snoops_seen;
+  issue(env, other_requester, OP_STORE, other, 8, value_of(other_requester, 0));
+  issue(env, reader, OP_LOAD, read_line, 8);
+  env.run(400);
+  expect(agent(env, other_owner).snoops_seen == snoops_before, "owner invalidated while the record window was full");
+  expect(agent(env, read_owner).snoops_seen == read_snoops_before, "owner downgraded while the record window was full");
   env.fabric.hold(home, owner, CH_SNP, false);
   settle(env, 60000);
   expect_state(env, requester, line, ST_M);
+  expect_state(env, other_requester, other, ST_M);
+  expect_state(env, reader, read_line, ST_S);
+  check_mirror_copies(env, "after the held snoop was answered");
 }
 
 // Poisoned home reads of mirrored lines whose owner has a writeback pending
@@ -588,6 +667,7 @@ void test_evict_owned_way_reuse(Env& env) {
     if (record.opcode == REC_GRANT) owned[record.way] = {record.line, record.owner};
   }
   expect(reused == 4, "expected one Inv record for each of the four lines that take a way");
+  check_mirror_copies(env, "after the evictions");
   for (int i = SF_WAYS; i < SF_WAYS + 4; ++i) expect_state(env, i, lines[(size_t)i], ST_M);
   env.cov.require("snoop.back_invalidate");
   env.cov.require("mirror.rec.owner_snoop");
