@@ -475,6 +475,25 @@ module tb_sch_mout;
     expect_no_error("after the abort");
   endtask
 
+  // One CTRL write that clears MIRROR_ON and sets MIRROR_ABORT ends mirroring at once
+  task automatic test_abort_with_clear();
+    start();
+    turn_on();
+    for (int k = 0; k < 4; k++) s4_dispatch(2'b11);
+    wait_cycles(10);
+    ras_mirror_on = 1'b0;
+    ras_mirror_abort = 1'b1;
+    @(negedge clk);
+    ras_mirror_abort = 1'b0;
+    wait_cycles(3);
+    if (abort_count != 1 || off_done_count != 1) fail("abort in the write that clears MIRROR_ON");
+    if (mout_ras_mirror_active || mout_ras_mirror_draining) fail("state after the abort");
+    if (stop_sent != 0) fail("Stop sent by an aborted drain");
+    expect_error(ERR_MIRROR_ABORT, "abort with clear");
+    expect_no_error("abort with clear");
+    if (retired_total != 0) fail("retirement without a MirrorAck");
+  endtask
+
   task automatic test_excess_credits();
     start();
     turn_on();
@@ -546,6 +565,7 @@ module tb_sch_mout;
       "drain_owed": test_drain_owed();
       "abort": test_abort();
       "excess_credits": test_excess_credits();
+      "abort_with_clear": test_abort_with_clear();
       "random": test_random();
       default: fail("unknown test");
     endcase
