@@ -297,7 +297,9 @@ SNP flit (166 bits)
    * - ``SNP_XID``
      - [55:49]
      - Home id of the snoop (tracker 0 to 63, eviction entry 64 to 71). In a
-       Fill, Fetch or HomeWrite record, the home tracker.
+       record, the tracker or eviction entry that waits for its retirement,
+       and zero in Stop and Handover. The mirror uses it only in Fill, Fetch
+       and HomeWrite.
    * - ``SNP_ADDR``
      - [107:56]
      - Line address
@@ -1092,10 +1094,11 @@ Retry
 =====
 
 A request that needs a tracker when all 64 are taken, or that finds no park
-entry left for it, a set whose 16 ways are all pinned by open transactions, or
-the eviction buffer full, is answered with Retry on RSP (``RSP_TXN`` the request's
-id). During a failover drain every new request for the home's range is answered
-with Retry. CleanEvict is never retried.
+entry left for it, a set whose 16 ways are all pinned by open transactions, the
+eviction buffer full, or, while mirroring is active, no room in the home's
+record queue for the records its transaction sends, is answered with Retry on
+RSP (``RSP_TXN`` the request's id). During a failover drain every new request
+for the home's range is answered with Retry. CleanEvict is never retried.
 
 The slice keeps every retried request in its agent's list, in arrival order.
 Whenever at least two trackers are free and not reserved and the lists are not
@@ -1174,6 +1177,9 @@ different lines are independent and their order is free.
    * - All 16 ways of the set pinned by open transactions or eviction entries
      - Retry
    * - Eviction buffer full (8 entries) when the request needs an eviction
+     - Retry
+   * - No room in the home's record queue for the records of a mirrored
+       transaction
      - Retry
    * - SF eviction of a line with an open tracker
      - Can not happen. A way with an open tracker or eviction entry is never
@@ -1453,7 +1459,8 @@ them are ignored.
      - Mirroring of this slice's range is on
    * - ``MIRROR_DRAINING``
      - 2
-     - Mirroring is being turned off (Stop sent, window not yet empty)
+     - Mirroring is being turned off (set when ``CTRL.MIRROR_ON`` is cleared,
+       cleared when Stop is retired or the drain is aborted)
    * - ``FAILOVER_DRAINING``
      - 3
      - The failover drain is running
@@ -1672,8 +1679,10 @@ and logs any record it receives as ``SNP_UNEXPECTED``.
 
 The home role and the mirror role are both present in every slice built with
 ``MIRROR_EN``. The home of range H mirrors into its partner P. A line of H is
-*mirrored* while ``STATUS.MIRROR_ACTIVE`` is set at the home, and the home then
-sets ``SNP_MIRRORED`` and ``DAT_MIRRORED`` in every snoop and grant of the line.
+*mirrored* while ``STATUS.MIRROR_ACTIVE`` is set and ``STATUS.MIRROR_DRAINING``
+is clear at the home, and the home then sets ``SNP_MIRRORED`` and
+``DAT_MIRRORED`` in every snoop and grant of the line. The whole hashed range
+of the home is mirrored this way, and no register selects a part of it.
 
 Record stream
 -------------
@@ -1685,6 +1694,18 @@ window). The mirror takes records in sequence order, retires them in that order
 and returns MirrorAck on RSP with ``RSP_CREDITS`` the number retired since its
 last MirrorAck. A snoop or grant that a record describes is sent only after the
 record.
+
+The mirror expects ``SNP_SEQ`` 0 after its own reset and after it retires Stop.
+A record with another ``SNP_SEQ`` than the one expected is logged as
+``SNP_UNEXPECTED`` and dropped, and no MirrorAck counts it. On retiring Stop
+the mirror clears every shadow entry (a walk of ``SF_SETS`` cycles) before it
+takes the next record, and it drops writeback copies until the next record with
+``SNP_SEQ`` 0 arrives.
+
+The home counts the records it has sent and not yet seen retired. A MirrorAck
+whose ``RSP_CREDITS`` exceeds that count, or that arrives while it is zero, is
+logged as ``RSP_UNEXPECTED``, and only the count is retired. For example, with
+3 records unretired a MirrorAck of 5 retires the 3 and logs one event.
 
 .. list-table:: Records
    :header-rows: 1
@@ -1768,6 +1789,13 @@ Records per transaction
    * - Shared grant from memory
      - none
 
+A line Exclusive to the requester (its VictimWB is in flight) counts as
+Exclusive to Z with Z = R, so the OwnerSnoop names R and takes R's VictimWB
+copy. A miss in a tainted set counts as a line Shared by other agents: an
+ownership grant sends Inv and then Grant and waits for the MirrorAck, and a
+RdShared sends no record. In an SF eviction's OwnerSnoop, ``SNP_XID`` is the
+eviction entry.
+
 An ownership grant waits for the MirrorAck that retires the Inv or OwnerSnoop
 before it, as for any other invalidation, except when the mirror is the only
 copy to invalidate (line Unowned, or Shared by R alone). Then the grant is not
@@ -1778,6 +1806,14 @@ holds good data, so a Fetch for the line comes before it, and OwnAck follows
 the Grant record. With ``DCT_EN`` the OwnerSnoop and Grant records are sent
 ahead of the InvFwd and the forward is not held. In every case the line stays
 Busy until every record of the transaction is retired.
+
+Only ownership grants wait for a MirrorAck. DataAck and IoRdData after an
+OwnerSnoop leave as soon as the home has the data. The Grant record of an OwnAck
+is sent once the grant's data is good, whether it came from memory, from a
+recovery or from the old owner, so the OwnerSnoop or Inv always comes first.
+The HomeWrite of a WrIO is sent when the merged line is complete, and its
+HomeData (two beats, ``DAT_TGT`` the partner) follows the record. WrDone does
+not wait for the MirrorAck.
 
 Mirror fills
 ------------
@@ -1801,22 +1837,50 @@ rewrites its own copy in memory. When the mirror copy is poisoned too, the
 mirror answers FillFail and the home sends its poisoned data with
 ``DAT_POISON`` set and logs ``POISON_FORWARDED``.
 
+The home reads its memory again for that answer, because it gave the poisoned
+buffer line back when the read completed. A second poisoned read is forwarded,
+and its poisoned beats are logged again. An abort while a Fetch is open does
+the same. Fetch repairs the reads behind DataAck, OwnAck and IoRdData. The read
+that fills the bytes around a WrIO's data is not repaired, so a poisoned
+merge is written to memory, and sent as HomeData, with its poison.
+
 Turning mirroring off and abort
 -------------------------------
 
 Mirroring is turned on by setting ``CTRL.MIRROR_ON`` while no traffic runs and
-after software has made the two copies identical. Clearing it starts a drain:
-the home stops sending new records and Fills, sends Stop, and sets
-``STATUS.MIRROR_DRAINING``. When Stop is retired the window is empty, every
-tracker has had its MirrorAck, ``MIRROR_ACTIVE`` and ``MIRROR_DRAINING`` clear
-and ``IRQ.MIRROR_OFF_DONE`` is set. The mirror drops writeback copies that
-arrive after Stop.
+after software has made the two copies identical. ``STATUS.MIRROR_ACTIVE`` is
+set in the next cycle and the first record carries ``SNP_SEQ`` 0. Clearing
+``CTRL.MIRROR_ON`` starts a drain and sets ``STATUS.MIRROR_DRAINING``. The home
+stops making new records and Fills at once, waits until no transaction decided
+before the drain still has a record to send, and then sends Stop behind every
+earlier record. When Stop is retired the window is empty, every tracker has had
+its MirrorAck, ``MIRROR_ACTIVE`` and ``MIRROR_DRAINING`` clear and
+``IRQ.MIRROR_OFF_DONE`` is set. The mirror drops writeback copies that arrive
+after Stop. If ``CTRL.MIRROR_ON`` is set again during a drain, mirroring turns
+on again once the drain has ended.
 
-If the partner does not answer (``IRQ.MIRROR_TIMEOUT``), software may write
-``CTRL.MIRROR_ABORT``. The home then treats every awaited MirrorAck as
-received, turns open Fills and Fetches into home reads, clears the window,
-logs ``MIRROR_ABORT`` and ends the drain as above. MirrorAcks or FillFails that
-arrive after an abort are logged as ``RSP_UNEXPECTED`` and dropped.
+A writeback copy waits at the mirror only for a record that the home queued
+before the copy was sent. The home queues at most 16 records and sends at most
+32 ahead of the mirror, so a copy that is still held after 48 records have
+retired since its arrival can match no record. The mirror logs it as
+``DAT_UNEXPECTED`` (node the sender, ID its opcode) and drops it. When Stop
+retires, every copy still held is logged and dropped in the same way and the
+shadow directory is cleared. From then until a record with ``SEQ`` 0 is taken,
+and from reset until the first record, the mirror drops arriving copies without
+logging them, because late copies of lines granted before the drain are
+normal. A copy flit out of beat order for its sender is logged as
+``DAT_UNEXPECTED`` and dropped.
+
+``IRQ.MIRROR_TIMEOUT`` is raised once when records have been unretired and no
+MirrorAck has arrived for ``MIRROR_TIMEOUT`` cycles. It is raised again only
+after a MirrorAck, or after the window has been empty. If the partner does not
+answer, software may write ``CTRL.MIRROR_ABORT``. The write takes effect while
+the drain runs, or when the same write clears ``CTRL.MIRROR_ON``, and is ignored
+otherwise. The home then treats every awaited MirrorAck as received, turns open
+Fills and Fetches into home reads, clears the window and the records not yet
+sent, logs ``MIRROR_ABORT`` and ends the drain as above. MirrorAcks or
+FillFails that arrive after an abort, or at any time while mirroring is off,
+are logged as ``RSP_UNEXPECTED`` and dropped.
 
 Failover
 --------

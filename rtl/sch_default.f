@@ -14,9 +14,15 @@ rtl/hn/sch_mem.v
 rtl/hn/sch_mem_queue.v
 rtl/hn/sch_mem_rd.v
 rtl/hn/sch_mem_wr.v
+rtl/hn/sch_min.v
+rtl/hn/sch_min_pool.v
+rtl/hn/sch_min_read.v
+rtl/hn/sch_min_shadow.v
+rtl/hn/sch_mout.v
 rtl/hn/sch_pipe.v
 rtl/hn/sch_pipe_decide.v
 rtl/hn/sch_pipe_park.v
+rtl/hn/sch_pipe_rec.v
 rtl/hn/sch_ras.v
 rtl/hn/sch_sf.v
 rtl/hn/sch_sf_dec.v

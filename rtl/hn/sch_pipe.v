@@ -128,6 +128,19 @@ module sch_pipe (
     dbuf_pipe_line,
     pipe_dbuf_alloc_s4,
     pipe_dbuf_alloc_dat_wait_s4,
+    mout_pipe_room,
+    mout_pipe_mirrored,
+    mout_pipe_fill_en,
+    ras_pipe_nearby_mask,
+    pipe_mout_rec_valid_s4,
+    pipe_mout_rec_s4,
+    pipe_trk_mirrored_s4,
+    pipe_trk_rec_count_s4,
+    pipe_trk_rec_hold_s4,
+    pipe_trk_fill_s4,
+    pipe_snp_mirrored_s4,
+    pipe_evict_mirrored_s4,
+    pipe_evict_rec_s4,
     pipe_ras_err_valid,
     pipe_ras_err_event
 );
@@ -135,9 +148,9 @@ module sch_pipe (
   `include "sch_msg.vh"
   `include "sch_dir.vh"
   `include "sch_regs.vh"
-  // Mirror records, forwarded snoops and atomics are decided in S4 once those builds exist
-  /* verilator lint_off UNUSEDPARAM */
+  // Forwarded snoops and atomics are decided in S4 once those builds exist
   parameter MIRROR_EN = 1;
+  /* verilator lint_off UNUSEDPARAM */
   parameter DCT_EN = 1;
   /* verilator lint_on UNUSEDPARAM */
   parameter AMO_EN = 1;
@@ -285,6 +298,19 @@ module sch_pipe (
   input [DBUF_W-1:0] dbuf_pipe_line;
   output pipe_dbuf_alloc_s4;
   output pipe_dbuf_alloc_dat_wait_s4;
+  input mout_pipe_room;
+  input mout_pipe_mirrored;
+  input mout_pipe_fill_en;
+  input [AGENTS-1:0] ras_pipe_nearby_mask;
+  output [1:0] pipe_mout_rec_valid_s4;
+  output [2*SNP_W-1:0] pipe_mout_rec_s4;
+  output pipe_trk_mirrored_s4;
+  output [1:0] pipe_trk_rec_count_s4;
+  output pipe_trk_rec_hold_s4;
+  output pipe_trk_fill_s4;
+  output pipe_snp_mirrored_s4;
+  output pipe_evict_mirrored_s4;
+  output pipe_evict_rec_s4;
   output reg pipe_ras_err_valid;
   output reg [ERR_EVENT_W-1:0] pipe_ras_err_event;
 
@@ -417,6 +443,7 @@ module sch_pipe (
   // verilator lint_on UNUSEDSIGNAL
   reg tainted_s4;
   reg ecc_s4;
+  reg nearby_s4;
 
   // Tracker facts the pipe keeps for VictimWB routing, written at allocation
   reg [TRACKERS-1:0] table_owner_wait;
@@ -763,6 +790,7 @@ module sch_pipe (
     victim_entry_s4 <= sf_pipe_victim_entry_s3;
     tainted_s4 <= sf_pipe_tainted_s3;
     ecc_s4 <= sf_pipe_ecc_s3;
+    nearby_s4 <= ras_pipe_nearby_mask[agent_s3];
   end
 
   // ---------------------------------------------------------------------------------------------
@@ -831,6 +859,15 @@ module sch_pipe (
   wire vic_to_evict;
   wire vic_write;
   wire vic_unexpected;
+  wire [1:0] rec_first;
+  wire rec_grant;
+  wire rec_evict;
+  wire rec_hold;
+  wire fill;
+
+  // Mirroring state for this decision, from registers in sch_mout
+  wire mirrored_s4 = (MIRROR_EN != 0) && mout_pipe_mirrored;
+  wire fill_ok_s4 = (MIRROR_EN != 0) && mout_pipe_fill_en && nearby_s4;
 
   // Park entries promised to reservations
   // Every RetryGrant holds a park entry until its resend leaves S4. A grant
@@ -868,6 +905,9 @@ module sch_pipe (
       .vic_trk_keep(vic_trk_keep),
       .vic_evict(|evict_hold_now),
       .vic_has_data(vic_data_s4),
+      .mirrored(mirrored_s4),
+      .fill_ok(fill_ok_s4),
+      .rec_room(mout_pipe_room),
       .outcome_alloc(outcome_alloc),
       .outcome_park(outcome_park),
       .outcome_retry(outcome_retry),
@@ -892,7 +932,12 @@ module sch_pipe (
       .vic_capture(vic_capture),
       .vic_to_evict(vic_to_evict),
       .vic_write(vic_write),
-      .vic_unexpected(vic_unexpected)
+      .vic_unexpected(vic_unexpected),
+      .rec_first(rec_first),
+      .rec_grant(rec_grant),
+      .rec_evict(rec_evict),
+      .rec_hold(rec_hold),
+      .fill(fill)
   );
 
   assign s4_alloc = outcome_alloc;
@@ -1118,6 +1163,41 @@ module sch_pipe (
   assign pipe_trk_vwr_s4 = vic_write;
   assign pipe_trk_vwr_line_addr_s4 = line_s4;
   assign pipe_trk_vwr_buf_s4 = vic_buf_s4;
+
+  // Mirror records
+  wire [1:0] trk_rec_count;
+
+  sch_pipe_rec #(
+      .SF_SETS(SF_SETS)
+  ) u_rec (
+      .alloc(outcome_alloc),
+      .evict_alloc(evict_alloc),
+      .rec_first(rec_first),
+      .rec_grant(rec_grant),
+      .rec_evict(rec_evict),
+      .line(line_s4),
+      .way(sf_way),
+      .hit_way(hit_way_s4),
+      .owner(owner_s4),
+      .requester(agent_s4),
+      .txn(req_txn_s4),
+      .tracker(tracker_s4),
+      .victim_line(s4_victim_line),
+      .victim_way(victim_way_s4),
+      .victim_sharers(victim_entry_s4[SF_SHARERS_LSB+:AGENTS]),
+      .evict_id(evict_next_id),
+      .rec_valid(pipe_mout_rec_valid_s4),
+      .rec_flits(pipe_mout_rec_s4),
+      .trk_rec_count(trk_rec_count)
+  );
+
+  assign pipe_trk_mirrored_s4 = mirrored_s4;
+  assign pipe_trk_rec_count_s4 = trk_rec_count;
+  assign pipe_trk_rec_hold_s4 = rec_hold;
+  assign pipe_trk_fill_s4 = fill;
+  assign pipe_snp_mirrored_s4 = mirrored_s4;
+  assign pipe_evict_mirrored_s4 = mirrored_s4;
+  assign pipe_evict_rec_s4 = rec_evict;
 
   // Error event
   always @(posedge clk or negedge rst_n) begin

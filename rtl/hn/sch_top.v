@@ -2,8 +2,9 @@
 // against the snoop filter and hands them to the trackers, which snoop, read
 // memory and grant. Ingress and egress hold the four credited fabric channels,
 // the memory master the AXI4 port and the register block the APB port.
-// The mirror role, far atomics and direct transfer are not built yet, so the
-// three build options are accepted but every unit is built without them.
+// With MIRROR_EN the mirror sender and receiver are built as well. Far atomics
+// and direct transfer are not built yet, so their options are accepted but the
+// units are built without them.
 
 module sch_top (
     clk,
@@ -77,16 +78,16 @@ module sch_top (
   `include "sch_dir.vh"
   `include "sch_regs.vh"
 
-  // The three options are accepted for the build flow but have no effect yet
-  /* verilator lint_off UNUSEDPARAM */
   parameter MIRROR_EN = 1;
+  // Accepted for the build flow, but without effect until their units exist
+  /* verilator lint_off UNUSEDPARAM */
   parameter AMO_EN = 1;
   parameter DCT_EN = 1;
   /* verilator lint_on UNUSEDPARAM */
   parameter SF_SETS = 2048;
 
-  // Options as built. None of the three feature units exists yet.
-  localparam MIRROR_BUILT = 0;
+  // Options as built
+  localparam MIRROR_BUILT = (MIRROR_EN != 0) ? 1 : 0;
   localparam AMO_BUILT = 0;
   localparam DCT_BUILT = 0;
 
@@ -170,8 +171,11 @@ module sch_top (
       .rst_n_out(core_rst_n)
   );
 
-  // Ingress to pipe, trackers and data buffer
+  // Ingress to pipe, trackers and data buffer. REQ and SNP credits wait for
+  // the shadow directory walk as well as the SF walk.
   wire sf_init_done;
+  wire min_init_done;
+  wire init_done = sf_init_done && min_init_done;
   wire ing_pipe_req_valid;
   wire [REQ_W-1:0] ing_pipe_req_flit;
   wire pipe_ing_req_ready;
@@ -220,9 +224,12 @@ module sch_top (
   wire ing_ras_err_valid;
   wire [ERR_EVENT_W-1:0] ing_ras_err_event;
 
-  // Mirror-role streams of ingress have no receiver in this build
   /* verilator lint_off UNUSEDSIGNAL */
   wire [ADDR_W-1:0] ing_trk_rsv_addr;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Mirror-role streams of ingress, unused in a build without mirroring
+  /* verilator lint_off UNUSEDSIGNAL */
   wire ing_mout_rsp_valid;
   wire [RSP_W-1:0] ing_mout_rsp_flit;
   wire ing_min_snp_valid;
@@ -230,6 +237,8 @@ module sch_top (
   wire ing_min_dat_valid;
   wire [DAT_W-1:0] ing_min_dat_flit;
   /* verilator lint_on UNUSEDSIGNAL */
+  wire min_ing_snp_ready;
+  wire min_ing_dat_ready;
 
   sch_ingress #(
       .MIRROR_EN(MIRROR_BUILT),
@@ -239,7 +248,7 @@ module sch_top (
       .rst_n(core_rst_n),
       .strap_slice_id(strap_slice_id),
       .strap_partner_id(strap_partner_id),
-      .sf_init_done(sf_init_done),
+      .sf_init_done(init_done),
       .req_in_valid(req_in_valid),
       .req_in_flit(req_in_flit),
       .req_in_credit(req_in_credit),
@@ -280,7 +289,7 @@ module sch_top (
       .ing_mout_rsp_flit(ing_mout_rsp_flit),
       .ing_min_snp_valid(ing_min_snp_valid),
       .ing_min_snp_flit(ing_min_snp_flit),
-      .min_ing_snp_ready(1'b0),
+      .min_ing_snp_ready(min_ing_snp_ready),
       .ing_trk_xid(ing_trk_xid),
       .trk_ing_buf(trk_ing_buf),
       .trk_ing_buf_ok(trk_ing_buf_ok),
@@ -305,7 +314,7 @@ module sch_top (
       .pipe_ing_vic_ready(pipe_ing_vic_ready),
       .ing_min_dat_valid(ing_min_dat_valid),
       .ing_min_dat_flit(ing_min_dat_flit),
-      .min_ing_dat_ready(1'b0),
+      .min_ing_dat_ready(min_ing_dat_ready),
       .ing_ras_err_valid(ing_ras_err_valid),
       .ing_ras_err_event(ing_ras_err_event)
   );
@@ -468,6 +477,34 @@ module sch_top (
   wire pipe_ras_err_valid;
   wire [ERR_EVENT_W-1:0] pipe_ras_err_event;
 
+  // Records from S4 and the trackers to the mirror sender, and its answers.
+  // Records are unused in a build without mirroring.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [1:0] pipe_mout_rec_valid_s4;
+  wire [2*SNP_W-1:0] pipe_mout_rec_s4;
+  wire trk_mout_rec_valid;
+  wire [SNP_W-1:0] trk_mout_rec;
+  wire trk_mout_rec_owed;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire trk_dbuf_alloc_req;
+  wire trk_dbuf_alloc_gnt;
+  wire mout_pipe_room;
+  wire mout_pipe_mirrored;
+  wire mout_pipe_fill_en;
+  wire [AGENTS-1:0] ras_nearby_mask;
+  wire pipe_trk_mirrored_s4;
+  wire [1:0] pipe_trk_rec_count_s4;
+  wire pipe_trk_rec_hold_s4;
+  wire pipe_trk_fill_s4;
+  wire pipe_snp_mirrored_s4;
+  wire pipe_evict_mirrored_s4;
+  wire pipe_evict_rec_s4;
+  wire mout_trk_rec_ready;
+  wire mout_retire_valid;
+  wire [XID_W-1:0] mout_retire_xid;
+  wire mout_abort;
+  wire evict_snp_mirrored;
+
   sch_pipe #(
       .MIRROR_EN(MIRROR_BUILT),
       .DCT_EN(DCT_BUILT),
@@ -597,6 +634,19 @@ module sch_top (
       .dbuf_pipe_line(dbuf_pipe_line),
       .pipe_dbuf_alloc_s4(pipe_dbuf_alloc_s4),
       .pipe_dbuf_alloc_dat_wait_s4(pipe_dbuf_alloc_dat_wait_s4),
+      .mout_pipe_room(mout_pipe_room),
+      .mout_pipe_mirrored(mout_pipe_mirrored),
+      .mout_pipe_fill_en(mout_pipe_fill_en),
+      .ras_pipe_nearby_mask(ras_nearby_mask),
+      .pipe_mout_rec_valid_s4(pipe_mout_rec_valid_s4),
+      .pipe_mout_rec_s4(pipe_mout_rec_s4),
+      .pipe_trk_mirrored_s4(pipe_trk_mirrored_s4),
+      .pipe_trk_rec_count_s4(pipe_trk_rec_count_s4),
+      .pipe_trk_rec_hold_s4(pipe_trk_rec_hold_s4),
+      .pipe_trk_fill_s4(pipe_trk_fill_s4),
+      .pipe_snp_mirrored_s4(pipe_snp_mirrored_s4),
+      .pipe_evict_mirrored_s4(pipe_evict_mirrored_s4),
+      .pipe_evict_rec_s4(pipe_evict_rec_s4),
       .pipe_ras_err_valid(pipe_ras_err_valid),
       .pipe_ras_err_event(pipe_ras_err_event)
   );
@@ -666,6 +716,7 @@ module sch_top (
       .clk(clk),
       .rst_n(core_rst_n),
       .strap_slice_id(strap_slice_id),
+      .strap_partner_id(strap_partner_id),
       .ras_progress_timeout(ras_progress_timeout),
       .ras_rsv_timeout(ras_rsv_timeout),
       .trk_ras_open_trackers(trk_ras_open_trackers),
@@ -776,7 +827,21 @@ module sch_top (
       .evict_dbuf_free(evict_dbuf_free),
       .evict_dbuf_dat_wait_done(evict_dbuf_dat_wait_done),
       .trk_dbuf_free(trk_dbuf_free),
-      .trk_dbuf_dat_wait_done(trk_dbuf_dat_wait_done)
+      .trk_dbuf_dat_wait_done(trk_dbuf_dat_wait_done),
+      .pipe_trk_mirrored_s4(pipe_trk_mirrored_s4),
+      .pipe_trk_rec_count_s4(pipe_trk_rec_count_s4),
+      .pipe_trk_rec_hold_s4(pipe_trk_rec_hold_s4),
+      .pipe_trk_fill_s4(pipe_trk_fill_s4),
+      .trk_mout_rec_valid(trk_mout_rec_valid),
+      .trk_mout_rec(trk_mout_rec),
+      .mout_trk_rec_ready(mout_trk_rec_ready),
+      .trk_mout_rec_owed(trk_mout_rec_owed),
+      .mout_retire_valid(mout_retire_valid),
+      .mout_retire_xid(mout_retire_xid),
+      .mout_abort(mout_abort),
+      .trk_dbuf_alloc_req(trk_dbuf_alloc_req),
+      .trk_dbuf_alloc_gnt(trk_dbuf_alloc_gnt),
+      .dbuf_trk_line(dbuf_pipe_line)
   );
 
   // Snoop sender and answer routing
@@ -804,10 +869,12 @@ module sch_top (
       .pipe_snp_vec_s4(pipe_snp_vec_s4),
       .pipe_snp_xid_s4(pipe_snp_xid_s4),
       .pipe_snp_addr_s4(pipe_snp_addr_s4),
+      .pipe_snp_mirrored_s4(pipe_snp_mirrored_s4),
       .evict_snp_valid(evict_snp_valid),
       .evict_snp_id(evict_snp_id),
       .evict_snp_vec(evict_snp_vec),
       .evict_snp_line(evict_snp_line),
+      .evict_snp_mirrored(evict_snp_mirrored),
       .snp_egr_valid(snp_egr_valid),
       .snp_egr_flit(snp_egr_flit),
       .egr_snp_ready(egr_snp_ready),
@@ -836,13 +903,18 @@ module sch_top (
       .evict_snp_buf_ok(evict_snp_buf_ok)
   );
 
-  // Eviction buffer, sharing data buffer port A behind the pipe
+  // Eviction buffer and trackers, sharing data buffer port A behind the pipe.
+  // Both take their line as one that waits on DAT in.
   wire evict_dbuf_alloc_req;
   wire evict_dbuf_alloc_gnt;
 
   assign evict_dbuf_alloc_gnt = evict_dbuf_alloc_req && !pipe_dbuf_alloc_s4 && dbuf_pipe_avail_dat_wait;
+  assign trk_dbuf_alloc_gnt = trk_dbuf_alloc_req && !evict_dbuf_alloc_req && !pipe_dbuf_alloc_s4
+      && dbuf_pipe_avail_dat_wait;
 
-  sch_sf_evict u_evict (
+  sch_sf_evict #(
+      .MIRROR_EN(MIRROR_BUILT)
+  ) u_evict (
       .clk(clk),
       .rst_n(core_rst_n),
       .pipe_evict_alloc_s4(pipe_evict_alloc_s4),
@@ -882,7 +954,13 @@ module sch_top (
       .evict_trk_wr_buf(evict_trk_wr_buf),
       .trk_evict_wr_ready(trk_evict_wr_ready),
       .evict_dbuf_free(evict_dbuf_free),
-      .evict_dbuf_dat_wait_done(evict_dbuf_dat_wait_done)
+      .evict_dbuf_dat_wait_done(evict_dbuf_dat_wait_done),
+      .pipe_evict_mirrored_s4(pipe_evict_mirrored_s4),
+      .pipe_evict_rec_s4(pipe_evict_rec_s4),
+      .mout_retire_valid(mout_retire_valid),
+      .mout_retire_xid(mout_retire_xid),
+      .mout_abort(mout_abort),
+      .evict_snp_mirrored(evict_snp_mirrored)
   );
 
   // Data buffer
@@ -901,6 +979,9 @@ module sch_top (
   wire dbuf_mem_rd_ready;
   wire [DATA_W-1:0] dbuf_mem_rd_data;
   wire dbuf_mem_rd_poison;
+  wire dbuf_home_rd_ready;
+  wire [DATA_W-1:0] dbuf_home_rd_data;
+  wire dbuf_home_rd_poison;
   wire [DBUF_LINES-1:0] mem_dbuf_free;
   wire egr_dbuf_rd_valid;
   wire [DBUF_W-1:0] egr_dbuf_rd_line;
@@ -917,8 +998,9 @@ module sch_top (
   wire dbuf_amo_rd_poison;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign dbuf_alloc_a = pipe_dbuf_alloc_s4 || evict_dbuf_alloc_gnt;
-  assign dbuf_alloc_a_dat_wait = pipe_dbuf_alloc_s4 ? pipe_dbuf_alloc_dat_wait_s4 : evict_dbuf_alloc_gnt;
+  assign dbuf_alloc_a = pipe_dbuf_alloc_s4 || evict_dbuf_alloc_gnt || trk_dbuf_alloc_gnt;
+  assign dbuf_alloc_a_dat_wait = pipe_dbuf_alloc_s4 ? pipe_dbuf_alloc_dat_wait_s4 :
+      (evict_dbuf_alloc_gnt || trk_dbuf_alloc_gnt);
 
   sch_dbuf u_dbuf (
       .clk(clk),
@@ -962,11 +1044,11 @@ module sch_top (
       .dbuf_egr_rd_data(dbuf_egr_rd_data),
       .dbuf_egr_rd_poison(dbuf_egr_rd_poison),
       .mem_dbuf_rd_valid(mem_dbuf_rd_valid && !mem_dbuf_rd_pool),
-      .dbuf_mem_rd_ready(dbuf_mem_rd_ready),
+      .dbuf_mem_rd_ready(dbuf_home_rd_ready),
       .mem_dbuf_rd_line(mem_dbuf_rd_line),
       .mem_dbuf_rd_beat(mem_dbuf_rd_beat),
-      .dbuf_mem_rd_data(dbuf_mem_rd_data),
-      .dbuf_mem_rd_poison(dbuf_mem_rd_poison),
+      .dbuf_mem_rd_data(dbuf_home_rd_data),
+      .dbuf_mem_rd_poison(dbuf_home_rd_poison),
       .amo_dbuf_rd_valid(1'b0),
       .dbuf_amo_rd_ready(dbuf_amo_rd_ready),
       .amo_dbuf_rd_line({DBUF_W{1'b0}}),
@@ -980,7 +1062,24 @@ module sch_top (
   wire mem_ras_err_valid;
   wire [ERR_EVENT_W-1:0] mem_ras_err_event;
 
-  // Mirror-role ports of the memory master have no client in this build
+  // Mirror-role ports of the memory master
+  wire min_mem_rd_valid;
+  wire [LINE_ADDR_W-1:0] min_mem_rd_line_addr;
+  wire min_mem_rd_mirror;
+  wire [DBUF_W-1:0] min_mem_rd_buf;
+  wire [MEM_TAG_W-1:0] min_mem_rd_tag;
+  wire [MEM_CLASS_W-1:0] min_mem_rd_class;
+  wire min_mem_wr_valid;
+  wire [LINE_ADDR_W-1:0] min_mem_wr_line_addr;
+  wire min_mem_wr_mirror;
+  wire [DBUF_W-1:0] min_mem_wr_buf;
+  wire [MEM_TAG_W-1:0] min_mem_wr_tag;
+  wire [MEM_CLASS_W-1:0] min_mem_wr_class;
+  wire [MASK_W-1:0] min_mem_wr_strb;
+  wire min_mem_wr_poison;
+  wire min_mem_wr_free;
+
+  // Unused in a build without mirroring
   /* verilator lint_off UNUSEDSIGNAL */
   wire mem_min_rd_ready;
   wire mem_min_wr_ready;
@@ -1012,13 +1111,13 @@ module sch_top (
       .trk_mem_rd_buf(trk_mem_rd_buf),
       .trk_mem_rd_tag(trk_mem_rd_tag),
       .trk_mem_rd_class(trk_mem_rd_class),
-      .min_mem_rd_valid(1'b0),
+      .min_mem_rd_valid(min_mem_rd_valid),
       .mem_min_rd_ready(mem_min_rd_ready),
-      .min_mem_rd_line_addr({LINE_ADDR_W{1'b0}}),
-      .min_mem_rd_mirror(1'b0),
-      .min_mem_rd_buf({DBUF_W{1'b0}}),
-      .min_mem_rd_tag({MEM_TAG_W{1'b0}}),
-      .min_mem_rd_class({MEM_CLASS_W{1'b0}}),
+      .min_mem_rd_line_addr(min_mem_rd_line_addr),
+      .min_mem_rd_mirror(min_mem_rd_mirror),
+      .min_mem_rd_buf(min_mem_rd_buf),
+      .min_mem_rd_tag(min_mem_rd_tag),
+      .min_mem_rd_class(min_mem_rd_class),
       .trk_mem_wr_valid(trk_mem_wr_valid),
       .mem_trk_wr_ready(mem_trk_wr_ready),
       .trk_mem_wr_line_addr(trk_mem_wr_line_addr),
@@ -1029,16 +1128,16 @@ module sch_top (
       .trk_mem_wr_strb(trk_mem_wr_strb),
       .trk_mem_wr_poison(trk_mem_wr_poison),
       .trk_mem_wr_free(trk_mem_wr_free),
-      .min_mem_wr_valid(1'b0),
+      .min_mem_wr_valid(min_mem_wr_valid),
       .mem_min_wr_ready(mem_min_wr_ready),
-      .min_mem_wr_line_addr({LINE_ADDR_W{1'b0}}),
-      .min_mem_wr_mirror(1'b0),
-      .min_mem_wr_buf({DBUF_W{1'b0}}),
-      .min_mem_wr_tag({MEM_TAG_W{1'b0}}),
-      .min_mem_wr_class({MEM_CLASS_W{1'b0}}),
-      .min_mem_wr_strb({MASK_W{1'b0}}),
-      .min_mem_wr_poison(1'b0),
-      .min_mem_wr_free(1'b0),
+      .min_mem_wr_line_addr(min_mem_wr_line_addr),
+      .min_mem_wr_mirror(min_mem_wr_mirror),
+      .min_mem_wr_buf(min_mem_wr_buf),
+      .min_mem_wr_tag(min_mem_wr_tag),
+      .min_mem_wr_class(min_mem_wr_class),
+      .min_mem_wr_strb(min_mem_wr_strb),
+      .min_mem_wr_poison(min_mem_wr_poison),
+      .min_mem_wr_free(min_mem_wr_free),
       .mem_dbuf_wr_valid(mem_dbuf_wr_valid),
       .mem_dbuf_wr_pool(mem_dbuf_wr_pool),
       .mem_dbuf_wr_line(mem_dbuf_wr_line),
@@ -1103,13 +1202,27 @@ module sch_top (
       .m_axi_ruser(m_axi_ruser)
   );
 
-  // Egress
+  // Egress. A snoop waits while the mirror sender has a record to send, so a
+  // snoop leaves behind the records decided with it unless the window is full.
+  wire mout_egr_snp_valid;
+  wire snp_egr_offer = snp_egr_valid && !mout_egr_snp_valid;
+  wire [SNP_W-1:0] mout_egr_snp_flit;
+  wire min_egr_rsp_valid;
+  wire [RSP_W-1:0] min_egr_rsp_flit;
+  wire min_egr_dat_valid;
+  wire [DAT_W-1:0] min_egr_dat_flit;
+
+  // Unused in a build without mirroring
   /* verilator lint_off UNUSEDSIGNAL */
   wire egr_mout_snp_ready;
   wire egr_min_rsp_ready;
+  wire egr_min_dat_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // HomeData leaves from the trackers' own DAT port
+  /* verilator lint_off UNUSEDSIGNAL */
   wire egr_mout_dat_ready;
   wire egr_mout_dat_sent;
-  wire egr_min_dat_ready;
   /* verilator lint_on UNUSEDSIGNAL */
 
   sch_egress #(
@@ -1126,11 +1239,11 @@ module sch_top (
       .dat_out_valid(dat_out_valid),
       .dat_out_flit(dat_out_flit),
       .dat_out_credit(dat_out_credit),
-      .snp_egr_valid(snp_egr_valid),
+      .snp_egr_valid(snp_egr_offer),
       .snp_egr_flit(snp_egr_flit),
       .egr_snp_ready(egr_snp_ready),
-      .mout_egr_snp_valid(1'b0),
-      .mout_egr_snp_flit({SNP_W{1'b0}}),
+      .mout_egr_snp_valid(mout_egr_snp_valid),
+      .mout_egr_snp_flit(mout_egr_snp_flit),
       .egr_mout_snp_ready(egr_mout_snp_ready),
       .ing_egr_rsp_valid(ing_egr_rsp_valid),
       .ing_egr_rsp_flit(ing_egr_rsp_flit),
@@ -1143,8 +1256,8 @@ module sch_top (
       .trk_egr_rsp_valid(trk_egr_rsp_valid),
       .trk_egr_rsp_flit(trk_egr_rsp_flit),
       .egr_trk_rsp_ready(egr_trk_rsp_ready),
-      .min_egr_rsp_valid(1'b0),
-      .min_egr_rsp_flit({RSP_W{1'b0}}),
+      .min_egr_rsp_valid(min_egr_rsp_valid),
+      .min_egr_rsp_flit(min_egr_rsp_flit),
       .egr_min_rsp_ready(egr_min_rsp_ready),
       .trk_egr_dat_valid(trk_egr_dat_valid),
       .trk_egr_dat_hdr(trk_egr_dat_hdr),
@@ -1158,8 +1271,8 @@ module sch_top (
       .mout_egr_dat_hdr_only(1'b0),
       .egr_mout_dat_ready(egr_mout_dat_ready),
       .egr_mout_dat_sent(egr_mout_dat_sent),
-      .min_egr_dat_valid(1'b0),
-      .min_egr_dat_flit({DAT_W{1'b0}}),
+      .min_egr_dat_valid(min_egr_dat_valid),
+      .min_egr_dat_flit(min_egr_dat_flit),
       .egr_min_dat_ready(egr_min_dat_ready),
       .egr_dbuf_rd_valid(egr_dbuf_rd_valid),
       .egr_dbuf_rd_line(egr_dbuf_rd_line),
@@ -1169,34 +1282,216 @@ module sch_top (
       .dbuf_egr_rd_poison(dbuf_egr_rd_poison)
   );
 
+  // Mirror sender and receiver
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire ras_mirror_on;
+  wire ras_fill_en;
+  wire ras_mirror_abort;
+  wire [TIMER_W-1:0] ras_mirror_timeout;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire mout_ras_mirror_active;
+  wire mout_ras_mirror_draining;
+  wire mout_ras_mirror_timeout;
+  wire mout_ras_mirror_off_done;
+  wire mout_ras_err_valid;
+  wire [ERR_EVENT_W-1:0] mout_ras_err_event;
+  wire min_ras_err_valid;
+  wire [ERR_EVENT_W-1:0] min_ras_err_event;
+  wire min_ras_promoted;
+
+  // Failover is not built, so its start has no client
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire ras_failover_start;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Mirror data pool read port, unused in a build without mirroring
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire min_mem_pool_rd_ready;
+  wire [DATA_W-1:0] min_mem_pool_rd_data;
+  wire min_mem_pool_rd_poison;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  generate
+    if (MIRROR_BUILT != 0) begin : g_mirror
+      // W-data reads go to the pool or the data buffer by their pool flag.
+      // Read data follows the accept by one cycle, so its select is registered.
+      reg pool_rd_q;
+
+      always @(posedge clk or negedge core_rst_n) begin
+        if (!core_rst_n) begin
+          pool_rd_q <= 1'b0;
+        end else begin
+          pool_rd_q <= mem_dbuf_rd_pool;
+        end
+      end
+
+      assign dbuf_mem_rd_ready = mem_dbuf_rd_pool ? min_mem_pool_rd_ready : dbuf_home_rd_ready;
+      assign dbuf_mem_rd_data = pool_rd_q ? min_mem_pool_rd_data : dbuf_home_rd_data;
+      assign dbuf_mem_rd_poison = pool_rd_q ? min_mem_pool_rd_poison : dbuf_home_rd_poison;
+
+      sch_mout u_mout (
+          .clk(clk),
+          .rst_n(core_rst_n),
+          .strap_slice_id(strap_slice_id),
+          .strap_partner_id(strap_partner_id),
+          .ras_mirror_on(ras_mirror_on),
+          .ras_fill_en(ras_fill_en),
+          .ras_mirror_abort(ras_mirror_abort),
+          .ras_mirror_timeout(ras_mirror_timeout),
+          .mout_ras_mirror_active(mout_ras_mirror_active),
+          .mout_ras_mirror_draining(mout_ras_mirror_draining),
+          .mout_ras_mirror_timeout(mout_ras_mirror_timeout),
+          .mout_ras_mirror_off_done(mout_ras_mirror_off_done),
+          .pipe_mout_rec_valid_s4(pipe_mout_rec_valid_s4),
+          .pipe_mout_rec_s4(pipe_mout_rec_s4),
+          .mout_pipe_room(mout_pipe_room),
+          .mout_pipe_mirrored(mout_pipe_mirrored),
+          .mout_pipe_fill_en(mout_pipe_fill_en),
+          .trk_mout_rec_valid(trk_mout_rec_valid),
+          .trk_mout_rec(trk_mout_rec),
+          .mout_trk_rec_ready(mout_trk_rec_ready),
+          .trk_mout_rec_owed(trk_mout_rec_owed),
+          .mout_retire_valid(mout_retire_valid),
+          .mout_retire_xid(mout_retire_xid),
+          .mout_abort(mout_abort),
+          .ing_mout_rsp_valid(ing_mout_rsp_valid),
+          .ing_mout_rsp_flit(ing_mout_rsp_flit),
+          .mout_egr_snp_valid(mout_egr_snp_valid),
+          .mout_egr_snp_flit(mout_egr_snp_flit),
+          .egr_mout_snp_ready(egr_mout_snp_ready),
+          .mout_ras_err_valid(mout_ras_err_valid),
+          .mout_ras_err_event(mout_ras_err_event)
+      );
+
+      sch_min #(
+          .SF_SETS(SF_SETS)
+      ) u_min (
+          .clk(clk),
+          .rst_n(core_rst_n),
+          .strap_slice_id(strap_slice_id),
+          .strap_partner_id(strap_partner_id),
+          .ing_min_snp_valid(ing_min_snp_valid),
+          .ing_min_snp_flit(ing_min_snp_flit),
+          .min_ing_snp_ready(min_ing_snp_ready),
+          .ing_min_dat_valid(ing_min_dat_valid),
+          .ing_min_dat_flit(ing_min_dat_flit),
+          .min_ing_dat_ready(min_ing_dat_ready),
+          .min_egr_rsp_valid(min_egr_rsp_valid),
+          .min_egr_rsp_flit(min_egr_rsp_flit),
+          .egr_min_rsp_ready(egr_min_rsp_ready),
+          .min_egr_dat_valid(min_egr_dat_valid),
+          .min_egr_dat_flit(min_egr_dat_flit),
+          .egr_min_dat_ready(egr_min_dat_ready),
+          .min_mem_rd_valid(min_mem_rd_valid),
+          .mem_min_rd_ready(mem_min_rd_ready),
+          .min_mem_rd_line_addr(min_mem_rd_line_addr),
+          .min_mem_rd_mirror(min_mem_rd_mirror),
+          .min_mem_rd_buf(min_mem_rd_buf),
+          .min_mem_rd_tag(min_mem_rd_tag),
+          .min_mem_rd_class(min_mem_rd_class),
+          .mem_min_rd_done(mem_min_rd_done),
+          .mem_min_rd_tag(mem_min_rd_tag),
+          .mem_min_rd_buf(mem_min_rd_buf),
+          .mem_min_rd_poisoned(mem_min_rd_poisoned),
+          .min_mem_wr_valid(min_mem_wr_valid),
+          .mem_min_wr_ready(mem_min_wr_ready),
+          .min_mem_wr_line_addr(min_mem_wr_line_addr),
+          .min_mem_wr_mirror(min_mem_wr_mirror),
+          .min_mem_wr_buf(min_mem_wr_buf),
+          .min_mem_wr_tag(min_mem_wr_tag),
+          .min_mem_wr_class(min_mem_wr_class),
+          .min_mem_wr_strb(min_mem_wr_strb),
+          .min_mem_wr_poison(min_mem_wr_poison),
+          .min_mem_wr_free(min_mem_wr_free),
+          .mem_min_wr_done(mem_min_wr_done),
+          .mem_min_wr_tag(mem_min_wr_tag),
+          .mem_min_wr_error(mem_min_wr_error),
+          .mem_min_free(mem_min_free),
+          .mem_min_pool_wr_valid(mem_dbuf_wr_valid && mem_dbuf_wr_pool),
+          .mem_min_pool_wr_line(mem_dbuf_wr_line),
+          .mem_min_pool_wr_beat(mem_dbuf_wr_beat),
+          .mem_min_pool_wr_data(mem_dbuf_wr_data),
+          .mem_min_pool_wr_poison(mem_dbuf_wr_poison),
+          .mem_min_pool_rd_valid(mem_dbuf_rd_valid && mem_dbuf_rd_pool),
+          .mem_min_pool_rd_line(mem_dbuf_rd_line),
+          .mem_min_pool_rd_beat(mem_dbuf_rd_beat),
+          .min_mem_pool_rd_ready(min_mem_pool_rd_ready),
+          .min_mem_pool_rd_data(min_mem_pool_rd_data),
+          .min_mem_pool_rd_poison(min_mem_pool_rd_poison),
+          .min_init_done(min_init_done),
+          .min_ras_err_valid(min_ras_err_valid),
+          .min_ras_err_event(min_ras_err_event),
+          .min_ras_promoted(min_ras_promoted)
+      );
+    end else begin : g_no_mirror
+      assign dbuf_mem_rd_ready = dbuf_home_rd_ready;
+      assign dbuf_mem_rd_data = dbuf_home_rd_data;
+      assign dbuf_mem_rd_poison = dbuf_home_rd_poison;
+      assign mout_ras_mirror_active = 1'b0;
+      assign mout_ras_mirror_draining = 1'b0;
+      assign mout_ras_mirror_timeout = 1'b0;
+      assign mout_ras_mirror_off_done = 1'b0;
+      assign mout_pipe_room = 1'b0;
+      assign mout_pipe_mirrored = 1'b0;
+      assign mout_pipe_fill_en = 1'b0;
+      assign mout_trk_rec_ready = 1'b0;
+      assign mout_retire_valid = 1'b0;
+      assign mout_retire_xid = {XID_W{1'b0}};
+      assign mout_abort = 1'b0;
+      assign mout_egr_snp_valid = 1'b0;
+      assign mout_egr_snp_flit = {SNP_W{1'b0}};
+      assign mout_ras_err_valid = 1'b0;
+      assign mout_ras_err_event = {ERR_EVENT_W{1'b0}};
+      assign min_mem_pool_rd_ready = 1'b0;
+      assign min_mem_pool_rd_data = {DATA_W{1'b0}};
+      assign min_mem_pool_rd_poison = 1'b0;
+      assign min_init_done = 1'b1;
+      assign min_ing_snp_ready = 1'b0;
+      assign min_ing_dat_ready = 1'b0;
+      assign min_egr_rsp_valid = 1'b0;
+      assign min_egr_rsp_flit = {RSP_W{1'b0}};
+      assign min_egr_dat_valid = 1'b0;
+      assign min_egr_dat_flit = {DAT_W{1'b0}};
+      assign min_mem_rd_valid = 1'b0;
+      assign min_mem_rd_line_addr = {LINE_ADDR_W{1'b0}};
+      assign min_mem_rd_mirror = 1'b0;
+      assign min_mem_rd_buf = {DBUF_W{1'b0}};
+      assign min_mem_rd_tag = {MEM_TAG_W{1'b0}};
+      assign min_mem_rd_class = {MEM_CLASS_W{1'b0}};
+      assign min_mem_wr_valid = 1'b0;
+      assign min_mem_wr_line_addr = {LINE_ADDR_W{1'b0}};
+      assign min_mem_wr_mirror = 1'b0;
+      assign min_mem_wr_buf = {DBUF_W{1'b0}};
+      assign min_mem_wr_tag = {MEM_TAG_W{1'b0}};
+      assign min_mem_wr_class = {MEM_CLASS_W{1'b0}};
+      assign min_mem_wr_strb = {MASK_W{1'b0}};
+      assign min_mem_wr_poison = 1'b0;
+      assign min_mem_wr_free = 1'b0;
+      assign min_ras_err_valid = 1'b0;
+      assign min_ras_err_event = {ERR_EVENT_W{1'b0}};
+      assign min_ras_promoted = 1'b0;
+    end
+  endgenerate
+
   // Registers and error collection
   wire [ERR_SRCS-1:0] ras_err_valid;
   wire [ERR_SRCS*ERR_EVENT_W-1:0] ras_err_event;
 
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire ras_mirror_on;
-  wire ras_fill_en;
-  wire ras_failover_start;
-  wire ras_mirror_abort;
-  wire [AGENTS-1:0] ras_nearby_mask;
-  wire [TIMER_W-1:0] ras_mirror_timeout;
-  /* verilator lint_on UNUSEDSIGNAL */
-
   assign ras_err_valid = {
-    1'b0,
+    min_ras_err_valid,
     1'b0,
     mem_ras_err_valid,
-    1'b0,
+    mout_ras_err_valid,
     trk_ras_err_valid,
     sf_ras_err_valid,
     pipe_ras_err_valid,
     ing_ras_err_valid
   };
   assign ras_err_event = {
-    {ERR_EVENT_W{1'b0}},
+    min_ras_err_event,
     {ERR_EVENT_W{1'b0}},
     mem_ras_err_event,
-    {ERR_EVENT_W{1'b0}},
+    mout_ras_err_event,
     trk_ras_err_event,
     sf_ras_err_event,
     pipe_ras_err_event,
@@ -1224,16 +1519,16 @@ module sch_top (
       .irq(irq),
       .ras_err_valid_in(ras_err_valid),
       .ras_err_event_in(ras_err_event),
-      .sf_ras_init_done(sf_init_done),
-      .mout_ras_mirror_active(1'b0),
-      .mout_ras_mirror_draining(1'b0),
+      .sf_ras_init_done(init_done),
+      .mout_ras_mirror_active(mout_ras_mirror_active),
+      .mout_ras_mirror_draining(mout_ras_mirror_draining),
       .mout_ras_failover_draining(1'b0),
       .mout_ras_handed_over(1'b0),
-      .min_ras_promoted(1'b0),
+      .min_ras_promoted(min_ras_promoted),
       .trk_ras_open_trackers(trk_ras_open_trackers),
-      .mout_ras_mirror_timeout(1'b0),
+      .mout_ras_mirror_timeout(mout_ras_mirror_timeout),
       .mout_ras_failover_done(1'b0),
-      .mout_ras_mirror_off_done(1'b0),
+      .mout_ras_mirror_off_done(mout_ras_mirror_off_done),
       .sf_ras_inject_done(sf_ras_inject_done),
       .ras_mirror_on(ras_mirror_on),
       .ras_fill_en(ras_fill_en),
