@@ -603,6 +603,11 @@ that the specification can settle them.
 * ``MIRROR_FILL_FAIL`` is expected once at the mirror for a poisoned Fill and at
   most once at the home. The error code table says "received or sent", while
   the mirror fill section names only the mirror as logging it.
+* An agent keeps the mirrored mark of a line while it holds the line, also
+  after a downgrade to Shared. The agent rule ends the copying with the first
+  writeback that ends the agent's ownership, but an UpgradeAck carries no
+  mirrored bit, and the home records an upgrade of a mirrored line, so the new
+  owner must copy its writebacks again.
 * Three writebacks of one line can not all wait at the mirror at once, because
   the line stays Busy until every record of its transaction is retired. The
   worked timeline therefore makes each owner's writeback wait in its own source

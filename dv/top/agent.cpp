@@ -347,11 +347,12 @@ void Agent::snoop(const Flit& flit) {
   } else {
     write_back(invalidate ? DAT_INV_WB : DAT_DGD_WB, home, line, xid, entry, entry.mirrored);
   }
+  // A downgraded copy keeps its mirrored mark, because an UpgradeAck carries no
+  // mirrored bit and the owner it makes must still copy its writebacks
   if (invalidate) {
     entry.mirrored = false;
     set_state(line, ST_I);
   } else {
-    entry.mirrored = false;
     set_state(line, ST_S);
   }
 }
