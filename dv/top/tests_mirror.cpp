@@ -524,6 +524,48 @@ void test_poison_time(Env& env) {
   expect(worst <= 150, "poison recovery took " + std::to_string(worst) + " cycles, target 150");
 }
 
+// RdIO and WrIO of lines owned by another agent: OwnerSnoop before the snoop,
+// then HomeWrite and its HomeData for the write
+void test_io_owned(Env& env) {
+  StreamLog log;
+  log.attach(env);
+  for (int round = 0; round < 4; ++round) {
+    u64 line = env.random_line(HOME);
+    int owner = 5 + round, writer = 14 + round;
+    issue(env, owner, OP_STORE, line, 8 * round, value_of(owner, round));
+    settle(env);
+    if (round & 1) {
+      issue(env, writer, OP_RDIO, line);
+      settle(env);
+      expect_state(env, owner, line, ST_S);
+      issue(env, owner, OP_STORE, line, 8, value_of(owner, round + 10));
+      settle(env);
+    }
+    issue(env, writer, OP_WRIO, line, 0, 0, round < 2 ? ~0ULL : 0x0ff000000000ff0fULL);
+    settle(env);
+    expect_state(env, owner, line, ST_I);
+    expect(log.count_sent(REC_OWNER_SNOOP, line) == 1 + (round & 1), "no OwnerSnoop record for each snoop of the owner");
+    expect(log.count_sent(REC_HOME_WRITE, line) == 1, "no HomeWrite record for a WrIO of a mirrored line");
+    issue(env, 20, OP_LOAD, line, 8);
+    settle(env);
+  }
+  // The same requests parked behind the owner's own RdOwn, which the lagging
+  // record stream keeps Busy, so they are served when the park list wakes them
+  env.fabric.lag(slice_node(HOME), slice_node(MIRROR), CH_SNP, 200);
+  for (int round = 0; round < 4; ++round) {
+    u64 line = env.random_line(HOME);
+    int owner = 9 + round, other = 24 + round;
+    issue(env, owner, OP_STORE, line, 16, value_of(owner, round + 20));
+    env.run(60);
+    issue(env, other, round & 1 ? OP_RDIO : OP_WRIO, line, 0, 0, 0x00ff00ff00ff00ffULL);
+    settle(env);
+    expect(log.count_sent(REC_OWNER_SNOOP, line) == 1, "no OwnerSnoop record for the snoop of the owner");
+  }
+  env.fabric.lag(slice_node(HOME), slice_node(MIRROR), CH_SNP, 0);
+  check_mirror_copies(env, "after the IO requests");
+  env.cov.require("mirror.home_data");
+}
+
 // Mirror fills: nearby RdShared of a Shared line, a reader that is not nearby,
 // a nearby miss and a nearby read with fills turned off
 void test_fill(Env& env) {
@@ -860,6 +902,7 @@ const std::map<std::string, std::function<void(Env&)>>& mirror_test_table() {
       {"mirror_poison_rdshared", [](Env& env) { test_poison_recovery(env, false); }},
       {"mirror_poison_rdown_recovery", [](Env& env) { test_poison_recovery(env, true); }},
       {"mirror_poison_time", test_poison_time},
+      {"mirror_io_owned", test_io_owned},
       {"mirror_fill", test_fill},
       {"mirror_fill_fail", test_fill_fail},
       {"mirror_evict_owned_way_reuse", test_evict_owned_way_reuse},
