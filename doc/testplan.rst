@@ -440,6 +440,12 @@ of "Design review" that the test covers.
        rewritten with good data, and for RdOwn the Grant record follows the
        Fetch and precedes the OwnAck.
      - 18
+   * - ``mirror_io_owned``
+     - RdIO and WrIO of lines that another agent owns, served at once and
+       from the park list behind the owner's own RdOwn while the record stream
+       lags. Each snoop of the owner follows an OwnerSnoop record, each WrIO
+       sends HomeWrite and HomeData, and the mirror copies end current.
+     - none
    * - ``mirror_fill``
      - A nearby RdShared of a Shared line is served by FillData and the home
        reads no memory. A reader outside ``NEARBY_MASK``, a nearby miss and a

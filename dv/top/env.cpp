@@ -25,6 +25,8 @@ Env::Env(const Config& config, VerilatedContext* context)
   for (int s = 0; s < SLICES_IN_TB; ++s) mem[s].reset(new AxiMem(s, cfg, ref, cov, cfg.seed * 31ULL + (u64)s));
   fabric.on_deliver_slice = [this](int src, int dst, int channel, const Flit& flit) {
     if (channel == CH_REQ) count_request(dst - SLICE_NODE_BASE, flit);
+    if (channel == CH_RSP && flit.get(RSP_OPC_LSB, RSP_OPC_W) == (u64)RSP_MIRROR_ACK)
+      stream[dst - SLICE_NODE_BASE].unretired_at_home -= (int)flit.get(RSP_CREDITS_LSB, CREDIT_W);
     int txn = channel == CH_REQ ? (int)flit.get(REQ_TXN_LSB, TXN_W)
               : channel == CH_RSP   ? (int)flit.get(RSP_TXN_LSB, TXN_W)
                                     : (int)flit.get(DAT_TXN_LSB, TXN_W);
@@ -311,7 +313,7 @@ void Env::observe_mirror(int s, int channel, const Flit& flit) {
         if (state == ST_E || state == ST_M) {
           if (!records_out.owner_snooped.erase({line, named->second})) {
             std::string what = "snoop of the owner of a mirrored line before its OwnerSnoop record, " +
-                               std::to_string(records_out.unretired) + " records unretired";
+                               std::to_string(records_out.unretired_at_home) + " records unretired at the home";
             fail(what.c_str(), line);
           }
         }
@@ -341,6 +343,7 @@ void Env::observe_mirror(int s, int channel, const Flit& flit) {
     }
     records_out.next_seq = (seq + 1) % (1 << SEQ_W);
     if (++records_out.unretired > MIRROR_WINDOW) fail("more than 32 records unretired", line);
+    records_out.unretired_at_home++;
     if (opcode == REC_STOP || opcode == REC_HANDOVER) return;
     if (home_slice_of(line) != s) fail("record for a line homed elsewhere", line);
     int named = (int)flit.get(SNP_REC_OWNER_LSB, NODE_W);

@@ -83,6 +83,7 @@ class Env {
   struct RecordStream {
     int next_seq = 0;
     int unretired = 0;
+    int unretired_at_home = 0;  // by the MirrorAcks that have reached the home
     std::map<int, MirrorRequest> open;  // Fill, Fetch and HomeWrite by home tracker
     std::map<u64, int> owner;            // agent named by the last Grant record of a line
     std::map<u64, int> grant_unsent;     // Grant records whose grant has not left yet
