@@ -418,7 +418,7 @@ of "Design review" that the test covers.
        record may not retire before the victim, and a later fill of the
        victim's line must carry the owner's data.
      - 3
-   * - ``mirror_early_victims``
+   * - ``mirror_early_victims``, ``mirror_early_victims_s802``
      - A snoop of one owner is held while that agent takes and evicts 20 more
        lines, so early grants overtake the snoop and their victim copies reach
        the mirror ahead of its InvWB. At least 15 must (the window of 32
