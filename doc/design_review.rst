@@ -79,10 +79,12 @@ transfer options turned off (``+amo_en=0 +dct_en=0``) and every other check on.
      - deadlock
      - Source queues are linked lists from which the engine takes any entry
        by source and line. The side table is gone.
-     - message model ``msg_chain`` and ``msg_one_line`` (worked timeline); ``mirror_worked_timeline``, ``mirror_early_victims``, ``mirror_soak_stream_delayed``
+     - message model ``msg_chain`` and ``msg_one_line`` (worked timeline); ``mirror_worked_timeline``, ``mirror_early_victims``, ``mirror_early_victims_s802``, ``mirror_soak_stream_delayed``
      - model run passes; both tests pass with atomics and direct transfer off
        (15 early victims wait ahead of the InvWB, as many as the window
-       allows)
+       allows), except ``mirror_early_victims_s802``, where a RdShared sent
+       while the window is stuck at 31 records downgrades its owner without
+       an OwnerSnoop record
    * - 6
      - Victims of lines granted long ago were not counted in the mirror data
        pool's bound, so the pool could fill and block DAT in for both roles.
