@@ -721,7 +721,8 @@ void test_recovery_burst(Env& env) {
   StreamLog log;
   log.attach(env);
   std::vector<u64> owned;
-  for (int a = 16; a < AGENTS; ++a)
+  int owners = env.cfg.get_int("burst_owners", 16);
+  for (int a = AGENTS - owners; a < AGENTS; ++a)
     for (int k = 0; k < 2; ++k) {
       u64 line = env.random_line(HOME);
       owned.push_back(line);
@@ -741,8 +742,10 @@ void test_recovery_burst(Env& env) {
   u64 start = tb_cycle;
   for (int i = 0; i < burst; ++i) issue(env, i % AGENTS, OP_LOAD, reads[(size_t)i], 8 * (i % 8));
   // An owned line may already have left to make room for a read
-  for (size_t k = 0; k < owned.size(); ++k)
-    if (agent(env, 16 + (int)k / 2).state(owned[k]) != ST_I) issue(env, 16 + (int)k / 2, OP_EVICT, owned[k]);
+  for (size_t k = 0; k < owned.size(); ++k) {
+    int id = AGENTS - owners + (int)k / 2;
+    if (agent(env, id).state(owned[k]) != ST_I) issue(env, id, OP_EVICT, owned[k]);
+  }
   settle(env, 60000);
   u64 took = tb_cycle - start;
   int clean = 0, repaired = 0;
@@ -751,8 +754,8 @@ void test_recovery_burst(Env& env) {
     if (agent(env, i % AGENTS).state(line) == ST_S && !poisoned(env, i % AGENTS, line)) clean++;
     if (rewritten.count(line)) repaired++;
   }
-  printf("measured: %d poisoned reads of mirrored lines with 32 victims arriving: %d granted clean, %d home copies rewritten, %llu cycles\n",
-         burst, clean, repaired, (unsigned long long)took);
+  printf("measured: %d poisoned reads of mirrored lines with %d victims arriving: %d granted clean, %d home copies rewritten, %llu cycles\n",
+         burst, 2 * owners, clean, repaired, (unsigned long long)took);
   expect(clean == burst, std::to_string(burst - clean) + " poisoned reads not repaired from the mirror");
   expect(repaired == burst, std::to_string(burst - repaired) + " home copies not rewritten");
   expect(env.cov.get("mirror.recovery_data") >= (u64)burst, "fewer RecoveryData than poisoned reads");
