@@ -80,11 +80,9 @@ transfer options turned off (``+amo_en=0 +dct_en=0``) and every other check on.
      - Source queues are linked lists from which the engine takes any entry
        by source and line. The side table is gone.
      - message model ``msg_chain`` and ``msg_one_line`` (worked timeline); ``mirror_worked_timeline``, ``mirror_early_victims``, ``mirror_early_victims_s802``, ``mirror_soak_stream_delayed``
-     - model run passes; both tests pass with atomics and direct transfer off
+     - model run passes; the tests pass with atomics and direct transfer off
        (15 early victims wait ahead of the InvWB, as many as the window
-       allows), except ``mirror_early_victims_s802``, where a RdShared sent
-       while the window is stuck at 31 records downgrades its owner without
-       an OwnerSnoop record
+       allows)
    * - 6
      - Victims of lines granted long ago were not counted in the mirror data
        pool's bound, so the pool could fill and block DAT in for both roles.
@@ -225,9 +223,10 @@ transfer options turned off (``+amo_en=0 +dct_en=0``) and every other check on.
      - The poisoned read frees its line and sends the Fetch only after
        taking a line that counts toward the 56-line cap.
      - ``dbuf_poison_recovery_burst``
-     - fails: with 55 or more poisoned reads at once (54 recover) the home
-       takes no DAT flit after its Fetches, the RecoveryData stays in the
-       fabric and the reads hang
+     - fails: with 55 or more poisoned reads at once and 32 dirty victims
+       arriving, the home takes no DAT flit after its Fetches, the
+       RecoveryData stays in the fabric and the reads hang. 54 reads, or 64
+       reads with 24 victims, recover.
    * - 21
      - An agent issues WrIO (or AMO or RdIO) to a line it holds M. The home
        sees a request from the recorded owner and waits for a VictimWB that
