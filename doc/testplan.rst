@@ -418,7 +418,7 @@ of "Design review" that the test covers.
        record may not retire before the victim, and a later fill of the
        victim's line must carry the owner's data.
      - 3
-   * - ``mirror_early_victims``
+   * - ``mirror_early_victims``, ``mirror_early_victims_s802``
      - A snoop of one owner is held while that agent takes and evicts 20 more
        lines, so early grants overtake the snoop and their victim copies reach
        the mirror ahead of its InvWB. At least 15 must (the window of 32
@@ -440,6 +440,12 @@ of "Design review" that the test covers.
        rewritten with good data, and for RdOwn the Grant record follows the
        Fetch and precedes the OwnAck.
      - 18
+   * - ``mirror_io_owned``
+     - RdIO and WrIO of lines that another agent owns, served at once and
+       from the park list behind the owner's own RdOwn while the record stream
+       lags. Each snoop of the owner follows an OwnerSnoop record, each WrIO
+       sends HomeWrite and HomeData, and the mirror copies end current.
+     - none
    * - ``mirror_fill``
      - A nearby RdShared of a Shared line is served by FillData and the home
        reads no memory. A reader outside ``NEARBY_MASK``, a nearby miss and a
@@ -603,6 +609,11 @@ that the specification can settle them.
 * ``MIRROR_FILL_FAIL`` is expected once at the mirror for a poisoned Fill and at
   most once at the home. The error code table says "received or sent", while
   the mirror fill section names only the mirror as logging it.
+* An agent keeps the mirrored mark of a line while it holds the line, also
+  after a downgrade to Shared. The agent rule ends the copying with the first
+  writeback that ends the agent's ownership, but an UpgradeAck carries no
+  mirrored bit, and the home records an upgrade of a mirrored line, so the new
+  owner must copy its writebacks again.
 * Three writebacks of one line can not all wait at the mirror at once, because
   the line stays Busy until every record of its transaction is retired. The
   worked timeline therefore makes each owner's writeback wait in its own source
