@@ -39,6 +39,8 @@ void AxiMem::reset() {
   b_queue.clear();
   writes_open_per_line.clear();
   writes_open = 0;
+  ar_waiting = Waiting();
+  aw_waiting = Waiting();
 }
 
 AxiMem::Drive AxiMem::drive(bool in_reset) {
@@ -47,6 +49,10 @@ AxiMem::Drive AxiMem::drive(bool in_reset) {
   out.awready = !rng.percent(ready_bp);
   out.wready = !rng.percent(ready_bp);
   out.arready = !rng.percent(ready_bp) && (int)reads_open.size() < 64;
+  if (mirror_stall > 0) {
+    out.arready = out.arready && stall_ready(ar_waiting);
+    out.awready = out.awready && stall_ready(aw_waiting);
+  }
 
   // A beat stays on the bus until taken
   if (current_read < 0 && !hold_reads) {
@@ -95,7 +101,25 @@ AxiMem::Drive AxiMem::drive(bool in_reset) {
   return out;
 }
 
+// An address is known from the cycle after valid rises, so every AR and AW
+// waits at least one cycle and a mirror-region one waits mirror_stall cycles
+bool AxiMem::stall_ready(const Waiting& waiting) const {
+  return waiting.seen && (!waiting.mirror || waiting.cycles >= mirror_stall);
+}
+
+void AxiMem::note_waiting(Waiting& waiting, bool valid, bool ready, u64 addr) {
+  if (!valid || ready) {
+    waiting = Waiting();
+    return;
+  }
+  waiting.seen = true;
+  waiting.mirror = (addr >> AXI_MIRROR_BIT) & 1;
+  waiting.cycles++;
+}
+
 void AxiMem::commit(const Sample& in, const Drive& driven) {
+  note_waiting(ar_waiting, in.arvalid, driven.arready, in.araddr);
+  note_waiting(aw_waiting, in.awvalid, driven.awready, in.awaddr);
   // Read address
   if (in.arvalid && driven.arready) {
     u64 line = in.araddr >> LINE_OFS_W;
@@ -142,6 +166,11 @@ void AxiMem::commit(const Sample& in, const Drive& driven) {
         if (read.resp == AXI_RESP_SLVERR) ref.expect_error(slice, ERR_MEM_SLVERR, 1, 0);
         else if (read.resp == AXI_RESP_DECERR) ref.expect_error(slice, ERR_MEM_DECERR, 1, 0);
         else ref.expect_error(slice, ERR_MEM_POISON, 1, 0);
+        // A poisoned mirror read (Fill or Fetch) is answered FillFail, logged where sent and received
+        if ((read.line >> LINE_ADDR_W) & 1) {
+          ref.expect_error(slice, ERR_MIRROR_FILL_FAIL, 1, 1);
+          ref.expect_error(1 - slice, ERR_MIRROR_FILL_FAIL, 0, 1);
+        }
       }
       if (on_last_r) on_last_r(read.line, tb_cycle);
       reads_open.erase(reads_open.begin() + current_read);

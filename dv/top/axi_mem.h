@@ -54,6 +54,7 @@ class AxiMem {
   int ready_bp;
   int poison_rate;
   bool hold_reads = false;
+  int mirror_stall = 0;  // cycles a mirror-region AR or AW waits for ready
 
   u64 reads = 0, writes = 0;
   std::function<void(u64 axi_line, u64 cycle)> on_ar;
@@ -103,4 +104,12 @@ class AxiMem {
   std::map<u64, int> writes_open_per_line;
   int writes_open = 0;
   bool ready_aw = false, ready_w = false, ready_ar = false;
+  struct Waiting {
+    bool seen = false;
+    bool mirror = false;
+    int cycles = 0;
+  };
+  Waiting ar_waiting, aw_waiting;
+  bool stall_ready(const Waiting& waiting) const;
+  static void note_waiting(Waiting& waiting, bool valid, bool ready, u64 addr);
 };

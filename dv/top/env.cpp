@@ -515,6 +515,7 @@ void Env::write_reg(int slice, u32 addr, u32 data) {
 void Env::service_irq(int s) {
   irq_busy[s] = true;
   apb_read(s, REG_IRQ_STATUS, [this, s](u32 status, bool) {
+    if (on_irq_status) on_irq_status(s, status);
     for (int bit = 0; bit < IRQ_W; ++bit)
       if ((status >> bit) & 1) cov.hit("irq.bit" + std::to_string(bit));
     drain_log(s, status);

@@ -71,6 +71,7 @@ class Env {
   // Port monitors
   std::function<void(int slice, int channel, const Flit& flit)> on_slice_out;
   std::function<void(int slice, int channel, const Flit& flit)> on_slice_in;
+  std::function<void(int slice, u32 irq_status)> on_irq_status;
   u64 dat_grants_out[SLICES_IN_TB] = {};
 
   // Mirroring as the testbench set it, and the record stream of each home

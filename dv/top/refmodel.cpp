@@ -19,6 +19,7 @@ void RefModel::commit(u64 line, LineData data) {
   tb_trace("model: line 0x%llx now %s", (unsigned long long)line, hex_line(data).c_str());
   entry.golden = data;
   entry.history.push_back({tb_cycle, data});
+  if (on_change) on_change(line);
   // Old versions matter only to IO reads still open
   if (entry.history.size() > 64) entry.history.erase(entry.history.begin(), entry.history.begin() + 32);
 }
@@ -173,6 +174,7 @@ void RefModel::io_write_issued(int agent, int txn, u64 line, u64 mask, const Lin
   tb_trace("model: agent %d txn %d IO write line 0x%llx mask 0x%016llx tag byte 0x%02x", agent, txn,
            (unsigned long long)line, (unsigned long long)mask, data.b[0]);
   record(line).pending.push_back({agent, txn, mask, data, tb_cycle});
+  if (on_change) on_change(line);
 }
 
 void RefModel::io_write_done(int agent, int txn, u64 line) {
@@ -203,6 +205,7 @@ void RefModel::amo_issued(int agent, int txn, u64 line, int offset, int op, u64 
   write.opa = opa;
   write.opb = opb;
   record(line).pending.push_back(write);
+  if (on_change) on_change(line);
 }
 
 void RefModel::amo_done(int agent, int txn, u64 line, u64 old_value, bool poisoned) {
@@ -236,6 +239,7 @@ void RefModel::amo_done(int agent, int txn, u64 line, u64 old_value, bool poison
 void RefModel::on_state(int agent, u64 line, int state) {
   LineRecord& entry = record(line);
   entry.holder[agent] = (u8)state;
+  if (on_change && (state == ST_E || state == ST_M)) on_change(line);
   int writers = 0;
   int readers = 0;
   for (int a = 0; a < AGENTS; ++a) {

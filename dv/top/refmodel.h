@@ -81,6 +81,8 @@ class RefModel {
   void final_check(const std::function<bool(u64, LineData&, bool[2])>& memory_line);
 
   std::set<u64> touched;
+  // Called when a line's value may change: a commit, an E or M holder, an IO write or AMO issued
+  std::function<void(u64 line)> on_change;
   u64 loads_checked = 0;
   u64 installs_checked = 0;
   u64 io_reads_checked = 0;
