@@ -542,7 +542,8 @@ void test_throughput(Env& env) {
 }  // namespace
 
 const std::map<std::string, std::function<void(Env&)>>& test_table() {
-  static const std::map<std::string, std::function<void(Env&)>> table = {
+  static const std::map<std::string, std::function<void(Env&)>> table = [] {
+    std::map<std::string, std::function<void(Env&)>> all = {
       {"rdshared_u", [](Env& env) { test_rdshared(env, 'U'); }},
       {"rdshared_s", [](Env& env) { test_rdshared(env, 'S'); }},
       {"rdshared_e", [](Env& env) { test_rdshared(env, 'E'); }},
@@ -576,6 +577,9 @@ const std::map<std::string, std::function<void(Env&)>>& test_table() {
       {"first_cycle", test_first_cycle},
       {"latency", test_latency},
       {"throughput", test_throughput},
-  };
+    };
+    all.insert(mirror_mode_tests().begin(), mirror_mode_tests().end());
+    return all;
+  }();
   return table;
 }

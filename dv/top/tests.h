@@ -4,3 +4,4 @@
 #include "env.h"
 
 const std::map<std::string, std::function<void(Env&)>>& test_table();
+const std::map<std::string, std::function<void(Env&)>>& mirror_mode_tests();
