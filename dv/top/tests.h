@@ -4,4 +4,5 @@
 #include "env.h"
 
 const std::map<std::string, std::function<void(Env&)>>& test_table();
+const std::map<std::string, std::function<void(Env&)>>& mirror_test_table();
 const std::map<std::string, std::function<void(Env&)>>& mirror_mode_tests();
