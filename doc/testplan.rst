@@ -318,6 +318,103 @@ Tests
        same target.
      - none
 
+Mirroring mode changes and errors
+=================================
+
+These tests run in the default build with mirroring on at both slices. A watch
+on the ports of both slices counts the records each home sends and the credits
+of the MirrorAcks it receives. It restarts a timer at every MirrorAck and at
+every record that finds the window empty, and it notes when the APB driver
+reads each interrupt cause. ``IRQ.MIRROR_TIMEOUT`` must be read between
+``MIRROR_TIMEOUT`` - 8 and ``MIRROR_TIMEOUT`` + 600 cycles after that restart.
+The low slack covers the cycles between the port and the home's counter, and
+the high slack the interrupt service, which may be busy popping the log. The
+interrupt fails any test in which no partner was stalled.
+
+When a home turns mirroring off, its mirror copies stop following the home.
+From that moment the test leaves out of the mirror check every line of that
+home that is held E or M, every line that is later written, granted E or M or
+given an IO write or AMO, and every line whose writeback copy reaches the mirror
+after Stop (or after the record stream was held). Every other mirror copy of the
+home must still hold the model value once the traffic has drained. The harness
+then copies each home image into its partner's mirror region, as software must
+before turning mirroring on, turns mirroring on again at both slices and runs
+more traffic, so the final check covers every touched line again and the new
+stream must start at ``SNP_SEQ`` 0.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 52 26
+
+   * - Test
+     - Stimulus and check
+     - Cover points required
+   * - ``mirror_off_mid_traffic``
+     - Slice 0 clears ``CTRL.MIRROR_ON`` while random traffic runs on both
+       ranges. ``STATUS.MIRROR_DRAINING`` is set at once, exactly one Stop
+       leaves, no record follows it, ``IRQ.MIRROR_OFF_DONE`` is raised and
+       both status bits are clear afterwards, and no grant or snoop carries a
+       mirrored bit once mirroring is off. Agent 31 holds four lines Modified
+       from mirrored grants across the drain and evicts them afterwards. Their
+       VictimWB copies must reach the mirror and must not be written to its
+       memory.
+     - ``irq.bit7``, ``mirror.stop_sent``
+   * - ``mirror_abort_answers_held``
+     - The fabric holds the partner's RSP to slice 0 (MirrorAck and FillFail)
+       while a Fill and a Fetch, both with poisoned mirror reads, and an
+       ownership grant are open. After ``IRQ.MIRROR_TIMEOUT`` (raised once)
+       slice 0 drains and sends Stop, software writes ``CTRL.MIRROR_ABORT``,
+       ``MIRROR_ABORT`` is logged once and the drain ends. The Fill and the
+       Fetch are granted from home reads without poison and every request
+       completes. The held answers are then released and each one is logged as
+       ``RSP_UNEXPECTED``.
+     - ``irq.bit5``, ``mirror.late_answer``, ``errlog.code15``
+   * - ``mirror_partner_reset``, ``mirror_partner_reset_s0``
+     - The fabric holds the records from a home to its partner (slice 1, or
+       slice 0) while a Fill and a Fetch wait behind them. After
+       ``IRQ.MIRROR_TIMEOUT`` the home drains and aborts, and the Fill and the
+       Fetch become home reads. The partner then turns its own mirroring off,
+       which ends normally, and is reset in mid-traffic with fabric credits and
+       an APB access in the first cycle after reset. The held records are lost
+       with the fabric links and the traffic runs on.
+     - ``irq.bit5``, ``errlog.code15``, ``reset.apb_first_cycle``,
+       ``reset.mid_traffic``
+   * - ``mirror_reset_s0``, ``mirror_reset_s1``
+     - Both slices turn mirroring off in mid-traffic and both drains end
+       normally. One slice is then reset in mid-traffic with credits and an
+       APB access in the first cycle after reset.
+     - ``reset.apb_first_cycle``, ``reset.mid_traffic``
+   * - ``mirror_errors``
+     - Forged flits, each logged once with its code and dropped: a record
+       from the partner far out of sequence, in mid-traffic and while idle
+       (``SNP_UNEXPECTED`` at the mirror, and no MirrorAck counts it), a
+       record from a slice that is not the partner and a snoop sent to a slice
+       (``SNP_UNEXPECTED``), and a MirrorAck and a FillFail that match nothing,
+       with mirroring on and off (``RSP_UNEXPECTED`` at the home). A VictimWB
+       copy from an agent that was never granted the line is never written to
+       the mirror region, and one that arrives after Stop is dropped without a
+       log entry. Traffic runs after each, so a hang fails the test.
+     - ``errlog.code6``, ``errlog.code4``
+   * - ``random_mirror_bp``, ``_jitter``, ``_lag``, ``_hot``, ``_poison``,
+       ``_io``
+     - Random traffic with mirroring and fills on: heavy credit, agent and
+       memory backpressure, fabric jitter of 80 cycles, the record streams
+       lagging 300 cycles behind the snoops, eight hot lines, random poison
+       (Fetch, recovery and FillFail) and a 30 % IO share (HomeWrite).
+     - none
+   * - ``mirror_soak_memory_starved``
+     - The memory holds every mirror-region AR and AW for 64 cycles,
+       ``STARVE_BOUND`` is 64, the record streams lag 150 cycles, and small
+       agent caches over 512 lines evict lines granted long ago at a high
+       rate, so that the mirror's data pool fills with writebacks. Neither
+       role may stall for good, and every mirror copy is checked.
+     - none
+
+In these tests a poisoned mirror-region read is expected to log
+``MIRROR_FILL_FAIL`` exactly once at the mirror and at most once at the home,
+which receives the FillFail. Late MirrorAcks and FillFails are expected as
+``RSP_UNEXPECTED`` one for one, as they enter the home.
+
 Cover points
 ============
 
@@ -422,3 +519,14 @@ that the specification can settle them.
   tracker. The retry list serves agents in turn, but a resend that finds the
   park list full again goes back to Retry, so the interface gives no bound on
   how often one request can be retried while others win its line.
+* The interface does not say what a mirror does with a writeback copy that
+  reaches it after its own reset and before its first record. The reset tests
+  allow one ``DAT_UNEXPECTED`` per copy beat at the reset slice and fail on a
+  hang.
+* The interface gives no error code for a VictimWB copy at the mirror that no
+  Grant record will ever name, and the mirror can not tell it from an early
+  victim whose Grant record is still on its way. ``mirror_errors`` allows one
+  ``DAT_UNEXPECTED`` per beat and requires that the copy is never written.
+* Whether a grant decided before a drain, and sent while the drain runs,
+  carries the mirrored bit is left open. The harness checks mirrored bits only
+  outside a drain.
