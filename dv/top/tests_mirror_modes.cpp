@@ -53,6 +53,13 @@ void pool_to_slice(Env& env, int slice) {
   env.pool = kept;
 }
 
+// Fresh lines for one home (or both), so that the lines used so far keep a mirror
+// copy that the check can still compare after mirroring was turned off
+void rotate_pool(Env& env, int slice) {
+  for (u64& line : env.pool)
+    if (slice < 0 || home_slice_of(line) == slice) line = fresh_line(env, home_slice_of(line));
+}
+
 void wait_random(Env& env) {
   env.wait_until(
       [&] {
@@ -253,8 +260,28 @@ struct ModeWatch {
   }
 };
 
+// Lines that agent 28 writes and writes back, then partly reads again, so they
+// reach a mode change with a settled mirror copy that nothing changes afterwards
+const int QUIET_AGENT = 28;
+
+std::vector<u64> quiet_lines(Env& env, int home, int count) {
+  std::vector<u64> lines;
+  for (int i = 0; i < count; ++i) lines.push_back(fresh_line(env, home));
+  for (int i = 0; i < count; ++i) issue(env, QUIET_AGENT, OP_STORE, lines[(size_t)i], 8 * (i % 8), 0x0505050505050505ULL + (u64)i);
+  wait_agent(env, QUIET_AGENT);
+  for (u64 line : lines) issue(env, QUIET_AGENT, OP_EVICT, line);
+  wait_agent(env, QUIET_AGENT);
+  for (int i = 0; i < count; i += 2) issue(env, QUIET_AGENT, OP_LOAD, lines[(size_t)i], 0);
+  wait_agent(env, QUIET_AGENT);
+  env.run(400);
+  return lines;
+}
+
 // Mirror copies of a home's lines against the model, after the traffic has drained
-void check_mirror_copies(Env& env, const ModeWatch& watch, int home, const std::string& when) {
+void check_mirror_copies(Env& env, const ModeWatch& watch, int home, const std::string& when,
+                         const std::vector<u64>& required = {}) {
+  for (u64 line : required)
+    if (watch.exempt.count(line)) tb_fail(when + ": a line untouched since before the mode change was left out");
   int checked = 0;
   for (u64 line : env.ref.touched) {
     if (home_slice_of(line) != home || watch.exempt.count(line)) continue;
@@ -312,9 +339,9 @@ void wait_off_done(Env& env, ModeWatch& watch, int s, int done_before, u64 limit
 
 // Drain every agent, check the mirror copies that must still match, make the copies
 // identical as software would, and turn mirroring on again at both slices
-void resync_and_turn_on(Env& env, ModeWatch& watch, const std::string& when) {
+void resync_and_turn_on(Env& env, ModeWatch& watch, const std::string& when, const std::vector<u64>& quiet = {}) {
   if (!env.drain()) return;
-  for (int s = 0; s < SLICES_IN_TB; ++s) check_mirror_copies(env, watch, s, when);
+  for (int s = 0; s < SLICES_IN_TB; ++s) check_mirror_copies(env, watch, s, when, quiet);
   if (tb_failed()) return;
   watch.end_exempt();
   for (int s = 0; s < SLICES_IN_TB; ++s) env.copy_to_mirror(s);
@@ -345,7 +372,9 @@ void test_mirror_off_mid_traffic(Env& env) {
   for (u64 line : held)
     expect(watch.grant_mirrored[{holder, line}], "OwnAck of a line while mirroring was on without DAT_MIRRORED");
 
+  std::vector<u64> quiet = quiet_lines(env, 0, 8);
   watch.begin_exempt(0, false);
+  rotate_pool(env, 0);
   u64 drain_start = tb_cycle;
   begin_drain(env, watch, 0);
   wait_off_done(env, watch, 0, 0, 20000);
@@ -378,7 +407,7 @@ void test_mirror_off_mid_traffic(Env& env) {
   if (!env.drain()) return;
   env.mem[1]->on_write = nullptr;
   env.on_slice_in = before_in;
-  check_mirror_copies(env, watch, 0, "after the drain of slice 0");
+  check_mirror_copies(env, watch, 0, "after the drain of slice 0", quiet);
   check_mirror_copies(env, watch, 1, "slice 1 still mirrored");
   env.cov.require("irq.bit" + std::to_string(IRQ_MIRROR_OFF_DONE));
   env.cov.require("mirror.stop_sent");
@@ -412,6 +441,7 @@ void test_mirror_abort_answers_held(Env& env) {
   u64 owned = fresh_line(env, 0);
   issue(env, filler, OP_LOAD, filled, 0);
   wait_agent(env, filler);
+  std::vector<u64> quiet = quiet_lines(env, 0, 8);
   pool_to_slice(env, 1);
   env.wait_until([&] { return env.stream[0].unretired == 0 && watch.unretired[0] == 0; }, 5000,
                  "slice 0 records to retire");
@@ -466,7 +496,7 @@ void test_mirror_abort_answers_held(Env& env) {
 
   for (size_t i = 0; i < env.pool.size(); i += 2) env.pool[i] = env.random_line(0);
   wait_random(env);
-  resync_and_turn_on(env, watch, "after the abort");
+  resync_and_turn_on(env, watch, "after the abort", quiet);
   start_random(env, -1, ops / 2);
   wait_random(env);
   env.cov.require("irq.bit" + std::to_string(IRQ_MIRROR_TIMEOUT));
@@ -497,11 +527,14 @@ void test_mirror_partner_reset(Env& env, int reset) {
   u64 fetched = fresh_line(env, home);
   issue(env, filler, OP_LOAD, filled, 0);
   wait_agent(env, filler);
+  std::vector<u64> quiet = quiet_lines(env, home, 6);
+  for (u64 line : quiet_lines(env, reset, 6)) quiet.push_back(line);
 
   // Records to the partner stop in the fabric, so its copies lag from here
   env.fabric.hold(node_of(home), node_of(reset), CH_SNP, true);
   watch.timeout_allowed[home] = true;
   watch.begin_exempt(home, true);
+  rotate_pool(env, home);
   issue(env, nearby, OP_LOAD, filled, 8);
   env.mem[home]->poison_next_read(fetched, 1);
   issue(env, fetcher, OP_LOAD, fetched, 16);
@@ -524,6 +557,7 @@ void test_mirror_partner_reset(Env& env, int reset) {
 
   // The partner turns its own mirroring off normally, then is reset in mid-traffic
   watch.begin_exempt(reset, false);
+  rotate_pool(env, reset);
   begin_drain(env, watch, reset);
   wait_off_done(env, watch, reset, 0, 20000);
   expect(watch.stops[reset] == 1, "slice " + std::to_string(reset) + " sent no Stop");
@@ -541,7 +575,7 @@ void test_mirror_partner_reset(Env& env, int reset) {
          "mirroring state survived the reset");
 
   wait_random(env);
-  resync_and_turn_on(env, watch, "after the partner reset");
+  resync_and_turn_on(env, watch, "after the partner reset", quiet);
   watch.copies_may_log[reset] = false;
   printf("writeback copies into the reset mirror: %d\n", watch.copies_logged_budget[reset]);
   start_random(env, -1, ops / 2);
@@ -558,7 +592,10 @@ void test_mirror_reset(Env& env, int reset) {
   int ops = env.cfg.ops;
   start_random(env, -1, ops);
   env.run((u64)env.cfg.get_int("reset_at", 2000));
+  std::vector<u64> quiet = quiet_lines(env, 0, 6);
+  for (u64 line : quiet_lines(env, 1, 6)) quiet.push_back(line);
   for (int s = 0; s < SLICES_IN_TB; ++s) watch.begin_exempt(s, false);
+  rotate_pool(env, -1);
   for (int s = 0; s < SLICES_IN_TB; ++s) begin_drain(env, watch, s);
   for (int s = 0; s < SLICES_IN_TB; ++s) wait_off_done(env, watch, s, 0, 20000);
   for (int s = 0; s < SLICES_IN_TB; ++s)
@@ -571,7 +608,7 @@ void test_mirror_reset(Env& env, int reset) {
   env.cov.require("reset.apb_first_cycle");
   env.cov.require("reset.mid_traffic");
   wait_random(env);
-  resync_and_turn_on(env, watch, "after the reset of slice " + std::to_string(reset));
+  resync_and_turn_on(env, watch, "after the reset of slice " + std::to_string(reset), quiet);
   watch.copies_may_log[reset] = false;
   start_random(env, -1, ops / 2);
   wait_random(env);
@@ -600,7 +637,9 @@ void test_mirror_errors(Env& env) {
   };
   env.ref.expect_error(0, ERR_RSP_UNEXPECTED, 1, 1);
   env.fabric.send(node1, node0, CH_RSP, mirror_ack(1, 1));
+  // A FillFail is an event of its own at the receiver, so one MIRROR_FILL_FAIL is allowed besides
   env.ref.expect_error(0, ERR_RSP_UNEXPECTED, 1, 1);
+  env.ref.expect_error(0, ERR_MIRROR_FILL_FAIL, 0, 1);
   env.fabric.send(node1, node0, CH_RSP, fill_fail(1, 9, untouched));
   env.ref.expect_error(1, ERR_SNP_UNEXPECTED, 1, 1);
   env.fabric.send(node0, node1, CH_SNP, record_flit(env, REC_GRANT, 0, env.stream[0].next_seq + 5, untouched));
@@ -638,6 +677,7 @@ void test_mirror_errors(Env& env) {
   forged_copy.insert(mirror_line(after_stop));
   forge_victim_copy(env, 6, after_stop);
   env.ref.expect_error(0, ERR_RSP_UNEXPECTED, 2, 2);
+  env.ref.expect_error(0, ERR_MIRROR_FILL_FAIL, 0, 1);
   env.fabric.send(node1, node0, CH_RSP, mirror_ack(1, 3));
   env.fabric.send(node1, node0, CH_RSP, fill_fail(1, 3, after_stop));
   env.run(1000);
