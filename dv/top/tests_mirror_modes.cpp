@@ -138,6 +138,8 @@ struct ModeWatch {
   bool late_answers_logged[SLICES_IN_TB] = {};
   int late_answers[SLICES_IN_TB] = {};
   bool copies_may_log[SLICES_IN_TB] = {};
+  // Per home, from the drain start until Stop reaches the mirror
+  bool copies_before_stop[SLICES_IN_TB] = {};
   int copies_logged_budget[SLICES_IN_TB] = {};
   // Mirror copies that may differ from home: per home, from a cut-off on
   bool exempting[SLICES_IN_TB] = {};
@@ -196,6 +198,7 @@ struct ModeWatch {
     if (channel == CH_SNP && (int)flit.get(SNP_OPC_LSB, SNP_OPC_W) == REC_STOP &&
         (int)flit.get(SNP_SRC_LSB, NODE_W) == node_of(partner_of(s))) {
       stop_at_mirror[partner_of(s)] = true;
+      copies_before_stop[partner_of(s)] = false;
       if (exempting[partner_of(s)]) copies_late[partner_of(s)] = true;
       return;
     }
@@ -222,7 +225,7 @@ struct ModeWatch {
     if (!writeback || !is_agent(src) || home_slice_of(line) == s) return;
     int home = partner_of(s);
     if (copies_late[home]) exempt.insert(line);
-    if (copies_may_log[s]) {
+    if (copies_may_log[s] || copies_before_stop[home]) {
       copies_logged_budget[s]++;
       env.ref.expect_error(s, ERR_DAT_UNEXPECTED, 0, 1);
     }
@@ -317,6 +320,9 @@ void set_mirror_timeout(Env& env, ModeWatch& watch, int cycles) {
 void begin_drain(Env& env, ModeWatch& watch, int s) {
   env.check_mirrored_bits = false;
   watch.off_pending[s] = true;
+  // A copy from an owner snooped after the drain began has no OwnerSnoop record, and the
+  // interface does not say whether the mirror logs it when Stop ends its wait
+  watch.copies_before_stop[s] = true;
   env.write_reg(s, REG_CTRL, 0);
   u32 status = env.read_reg(s, REG_STATUS);
   expect(bit_of(status, STATUS_MIRROR_DRAINING_BIT), "STATUS.MIRROR_DRAINING clear after CTRL.MIRROR_ON was cleared");
@@ -334,7 +340,7 @@ void wait_off_done(Env& env, ModeWatch& watch, int s, int done_before, u64 limit
   expect((env.read_reg(s, REG_CTRL) & (1u << CTRL_MIRROR_ON_BIT)) == 0, "CTRL.MIRROR_ON set after the drain");
   watch.off_pending[s] = false;
   env.mirror_active[s] = false;
-  if (!watch.off_pending[partner_of(s)]) env.check_mirrored_bits = true;
+  if (!watch.off_pending[partner_of(s)]) env.check_mirrored_bits = env.cfg.get_int("check_mirrored", 1) != 0;
 }
 
 // Drain every agent, check the mirror copies that must still match, make the copies
@@ -350,7 +356,7 @@ void resync_and_turn_on(Env& env, ModeWatch& watch, const std::string& when, con
     watch.stops[s] = 0;
     watch.unretired[s] = 0;
   }
-  env.check_mirrored_bits = true;
+  env.check_mirrored_bits = env.cfg.get_int("check_mirrored", 1) != 0;
   env.cov.hit("mirror.turned_on_again");
 }
 
@@ -379,7 +385,7 @@ void test_mirror_off_mid_traffic(Env& env) {
   begin_drain(env, watch, 0);
   wait_off_done(env, watch, 0, 0, 20000);
   expect(watch.stops[0] == 1, "slice 0 sent " + std::to_string(watch.stops[0]) + " Stop records for one drain");
-  expect(watch.stop_at_mirror[1], "Stop did not reach the mirror before IRQ.MIRROR_OFF_DONE");
+  expect(watch.stop_at_mirror[0], "Stop did not reach the mirror before IRQ.MIRROR_OFF_DONE");
   printf("drain of slice 0 took %llu cycles\n", (unsigned long long)(tb_cycle - drain_start));
 
   // Writeback copies after Stop must not reach the mirror copy
