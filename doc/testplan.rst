@@ -516,14 +516,17 @@ stream must start at ``SNP_SEQ`` 0.
      - ``irq.bit7``, ``mirror.stop_sent``
    * - ``mirror_abort_answers_held``
      - The fabric holds the partner's RSP to slice 0 (MirrorAck and FillFail)
-       while a Fill and a Fetch, both with poisoned mirror reads, and an
-       ownership grant are open. After ``IRQ.MIRROR_TIMEOUT`` (raised once)
-       slice 0 drains and sends Stop, software writes ``CTRL.MIRROR_ABORT``,
-       ``MIRROR_ABORT`` is logged once and the drain ends. The Fill and the
-       Fetch are granted from home reads without poison and every request
-       completes. The held answers are then released and each one is logged as
-       ``RSP_UNEXPECTED``.
-     - ``irq.bit5``, ``mirror.late_answer``, ``errlog.code15``
+       while a Fill, a Fetch of a good mirror copy and an ownership grant of
+       slice 0 run, so each waits only for its MirrorAck. After
+       ``IRQ.MIRROR_TIMEOUT`` (raised once) slice 0 drains and must send Stop,
+       because no transaction owes a record. Software writes
+       ``CTRL.MIRROR_ABORT``, ``MIRROR_ABORT`` is logged once, the drain ends
+       and every request completes. The held answers are then released and
+       each one is logged as ``RSP_UNEXPECTED``. A failing mirror read is
+       left out, because a Fill that fails reads home memory and may still owe
+       a Fetch record, which keeps Stop back until the abort.
+     - ``irq.bit5``, ``mirror.late_answer``, ``errlog.code15``,
+       ``agent.fill_data``, ``mirror.recovery_data``
    * - ``mirror_partner_reset``, ``mirror_partner_reset_s0``
      - The fabric holds the records from a home to its partner (slice 1, or
        slice 0) while a Fill and a Fetch wait behind them. After

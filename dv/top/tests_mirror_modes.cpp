@@ -323,6 +323,7 @@ void begin_drain(Env& env, ModeWatch& watch, int s) {
   // A copy from an owner snooped after the drain began has no OwnerSnoop record, and the
   // interface does not say whether the mirror logs it when Stop ends its wait
   watch.copies_before_stop[s] = true;
+  tb_trace("test: slice %d clears CTRL.MIRROR_ON", s);
   env.write_reg(s, REG_CTRL, 0);
   u32 status = env.read_reg(s, REG_STATUS);
   expect(bit_of(status, STATUS_MIRROR_DRAINING_BIT), "STATUS.MIRROR_DRAINING clear after CTRL.MIRROR_ON was cleared");
@@ -350,8 +351,9 @@ void resync_and_turn_on(Env& env, ModeWatch& watch, const std::string& when, con
   for (int s = 0; s < SLICES_IN_TB; ++s) check_mirror_copies(env, watch, s, when, quiet);
   if (tb_failed()) return;
   watch.end_exempt();
-  for (int s = 0; s < SLICES_IN_TB; ++s) env.copy_to_mirror(s);
   for (int s = 0; s < SLICES_IN_TB; ++s) {
+    if (env.mirror_active[s]) continue;
+    env.copy_to_mirror(s);
     env.mirror_on(s);
     watch.stops[s] = 0;
     watch.unretired[s] = 0;
@@ -424,7 +426,10 @@ void test_mirror_off_mid_traffic(Env& env) {
   wait_random(env);
 }
 
-// The partner's MirrorAcks and FillFails are held in the fabric, so the home times out and aborts
+// The partner's MirrorAcks and FillFails are held in the fabric, so the home times out and aborts.
+// The Fill and the Fetch get their data from the mirror and wait only for MirrorAcks, so no
+// transaction owes a record and Stop must leave. A poisoned mirror read is left out here,
+// because a Fill that fails reads home memory and may still owe a Fetch record.
 void test_mirror_abort_answers_held(Env& env) {
   require_mirror_build(env);
   ModeWatch watch(env);
@@ -453,20 +458,22 @@ void test_mirror_abort_answers_held(Env& env) {
                  "slice 0 records to retire");
 
   int node0 = node_of(0), node1 = node_of(1);
+  tb_trace("test: RSP from slice 1 to slice 0 held");
   env.fabric.hold(node1, node0, CH_RSP, true);
   watch.timeout_allowed[0] = true;
   u64 hold_start = tb_cycle;
-  env.mem[1]->poison_next_read(mirror_line(filled), 1);
   issue(env, nearby, OP_LOAD, filled, 8);
   env.mem[0]->poison_next_read(fetched, 2);
-  env.mem[1]->poison_next_read(mirror_line(fetched), 2);
   issue(env, fetcher, OP_LOAD, fetched, 16);
   issue(env, filler, OP_STORE, owned, 24, 0x2424);
+  wait_agent(env, nearby);
+  wait_agent(env, fetcher);
+  wait_agent(env, filler);
+  expect(!env.agents[fetcher]->line_poison(fetched, 0) && !env.agents[fetcher]->line_poison(fetched, 1),
+         "the Fetch of a good mirror copy returned poison");
 
   env.wait_until([&] { return watch.irq_count[0][IRQ_MIRROR_TIMEOUT] > 0; }, (u64)timeout + 3000,
                  "IRQ.MIRROR_TIMEOUT of slice 0");
-  expect(!env.agents[nearby]->idle(), "the Fill whose FillFail is held completed before the abort");
-  expect(!env.agents[fetcher]->idle(), "the Fetch whose FillFail is held completed before the abort");
 
   watch.begin_exempt(0, false);
   begin_drain(env, watch, 0);
@@ -474,20 +481,12 @@ void test_mirror_abort_answers_held(Env& env) {
   expect(watch.stops[0] == 1, "slice 0 sent no Stop while its window had room");
   expect(bit_of(env.read_reg(0, REG_STATUS), STATUS_MIRROR_DRAINING_BIT), "drain ended without MirrorAcks");
   env.ref.expect_error(0, ERR_MIRROR_ABORT, 1, 1);
+  tb_trace("test: slice 0 writes CTRL.MIRROR_ABORT");
   env.write_reg(0, REG_CTRL, 1u << CTRL_MIRROR_ABORT_BIT);
   wait_off_done(env, watch, 0, 0, 2000);
   watch.unretired[0] = 0;
   expect(watch.irq_count[0][IRQ_MIRROR_TIMEOUT] == 1, "IRQ.MIRROR_TIMEOUT raised more than once in one stall");
 
-  // Open Fill and Fetch become home reads, of memory that is no longer poisoned
-  wait_agent(env, nearby);
-  wait_agent(env, fetcher);
-  wait_agent(env, filler);
-  expect(env.agents[nearby]->state(filled) == ST_S, "Fill turned into a home read did not grant Shared");
-  expect(!env.agents[nearby]->line_poison(filled, 0) && !env.agents[nearby]->line_poison(filled, 1),
-         "Fill turned into a home read returned poison");
-  expect(!env.agents[fetcher]->line_poison(fetched, 0) && !env.agents[fetcher]->line_poison(fetched, 1),
-         "Fetch turned into a home read returned poison");
   printf("hold to abort done: %llu cycles\n", (unsigned long long)(tb_cycle - hold_start));
 
   // Everything the partner sent meanwhile arrives late
@@ -496,8 +495,7 @@ void test_mirror_abort_answers_held(Env& env) {
   env.run(500);
   watch.late_answers_logged[0] = false;
   watch.timeout_allowed[0] = false;
-  expect(watch.late_answers[0] >= 2, "only " + std::to_string(watch.late_answers[0]) +
-                                         " MirrorAcks and FillFails arrived after the abort");
+  expect(watch.late_answers[0] >= 1, "no MirrorAck arrived after the abort");
   printf("late answers after the abort: %d\n", watch.late_answers[0]);
 
   for (size_t i = 0; i < env.pool.size(); i += 2) env.pool[i] = env.random_line(0);
@@ -507,6 +505,8 @@ void test_mirror_abort_answers_held(Env& env) {
   wait_random(env);
   env.cov.require("irq.bit" + std::to_string(IRQ_MIRROR_TIMEOUT));
   env.cov.require("mirror.late_answer");
+  env.cov.require("agent.fill_data");
+  env.cov.require("mirror.recovery_data");
   env.cov.require("errlog.code" + std::to_string(ERR_MIRROR_ABORT));
 }
 
@@ -537,6 +537,7 @@ void test_mirror_partner_reset(Env& env, int reset) {
   for (u64 line : quiet_lines(env, reset, 6)) quiet.push_back(line);
 
   // Records to the partner stop in the fabric, so its copies lag from here
+  tb_trace("test: records from slice %d to slice %d held", home, reset);
   env.fabric.hold(node_of(home), node_of(reset), CH_SNP, true);
   watch.timeout_allowed[home] = true;
   watch.begin_exempt(home, true);
@@ -552,6 +553,7 @@ void test_mirror_partner_reset(Env& env, int reset) {
   begin_drain(env, watch, home);
   env.run(100);
   env.ref.expect_error(home, ERR_MIRROR_ABORT, 1, 1);
+  tb_trace("test: slice %d writes CTRL.MIRROR_ABORT", home);
   env.write_reg(home, REG_CTRL, 1u << CTRL_MIRROR_ABORT_BIT);
   wait_off_done(env, watch, home, 0, 2000);
   watch.unretired[home] = 0;
