@@ -124,6 +124,9 @@ void AxiMem::commit(const Sample& in, const Drive& driven) {
   if (in.arvalid && driven.arready) {
     u64 line = in.araddr >> LINE_OFS_W;
     if (writes_open_per_line.count(line)) tb_fail("memory read of a line while a write of it is open");
+    // The write is open from the master's side as soon as its AW is presented
+    if (in.awvalid && (in.awaddr >> LINE_OFS_W) == line) tb_fail("memory read of a line while its write waits on AW");
+    tb_trace("mem %d AR line 0x%llx", slice, (unsigned long long)line);
     if ((int)reads_open.size() >= MEM_READS) tb_fail("more than 32 memory reads open");
     Read read;
     read.id = in.arid;
@@ -181,6 +184,7 @@ void AxiMem::commit(const Sample& in, const Drive& driven) {
   // Write address and data
   if (in.awvalid && driven.awready) {
     u64 line = in.awaddr >> LINE_OFS_W;
+    tb_trace("mem %d AW line 0x%llx", slice, (unsigned long long)line);
     aw_queue.push_back({in.awid, line});
     writes_open_per_line[line]++;
     writes_open++;
