@@ -554,11 +554,13 @@ stream must start at ``SNP_SEQ`` 0.
        log entry. Traffic runs after each, so a hang fails the test.
      - ``errlog.code6``, ``errlog.code4``
    * - ``random_mirror_bp``, ``_jitter``, ``_lag``, ``_hot``, ``_poison``,
-       ``_io``
-     - Random traffic with mirroring and fills on: heavy credit, agent and
-       memory backpressure, fabric jitter of 80 cycles, the record streams
-       lagging 300 cycles behind the snoops, eight hot lines, random poison
-       (Fetch, recovery and FillFail) and a 30 % IO share (HomeWrite).
+       ``_io``, ``_mem_slow``
+     - Random traffic with mirroring on (fills on in all but the last):
+       heavy credit, agent and memory backpressure, fabric jitter of 80
+       cycles, the record streams lagging 300 cycles behind the snoops, eight
+       hot lines, random poison (Fetch, recovery and FillFail), a 30 % IO
+       share (HomeWrite), and a mirror region that the memory holds for 16
+       cycles on every AR and AW while small agent caches write back often.
      - none
    * - ``mirror_soak_memory_starved``
      - The memory holds every mirror-region AR and AW for 64 cycles,
