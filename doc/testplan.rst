@@ -169,6 +169,12 @@ A monitor on the slice ports checks what mirroring adds to the messages:
 * Every snoop and grant of a line carries ``SNP_MIRRORED`` or ``DAT_MIRRORED``
   exactly when mirroring of its home is on. A build without mirroring never
   sets them.
+* A record leaves before the snoop or grant that it describes. An OwnAck,
+  UpgradeAck or InvFwd of a mirrored line needs a Grant record naming its
+  requester that no earlier grant has used, and a snoop of the agent that the
+  last Grant record named, while that agent still holds the line E or M, needs
+  an OwnerSnoop record naming it. A snoop to all 32 agents (a tainted set) is
+  left out, because the home knows no owner there.
 * Every bit outside the fields of the record or mirror message is zero.
 
 An agent takes FillData only from the home's partner and only for RdShared,
@@ -427,7 +433,9 @@ of "Design review" that the test covers.
      - A nearby RdShared of a Shared line is served by FillData and the home
        reads no memory. A reader outside ``NEARBY_MASK``, a nearby miss and a
        nearby read with ``FILL_EN`` clear are served from home memory with no
-       Fill record.
+       Fill record. Eight more fills of one agent and then eight open misses
+       from it must not trip ``TOO_MANY``, because a Fill record closes the
+       request at the home.
      - 14
    * - ``mirror_fill_fail``
      - The mirror copy is poisoned in the partner's memory. A nearby fill gets
