@@ -317,8 +317,15 @@ void set_mirror_timeout(Env& env, ModeWatch& watch, int cycles) {
 }
 
 // Clear CTRL.MIRROR_ON: the home stops making records and drains
+// The environment's mirrored-bit and record-order checks assume a steady mode, so they
+// are off from a drain start until mirroring is off everywhere it was turned off
+void steady_checks(Env& env, bool on) {
+  env.check_mirrored_bits = on && env.cfg.get_int("check_mirrored", 1) != 0;
+  env.check_record_order = on && env.cfg.get_int("check_record_order", 1) != 0;
+}
+
 void begin_drain(Env& env, ModeWatch& watch, int s) {
-  env.check_mirrored_bits = false;
+  steady_checks(env, false);
   watch.off_pending[s] = true;
   // A copy from an owner snooped after the drain began has no OwnerSnoop record, and the
   // interface does not say whether the mirror logs it when Stop ends its wait
@@ -341,7 +348,7 @@ void wait_off_done(Env& env, ModeWatch& watch, int s, int done_before, u64 limit
   expect((env.read_reg(s, REG_CTRL) & (1u << CTRL_MIRROR_ON_BIT)) == 0, "CTRL.MIRROR_ON set after the drain");
   watch.off_pending[s] = false;
   env.mirror_active[s] = false;
-  if (!watch.off_pending[partner_of(s)]) env.check_mirrored_bits = env.cfg.get_int("check_mirrored", 1) != 0;
+  if (!watch.off_pending[partner_of(s)]) steady_checks(env, true);
 }
 
 // Drain every agent, check the mirror copies that must still match, make the copies
@@ -358,7 +365,7 @@ void resync_and_turn_on(Env& env, ModeWatch& watch, const std::string& when, con
     watch.stops[s] = 0;
     watch.unretired[s] = 0;
   }
-  env.check_mirrored_bits = env.cfg.get_int("check_mirrored", 1) != 0;
+  steady_checks(env, true);
   env.cov.hit("mirror.turned_on_again");
 }
 
