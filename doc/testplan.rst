@@ -561,14 +561,19 @@ stream must start at ``SNP_SEQ`` 0.
        the mirror region, and one that arrives after Stop is dropped without a
        log entry. Traffic runs after each, so a hang fails the test.
      - ``errlog.code6``, ``errlog.code4``
-   * - ``random_mirror_bp``, ``_jitter``, ``_lag``, ``_hot``, ``_poison``,
-       ``_io``, ``_mem_slow``
+   * - ``random_mirror_bp``, ``_jitter``, ``_hot``, ``_poison``, ``_io``,
+       ``_mem_slow``
      - Random traffic with mirroring on (fills on in all but the last):
        heavy credit, agent and memory backpressure, fabric jitter of 80
-       cycles, the record streams lagging 300 cycles behind the snoops, eight
-       hot lines, random poison (Fetch, recovery and FillFail), a 30 % IO
-       share (HomeWrite), and a mirror region that the memory holds for 16
-       cycles on every AR and AW while small agent caches write back often.
+       cycles, eight hot lines, random poison (Fetch, recovery and FillFail),
+       a 30 % IO share (HomeWrite), and a mirror region that the memory holds
+       for 16 cycles on every AR and AW while small agent caches write back
+       often.
+     - none
+   * - ``mirror_soak_stream_delayed``
+     - Design review row 5. Random traffic with fills on while both record
+       streams lag 300 cycles behind the snoops and grants, so writeback
+       copies reach the mirror well ahead of their records.
      - none
    * - ``mirror_soak_memory_starved``
      - The memory holds every mirror-region AR and AW for 64 cycles,
