@@ -538,8 +538,9 @@ stream must start at ``SNP_SEQ`` 0.
    * - ``mirror_partner_reset``, ``mirror_partner_reset_s0``
      - The fabric holds the records from a home to its partner (slice 1, or
        slice 0) while a Fill and a Fetch wait behind them. After
-       ``IRQ.MIRROR_TIMEOUT`` the home drains and aborts, and the Fill and the
-       Fetch become home reads. The partner then turns its own mirroring off,
+       ``IRQ.MIRROR_TIMEOUT`` the home drains and aborts, slice 1 in a second
+       write and slice 0 in the write that clears ``CTRL.MIRROR_ON``, and the
+       Fill and the Fetch become home reads. The partner then turns its own mirroring off,
        which ends normally, and is reset in mid-traffic with fabric credits and
        an APB access in the first cycle after reset. The held records are lost
        with the fabric links and the traffic runs on.
@@ -559,7 +560,9 @@ stream must start at ``SNP_SEQ`` 0.
        with mirroring on and off (``RSP_UNEXPECTED`` at the home). A VictimWB
        copy from an agent that was never granted the line is never written to
        the mirror region, and one that arrives after Stop is dropped without a
-       log entry. Traffic runs after each, so a hang fails the test.
+       log entry. ``CTRL.MIRROR_ABORT`` written while mirroring runs without a
+       drain changes nothing. Traffic runs after each, so a hang fails the
+       test.
      - ``errlog.code6``, ``errlog.code4``
    * - ``random_mirror_bp``, ``_jitter``, ``_hot``, ``_poison``, ``_io``,
        ``_mem_slow``

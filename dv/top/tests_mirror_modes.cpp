@@ -324,14 +324,16 @@ void steady_checks(Env& env, bool on) {
   env.check_record_order = on && env.cfg.get_int("check_record_order", 1) != 0;
 }
 
-void begin_drain(Env& env, ModeWatch& watch, int s) {
+// With abort, one write clears CTRL.MIRROR_ON and aborts the drain it starts
+void begin_drain(Env& env, ModeWatch& watch, int s, bool abort = false) {
   steady_checks(env, false);
   watch.off_pending[s] = true;
   // A copy from an owner snooped after the drain began has no OwnerSnoop record, and the
   // interface does not say whether the mirror logs it when Stop ends its wait
   watch.copies_before_stop[s] = true;
-  tb_trace("test: slice %d clears CTRL.MIRROR_ON", s);
-  env.write_reg(s, REG_CTRL, 0);
+  tb_trace("test: slice %d clears CTRL.MIRROR_ON%s", s, abort ? " and aborts" : "");
+  env.write_reg(s, REG_CTRL, abort ? 1u << CTRL_MIRROR_ABORT_BIT : 0);
+  if (abort) return;
   u32 status = env.read_reg(s, REG_STATUS);
   expect(bit_of(status, STATUS_MIRROR_DRAINING_BIT), "STATUS.MIRROR_DRAINING clear after CTRL.MIRROR_ON was cleared");
   expect(bit_of(status, STATUS_MIRROR_ACTIVE_BIT), "STATUS.MIRROR_ACTIVE clear before Stop was retired");
@@ -557,11 +559,16 @@ void test_mirror_partner_reset(Env& env, int reset) {
   expect(!env.agents[nearby]->idle(), "the Fill held in the fabric completed before the abort");
   expect(!env.agents[fetcher]->idle(), "the Fetch held in the fabric completed before the abort");
 
-  begin_drain(env, watch, home);
-  env.run(100);
+  // Slice 1 aborts in a second write, slice 0 in the write that clears CTRL.MIRROR_ON
   env.ref.expect_error(home, ERR_MIRROR_ABORT, 1, 1);
-  tb_trace("test: slice %d writes CTRL.MIRROR_ABORT", home);
-  env.write_reg(home, REG_CTRL, 1u << CTRL_MIRROR_ABORT_BIT);
+  if (home == 1) {
+    begin_drain(env, watch, home);
+    env.run(100);
+    tb_trace("test: slice %d writes CTRL.MIRROR_ABORT", home);
+    env.write_reg(home, REG_CTRL, 1u << CTRL_MIRROR_ABORT_BIT);
+  } else {
+    begin_drain(env, watch, home, true);
+  }
   wait_off_done(env, watch, home, 0, 2000);
   watch.unretired[home] = 0;
   wait_agent(env, nearby);
@@ -675,6 +682,15 @@ void test_mirror_errors(Env& env) {
   env.ref.expect_error(1, ERR_DAT_UNEXPECTED, 0, BEATS);
   forge_victim_copy(env, 5, untouched);
   env.run(1000);
+
+  // CTRL.MIRROR_ABORT without a drain is ignored
+  u32 ctrl = env.read_reg(0, REG_CTRL);
+  env.write_reg(0, REG_CTRL, ctrl | (1u << CTRL_MIRROR_ABORT_BIT));
+  env.run(20);
+  u32 status = env.read_reg(0, REG_STATUS);
+  expect(bit_of(status, STATUS_MIRROR_ACTIVE_BIT) && !bit_of(status, STATUS_MIRROR_DRAINING_BIT),
+         "CTRL.MIRROR_ABORT without a drain changed the mirroring state");
+  expect(env.read_reg(0, REG_CTRL) == ctrl, "CTRL.MIRROR_ABORT without a drain changed CTRL");
 
   // The stream still works: traffic again, mirror copies checked at the end
   start_random(env, -1, env.cfg.ops / 2);
