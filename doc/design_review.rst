@@ -91,8 +91,10 @@ transfer options turned off (``+amo_en=0 +dct_en=0``) and every other check on.
      - Such victims are written on arrival and drain through memory. Only
        writebacks waiting for a record (at most 48) stay, so 64 lines
        suffice.
-     - ``mirror_soak_memory_starved``
-     - not written (mirroring not built)
+     - ``mirror_soak_memory_starved``, ``random_mirror_mem_slow``
+     - both fail: the home reads a line while the memory write of its
+       VictimWB still waits behind held mirror-region writes, and grants the
+       data from before the victim
    * - 7
      - RdOwn of a line pins way 3 in S4 while a miss of the same set in S3
        picks way 3 from the forwarded row without the new pin. The line is
@@ -110,8 +112,13 @@ transfer options turned off (``+amo_en=0 +dct_en=0``) and every other check on.
      - Turning off is a drain with a Stop record. Software can abort a drain
        that the partner does not answer, which completes the awaited acks and
        turns Fills and Fetches into home reads.
-     - ``mirror_off_mid_traffic``, ``mirror_partner_reset``
-     - not written (mirroring not built)
+     - ``mirror_off_mid_traffic``, ``mirror_abort_answers_held``,
+       ``mirror_partner_reset``, ``mirror_partner_reset_s0``,
+       ``mirror_reset_s0``, ``mirror_reset_s1``
+     - the drain tests pass with fills off and without the record-order check
+       of row 4, and stop on TOO_MANY with fills on, because a filled request
+       stays counted open at the home; the abort tests fail on a tracker
+       assertion four cycles after ``CTRL.MIRROR_ABORT``
    * - 9
      - A double-bit error in an SF entry loses an Exclusive owner. A later
        RdOwn misses and grants the line to a second writer.
