@@ -127,7 +127,6 @@ u32 err_count(Env& env, int slice, int code) { return env.read_reg(slice, (u32)(
 struct ModeWatch {
   Env& env;
   int irq_count[SLICES_IN_TB][IRQ_W] = {};
-  u64 irq_cycle[SLICES_IN_TB][IRQ_W] = {};
   u32 mirror_timeout = 0;
   bool timeout_allowed[SLICES_IN_TB] = {};
   u64 timer_start[SLICES_IN_TB] = {};
@@ -232,11 +231,8 @@ struct ModeWatch {
   }
 
   void irq(int s, u32 status) {
-    for (int bit = 0; bit < IRQ_W; ++bit) {
-      if (!bit_of(status, bit)) continue;
-      irq_count[s][bit]++;
-      irq_cycle[s][bit] = tb_cycle;
-    }
+    for (int bit = 0; bit < IRQ_W; ++bit)
+      if (bit_of(status, bit)) irq_count[s][bit]++;
     if (!bit_of(status, IRQ_MIRROR_TIMEOUT)) return;
     if (!timeout_allowed[s]) {
       tb_fail("slice " + std::to_string(s) + " raised IRQ.MIRROR_TIMEOUT while its partner answered");
@@ -316,7 +312,6 @@ void set_mirror_timeout(Env& env, ModeWatch& watch, int cycles) {
   for (int s = 0; s < SLICES_IN_TB; ++s) env.write_reg(s, REG_MIRROR_TIMEOUT, (u32)cycles);
 }
 
-// Clear CTRL.MIRROR_ON: the home stops making records and drains
 // The environment's mirrored-bit and record-order checks assume a steady mode, so they
 // are off from a drain start until mirroring is off everywhere it was turned off
 void steady_checks(Env& env, bool on) {
@@ -324,7 +319,8 @@ void steady_checks(Env& env, bool on) {
   env.check_record_order = on && env.cfg.get_int("check_record_order", 1) != 0;
 }
 
-// With abort, one write clears CTRL.MIRROR_ON and aborts the drain it starts
+// Clear CTRL.MIRROR_ON, so the home stops making records and drains. With abort,
+// the same write also aborts the drain.
 void begin_drain(Env& env, ModeWatch& watch, int s, bool abort = false) {
   steady_checks(env, false);
   watch.off_pending[s] = true;
@@ -405,9 +401,11 @@ void test_mirror_off_mid_traffic(Env& env) {
   for (u64 line : held) held_copies.insert(mirror_line(line));
   int copies_sent = 0;
   env.mem[1]->on_write = [&](u64 axi_line, bool, u64 cycle) {
-    if (held_copies.count(axi_line) && cycle > off_cycle)
-      tb_fail("mirror wrote a writeback copy that arrived after Stop (line 0x" +
-              std::to_string(axi_line & ((1ULL << LINE_ADDR_W) - 1)) + ")");
+    if (!held_copies.count(axi_line) || cycle <= off_cycle) return;
+    char text[120];
+    snprintf(text, sizeof text, "mirror wrote a writeback copy that arrived after Stop (line 0x%llx)",
+             (unsigned long long)(axi_line & ((1ULL << LINE_ADDR_W) - 1)));
+    tb_fail(text);
   };
   auto before_in = env.on_slice_in;
   env.on_slice_in = [&](int s, int channel, const Flit& flit) {
@@ -507,7 +505,7 @@ void test_mirror_abort_answers_held(Env& env) {
   expect(watch.late_answers[0] >= 1, "no MirrorAck arrived after the abort");
   printf("late answers after the abort: %d\n", watch.late_answers[0]);
 
-  for (size_t i = 0; i < env.pool.size(); i += 2) env.pool[i] = env.random_line(0);
+  for (size_t i = 0; i < env.pool.size(); i += 2) env.pool[i] = fresh_line(env, 0);
   wait_random(env);
   resync_and_turn_on(env, watch, "after the abort", quiet);
   start_random(env, -1, ops / 2);
