@@ -537,10 +537,10 @@ stream must start at ``SNP_SEQ`` 0.
      - The fabric holds the partner's RSP to slice 0 (MirrorAck and FillFail)
        while a Fill, a Fetch of a good mirror copy and an ownership grant of
        slice 0 run, so each waits only for its MirrorAck. After
-       ``IRQ.MIRROR_TIMEOUT`` (raised once) slice 0 drains and must send Stop,
-       because no transaction owes a record. Software writes
-       ``CTRL.MIRROR_ABORT``, ``MIRROR_ABORT`` is logged once, the drain ends
-       and every request completes. The held answers are then released and
+       ``IRQ.MIRROR_TIMEOUT``, which is not raised again while the answers
+       stay held, slice 0 drains and must send Stop, because no transaction
+       owes a record. Software writes ``CTRL.MIRROR_ABORT``, ``MIRROR_ABORT``
+       is logged once, the drain ends and every request completes. The held answers are then released and
        each one is logged as ``RSP_UNEXPECTED``. A failing mirror read is
        left out, because a Fill that fails reads home memory and may still owe
        a Fetch record, which keeps Stop back until the abort.

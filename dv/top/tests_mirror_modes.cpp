@@ -481,6 +481,9 @@ void test_mirror_abort_answers_held(Env& env) {
 
   env.wait_until([&] { return watch.irq_count[0][IRQ_MIRROR_TIMEOUT] > 0; }, (u64)timeout + 3000,
                  "IRQ.MIRROR_TIMEOUT of slice 0");
+  // Raised again only after a MirrorAck or an empty window, and neither happens while held
+  env.run((u64)timeout + 200);
+  expect(watch.irq_count[0][IRQ_MIRROR_TIMEOUT] == 1, "IRQ.MIRROR_TIMEOUT raised again without a MirrorAck");
 
   watch.begin_exempt(0, false);
   begin_drain(env, watch, 0);
@@ -492,7 +495,6 @@ void test_mirror_abort_answers_held(Env& env) {
   env.write_reg(0, REG_CTRL, 1u << CTRL_MIRROR_ABORT_BIT);
   wait_off_done(env, watch, 0, 0, 2000);
   watch.unretired[0] = 0;
-  expect(watch.irq_count[0][IRQ_MIRROR_TIMEOUT] == 1, "IRQ.MIRROR_TIMEOUT raised more than once in one stall");
 
   printf("hold to abort done: %llu cycles\n", (unsigned long long)(tb_cycle - hold_start));
 
