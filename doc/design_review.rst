@@ -119,7 +119,8 @@ transfer options turned off (``+amo_en=0 +dct_en=0``) and every other check on.
      - the drain tests pass with fills off and without the record-order check
        of row 4, and stop on TOO_MANY with fills on, because a filled request
        stays counted open at the home; the abort tests fail on a tracker
-       assertion four cycles after ``CTRL.MIRROR_ABORT``
+       assertion four cycles after ``CTRL.MIRROR_ABORT`` and pass with
+       assertions disabled
    * - 9
      - A double-bit error in an SF entry loses an Exclusive owner. A later
        RdOwn misses and grants the line to a second writer.
