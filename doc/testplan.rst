@@ -750,3 +750,8 @@ that the specification can settle them.
   the UpgradeAck carries no mirrored bit, and the agent does not copy its later
   VictimWB. The interface does not say whether the mark should outlive the
   downgrade. ``random_mirror_io`` meets this case.
+* A writeback copy from an owner that the home snooped after a drain began has
+  no OwnerSnoop record. The interface does not say whether the mirror logs it
+  when Stop ends its wait. The drain tests allow one ``DAT_UNEXPECTED`` per
+  beat of a copy that reaches the mirror between the drain start and Stop, and
+  none for a copy after Stop.
