@@ -530,14 +530,14 @@ stream must start at ``SNP_SEQ`` 0.
      - Stimulus and check
      - Cover points required
    * - ``mirror_off_mid_traffic``
-     - Slice 0 clears ``CTRL.MIRROR_ON`` while random traffic runs on both
-       ranges. ``STATUS.MIRROR_DRAINING`` is set at once, exactly one Stop
-       leaves, no record follows it, ``IRQ.MIRROR_OFF_DONE`` is raised and
-       both status bits are clear afterwards, and no grant or snoop carries a
-       mirrored bit once mirroring is off. Agent 31 holds four lines Modified
-       from mirrored grants across the drain and evicts them afterwards. Their
-       VictimWB copies must reach the mirror and must not be written to its
-       memory.
+     - Design review row 8. Slice 0 clears ``CTRL.MIRROR_ON`` while random
+       traffic runs on both ranges. ``STATUS.MIRROR_DRAINING`` is set at once,
+       exactly one Stop leaves, no record follows it, ``IRQ.MIRROR_OFF_DONE``
+       is raised and both status bits are clear afterwards, and no grant or
+       snoop carries a mirrored bit once mirroring is off. Agent 31 holds four
+       lines Modified from mirrored grants across the drain and evicts them
+       afterwards. Their VictimWB copies must reach the mirror and must not be
+       written to its memory.
      - ``irq.bit7``, ``mirror.stop_sent``
    * - ``mirror_abort_answers_held``
      - The fabric holds the partner's RSP to slice 0 (MirrorAck and FillFail)
@@ -546,10 +546,11 @@ stream must start at ``SNP_SEQ`` 0.
        ``IRQ.MIRROR_TIMEOUT``, which is not raised again while the answers
        stay held, slice 0 drains and must send Stop, because no transaction
        owes a record. Software writes ``CTRL.MIRROR_ABORT``, ``MIRROR_ABORT``
-       is logged once, the drain ends and every request completes. The held answers are then released and
-       each one is logged as ``RSP_UNEXPECTED``. A failing mirror read is
-       left out, because a Fill that fails reads home memory and may still owe
-       a Fetch record, which keeps Stop back until the abort.
+       is logged once, the drain ends and every request completes. The held
+       answers are then released and each one is logged as
+       ``RSP_UNEXPECTED``. A failing mirror read is left out, because a Fill
+       that fails reads home memory and may still owe a Fetch record, which
+       keeps Stop back until the abort.
      - ``irq.bit5``, ``mirror.late_answer``, ``errlog.code15``,
        ``agent.fill_data``, ``mirror.recovery_data``
    * - ``mirror_partner_reset``, ``mirror_partner_reset_s0``
@@ -557,10 +558,11 @@ stream must start at ``SNP_SEQ`` 0.
        slice 0) while a Fill and a Fetch wait behind them. After
        ``IRQ.MIRROR_TIMEOUT`` the home drains and aborts, slice 1 in a second
        write and slice 0 in the write that clears ``CTRL.MIRROR_ON``, and the
-       Fill and the Fetch become home reads. The partner then turns its own mirroring off,
-       which ends normally, and is reset in mid-traffic with fabric credits and
-       an APB access in the first cycle after reset. The held records are lost
-       with the fabric links and the traffic runs on.
+       Fill and the Fetch become home reads. The partner then turns its own
+       mirroring off, which ends normally, and is reset in mid-traffic with
+       fabric credits and an APB access in the first cycle after reset. The
+       held records are lost with the fabric links and the traffic runs on.
+       Design review row 8.
      - ``irq.bit5``, ``errlog.code15``, ``reset.apb_first_cycle``,
        ``reset.mid_traffic``
    * - ``mirror_reset_s0``, ``mirror_reset_s1``
@@ -596,17 +598,20 @@ stream must start at ``SNP_SEQ`` 0.
        copies reach the mirror well ahead of their records.
      - none
    * - ``mirror_soak_memory_starved``
-     - The memory holds every mirror-region AR and AW for 64 cycles,
-       ``STARVE_BOUND`` is 64, the record streams lag 150 cycles, and small
-       agent caches over 512 lines evict lines granted long ago at a high
-       rate, so that the mirror's data pool fills with writebacks. Neither
-       role may stall for good, and every mirror copy is checked.
+     - Design review row 6. The memory holds every mirror-region AR and AW
+       for 64 cycles, ``STARVE_BOUND`` is 64, the record streams lag 150
+       cycles, and small agent caches over 512 lines evict lines granted long
+       ago at a high rate, so that the mirror's data pool fills with
+       writebacks. Neither role may stall for good, and every mirror copy is
+       checked.
      - none
 
 In these tests a poisoned mirror-region read is expected to log
 ``MIRROR_FILL_FAIL`` exactly once at the mirror and at most once at the home,
 which receives the FillFail. Late MirrorAcks and FillFails are expected as
-``RSP_UNEXPECTED`` one for one, as they enter the home.
+``RSP_UNEXPECTED`` one for one, as they enter the home. A forged FillFail may
+also log ``MIRROR_FILL_FAIL`` once at the home, because the interface counts a
+FillFail received as an event of that code.
 
 Cover points
 ============
