@@ -39,6 +39,8 @@ void AxiMem::reset() {
   b_queue.clear();
   writes_open_per_line.clear();
   writes_open = 0;
+  ar_waiting = Waiting();
+  aw_waiting = Waiting();
 }
 
 AxiMem::Drive AxiMem::drive(bool in_reset) {
@@ -47,6 +49,10 @@ AxiMem::Drive AxiMem::drive(bool in_reset) {
   out.awready = !rng.percent(ready_bp);
   out.wready = !rng.percent(ready_bp);
   out.arready = !rng.percent(ready_bp) && (int)reads_open.size() < 64;
+  if (mirror_stall > 0) {
+    out.arready = out.arready && stall_ready(ar_waiting);
+    out.awready = out.awready && stall_ready(aw_waiting);
+  }
 
   // A beat stays on the bus until taken
   if (current_read < 0 && !hold_reads) {
@@ -95,11 +101,32 @@ AxiMem::Drive AxiMem::drive(bool in_reset) {
   return out;
 }
 
+// An address is known from the cycle after valid rises, so every AR and AW
+// waits at least one cycle and a mirror-region one waits mirror_stall cycles
+bool AxiMem::stall_ready(const Waiting& waiting) const {
+  return waiting.seen && (!waiting.mirror || waiting.cycles >= mirror_stall);
+}
+
+void AxiMem::note_waiting(Waiting& waiting, bool valid, bool ready, u64 addr) {
+  if (!valid || ready) {
+    waiting = Waiting();
+    return;
+  }
+  waiting.seen = true;
+  waiting.mirror = (addr >> AXI_MIRROR_BIT) & 1;
+  waiting.cycles++;
+}
+
 void AxiMem::commit(const Sample& in, const Drive& driven) {
+  note_waiting(ar_waiting, in.arvalid, driven.arready, in.araddr);
+  note_waiting(aw_waiting, in.awvalid, driven.awready, in.awaddr);
   // Read address
   if (in.arvalid && driven.arready) {
     u64 line = in.araddr >> LINE_OFS_W;
     if (writes_open_per_line.count(line)) tb_fail("memory read of a line while a write of it is open");
+    // The write is open from the master's side as soon as its AW is presented
+    if (in.awvalid && (in.awaddr >> LINE_OFS_W) == line) tb_fail("memory read of a line while its write waits on AW");
+    tb_trace("mem %d AR line 0x%llx", slice, (unsigned long long)line);
     if ((int)reads_open.size() >= MEM_READS) tb_fail("more than 32 memory reads open");
     Read read;
     read.id = in.arid;
@@ -157,6 +184,7 @@ void AxiMem::commit(const Sample& in, const Drive& driven) {
   // Write address and data
   if (in.awvalid && driven.awready) {
     u64 line = in.awaddr >> LINE_OFS_W;
+    tb_trace("mem %d AW line 0x%llx", slice, (unsigned long long)line);
     aw_queue.push_back({in.awid, line});
     writes_open_per_line[line]++;
     writes_open++;

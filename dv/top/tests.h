@@ -5,3 +5,4 @@
 
 const std::map<std::string, std::function<void(Env&)>>& test_table();
 const std::map<std::string, std::function<void(Env&)>>& mirror_test_table();
+const std::map<std::string, std::function<void(Env&)>>& mirror_mode_tests();
