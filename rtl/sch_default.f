@@ -9,6 +9,9 @@ rtl/lib/sch_secded_enc.v
 rtl/hn/sch_dbuf.v
 rtl/hn/sch_egress.v
 rtl/hn/sch_ingress.v
+rtl/hn/sch_ingress_answer.v
+rtl/hn/sch_ingress_dat.v
+rtl/hn/sch_ingress_req.v
 rtl/hn/sch_ingress_retry.v
 rtl/hn/sch_mem.v
 rtl/hn/sch_mem_queue.v

@@ -30,7 +30,7 @@ module sch_ingress_chk (
     input logic ing_pipe_req_valid,
     input logic pipe_ing_req_ready,
     input logic pipe_ing_retry_valid,
-    input logic retry_answer_full,
+    input logic refuse_full,
     input logic ing_dbuf_wr_valid,
     input logic dbuf_ing_wr_ready,
     input logic ing_dbuf_alloc,
@@ -40,13 +40,7 @@ module sch_ingress_chk (
     input logic ing_min_snp_valid,
     input logic min_ing_snp_ready,
     input logic ing_min_dat_valid,
-    input logic min_ing_dat_ready,
-    input logic ing_trk_rsv_valid,
-    input logic trk_ing_rsv_ready,
-    input logic [5:0] req_src,
-    input logic req_counted,
-    input logic [127:0] open_count,
-    input logic [31:0] open_full
+    input logic min_ing_dat_ready
 );
   localparam int DEPTH = 8;
   localparam int AGENT_COUNT = 32;
@@ -121,12 +115,9 @@ module sch_ingress_chk (
 
   // Pipe reports always find room
   a_retry_report_room :
-  assert property (@(posedge clk) disable iff (!rst_n) pipe_ing_retry_valid |-> !retry_answer_full);
+  assert property (@(posedge clk) disable iff (!rst_n) pipe_ing_retry_valid |-> !refuse_full);
 
   // Handshakes hold until taken
-  a_pipe_req_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) ing_pipe_req_valid && !pipe_ing_req_ready
-      |=> ing_pipe_req_valid);
   a_vic_hold :
   assert property (@(posedge clk) disable iff (!rst_n) ing_pipe_vic_valid && !pipe_ing_vic_ready
       |=> ing_pipe_vic_valid);
@@ -141,6 +132,49 @@ module sch_ingress_chk (
       |=> ing_min_dat_valid);
   a_alloc_needs_line :
   assert property (@(posedge clk) disable iff (!rst_n) ing_dbuf_alloc |-> dbuf_ing_avail);
+
+endmodule
+
+// Request routing and open request counts
+module sch_ingress_req_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic ing_pipe_req_valid,
+    input logic pipe_ing_req_ready,
+    input logic req_hold,
+    input logic hold_valid,
+    input logic replay_valid,
+    input logic replay_taken,
+    input logic list_busy,
+    input logic refuse_valid,
+    input logic pipe_ing_credit_ok,
+    input logic req_direct,
+    input logic [5:0] req_src,
+    input logic req_counted,
+    input logic [127:0] open_count,
+    input logic [31:0] open_full
+);
+  localparam int AGENT_COUNT = 32;
+  localparam int OPEN_LIMIT = 8;
+
+  // An offer stays up until taken, unless a new header is moved into the list
+  a_pipe_req_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) ing_pipe_req_valid && !pipe_ing_req_ready
+      |=> ing_pipe_req_valid || req_hold);
+
+  // A header that needs a tracker goes to S0 only with a credit and the list empty
+  a_no_tracker_ahead_of_list :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ing_pipe_req_valid && pipe_ing_req_ready && !replay_valid && !req_direct
+      |-> pipe_ing_credit_ok && !list_busy && !refuse_valid);
+
+  a_replay_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      replay_valid && ing_pipe_req_valid && pipe_ing_req_ready |-> replay_taken);
+
+  a_hold_not_offered :
+  assert property (@(posedge clk) disable iff (!rst_n) hold_valid |-> !(ing_pipe_req_valid
+      && pipe_ing_req_ready && !replay_valid));
 
   // Open request counts
   // The counts go in as an argument, so the assertions see sampled values
@@ -159,8 +193,88 @@ module sch_ingress_chk (
 
   a_new_request_below_limit :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ing_pipe_req_valid && pipe_ing_req_ready && req_counted |-> open_of(open_count, int'(req_src[4:0])) < OPEN_LIMIT);
+      ((ing_pipe_req_valid && pipe_ing_req_ready && !replay_valid) || hold_valid) && req_counted
+      |-> open_of(open_count, int'(req_src[4:0])) < OPEN_LIMIT);
+
+endmodule
+
+// Retry list. A shadow of the slots checks that every push lands in a free slot of its agent,
+// every reservation takes the agent's oldest entry, and no entry is lost or read twice.
+module sch_ingress_retry_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic push,
+    input logic push_front,
+    input logic [4:0] push_agent,
+    input logic [2:0] push_slot,
+    input logic pick_fire,
+    input logic [4:0] pick_agent,
+    input logic [2:0] pick_slot,
+    input logic pop,
+    input logic stage_valid,
+    input logic [4:0] stage_agent,
+    input logic stage_cancel,
+    input logic refuse_valid,
+    input logic hold_valid,
+    input logic replay_valid,
+    input logic replay_taken,
+    input logic [3:0] list_count[32],
+    input logic [2:0] list_head[32],
+    input logic [31:0] list_full
+);
+  localparam int AGENT_COUNT = 32;
+  localparam int SLOTS = 8;
+
+  logic [SLOTS-1:0] used[AGENT_COUNT];
+  logic [2:0] staged_slot;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int a = 0; a < AGENT_COUNT; a++) used[a] <= '0;
+    end else begin
+      if (pop) used[stage_agent][staged_slot] <= 1'b0;
+      if (push) used[push_agent][push_slot] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pick_fire) staged_slot <= pick_slot;
+  end
+
+  generate
+    for (genvar g = 0; g < AGENT_COUNT; g++) begin : g_list
+      a_count_within_slots :
+      assert property (@(posedge clk) disable iff (!rst_n) list_count[g] <= 4'(SLOTS));
+      a_count_matches_slots :
+      assert property (@(posedge clk) disable iff (!rst_n) int'(list_count[g]) == $countones(used[g]));
+      a_full_flag :
+      assert property (@(posedge clk) disable iff (!rst_n) list_full[g] == (list_count[g] == 4'(SLOTS)));
+    end
+  endgenerate
+
+  a_push_into_free_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) push |-> !used[push_agent][push_slot]);
+
+  a_push_beside_ring :
+  assert property (@(posedge clk) disable iff (!rst_n) push |-> push_slot == (push_front ?
+      3'(list_head[push_agent] - 3'd1) : 3'(list_head[push_agent] + list_count[push_agent][2:0])));
+
+  a_pick_reads_head :
+  assert property (@(posedge clk) disable iff (!rst_n) pick_fire && !(pop && stage_agent == pick_agent)
+      |-> pick_slot == list_head[pick_agent] && used[pick_agent][pick_slot]);
+
+  a_pop_takes_oldest :
+  assert property (@(posedge clk) disable iff (!rst_n) pop |-> stage_valid && !stage_cancel
+      && staged_slot == list_head[stage_agent] && used[stage_agent][staged_slot]);
+
+  a_one_push_a_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) !(refuse_valid && hold_valid));
+
+  a_replay_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) replay_valid && !replay_taken |=> replay_valid);
 
 endmodule
 
 bind sch_ingress sch_ingress_chk u_ingress_chk (.*);
+bind sch_ingress_req sch_ingress_req_chk u_req_chk (.*);
+bind sch_ingress_retry sch_ingress_retry_chk u_retry_chk (.*);

@@ -46,7 +46,14 @@ module sch_pipe_chk #(
     input logic park_room,
     input logic pipe_ing_retry_valid,
     input logic outcome_retry,
-    input logic s0_retry
+    input logic take_req,
+    input logic ing_reserved,
+    input logic pipe_trk_rsv_claim,
+    input logic pipe_trk_rsv_release_s4,
+    input logic pipe_trk_alloc_s4_any,
+    input logic reserved_s4,
+    input logic park_pick_valid,
+    input logic pipe_ing_credit_ok
 );
   localparam int SET_W = $clog2(SF_SETS);
 
@@ -127,13 +134,27 @@ module sch_pipe_chk #(
   assert property (park_new |-> park_room)
   else $error("sch_pipe: parked into a full list");
 
-  a_one_retry :
-  assert property (!(outcome_retry && s0_retry))
-  else $error("sch_pipe: two Retry reports in one cycle");
-
   a_retry_reported :
-  assert property ((outcome_retry || s0_retry) |-> pipe_ing_retry_valid)
-  else $error("sch_pipe: Retry not reported");
+  assert property (outcome_retry == pipe_ing_retry_valid)
+  else $error("sch_pipe: Retry not reported, or reported without an S4 refusal");
+
+  // Reservations: claimed by their own header at S0, released only by it in S4
+  a_claim_reserved :
+  assert property (pipe_trk_rsv_claim == (take_req && ing_reserved))
+  else $error("sch_pipe: reservation claimed without its header");
+
+  a_release_unallocated :
+  assert property (pipe_trk_rsv_release_s4 |-> valid_s4 && reserved_s4 && !pipe_trk_alloc_s4_any)
+  else $error("sch_pipe: reservation released by a header that allocated or held none");
+
+  a_reserved_allocates_or_releases :
+  assert property (valid_s4 && reserved_s4 && !pipe_trk_alloc_s4_any |-> pipe_trk_rsv_release_s4)
+  else $error("sch_pipe: reserved header left S4 keeping its reservation");
+
+  // Woken heads come before new headers for a credit
+  a_credit_ok_after_woken :
+  assert property (pipe_ing_credit_ok |-> credit_free && !park_pick_valid)
+  else $error("sch_pipe: new header offered a credit ahead of a woken head");
 
   // Every parked header waits on a live holder, on an older entry of its line, or is woken
   localparam int XIDS = TRACKERS + EVICT_ENTRIES;
@@ -201,5 +222,12 @@ bind sch_pipe sch_pipe_chk #(
     .park_room(park_free_valid),
     .pipe_ing_retry_valid(pipe_ing_retry_valid),
     .outcome_retry(outcome_retry),
-    .s0_retry(s0_retry)
+    .take_req(take_req),
+    .ing_reserved(ing_reserved),
+    .pipe_trk_rsv_claim(pipe_trk_rsv_claim),
+    .pipe_trk_rsv_release_s4(pipe_trk_rsv_release_s4),
+    .pipe_trk_alloc_s4_any(pipe_trk_alloc_s4),
+    .reserved_s4(reserved_s4),
+    .park_pick_valid(park_pick_valid),
+    .pipe_ing_credit_ok(pipe_ing_credit_ok)
 );

@@ -19,6 +19,7 @@ module sch_trk_chk (
     trk_pipe_next_free_valid,
     trk_pipe_next_free_id,
     trk_pipe_free_count,
+    ing_trk_rsv_valid,
     trk_ing_rsv_ready,
     trk_ing_rsv_trk,
     trk_mem_wr_valid,
@@ -53,6 +54,7 @@ module sch_trk_chk (
   input logic trk_pipe_next_free_valid;
   input logic [TRK_W-1:0] trk_pipe_next_free_id;
   input logic [TRK_W:0] trk_pipe_free_count;
+  input logic ing_trk_rsv_valid;
   input logic trk_ing_rsv_ready;
   input logic [TRK_W-1:0] trk_ing_rsv_trk;
   input logic trk_mem_wr_valid;
@@ -88,8 +90,10 @@ module sch_trk_chk (
       trk_pipe_next_free_valid |-> free_now[trk_pipe_next_free_id]);
   a_rsv_candidate :
   assert property (@(posedge clk) disable iff (!rst_n)
-      trk_ing_rsv_ready |-> free_now[trk_ing_rsv_trk] &&
-      !(trk_pipe_next_free_valid && trk_pipe_next_free_id == trk_ing_rsv_trk));
+      trk_ing_rsv_ready |-> free_now[trk_ing_rsv_trk]);
+  a_rsv_not_allocated :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ing_trk_rsv_valid && trk_ing_rsv_ready |-> !(pipe_trk_alloc_s4 && pipe_trk_id_s4 == trk_ing_rsv_trk));
   a_free_count :
   assert property (@(posedge clk) disable iff (!rst_n) trk_pipe_free_count <= $countones(free_now));
   a_alloc_new_id :

@@ -21,6 +21,9 @@ module sch_trk_entry_chk (
     input logic rsv,
     input logic [4:0] rsv_agent,
     input logic [7:0] rsv_txn,
+    input logic rsv_claimed,
+    input logic rsv_claim,
+    input logic rsv_expired,
     input logic free_valid,
     input logic dat_req,
     input logic dat_taken,
@@ -72,6 +75,9 @@ module sch_trk_entry_chk (
   assert property (@(posedge clk) disable iff (!rst_n) rsv && !reserve |=> !rsv || $stable(
       {rsv_agent, rsv_txn}
   ));
+  // A reservation whose header is in the pipe never times out
+  a_claimed_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) rsv && (rsv_claimed || rsv_claim) |=> !rsv_expired);
   a_rsv_idle :
   assert property (@(posedge clk) disable iff (!rst_n) rsv |-> !active);
 

@@ -1,10 +1,7 @@
-// Fabric receivers of the slice. Each channel registers its flits into an
-// 8-entry FIFO and returns a credit for every entry it frees. The heads are
-// checked and routed: requests to the pipe, acks to the trackers, data into
-// the data buffer and records to the mirror role. A bad flit is logged and
-// dropped, and a bad request is answered. The retry list and its answers
-// (Retry, RetryGrant, error responses) also live here, as do the per-agent
-// counts of open requests, which egress closes as final answers leave.
+// Fabric receivers of the slice. Each channel registers its flits into an 8-entry FIFO and
+// returns a credit for every entry it frees. The heads are checked and routed: requests to the
+// pipe or the retry list, acks to the trackers, data into the data buffer and records to the
+// mirror role. A bad flit is logged and dropped, and a bad request is answered.
 
 module sch_ingress (
     clk,
@@ -31,13 +28,17 @@ module sch_ingress (
     pipe_ing_retry_agent,
     pipe_ing_retry_txn,
     pipe_ing_retry_addr,
-    pipe_ing_retry_front,
     ing_trk_rsv_valid,
     ing_trk_rsv_agent,
     ing_trk_rsv_txn,
     ing_trk_rsv_addr,
+    ing_trk_rsv_replay,
     trk_ing_rsv_ready,
     trk_ing_rsv_trk,
+    trk_ing_rsv_live,
+    trk_ing_rsv_live_agent,
+    trk_ing_rsv_live_txn,
+    pipe_ing_credit_ok,
     ing_egr_rsp_valid,
     ing_egr_rsp_flit,
     ing_egr_rsp_final,
@@ -99,16 +100,6 @@ module sch_ingress (
   localparam HOLD_OVERRUN = 4;
   localparam IN_DEPTH_W = 4;
 
-  // Retry answers must always find room, so new headers stop while fewer
-  // than PIPE_REPORT_SLACK entries are free. That covers every header the
-  // pipe may still hold or wake and answer with Retry.
-  localparam RETRY_ANSWER_DEPTH = 16;
-  localparam PIPE_REPORT_SLACK = 8;
-  localparam SIDE_ANSWER_DEPTH = 2;
-
-  // Packed answer: {final, opcode, agent, txn, xid, addr, err, node}
-  localparam ANS_FIELDS_W = RSP_OPC_W + AGENT_W + TXN_W + XID_W + ADDR_W + RSP_ERR_W + NODE_W;
-  localparam ANS_W = 1 + ANS_FIELDS_W;
 
 
   input clk;
@@ -135,13 +126,17 @@ module sch_ingress (
   input [AGENT_W-1:0] pipe_ing_retry_agent;
   input [TXN_W-1:0] pipe_ing_retry_txn;
   input [ADDR_W-1:0] pipe_ing_retry_addr;
-  input pipe_ing_retry_front;
   output ing_trk_rsv_valid;
   output [AGENT_W-1:0] ing_trk_rsv_agent;
   output [TXN_W-1:0] ing_trk_rsv_txn;
   output [ADDR_W-1:0] ing_trk_rsv_addr;
+  output ing_trk_rsv_replay;
   input trk_ing_rsv_ready;
   input [TRK_W-1:0] trk_ing_rsv_trk;
+  input trk_ing_rsv_live;
+  input [AGENT_W-1:0] trk_ing_rsv_live_agent;
+  input [TXN_W-1:0] trk_ing_rsv_live_txn;
+  input pipe_ing_credit_ok;
   output ing_egr_rsp_valid;
   output [RSP_W-1:0] ing_egr_rsp_flit;
   output ing_egr_rsp_final;
@@ -169,15 +164,15 @@ module sch_ingress (
   output ing_dbuf_wr_merge;
   output ing_dbuf_wr_poison;
   input dbuf_ing_wr_ready;
-  output reg ing_trk_dat_valid;
-  output reg [DAT_W-1:0] ing_trk_dat_flit;
+  output ing_trk_dat_valid;
+  output [DAT_W-1:0] ing_trk_dat_flit;
   input dbuf_ing_avail;
   output ing_dbuf_alloc;
   input [DBUF_W-1:0] dbuf_ing_line;
-  output reg ing_pipe_vic_valid;
-  output reg [DAT_W-1:0] ing_pipe_vic_flit;
-  output reg [DBUF_W-1:0] ing_pipe_vic_buf;
-  output reg ing_pipe_vic_has_data;
+  output ing_pipe_vic_valid;
+  output [DAT_W-1:0] ing_pipe_vic_flit;
+  output [DBUF_W-1:0] ing_pipe_vic_buf;
+  output ing_pipe_vic_has_data;
   input pipe_ing_vic_ready;
   output ing_min_dat_valid;
   output [DAT_W-1:0] ing_min_dat_flit;
@@ -185,7 +180,6 @@ module sch_ingress (
   output reg ing_ras_err_valid;
   output reg [ERR_EVENT_W-1:0] ing_ras_err_event;
 
-  genvar gi;
   integer ch;
 
   wire [NODE_W-1:0] own_node = SLICE_NODE_BASE[NODE_W-1:0] + {{(NODE_W - SLICE_W) {1'b0}}, strap_slice_id};
@@ -198,30 +192,6 @@ module sch_ingress (
     input [ERR_ID_W-1:0] id;
     begin
       err_event = {code, addr, node, id};
-    end
-  endfunction
-
-  function [RSP_W-1:0] answer_flit;
-    input [ANS_FIELDS_W-1:0] answer;
-    input [NODE_W-1:0] sender;
-    reg [RSP_OPC_W-1:0] opc;
-    reg [AGENT_W-1:0] agent;
-    reg [TXN_W-1:0] txn;
-    reg [XID_W-1:0] xid;
-    reg [ADDR_W-1:0] addr;
-    reg [RSP_ERR_W-1:0] err;
-    reg [NODE_W-1:0] node;
-    begin
-      {opc, agent, txn, xid, addr, err, node} = answer;
-      answer_flit = {RSP_W{1'b0}};
-      answer_flit[RSP_OPC_LSB+:RSP_OPC_W] = opc;
-      answer_flit[RSP_SRC_LSB+:NODE_W] = sender;
-      answer_flit[RSP_TGT_LSB+:NODE_W] = {1'b0, agent};
-      answer_flit[RSP_TXN_LSB+:TXN_W] = txn;
-      answer_flit[RSP_XID_LSB+:XID_W] = xid;
-      answer_flit[RSP_ADDR_LSB+:ADDR_W] = addr;
-      answer_flit[RSP_ERR_LSB+:RSP_ERR_W] = err;
-      answer_flit[RSP_NODE_LSB+:NODE_W] = node;
     end
   endfunction
 
@@ -391,130 +361,138 @@ module sch_ingress (
   reg [ERR_HOLDS-1:0] hold_load;
   reg [ERR_EVENT_W-1:0] hold_new[0:ERR_HOLDS-1];
   wire [ERR_HOLDS-1:0] hold_grant;
-  wire retry_list_full;
-
-  // Open requests per agent, read by the limit check
-  reg [AGENTS*OPEN_CNT_W-1:0] open_count;
-  reg [AGENTS-1:0] open_full;
+  wire refuse_overflow;
 
   // ---------------------------------------------------------------------
-  // REQ checks
+  // REQ in
 
-  wire req_valid = !req_empty;
+  wire req_drop;
+  wire req_hold;
+  wire replay_valid;
+  wire [REQ_W-1:0] replay_flit;
+  wire replay_taken;
+  wire check_valid;
+  wire check_final;
+  wire [RSP_ERR_W-1:0] check_err;
+  wire [NODE_W-1:0] check_node;
+  wire check_full;
+  wire [ERR_CODE_W-1:0] req_code;
+  wire refuse_room;
+  wire list_busy;
+  wire [AGENTS-1:0] list_full;
+
   wire [REQ_OPC_W-1:0] req_opc = req_head[REQ_OPC_LSB+:REQ_OPC_W];
   wire [NODE_W-1:0] req_src = req_head[REQ_SRC_LSB+:NODE_W];
-  wire [NODE_W-1:0] req_tgt = req_head[REQ_TGT_LSB+:NODE_W];
   wire [TXN_W-1:0] req_txn = req_head[REQ_TXN_LSB+:TXN_W];
   wire [ADDR_W-1:0] req_addr = req_head[REQ_ADDR_LSB+:ADDR_W];
-  wire req_resend = req_head[REQ_RESEND_LSB];
-  wire [TRK_W-1:0] req_rsv_trk = req_head[REQ_RSV_TRK_LSB+:TRK_W];
-  wire [REQ_AMO_OP_W-1:0] req_amo_op = req_head[REQ_AMO_OP_LSB+:REQ_AMO_OP_W];
-  wire [MASK_W-1:0] req_mask = req_head[REQ_MASK_LSB+:MASK_W];
-  wire [WORD_W-1:0] req_opa = req_head[REQ_OPA_LSB+:WORD_W];
-  wire [WORD_W-1:0] req_opb = req_head[REQ_OPB_LSB+:WORD_W];
 
-  wire req_is_evict = (req_opc == REQ_CLEAN_EVICT);
-  wire req_is_wrio = (req_opc == REQ_WR_IO);
-  wire req_is_amo = (req_opc == REQ_AMO);
-  wire req_has_amo_op = (req_amo_op != {REQ_AMO_OP_W{1'b0}});
-  wire req_has_mask = (req_mask != {MASK_W{1'b0}});
-  wire req_has_opa = (req_opa != {WORD_W{1'b0}});
-  wire req_has_opb = (req_opb != {WORD_W{1'b0}});
+  sch_ingress_req #(
+      .AMO_EN(AMO_EN)
+  ) u_req (
+      .clk(clk),
+      .rst_n(rst_n),
+      .strap_slice_id(strap_slice_id),
+      .own_node(own_node),
+      .req_valid(!req_empty),
+      .req_head(req_head),
+      .req_pop(req_pop),
+      .req_drop(req_drop),
+      .hold_busy(hold_valid[CH_REQ]),
+      .check_full(check_full),
+      .refuse_room(refuse_room),
+      .refuse_valid(pipe_ing_retry_valid),
+      .list_busy(list_busy),
+      .list_full(list_full),
+      .hold_valid(req_hold),
+      .replay_valid(replay_valid),
+      .replay_flit(replay_flit),
+      .replay_taken(replay_taken),
+      .pipe_ing_credit_ok(pipe_ing_credit_ok),
+      .trk_ing_rsv_live(trk_ing_rsv_live),
+      .trk_ing_rsv_live_agent(trk_ing_rsv_live_agent),
+      .trk_ing_rsv_live_txn(trk_ing_rsv_live_txn),
+      .ing_pipe_req_valid(ing_pipe_req_valid),
+      .ing_pipe_req_flit(ing_pipe_req_flit),
+      .pipe_ing_req_ready(pipe_ing_req_ready),
+      .check_valid(check_valid),
+      .check_final(check_final),
+      .check_err(check_err),
+      .check_node(check_node),
+      .req_code(req_code),
+      .egr_ing_close_rsp_valid(egr_ing_close_rsp_valid),
+      .egr_ing_close_rsp_agent(egr_ing_close_rsp_agent),
+      .egr_ing_close_dat_valid(egr_ing_close_dat_valid),
+      .egr_ing_close_dat_agent(egr_ing_close_dat_agent)
+  );
 
-  wire req_src_bad = (req_src >= AGENTS[NODE_W-1:0]);
-  wire req_opc_bad = (req_opc == {REQ_OPC_W{1'b0}}) || (req_opc > REQ_AMO);
+  // ---------------------------------------------------------------------
+  // Retry list and answers
 
-  reg req_fields_bad;
-  always @(*) begin
-    req_fields_bad = !req_resend && (req_rsv_trk != {TRK_W{1'b0}});
-    if (req_is_evict) begin
-      req_fields_bad = req_fields_bad || req_resend || req_has_amo_op || req_has_mask
-          || req_has_opa || req_has_opb;
-    end else if (req_is_wrio) begin
-      req_fields_bad = req_fields_bad || req_has_amo_op || req_has_opa || req_has_opb;
-    end else if (req_is_amo) begin
-      req_fields_bad = req_fields_bad || req_has_mask || (req_has_opb && (req_amo_op != AMO_CAS));
-    end else begin
-      req_fields_bad = req_fields_bad || req_has_amo_op || req_has_mask || req_has_opa
-          || req_has_opb;
-    end
-  end
+  wire grant_valid;
+  wire grant_room;
+  // Read only by the bound checker, which proves the refusals never find it full
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire refuse_full;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  wire req_tgt_bad = (req_tgt != own_node);
-  wire req_amo_off = req_is_amo && (AMO_EN == 0);
-  wire req_align_bad = req_is_amo ? ((req_addr[WORD_IDX_W-1:0] != {WORD_IDX_W{1'b0}}) ||
-      (req_amo_op > AMO_UMAX)) : ((req_addr[LINE_OFS_W-1:0] != {LINE_OFS_W{1'b0}}) ||
-      (req_is_wrio && !req_has_mask));
-  wire [SLICE_W-1:0] req_home = slice_of_line(req_addr[ADDR_W-1:LINE_OFS_W]);
-  wire req_hash_bad = (req_home != strap_slice_id);
+  sch_ingress_retry #(
+      .AMO_EN(AMO_EN)
+  ) u_retry (
+      .clk(clk),
+      .rst_n(rst_n),
+      .hold_valid(req_hold),
+      .hold_flit(req_head),
+      .refuse_valid(pipe_ing_retry_valid),
+      .refuse_agent(pipe_ing_retry_agent),
+      .refuse_txn(pipe_ing_retry_txn),
+      .refuse_addr(pipe_ing_retry_addr),
+      .refuse_overflow(refuse_overflow),
+      .list_busy(list_busy),
+      .list_full(list_full),
+      .grant_room(grant_room),
+      .grant_valid(grant_valid),
+      .ing_trk_rsv_valid(ing_trk_rsv_valid),
+      .ing_trk_rsv_agent(ing_trk_rsv_agent),
+      .ing_trk_rsv_txn(ing_trk_rsv_txn),
+      .ing_trk_rsv_addr(ing_trk_rsv_addr),
+      .ing_trk_rsv_replay(ing_trk_rsv_replay),
+      .trk_ing_rsv_ready(trk_ing_rsv_ready),
+      .trk_ing_rsv_trk(trk_ing_rsv_trk),
+      .replay_valid(replay_valid),
+      .replay_flit(replay_flit),
+      .replay_taken(replay_taken)
+  );
 
-  // A resend continues a request that is already counted, and CleanEvict is
-  // never open, so neither is held to the limit.
-  wire req_counted = !req_is_evict && !req_resend;
-  wire req_too_many = req_counted && open_full[req_src[AGENT_W-1:0]];
-
-  // The first failing check decides the answer
-  reg req_bad;
-  reg req_answered;
-  reg [RSP_ERR_W-1:0] req_err;
-  reg [ERR_CODE_W-1:0] req_code;
-  always @(*) begin
-    req_bad = 1'b1;
-    req_answered = !req_is_evict;
-    req_err = RSP_ERR_MALFORMED;
-    req_code = ERR_REQ_MALFORMED;
-    if (req_src_bad) begin
-      req_answered = 1'b0;
-    end else if (req_opc_bad || req_fields_bad || req_tgt_bad) begin
-      req_err = RSP_ERR_MALFORMED;
-    end else if (req_amo_off) begin
-      req_err = RSP_ERR_DISABLED;
-    end else if (req_align_bad) begin
-      req_err = RSP_ERR_MALFORMED;
-    end else if (req_hash_bad) begin
-      req_err  = RSP_ERR_WRONG_HOME;
-      req_code = ERR_REQ_WRONG_SLICE;
-    end else if (req_too_many) begin
-      req_err  = RSP_ERR_TOO_MANY;
-      req_code = ERR_REQ_TOO_MANY;
-    end else begin
-      req_bad = 1'b0;
-      req_answered = 1'b0;
-    end
-  end
-
-  wire check_answer_full;
-  wire [4:0] retry_answer_count;
-  wire req_pipe_room = (retry_answer_count <= (RETRY_ANSWER_DEPTH - PIPE_REPORT_SLACK));
-  // Once offered, a header stays offered until the pipe takes it
-  reg req_offered;
-  assign ing_pipe_req_valid = req_valid && !req_bad && (req_pipe_room || req_offered);
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      req_offered <= 1'b0;
-    end else begin
-      req_offered <= ing_pipe_req_valid && !pipe_ing_req_ready;
-    end
-  end
-
-  assign ing_pipe_req_flit = req_head;
-  wire req_drop = req_valid && req_bad && !hold_valid[CH_REQ]
-      && !(req_answered && check_answer_full);
-  assign req_pop = (ing_pipe_req_valid && pipe_ing_req_ready) || req_drop;
-
-  wire [NODE_W-1:0] req_home_node = SLICE_NODE_BASE[NODE_W-1:0] + {{(NODE_W - SLICE_W) {1'b0}}, req_home};
-  // An answer to a resend closes the request that the resend continues
-  wire [ANS_W-1:0] check_answer = {
-    req_resend,
-    RSP_ERR_RESP,
-    req_src[AGENT_W-1:0],
-    req_txn,
-    {XID_W{1'b0}},
-    req_addr,
-    req_err,
-    (req_err == RSP_ERR_WRONG_HOME) ? req_home_node : {NODE_W{1'b0}}
-  };
+  sch_ingress_answer u_answer (
+      .clk(clk),
+      .rst_n(rst_n),
+      .own_node(own_node),
+      .refuse_valid(pipe_ing_retry_valid),
+      .refuse_overflow(refuse_overflow),
+      .refuse_agent(pipe_ing_retry_agent),
+      .refuse_txn(pipe_ing_retry_txn),
+      .refuse_addr(pipe_ing_retry_addr),
+      .refuse_room(refuse_room),
+      .refuse_full(refuse_full),
+      .grant_valid(grant_valid),
+      .grant_agent(ing_trk_rsv_agent),
+      .grant_txn(ing_trk_rsv_txn),
+      .grant_addr(ing_trk_rsv_addr),
+      .grant_trk(trk_ing_rsv_trk),
+      .grant_room(grant_room),
+      .check_valid(check_valid),
+      .check_final(check_final),
+      .check_agent(req_src[AGENT_W-1:0]),
+      .check_txn(req_txn),
+      .check_addr(req_addr),
+      .check_err(check_err),
+      .check_node(check_node),
+      .check_full(check_full),
+      .ing_egr_rsp_valid(ing_egr_rsp_valid),
+      .ing_egr_rsp_flit(ing_egr_rsp_flit),
+      .ing_egr_rsp_final(ing_egr_rsp_final),
+      .egr_ing_rsp_ready(egr_ing_rsp_ready)
+  );
 
   // ---------------------------------------------------------------------
   // SNP in: mirror records from the partner
@@ -573,293 +551,51 @@ module sch_ingress (
   // ---------------------------------------------------------------------
   // DAT in
 
-  wire dat_valid = !dat_empty;
+  wire dat_drop;
   wire [DAT_OPC_W-1:0] dat_opc = dat_head[DAT_OPC_LSB+:DAT_OPC_W];
   wire [NODE_W-1:0] dat_src = dat_head[DAT_SRC_LSB+:NODE_W];
-  wire [NODE_W-1:0] dat_tgt = dat_head[DAT_TGT_LSB+:NODE_W];
-  wire [XID_W-1:0] dat_xid = dat_head[DAT_XID_LSB+:XID_W];
   wire [ADDR_W-1:0] dat_addr = dat_head[DAT_ADDR_LSB+:ADDR_W];
-  wire dat_beat = dat_head[DAT_BEAT_LSB];
-  wire dat_hdr_only = dat_head[DAT_HDR_ONLY_LSB];
-  wire [SLICE_W-1:0] dat_slice = slice_of_line(dat_addr[ADDR_W-1:LINE_OFS_W]);
-  wire dat_home = (dat_slice == strap_slice_id);
-  wire dat_mirror = (MIRROR_EN != 0) && !dat_home && (dat_slice == strap_partner_id);
-  wire dat_tgt_ok = (dat_tgt == own_node);
-  wire dat_from_agent = (dat_src < AGENTS[NODE_W-1:0]);
-  wire dat_from_partner = (MIRROR_EN != 0) && (dat_src == partner_node);
-  wire [AGENT_W-1:0] dat_agent = dat_src[AGENT_W-1:0];
 
-  // Per source: beat 0 taken and beat 1 awaited, and the victim's line
-  reg [AGENTS-1:0] dat_mid;
-  reg dat_mid_partner;
-  reg [AGENTS-1:0] vic_alloc;
-  reg [DBUF_W-1:0] vic_line[0:AGENTS-1];
-
-  wire dat_in_msg = dat_from_agent ? dat_mid[dat_agent] : dat_mid_partner;
-  wire dat_order_ok = dat_hdr_only ? (!dat_beat && !dat_in_msg) : (dat_beat == dat_in_msg);
-
-  wire dat_owner_wb = ((dat_opc == DAT_INV_WB) || (dat_opc == DAT_DGD_WB)) && dat_from_agent
-      && (dat_xid < XIDS[XID_W-1:0]);
-  wire dat_io_wr = (dat_opc == DAT_IO_WR_DATA) && dat_from_agent && !dat_hdr_only
-      && (dat_xid < TRACKERS[XID_W-1:0]);
-  wire dat_recovery = (dat_opc == DAT_RECOVERY_DATA) && dat_from_partner && !dat_hdr_only
-      && (dat_xid < TRACKERS[XID_W-1:0]);
-  wire dat_to_trk = dat_home && dat_tgt_ok && dat_order_ok && trk_ing_buf_ok
-      && (dat_owner_wb || dat_io_wr || dat_recovery);
-  wire dat_victim = dat_home && dat_tgt_ok && dat_order_ok && (dat_opc == DAT_VICTIM_WB)
-      && dat_from_agent;
-  wire dat_copy = dat_mirror && dat_tgt_ok && ((dat_from_agent && ((dat_opc == DAT_VICTIM_WB)
-      || (dat_opc == DAT_INV_WB) || (dat_opc == DAT_DGD_WB))) || (dat_from_partner
-      && (dat_opc == DAT_HOME_DATA)));
-  wire dat_bad = !dat_to_trk && !dat_victim && !dat_copy;
-
-  wire vic_out_free = !ing_pipe_vic_valid;
-  wire vic_has_line = vic_alloc[dat_agent];
-  wire vic_data = dat_victim && !dat_hdr_only;
-
-  assign ing_trk_xid = dat_xid;
-  assign ing_dbuf_alloc = dat_valid && vic_data && !dat_beat && !vic_has_line && dbuf_ing_avail;
-  assign ing_dbuf_wr_valid = dat_valid && ((dat_to_trk && !dat_hdr_only) || (vic_data && vic_has_line
-      && (!dat_beat || vic_out_free)));
-  assign ing_dbuf_wr_line = dat_victim ? vic_line[dat_agent] : trk_ing_buf;
-  assign ing_dbuf_wr_beat = dat_beat;
-  assign ing_dbuf_wr_data = dat_head[DAT_DATA_LSB+:DATA_W];
-  assign ing_dbuf_wr_be = (dat_io_wr && dat_to_trk) ? trk_ing_mask[dat_beat*BEAT_BYTES+:BEAT_BYTES] :
-      {BEAT_BYTES{1'b1}};
-  assign ing_dbuf_wr_merge = dat_owner_wb;
-  assign ing_dbuf_wr_poison = dat_head[DAT_POISON_LSB];
-
-  assign ing_min_dat_valid = dat_valid && dat_copy;
-  assign ing_min_dat_flit = dat_head;
-
-  wire dat_written = ing_dbuf_wr_valid && dbuf_ing_wr_ready;
-  wire dat_trk_header = dat_valid && dat_to_trk && dat_hdr_only;
-  wire dat_vic_header = dat_valid && dat_victim && dat_hdr_only && vic_out_free;
-  wire dat_drop = dat_valid && dat_bad && !hold_valid[CH_DAT];
-  assign dat_pop = dat_written || dat_trk_header || dat_vic_header || dat_drop
-      || (ing_min_dat_valid && min_ing_dat_ready);
-
-  wire dat_last = dat_trk_header || (dat_written && dat_to_trk && dat_beat);
-  wire vic_present = dat_vic_header || (dat_written && dat_victim && dat_beat);
-
-  wire [DAT_W-1:0] dat_header = {{DATA_W{1'b0}}, dat_head[DAT_DATA_LSB-1:0]};
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      dat_mid <= {AGENTS{1'b0}};
-      dat_mid_partner <= 1'b0;
-      vic_alloc <= {AGENTS{1'b0}};
-      ing_trk_dat_valid <= 1'b0;
-      ing_pipe_vic_valid <= 1'b0;
-    end else begin
-      if (dat_written) begin
-        if (dat_from_agent) begin
-          dat_mid[dat_agent] <= !dat_beat;
-        end else begin
-          dat_mid_partner <= !dat_beat;
-        end
-      end
-      if (ing_dbuf_alloc) begin
-        vic_alloc[dat_agent] <= 1'b1;
-      end else if (dat_written && dat_victim && dat_beat) begin
-        vic_alloc[dat_agent] <= 1'b0;
-      end
-      ing_trk_dat_valid <= dat_last;
-      if (vic_present) begin
-        ing_pipe_vic_valid <= 1'b1;
-      end else if (pipe_ing_vic_ready) begin
-        ing_pipe_vic_valid <= 1'b0;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (ing_dbuf_alloc) begin
-      vic_line[dat_agent] <= dbuf_ing_line;
-    end
-    if (dat_last) begin
-      ing_trk_dat_flit <= dat_header;
-    end
-    if (vic_present) begin
-      ing_pipe_vic_flit <= dat_header;
-      ing_pipe_vic_buf <= dat_hdr_only ? {DBUF_W{1'b0}} : vic_line[dat_agent];
-      ing_pipe_vic_has_data <= !dat_hdr_only;
-    end
-  end
-
-  // ---------------------------------------------------------------------
-  // Retry list and answers
-
-  wire grant_answer_full;
-  // Read only by the bound checker, which proves the report never finds it full
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire retry_answer_full;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire rsv_taken = ing_trk_rsv_valid && trk_ing_rsv_ready;
-
-  sch_ingress_retry u_retry (
+  sch_ingress_dat #(
+      .MIRROR_EN(MIRROR_EN)
+  ) u_dat (
       .clk(clk),
       .rst_n(rst_n),
-      .pipe_ing_retry_valid(pipe_ing_retry_valid),
-      .pipe_ing_retry_agent(pipe_ing_retry_agent),
-      .pipe_ing_retry_txn(pipe_ing_retry_txn),
-      .pipe_ing_retry_addr(pipe_ing_retry_addr),
-      .pipe_ing_retry_front(pipe_ing_retry_front),
-      .retry_list_full(retry_list_full),
-      .grant_room(!grant_answer_full),
-      .ing_trk_rsv_valid(ing_trk_rsv_valid),
-      .ing_trk_rsv_agent(ing_trk_rsv_agent),
-      .ing_trk_rsv_txn(ing_trk_rsv_txn),
-      .ing_trk_rsv_addr(ing_trk_rsv_addr),
-      .trk_ing_rsv_ready(trk_ing_rsv_ready)
+      .strap_slice_id(strap_slice_id),
+      .strap_partner_id(strap_partner_id),
+      .own_node(own_node),
+      .partner_node(partner_node),
+      .dat_valid(!dat_empty),
+      .dat_head(dat_head),
+      .dat_pop(dat_pop),
+      .dat_drop(dat_drop),
+      .hold_busy(hold_valid[CH_DAT]),
+      .ing_trk_xid(ing_trk_xid),
+      .trk_ing_buf(trk_ing_buf),
+      .trk_ing_buf_ok(trk_ing_buf_ok),
+      .trk_ing_mask(trk_ing_mask),
+      .ing_dbuf_wr_valid(ing_dbuf_wr_valid),
+      .ing_dbuf_wr_line(ing_dbuf_wr_line),
+      .ing_dbuf_wr_beat(ing_dbuf_wr_beat),
+      .ing_dbuf_wr_data(ing_dbuf_wr_data),
+      .ing_dbuf_wr_be(ing_dbuf_wr_be),
+      .ing_dbuf_wr_merge(ing_dbuf_wr_merge),
+      .ing_dbuf_wr_poison(ing_dbuf_wr_poison),
+      .dbuf_ing_wr_ready(dbuf_ing_wr_ready),
+      .ing_trk_dat_valid(ing_trk_dat_valid),
+      .ing_trk_dat_flit(ing_trk_dat_flit),
+      .dbuf_ing_avail(dbuf_ing_avail),
+      .ing_dbuf_alloc(ing_dbuf_alloc),
+      .dbuf_ing_line(dbuf_ing_line),
+      .ing_pipe_vic_valid(ing_pipe_vic_valid),
+      .ing_pipe_vic_flit(ing_pipe_vic_flit),
+      .ing_pipe_vic_buf(ing_pipe_vic_buf),
+      .ing_pipe_vic_has_data(ing_pipe_vic_has_data),
+      .pipe_ing_vic_ready(pipe_ing_vic_ready),
+      .ing_min_dat_valid(ing_min_dat_valid),
+      .ing_min_dat_flit(ing_min_dat_flit),
+      .min_ing_dat_ready(min_ing_dat_ready)
   );
-
-  wire [ANS_W-1:0] retry_answer = {
-    retry_list_full,
-    retry_list_full ? RSP_ERR_RESP : RSP_RETRY,
-    pipe_ing_retry_agent,
-    pipe_ing_retry_txn,
-    {XID_W{1'b0}},
-    pipe_ing_retry_addr,
-    retry_list_full ? RSP_ERR_TOO_MANY : RSP_ERR_NONE,
-    {NODE_W{1'b0}}
-  };
-  wire [ANS_W-1:0] grant_answer = {
-    1'b0,
-    RSP_RETRY_GRANT,
-    ing_trk_rsv_agent,
-    ing_trk_rsv_txn,
-    {1'b0, trk_ing_rsv_trk},
-    ing_trk_rsv_addr,
-    RSP_ERR_NONE,
-    {NODE_W{1'b0}}
-  };
-
-  localparam ANSWER_QUEUES = 3;
-  wire [ANSWER_QUEUES-1:0] answer_empty;
-  wire [ANSWER_QUEUES-1:0] answer_grant;
-  wire [ANSWER_QUEUES-1:0] answer_pop;
-  wire [ANS_W-1:0] answer_head[0:ANSWER_QUEUES-1];
-  wire answer_valid = !(&answer_empty);
-
-  sch_fifo #(
-      .WIDTH(ANS_W),
-      .DEPTH(RETRY_ANSWER_DEPTH)
-  ) u_retry_answers (
-      .clk(clk),
-      .rst_n(rst_n),
-      .push(pipe_ing_retry_valid),
-      .push_data(retry_answer),
-      .pop(answer_pop[0]),
-      .pop_data(answer_head[0]),
-      .empty(answer_empty[0]),
-      .full(retry_answer_full),
-      .count(retry_answer_count)
-  );
-
-  /* verilator lint_off PINCONNECTEMPTY */
-  sch_fifo #(
-      .WIDTH(ANS_W),
-      .DEPTH(SIDE_ANSWER_DEPTH)
-  ) u_grant_answers (
-      .clk(clk),
-      .rst_n(rst_n),
-      .push(rsv_taken),
-      .push_data(grant_answer),
-      .pop(answer_pop[1]),
-      .pop_data(answer_head[1]),
-      .empty(answer_empty[1]),
-      .full(grant_answer_full),
-      .count()
-  );
-
-  sch_fifo #(
-      .WIDTH(ANS_W),
-      .DEPTH(SIDE_ANSWER_DEPTH)
-  ) u_check_answers (
-      .clk(clk),
-      .rst_n(rst_n),
-      .push(req_drop && req_answered),
-      .push_data(check_answer),
-      .pop(answer_pop[2]),
-      .pop_data(answer_head[2]),
-      .empty(answer_empty[2]),
-      .full(check_answer_full),
-      .count()
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
-
-  // A RetryGrant waits while any Retry is queued. A resend that is retried
-  // again is granted at once from the head of its list, and its agent must see
-  // the new Retry before that RetryGrant.
-  wire [ANSWER_QUEUES-1:0] answer_request = {
-    !answer_empty[2], !answer_empty[1] && answer_empty[0], !answer_empty[0]
-  };
-
-  sch_rr_arb #(
-      .N(ANSWER_QUEUES)
-  ) u_answer_arb (
-      .clk(clk),
-      .rst_n(rst_n),
-      .req(answer_request),
-      .advance(ing_egr_rsp_valid && egr_ing_rsp_ready),
-      .grant(answer_grant)
-  );
-
-  wire [ANS_W-1:0] answer_selected = answer_grant[0] ? answer_head[0] :
-      (answer_grant[1] ? answer_head[1] : answer_head[2]);
-  assign ing_egr_rsp_valid = answer_valid;
-  assign ing_egr_rsp_flit  = answer_flit(answer_selected[ANS_FIELDS_W-1:0], own_node);
-  assign ing_egr_rsp_final = answer_selected[ANS_W-1];
-  generate
-    for (gi = 0; gi < ANSWER_QUEUES; gi = gi + 1) begin : g_answer_pop
-      assign answer_pop[gi] = answer_grant[gi] && egr_ing_rsp_ready;
-    end
-  endgenerate
-
-  // ---------------------------------------------------------------------
-  // Open request counts
-
-  // Up for a new request taken by the pipe, down for every final answer that
-  // egress reports. Up to two answers (RSP and DAT) close in one cycle.
-  wire open_up = ing_pipe_req_valid && pipe_ing_req_ready && req_counted;
-  wire [AGENT_W-1:0] open_up_agent = req_src[AGENT_W-1:0];
-
-  reg [OPEN_CNT_W-1:0] open_old;
-  reg [OPEN_CNT_W:0] open_sum;
-  reg [1:0] open_down;
-  reg [AGENTS*OPEN_CNT_W-1:0] open_next;
-  integer k;
-
-  always @(*) begin
-    for (k = 0; k < AGENTS; k = k + 1) begin
-      open_old = open_count[k*OPEN_CNT_W+:OPEN_CNT_W];
-      open_down = {1'b0, egr_ing_close_rsp_valid && (egr_ing_close_rsp_agent == k[AGENT_W-1:0])}
-          + {1'b0, egr_ing_close_dat_valid && (egr_ing_close_dat_agent == k[AGENT_W-1:0])};
-      open_sum = {1'b0, open_old}
-          + {{OPEN_CNT_W{1'b0}}, open_up && (open_up_agent == k[AGENT_W-1:0])};
-      // An answer to a request that was never counted (a resend the agent
-      // made up) must not wrap the count, so it stops at zero.
-      if (open_sum < {{(OPEN_CNT_W - 1) {1'b0}}, open_down}) begin
-        open_next[k*OPEN_CNT_W+:OPEN_CNT_W] = {OPEN_CNT_W{1'b0}};
-      end else begin
-        open_next[k*OPEN_CNT_W+:OPEN_CNT_W] =
-            open_sum[OPEN_CNT_W-1:0] - {{(OPEN_CNT_W - 2) {1'b0}}, open_down};
-      end
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      open_count <= {(AGENTS * OPEN_CNT_W) {1'b0}};
-      open_full  <= {AGENTS{1'b0}};
-    end else begin
-      open_count <= open_next;
-      for (k = 0; k < AGENTS; k = k + 1) begin
-        open_full[k] <= (open_next[k*OPEN_CNT_W+:OPEN_CNT_W] >= MAX_OPEN_PER_AGENT[OPEN_CNT_W-1:0]);
-      end
-    end
-  end
 
   // ---------------------------------------------------------------------
   // Error events
@@ -940,7 +676,7 @@ module sch_ingress (
 
   // The list overflow comes from the pipe report, which can not wait, so it
   // goes out ahead of the channel events.
-  wire hold_advance = !retry_list_full && (|hold_valid);
+  wire hold_advance = !refuse_overflow && (|hold_valid);
 
   sch_rr_arb #(
       .N(ERR_HOLDS)
@@ -974,7 +710,7 @@ module sch_ingress (
           hold_valid[ch] <= 1'b0;
         end
       end
-      ing_ras_err_valid <= retry_list_full || hold_advance;
+      ing_ras_err_valid <= refuse_overflow || hold_advance;
     end
   end
 
@@ -984,7 +720,7 @@ module sch_ingress (
         hold_event[ch] <= hold_new[ch];
       end
     end
-    if (retry_list_full) begin
+    if (refuse_overflow) begin
       ing_ras_err_event <= err_event(ERR_REQ_TOO_MANY, pipe_ing_retry_addr,
                                      {1'b0, pipe_ing_retry_agent}, pipe_ing_retry_txn);
     end else begin
@@ -993,3 +729,4 @@ module sch_ingress (
   end
 
 endmodule
+

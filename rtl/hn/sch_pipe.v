@@ -20,7 +20,7 @@ module sch_pipe (
     pipe_ing_retry_agent,
     pipe_ing_retry_txn,
     pipe_ing_retry_addr,
-    pipe_ing_retry_front,
+    pipe_ing_credit_ok,
     pipe_sf_lookup_s1,
     pipe_sf_set_s1,
     pipe_sf_tag_s1,
@@ -50,6 +50,8 @@ module sch_pipe (
     trk_pipe_next_free_valid,
     trk_pipe_next_free_id,
     pipe_trk_rsv_id,
+    pipe_trk_rsv_claim,
+    pipe_trk_rsv_open,
     trk_pipe_rsv_valid,
     trk_pipe_rsv_agent,
     trk_pipe_rsv_txn,
@@ -171,7 +173,7 @@ module sch_pipe (
   output [AGENT_W-1:0] pipe_ing_retry_agent;
   output [TXN_W-1:0] pipe_ing_retry_txn;
   output [ADDR_W-1:0] pipe_ing_retry_addr;
-  output pipe_ing_retry_front;
+  output pipe_ing_credit_ok;
   output pipe_sf_lookup_s1;
   output [SET_W-1:0] pipe_sf_set_s1;
   output [TAG_W-1:0] pipe_sf_tag_s1;
@@ -204,6 +206,8 @@ module sch_pipe (
   input trk_pipe_next_free_valid;
   input [TRK_W-1:0] trk_pipe_next_free_id;
   output [TRK_W-1:0] pipe_trk_rsv_id;
+  output pipe_trk_rsv_claim;
+  output pipe_trk_rsv_open;
   input trk_pipe_rsv_valid;
   input [AGENT_W-1:0] trk_pipe_rsv_agent;
   input [TXN_W-1:0] trk_pipe_rsv_txn;
@@ -449,7 +453,6 @@ module sch_pipe (
   wire [LINE_ADDR_W-1:0] s4_victim_line;
   wire s4_release;
   wire [PARK_W-1:0] s4_release_index;
-  wire s4_retry;
 
   // ---------------------------------------------------------------------------------------------
   // S0 source pick
@@ -473,33 +476,39 @@ module sch_pipe (
   wire ing_needs_credit = ing_opcode != REQ_CLEAN_EVICT && !ing_reserved;
 
   wire pick_wake = sf_init_done && trk_pipe_vic_wake_valid;
-  wire pick_woken = sf_init_done && !trk_pipe_vic_wake_valid && park_pick_valid;
-  // A resend on a reservation goes ahead of new victims, and new victims ahead of new requests
+  // A woken head without a credit waits for the next free tracker, but lets other headers pass,
+  // because trackers reserved for them may be what it waits for.
+  wire pick_woken = sf_init_done && !trk_pipe_vic_wake_valid && park_pick_valid && credit_free;
+  // A resend or replay on a reservation goes ahead of new victims, and new victims ahead of new
+  // requests
   wire ing_resend_first = ing_pipe_req_valid && ing_resend;
-  wire pick_ing_vic = sf_init_done && !trk_pipe_vic_wake_valid && !park_pick_valid &&
+  wire pick_ing_vic = sf_init_done && !trk_pipe_vic_wake_valid && !pick_woken &&
       !ing_resend_first && ing_pipe_vic_valid;
-  wire pick_ing_req = sf_init_done && !trk_pipe_vic_wake_valid && !park_pick_valid &&
+  wire pick_ing_req = sf_init_done && !trk_pipe_vic_wake_valid && !pick_woken &&
       (ing_resend_first || !ing_pipe_vic_valid) && ing_pipe_req_valid;
 
-  // A request without a credit is answered Retry at once, unless S4 reports a Retry this cycle
-  wire s0_retry = pick_ing_req && ing_needs_credit && !credit_free && !s4_retry;
   wire take_req = pick_ing_req && s1_free && (!ing_needs_credit || credit_free);
   wire take_wake = pick_wake && s1_free;
-  wire take_woken = pick_woken && credit_free && s1_free;
-
-  // A woken head without a credit leaves its list with Retry. It waits a cycle while S4 reports a
-  // Retry or changes the park list, which has one release port and whose tail S4 may be joining.
-  wire s4_list_busy;
-  wire woken_retry = pick_woken && !credit_free && !s4_list_busy;
+  wire take_woken = pick_woken && s1_free;
   reg [REQ_W-1:0] woken_payload;
   wire take_ing_vic = pick_ing_vic && s1_free;
   wire load_s1 = take_req || take_wake || take_woken || take_ing_vic;
 
-  assign pipe_ing_req_ready = take_req || s0_retry;
+  assign pipe_ing_req_ready = take_req;
   assign pipe_ing_vic_ready = take_ing_vic;
   assign pipe_trk_vic_wake_ready = take_wake;
 
   wire load_credit = take_woken || (take_req && ing_needs_credit);
+
+  // Tracker credits for ingress and the retry list
+  // Woken heads come first, so a new header needs a credit with no woken head waiting, and the
+  // list reserves a tracker only while one is left over for a waiting woken head. A reservation
+  // is claimed when its header enters S1 and can not time out from then on.
+  wire [HELD_W-1:0] credits_kept = credits_held + {2'b0, load_credit} +
+      {2'b0, park_pick_valid && !take_woken};
+  assign pipe_ing_credit_ok = credit_free && !park_pick_valid;
+  assign pipe_trk_rsv_open = trk_pipe_free_count > {{(TRK_W + 1 - HELD_W) {1'b0}}, credits_kept};
+  assign pipe_trk_rsv_claim = take_req && ing_reserved;
 
   reg [REQ_W-1:0] s0_payload;
   reg [DBUF_W-1:0] s0_vic_buf;
@@ -603,8 +612,8 @@ module sch_pipe (
   wire [TRACKERS-1:0] s4_tracker_bit = {{(TRACKERS - 1) {1'b0}}, 1'b1} << s4_tracker;
   wire [EVICT_ENTRIES-1:0] s4_evict_bit = {{(EVICT_ENTRIES - 1) {1'b0}}, 1'b1} << evict_next_id;
   wire [PARK_ENTRIES-1:0] s4_park_bit = {{(PARK_ENTRIES - 1) {1'b0}}, 1'b1} << park_free_index;
-  wire park_release = s4_release || woken_retry;
-  wire [PARK_W-1:0] park_release_index = s4_release ? s4_release_index : park_pick_index;
+  wire park_release = s4_release;
+  wire [PARK_W-1:0] park_release_index = s4_release_index;
   wire [PARK_ENTRIES-1:0] park_release_bit = park_release ?
       ({{(PARK_ENTRIES - 1) {1'b0}}, 1'b1} << park_release_index) : {PARK_ENTRIES{1'b0}};
   wire [SF_WAYS-1:0] s4_pin_bit = s4_pin ? ({{(SF_WAYS - 1) {1'b0}}, 1'b1} << s4_pin_way) : {SF_WAYS{1'b0}};
@@ -904,8 +913,6 @@ module sch_pipe (
   assign s4_victim_line = {victim_entry_s4[SF_TAG_LSB+:TAG_W], set_s4};
   assign s4_release = woken_s4 && (outcome_alloc || outcome_retry);
   assign s4_release_index = park_index_s4;
-  assign s4_list_busy = outcome_park || outcome_retry || s4_release;
-  assign s4_retry = outcome_retry;
 
   // Park list. A parked header keeps only its request fields, the line is kept beside them.
   wire [PARK_PAYLOAD_W-1:0] park_payload;
@@ -1031,24 +1038,14 @@ module sch_pipe (
   };
   assign pipe_sf_touch_s4 = sf_touch;
 
-  reg [REQ_W-1:0] retry_flit;
-  always @(*) begin
-    if (outcome_retry) begin
-      retry_flit = payload_s4;
-    end else if (woken_retry) begin
-      retry_flit = woken_payload;
-    end else begin
-      retry_flit = ing_pipe_req_flit;
-    end
-  end
+  assign pipe_ing_retry_valid = outcome_retry;
+  assign pipe_ing_retry_agent = payload_s4[REQ_SRC_LSB+:AGENT_W];
+  assign pipe_ing_retry_txn = req_txn_s4;
+  assign pipe_ing_retry_addr = req_addr_s4;
 
-  assign pipe_ing_retry_valid = outcome_retry || s0_retry || woken_retry;
-  assign pipe_ing_retry_agent = retry_flit[REQ_SRC_LSB+:AGENT_W];
-  assign pipe_ing_retry_txn = retry_flit[REQ_TXN_LSB+:TXN_W];
-  assign pipe_ing_retry_addr = retry_flit[REQ_ADDR_LSB+:ADDR_W];
-  assign pipe_ing_retry_front = (outcome_retry || woken_retry) && retry_flit[REQ_RESEND_LSB];
-
-  assign pipe_trk_rsv_release_s4 = reserved_s4 && (outcome_park || outcome_retry);
+  // A reservation is released by the header that it was claimed for, whenever that leaves S4
+  // without allocating
+  assign pipe_trk_rsv_release_s4 = request_s4 && reserved_s4 && !outcome_alloc;
   assign pipe_trk_rsv_release_id_s4 = rsv_id_s4;
 
   assign pipe_trk_alloc_s4 = outcome_alloc;

@@ -179,7 +179,13 @@ module sch_top (
   wire [AGENT_W-1:0] pipe_ing_retry_agent;
   wire [TXN_W-1:0] pipe_ing_retry_txn;
   wire [ADDR_W-1:0] pipe_ing_retry_addr;
-  wire pipe_ing_retry_front;
+  wire pipe_ing_credit_ok;
+  wire trk_pipe_rsv_valid;
+  wire [AGENT_W-1:0] trk_pipe_rsv_agent;
+  wire [TXN_W-1:0] trk_pipe_rsv_txn;
+  wire ing_trk_rsv_replay;
+  wire pipe_trk_rsv_claim;
+  wire pipe_trk_rsv_open;
   wire ing_trk_rsv_valid;
   wire [AGENT_W-1:0] ing_trk_rsv_agent;
   wire [TXN_W-1:0] ing_trk_rsv_txn;
@@ -259,13 +265,17 @@ module sch_top (
       .pipe_ing_retry_agent(pipe_ing_retry_agent),
       .pipe_ing_retry_txn(pipe_ing_retry_txn),
       .pipe_ing_retry_addr(pipe_ing_retry_addr),
-      .pipe_ing_retry_front(pipe_ing_retry_front),
       .ing_trk_rsv_valid(ing_trk_rsv_valid),
       .ing_trk_rsv_agent(ing_trk_rsv_agent),
       .ing_trk_rsv_txn(ing_trk_rsv_txn),
       .ing_trk_rsv_addr(ing_trk_rsv_addr),
+      .ing_trk_rsv_replay(ing_trk_rsv_replay),
       .trk_ing_rsv_ready(trk_ing_rsv_ready),
       .trk_ing_rsv_trk(trk_ing_rsv_trk),
+      .trk_ing_rsv_live(trk_pipe_rsv_valid),
+      .trk_ing_rsv_live_agent(trk_pipe_rsv_agent),
+      .trk_ing_rsv_live_txn(trk_pipe_rsv_txn),
+      .pipe_ing_credit_ok(pipe_ing_credit_ok),
       .ing_egr_rsp_valid(ing_egr_rsp_valid),
       .ing_egr_rsp_flit(ing_egr_rsp_flit),
       .ing_egr_rsp_final(ing_egr_rsp_final),
@@ -385,9 +395,6 @@ module sch_top (
   wire trk_pipe_next_free_valid;
   wire [TRK_W-1:0] trk_pipe_next_free_id;
   wire [TRK_W-1:0] pipe_trk_rsv_id;
-  wire trk_pipe_rsv_valid;
-  wire [AGENT_W-1:0] trk_pipe_rsv_agent;
-  wire [TXN_W-1:0] trk_pipe_rsv_txn;
   wire pipe_trk_rsv_release_s4;
   wire [TRK_W-1:0] pipe_trk_rsv_release_id_s4;
   wire [EVICT_ENTRIES-1:0] evict_pipe_active;
@@ -489,7 +496,7 @@ module sch_top (
       .pipe_ing_retry_agent(pipe_ing_retry_agent),
       .pipe_ing_retry_txn(pipe_ing_retry_txn),
       .pipe_ing_retry_addr(pipe_ing_retry_addr),
-      .pipe_ing_retry_front(pipe_ing_retry_front),
+      .pipe_ing_credit_ok(pipe_ing_credit_ok),
       .pipe_sf_lookup_s1(pipe_sf_lookup_s1),
       .pipe_sf_set_s1(pipe_sf_set_s1),
       .pipe_sf_tag_s1(pipe_sf_tag_s1),
@@ -519,6 +526,8 @@ module sch_top (
       .trk_pipe_next_free_valid(trk_pipe_next_free_valid),
       .trk_pipe_next_free_id(trk_pipe_next_free_id),
       .pipe_trk_rsv_id(pipe_trk_rsv_id),
+      .pipe_trk_rsv_claim(pipe_trk_rsv_claim),
+      .pipe_trk_rsv_open(pipe_trk_rsv_open),
       .trk_pipe_rsv_valid(trk_pipe_rsv_valid),
       .trk_pipe_rsv_agent(trk_pipe_rsv_agent),
       .trk_pipe_rsv_txn(trk_pipe_rsv_txn),
@@ -681,6 +690,8 @@ module sch_top (
       .trk_pipe_next_free_valid(trk_pipe_next_free_valid),
       .trk_pipe_next_free_id(trk_pipe_next_free_id),
       .pipe_trk_rsv_id(pipe_trk_rsv_id),
+      .pipe_trk_rsv_claim(pipe_trk_rsv_claim),
+      .pipe_trk_rsv_open(pipe_trk_rsv_open),
       .trk_pipe_rsv_valid(trk_pipe_rsv_valid),
       .trk_pipe_rsv_agent(trk_pipe_rsv_agent),
       .trk_pipe_rsv_txn(trk_pipe_rsv_txn),
@@ -725,6 +736,7 @@ module sch_top (
       .ing_trk_rsv_valid(ing_trk_rsv_valid),
       .ing_trk_rsv_agent(ing_trk_rsv_agent),
       .ing_trk_rsv_txn(ing_trk_rsv_txn),
+      .ing_trk_rsv_replay(ing_trk_rsv_replay),
       .trk_ing_rsv_ready(trk_ing_rsv_ready),
       .trk_ing_rsv_trk(trk_ing_rsv_trk),
       .snp_trk_rsp_valid(snp_trk_rsp_valid),

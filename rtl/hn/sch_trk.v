@@ -68,6 +68,9 @@ module sch_trk (
     ing_trk_rsv_valid,
     ing_trk_rsv_agent,
     ing_trk_rsv_txn,
+    ing_trk_rsv_replay,
+    pipe_trk_rsv_claim,
+    pipe_trk_rsv_open,
     trk_ing_rsv_ready,
     trk_ing_rsv_trk,
     snp_trk_rsp_valid,
@@ -217,6 +220,9 @@ module sch_trk (
   input ing_trk_rsv_valid;
   input [AGENT_W-1:0] ing_trk_rsv_agent;
   input [TXN_W-1:0] ing_trk_rsv_txn;
+  input ing_trk_rsv_replay;
+  input pipe_trk_rsv_claim;
+  input pipe_trk_rsv_open;
   output trk_ing_rsv_ready;
   output [TRK_W-1:0] trk_ing_rsv_trk;
   input snp_trk_rsp_valid;
@@ -438,6 +444,8 @@ module sch_trk (
           .reserve(rsv_take && (rsv_cand_id == ID)),
           .reserve_agent(ing_trk_rsv_agent),
           .reserve_txn(ing_trk_rsv_txn),
+          .reserve_claimed(ing_trk_rsv_replay),
+          .rsv_claim(pipe_trk_rsv_claim && (pipe_trk_rsv_id == ID)),
           .rsv_release(pipe_trk_rsv_release_s4 && (pipe_trk_rsv_release_id_s4 == ID)),
           .active(active[g]),
           .line(line[g]),
@@ -545,12 +553,14 @@ module sch_trk (
       trk_pipe_free_count <= free_cand_count;
       trk_pipe_next_free_valid <= |free_cand;
       trk_pipe_next_free_id <= free_low;
-      rsv_cand_valid <= (|free_cand) && (free_low != free_high);
+      rsv_cand_valid <= |free_cand;
       rsv_cand_id <= free_high;
     end
   end
 
-  assign trk_ing_rsv_ready = rsv_cand_valid && pipe_trk_park_spare;
+  // The pipe opens a reservation only while a tracker is left over for the headers that already
+  // hold a credit, so the reserved tracker is never the one S4 allocates
+  assign trk_ing_rsv_ready = rsv_cand_valid && pipe_trk_park_spare && pipe_trk_rsv_open;
   assign trk_ing_rsv_trk   = rsv_cand_id;
 
   // Park entries held by reservations

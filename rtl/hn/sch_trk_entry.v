@@ -52,6 +52,8 @@ module sch_trk_entry (
     reserve,
     reserve_agent,
     reserve_txn,
+    reserve_claimed,
+    rsv_claim,
     rsv_release,
     active,
     line,
@@ -150,6 +152,8 @@ module sch_trk_entry (
   input reserve;
   input [AGENT_W-1:0] reserve_agent;
   input [TXN_W-1:0] reserve_txn;
+  input reserve_claimed;
+  input rsv_claim;
   input rsv_release;
   output reg active;
   output reg [LINE_ADDR_W-1:0] line;
@@ -210,6 +214,7 @@ module sch_trk_entry (
   reg wait_released;
   reg timed_out;
   reg parked;
+  reg rsv_claimed;
   reg [TIMER_W-1:0] timer;
 
   // Snoop answers
@@ -310,6 +315,7 @@ module sch_trk_entry (
       wake_req <= 1'b0;
       parked <= 1'b0;
       rsv <= 1'b0;
+      rsv_claimed <= 1'b0;
       rsp_opcode <= RSP_WR_PULL;
       timeout_hit <= 1'b0;
       rsv_expired <= 1'b0;
@@ -487,14 +493,19 @@ module sch_trk_entry (
           wake_req <= 1'b0;
         end
 
-        // Reservation for a retried request
+        // Reservation for a held or retried request
+        // Once its header is in the pipe, only S4 may release it
         if (reserve) begin
           rsv   <= 1'b1;
+          rsv_claimed <= reserve_claimed;
           timer <= {TIMER_W{1'b0}};
         end else if (rsv) begin
+          if (rsv_claim) begin
+            rsv_claimed <= 1'b1;
+          end
           if (rsv_release) begin
             rsv <= 1'b0;
-          end else if (timer >= rsv_timeout) begin
+          end else if (timer >= rsv_timeout && !rsv_claimed && !rsv_claim) begin
             rsv <= 1'b0;
             rsv_expired <= 1'b1;
           end
