@@ -35,7 +35,7 @@ module tb_sch_ingress;
   logic req_in_credit, snp_in_credit, rsp_in_credit, dat_in_credit;
   logic ing_pipe_req_valid, pipe_ing_req_ready;
   req_t ing_pipe_req_flit;
-  logic pipe_ing_retry_valid, pipe_ing_retry_front;
+  logic pipe_ing_retry_valid;
   logic [AGENT_W-1:0] pipe_ing_retry_agent;
   logic [  TXN_W-1:0] pipe_ing_retry_txn;
   logic [ ADDR_W-1:0] pipe_ing_retry_addr;
@@ -44,6 +44,11 @@ module tb_sch_ingress;
   logic [  TXN_W-1:0] ing_trk_rsv_txn;
   logic [ ADDR_W-1:0] ing_trk_rsv_addr;
   logic [  TRK_W-1:0] trk_ing_rsv_trk;
+  logic ing_trk_rsv_replay;
+  logic trk_ing_rsv_live;
+  logic [AGENT_W-1:0] trk_ing_rsv_live_agent;
+  logic [  TXN_W-1:0] trk_ing_rsv_live_txn;
+  logic pipe_ing_credit_ok = 1'b1;
   logic ing_egr_rsp_valid, egr_ing_rsp_ready, ing_egr_rsp_final;
   rsp_t ing_egr_rsp_flit;
   logic close_rsp_valid = 1'b0;
@@ -103,13 +108,17 @@ module tb_sch_ingress;
       .pipe_ing_retry_agent(pipe_ing_retry_agent),
       .pipe_ing_retry_txn(pipe_ing_retry_txn),
       .pipe_ing_retry_addr(pipe_ing_retry_addr),
-      .pipe_ing_retry_front(pipe_ing_retry_front),
       .ing_trk_rsv_valid(ing_trk_rsv_valid),
       .ing_trk_rsv_agent(ing_trk_rsv_agent),
       .ing_trk_rsv_txn(ing_trk_rsv_txn),
       .ing_trk_rsv_addr(ing_trk_rsv_addr),
+      .ing_trk_rsv_replay(ing_trk_rsv_replay),
       .trk_ing_rsv_ready(trk_ing_rsv_ready),
       .trk_ing_rsv_trk(trk_ing_rsv_trk),
+      .trk_ing_rsv_live(trk_ing_rsv_live),
+      .trk_ing_rsv_live_agent(trk_ing_rsv_live_agent),
+      .trk_ing_rsv_live_txn(trk_ing_rsv_live_txn),
+      .pipe_ing_credit_ok(pipe_ing_credit_ok),
       .ing_egr_rsp_valid(ing_egr_rsp_valid),
       .ing_egr_rsp_flit(ing_egr_rsp_flit),
       .ing_egr_rsp_final(ing_egr_rsp_final),
@@ -194,13 +203,17 @@ module tb_sch_ingress;
       .pipe_ing_retry_agent({AGENT_W{1'b0}}),
       .pipe_ing_retry_txn({TXN_W{1'b0}}),
       .pipe_ing_retry_addr({ADDR_W{1'b0}}),
-      .pipe_ing_retry_front(1'b0),
       .ing_trk_rsv_valid(),
       .ing_trk_rsv_agent(),
       .ing_trk_rsv_txn(),
       .ing_trk_rsv_addr(),
+      .ing_trk_rsv_replay(),
       .trk_ing_rsv_ready(1'b0),
       .trk_ing_rsv_trk({TRK_W{1'b0}}),
+      .trk_ing_rsv_live(1'b0),
+      .trk_ing_rsv_live_agent({AGENT_W{1'b0}}),
+      .trk_ing_rsv_live_txn({TXN_W{1'b0}}),
+      .pipe_ing_credit_ok(1'b1),
       .ing_egr_rsp_valid(off_rsp_valid),
       .ing_egr_rsp_flit(off_rsp_flit),
       .ing_egr_rsp_final(),
@@ -421,6 +434,7 @@ module tb_sch_ingress;
   int ready_percent = 100;
   logic rsv_coin = 1'b0;
   int rsv_percent = 0;
+  int rsv_budget = -1;
   int next_trk = 0;
   logic [DBUF_W-1:0] next_line = 6'd17;
 
@@ -435,9 +449,19 @@ module tb_sch_ingress;
   end
 
   // The reservation answer follows the offer of the same cycle
-  assign trk_ing_rsv_ready = ing_trk_rsv_valid && rsv_coin;
+  assign trk_ing_rsv_ready = ing_trk_rsv_valid && rsv_coin && (rsv_budget != 0);
 
   assign trk_ing_rsv_trk   = next_trk[TRK_W-1:0];
+
+  // Live reservations as the tracker pool keeps them, looked up by the header offered to S0. A
+  // reservation ends when its header is taken, which stands for its S4 outcome.
+  logic live_valid[TRACKERS];
+  logic [AGENT_W-1:0] live_agent[TRACKERS];
+  logic [TXN_W-1:0] live_txn[TRACKERS];
+  wire [TRK_W-1:0] live_index = ing_pipe_req_flit[REQ_RSV_TRK_LSB+:TRK_W];
+  assign trk_ing_rsv_live = live_valid[live_index];
+  assign trk_ing_rsv_live_agent = live_agent[live_index];
+  assign trk_ing_rsv_live_txn = live_txn[live_index];
 
   // Tracker lookup of a data buffer line by id
   logic [DBUF_W-1:0] trk_buf_table[XIDS];
@@ -488,6 +512,7 @@ module tb_sch_ingress;
     logic [TXN_W-1:0]   txn;
     logic [ADDR_W-1:0]  addr;
     logic [TRK_W-1:0]   trk;
+    logic               replay;
   } rsv_t;
   rsv_t rsv_q[$];
   int alloc_count = 0;
@@ -497,7 +522,13 @@ module tb_sch_ingress;
 
   always @(posedge clk) begin
     if (rst_n) begin
-      if (ing_pipe_req_valid && pipe_ing_req_ready) pipe_q.push_back(ing_pipe_req_flit);
+      if (ing_pipe_req_valid && pipe_ing_req_ready) begin
+        pipe_q.push_back(ing_pipe_req_flit);
+        if (ing_pipe_req_flit[REQ_RESEND_LSB] && live_valid[live_index]
+            && live_agent[live_index] == ing_pipe_req_flit[REQ_SRC_LSB+:AGENT_W]
+            && live_txn[live_index] == ing_pipe_req_flit[REQ_TXN_LSB+:TXN_W])
+          live_valid[live_index] <= 1'b0;
+      end
       if (ing_egr_rsp_valid && egr_ing_rsp_ready) begin
         rsp_q.push_back(ing_egr_rsp_flit);
         rsp_final_q.push_back(ing_egr_rsp_final);
@@ -519,8 +550,20 @@ module tb_sch_ingress;
       if (ing_pipe_vic_valid && pipe_ing_vic_ready)
         vic_q.push_back('{ing_pipe_vic_flit, ing_pipe_vic_buf, ing_pipe_vic_has_data});
       if (ing_trk_rsv_valid && trk_ing_rsv_ready) begin
-        rsv_q.push_back('{ing_trk_rsv_agent, ing_trk_rsv_txn, ing_trk_rsv_addr, trk_ing_rsv_trk});
-        next_trk <= (next_trk + 1) % TRACKERS;
+        rsv_q.push_back('{ing_trk_rsv_agent, ing_trk_rsv_txn, ing_trk_rsv_addr, trk_ing_rsv_trk,
+                          ing_trk_rsv_replay});
+        live_valid[trk_ing_rsv_trk] <= 1'b1;
+        live_agent[trk_ing_rsv_trk] <= ing_trk_rsv_agent;
+        live_txn[trk_ing_rsv_trk] <= ing_trk_rsv_txn;
+        // The pool never reserves a tracker that is still reserved
+        begin
+          int t = next_trk;
+          for (int step = 1; step <= TRACKERS; step++) begin
+            t = (next_trk + step) % TRACKERS;
+            if (!live_valid[t] && t != next_trk) break;
+          end
+          next_trk <= t;
+        end
       end
       if (ing_dbuf_alloc) begin
         alloc_count++;
@@ -609,12 +652,13 @@ module tb_sch_ingress;
     off_snp_in_valid = 1'b0;
     off_rsp_in_valid = 1'b0;
     pipe_ing_retry_valid = 1'b0;
-    pipe_ing_retry_front = 1'b0;
+    pipe_ing_credit_ok = 1'b1;
     pipe_ing_retry_agent = '0;
     pipe_ing_retry_txn = '0;
     pipe_ing_retry_addr = '0;
     dbuf_ing_avail = 1'b1;
     sf_init_done = 1'b0;
+    for (int t = 0; t < TRACKERS; t++) live_valid[t] = 1'b0;
     for (int x = 0; x < XIDS; x++) begin
       trk_buf_table[x]  = '0;
       trk_ok_table[x]   = 1'b0;
@@ -788,35 +832,143 @@ module tb_sch_ingress;
       fail("extra output from the reduced build");
   endtask
 
-  task automatic report(int agent, int txn, logic [ADDR_W-1:0] addr, bit front);
+  // A refusal in S4, as the pipe reports it
+  task automatic report(int agent, int txn, logic [ADDR_W-1:0] addr);
     pipe_ing_retry_valid = 1'b1;
     pipe_ing_retry_agent = agent[AGENT_W-1:0];
     pipe_ing_retry_txn   = txn[TXN_W-1:0];
     pipe_ing_retry_addr  = addr;
-    pipe_ing_retry_front = front;
     @(negedge clk);
     pipe_ing_retry_valid = 1'b0;
-    pipe_ing_retry_front = 1'b0;
   endtask
 
-  // Per agent lists of the reference model
-  int model_txn[AGENTS][$];
-  logic [ADDR_W-1:0] model_addr[AGENTS][$];
+  // Reference retry list: per agent, oldest first. A held header keeps the whole flit, a request
+  // refused in S4 its agent, transaction and address. A refusal goes to the head of its agent's
+  // list and a held header to the tail.
+  typedef struct {
+    bit   refused;
+    int   txn;
+    logic [ADDR_W-1:0] addr;
+    req_t flit;
+  } entry_t;
+  entry_t model_list[AGENTS][$];
+  req_t expect_pipe[$];
+  rsv_t expect_grant[$];
+  int last_agent = -1;
+  bit check_round_robin = 1'b0;
 
-  task automatic model_push(int agent, int txn, logic [ADDR_W-1:0] addr, bit front);
-    if (front) begin
-      model_txn[agent].push_front(txn);
-      model_addr[agent].push_front(addr);
-    end else begin
-      model_txn[agent].push_back(txn);
-      model_addr[agent].push_back(addr);
+  task automatic model_refuse(int agent, int txn, logic [ADDR_W-1:0] addr);
+    entry_t e;
+    e.refused = 1'b1;
+    e.txn = txn;
+    e.addr = addr;
+    e.flit = '0;
+    model_list[agent].push_front(e);
+  endtask
+
+  task automatic model_hold(req_t f);
+    entry_t e;
+    int agent;
+    agent = int'(f[REQ_SRC_LSB+:AGENT_W]);
+    e.refused = 1'b0;
+    e.txn = int'(f[REQ_TXN_LSB+:TXN_W]);
+    e.addr = f[REQ_ADDR_LSB+:ADDR_W];
+    e.flit = f;
+    model_list[agent].push_back(e);
+  endtask
+
+  function automatic int model_size();
+    int n = 0;
+    for (int k = 0; k < AGENTS; k++) n += model_list[k].size();
+    return n;
+  endfunction
+
+  // Every reservation must take the oldest entry of its agent, and with the lists filled ahead
+  // of time, the next agent in round-robin order. A held header is then replayed with its
+  // reservation, and a refused request gets its RetryGrant.
+  task automatic check_reservations();
+    rsv_t g;
+    entry_t e;
+    req_t want;
+    while (rsv_q.size() != 0) begin
+      g = rsv_q.pop_front();
+      if (model_list[g.agent].size() == 0)
+        fail($sformatf("reservation for agent %0d, whose list is empty", g.agent));
+      if (check_round_robin) begin
+        int expect_agent = -1;
+        for (int s = 1; s <= AGENTS; s++) begin
+          int cand = (last_agent + s + AGENTS) % AGENTS;
+          if (model_list[cand].size() != 0 && expect_agent < 0) expect_agent = cand;
+        end
+        if (int'(g.agent) != expect_agent)
+          fail($sformatf("reservation went to agent %0d, expected %0d", g.agent, expect_agent));
+      end
+      last_agent = int'(g.agent);
+      e = model_list[g.agent].pop_front();
+      if (int'(g.txn) != e.txn || g.addr != e.addr)
+        fail($sformatf("agent %0d reserved txn %0d, oldest is %0d", g.agent, g.txn, e.txn));
+      if (g.replay == e.refused) fail($sformatf("agent %0d txn %0d reserved as the wrong kind", g.agent, g.txn));
+      if (e.refused) begin
+        expect_grant.push_back(g);
+      end else begin
+        want = e.flit;
+        want[REQ_RESEND_LSB] = 1'b1;
+        want[REQ_RSV_TRK_LSB+:TRK_W] = g.trk;
+        expect_pipe.push_back(want);
+      end
     end
   endtask
 
+  // Headers at the pipe must each be expected, in any order between agents
+  task automatic check_pipe();
+    req_t f;
+    while (pipe_q.size() != 0) begin
+      int found = -1;
+      f = pipe_q.pop_front();
+      foreach (expect_pipe[i]) if (found < 0 && expect_pipe[i] === f) found = i;
+      if (found < 0)
+        fail($sformatf("unexpected header at the pipe: agent %0d txn %0d resend %0d",
+                       f[REQ_SRC_LSB+:6], f[REQ_TXN_LSB+:8], f[REQ_RESEND_LSB]));
+      expect_pipe.delete(found);
+    end
+  endtask
+
+  // A test can step the list with a budget of reservations
+  always @(posedge clk) if (ing_trk_rsv_valid && trk_ing_rsv_ready && rsv_budget > 0) rsv_budget <= rsv_budget - 1;
+
+  task automatic wait_reservations(int n, string what);
+    int waited = 0;
+    while (rsv_q.size() < n && waited < 400) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (rsv_q.size() < n) fail({what, ": reservation missing"});
+  endtask
+
+  task automatic wait_pipe(int n, string what);
+    int waited = 0;
+    while (pipe_q.size() < n && waited < 200) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (pipe_q.size() < n) fail({what, ": header missing at the pipe"});
+  endtask
+
+  task automatic settle(int n);
+    wait_cycles(n);
+    check_reservations();
+    check_pipe();
+  endtask
+
+  task automatic expect_list_empty(string what);
+    if (model_size() != 0) fail({what, ": entries never reserved"});
+    if (expect_pipe.size() != 0) fail({what, ": replay never reached the pipe"});
+  endtask
+
+  // Refusals in S4 go to the head of their agent's list and are answered Retry. Reservations go
+  // round robin over the agents and RetryGrant names the reserved tracker.
   task automatic test_retry_order();
     int agents[3] = '{3, 7, 12};
-    int last_agent = -1;
-    int expect_agent;
     rsv_t g;
     logic [ADDR_W-1:0] a;
     start(1'b1);
@@ -825,144 +977,396 @@ module tb_sch_ingress;
     foreach (agents[k]) begin
       for (int n = 0; n < 3; n++) begin
         a = line_for(SLICE);
-        report(agents[k], agents[k] * 10 + n, a, 1'b0);
-        model_push(agents[k], agents[k] * 10 + n, a, 1'b0);
+        report(agents[k], agents[k] * 10 + n, a);
+        model_refuse(agents[k], agents[k] * 10 + n, a);
         expect_answer(rsp_q, RSP_RETRY, agents[k], agents[k] * 10 + n, 0, a, 0, 0, "Retry");
+        expect_final(1'b0, "Retry");
       end
     end
-    // A resend retried again goes to the head of its list
-    a = line_for(SLICE);
-    report(7, 99, a, 1'b1);
-    model_push(7, 99, a, 1'b1);
-    expect_answer(rsp_q, RSP_RETRY, 7, 99, 0, a, 0, 0, "Retry of a resend");
     wait_cycles(5);
     if (rsv_q.size() != 0) fail("reservation without a free tracker");
+    check_round_robin = 1'b1;
+    last_agent = -1;
     rsv_percent = 30;
-    for (int n = 0; n < 10; n++) begin
-      int waited = 0;
-      while (rsv_q.size() == 0 && waited < 500) begin
-        @(negedge clk);
-        waited++;
-      end
-      if (rsv_q.size() == 0) fail("reservation missing");
-      g = rsv_q.pop_front();
-      // Round robin: the next agent above the last one with a non-empty list
-      expect_agent = -1;
-      for (int s = 1; s <= AGENTS; s++) begin
-        int cand = (last_agent + s + AGENTS) % AGENTS;
-        if (model_txn[cand].size() != 0 && expect_agent < 0) expect_agent = cand;
-      end
-      if (int'(g.agent) != expect_agent)
-        fail($sformatf("grant %0d went to agent %0d, expected %0d", n, g.agent, expect_agent));
-      if (int'(g.txn) != model_txn[expect_agent][0] || g.addr != model_addr[expect_agent][0])
-        fail($sformatf("grant %0d txn %0d, expected %0d", n, g.txn, model_txn[expect_agent][0]));
-      void'(model_txn[expect_agent].pop_front());
-      void'(model_addr[expect_agent].pop_front());
-      last_agent = expect_agent;
+    for (int n = 0; n < 9; n++) begin
+      wait_reservations(1, "refused request");
+      check_reservations();
+      g = expect_grant.pop_front();
       expect_answer(rsp_q, RSP_RETRY_GRANT, g.agent, g.txn, g.trk, g.addr, 0, 0, "RetryGrant");
     end
     wait_cycles(50);
-    if (rsv_q.size() != 0 || rsp_q.size() != 0 || err_q.size() != 0) fail("extra grants");
+    if (rsv_q.size() != 0 || rsp_q.size() != 0 || err_q.size() != 0 || pipe_q.size() != 0)
+      fail("extra grants");
+    expect_list_empty("end");
   endtask
 
-  // Every pipe report answers a header that ingress handed to the pipe
-  task automatic take_header(int agent, int txn, logic [ADDR_W-1:0] addr, bit resend);
+  // Headers held with no tracker credit are never answered. They are replayed round robin over
+  // the agents, oldest first per agent, each with its reservation, and CleanEvict passes them.
+  task automatic test_hold_order();
+    int agents[3] = '{3, 7, 12};
     req_t f;
-    req_t got;
-    int   waited = 0;
-    f = make_req(REQ_RD_OWN, agent, txn, addr);
-    f[REQ_RESEND_LSB] = resend;
+    start(1'b1);
+    ready_percent = 100;
+    rsv_percent = 0;
+    pipe_ing_credit_ok = 1'b0;
+    foreach (agents[k]) begin
+      for (int n = 0; n < 3; n++) begin
+        f = make_req(n == 1 ? REQ_RD_OWN : REQ_RD_SHARED, agents[k], agents[k] * 10 + n, line_for(SLICE));
+        if (n == 2) begin
+          f = make_req(REQ_WR_IO, agents[k], agents[k] * 10 + n, line_for(SLICE));
+          f[REQ_MASK_LSB+:64] = 64'h00ff_0000_0000_ff00;
+        end
+        model_hold(f);
+        send_req(f);
+      end
+    end
+    f = make_req(REQ_AMO, 20, 5, line_for(SLICE) | 52'h28);
+    f[REQ_AMO_OP_LSB+:4] = AMO_CAS;
+    f[REQ_OPA_LSB+:64] = 64'hfeed;
+    f[REQ_OPB_LSB+:64] = 64'hbeef;
+    model_hold(f);
     send_req(f);
-    while (pipe_q.size() == 0 && waited < 200) begin
-      @(negedge clk);
-      waited++;
+    f = make_req(REQ_CLEAN_EVICT, 7, 200, line_for(SLICE));
+    expect_pipe.push_back(f);
+    send_req(f);
+    wait_cycles(20);
+    if (rsv_q.size() != 0) fail("reservation without a free tracker");
+    if (rsp_q.size() != 0 || err_q.size() != 0) fail("held header answered");
+    check_pipe();
+    if (expect_pipe.size() != 0) fail("CleanEvict held");
+    check_round_robin = 1'b1;
+    last_agent = -1;
+    rsv_percent = 40;
+    while (model_size() != 0) begin
+      wait_reservations(1, "held header");
+      settle(3);
     end
-    if (pipe_q.size() == 0) fail("header held back for good");
-    got = pipe_q.pop_front();
-    if (got !== f) fail("header changed on its way to the pipe");
+    settle(10);
+    expect_list_empty("end");
+    if (rsp_q.size() != 0 || err_q.size() != 0) fail("answer for a replayed header");
   endtask
 
-  // Grants seen so far must take the oldest entry of their agent
-  task automatic check_grants(ref int granted_txn[AGENTS][$],
-                              ref logic [ADDR_W-1:0] granted_addr[AGENTS][$], ref int grants);
+  // A header goes straight to S0 only with a credit and the list empty. While the list holds
+  // anything, new headers are held even with a credit. Held headers count as open.
+  task automatic test_hold_direct();
+    req_t f;
+    logic [ADDR_W-1:0] a;
+    start(1'b1);
+    ready_percent = 100;
+    rsv_percent = 0;
+    f = make_req(REQ_RD_SHARED, 1, 1, line_for(SLICE));
+    expect_pipe.push_back(f);
+    send_req(f);
+    wait_pipe(1, "direct header");
+    check_pipe();
+    pipe_ing_credit_ok = 1'b0;
+    f = make_req(REQ_RD_SHARED, 2, 2, line_for(SLICE));
+    model_hold(f);
+    send_req(f);
+    wait_cycles(4);
+    pipe_ing_credit_ok = 1'b1;
+    f = make_req(REQ_RD_OWN, 3, 3, line_for(SLICE));
+    model_hold(f);
+    send_req(f);
+    f = make_req(REQ_CLEAN_EVICT, 3, 4, line_for(SLICE));
+    expect_pipe.push_back(f);
+    send_req(f);
+    wait_cycles(10);
+    check_pipe();
+    if (expect_pipe.size() != 0) fail("CleanEvict held");
+    // Eight held requests of one agent are its limit
+    pipe_ing_credit_ok = 1'b0;
+    for (int n = 0; n < 8; n++) begin
+      f = make_req(REQ_RD_SHARED, 5, 50 + n, line_for(SLICE));
+      model_hold(f);
+      send_req(f);
+    end
+    a = line_for(SLICE);
+    send_req(make_req(REQ_RD_SHARED, 5, 58, a));
+    expect_answer(rsp_q, RSP_ERR_RESP, 5, 58, 0, a, RSP_ERR_TOO_MANY, 0, "ninth held");
+    expect_err(err_q, ERR_REQ_TOO_MANY, a, 5, REQ_RD_SHARED, "ninth held");
+    check_pipe();
+    if (rsv_q.size() != 0) fail("reservation without a free tracker");
+    check_round_robin = 1'b1;
+    last_agent = -1;
+    rsv_percent = 100;
+    while (model_size() != 0) begin
+      wait_reservations(1, "held header");
+      settle(2);
+    end
+    settle(10);
+    expect_list_empty("drain");
+    // The list is empty again, so a header with a credit goes straight to S0
+    pipe_ing_credit_ok = 1'b1;
+    f = make_req(REQ_RD_SHARED, 6, 9, line_for(SLICE));
+    expect_pipe.push_back(f);
+    send_req(f);
+    wait_pipe(1, "direct after drain");
+    settle(4);
+    if (expect_pipe.size() != 0 || rsp_q.size() != 0 || err_q.size() != 0) fail("extra output");
+  endtask
+
+  // A replay refused in S4 is answered Retry and goes to the head of its agent's list. Its
+  // RetryGrant follows in turn, and the resend on that live reservation goes straight to S0 while
+  // the list holds headers and no credit is free. A resend whose reservation is gone is held and
+  // replayed on a new one.
+  task automatic test_refuse_replay();
+    req_t h1, h2, h3, r;
     rsv_t g;
-    while (rsv_q.size() != 0) begin
-      g = rsv_q.pop_front();
-      if (model_txn[g.agent].size() == 0) fail("grant for an empty list");
-      if (int'(g.txn) != model_txn[g.agent][0] || g.addr != model_addr[g.agent][0])
-        fail($sformatf(
-             "agent %0d granted txn %0d, oldest is %0d", g.agent, g.txn, model_txn[g.agent][0]));
-      granted_txn[g.agent].push_back(model_txn[g.agent].pop_front());
-      granted_addr[g.agent].push_back(model_addr[g.agent].pop_front());
-      grants++;
+    start(1'b1);
+    ready_percent = 100;
+    rsv_percent = 100;
+    rsv_budget = 0;
+    pipe_ing_credit_ok = 1'b0;
+    h1 = make_req(REQ_RD_OWN, 6, 1, line_for(SLICE));
+    h2 = make_req(REQ_RD_SHARED, 6, 2, line_for(SLICE));
+    h3 = make_req(REQ_RD_SHARED, 9, 3, line_for(SLICE));
+    model_hold(h1);
+    send_req(h1);
+    model_hold(h2);
+    send_req(h2);
+    model_hold(h3);
+    send_req(h3);
+    wait_cycles(6);
+    check_round_robin = 1'b1;
+    last_agent = -1;
+    rsv_budget = 1;
+    wait_reservations(1, "first replay");
+    settle(4);
+    if (expect_pipe.size() != 0) fail("first replay missing");
+    // The pipe refuses the replay of h1
+    check_reservations();
+    model_refuse(6, 1, h1[REQ_ADDR_LSB+:ADDR_W]);
+    report(6, 1, h1[REQ_ADDR_LSB+:ADDR_W]);
+    expect_answer(rsp_q, RSP_RETRY, 6, 1, 0, h1[REQ_ADDR_LSB+:ADDR_W], 0, 0, "Retry of a replay");
+    expect_final(1'b0, "Retry of a replay");
+    // Round robin gives agent 9 its turn, then agent 6 its refused request
+    rsv_budget = 2;
+    wait_reservations(2, "after refusal");
+    settle(4);
+    if (expect_grant.size() != 1) fail("refused request not granted");
+    g = expect_grant.pop_front();
+    expect_answer(rsp_q, RSP_RETRY_GRANT, 6, 1, g.trk, h1[REQ_ADDR_LSB+:ADDR_W], 0, 0, "RetryGrant");
+    // h2 is still held and there is no credit, but the resend on its live reservation goes to S0
+    r = h1;
+    r[REQ_RESEND_LSB] = 1'b1;
+    r[REQ_RSV_TRK_LSB+:TRK_W] = g.trk;
+    expect_pipe.push_back(r);
+    send_req(r);
+    wait_pipe(1, "resend on a live reservation");
+    settle(2);
+    if (expect_pipe.size() != 0) fail("resend on a live reservation held");
+    // The same resend again finds no live reservation and is held behind h2
+    model_hold(r);
+    send_req(r);
+    wait_cycles(8);
+    if (pipe_q.size() != 0) fail("resend without a live reservation reached the pipe");
+    rsv_budget = -1;
+    while (model_size() != 0) begin
+      wait_reservations(1, "drain");
+      settle(2);
     end
+    settle(8);
+    expect_list_empty("drain");
+    if (rsp_q.size() != 0 || err_q.size() != 0) fail("extra answers");
   endtask
 
+  // A reset drops every held header: nothing is replayed or answered after it, the list is
+  // empty for the next header, and the open counts restart.
+  task automatic test_hold_reset();
+    req_t f;
+    start(1'b1);
+    ready_percent = 100;
+    rsv_percent = 0;
+    pipe_ing_credit_ok = 1'b0;
+    for (int n = 0; n < 6; n++) begin
+      send_req(make_req(REQ_RD_SHARED, 2 + 2 * (n % 2), 30 + n, line_for(SLICE)));
+    end
+    for (int n = 0; n < 8; n++) send_req(make_req(REQ_RD_SHARED, 10, 40 + n, line_for(SLICE)));
+    wait_cycles(10);
+    if (pipe_q.size() != 0 || rsp_q.size() != 0 || rsv_q.size() != 0) fail("held header left the list");
+    start(1'b1);
+    rsv_percent = 100;
+    pipe_ing_credit_ok = 1'b0;
+    wait_cycles(50);
+    if (pipe_q.size() != 0 || rsp_q.size() != 0 || rsv_q.size() != 0 || err_q.size() != 0)
+      fail("held header survived the reset");
+    pipe_ing_credit_ok = 1'b1;
+    for (int n = 0; n < 8; n++) begin
+      f = make_req(REQ_RD_SHARED, 10, 60 + n, line_for(SLICE));
+      expect_pipe.push_back(f);
+      send_req(f);
+    end
+    wait_pipe(8, "after reset");
+    settle(4);
+    if (expect_pipe.size() != 0 || rsp_q.size() != 0 || err_q.size() != 0) fail("after reset");
+  endtask
+
+  // An open request of the random list test
+  typedef struct {
+    int txn;
+    logic [ADDR_W-1:0] addr;
+    req_t flit;
+    int state;  // 0 held or refused, 1 in the pipe, 2 granted
+    bit refused;
+    logic [TRK_W-1:0] trk;
+  } open_t;
+
+  // An answer that may come between others: found anywhere in the queue, and a RetryGrant only
+  // once no Retry of the same request is ahead of it
+  task automatic take_answer(int opc, int agent, int txn, int xid, logic [ADDR_W-1:0] addr,
+                             string what);
+    int waited = 0;
+    int found = -1;
+    while (found < 0 && waited < 400) begin
+      foreach (rsp_q[i]) begin
+        if (found < 0 && rsp_q[i][RSP_OPC_LSB+:5] == opc[4:0] && rsp_q[i][RSP_TGT_LSB+:6] == agent[5:0]
+            && rsp_q[i][RSP_TXN_LSB+:8] == txn[7:0] && rsp_q[i][RSP_XID_LSB+:7] == xid[6:0]
+            && rsp_q[i][RSP_ADDR_LSB+:52] == addr)
+          found = i;
+      end
+      if (found < 0) begin
+        @(negedge clk);
+        waited++;
+      end
+    end
+    if (found < 0) fail({what, ": answer missing"});
+    for (int i = 0; i < found; i++)
+      if (rsp_q[i][RSP_OPC_LSB+:5] == RSP_RETRY && rsp_q[i][RSP_TGT_LSB+:6] == agent[5:0]
+          && rsp_q[i][RSP_TXN_LSB+:8] == txn[7:0])
+        fail({what, ": RetryGrant ahead of its Retry"});
+    rsp_q.delete(found);
+    rsp_final_q.delete(found);
+  endtask
+
+  // Random held headers, refusals, RetryGrants and resends of up to 8 open requests per agent,
+  // with reservations at random times. Every reservation must take its agent's oldest entry and
+  // every header must reach the pipe exactly once.
   task automatic test_retry_random();
-    int open_txn[AGENTS][$];
-    int granted_txn[AGENTS][$];
-    logic [ADDR_W-1:0] granted_addr[AGENTS][$];
-    int retries = 0;
+    open_t open_req[AGENTS][$];
+    int next_txn[AGENTS];
+    int held = 0;
+    int refusals = 0;
     int grants = 0;
+    int resends = 0;
     rsv_t g;
     start(1'b1);
     ready_percent = 70;
-    rsv_percent   = 25;
-    for (int n = 0; n < 400; n++) begin
+    rsv_percent = 25;
+    pipe_ing_credit_ok = 1'b0;
+    for (int k = 0; k < AGENTS; k++) next_txn[k] = k;
+    for (int n = 0; n < 600; n++) begin
       int agent;
-      agent = $urandom_range(AGENTS - 1);
-      check_grants(granted_txn, granted_addr, grants);
-      if ($urandom_range(99) < 40) begin
-        if (granted_txn[agent].size() != 0 && $urandom_range(1) == 1) begin
-          int t;
-          logic [ADDR_W-1:0] a;
-          t = granted_txn[agent].pop_front();
-          a = granted_addr[agent].pop_front();
-          take_header(agent, t, a, 1'b1);
-          check_grants(granted_txn, granted_addr, grants);
-          model_push(agent, t, a, 1'b1);
-          report(agent, t, a, 1'b1);
-          retries++;
-        end else if (model_txn[agent].size() + granted_txn[agent].size() < 8) begin
-          int t;
-          logic [ADDR_W-1:0] a;
-          t = (agent * 8 + model_txn[agent].size() + granted_txn[agent].size() + n) % 256;
-          a = line_for(SLICE);
-          take_header(agent, t, a, 1'b0);
-          check_grants(granted_txn, granted_addr, grants);
-          model_push(agent, t, a, 1'b0);
-          report(agent, t, a, 1'b0);
-          retries++;
-        end else begin
-          @(negedge clk);
+      int pick;
+      agent = $urandom_range(7);
+      check_reservations();
+      check_pipe();
+      // Replays the pipe took are now in the pipe, and grants are answered
+      while (expect_grant.size() != 0) begin
+        g = expect_grant.pop_front();
+        take_answer(RSP_RETRY_GRANT, g.agent, g.txn, g.trk, g.addr, "RetryGrant");
+        for (int i = 0; i < open_req[g.agent].size(); i++)
+          if (open_req[g.agent][i].txn == int'(g.txn) && open_req[g.agent][i].state == 0
+              && open_req[g.agent][i].refused) begin
+            open_req[g.agent][i].state = 2;
+            open_req[g.agent][i].trk = g.trk;
+          end
+        grants++;
+      end
+      pick = $urandom_range(99);
+      if (pick < 30 && open_req[agent].size() < 8) begin
+        req_t f;
+        open_t o;
+        f = make_req($urandom_range(1) ? REQ_RD_OWN : REQ_RD_SHARED, agent, next_txn[agent] % 256,
+                     line_for(SLICE));
+        next_txn[agent] += AGENTS;
+        o.txn = int'(f[REQ_TXN_LSB+:8]);
+        o.addr = f[REQ_ADDR_LSB+:ADDR_W];
+        o.flit = f;
+        o.state = 0;
+        o.trk = '0;
+        o.refused = 1'b0;
+        open_req[agent].push_back(o);
+        model_hold(f);
+        send_req(f);
+        held++;
+      end else if (pick < 60) begin
+        // Refuse or complete a request that is in the pipe: a replay taken, or a resend
+        int which = -1;
+        wait_cycles(2);
+        check_reservations();
+        check_pipe();
+        for (int i = 0; i < open_req[agent].size(); i++) begin
+          bit replayed = 1'b1;
+          foreach (expect_pipe[j])
+            if (int'(expect_pipe[j][REQ_SRC_LSB+:AGENT_W]) == agent &&
+                int'(expect_pipe[j][REQ_TXN_LSB+:8]) == open_req[agent][i].txn)
+              replayed = 1'b0;
+          if (which < 0 && open_req[agent][i].state == 1 && replayed) which = i;
+        end
+        if (which >= 0) begin
+          if ($urandom_range(1)) begin
+            model_refuse(agent, open_req[agent][which].txn, open_req[agent][which].addr);
+            report(agent, open_req[agent][which].txn, open_req[agent][which].addr);
+            take_answer(RSP_RETRY, agent, open_req[agent][which].txn, 0,
+                        open_req[agent][which].addr, "Retry");
+            open_req[agent][which].state = 0;
+            open_req[agent][which].refused = 1'b1;
+            refusals++;
+          end else begin
+            open_req[agent].delete(which);
+            close_answers(agent, -1);
+          end
+        end
+      end else if (pick < 80) begin
+        // Resend a granted request on its live reservation
+        int which = -1;
+        for (int i = 0; i < open_req[agent].size(); i++)
+          if (which < 0 && open_req[agent][i].state == 2) which = i;
+        if (which >= 0) begin
+          req_t r;
+          r = open_req[agent][which].flit;
+          r[REQ_RESEND_LSB] = 1'b1;
+          r[REQ_RSV_TRK_LSB+:TRK_W] = open_req[agent][which].trk;
+          expect_pipe.push_back(r);
+          send_req(r);
+          open_req[agent][which].state = 1;
+          open_req[agent][which].refused = 1'b0;
+          resends++;
         end
       end else begin
         @(negedge clk);
       end
-    end
-    // Drain
-    rsv_percent = 50;
-    for (int w = 0; w < 3000; w++) begin
-      bit empty = 1'b1;
-      @(negedge clk);
-      while (rsv_q.size() != 0) begin
-        g = rsv_q.pop_front();
-        if (model_txn[g.agent].size() == 0) fail("grant for an empty list");
-        if (int'(g.txn) != model_txn[g.agent][0]) fail("grant out of order while draining");
-        void'(model_txn[g.agent].pop_front());
-        void'(model_addr[g.agent].pop_front());
-        grants++;
+      // Entries the model has reserved as replays are in the pipe once seen there
+      for (int i = 0; i < open_req[agent].size(); i++) begin
+        bit listed = 1'b0;
+        for (int j = 0; j < model_list[agent].size(); j++) if (model_list[agent][j].txn == open_req[agent][i].txn) listed = 1'b1;
+        if (!listed && open_req[agent][i].state == 0 && !open_req[agent][i].refused)
+          open_req[agent][i].state = 1;
       end
-      for (int k = 0; k < AGENTS; k++) if (model_txn[k].size() != 0) empty = 1'b0;
-      if (empty) break;
     end
-    for (int k = 0; k < AGENTS; k++) if (model_txn[k].size() != 0) fail("entries never granted");
-    wait_cycles(20);
-    if (rsp_q.size() != retries + grants)
-      fail($sformatf("%0d answers for %0d retries and %0d grants", rsp_q.size(), retries, grants));
+    // Drain the lists
+    rsv_percent = 50;
+    for (int w = 0; w < 4000 && model_size() != 0; w++) begin
+      @(negedge clk);
+      check_reservations();
+    end
+    settle(20);
+    while (expect_grant.size() != 0) begin
+      g = expect_grant.pop_front();
+      take_answer(RSP_RETRY_GRANT, g.agent, g.txn, g.trk, g.addr, "RetryGrant");
+      grants++;
+    end
+    expect_list_empty("drain");
+    if (rsp_q.size() != 0) fail($sformatf("%0d answers left over", rsp_q.size()));
     if (err_q.size() != 0) fail("error logged");
+    $display("retry_random: %0d held, %0d refusals, %0d grants, %0d resends", held, refusals,
+             grants, resends);
+    if (held < 100 || refusals < 20 || resends < 10) fail("too little list traffic");
   endtask
 
+  // A ninth refusal for one agent finds its slots full. It is answered with an error that closes
+  // the request and is logged, and the eight entries are still granted, newest refusal first.
   task automatic test_ninth();
     logic [ADDR_W-1:0] a[9];
     rsv_t g;
@@ -971,21 +1375,16 @@ module tb_sch_ingress;
     rsv_percent   = 0;
     for (int n = 0; n < 9; n++) begin
       a[n] = line_for(SLICE);
-      report(5, 40 + n, a[n], 1'b0);
+      report(5, 40 + n, a[n]);
     end
     for (int n = 0; n < 8; n++) expect_answer(rsp_q, RSP_RETRY, 5, 40 + n, 0, a[n], 0, 0, "Retry");
     expect_answer(rsp_q, RSP_ERR_RESP, 5, 48, 0, a[8], RSP_ERR_TOO_MANY, 0, "ninth entry");
     expect_err(err_q, ERR_REQ_TOO_MANY, a[8], 5, 48, "ninth entry");
     rsv_percent = 100;
     for (int n = 0; n < 8; n++) begin
-      int waited = 0;
-      while (rsv_q.size() == 0 && waited < 100) begin
-        @(negedge clk);
-        waited++;
-      end
-      if (rsv_q.size() == 0) fail("grant missing");
+      wait_reservations(1, "grant after overflow");
       g = rsv_q.pop_front();
-      if (g.agent != 5 || int'(g.txn) != 40 + n) fail("grant order after overflow");
+      if (g.agent != 5 || int'(g.txn) != 47 - n) fail("grant order after overflow");
     end
     wait_cycles(10);
     if (rsv_q.size() != 0) fail("the ninth entry was kept");
@@ -1259,10 +1658,18 @@ module tb_sch_ingress;
 
     // Retry does not close a request
     a = line_for(SLICE);
-    report(4, 62, a, 1'b0);
+    report(4, 62, a);
     expect_answer(rsp_q, RSP_RETRY, 4, 62, 0, a, 0, 0, "Retry");
     expect_final(1'b0, "Retry");
     expect_too_many(make_req(REQ_RD_SHARED, 4, 75, line_for(SLICE)), "after Retry");
+
+    // Its RetryGrant empties the list again
+    rsv_percent = 100;
+    wait_reservations(1, "grant after Retry");
+    rsv_percent = 0;
+    void'(rsv_q.pop_front());
+    expect_answer(rsp_q, RSP_RETRY_GRANT, 4, 62, 0, a, 0, 0, "RetryGrant");
+    expect_final(1'b0, "RetryGrant");
 
     // Answers to other agents leave agent 4 full
     close_answers(9, 3);
@@ -1318,7 +1725,7 @@ module tb_sch_ingress;
     // A ninth retry list entry is refused and its answer closes the request
     for (int n = 0; n < 9; n++) begin
       a = line_for(SLICE);
-      report(11, 100 + n, a, 1'b0);
+      report(11, 100 + n, a);
       expect_answer(rsp_q, n < 8 ? RSP_RETRY : RSP_ERR_RESP, 11, 100 + n, 0, a,
                     n < 8 ? RSP_ERR_NONE : RSP_ERR_TOO_MANY, 0, "retry list entry");
       expect_final(n == 8, "retry list entry");
@@ -1337,6 +1744,10 @@ module tb_sch_ingress;
       "disabled": test_disabled();
       "retry_order": test_retry_order();
       "retry_random": test_retry_random();
+      "hold_order": test_hold_order();
+      "hold_direct": test_hold_direct();
+      "refuse_replay": test_refuse_replay();
+      "hold_reset": test_hold_reset();
       "ninth": test_ninth();
       "victim": test_victim();
       "owner_wb": test_owner_wb();
