@@ -151,10 +151,11 @@ module sch_pipe_chk #(
   assert property (valid_s4 && reserved_s4 && !pipe_trk_alloc_s4_any |-> pipe_trk_rsv_release_s4)
   else $error("sch_pipe: reserved header left S4 keeping its reservation");
 
-  // Woken heads come before new headers for a credit
+  // A woken head comes before new headers for a credit
   a_credit_ok_after_woken :
-  assert property (pipe_ing_credit_ok |-> credit_free && !park_pick_valid)
-  else $error("sch_pipe: new header offered a credit ahead of a woken head");
+  assert property (pipe_ing_credit_ok |-> credit_free && (!park_pick_valid ||
+      trk_pipe_free_count > {4'b0, credits_held} + 7'd1))
+  else $error("sch_pipe: new header offered the credit of a woken head");
 
   // Every parked header waits on a live holder, on an older entry of its line, or is woken
   localparam int XIDS = TRACKERS + EVICT_ENTRIES;

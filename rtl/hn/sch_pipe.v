@@ -501,12 +501,13 @@ module sch_pipe (
   wire load_credit = take_woken || (take_req && ing_needs_credit);
 
   // Tracker credits for ingress and the retry list
-  // Woken heads come first, so a new header needs a credit with no woken head waiting, and the
-  // list reserves a tracker only while one is left over for a waiting woken head. A reservation
-  // is claimed when its header enters S1 and can not time out from then on.
+  // A woken head comes first, so a new header is offered a credit, and the list may reserve a
+  // tracker, only while one is left over for the woken head. A reservation is claimed when its
+  // header enters S1 and can not time out from then on.
+  wire [HELD_W-1:0] credits_woken = credits_held + {2'b0, park_pick_valid};
   wire [HELD_W-1:0] credits_kept = credits_held + {2'b0, load_credit} +
       {2'b0, park_pick_valid && !take_woken};
-  assign pipe_ing_credit_ok = credit_free && !park_pick_valid;
+  assign pipe_ing_credit_ok = trk_pipe_free_count > {{(TRK_W + 1 - HELD_W) {1'b0}}, credits_woken};
   assign pipe_trk_rsv_open = trk_pipe_free_count > {{(TRK_W + 1 - HELD_W) {1'b0}}, credits_kept};
   assign pipe_trk_rsv_claim = take_req && ing_reserved;
 

@@ -60,7 +60,9 @@ module tb_sch_pipe;
   logic [AGENT_W-1:0] pipe_ing_retry_agent;
   logic [TXN_W-1:0] pipe_ing_retry_txn;
   logic [ADDR_W-1:0] pipe_ing_retry_addr;
-  logic pipe_ing_retry_front;
+  logic pipe_ing_credit_ok;
+  logic pipe_trk_rsv_claim;
+  logic pipe_trk_rsv_open;
   logic pipe_sf_lookup_s1;
   logic [SET_W-1:0] pipe_sf_set_s1;
   logic [TAG_W-1:0] pipe_sf_tag_s1;
@@ -231,7 +233,7 @@ module tb_sch_pipe;
       .pipe_ing_retry_agent(pipe_ing_retry_agent),
       .pipe_ing_retry_txn(pipe_ing_retry_txn),
       .pipe_ing_retry_addr(pipe_ing_retry_addr),
-      .pipe_ing_retry_front(pipe_ing_retry_front),
+      .pipe_ing_credit_ok(pipe_ing_credit_ok),
       .pipe_sf_lookup_s1(pipe_sf_lookup_s1),
       .pipe_sf_set_s1(pipe_sf_set_s1),
       .pipe_sf_tag_s1(pipe_sf_tag_s1),
@@ -261,6 +263,8 @@ module tb_sch_pipe;
       .trk_pipe_next_free_valid(trk_pipe_next_free_valid),
       .trk_pipe_next_free_id(trk_pipe_next_free_id),
       .pipe_trk_rsv_id(pipe_trk_rsv_id),
+      .pipe_trk_rsv_claim(pipe_trk_rsv_claim),
+      .pipe_trk_rsv_open(pipe_trk_rsv_open),
       .trk_pipe_rsv_valid(trk_pipe_rsv_valid),
       .trk_pipe_rsv_agent(trk_pipe_rsv_agent),
       .trk_pipe_rsv_txn(trk_pipe_rsv_txn),
@@ -390,7 +394,7 @@ module tb_sch_pipe;
   int count_issued;
   int count_alloc;
   int count_park;
-  int count_retry_s0;
+  int count_held;
   int count_retry_s4;
   int count_rsv_park;
   int count_park_kept;
@@ -406,7 +410,6 @@ module tb_sch_pipe;
   int count_injected;
   int count_sf_lines;
   bit inject_expected;
-  int count_retry_woken;
 
   // Stimulus channels
   logic [REQ_W-1:0] req_queue[$];
@@ -423,6 +426,8 @@ module tb_sch_pipe;
     int due;
   } resend_t;
   resend_t resend_queue[$];
+  // The retry list of ingress: held headers and requests refused in S4, oldest first
+  int list_queue[$];
 
   function automatic logic [REQ_W-1:0] make_req(input int agent, input int txn, input int line,
                                                 input logic [REQ_OPC_W-1:0] opcode,
@@ -1033,7 +1038,6 @@ module tb_sch_pipe;
       if (!(pipe_ing_retry_valid && pipe_ing_retry_agent == agent && pipe_ing_retry_txn == txn)) begin
         fail($sformatf("S4 retry of agent %0d txn %0d not reported", agent, txn));
       end
-      if (pipe_ing_retry_front != txn_resent[agent][txn]) fail("retry front flag wrong");
       if (!trk_pipe_next_free_valid && !u_pipe.reserved_s4) count_no_tracker++;
       if (u_pipe.hold_any && !u_pipe.woken_s4) begin
         if (u_pipe.reserved_s4) fail($sformatf("reserved resend of agent %0d txn %0d retried on a busy line",
@@ -1070,27 +1074,38 @@ module tb_sch_pipe;
     return count;
   endfunction
 
+  // A held or refused request joins the list and is replayed or granted on a reservation. With
+  // reservations off, its agent gives it up.
   task automatic retried(input int agent, input int txn);
+    if (reserve_percent == 0) finish_txn(agent, txn);
+    else list_queue.push_back(agent * TXNS + txn);
+  endtask
+
+  // The list reserves a tracker for its oldest entry only while the pipe leaves one open
+  task automatic reserve_for_list();
     resend_t r;
     int id;
+    int agent;
+    int txn;
     id = -1;
-    if ($urandom_range(0, 99) < reserve_percent && free_unreserved(-1) >= 2 && pipe_trk_park_spare) begin
-      for (int t = trackers_usable - 1; t >= 0 && id < 0; t--) begin
-        if (trk_phase[t] == T_FREE && !trk_reserved[t] && t != last_alloc_id) id = t;
-      end
+    if (list_queue.size() == 0 || $urandom_range(0, 99) >= reserve_percent || !pipe_trk_park_spare ||
+        !pipe_trk_rsv_open)
+      return;
+    for (int t = trackers_usable - 1; t >= 0 && id < 0; t--) begin
+      if (trk_phase[t] == T_FREE && !trk_reserved[t] && t != last_alloc_id) id = t;
     end
-    if (id >= 0) begin
-      trk_reserved[id] = 1'b1;
-      trk_rsv_agent[id] = agent;
-      trk_rsv_txn[id] = txn;
-      txn_resent[agent][txn] = 1'b1;
-      r.flit = make_req(agent, txn, txn_line[agent][txn], txn_opcode[agent][txn], 1'b1, id);
-      r.due = int'(cycle) + $urandom_range(2, 20);
-      resend_queue.push_back(r);
-      count_resend++;
-    end else begin
-      finish_txn(agent, txn);
-    end
+    if (id < 0) return;
+    agent = list_queue[0] / TXNS;
+    txn = list_queue[0] % TXNS;
+    void'(list_queue.pop_front());
+    trk_reserved[id] = 1'b1;
+    trk_rsv_agent[id] = agent;
+    trk_rsv_txn[id] = txn;
+    txn_resent[agent][txn] = 1'b1;
+    r.flit = make_req(agent, txn, txn_line[agent][txn], txn_opcode[agent][txn], 1'b1, id);
+    r.due = int'(cycle) + $urandom_range(2, 20);
+    resend_queue.push_back(r);
+    count_resend++;
   endtask
 
   // ---------------------------------------------------------------------------------------------
@@ -1303,7 +1318,6 @@ module tb_sch_pipe;
     int agent;
     int txn;
     int line;
-    bit s0_retry;
     int free_low;
 
     // handshakes seen at this edge
@@ -1311,33 +1325,21 @@ module tb_sch_pipe;
       agent = ing_pipe_req_flit[REQ_SRC_LSB+:NODE_W];
       txn = ing_pipe_req_flit[REQ_TXN_LSB+:TXN_W];
       line = line_index(ing_pipe_req_flit[REQ_ADDR_LSB+LINE_OFS_W+:LINE_ADDR_W]);
-      s0_retry = pipe_ing_retry_valid && !u_pipe.outcome_retry;
-      if (s0_retry) begin
-        if (pipe_ing_retry_agent != agent || pipe_ing_retry_txn != txn)
-          fail("S0 retry names another request");
-        if (ing_pipe_req_flit[REQ_OPC_LSB+:REQ_OPC_W] == REQ_CLEAN_EVICT)
-          fail("CleanEvict retried at S0");
-        // only a resend on its reservation goes back to the front, and that one needs no credit
-        if (pipe_ing_retry_front) fail("S0 retry front flag set");
-        count_retry_s0++;
-        retried(agent, txn);
-      end else if (ing_pipe_req_flit[REQ_OPC_LSB+:REQ_OPC_W] != REQ_CLEAN_EVICT) begin
+      if (pipe_ing_retry_valid && !u_pipe.outcome_retry) fail("Retry reported outside S4");
+      if (ing_pipe_req_flit[REQ_OPC_LSB+:REQ_OPC_W] != REQ_CLEAN_EVICT) begin
         arrival[line].push_back(agent * TXNS + txn);
       end
       req_present = 1'b0;
-    end
-    if (u_pipe.woken_retry) begin
-      agent = pipe_ing_retry_agent;
-      txn   = pipe_ing_retry_txn;
-      line  = line_index(pipe_ing_retry_addr[ADDR_W-1:LINE_OFS_W]);
-      if (!pipe_ing_retry_valid || u_pipe.outcome_retry) fail("woken Retry not reported");
-      if (line != txn_line[agent][txn] || !txn_busy[agent][txn])
-        fail("woken Retry names no open request");
-      if (pipe_ing_retry_front != txn_resent[agent][txn]) fail("woken retry front flag wrong");
-      drop_arrival(line, agent, txn);
+    end else if (ing_pipe_req_valid && ing_pipe_req_flit[REQ_OPC_LSB+:REQ_OPC_W] != REQ_CLEAN_EVICT &&
+                 !u_pipe.ing_reserved && !pipe_ing_credit_ok) begin
+      // Ingress holds a header that finds no credit, and replays it on a reservation
+      agent = ing_pipe_req_flit[REQ_SRC_LSB+:NODE_W];
+      txn = ing_pipe_req_flit[REQ_TXN_LSB+:TXN_W];
+      count_held++;
       retried(agent, txn);
-      count_retry_woken++;
+      req_present = 1'b0;
     end
+    if (u_pipe.take_woken && !u_pipe.credit_free) fail("woken head entered S1 without a credit");
     if (ing_pipe_vic_valid && pipe_ing_vic_ready) vic_present = 1'b0;
     if (trk_pipe_vic_wake_valid && pipe_trk_vic_wake_ready) wake_present = 1'b0;
 
@@ -1356,6 +1358,8 @@ module tb_sch_pipe;
 
     step_trackers();
     step_evictions();
+
+    reserve_for_list();
 
     // stimulus
     if (stimulus_on && random_stimulus) random_issue();
@@ -1399,7 +1403,7 @@ module tb_sch_pipe;
   bit quiet;
   function automatic bit drained();
     if (req_present || vic_present || wake_present || req_queue.size() || vic_queue.size() ||
-        wake_queue.size() || resend_queue.size())
+        wake_queue.size() || resend_queue.size() || list_queue.size())
       return 1'b0;
     if (u_pipe.valid_s1 || u_pipe.valid_s2 || u_pipe.valid_s3 || u_pipe.valid_s4) return 1'b0;
     for (int t = 0; t < TRACKERS; t++) if (trk_phase[t] != T_FREE || trk_reserved[t]) return 1'b0;
@@ -1709,7 +1713,7 @@ module tb_sch_pipe;
     stimulus_on = 1'b1;
     run_cycles(stimulus_cycles);
     stimulus_on = 1'b0;
-    if (count_retry_s0 == 0) fail("no Retry at S0 with the trackers exhausted");
+    if (count_held == 0) fail("no header held with the trackers exhausted");
     if (count_resend == 0) fail("no resend on a reservation");
   endtask
 
@@ -2022,10 +2026,10 @@ module tb_sch_pipe;
         end
         check_sf_image();
         $display(
-            "%s: issued %0d alloc %0d park %0d retry s0 %0d s4 %0d clean %0d victims %0d captured %0d slot %0d evict %0d/%0d resend %0d s4-no-tracker %0d woken-retry %0d clean-evict-entry %0d sf-lines %0d",
-            report_name, count_issued, count_alloc, count_park, count_retry_s0, count_retry_s4,
+            "%s: issued %0d alloc %0d park %0d held %0d retry s4 %0d clean %0d victims %0d captured %0d slot %0d evict %0d/%0d resend %0d s4-no-tracker %0d clean-evict-entry %0d sf-lines %0d",
+            report_name, count_issued, count_alloc, count_park, count_held, count_retry_s4,
             count_clean, count_victims, count_captured, count_slot, count_evicted, count_evict_vic,
-            count_resend, count_no_tracker, count_retry_woken, count_clean_evict, count_sf_lines);
+            count_resend, count_no_tracker, count_clean_evict, count_sf_lines);
         if (count_alloc == 0) fail("nothing was allocated");
         if (errors == 0) $display("TEST PASSED %s", report_name);
         else $fatal(1, "%0d errors", errors);

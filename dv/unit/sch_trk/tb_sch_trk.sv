@@ -85,6 +85,9 @@ module tb_sch_trk;
   logic evict_gnt_ok = 1'b1;
 
   logic rsv_valid = 1'b0;
+  logic rsv_replay = 1'b0;
+  logic rsv_claim = 1'b0;
+  logic rsv_open = 1'b1;
   logic [AGENT_W-1:0] rsv_agent = '0;
   logic [TXN_W-1:0] rsv_txn = '0;
 
@@ -267,6 +270,9 @@ module tb_sch_trk;
       .ing_trk_rsv_valid(rsv_valid),
       .ing_trk_rsv_agent(rsv_agent),
       .ing_trk_rsv_txn(rsv_txn),
+      .ing_trk_rsv_replay(rsv_replay),
+      .pipe_trk_rsv_claim(rsv_claim),
+      .pipe_trk_rsv_open(rsv_open),
       .trk_ing_rsv_ready(rsv_ready),
       .trk_ing_rsv_trk(rsv_trk),
       .snp_trk_rsp_valid(snp_trk_rsp_valid),
@@ -1170,6 +1176,57 @@ module tb_sch_trk;
       idle(60);
       if (rsv_q_valid) fail("reservation did not time out");
       expect_err(ERR_RSV_TIMEOUT, ERR_ID_W'(t));
+
+      // A reservation claimed by its header in S0 waits for S4, however long
+      @(negedge clk);
+      rsv_valid = 1'b1;
+      rsv_agent = 5'd4;
+      rsv_txn = 8'h02;
+      t = rsv_trk;
+      @(negedge clk);
+      rsv_valid = 1'b0;
+      rsv_query_id = t;
+      idle(10);
+      @(negedge clk);
+      rsv_claim = 1'b1;
+      @(negedge clk);
+      rsv_claim = 1'b0;
+      idle(80);
+      @(posedge clk);
+      if (!rsv_q_valid) fail("claimed reservation timed out");
+      rsv_release = 1'b1;
+      rsv_release_id = t;
+      @(negedge clk);
+      rsv_release = 1'b0;
+      @(posedge clk);
+      if (rsv_q_valid) fail("claimed reservation not released");
+
+      // A reservation for a replay is claimed from the start
+      @(negedge clk);
+      rsv_valid = 1'b1;
+      rsv_replay = 1'b1;
+      rsv_agent = 5'd5;
+      rsv_txn = 8'h03;
+      t = rsv_trk;
+      @(negedge clk);
+      rsv_valid = 1'b0;
+      rsv_replay = 1'b0;
+      rsv_query_id = t;
+      idle(80);
+      @(posedge clk);
+      if (!rsv_q_valid || rsv_q_agent != 5'd5 || rsv_q_txn != 8'h03) fail("replay reservation timed out");
+      rsv_release = 1'b1;
+      rsv_release_id = t;
+      @(negedge clk);
+      rsv_release = 1'b0;
+
+      // No reservation while the pipe keeps the free trackers
+      rsv_open = 1'b0;
+      @(negedge clk);
+      if (rsv_ready) fail("reservation offered while the pipe holds it closed");
+      rsv_open = 1'b1;
+      idle(2);
+      if (err_log.size() != 0) fail("claimed reservation logged a timeout");
       rsv_timeout = 20'd1000;
     end
   endtask
