@@ -196,7 +196,7 @@ module sch_ingress_req (
 
   // Once offered, a header stays offered until the pipe takes it or, for a new header, until it
   // is held
-  reg req_offered;
+  reg  req_offered;
   wire replay_offer = replay_valid && (refuse_room || req_offered);
   wire head_offer = req_good && !replay_valid && !req_hold && (refuse_room || req_offered);
   assign ing_pipe_req_valid = replay_offer || head_offer;
@@ -230,8 +230,7 @@ module sch_ingress_req (
       open_old = open_count[k*OPEN_CNT_W+:OPEN_CNT_W];
       open_down = {1'b0, egr_ing_close_rsp_valid && (egr_ing_close_rsp_agent == k[AGENT_W-1:0])}
           + {1'b0, egr_ing_close_dat_valid && (egr_ing_close_dat_agent == k[AGENT_W-1:0])};
-      open_sum = {1'b0, open_old}
-          + {{OPEN_CNT_W{1'b0}}, open_up && (req_agent == k[AGENT_W-1:0])};
+      open_sum = {1'b0, open_old} + {{OPEN_CNT_W{1'b0}}, open_up && (req_agent == k[AGENT_W-1:0])};
       // An answer to a request that was never counted (a resend the agent
       // made up) must not wrap the count, so it stops at zero.
       if (open_sum < {{(OPEN_CNT_W - 1) {1'b0}}, open_down}) begin

@@ -508,7 +508,7 @@ module sch_pipe (
   wire [HELD_W-1:0] credits_kept = credits_held + {2'b0, load_credit} +
       {2'b0, park_pick_valid && !take_woken};
   assign pipe_ing_credit_ok = trk_pipe_free_count > {{(TRK_W + 1 - HELD_W) {1'b0}}, credits_woken};
-  assign pipe_trk_rsv_open = trk_pipe_free_count > {{(TRK_W + 1 - HELD_W) {1'b0}}, credits_kept};
+  assign pipe_trk_rsv_open  = trk_pipe_free_count > {{(TRK_W + 1 - HELD_W) {1'b0}}, credits_kept};
   assign pipe_trk_rsv_claim = take_req && ing_reserved;
 
   reg [REQ_W-1:0] s0_payload;

@@ -496,7 +496,7 @@ module sch_trk_entry (
         // Reservation for a held or retried request
         // Once its header is in the pipe, only S4 may release it
         if (reserve) begin
-          rsv   <= 1'b1;
+          rsv <= 1'b1;
           rsv_claimed <= reserve_claimed;
           timer <= {TIMER_W{1'b0}};
         end else if (rsv) begin
