@@ -3,7 +3,7 @@
 // a whole header that never entered the pipe, or a request refused in S4 that was answered
 // Retry. A round-robin pick over the agents reads the head of the next agent into a stage,
 // which is offered to the tracker pool. On a reservation a held header goes to the replay
-// register and on to S0, and a refused request gets its RetryGrant.
+// queue and on to S0, and a refused request gets its RetryGrant.
 
 module sch_ingress_retry (
     clk,
@@ -36,6 +36,7 @@ module sch_ingress_retry (
   parameter AMO_EN = 1;
 
   localparam SLOT_W = 3;
+  localparam REPLAY_DEPTH = 2;
   // Without atomics the operand fields are never used, so they are not stored
   localparam HEADER_W = AMO_EN ? REQ_W : REQ_OPA_LSB;
   localparam ENTRY_W = 1 + HEADER_W;
@@ -65,8 +66,8 @@ module sch_ingress_retry (
   output ing_trk_rsv_replay;
   input trk_ing_rsv_ready;
   input [TRK_W-1:0] trk_ing_rsv_trk;
-  output reg replay_valid;
-  output reg [REQ_W-1:0] replay_flit;
+  output replay_valid;
+  output [REQ_W-1:0] replay_flit;
   input replay_taken;
 
   integer agent;
@@ -115,7 +116,8 @@ module sch_ingress_retry (
   // refused request pushed ahead of the staged one withdraws the offer and the stage is reloaded.
   wire stage_refused = ram_rdata[ENTRY_W-1];
   wire stage_cancel = push_front && (refuse_agent == stage_agent) && stage_valid;
-  wire stage_room = stage_refused ? grant_room : (!replay_valid || replay_taken);
+  wire replay_full;
+  wire stage_room = stage_refused ? grant_room : !replay_full;
   assign ing_trk_rsv_valid = stage_valid && stage_room && !stage_cancel;
   assign ing_trk_rsv_agent = stage_agent;
   assign ing_trk_rsv_txn = ram_rdata[REQ_TXN_LSB+:TXN_W];
@@ -219,8 +221,10 @@ module sch_ingress_retry (
     end
   end
 
-  // Replay register
-  // A replay carries its reservation like a resend, so S0 and S4 treat both alike
+  // Replay queue
+  // A replay carries its reservation like a resend, so S0 and S4 treat both alike. Two entries
+  // let the list reserve every cycle without waiting on S0 in the same cycle.
+  wire replay_empty;
   reg [REQ_W-1:0] replay_next;
   always @(*) begin
     replay_next = {REQ_W{1'b0}};
@@ -229,20 +233,23 @@ module sch_ingress_retry (
     replay_next[REQ_RSV_TRK_LSB+:TRK_W] = trk_ing_rsv_trk;
   end
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      replay_valid <= 1'b0;
-    end else if (replay_load) begin
-      replay_valid <= 1'b1;
-    end else if (replay_taken) begin
-      replay_valid <= 1'b0;
-    end
-  end
+  /* verilator lint_off PINCONNECTEMPTY */
+  sch_fifo #(
+      .WIDTH(REQ_W),
+      .DEPTH(REPLAY_DEPTH)
+  ) u_replays (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push(replay_load),
+      .push_data(replay_next),
+      .pop(replay_taken),
+      .pop_data(replay_flit),
+      .empty(replay_empty),
+      .full(replay_full),
+      .count()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
 
-  always @(posedge clk) begin
-    if (replay_load) begin
-      replay_flit <= replay_next;
-    end
-  end
+  assign replay_valid = !replay_empty;
 
 endmodule

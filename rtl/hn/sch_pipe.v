@@ -502,13 +502,14 @@ module sch_pipe (
 
   // Tracker credits for ingress and the retry list
   // A woken head comes first, so a new header is offered a credit, and the list may reserve a
-  // tracker, only while one is left over for the woken head. A reservation is claimed when its
-  // header enters S1 and can not time out from then on.
+  // tracker, only while one is left over for the woken head. Ingress offers a new header a
+  // credit only while the list is empty, and the list reserves only while it is not, so the two
+  // never take the same tracker. A reservation is claimed when its header enters S1 and can not
+  // time out from then on.
   wire [HELD_W-1:0] credits_woken = credits_held + {2'b0, park_pick_valid};
-  wire [HELD_W-1:0] credits_kept = credits_held + {2'b0, load_credit} +
-      {2'b0, park_pick_valid && !take_woken};
-  assign pipe_ing_credit_ok = trk_pipe_free_count > {{(TRK_W + 1 - HELD_W) {1'b0}}, credits_woken};
-  assign pipe_trk_rsv_open  = trk_pipe_free_count > {{(TRK_W + 1 - HELD_W) {1'b0}}, credits_kept};
+  wire credit_spare = trk_pipe_free_count > {{(TRK_W + 1 - HELD_W) {1'b0}}, credits_woken};
+  assign pipe_ing_credit_ok = credit_spare;
+  assign pipe_trk_rsv_open  = credit_spare;
   assign pipe_trk_rsv_claim = take_req && ing_reserved;
 
   reg [REQ_W-1:0] s0_payload;
