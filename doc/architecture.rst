@@ -46,7 +46,7 @@ Units
      - Job
    * - ``sch_ingress``
      - Registers the four input channels, checks every flit, returns credits,
-       takes tracker credits at S0 and keeps the retry list
+       and holds requests that find no tracker in the retry list
    * - ``sch_pipe``
      - Five-stage request pipeline: SF and CAM lookups, park list, victim
        choice and the S4 decision and dispatch
@@ -87,31 +87,66 @@ fields, the address hash and transaction ids, and returns a credit for every
 buffer it frees. A bad message is logged through ``sch_ras`` and dropped, and a
 bad request also gets an error response so the agent does not wait forever.
 
-REQ in never backs up behind the trackers. Every header that may need a tracker
-takes a tracker credit at S0, and a header that finds none is answered Retry at
-S0 without taking a pipe slot. CleanEvicts and victims need no credit and are
-never retried.
+REQ in never backs up behind the trackers. A header that needs a tracker and
+finds none is written into the retry list instead of being answered, so a busy
+slice costs the agents no message and the REQ link carries each request once.
+CleanEvicts and victims need no tracker and are never held.
 
-Retried transactions wait in the retry list, one queue per agent in arrival
-order. Because an agent may have at most 8 requests open at one slice, the list
-needs 256 entries. Whenever an unreserved tracker is free and the list is not
-empty, we reserve that tracker for the oldest retried transaction of the next
-agent in round-robin order and send a RetryGrant naming it. New requests can
-not take a reserved tracker. The reservation belongs to that agent and
-transaction, and it goes back to the free pool when the resend leaves S4
-without allocating (it parked, or it was retried for another resource and goes
-back to the head of its agent's queue), or when the resend has not arrived
-within ``RSV_TIMEOUT`` cycles, which is logged.
+Ingress decides where each request goes before S0, from the tracker credit
+count that the pipe reports. A header goes to S0 when it needs no tracker, when
+it is a resend on a reservation that is live for its agent and transaction, or
+when a credit is free and the list is empty. Any other header is written into
+its agent's slots with no S0 cycle. The list keeps the whole header, 8 slots per
+agent and 256 in all, in a RAM behind the wrapper. Each agent's slots are a ring
+with its own head and count, and since an agent has at most 8 requests open,
+the ring can not overflow. A new request never takes a tracker while the list
+holds anything, so no request waits behind younger ones.
 
-A reservation also holds a park entry. Without that, a resend for a hot line
-could keep finding the park list full and be retried over and over, because
-nothing ordered the competition for an entry that had just been freed. The
-tracker pool reports how many reservations are open, and the pipe gives a
-grant only while a park entry is spare and lets an unreserved header park only
-while two are spare. A resend on a reservation parks whenever its line is Busy.
-The count is taken from registers a cycle late, so a grant is added back for
-the following cycle. It can run high for a cycle after a release or a time-out,
-which only delays a grant or a park by that cycle.
+The list is served by tracker reservations. A round-robin pick over the agents
+reads the head of the next agent's ring into a stage register, and the stage is
+offered to the tracker pool. When a tracker is reserved for it, a held header
+moves into a two-entry replay queue with ``REQ_RESEND`` set and ``REQ_RSV_TRK``
+naming the tracker, and it enters S0 on that reservation ahead of new headers.
+The pick, the reservation and the replay are each a cycle, and the second queue
+entry lets the list reserve in a cycle in which S0 does not take the first, so
+the list can serve one header a cycle. For example, agent 3 holds two reads and agent 7 one. As
+trackers free, the list replays agent 3's older read, then agent 7's, then agent
+3's second.
+
+Woken parked headers come first. A tracker that completes with a non-empty park
+list is kept for the head it wakes, and a head woken by an eviction entry takes
+the next free tracker. The pipe therefore opens a reservation only while a
+tracker is left over for a woken head, and offers ingress a credit on the same
+terms, so only trackers freed with nothing waiting for their line feed the list.
+
+Retry and RetryGrant remain for refusals in S4: a full park list, a set with
+every way pinned, a full eviction buffer, and the data buffer or memory read
+slots that S4 checks with them. A refused header, held or new, is answered
+Retry and its transaction joins the head of its agent's ring, marked as refused.
+When its turn comes the reservation sends RetryGrant instead of a replay, and
+the agent resends. The reservation belongs to that agent and transaction. It is
+released when the header on it leaves S4 without allocating, or when the resend
+has not reached S1 within ``RSV_TIMEOUT`` cycles, which is logged. A header
+claims its reservation as it enters S1, and a claimed reservation can no longer
+time out, so a late resend can not share its tracker with a new request. A
+replay's reservation is claimed from the start.
+
+A reservation also holds a park entry. Without that, a request on a reservation
+for a hot line could keep finding the park list full and be retried over and
+over, because nothing ordered the competition for an entry that had just been
+freed. The tracker pool reports how many reservations are open, and the pipe
+opens a reservation only while a park entry is spare and lets an unreserved
+header park only while two are spare. A header on a reservation parks whenever
+its line is Busy. The count is taken from registers a cycle late, so a
+reservation is added back for the following cycle. It can run high for a cycle
+after a release or a time-out, which only delays a reservation or a park by that
+cycle.
+
+Failover is not built. When it is, the drain must answer every held header
+Retry and stop replays and RetryGrants until the handover is done (see
+`Failover`_). The list's stage register is the one place that issues both, so
+that is where the drain will act, by answering the staged entry Retry instead of
+offering it for a reservation.
 
 Pipeline
 --------
@@ -125,8 +160,9 @@ Pipeline
    * - Stage
      - Work
    * - S0
-     - Choose a source: woken parked headers first, then granted retries,
-       then internal walk and eviction jobs, then new headers
+     - Choose a source: victims handed back by trackers and woken parked
+       headers first, then replays and resends on a reservation, then victims
+       from ingress, then new headers
    * - S1
      - Read the SF bank of the set. Search the tracker CAM, the eviction
        buffer, the park list and the headers in S2 to S4 for the same line.
@@ -175,11 +211,13 @@ the three rules leave open, and the RTL follows them.
   line parks behind it, and it counts as a holder only for headers younger than
   itself. A woken head that finds a new holder in S4 parks again at the front
   of its list.
-* A woken head that is retried, at S0 for lack of a tracker credit or in S4,
-  leaves its list, and the next head wakes.
-* S0 takes a tracker credit for every header that may allocate, woken heads
-  included, and the credit returns when the header leaves S4 without
-  allocating.
+* A woken head that is retried in S4 leaves its list, and the next head wakes.
+  A woken head that finds no tracker credit at S0 waits for one and lets other
+  sources pass, because the trackers it waits for may be reserved for replays
+  that need S0.
+* S0 takes a tracker credit for every header that may allocate without a
+  reservation, woken heads included, and the credit returns when the header
+  leaves S4 without allocating.
 
 There is no replay. A tracker or eviction entry that completes wakes the head
 of its park list, which returns to S0 with priority. The rest of the list
@@ -464,9 +502,11 @@ Failover
 
 Failover is a drain and a handover, started by software or by the error
 threshold at the home whose memory is failing. The home answers new requests
-for its range with Retry, drains its trackers, walks its SF through the
-eviction buffer to recall every line (writebacks reach the mirror as usual, and
-home reads use Fetch), and then sends Handover. Once the mirror has applied
+for its range with Retry, answers every header held in its retry list with
+Retry and stops replays and RetryGrants until the handover is done, drains its
+trackers, walks its SF through the eviction buffer to recall every line
+(writebacks reach the mirror as usual, and home reads use Fetch), and then
+sends Handover. Once the mirror has applied
 every earlier record and its memory writes are done, it promotes: its hash
 check accepts the partner's range, partner lines map to its mirror region, and
 its own SF (with full tags) starts empty for them. The old home then grants

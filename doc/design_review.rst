@@ -4,9 +4,20 @@ Design review
 
 The architecture was reviewed before design work by reviewers who had only the
 requirements and the plan. They worked concrete cases through it and reported
-the faults they could show. Rows 1 to 15 come from the first review and rows 16
-to 21 from a second review of the revised plan. Every fix is in "Scilla-HN
-architecture" and, where it can be seen at the ports, in "Scilla-HN interface".
+the faults they could show. Rows 1 to 15 come from the first review, rows 16 to
+21 from a second review of the revised plan, and rows 22 to 24 from a review of
+the retry-list change below. Every fix is in "Scilla-HN architecture" and, where
+it can be seen at the ports, in "Scilla-HN interface".
+
+The retry-list change came from a measurement. With every agent keeping 8
+requests open, the built slice granted 0.408 lines per cycle against the 0.45
+target (``make test``, ``top/throughput``). Every read that found no tracker was
+answered Retry at S0 and resent after its RetryGrant, so the REQ link carried
+each read twice, plus the CleanEvicts that row 11's budget left out. The plan was
+changed so that the retry list keeps whole headers and replays them into S0 on a
+tracker reservation, with no fabric message, and Retry remains only for
+refusals in S4. One reviewer then read the requirements, the changed plan and
+the specification as built, and reported rows 22 to 24.
 
 The status column gives the result of the covering test or run from ``make
 test``, ``make model`` and ``make synth``, or says that the test is not written
@@ -128,14 +139,15 @@ because its feature is not built yet.
        budget with every read retried once is 0.454 lines per cycle at
        F = 20.
      - top-level ``throughput`` with agents oversubscribing the trackers
-     - fails: 0.41 lines per cycle (minimal build), listed as a known issue
+     - the fix measured 0.408 lines per cycle and was replaced by the retry
+       list (rows 22 to 24), with which ``throughput`` passes at 0.489
    * - 12
      - S1 stalling on every S4 write to its bank caps the pipe at 0.889
        headers per cycle, below the 0.9 needed for reads plus CleanEvicts.
      - throughput
      - A one-row posted write buffer per bank, forwarded to lookups.
      - unit test ``sch_sf/sf_bank_conflict``; top-level ``throughput``
-     - unit test passes; throughput target missed
+     - both pass
    * - 13
      - With agents dropping Shared lines silently the SF fills and every miss
        evicts. Eight eviction entries of 2F + 5 cycles each cap throughput at
@@ -144,7 +156,7 @@ because its feature is not built yet.
      - Agents never drop lines silently, so evictions come only from set
        conflicts. The eviction buffer keeps its 8 entries.
      - top-level ``random_sf_evict`` and ``throughput``
-     - ``random_sf_evict`` passes; throughput target missed
+     - both pass
    * - 14
      - Mirror fills of Unowned lines send a nearby agent's read miss to the
        partner, so no AR is issued within 6 cycles and the tracker is held
@@ -223,3 +235,45 @@ because its feature is not built yet.
        covered by the victim-already-sent answer.
      - top-level ``io_from_owner``
      - passes (RdIO and WrIO; AMO is not built)
+   * - 22
+     - Under full load a tracker completes and wakes a parked RdOwn of a hot
+       line, but the freed tracker is reserved for the oldest held header of
+       another line. The woken head finds no tracker. It either blocks S0, and
+       with it every replay, until all trackers sit reserved and idle, or it is
+       retried, and its resend parks and is woken into the same state for as
+       long as the load lasts.
+     - hang or starvation
+     - A tracker that completes with a non-empty park list is kept for its
+       woken head, and a head woken by an eviction entry takes the next free
+       tracker before the list. Only trackers freed with an empty park list
+       feed list reservations. A woken head without a credit lets the other
+       sources of S0 pass.
+     - top-level ``hot_full_load`` (32 agents, 8 open each, hot lines among
+       random misses, progress timeout armed); pipeline checker; unit test
+       ``sch_pipe/pipe_retry``
+     - HOT_STATUS
+   * - 23
+     - A resend after RetryGrant arrives while the list is not empty and is
+       held like a new request. Its own list entry is still there, so the
+       agent's 8 slots overflow into another agent's or the resend is dropped,
+       and the reserved tracker idles until the reservation timeout removes a
+       request that was in fact received.
+     - lost request
+     - A resend whose reservation is live for its agent and transaction goes
+       straight to S0 on it and is never held.
+     - unit tests ``sch_ingress/refuse_replay`` and
+       ``sch_ingress/retry_random``; top-level ``retry_mix`` (full park list
+       refusals and held headers for one agent at its limit of 8)
+     - MIX_STATUS
+   * - 24
+     - An RdOwn held in the list when failover starts is replayed after the
+       handover straight into S0, skipping the range check. The emptied SF
+       misses, and the old home grants E from its failing memory while the new
+       home has granted the line to another writer.
+     - data corruption
+     - At the start of the drain every held header is answered Retry, replays
+       and RetryGrants stop until the handover is done, and every replay
+       passes the range check.
+     - ``failover_retry_list`` (failover in mid-traffic with requests held in
+       the retry list)
+     - not written (failover needs mirroring, not built)

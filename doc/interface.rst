@@ -1091,47 +1091,64 @@ the slice can see it, and otherwise has undefined results.
 Retry
 =====
 
-A request that needs a tracker when all 64 are taken, or that finds no park
-entry left for it, a set whose 16 ways are all pinned by open transactions, or
-the eviction buffer full, is answered with Retry on RSP (``RSP_TXN`` the request's
-id). During a failover drain every new request for the home's range is answered
-with Retry. CleanEvict is never retried.
+Every request except CleanEvict needs a tracker. A request that finds none free
+is held by the slice in its retry list and costs the agent nothing: no message
+is sent, and the agent waits for the final answer as for any other request. The
+list keeps up to 8 requests per agent, oldest first, which is enough because an
+agent has at most 8 requests open. A request goes to the pipeline ahead of the
+list only when a tracker is free that is not reserved and the list is empty, so
+a new request never takes a tracker while older ones wait. CleanEvict is never
+held.
 
-The slice keeps every retried request in its agent's list, in arrival order.
-Whenever at least two trackers are free and not reserved and the lists are not
-empty, it reserves one of them for the oldest retried request of the next agent in
-round-robin order and sends RetryGrant with ``RSP_XID`` the reserved tracker
-and ``RSP_TXN`` the request's id. The agent resends the request unchanged except
-for ``REQ_RESEND`` set and ``REQ_RSV_TRK`` the reserved tracker. A new request
-never takes a reserved tracker. One free tracker is always left to new
-requests, because the pipe picks its next tracker a cycle ahead. Note that
-while no more than one tracker is ever free, retried requests are not granted
-and wait behind new ones.
+Whenever a tracker is free and not reserved, and the list is not empty, the
+slice reserves the tracker for the oldest request of the next agent in
+round-robin order and replays that request on it. A tracker that completes
+while requests wait for its line is first kept for the oldest of them, so only
+trackers that free with nothing waiting for their line serve the list.
 
-A RetryGrant also holds one of the 32 park entries for its resend, so a resend
-on a reservation that finds its line Busy always parks. Entries that are
-neither parked nor held are called spare here. A RetryGrant is sent only while
-at least one park entry is spare, and a request without a reservation parks
-only while at least two are spare. The second entry is needed because a
-RetryGrant and a new park can take an entry in the same cycle. For example,
-with 31 requests parked and no reservation open, a new request for a Busy line
-is answered Retry, and the last entry is kept for the RetryGrant that follows.
+A request is answered Retry on RSP (``RSP_TXN`` the request's id) only when it
+is refused in the pipeline: it finds no park entry left for it, a set whose 16
+ways are all pinned by open transactions, or the eviction buffer full. This
+applies to new, replayed and resent requests alike. A retried request goes back
+to the head of its agent's list. When its turn comes, the slice reserves a
+tracker for it and sends RetryGrant with ``RSP_XID`` the reserved tracker and
+``RSP_TXN`` the request's id. The agent resends the request unchanged except
+for ``REQ_RESEND`` set and ``REQ_RSV_TRK`` the reserved tracker. A resend whose
+reservation is live for its agent and transaction goes straight to the
+pipeline, and is never held. During a failover drain every new request for the
+home's range is answered with Retry (see `Failover`_).
 
-The held park entry is given back when the resend leaves the pipeline, whatever
-its outcome (a resend that parks moves into the entry), or when the
+A reservation also holds one of the 32 park entries, for a replay as well as a
+RetryGrant, so a request on a reservation that finds its line Busy always parks.
+Entries that are neither parked nor held are called spare here. A tracker is
+reserved only while at least one park entry is spare, and a request without a
+reservation parks only while at least two are spare. The second entry is needed
+because a reservation and a new park can take an entry in the same cycle. For
+example, with 31 requests parked and no reservation open, a new request for a
+Busy line is answered Retry, and the last entry is kept for the reservation
+that follows.
+
+The held park entry is given back when the request leaves the pipeline,
+whatever its outcome (a request that parks moves into the entry), or when the
 reservation times out.
 
 The reservation is released and the tracker becomes free again when:
 
-* the resend leaves the pipeline without allocating, because it parked or was
-  retried for another resource. A resend that is retried again goes back to the
-  head of its agent's list and gets a new Retry.
-* the resend has not arrived within ``RSV_TIMEOUT`` cycles of the RetryGrant.
-  This is logged as ``RSV_TIMEOUT`` and the request leaves the list. A resend
-  that arrives later is handled as a new request.
+* the request on it leaves the pipeline without allocating, because it parked
+  or was retried. A request that is retried goes back to the head of its
+  agent's list and gets a Retry.
+* the resend after a RetryGrant has not reached the pipeline within
+  ``RSV_TIMEOUT`` cycles of the RetryGrant. This is logged as ``RSV_TIMEOUT``
+  and the request leaves the list. A resend that arrives later is handled as a
+  new request, and is held if it finds no tracker.
 
-A resend whose ``REQ_RSV_TRK`` does not name a tracker reserved for that agent
-and transaction is handled as a new request.
+A reservation is never released while its request is in the pipeline, and a
+replay's reservation does not time out. A resend whose ``REQ_RSV_TRK`` does not
+name a tracker reserved for that agent and transaction is handled as a new
+request. A resend that names no live reservation while 8 requests of its agent
+are held is answered ERR_RESP ``TOO_MANY`` and logged as ``REQ_TOO_MANY``. An
+agent that keeps the rules never sees this, because a request leaves the list
+when its RetryGrant is sent.
 
 Meeting on one line
 ===================
@@ -1167,10 +1184,11 @@ different lines are independent and their order is free.
      - The home snoops the owner like any other. If the victim crossed, the
        victim-sent answer and the VictimWB complete the snoop.
    * - Trackers all taken
-     - Retry, at once and without using a pipeline slot
+     - Held in the retry list without a message, and replayed on a
+       reservation
    * - Park list full (32 entries), or fewer than two spare entries for a
        request without a reservation
-     - Retry. A resend on a reservation always parks in its held entry.
+     - Retry. A request on a reservation always parks in its held entry.
    * - All 16 ways of the set pinned by open transactions or eviction entries
      - Retry
    * - Eviction buffer full (8 entries) when the request needs an eviction
@@ -1823,8 +1841,9 @@ Failover
 
 Failover is started at the home whose memory is failing. The home sets
 ``STATUS.FAILOVER_DRAINING``, answers every new request for its range with
-Retry, lets its trackers finish, and recalls every line it tracks through the
-eviction buffer. Writebacks reach the mirror as usual, and poisoned home reads
+Retry, answers every request held in its retry list with Retry, and replays
+nothing and sends no RetryGrant until the handover is done. It lets its
+trackers finish and recalls every line it tracks through the eviction buffer. Writebacks reach the mirror as usual, and poisoned home reads
 use Fetch. It then sends the Handover record. When the partner has applied
 every earlier record, has taken every VictimWB that a shadow entry still waits
 for (as for ordering rule 3) and its memory writes are done, it retires Handover,

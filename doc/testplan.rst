@@ -314,8 +314,8 @@ Tests
      - none
    * - ``throughput_two_open``
      - As ``throughput`` with at most two reads open per agent, so that 64
-       reads are open at most and few are retried. A second measurement of the
-       same target.
+       reads are open at most and few wait in the retry list. A second
+       measurement of the same target.
      - none
 
 Cover points
