@@ -123,7 +123,7 @@ void Agent::send_request(Request& request) {
   if (request.opcode == REQ_AMO) {
     flit.set(REQ_AMO_OP_LSB, REQ_AMO_OP_W, (u64)request.amo_op);
     flit.set(REQ_OPA_LSB, WORD_W, request.opa);
-    if (request.amo_op == AMO_CAS) flit.set(REQ_OPB_LSB, WORD_W, request.opb);
+    if (request.amo_op == AMO_CAS || request.force_opb) flit.set(REQ_OPB_LSB, WORD_W, request.opb);
   }
   request.sent = tb_cycle;
   send(slice_node(target), CH_REQ, flit);
@@ -230,6 +230,34 @@ bool Agent::start_faulty(int opcode, u64 line, int target_slice, int expect_erro
   return true;
 }
 
+bool Agent::start_amo(u64 line, int byte_offset, int amo_op, u64 opa, u64 opb, int expect_error, bool force_opb) {
+  int home = home_slice_of(line);
+  if (busy_lines.count(line) || open_at[home] >= cfg.max_open) return false;
+  int txn = free_txn();
+  if (txn < 0) return false;
+  Request request;
+  request.txn = txn;
+  request.opcode = REQ_AMO;
+  request.op = OP_AMO;
+  request.home = home;
+  request.line = line;
+  request.addr = (line << LINE_OFS_W) + (u64)byte_offset;
+  request.amo_op = amo_op;
+  request.opa = opa;
+  request.opb = opb;
+  request.force_opb = force_opb;
+  request.expect_error = expect_error;
+  if (!cfg.amo_en && !expect_error) request.expect_error = RSP_ERR_DISABLED;
+  if (!request.expect_error) ref.amo_issued(id, txn, line, byte_offset, amo_op, opa, opb);
+  request.first_sent = tb_cycle;
+  open[txn] = request;
+  busy_lines.insert(line);
+  open_at[home]++;
+  send_request(open[txn]);
+  cov.hit("agent.issue.amo");
+  return true;
+}
+
 void Agent::do_load(u64 line, int offset) {
   CacheLine& entry = cache[line];
   if (entry.poison[offset / BEAT_BYTES_TB]) {
@@ -296,6 +324,18 @@ void Agent::snoop(const Flit& flit) {
           state_name(current));
   tb_trace("agent %d snoop opc %d xid %d line 0x%llx in %s", id, opcode, xid, (unsigned long long)line,
            state_name(current));
+
+  bool forwarding = opcode == SNP_INV_FWD || opcode == SNP_DGD_FWD;
+  if (forwarding) {
+    int wanted = opcode == SNP_DGD_FWD ? GRANT_S : GRANT_E;
+    int requester = (int)flit.get(SNP_FWD_NODE_LSB, NODE_W);
+    if ((int)flit.get(SNP_FWD_STATE_LSB, DAT_STATE_W) != wanted) tb_fail("forward snoop with the wrong SNP_FWD_STATE");
+    if (!is_agent(requester) || requester == id) tb_fail("forward snoop names requester " + std::to_string(requester));
+    if (flit.get(SNP_VEC_LSB, AGENTS) != (1ULL << id)) tb_fail("forward snoop to more than the owner");
+    if (current == ST_S || (current == ST_I && !victim_sent.count(line)))
+      tb_fail("agent " + std::to_string(id) + " got a forward snoop for a line it does not own");
+    cov.hit(std::string(opcode == SNP_INV_FWD ? "snoop.inv_fwd." : "snoop.dgd_fwd.") + state_name(current));
+  }
 
   Flit answer;
   answer.set(RSP_SRC_LSB, NODE_W, (u64)id);
@@ -400,6 +440,14 @@ void Agent::grant_data(const Flit& flit) {
   if (!wants_owner && request.opcode != REQ_RD_SHARED) tb_fail("grant for a non-caching request");
   if (opcode == DAT_DATA_ACK && granted != GRANT_S) tb_fail("DataAck with a state other than S");
   if (opcode == DAT_OWN_ACK && !wants_owner) tb_fail("OwnAck for RdShared");
+  // M is granted only for dirty data that memory has not seen, which never happens on a mirrored line
+  if (granted == GRANT_M && flit.bit(DAT_MIRRORED_LSB)) tb_fail("grant of a mirrored line in M");
+  if (opcode == DAT_FWD_DATA) {
+    if (!cfg.dct_en) tb_fail("forwarded data in a build without direct transfer");
+    cov.hit(std::string("agent.fwd_data.") + state_name(granted));
+  }
+  last_grant_opcode = opcode;
+  last_grant_state = granted;
   if (request.opcode == REQ_UPGRADE) cov.hit("upgrade.served_as_rdown");
 
   const char* what = opcode == DAT_DATA_ACK ? "DataAck" : opcode == DAT_OWN_ACK ? "OwnAck" : "forwarded data";
@@ -524,6 +572,14 @@ void Agent::response(const Flit& flit) {
       return;
     case RSP_AMO_RESP:
       if (request.opcode != REQ_AMO) tb_fail("AMO response for a request that is not AMO");
+      last_amo_value = flit.get(RSP_VALUE_LSB, WORD_W);
+      last_amo_poison = flit.bit(RSP_POISON_LSB);
+      amo_answers++;
+      // A poisoned AMO is logged as forwarded poison
+      if (last_amo_poison) {
+        cov.hit("poison.amo_response");
+        ref.expect_error(request.home, ERR_POISON_FORWARDED, 1, 0);
+      }
       finish(request);
       return;
     case RSP_ERR_RESP: {

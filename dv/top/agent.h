@@ -46,6 +46,7 @@ class Agent {
     int stray_bit = -1;
     bool early_grant = false;
     bool waiting_grant = false;
+    bool force_opb = false;
   };
 
   Agent(int id, const Config& config, Fabric& fabric, RefModel& ref, Coverage& cov, u64 seed);
@@ -57,6 +58,8 @@ class Agent {
   bool start(int op, u64 line, int offset = 0, u64 value = 0, u64 mask = 0);
   // A request outside the agent rules, answered with an error response
   bool start_faulty(int opcode, u64 line, int target_slice, int expect_error, int stray_bit);
+  // AMO with chosen operands; a non-zero expect_error sends it malformed on purpose
+  bool start_amo(u64 line, int byte_offset, int amo_op, u64 opa, u64 opb, int expect_error = 0, bool force_opb = false);
   bool idle() const { return open.empty() && resends_pending() == 0; }
   int state(u64 line) const;
   bool has_line(u64 line) const { return cache.count(line) != 0; }
@@ -83,6 +86,12 @@ class Agent {
   bool generating = false;
   int retries_seen = 0;
   int grants_seen = 0;
+  // Last answers, for directed checks
+  int last_grant_opcode = 0;
+  int last_grant_state = 0;
+  u64 last_amo_value = 0;
+  bool last_amo_poison = false;
+  int amo_answers = 0;
   u64 lines_received = 0;
   std::function<void(int agent, u64 line)> on_back_invalidate;
 

@@ -124,6 +124,11 @@ void Env::count_answer(int channel, const Flit& flit) {
     int opcode = (int)flit.get(DAT_OPC_LSB, DAT_OPC_W);
     line = flit.get(DAT_ADDR_LSB, ADDR_W) >> LINE_OFS_W;
     final_answer = flit.bit(DAT_BEAT_LSB) && (opcode == DAT_DATA_ACK || opcode == DAT_OWN_ACK || opcode == DAT_IO_RD_DATA);
+  } else if (channel == CH_SNP) {
+    // A forward makes the owner send the grant, so it closes the request at the home
+    int opcode = (int)flit.get(SNP_OPC_LSB, SNP_OPC_W);
+    line = flit.get(SNP_ADDR_LSB, ADDR_W) >> LINE_OFS_W;
+    final_answer = opcode == SNP_INV_FWD || opcode == SNP_DGD_FWD;
   }
   if (!final_answer) return;
   auto found = open_at_home.find(line);
