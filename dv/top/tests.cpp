@@ -542,7 +542,7 @@ void test_throughput(Env& env) {
 }  // namespace
 
 const std::map<std::string, std::function<void(Env&)>>& test_table() {
-  static const std::map<std::string, std::function<void(Env&)>> table = {
+  static std::map<std::string, std::function<void(Env&)>> table = {
       {"rdshared_u", [](Env& env) { test_rdshared(env, 'U'); }},
       {"rdshared_s", [](Env& env) { test_rdshared(env, 'S'); }},
       {"rdshared_e", [](Env& env) { test_rdshared(env, 'E'); }},
@@ -577,5 +577,7 @@ const std::map<std::string, std::function<void(Env&)>>& test_table() {
       {"latency", test_latency},
       {"throughput", test_throughput},
   };
+  static bool merged = (add_feature_tests(table), true);
+  (void)merged;
   return table;
 }

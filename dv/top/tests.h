@@ -4,3 +4,6 @@
 #include "env.h"
 
 const std::map<std::string, std::function<void(Env&)>>& test_table();
+
+// Retry list, atomics and direct transfer (tests_features.cpp)
+void add_feature_tests(std::map<std::string, std::function<void(Env&)>>& table);

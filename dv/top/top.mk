@@ -9,17 +9,18 @@ TOP_CHECKERS ?= $(wildcard dv/checkers/*.sv)
 TOP_JOBS ?= 2
 TOP_TEST_JOBS ?= 2
 
-TOP_CXX := tb_main.cpp env.cpp agent.cpp fabric.cpp axi_mem.cpp refmodel.cpp common.cpp tests.cpp
+TOP_CXX := tb_main.cpp env.cpp agent.cpp fabric.cpp axi_mem.cpp refmodel.cpp common.cpp tests.cpp tests_features.cpp
 TOP_CXX_PATHS := $(abspath $(addprefix $(TOP_TB_DIR)/,$(TOP_CXX)))
 TOP_SV := $(TOP_TB_DIR)/tb_pair.sv $(TOP_TB_DIR)/sch_top_if_chk.sv
 TOP_INCLUDES := rtl/include/sch_params.vh rtl/include/sch_msg.vh rtl/include/sch_dir.vh rtl/include/sch_regs.vh
 
 # Minimal build at regression SF size, and a larger SF for the throughput test.
-# def64 is the default build (mirroring, atomics, direct transfer) for later lists.
-TOP_BUILDS ?= min64 min256
+# def64 and def256 are the default build (mirroring, atomics, direct transfer) at the same two sizes.
+TOP_BUILDS ?= min64 min256 def64 def256
 TOP_PARAMS_min64 := -GMIRROR_EN=0 -GAMO_EN=0 -GDCT_EN=0 -GSF_SETS=64
 TOP_PARAMS_min256 := -GMIRROR_EN=0 -GAMO_EN=0 -GDCT_EN=0 -GSF_SETS=256
 TOP_PARAMS_def64 := -GMIRROR_EN=1 -GAMO_EN=1 -GDCT_EN=1 -GSF_SETS=64
+TOP_PARAMS_def256 := -GMIRROR_EN=1 -GAMO_EN=1 -GDCT_EN=1 -GSF_SETS=256
 
 TOP_VFLAGS := --cc --exe --build -j $(TOP_JOBS) --top-module tb_pair \
   --assert --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
@@ -38,6 +39,7 @@ top-build: $(TOP_OUT)/gen/sch_defs.h
 	    min64) params="$(TOP_PARAMS_min64)"; dut="$(TOP_DUT_minimal)";; \
 	    min256) params="$(TOP_PARAMS_min256)"; dut="$(TOP_DUT_minimal)";; \
 	    def64) params="$(TOP_PARAMS_def64)"; dut="$(TOP_DUT_default)";; \
+	    def256) params="$(TOP_PARAMS_def256)"; dut="$(TOP_DUT_default)";; \
 	    *) echo "unknown testbench build $$build" >&2; exit 1;; \
 	  esac; \
 	  echo "building the top-level testbench ($$build)"; \
