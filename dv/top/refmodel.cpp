@@ -75,9 +75,12 @@ bool RefModel::resolve(u64 line, const std::vector<LineData>& bases, const LineD
   std::vector<int> order(entry.pending.size());
   for (size_t i = 0; i < order.size(); ++i) order[i] = (int)i;
   size_t count = order.size();
-  if (count == 0 || count > 5) return false;
-  // Every ordered subset, smallest first, on top of the present value
-  for (size_t size = 1; size <= count; ++size) {
+  if (count == 0) return false;
+  // Every ordered subset, smallest first, on top of the present value. With
+  // many AMOs open on one contended line we try only one or two of them, which
+  // covers an answer still queued behind the next grant of the line.
+  size_t largest = count > 5 ? 2 : count;
+  for (size_t size = 1; size <= largest; ++size) {
     std::vector<bool> pick(count, false);
     std::fill(pick.begin(), pick.begin() + size, true);
     do {
