@@ -417,7 +417,8 @@ void Agent::grant_data(const Flit& flit) {
   request.poison[beat] = flit.bit(DAT_POISON_LSB);
   request.beats++;
   if (request.beats < BEATS) return;
-  if (request.poison[0] || request.poison[1]) {
+  // Poison in FwdData comes from the owner's copy, whose grant was logged already
+  if ((request.poison[0] || request.poison[1]) && opcode != DAT_FWD_DATA) {
     cov.hit("poison.forwarded_to_agent");
     ref.expect_error(request.home, ERR_POISON_FORWARDED, 1, 0);
   }
