@@ -112,10 +112,10 @@ void test_retry_mix(Env& env) {
   if (most + 2 >= (u64)TRACKERS) env.cov.hit("retry.trackers_all_busy");
   int retries = 0;
   for (auto& agent : env.agents) retries += agent->retries_seen;
-  printf("retry_mix: %llu trackers open at most while the owner was held, %d Retries so far\n",
-         (unsigned long long)most, retries);
-
+  u64 reads_at_poll = env.mem[0]->reads;
   env.run(1500);
+  printf("retry_mix: %llu trackers open at most while the owner was held, %d Retries, %llu memory reads in the last %d cycles\n",
+         (unsigned long long)most, retries, (unsigned long long)(env.mem[0]->reads - reads_at_poll), 1500);
   env.fabric.hold(owner, home, CH_DAT, false);
   env.fabric.hold(owner, home, CH_RSP, false);
   int resends_before = (int)env.cov.get("req.resend");
