@@ -39,6 +39,7 @@ module sch_ingress (
     trk_ing_rsv_live_agent,
     trk_ing_rsv_live_txn,
     pipe_ing_credit_ok,
+    pipe_ing_park_spare,
     ing_egr_rsp_valid,
     ing_egr_rsp_flit,
     ing_egr_rsp_final,
@@ -137,6 +138,7 @@ module sch_ingress (
   input [AGENT_W-1:0] trk_ing_rsv_live_agent;
   input [TXN_W-1:0] trk_ing_rsv_live_txn;
   input pipe_ing_credit_ok;
+  input pipe_ing_park_spare;
   output ing_egr_rsp_valid;
   output [RSP_W-1:0] ing_egr_rsp_flit;
   output ing_egr_rsp_final;
@@ -450,6 +452,7 @@ module sch_ingress (
       .list_busy(list_busy),
       .list_full(list_full),
       .grant_room(grant_room),
+      .park_spare(pipe_ing_park_spare),
       .grant_valid(grant_valid),
       .ing_trk_rsv_valid(ing_trk_rsv_valid),
       .ing_trk_rsv_agent(ing_trk_rsv_agent),

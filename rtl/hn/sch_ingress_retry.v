@@ -18,6 +18,7 @@ module sch_ingress_retry (
     list_busy,
     list_full,
     grant_room,
+    park_spare,
     grant_valid,
     ing_trk_rsv_valid,
     ing_trk_rsv_agent,
@@ -58,6 +59,7 @@ module sch_ingress_retry (
   output list_busy;
   output [AGENTS-1:0] list_full;
   input grant_room;
+  input park_spare;
   output grant_valid;
   output ing_trk_rsv_valid;
   output [AGENT_W-1:0] ing_trk_rsv_agent;
@@ -76,6 +78,9 @@ module sch_ingress_retry (
   reg [SLOT_W-1:0] list_head[0:AGENTS-1];
   reg [OPEN_CNT_W-1:0] list_count[0:AGENTS-1];
   reg [AGENTS-1:0] list_used;
+  reg [RETRY_ENTRIES-1:0] slot_refused;
+  reg [AGENTS-1:0] head_refused;
+  reg [SLOT_W-1:0] head_slot;
 
   reg stage_valid;
   reg [AGENT_W-1:0] stage_agent;
@@ -114,10 +119,14 @@ module sch_ingress_retry (
   // Offer to the tracker pool
   // The RAM output is read only when the stage is reloaded, so it holds the staged entry. A
   // refused request pushed ahead of the staged one withdraws the offer and the stage is reloaded.
+  // A RetryGrant needs a spare park entry, while a replay does not. A refused entry that can not
+  // be granted gives the stage up, so the held headers of other agents do not wait behind it.
+  wire grant_open = grant_room && park_spare;
   wire stage_refused = ram_rdata[ENTRY_W-1];
   wire stage_cancel = push_front && (refuse_agent == stage_agent) && stage_valid;
+  wire stage_yield = stage_valid && stage_refused && !grant_open && !stage_cancel;
   wire replay_full;
-  wire stage_room = stage_refused ? grant_room : !replay_full;
+  wire stage_room = stage_refused ? grant_open : !replay_full;
   assign ing_trk_rsv_valid = stage_valid && stage_room && !stage_cancel;
   assign ing_trk_rsv_agent = stage_agent;
   assign ing_trk_rsv_txn = ram_rdata[REQ_TXN_LSB+:TXN_W];
@@ -134,16 +143,20 @@ module sch_ingress_retry (
   always @(*) begin
     pick_agent = {AGENT_W{1'b0}};
     for (agent = 0; agent < AGENTS; agent = agent + 1) begin
+      head_slot = list_head[agent] + {{(SLOT_W - 1) {1'b0}},
+                                      pop && (stage_agent == agent[AGENT_W-1:0])};
+      head_refused[agent] = slot_refused[{agent[AGENT_W-1:0], head_slot}];
       pick_req[agent] = list_used[agent]
           && !(pop && (stage_agent == agent[AGENT_W-1:0]) && (list_count[agent] == ONE))
-          && !(push_front && (refuse_agent == agent[AGENT_W-1:0]));
+          && !(push_front && (refuse_agent == agent[AGENT_W-1:0]))
+          && !(head_refused[agent] && !grant_open);
       if (pick_grant[agent]) begin
         pick_agent = agent[AGENT_W-1:0];
       end
     end
   end
 
-  wire pick_open = !stage_valid || pop || stage_cancel;
+  wire pick_open = !stage_valid || pop || stage_cancel || stage_yield;
   wire pick_fire = pick_open && (|pick_req);
   wire pick_popped = pop && (stage_agent == pick_agent);
   wire [SLOT_W-1:0] pick_slot = list_head[pick_agent] + {{(SLOT_W - 1) {1'b0}}, pick_popped};
@@ -172,6 +185,13 @@ module sch_ingress_retry (
       .waddr({push_agent, push_slot}),
       .wdata(ram_wdata)
   );
+
+  // Kind of every slot, so the pick can pass over a refused head
+  always @(posedge clk) begin
+    if (push) begin
+      slot_refused[{push_agent, push_slot}] <= push_front;
+    end
+  end
 
   // Ring pointers
   always @(posedge clk or negedge rst_n) begin
@@ -215,7 +235,7 @@ module sch_ingress_retry (
       if (pick_fire) begin
         stage_valid <= 1'b1;
         stage_agent <= pick_agent;
-      end else if (pop || stage_cancel) begin
+      end else if (pop || stage_cancel || stage_yield) begin
         stage_valid <= 1'b0;
       end
     end

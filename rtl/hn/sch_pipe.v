@@ -58,6 +58,7 @@ module sch_pipe (
     pipe_trk_rsv_release_s4,
     pipe_trk_rsv_release_id_s4,
     trk_pipe_rsv_count,
+    trk_pipe_rsv_park,
     pipe_trk_park_spare,
     evict_pipe_active,
     evict_pipe_line,
@@ -214,6 +215,7 @@ module sch_pipe (
   output pipe_trk_rsv_release_s4;
   output [TRK_W-1:0] pipe_trk_rsv_release_id_s4;
   input [TRK_W:0] trk_pipe_rsv_count;
+  input [TRACKERS-1:0] trk_pipe_rsv_park;
   output pipe_trk_park_spare;
   input [EVICT_ENTRIES-1:0] evict_pipe_active;
   input [EVICT_ENTRIES*LINE_ADDR_W-1:0] evict_pipe_line;
@@ -851,7 +853,9 @@ module sch_pipe (
       {1'b0, trk_pipe_rsv_count};
   assign pipe_trk_park_spare = park_claimed < PARK_ENTRIES[TRK_W+1:0];
   wire park_open = park_claimed + 1'b1 < PARK_ENTRIES[TRK_W+1:0];
-  wire park_room_s4 = reserved_s4 ? park_free_valid : park_open;
+  // A replay's reservation holds no park entry, so a replay parks like a new header
+  wire park_held_s4 = reserved_s4 && trk_pipe_rsv_park[rsv_id_s4];
+  wire park_room_s4 = park_held_s4 ? park_free_valid : park_open;
 
   sch_pipe_decide u_decide (
       .is_request(request_s4),

@@ -257,14 +257,17 @@ module sch_pipe_decide (
     if (is_request && op_clean_evict) begin
       drop_sender = 1'b1;
     end else if (is_request) begin
+      // A read that finds every memory read slot taken is issued later by its tracker, so a
+      // full memory master never turns a miss away
       resources_ok = tracker_ok && (!need_way || hit || victim_ok) && (!need_evict || evict_avail) &&
-          (!buf_need || (buf_dat_wait ? dbuf_avail_dat_wait : dbuf_avail)) && (!need_mem || mem_rd_ok);
+          (!buf_need || (buf_dat_wait ? dbuf_avail_dat_wait : dbuf_avail));
       if (hold_any) begin
         outcome_park  = woken || park_room;
         outcome_retry = !outcome_park;
       end else if (resources_ok) begin
         outcome_alloc = 1'b1;
-        mem_read = need_mem;
+        mem_read = need_mem && mem_rd_ok;
+        read_after = read_after || (need_mem && !mem_rd_ok);
         evict_alloc = need_evict;
         sf_change = sf_change || need_way;
       end else begin

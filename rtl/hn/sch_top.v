@@ -180,6 +180,7 @@ module sch_top (
   wire [TXN_W-1:0] pipe_ing_retry_txn;
   wire [ADDR_W-1:0] pipe_ing_retry_addr;
   wire pipe_ing_credit_ok;
+  wire pipe_trk_park_spare;
   wire trk_pipe_rsv_valid;
   wire [AGENT_W-1:0] trk_pipe_rsv_agent;
   wire [TXN_W-1:0] trk_pipe_rsv_txn;
@@ -276,6 +277,7 @@ module sch_top (
       .trk_ing_rsv_live_agent(trk_pipe_rsv_agent),
       .trk_ing_rsv_live_txn(trk_pipe_rsv_txn),
       .pipe_ing_credit_ok(pipe_ing_credit_ok),
+      .pipe_ing_park_spare(pipe_trk_park_spare),
       .ing_egr_rsp_valid(ing_egr_rsp_valid),
       .ing_egr_rsp_flit(ing_egr_rsp_flit),
       .ing_egr_rsp_final(ing_egr_rsp_final),
@@ -391,7 +393,7 @@ module sch_top (
   wire [TRACKERS-1:0] trk_pipe_done;
   wire [TRK_W:0] trk_pipe_free_count;
   wire [TRK_W:0] trk_pipe_rsv_count;
-  wire pipe_trk_park_spare;
+  wire [TRACKERS-1:0] trk_pipe_rsv_park;
   wire trk_pipe_next_free_valid;
   wire [TRK_W-1:0] trk_pipe_next_free_id;
   wire [TRK_W-1:0] pipe_trk_rsv_id;
@@ -534,6 +536,7 @@ module sch_top (
       .pipe_trk_rsv_release_s4(pipe_trk_rsv_release_s4),
       .pipe_trk_rsv_release_id_s4(pipe_trk_rsv_release_id_s4),
       .trk_pipe_rsv_count(trk_pipe_rsv_count),
+      .trk_pipe_rsv_park(trk_pipe_rsv_park),
       .pipe_trk_park_spare(pipe_trk_park_spare),
       .evict_pipe_active(evict_pipe_active),
       .evict_pipe_line(evict_pipe_line),
@@ -698,6 +701,7 @@ module sch_top (
       .pipe_trk_rsv_release_s4(pipe_trk_rsv_release_s4),
       .pipe_trk_rsv_release_id_s4(pipe_trk_rsv_release_id_s4),
       .trk_pipe_rsv_count(trk_pipe_rsv_count),
+      .trk_pipe_rsv_park(trk_pipe_rsv_park),
       .pipe_trk_park_spare(pipe_trk_park_spare),
       .pipe_trk_alloc_s4(pipe_trk_alloc_s4),
       .pipe_trk_id_s4(pipe_trk_id_s4),

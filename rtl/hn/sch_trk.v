@@ -30,6 +30,7 @@ module sch_trk (
     pipe_trk_rsv_release_s4,
     pipe_trk_rsv_release_id_s4,
     trk_pipe_rsv_count,
+    trk_pipe_rsv_park,
     pipe_trk_park_spare,
     pipe_trk_alloc_s4,
     pipe_trk_id_s4,
@@ -175,6 +176,7 @@ module sch_trk (
   input pipe_trk_rsv_release_s4;
   input [TRK_W-1:0] pipe_trk_rsv_release_id_s4;
   output [COUNT_W-1:0] trk_pipe_rsv_count;
+  output [TRACKERS-1:0] trk_pipe_rsv_park;
   input pipe_trk_park_spare;
   input pipe_trk_alloc_s4;
   input [TRK_W-1:0] pipe_trk_id_s4;
@@ -322,6 +324,7 @@ module sch_trk (
   wire [DBUF_W-1:0] wake_buf[0:TRACKERS-1];
   wire [TRACKERS-1:0] wake_has_data;
   wire [TRACKERS-1:0] rsv;
+  wire [TRACKERS-1:0] rsv_park;
   wire [AGENT_W-1:0] rsv_agent[0:TRACKERS-1];
   wire [TXN_W-1:0] rsv_txn[0:TRACKERS-1];
   wire [TRACKERS-1:0] timeout_hit;
@@ -475,6 +478,7 @@ module sch_trk (
           .wake_buf(wake_buf[g]),
           .wake_has_data(wake_has_data[g]),
           .rsv(rsv[g]),
+          .rsv_park(rsv_park[g]),
           .rsv_agent(rsv_agent[g]),
           .rsv_txn(rsv_txn[g]),
           .timeout_hit(timeout_hit[g]),
@@ -559,9 +563,11 @@ module sch_trk (
   end
 
   // The pipe opens a reservation only while a tracker is left over for the headers that already
-  // hold a credit, so the reserved tracker is never the one S4 allocates
-  assign trk_ing_rsv_ready = rsv_cand_valid && pipe_trk_park_spare && pipe_trk_rsv_open;
-  assign trk_ing_rsv_trk   = rsv_cand_id;
+  // hold a credit, so the reserved tracker is never the one S4 allocates. Only a RetryGrant takes
+  // a park entry with its reservation.
+  assign trk_ing_rsv_ready = rsv_cand_valid && pipe_trk_rsv_open &&
+      (pipe_trk_park_spare || ing_trk_rsv_replay);
+  assign trk_ing_rsv_trk = rsv_cand_id;
 
   // Park entries held by reservations
   // The count is taken from registers and lags a cycle, so a grant is added
@@ -573,7 +579,7 @@ module sch_trk (
   always @(*) begin
     rsv_count_now = {COUNT_W{1'b0}};
     for (i = 0; i < TRACKERS; i = i + 1) begin
-      rsv_count_now = rsv_count_now + {{(COUNT_W - 1) {1'b0}}, rsv[i]};
+      rsv_count_now = rsv_count_now + {{(COUNT_W - 1) {1'b0}}, rsv_park[i]};
     end
   end
 
@@ -583,11 +589,12 @@ module sch_trk (
       rsv_took_q  <= 1'b0;
     end else begin
       rsv_count_q <= rsv_count_now;
-      rsv_took_q  <= rsv_take;
+      rsv_took_q  <= rsv_take && !ing_trk_rsv_replay;
     end
   end
 
   assign trk_pipe_rsv_count = rsv_count_q + {{(COUNT_W - 1) {1'b0}}, rsv_took_q};
+  assign trk_pipe_rsv_park  = rsv_park;
 
   // ---------------------------------------------------------------------
   // DAT grants to egress

@@ -83,6 +83,7 @@ module sch_trk_entry (
     wake_buf,
     wake_has_data,
     rsv,
+    rsv_park,
     rsv_agent,
     rsv_txn,
     timeout_hit,
@@ -183,6 +184,7 @@ module sch_trk_entry (
   output reg [DBUF_W-1:0] wake_buf;
   output reg wake_has_data;
   output reg rsv;
+  output rsv_park;
   output reg [AGENT_W-1:0] rsv_agent;
   output reg [TXN_W-1:0] rsv_txn;
   output reg timeout_hit;
@@ -215,6 +217,7 @@ module sch_trk_entry (
   reg timed_out;
   reg parked;
   reg rsv_claimed;
+  reg rsv_replay;
   reg [TIMER_W-1:0] timer;
 
   // Snoop answers
@@ -316,6 +319,7 @@ module sch_trk_entry (
       parked <= 1'b0;
       rsv <= 1'b0;
       rsv_claimed <= 1'b0;
+      rsv_replay <= 1'b0;
       rsp_opcode <= RSP_WR_PULL;
       timeout_hit <= 1'b0;
       rsv_expired <= 1'b0;
@@ -498,6 +502,7 @@ module sch_trk_entry (
         if (reserve) begin
           rsv <= 1'b1;
           rsv_claimed <= reserve_claimed;
+          rsv_replay <= reserve_claimed;
           timer <= {TIMER_W{1'b0}};
         end else if (rsv) begin
           if (rsv_claim) begin
@@ -514,6 +519,9 @@ module sch_trk_entry (
       end
     end
   end
+
+  // A replay's reservation holds no park entry, a RetryGrant's does
+  assign rsv_park = rsv && !rsv_replay;
 
   // Payload
   always @(posedge clk) begin

@@ -49,6 +49,7 @@ module tb_sch_ingress;
   logic [AGENT_W-1:0] trk_ing_rsv_live_agent;
   logic [  TXN_W-1:0] trk_ing_rsv_live_txn;
   logic pipe_ing_credit_ok = 1'b1;
+  logic pipe_ing_park_spare = 1'b1;
   logic ing_egr_rsp_valid, egr_ing_rsp_ready, ing_egr_rsp_final;
   rsp_t ing_egr_rsp_flit;
   logic close_rsp_valid = 1'b0;
@@ -119,6 +120,7 @@ module tb_sch_ingress;
       .trk_ing_rsv_live_agent(trk_ing_rsv_live_agent),
       .trk_ing_rsv_live_txn(trk_ing_rsv_live_txn),
       .pipe_ing_credit_ok(pipe_ing_credit_ok),
+      .pipe_ing_park_spare(pipe_ing_park_spare),
       .ing_egr_rsp_valid(ing_egr_rsp_valid),
       .ing_egr_rsp_flit(ing_egr_rsp_flit),
       .ing_egr_rsp_final(ing_egr_rsp_final),
@@ -214,6 +216,7 @@ module tb_sch_ingress;
       .trk_ing_rsv_live_agent({AGENT_W{1'b0}}),
       .trk_ing_rsv_live_txn({TXN_W{1'b0}}),
       .pipe_ing_credit_ok(1'b1),
+      .pipe_ing_park_spare(1'b1),
       .ing_egr_rsp_valid(off_rsp_valid),
       .ing_egr_rsp_flit(off_rsp_flit),
       .ing_egr_rsp_final(),
@@ -653,6 +656,7 @@ module tb_sch_ingress;
     off_rsp_in_valid = 1'b0;
     pipe_ing_retry_valid = 1'b0;
     pipe_ing_credit_ok = 1'b1;
+    pipe_ing_park_spare = 1'b1;
     pipe_ing_retry_agent = '0;
     pipe_ing_retry_txn = '0;
     pipe_ing_retry_addr = '0;
@@ -1169,6 +1173,43 @@ module tb_sch_ingress;
     settle(8);
     expect_list_empty("drain");
     if (rsp_q.size() != 0 || err_q.size() != 0) fail("extra answers");
+  endtask
+
+  // A refused request at the head of its agent's list waits for a spare park entry, which its
+  // RetryGrant needs, without holding up the replays of other agents, which need none.
+  task automatic test_refused_yield();
+    req_t h;
+    logic [ADDR_W-1:0] a;
+    start(1'b1);
+    ready_percent = 100;
+    rsv_percent = 0;
+    pipe_ing_credit_ok = 1'b0;
+    a = line_for(SLICE);
+    report(2, 20, a);
+    model_refuse(2, 20, a);
+    expect_answer(rsp_q, RSP_RETRY, 2, 20, 0, a, 0, 0, "Retry");
+    expect_final(1'b0, "Retry");
+    h = make_req(REQ_RD_SHARED, 5, 50, line_for(SLICE));
+    model_hold(h);
+    send_req(h);
+    h = make_req(REQ_RD_OWN, 1, 10, line_for(SLICE));
+    model_hold(h);
+    send_req(h);
+    wait_cycles(6);
+    pipe_ing_park_spare = 1'b0;
+    rsv_percent = 100;
+    wait_reservations(2, "replays without a spare park entry");
+    wait_cycles(30);
+    if (rsv_q.size() != 2) fail("RetryGrant reserved without a spare park entry");
+    settle(4);
+    if (model_size() != 1 || model_list[2].size() != 1) fail("the refused request left its list");
+    if (rsp_q.size() != 0) fail("answer without a spare park entry");
+    pipe_ing_park_spare = 1'b1;
+    wait_reservations(1, "RetryGrant");
+    settle(4);
+    if (expect_grant.size() != 1) fail("RetryGrant missing");
+    expect_answer(rsp_q, RSP_RETRY_GRANT, 2, 20, expect_grant[0].trk, a, 0, 0, "RetryGrant");
+    expect_list_empty("end");
   endtask
 
   // A reset drops every held header: nothing is replayed or answered after it, the list is
@@ -1748,6 +1789,7 @@ module tb_sch_ingress;
       "hold_direct": test_hold_direct();
       "refuse_replay": test_refuse_replay();
       "hold_reset": test_hold_reset();
+      "refused_yield": test_refused_yield();
       "ninth": test_ninth();
       "victim": test_victim();
       "owner_wb": test_owner_wb();

@@ -62,6 +62,8 @@ module tb_sch_pipe;
   logic [ADDR_W-1:0] pipe_ing_retry_addr;
   logic pipe_ing_credit_ok;
   logic pipe_trk_rsv_claim;
+  // Every reservation of this bench is a RetryGrant's and holds a park entry
+  logic [TRACKERS-1:0] trk_pipe_rsv_park;
   logic pipe_trk_rsv_open;
   logic pipe_sf_lookup_s1;
   logic [SET_W-1:0] pipe_sf_set_s1;
@@ -271,6 +273,7 @@ module tb_sch_pipe;
       .pipe_trk_rsv_release_s4(pipe_trk_rsv_release_s4),
       .pipe_trk_rsv_release_id_s4(pipe_trk_rsv_release_id_s4),
       .trk_pipe_rsv_count(trk_pipe_rsv_count),
+      .trk_pipe_rsv_park(trk_pipe_rsv_park),
       .pipe_trk_park_spare(pipe_trk_park_spare),
       .evict_pipe_active(evict_pipe_active),
       .evict_pipe_line(evict_pipe_line),
@@ -395,6 +398,7 @@ module tb_sch_pipe;
   int count_alloc;
   int count_park;
   int count_held;
+  int count_read_later;
   int count_retry_s4;
   int count_rsv_park;
   int count_park_kept;
@@ -535,6 +539,7 @@ module tb_sch_pipe;
   logic [WAY_W-1:0] trk_way_m[TRACKERS];
   int last_alloc_id;
   logic [TRACKERS-1:0] rsv_valid_q;
+  assign trk_pipe_rsv_park = rsv_valid_q;
   logic [AGENT_W-1:0] rsv_agent_q[TRACKERS];
   logic [TXN_W-1:0] rsv_txn_q[TRACKERS];
 
@@ -890,6 +895,12 @@ module tb_sch_pipe;
           ghost_sharers[line],
           tainted_set[pool_line[line][SET_W-1:0]]
       );
+      // With every memory read slot taken, the tracker issues the read itself
+      if (p.mem_read && !mem_pipe_rd_ok) begin
+        p.mem_read = 1'b0;
+        p.read_after = 1'b1;
+        count_read_later++;
+      end
       if (arrival[line].size() == 0 || arrival[line][0] != agent * TXNS + txn) begin
         fail($sformatf("agent %0d txn %0d allocated line %0d out of arrival order", agent, txn, line
              ));
@@ -2026,10 +2037,10 @@ module tb_sch_pipe;
         end
         check_sf_image();
         $display(
-            "%s: issued %0d alloc %0d park %0d held %0d retry s4 %0d clean %0d victims %0d captured %0d slot %0d evict %0d/%0d resend %0d s4-no-tracker %0d clean-evict-entry %0d sf-lines %0d",
+            "%s: issued %0d alloc %0d park %0d held %0d retry s4 %0d clean %0d victims %0d captured %0d slot %0d evict %0d/%0d resend %0d s4-no-tracker %0d read-later %0d clean-evict-entry %0d sf-lines %0d",
             report_name, count_issued, count_alloc, count_park, count_held, count_retry_s4,
             count_clean, count_victims, count_captured, count_slot, count_evicted, count_evict_vic,
-            count_resend, count_no_tracker, count_clean_evict, count_sf_lines);
+            count_resend, count_no_tracker, count_read_later, count_clean_evict, count_sf_lines);
         if (count_alloc == 0) fail("nothing was allocated");
         if (errors == 0) $display("TEST PASSED %s", report_name);
         else $fatal(1, "%0d errors", errors);

@@ -232,6 +232,7 @@ module tb_sch_trk;
       .pipe_trk_rsv_release_s4(rsv_release),
       .pipe_trk_rsv_release_id_s4(rsv_release_id),
       .trk_pipe_rsv_count(),
+      .trk_pipe_rsv_park(),
       .pipe_trk_park_spare(1'b1),
       .pipe_trk_alloc_s4(alloc),
       .pipe_trk_id_s4(alloc_id),
