@@ -131,16 +131,23 @@ claims its reservation as it enters S1, and a claimed reservation can no longer
 time out, so a late resend can not share its tracker with a new request. A
 replay's reservation is claimed from the start.
 
-A reservation also holds a park entry. Without that, a request on a reservation
-for a hot line could keep finding the park list full and be retried over and
-over, because nothing ordered the competition for an entry that had just been
-freed. The tracker pool reports how many reservations are open, and the pipe
-opens a reservation only while a park entry is spare and lets an unreserved
-header park only while two are spare. A header on a reservation parks whenever
-its line is Busy. The count is taken from registers a cycle late, so a
-reservation is added back for the following cycle. It can run high for a cycle
-after a release or a time-out, which only delays a reservation or a park by that
-cycle.
+A RetryGrant's reservation also holds a park entry. Without that, a resend for
+a hot line could keep finding the park list full and be retried over and over,
+because nothing ordered the competition for an entry that had just been freed.
+The tracker pool counts the reservations that hold an entry, and a RetryGrant
+is sent only while a park entry is spare, while any other header parks only
+while two are spare. A resend on its reservation parks whenever its line is
+Busy. The count is taken from registers a cycle late, so a grant is added back
+for the following cycle. It can run high for a cycle after a release or a
+time-out, which only delays a grant or a park by that cycle.
+
+A replay holds no park entry, and S4 looks up the reserved tracker to tell the
+two apart. If replays held entries too, a park list filled by two hot lines
+would stop every replay, and with new headers held behind the list, the whole
+slice would wait for those lines. For the same reason the list passes over an
+agent whose head is a refused request while no park entry is spare, and serves
+the other agents. Each slot has a flop that marks a refused request, so the
+pick knows the kind of every head without reading the RAM.
 
 Failover is not built. When it is, the drain must answer every held header
 Retry and stop replays and RetryGrants until the handover is done (see

@@ -251,7 +251,10 @@ because its feature is not built yet.
      - top-level ``hot_full_load`` (32 agents, 8 open each, hot lines among
        random misses, progress timeout armed); pipeline checker; unit test
        ``sch_pipe/pipe_retry``
-     - HOT_STATUS
+     - ``sch_pipe/pipe_retry`` passes. ``hot_full_load`` and its two other
+       seeds complete every request with the progress timeout armed and no
+       check failing, but miss their cover point of 62 trackers open at a
+       sample (58 to 61 seen), listed as a known issue
    * - 23
      - A resend after RetryGrant arrives while the list is not empty and is
        held like a new request. Its own list entry is still there, so the
@@ -264,7 +267,9 @@ because its feature is not built yet.
      - unit tests ``sch_ingress/refuse_replay`` and
        ``sch_ingress/retry_random``; top-level ``retry_mix`` (full park list
        refusals and held headers for one agent at its limit of 8)
-     - MIX_STATUS
+     - unit tests pass. ``retry_mix`` completes every request with agent 0
+       at its limit, but misses its cover point of a resend while the
+       trackers are all busy, listed as a known issue
    * - 24
      - An RdOwn held in the list when failover starts is replayed after the
        handover straight into S0, skipping the range check. The emptied SF

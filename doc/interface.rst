@@ -1118,18 +1118,20 @@ reservation is live for its agent and transaction goes straight to the
 pipeline, and is never held. During a failover drain every new request for the
 home's range is answered with Retry (see `Failover`_).
 
-A reservation also holds one of the 32 park entries, for a replay as well as a
-RetryGrant, so a request on a reservation that finds its line Busy always parks.
-Entries that are neither parked nor held are called spare here. A tracker is
-reserved only while at least one park entry is spare, and a request without a
-reservation parks only while at least two are spare. The second entry is needed
-because a reservation and a new park can take an entry in the same cycle. For
-example, with 31 requests parked and no reservation open, a new request for a
-Busy line is answered Retry, and the last entry is kept for the reservation
-that follows.
+A RetryGrant also holds one of the 32 park entries for its resend, so a resend
+on a reservation that finds its line Busy always parks. Entries that are
+neither parked nor held are called spare here. A RetryGrant is sent only while
+at least one park entry is spare, and a request without a held entry parks only
+while at least two are spare. The second entry is needed because a RetryGrant
+and a new park can take an entry in the same cycle. For example, with 31
+requests parked and no RetryGrant open, a new request for a Busy line is
+answered Retry, and the last entry is kept for the RetryGrant that follows. A
+replay holds no park entry and parks like a new request, so a full park list
+never stops the replays. While a retried request at the head of its agent's
+list waits for a spare entry, the other agents' requests are replayed.
 
-The held park entry is given back when the request leaves the pipeline,
-whatever its outcome (a request that parks moves into the entry), or when the
+The held park entry is given back when the resend leaves the pipeline, whatever
+its outcome (a resend that parks moves into the entry), or when the
 reservation times out.
 
 The reservation is released and the tracker becomes free again when:

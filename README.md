@@ -19,7 +19,7 @@ The specification is in `doc/`: "Scilla-HN interface" (`doc/interface.rst`, ever
 Built and tested in the minimal build (`MIRROR_EN=0 AMO_EN=0 DCT_EN=0`):
 
 - Four credited fabric channels (REQ, SNP, RSP, DAT) with 52-bit addresses, 64-byte lines and a 256-bit data path, credits returned after reset and after the snoop filter clear walk
-- Request checks that log a malformed request and answer it with an error response, the per-agent limit of 8 open requests, and a retry list that serves each agent's retried requests oldest first with tracker reservations
+- Request checks that log a malformed request and answer it with an error response, the per-agent limit of 8 open requests, and a retry list that holds every request that finds no tracker, whole, and replays it on a tracker reservation, oldest first per agent and round robin over the agents, with Retry and RetryGrant left for refusals in the pipeline
 - Five-stage request pipeline with same-line parking in arrival order, same-set forwarding, posted snoop filter writes and no replay
 - 64 trackers with ack counters, owner-writeback capture, a parked-victim slot and a programmable progress timeout
 - Snoop filter of 16 ways by `SF_SETS` sets (2,048 by default, 32,768 entries) with full sharer vectors, SECDED per entry, class-then-pseudo-LRU victim choice, taint after an uncorrectable error, and an 8-entry eviction buffer that back-invalidates a victim's holders
@@ -54,7 +54,7 @@ A unit testbench lives in `dv/unit/<unit>/` as `tb_<unit>.sv`, `files.f` and `te
 
 | Target (from the requirements) | Result | Measured by |
 |---|---|---|
-| Random read misses from 32 agents, memory at 40 cycles, mirroring on: at least 0.45 lines per cycle | Mirroring is not built, so not measured as specified. Mirroring off: 0.491 with 2 requests open per agent, 0.408 with 8 open per agent (missed) | `make test` (`top/throughput_two_open`, `top/throughput`) |
+| Random read misses from 32 agents, memory at 40 cycles, mirroring on: at least 0.45 lines per cycle | Mirroring is not built, so not measured as specified. Mirroring off: 0.494 with 2 requests open per agent, 0.497 with 8 open per agent | `make test` (`top/throughput_two_open`, `top/throughput`) |
 | Unloaded read miss reaches AXI AR within 6 cycles | 6 cycles (mirroring off) | `make test` (`top/latency`) |
 | First data beat leaves within 3 cycles of the last memory beat | 3 cycles | `make test` (`top/latency`) |
 | Mirror-on upgrade from the sole sharer at most 2 cycles slower | not measured (mirroring not built) | |
@@ -66,9 +66,9 @@ The slow-corner figure is a synthesis estimate with buffering assumed. No layout
 ## Known issues
 
 - Mirroring, far atomics in the slice and direct transfer are not built. `MIRROR_EN`, `AMO_EN` and `DCT_EN` have no effect, `BUILD` reads them as 0, and an AMO is answered with the `DISABLED` error response.
-- `top/throughput` reaches 0.408 lines per cycle against 0.45 when every agent keeps 8 requests open. Most reads are retried, and each retry costs the REQ link a Retry round trip and a resend, which caps the slice near 0.44 and in practice at about 0.41. With 2 open per agent it reaches 0.491. The plan's fallback, replaying retried headers from the retry list instead of a resend, is not built.
-- A reservation that times out while its resend is between S1 and S4 still lets that resend use the tracker and a held park entry. No test covers this window.
-- A retried request is granted only while at least two trackers are free, so while the slice runs at most one tracker short it can wait behind new requests. No test has shown this starving a request, and nothing bounds the wait in that case.
+- Under load dominated by a few hot lines, their requests fill the 32-entry park list, so each further one is refused, granted and resent, and up to 28 trackers sit reserved for RetryGrants in flight. An agent whose oldest request is such a refused one keeps its held misses behind it until a park entry is spare, while trackers stand free. Every request completes (`top/hot_full_load`), but the tracker occupancy it expects is not reached.
+- The top-level tests `retry_mix` (two seeds) and `hot_full_load` (three seeds) each miss one cover point and are listed in `dv/known_issues.txt` with the figures seen. Every request completes and every other check passes.
+- Failover is not built. The drain must answer every request held in the retry list with Retry and stop replays and RetryGrants until the handover, and the list's stage register is where that goes. A replay does not repeat the range check, which only failover can change.
 - The message model's runs are cut to fit five minutes, and both models leave features out (listed in "Scilla-HN protocol models"). Direct transfer and tainted sets are not model-checked.
 - Two mutant rows (m005, m007) survive and are waived with their reasons in `dv/known_issues.txt`. m005 is argued equivalent but not proved. Row m031 (a reset value in `sch_trk_entry`) survives every tracker test and stays out of CI. A SymbiYosys miter run showed it equivalent under the assumption that reset is asserted in the first cycle, but that run is not part of the project. Rows m003, m011, m013 and m021 left the table because their lines changed, and m031 to m034 were drawn to keep 30 rows. The rows of `sch_top` are not enabled.
 - Verilator runs no `sch_sf` unit test, because its bench takes minutes to build there. The team simulator runs all of them.
