@@ -120,8 +120,9 @@ tracker is left over for a woken head, and offers ingress a credit on the same
 terms, so only trackers freed with nothing waiting for their line feed the list.
 
 Retry and RetryGrant remain for refusals in S4: a full park list, a set with
-every way pinned, a full eviction buffer, and the data buffer or memory read
-slots that S4 checks with them. A refused header, held or new, is answered
+every way pinned, a full eviction buffer, or no data buffer line. A miss that
+finds every memory read slot taken is not refused. It allocates, and its
+tracker issues the read through the read arbiter once a slot frees. A refused header, held or new, is answered
 Retry and its transaction joins the head of its agent's ring, marked as refused.
 When its turn comes the reservation sends RetryGrant instead of a replay, and
 the agent resends. The reservation belongs to that agent and transaction. It is
