@@ -1190,7 +1190,7 @@ different lines are independent and their order is free.
        reservation
    * - Park list full (32 entries), or fewer than two spare entries for a
        request without a reservation
-     - Retry. A request on a reservation always parks in its held entry.
+     - Retry. A resend after RetryGrant always parks in its held entry.
    * - All 16 ways of the set pinned by open transactions or eviction entries
      - Retry
    * - Eviction buffer full (8 entries) when the request needs an eviction
