@@ -251,10 +251,10 @@ because its feature is not built yet.
      - top-level ``hot_full_load`` (32 agents, 8 open each, hot lines among
        random misses, progress timeout armed); pipeline checker; unit test
        ``sch_pipe/pipe_retry``
-     - ``sch_pipe/pipe_retry`` passes. ``hot_full_load`` and its two other
-       seeds complete every request with the progress timeout armed and no
-       check failing, but miss their cover point of 62 trackers open at a
-       sample (58 to 61 seen), listed as a known issue
+     - ``sch_pipe/pipe_retry`` passes. ``hot_full_load`` completes every
+       request on three seeds with the progress timeout armed. One seed
+       passes, and two miss the cover point of 62 trackers open at a sample
+       (58 and 60 seen), listed as known issues
    * - 23
      - A resend after RetryGrant arrives while the list is not empty and is
        held like a new request. Its own list entry is still there, so the

@@ -29,7 +29,7 @@ module sch_ingress_chk (
     input logic dat_pop,
     input logic ing_pipe_req_valid,
     input logic pipe_ing_req_ready,
-    input logic pipe_ing_retry_valid,
+    input logic refuse_valid,
     input logic refuse_full,
     input logic ing_dbuf_wr_valid,
     input logic dbuf_ing_wr_ready,
@@ -115,7 +115,7 @@ module sch_ingress_chk (
 
   // Pipe reports always find room
   a_retry_report_room :
-  assert property (@(posedge clk) disable iff (!rst_n) pipe_ing_retry_valid |-> !refuse_full);
+  assert property (@(posedge clk) disable iff (!rst_n) refuse_valid |-> !refuse_full);
 
   // Handshakes hold until taken
   a_vic_hold :

@@ -366,6 +366,30 @@ module sch_ingress (
   wire refuse_overflow;
 
   // ---------------------------------------------------------------------
+  // Refusals from S4
+
+  // A refusal is registered before it reaches the list and its answer, which keeps the S4
+  // decision off the list's pick and RAM address.
+  reg refuse_valid;
+  reg [AGENT_W-1:0] refuse_agent;
+  reg [TXN_W-1:0] refuse_txn;
+  reg [ADDR_W-1:0] refuse_addr;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      refuse_valid <= 1'b0;
+    end else begin
+      refuse_valid <= pipe_ing_retry_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    refuse_agent <= pipe_ing_retry_agent;
+    refuse_txn   <= pipe_ing_retry_txn;
+    refuse_addr  <= pipe_ing_retry_addr;
+  end
+
+  // ---------------------------------------------------------------------
   // REQ in
 
   wire req_drop;
@@ -402,7 +426,7 @@ module sch_ingress (
       .hold_busy(hold_valid[CH_REQ]),
       .check_full(check_full),
       .refuse_room(refuse_room),
-      .refuse_valid(pipe_ing_retry_valid),
+      .refuse_valid(refuse_valid),
       .list_busy(list_busy),
       .list_full(list_full),
       .hold_valid(req_hold),
@@ -444,10 +468,10 @@ module sch_ingress (
       .rst_n(rst_n),
       .hold_valid(req_hold),
       .hold_flit(req_head),
-      .refuse_valid(pipe_ing_retry_valid),
-      .refuse_agent(pipe_ing_retry_agent),
-      .refuse_txn(pipe_ing_retry_txn),
-      .refuse_addr(pipe_ing_retry_addr),
+      .refuse_valid(refuse_valid),
+      .refuse_agent(refuse_agent),
+      .refuse_txn(refuse_txn),
+      .refuse_addr(refuse_addr),
       .refuse_overflow(refuse_overflow),
       .list_busy(list_busy),
       .list_full(list_full),
@@ -470,11 +494,11 @@ module sch_ingress (
       .clk(clk),
       .rst_n(rst_n),
       .own_node(own_node),
-      .refuse_valid(pipe_ing_retry_valid),
+      .refuse_valid(refuse_valid),
       .refuse_overflow(refuse_overflow),
-      .refuse_agent(pipe_ing_retry_agent),
-      .refuse_txn(pipe_ing_retry_txn),
-      .refuse_addr(pipe_ing_retry_addr),
+      .refuse_agent(refuse_agent),
+      .refuse_txn(refuse_txn),
+      .refuse_addr(refuse_addr),
       .refuse_room(refuse_room),
       .refuse_full(refuse_full),
       .grant_valid(grant_valid),
@@ -724,8 +748,8 @@ module sch_ingress (
       end
     end
     if (refuse_overflow) begin
-      ing_ras_err_event <= err_event(ERR_REQ_TOO_MANY, pipe_ing_retry_addr,
-                                     {1'b0, pipe_ing_retry_agent}, pipe_ing_retry_txn);
+      ing_ras_err_event <=
+          err_event(ERR_REQ_TOO_MANY, refuse_addr, {1'b0, refuse_agent}, refuse_txn);
     end else begin
       ing_ras_err_event <= hold_selected;
     end

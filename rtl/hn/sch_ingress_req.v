@@ -187,7 +187,7 @@ module sch_ingress_req (
   // Route
   // The reservation lookup follows the header offered to S0, so while a replay is offered a
   // resend at the FIFO head waits. Nothing takes a tracker credit ahead of the list, and nothing
-  // is held in a cycle in which S4 adds a refused request to it.
+  // is held in a cycle in which a refused request joins it.
   wire req_good = req_valid && !req_bad;
   wire req_unsure = replay_valid && req_resend;
   wire req_direct = req_is_evict || req_live;

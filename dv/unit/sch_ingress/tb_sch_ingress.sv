@@ -1347,8 +1347,11 @@ module tb_sch_ingress;
         end
         if (which >= 0) begin
           if ($urandom_range(1)) begin
-            model_refuse(agent, open_req[agent][which].txn, open_req[agent][which].addr);
+            // The refusal reaches the list a cycle after the report, so reservations taken up to
+            // then still see the old head
             report(agent, open_req[agent][which].txn, open_req[agent][which].addr);
+            check_reservations();
+            model_refuse(agent, open_req[agent][which].txn, open_req[agent][which].addr);
             take_answer(RSP_RETRY, agent, open_req[agent][which].txn, 0,
                         open_req[agent][which].addr, "Retry");
             open_req[agent][which].state = 0;

@@ -59,7 +59,7 @@ A unit testbench lives in `dv/unit/<unit>/` as `tb_<unit>.sv`, `files.f` and `te
 | First data beat leaves within 3 cycles of the last memory beat | 3 cycles | `make test` (`top/latency`) |
 | Mirror-on upgrade from the sole sharer at most 2 cycles slower | not measured (mirroring not built) | |
 | Poisoned read of a mirrored line corrected within 150 cycles | not measured (mirroring not built) | |
-| 400 MHz at the slow corner on ASAP7 | met by the synthesis tool's layout estimate: +20 ps worst slack, 367,178 cells and 50 macros at 2,048 sets | `make synth` |
+| 400 MHz at the slow corner on ASAP7 | met by the synthesis tool's layout estimate: +52 ps worst slack, 369,165 cells and 50 macros at 2,048 sets | `make synth` |
 
 The slow-corner figure is a synthesis estimate with buffering assumed. No layout has been run.
 
@@ -67,8 +67,7 @@ The slow-corner figure is a synthesis estimate with buffering assumed. No layout
 
 - Mirroring, far atomics in the slice and direct transfer are not built. `MIRROR_EN`, `AMO_EN` and `DCT_EN` have no effect, `BUILD` reads them as 0, and an AMO is answered with the `DISABLED` error response.
 - Under load dominated by a few hot lines, their requests fill the 32-entry park list, so each further one is refused, granted and resent, and up to 28 trackers sit reserved for RetryGrants in flight. An agent whose oldest request is such a refused one keeps its held misses behind it until a park entry is spare, while trackers stand free. Every request completes (`top/hot_full_load`), but the tracker occupancy it expects is not reached.
-- The top-level tests `retry_mix` (two seeds) and `hot_full_load` (three seeds) each miss one cover point and are listed in `dv/known_issues.txt` with the figures seen. Every request completes and every other check passes.
-- The worst path at synthesis runs from the S4 decision through a refusal that joins the head of its agent's retry list to the list RAM's read address, with 20 ps to spare by the layout estimate (`make synth`). Registering the refusal before it enters the list would give that margin back at the cost of a cycle before the refused request can be granted.
+- The top-level tests `retry_mix` (both seeds) and `hot_full_load` (two of three seeds) miss one cover point each and are listed in `dv/known_issues.txt` with the figures seen. Every request completes and every other check passes.
 - Failover is not built. The drain must answer every request held in the retry list with Retry and stop replays and RetryGrants until the handover, and the list's stage register is where that goes. A replay does not repeat the range check, which only failover can change.
 - The message model's runs are cut to fit five minutes, and both models leave features out (listed in "Scilla-HN protocol models"). Direct transfer and tainted sets are not model-checked.
 - Two mutant rows (m005, m007) survive and are waived with their reasons in `dv/known_issues.txt`. m005 is argued equivalent but not proved. Row m031 (a reset value in `sch_trk_entry`) survives every tracker test and stays out of CI. A SymbiYosys miter run showed it equivalent under the assumption that reset is asserted in the first cycle, but that run is not part of the project. Rows m003, m011, m013 and m021 left the table because their lines changed, and m031 to m034 were drawn to keep 30 rows. The rows of `sch_top` are not enabled.
