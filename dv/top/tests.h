@@ -6,3 +6,6 @@
 const std::map<std::string, std::function<void(Env&)>>& test_table();
 const std::map<std::string, std::function<void(Env&)>>& mirror_test_table();
 const std::map<std::string, std::function<void(Env&)>>& mirror_mode_tests();
+
+// Retry list, atomics and direct transfer (tests_features.cpp)
+void add_feature_tests(std::map<std::string, std::function<void(Env&)>>& table);

@@ -59,6 +59,8 @@ module sch_trk_entry (
     reserve,
     reserve_agent,
     reserve_txn,
+    reserve_claimed,
+    rsv_claim,
     rsv_release,
     retire,
     mirror_abort,
@@ -94,6 +96,7 @@ module sch_trk_entry (
     wake_buf,
     wake_has_data,
     rsv,
+    rsv_park,
     rsv_agent,
     rsv_txn,
     timeout_hit,
@@ -175,6 +178,8 @@ module sch_trk_entry (
   input reserve;
   input [AGENT_W-1:0] reserve_agent;
   input [TXN_W-1:0] reserve_txn;
+  input reserve_claimed;
+  input rsv_claim;
   input rsv_release;
   input retire;
   input mirror_abort;
@@ -210,6 +215,7 @@ module sch_trk_entry (
   output reg [DBUF_W-1:0] wake_buf;
   output reg wake_has_data;
   output reg rsv;
+  output rsv_park;
   output reg [AGENT_W-1:0] rsv_agent;
   output reg [TXN_W-1:0] rsv_txn;
   output reg timeout_hit;
@@ -248,6 +254,8 @@ module sch_trk_entry (
   reg wait_released;
   reg timed_out;
   reg parked;
+  reg rsv_claimed;
+  reg rsv_replay;
   reg [TIMER_W-1:0] timer;
 
   // Mirror state
@@ -394,6 +402,8 @@ module sch_trk_entry (
       wake_req <= 1'b0;
       parked <= 1'b0;
       rsv <= 1'b0;
+      rsv_claimed <= 1'b0;
+      rsv_replay <= 1'b0;
       rsp_opcode <= RSP_WR_PULL;
       timeout_hit <= 1'b0;
       rsv_expired <= 1'b0;
@@ -679,14 +689,20 @@ module sch_trk_entry (
           wake_req <= 1'b0;
         end
 
-        // Reservation for a retried request
+        // Reservation for a held or retried request
+        // Once its header is in the pipe, only S4 may release it
         if (reserve) begin
-          rsv   <= 1'b1;
+          rsv <= 1'b1;
+          rsv_claimed <= reserve_claimed;
+          rsv_replay <= reserve_claimed;
           timer <= {TIMER_W{1'b0}};
         end else if (rsv) begin
+          if (rsv_claim) begin
+            rsv_claimed <= 1'b1;
+          end
           if (rsv_release) begin
             rsv <= 1'b0;
-          end else if (timer >= rsv_timeout) begin
+          end else if (timer >= rsv_timeout && !rsv_claimed && !rsv_claim) begin
             rsv <= 1'b0;
             rsv_expired <= 1'b1;
           end
@@ -695,6 +711,9 @@ module sch_trk_entry (
       end
     end
   end
+
+  // A replay's reservation holds no park entry, a RetryGrant's does
+  assign rsv_park = rsv && !rsv_replay;
 
   // Payload
   always @(posedge clk) begin
