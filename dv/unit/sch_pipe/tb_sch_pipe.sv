@@ -623,7 +623,7 @@ module tb_sch_pipe;
   int count_evict_snoops;
   int count_upgrade_records;
   int count_room_retry;
-  int count_held;
+  int count_mirror_held;
 
   function automatic mplan_t mirror_plan(input logic [REQ_OPC_W-1:0] opcode, input int agent,
                                          input logic [SF_STATE_W-1:0] state,
@@ -747,7 +747,7 @@ module tb_sch_pipe;
     if (pipe_evict_alloc_s4 && (evict_mirrored_s4 != mout_mirrored || evict_rec_s4 != evict_owned))
       fail("eviction mirror fields wrong");
     if (m.fill) count_fills++;
-    if (m.hold) count_held++;
+    if (m.hold) count_mirror_held++;
   endfunction
 
   // Expected dispatch from the ghost directory, per the transaction tables
@@ -1925,7 +1925,7 @@ module tb_sch_pipe;
     for (int l = 0; l < 16; l++) issue_request(l % agents_used, l, REQ_RD_OWN);
     wait_idle(3000);
     if (count_rec_decisions != 16) fail($sformatf("%0d decisions with records, expected 16", count_rec_decisions));
-    if (count_held != 0) fail("a grant of an Unowned line was held for the mirror");
+    if (count_mirror_held != 0) fail("a grant of an Unowned line was held for the mirror");
 
     // A miss in the full set evicts an owned line: its OwnerSnoop in slot 0, the Inv behind it
     issue_request(0, 16, REQ_RD_OWN);
@@ -1949,18 +1949,18 @@ module tb_sch_pipe;
     issue_request(1, 20, REQ_RD_SHARED);
     wait_idle(3000);
     if (count_fills != 1) fail("nearby RdShared of a Shared line did not become a fill");
-    mark = count_held;
+    mark = count_mirror_held;
     issue_request(0, 20, REQ_UPGRADE);
     wait_idle(3000);
-    if (count_held != mark + 1) fail("Upgrade with another sharer not held for the mirror");
+    if (count_mirror_held != mark + 1) fail("Upgrade with another sharer not held for the mirror");
 
     // Sole sharer: Inv and Grant in one dispatch, grant not held
     issue_request(3, 21, REQ_RD_SHARED);
     wait_idle(3000);
-    mark = count_held;
+    mark = count_mirror_held;
     issue_request(3, 21, REQ_UPGRADE);
     wait_idle(3000);
-    if (count_upgrade_records != 2 || count_held != mark)
+    if (count_upgrade_records != 2 || count_mirror_held != mark)
       fail("sole-sharer Upgrade did not send Inv and Grant at once");
     stimulus_on = 1'b0;
   endtask
@@ -2286,10 +2286,10 @@ module tb_sch_pipe;
             run_cycles(stimulus_cycles);
             stimulus_on = 1'b0;
             if (count_fills == 0 || count_evict_snoops == 0 || count_upgrade_records == 0 ||
-                count_room_retry == 0 || count_held == 0)
+                count_room_retry == 0 || count_mirror_held == 0)
               fail($sformatf("mirror paths not all reached: fills %0d evictions %0d upgrades %0d room %0d held %0d",
                              count_fills, count_evict_snoops, count_upgrade_records,
-                             count_room_retry, count_held));
+                             count_room_retry, count_mirror_held));
           end
           "pipe_random": begin
             set_pool(2, 20);
@@ -2321,7 +2321,7 @@ module tb_sch_pipe;
         if (mout_mirrored)
           $display("%s: record decisions %0d fills %0d eviction snoops %0d upgrades %0d held %0d room retries %0d",
                    report_name, count_rec_decisions, count_fills, count_evict_snoops,
-                   count_upgrade_records, count_held, count_room_retry);
+                   count_upgrade_records, count_mirror_held, count_room_retry);
         if (count_alloc == 0) fail("nothing was allocated");
         if (errors == 0) $display("TEST PASSED %s", report_name);
         else $fatal(1, "%0d errors", errors);
