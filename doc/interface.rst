@@ -1083,10 +1083,12 @@ the slice can see it, and otherwise has undefined results.
   transaction ids.
 * After Retry, an agent resends the request only when it receives the
   RetryGrant for it.
-* When a grant or snoop of the line had its mirrored bit set, the agent copies
-  every later VictimWB, InvWB and DgdWB of that line, up to and including the
-  first that ends its ownership, to the mirror (the home's partner). Agents
-  know each slice's partner from the system configuration.
+* When a grant or snoop of the line had its mirrored bit set, the agent marks
+  its copy of the line mirrored and keeps the mark until it no longer holds the
+  line. A DgdWB that leaves the line Shared keeps the mark, and UpgradeAck,
+  which has no mirrored bit, keeps it too. While the mark is set, the agent
+  copies every VictimWB, InvWB and DgdWB of that line to the mirror (the home's
+  partner). Agents know each slice's partner from the system configuration.
 * An agent does not request a line that it already holds in the state it asks
   for. It does send Upgrade for a Shared line.
 
@@ -1659,7 +1661,7 @@ bits above them. Its width depends on ``SF_SETS`` (79 bits at 2048 sets, with a
      - Mirroring drain aborted
    * - ``MIRROR_FILL_FAIL``
      - 16
-     - FillFail received or sent
+     - FillFail sent by the mirror
    * - ``MEM_WRITE_ERROR``
      - 17
      - Memory write response not OKAY
@@ -1713,8 +1715,20 @@ numbered by ``SNP_SEQ`` (0 after reset and after each turn-on, then one more per
 record, modulo 64). At most 32 records may be sent and not yet retired (the
 window). The mirror takes records in sequence order, retires them in that order
 and returns MirrorAck on RSP with ``RSP_CREDITS`` the number retired since its
-last MirrorAck. A snoop or grant that a record describes is sent only after the
-record.
+last MirrorAck. A snoop or grant that a record describes is sent only once the
+record is queued at the home, behind every earlier record. The record may still
+wait there for window credit, so a snoop or grant can reach the agent, and the
+writeback copy it causes can reach the mirror, ahead of the record itself. The
+mirror keeps such early copies until their record arrives. At most 48 records
+(16 queued at the home and 32 in the window) can be ahead of any copy, which
+bounds what the mirror holds.
+
+Right after turn-on the mirror may still be dropping late copies of the last
+drain (see `Turning mirroring off and abort`_), and it tells a new copy from a
+late one only once it has taken the record with ``SNP_SEQ`` 0. The home
+therefore sends no grant of a mirrored line early until it has received the
+first MirrorAck after turn-on, so that no copy caused by a grant of the new
+period reaches the mirror before that record.
 
 The mirror expects ``SNP_SEQ`` 0 after its own reset and after it retires Stop.
 A record with another ``SNP_SEQ`` than the one expected is logged as
@@ -1845,8 +1859,11 @@ a Fill record instead of reading memory. The mirror sends FillData (two beats,
 ``DAT_STATE`` S, ``DAT_XID`` the home tracker, ``DAT_TXN`` R's id) to R, and R
 answers the home with CompAck. When the mirror read is poisoned the mirror sends
 FillFail (``RSP_XID`` the tracker) to the home instead, logs
-``MIRROR_FILL_FAIL``, and the home reads its own memory and sends DataAck. A
-miss never uses a fill.
+``MIRROR_FILL_FAIL``, and the home reads its own memory and sends DataAck. The
+Fill record closed R's request at the home (see `Request checks`_), so this
+DataAck closes nothing. The home logs nothing for a FillFail that a tracker is
+waiting for, and logs a FillFail that names no tracker waiting on a Fill or
+Fetch as ``RSP_UNEXPECTED``. A miss never uses a fill.
 
 Poison recovery
 ---------------
@@ -1868,8 +1885,10 @@ merge is written to memory, and sent as HomeData, with its poison.
 Turning mirroring off and abort
 -------------------------------
 
-Mirroring is turned on by setting ``CTRL.MIRROR_ON`` while no traffic runs and
-after software has made the two copies identical. ``STATUS.MIRROR_ACTIVE`` is
+Mirroring is turned on by setting ``CTRL.MIRROR_ON`` while no traffic runs, no
+agent holds a line of the home's range, and after software has made the two
+copies identical. Agents therefore hold only lines granted after the turn-on,
+and every such line carries the mirrored mark that the agent rules use. ``STATUS.MIRROR_ACTIVE`` is
 set in the next cycle and the first record carries ``SNP_SEQ`` 0. Clearing
 ``CTRL.MIRROR_ON`` starts a drain and sets ``STATUS.MIRROR_DRAINING``. The home
 stops making new records and Fills at once, waits until no transaction decided
