@@ -197,8 +197,10 @@ void test_retry_wait_bound(Env& env) {
     u64 seq;
     int older_same_agent;
     u64 younger_served = 0;
+    bool refused = false;
   };
   std::map<u64, Waiting> waiting;
+  std::map<std::pair<int, int>, u64> line_of;
   int pending[AGENTS] = {};
   u64 seq = 0;
   u64 retries = 0;
@@ -212,10 +214,17 @@ void test_retry_wait_bound(Env& env) {
     int agent = (int)flit.get(REQ_SRC_LSB, NODE_W);
     u64 line = flit.get(REQ_ADDR_LSB, ADDR_W) >> LINE_OFS_W;
     waiting[line] = {agent, seq++, pending[agent]};
+    line_of[{agent, (int)flit.get(REQ_TXN_LSB, TXN_W)}] = line;
     pending[agent]++;
   };
+  // A refused read waits for a fabric round trip, so the bound is not checked for it
   env.on_slice_out = [&](int slice, int channel, const Flit& flit) {
-    if (slice == 0 && channel == CH_RSP && flit.get(RSP_OPC_LSB, RSP_OPC_W) == (u64)RSP_RETRY) retries++;
+    if (slice != 0 || channel != CH_RSP || flit.get(RSP_OPC_LSB, RSP_OPC_W) != (u64)RSP_RETRY) return;
+    retries++;
+    auto line = line_of.find({(int)flit.get(RSP_TGT_LSB, NODE_W), (int)flit.get(RSP_TXN_LSB, TXN_W)});
+    if (line == line_of.end()) return;
+    auto found = waiting.find(line->second);
+    if (found != waiting.end()) found->second.refused = true;
   };
   env.mem[0]->on_ar = [&](u64 line, u64) {
     auto found = waiting.find(line);
@@ -225,6 +234,7 @@ void test_retry_wait_bound(Env& env) {
     pending[served.agent]--;
     for (auto& entry : waiting)
       if (entry.second.seq < served.seq) entry.second.younger_served++;
+    if (served.refused) return;
     u64 bound = (u64)(served.older_same_agent + 1) * (AGENTS - 1) + slack;
     checked++;
     worst = std::max(worst, served.younger_served);
@@ -546,6 +556,8 @@ void test_amo_errors(Env& env) {
   issue_amo(env, 0, poisoned, 16, AMO_ADD, 5);
   settle(env);
   expect(agent_of(env, 0).last_amo_poison, "AMO on a poisoned line answered without RSP_POISON");
+  expect(agent_of(env, 0).last_amo_value == word_at(env.ref.golden(poisoned), 16),
+         "poisoned AMO_RESP does not carry the word read from memory");
   expect(env.mem[home]->writes == writes_before, "AMO on a poisoned line wrote memory");
   expect_memory_current(env, poisoned, "after a poisoned AMO");
 
@@ -558,6 +570,8 @@ void test_amo_errors(Env& env) {
   issue_amo(env, 0, clean, 24, AMO_OR, 0x100);
   settle(env);
   expect(agent_of(env, 0).last_amo_poison, "AMO over a clean owner and poisoned memory answered without RSP_POISON");
+  expect(agent_of(env, 0).last_amo_value == word_at(env.ref.golden(clean), 24),
+         "poisoned AMO_RESP over a clean owner does not carry the word read from memory");
   expect_state(env, 1, clean, ST_I);
 
   // Poisoned memory and a dirty owner elsewhere: the owner's data replaces it
