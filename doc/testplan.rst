@@ -37,11 +37,18 @@ Builds
      - As ``min64`` with ``SF_SETS=256``, so that the SF (4,096 entries) is
        larger than the agents' caches together (2,048 lines) in the throughput
        test.
+   * - ``def64``
+     - ``MIRROR_EN=1``, ``AMO_EN=1``, ``DCT_EN=1``, ``SF_SETS=64``. The
+       atomics and direct-transfer tests and the random tests of the default
+       build.
+   * - ``def256``
+     - As ``def64`` with ``SF_SETS=256``, for the throughput test with
+       mirroring on.
 
-The builds with mirroring, atomics and direct transfer will be added as further
-entries of the same table. The agents already copy writebacks to the mirror
-when a grant or snoop says the line is mirrored, answer InvFwd and DgdFwd, and
-can send AMO requests.
+The agents copy writebacks to the mirror when a grant or snoop says the line
+is mirrored, answer InvFwd and DgdFwd, and send AMO requests. A test of the
+default build passes ``+mirror_en=1 +amo_en=1 +dct_en=1`` so that the harness
+checks the ``BUILD`` register against all three options.
 
 Every build compiles with ``--assert``, ``--x-assign unique`` and
 ``--x-initial unique``, and every run passes ``+verilator+rand+reset+2``, so
@@ -318,6 +325,120 @@ Tests
        same target.
      - none
 
+Retry list, atomics and direct transfer
+=======================================
+
+These tests live in ``dv/top/tests_features.cpp``. The retry-list tests run in
+the minimal build and arm the progress timeout below the request bound, so that
+a request stuck at the home fails the test through its ``TRK_TIMEOUT`` log
+entry or its bound. The others run in the default build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 54 24
+
+   * - Test
+     - Stimulus and check
+     - Cover points required
+   * - ``retry_mix``, ``retry_mix_s302``
+     - Two hot lines are kept Busy by an owner whose answers wait in the
+       fabric. Thirty agents ask for both, so 30 requests park and the rest
+       are refused in S4. Slow misses (memory at 1,500 cycles) then take every
+       tracker with agent 0 at its limit of 8. The owner is released while the
+       misses still hold the trackers, so RetryGrants and resends arrive while
+       headers are held. Every request must complete, no ``RSV_TIMEOUT`` or
+       ``TRK_TIMEOUT`` may be logged (``PROGRESS_TIMEOUT`` 8,000), and the
+       first resend after the release must find the trackers within two of
+       all busy.
+     - ``port.retry``, ``port.retry_grant``, ``req.resend``,
+       ``retry.trackers_all_busy``, ``retry.resend_while_trackers_busy``
+   * - ``hot_full_load``, ``_s304``, ``_256``
+     - 32 agents at 8 open requests each on one slice, 20 or 30 percent of
+       them to two to eight hot lines and the rest random misses, with
+       stores, evictions and (in ``_s304``) IO and late credits.
+       ``PROGRESS_TIMEOUT`` is 4,000. ``STATUS.OPEN_TRACKERS`` is sampled
+       every 512 cycles.
+     - ``retry.trackers_all_busy``, ``park.same_line_arrival``
+   * - ``retry_wait_bound``
+     - Reads of distinct random lines from 32 agents at 8 open each, with
+       caches of 8 lines so that no set fills and no line is evicted. No
+       request can then be refused, so any Retry fails the test. A read's
+       tracker is seen as the AR of its line. Between its arrival and its AR,
+       at most (p + 1) x 31 + 63 younger reads may get theirs, where p is the
+       number of its agent's older reads still waiting (see `Open points`_).
+     - none
+   * - ``throughput_mirror``, ``_two_open``
+     - As ``throughput`` and ``throughput_two_open`` in ``def256`` with
+       mirroring on, the target as specified.
+     - none
+   * - ``amo_ops``, ``amo_minmax``
+     - Every operation from agent 0 on a word first set by SWAP: ADD across
+       the sign and carry edges, AND, OR, XOR, SWAP, CAS that succeeds and
+       fails, and SMIN, SMAX, UMIN, UMAX for every pair of 0x8000...,
+       0x7FFF..., 0 and all ones. The holders rotate among the requester as
+       owner, the requester as a sharer, another owner with dirty data in
+       another word, no holder, and other sharers. The old value, the new
+       word (computed in the test apart from the model), every copy ending
+       Invalid, a memory write (also for a failing CAS) and the whole memory
+       line are checked after each AMO.
+     - ``amo.from_<holding>`` for each holding
+   * - ``amo_contend``
+     - All 32 agents ADD and XOR into two words of four lines, with loads and
+       stores to the same lines in between. Each word must end as its initial
+       value plus the sum, or XOR, of every operand.
+     - none
+   * - ``amo_mirrored``
+     - AMOs on mirrored lines from each holding. Each sends a HomeWrite
+       record and the mirror copy equals the model after each AMO and after
+       the drain.
+     - none
+   * - ``amo_errors``
+     - An AMO with address bits 2:0 not zero, with an operation code above 9,
+       and an ADD with ``REQ_OPB`` set, each answered ERR_RESP ``MALFORMED``.
+       An AMO on poisoned memory with no owner, and with a clean owner,
+       answered with ``RSP_POISON`` and the word read, memory not written. An
+       AMO over a dirty owner and poisoned memory, answered from the owner's
+       data. An AMO whose invalidation meets the owner's VictimWB.
+     - ``snoop.victim_sent_answer``, ``poison.amo_response``
+   * - ``dct_rdshared_clean``, ``_dirty``
+     - RdShared to a line held E or M by another agent. The owner gets DgdFwd
+       and keeps S, the requester gets FwdData in S, and memory holds the
+       owner's data.
+     - ``snoop.dgd_fwd.E`` or ``.M``
+   * - ``dct_rdown_clean``, ``_dirty``
+     - RdOwn of a line held E or M. FwdData in E, or in M for dirty data of a
+       line that is not mirrored, and the owner ends Invalid. The requester
+       drops the line and memory must then hold the data.
+     - ``snoop.inv_fwd.E`` or ``.M``
+   * - ``dct_upgrade_lost``
+     - An Upgrade held in the fabric finds another owner and is served as
+       RdOwn by FwdData in M.
+     - ``upgrade.served_as_rdown``
+   * - ``dct_victim_cross``
+     - The owner's VictimWB is held while InvFwd or DgdFwd reach it. The owner
+       answers victim-sent and the home grants OwnAck or DataAck itself.
+     - ``snoop.victim_sent_answer``
+   * - ``dct_owner_lost``
+     - The requester of a forward drops the line at once. Its VictimWB is
+       held while the next forward reaches it, or its CompAck is held so
+       that the victim reaches the home first.
+     - ``snoop.victim_sent_answer``
+   * - ``dct_mirrored``
+     - InvFwd and DgdFwd of dirty mirrored lines. FwdData in E or S, memory
+       and the mirror copy hold the owner's data.
+     - none
+   * - ``random_def_*``
+     - Random traffic of the default build on fixed seeds with AMOs in the IO
+       share, so that lines move between owners by forwards: a 64-line pool,
+       a hot 8-line pool, heavy backpressure, mirroring on and random poison.
+     - none
+
+Every test of the default build also relies on the agent checks: InvFwd and
+DgdFwd reach only the owner, one agent in the vector, with ``SNP_FWD_STATE`` S
+for DgdFwd and E for InvFwd, a forward's FwdData matches the grant rules, no
+grant of a mirrored line is in M, and FwdData appears only in a build with
+direct transfer.
+
 Cover points
 ============
 
@@ -352,13 +473,24 @@ test fails. A directed test fails when one of its required points was not hit.
        on DAT out
    * - ``irq.bit<n>``, ``errlog.code<n>``, ``errlog.overflow``
      - Interrupt causes seen and error log entries read
+   * - ``snoop.<inv_fwd|dgd_fwd>.<state>``, ``agent.fwd_data.<state>``
+     - A forward reaches the owner in that state, FwdData is received in that
+       grant state
+   * - ``amo.from_<holding>``, ``poison.amo_response``
+     - A directed AMO completed with that holding of the line, an AMO_RESP
+       arrived with ``RSP_POISON``
+   * - ``retry.trackers_all_busy``, ``retry.resend_while_trackers_busy``
+     - ``STATUS.OPEN_TRACKERS`` read within two of 64, and at the first resend
+       after the hot lines of ``retry_mix`` are released. A freed tracker is
+       reserved and taken again within a few cycles, so a reading within two
+       of all counts.
 
 Second-review cases
 ===================
 
 Each case from the second review of the plan has a rule in "Scilla-HN interface"
-and a test. Two run today. The others wait for their features and are listed here
-so that they are written with them.
+and a test. The mirroring cases wait for their feature and are listed here so
+that they are written with it.
 
 .. list-table::
    :header-rows: 1
@@ -380,7 +512,7 @@ so that they are written with them.
      - With direct transfer, an InvFwd of a dirty line that is not mirrored
        forwards it in M, the requester evicts it before writing, and the next
        reader sees the old owner's data
-     - not written, direct transfer not built
+     - written, runs in ``def64``
    * - ``mirror_evict_owned_way_reuse``
      - An SF eviction of an owned mirrored line queues its OwnerSnoop ahead of
        the record of the line that takes the way, and the stream keeps moving
@@ -394,8 +526,9 @@ so that they are written with them.
        all recover without DAT in stalling
      - not written, mirroring not built
    * - ``amo_from_owner``
-     - An AMO from the owner of the line snoops the owner and completes
-     - not written, atomics not built into the slice
+     - An AMO from the owner of the line snoops the owner and completes,
+       also when the owner's VictimWB crosses the invalidation
+     - written, runs in ``def64``
 
 Open points
 ===========
@@ -422,3 +555,16 @@ that the specification can settle them.
   tracker. The retry list serves agents in turn, but a resend that finds the
   park list full again goes back to Retry, so the interface gives no bound on
   how often one request can be retried while others win its line.
+* A read's tracker is seen only as the AR of its line in ``retry_wait_bound``.
+  The memory master may hold reads of trackers already given, so up to 63
+  reads can show out of order, and the bound allows for them.
+* The interface does not say whether held requests may wait while refused
+  requests wait for a park entry. The harness expects held misses to keep
+  getting trackers, so ``retry_mix`` and the hot-line tests require the
+  trackers to be seen busy.
+* An AMO has no size field and always works on 8 aligned bytes, so the refused
+  cases are alignment, the operation code and a non-zero ``REQ_OPB``.
+* Poison in FwdData comes from the owner's copy, whose grant was logged
+  already, so no new ``POISON_FORWARDED`` event is expected for it. The
+  interface does not say whether the home logs a grant of owner data that
+  arrived poisoned.
