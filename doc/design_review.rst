@@ -4,8 +4,10 @@ Design review
 
 The architecture was reviewed before design work by reviewers who had only the
 requirements and the plan. They worked concrete cases through it and reported
-the faults they could show. Rows 1 to 15 come from the first review and rows 16
-to 21 from a second review of the revised plan. Every fix is in "Scilla-HN
+the faults they could show. Rows 1 to 15 come from the first review, rows 16
+to 21 from a second review of the revised plan, and rows 22 to 24 from a review
+of the retry-list change, which holds whole headers instead of answering Retry
+when no tracker is free. Every fix is in "Scilla-HN
 architecture" and, where it can be seen at the ports, in "Scilla-HN interface".
 
 The status column gives the result of the covering test or run from ``make
@@ -127,8 +129,11 @@ because its feature is not built yet.
      - S0 takes tracker credits and answers Retry without a pipe slot. The
        budget with every read retried once is 0.454 lines per cycle at
        F = 20.
-     - top-level ``throughput`` with agents oversubscribing the trackers
-     - fails: 0.41 lines per cycle (minimal build), listed as a known issue
+     - top-level ``throughput`` with agents oversubscribing the trackers;
+       ``throughput_mirror`` with mirroring on
+     - ``throughput`` passes with held headers: 0.492 lines per cycle
+       (minimal build, mirroring off). ``throughput_mirror`` not run,
+       mirroring not built
    * - 12
      - S1 stalling on every S4 write to its bank caps the pipe at 0.889
        headers per cycle, below the 0.9 needed for reads plus CleanEvicts.
@@ -171,7 +176,9 @@ because its feature is not built yet.
      - Forwarded data of a dirty line whose writeback did not reach memory
        carries M. The requester installs Modified and writes it back.
      - ``dct_dirty_forward_writeback``
-     - not written (direct transfer not built)
+     - passes against the direct-transfer RTL run with the ``BUILD`` mirror
+       check off, because mirroring is not built; the full default build is
+       not run
    * - 17
      - S4 evicts an owned mirrored line and gives its way to a new line. If
        the new line's Inv or Grant record reaches the mirror before the
@@ -221,5 +228,47 @@ because its feature is not built yet.
      - Only RdShared, RdOwn and Upgrade from the recorded owner wait for its
        victim. AMO, RdIO and WrIO snoop the owner, and a crossing victim is
        covered by the victim-already-sent answer.
-     - top-level ``io_from_owner``
-     - passes (RdIO and WrIO; AMO is not built)
+     - top-level ``io_from_owner``, ``amo_from_owner``
+     - passes (RdIO and WrIO). ``amo_from_owner`` passes against the
+       atomics RTL run with the ``BUILD`` mirror check off
+   * - 22
+     - Under full load a tracker completes and wakes a parked RdOwn of a hot
+       line, but the freed tracker is reserved for the oldest held header of
+       another line. The woken head finds no tracker. It either blocks S0,
+       and every replay with it, until all trackers sit reserved and idle, or
+       it is retried, and its resend parks and is woken into the same state
+       for as long as the load lasts.
+     - hang or starvation
+     - A tracker that completes with a non-empty park list is kept for its
+       woken head, and a head woken by an eviction entry takes the next free
+       tracker before the list does. Only trackers freed with an empty park
+       list feed list reservations.
+     - top-level ``hot_full_load``, ``hot_full_load_s304``,
+       ``hot_full_load_256`` with the progress timeout armed
+     - run: no request passes its bound and no tracker times out, but at most
+       40 to 59 trackers are seen open, so the full-load cover point is
+       missed (known issue)
+   * - 23
+     - A resend after RetryGrant arrives while the list is not empty and is
+       held like a new request. Its own list entry is still there, so the
+       agent's 8 slots overflow or the resend is dropped, and the reserved
+       tracker idles until the reservation times out.
+     - lost request
+     - A resend whose reservation is live for its agent and transaction goes
+       straight to S0 on it and is never held.
+     - top-level ``retry_mix``, ``retry_mix_s302`` (S4 refusals and held
+       headers mixed, agent 0 at its limit of 8)
+     - run: every request completes and no ``RSV_TIMEOUT`` is logged, but no
+       resend arrives while the trackers are busy, because held misses get
+       no tracker while the hot lines are Busy (known issue)
+   * - 24
+     - An RdOwn held in the list when failover starts is replayed after the
+       handover straight into S0 and skips the range check. The old home
+       grants E from its failing memory while the new home grants the line
+       to another writer.
+     - data corruption
+     - At the start of the drain every held header is answered Retry,
+       replays and RetryGrants stop until the handover, and every replay
+       passes the range check.
+     - failover test in mid-traffic with requests held in the retry list
+     - not written (failover needs mirroring, not built)
