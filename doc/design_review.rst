@@ -245,9 +245,10 @@ because its feature is not built yet.
        list feed list reservations.
      - top-level ``hot_full_load``, ``hot_full_load_s304``,
        ``hot_full_load_256`` with the progress timeout armed
-     - run: no request passes its bound and no tracker times out, but at most
-       40 to 59 trackers are seen open, so the full-load cover point is
-       missed (known issue)
+     - ``hot_full_load_256`` passes. In the two runs of the 64-set build no
+       request passes its bound and no tracker times out, but at most 53
+       trackers are seen open, so the full-load cover point is missed (known
+       issue)
    * - 23
      - A resend after RetryGrant arrives while the list is not empty and is
        held like a new request. Its own list entry is still there, so the

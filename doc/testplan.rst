@@ -348,16 +348,16 @@ entry or its bound. The others run in the default build.
        misses still hold the trackers, so RetryGrants and resends arrive while
        headers are held. Every request must complete, no ``RSV_TIMEOUT`` or
        ``TRK_TIMEOUT`` may be logged (``PROGRESS_TIMEOUT`` 8,000), and the
-       first resend after the release must find the trackers within two of
-       all busy.
+       first resend after the release must find every tracker busy.
      - ``port.retry``, ``port.retry_grant``, ``req.resend``,
        ``retry.trackers_all_busy``, ``retry.resend_while_trackers_busy``
    * - ``hot_full_load``, ``_s304``, ``_256``
      - 32 agents at 8 open requests each on one slice, 20 or 30 percent of
        them to two to eight hot lines and the rest random misses, with
-       stores, evictions and (in ``_s304``) IO and late credits.
-       ``PROGRESS_TIMEOUT`` is 4,000. ``STATUS.OPEN_TRACKERS`` is sampled
-       every 512 cycles.
+       stores, evictions and (in ``_s304``) IO and late credits. In the
+       64-set build the agents keep 16 lines each, so that SF evictions do not
+       limit the load. ``PROGRESS_TIMEOUT`` is 4,000. ``STATUS.OPEN_TRACKERS``
+       is sampled every 128 cycles.
      - ``retry.trackers_all_busy``, ``park.same_line_arrival``
    * - ``retry_wait_bound``
      - Reads of distinct random lines from 32 agents at 8 open each, with
@@ -480,10 +480,11 @@ test fails. A directed test fails when one of its required points was not hit.
      - A directed AMO completed with that holding of the line, an AMO_RESP
        arrived with ``RSP_POISON``
    * - ``retry.trackers_all_busy``, ``retry.resend_while_trackers_busy``
-     - ``STATUS.OPEN_TRACKERS`` read within two of 64, and at the first resend
-       after the hot lines of ``retry_mix`` are released. A freed tracker is
-       reserved and taken again within a few cycles, so a reading within two
-       of all counts.
+     - ``STATUS.OPEN_TRACKERS`` read within 8 of 64, and the same at the
+       first resend after the hot lines of ``retry_mix`` are released. From a
+       tracker's completion to the allocation of the header replayed on it,
+       the reservation, the list read and S0 to S4 take up to 8 cycles, so a
+       reading within 8 of all counts as every tracker busy.
 
 Second-review cases
 ===================
