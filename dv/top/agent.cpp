@@ -702,8 +702,11 @@ void Agent::drop_slice(int slice) {
   open_at[slice] = 0;
   for (int channel = 0; channel < CHANNELS; ++channel) {
     std::deque<std::pair<int, Flit>> kept;
-    for (auto& item : txq[channel])
-      if (item.first != slice_node(slice)) kept.push_back(item);
+    for (auto& item : txq[channel]) {
+      bool forward = channel == CH_DAT && is_agent(item.first) &&
+                     home_slice_of(item.second.get(DAT_ADDR_LSB, ADDR_W) >> LINE_OFS_W) == slice;
+      if (item.first != slice_node(slice) && !forward) kept.push_back(item);
+    }
     txq[channel] = kept;
   }
 }

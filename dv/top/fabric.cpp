@@ -147,6 +147,13 @@ void Fabric::reset_slice(int slice) {
   for (auto& entry : queues) {
     Queue& target = entry.second;
     if (target.src == node || target.dst == node) target.messages.clear();
+    // Forwarded data of the slice's lines goes with the agents' copies
+    if (is_agent(target.src) && is_agent(target.dst) && target.channel == CH_DAT) {
+      std::deque<Message> kept;
+      for (auto& message : target.messages)
+        if (home_slice_of(message.flit.get(DAT_ADDR_LSB, ADDR_W) >> LINE_OFS_W) != slice) kept.push_back(message);
+      target.messages = kept;
+    }
   }
   for (int channel = 0; channel < CHANNELS; ++channel) {
     in_credits[slice][channel] = 0;
