@@ -58,6 +58,7 @@ module sch_pipe (
     pipe_trk_rsv_release_s4,
     pipe_trk_rsv_release_id_s4,
     trk_pipe_rsv_count,
+    trk_pipe_rsv_park,
     pipe_trk_park_spare,
     evict_pipe_active,
     evict_pipe_line,
@@ -214,6 +215,7 @@ module sch_pipe (
   output pipe_trk_rsv_release_s4;
   output [TRK_W-1:0] pipe_trk_rsv_release_id_s4;
   input [TRK_W:0] trk_pipe_rsv_count;
+  input [TRACKERS-1:0] trk_pipe_rsv_park;
   output pipe_trk_park_spare;
   input [EVICT_ENTRIES-1:0] evict_pipe_active;
   input [EVICT_ENTRIES*LINE_ADDR_W-1:0] evict_pipe_line;
@@ -501,13 +503,15 @@ module sch_pipe (
   wire load_credit = take_woken || (take_req && ing_needs_credit);
 
   // Tracker credits for ingress and the retry list
-  // Woken heads come first, so a new header needs a credit with no woken head waiting, and the
-  // list reserves a tracker only while one is left over for a waiting woken head. A reservation
-  // is claimed when its header enters S1 and can not time out from then on.
-  wire [HELD_W-1:0] credits_kept = credits_held + {2'b0, load_credit} +
-      {2'b0, park_pick_valid && !take_woken};
-  assign pipe_ing_credit_ok = credit_free && !park_pick_valid;
-  assign pipe_trk_rsv_open = trk_pipe_free_count > {{(TRK_W + 1 - HELD_W) {1'b0}}, credits_kept};
+  // A woken head comes first, so a new header is offered a credit, and the list may reserve a
+  // tracker, only while one is left over for the woken head. Ingress offers a new header a
+  // credit only while the list is empty, and the list reserves only while it is not, so the two
+  // never take the same tracker. A reservation is claimed when its header enters S1 and can not
+  // time out from then on.
+  wire [HELD_W-1:0] credits_woken = credits_held + {2'b0, park_pick_valid};
+  wire credit_spare = trk_pipe_free_count > {{(TRK_W + 1 - HELD_W) {1'b0}}, credits_woken};
+  assign pipe_ing_credit_ok = credit_spare;
+  assign pipe_trk_rsv_open  = credit_spare;
   assign pipe_trk_rsv_claim = take_req && ing_reserved;
 
   reg [REQ_W-1:0] s0_payload;
@@ -849,7 +853,9 @@ module sch_pipe (
       {1'b0, trk_pipe_rsv_count};
   assign pipe_trk_park_spare = park_claimed < PARK_ENTRIES[TRK_W+1:0];
   wire park_open = park_claimed + 1'b1 < PARK_ENTRIES[TRK_W+1:0];
-  wire park_room_s4 = reserved_s4 ? park_free_valid : park_open;
+  // A replay's reservation holds no park entry, so a replay parks like a new header
+  wire park_held_s4 = reserved_s4 && trk_pipe_rsv_park[rsv_id_s4];
+  wire park_room_s4 = park_held_s4 ? park_free_valid : park_open;
 
   sch_pipe_decide u_decide (
       .is_request(request_s4),
