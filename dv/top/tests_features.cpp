@@ -84,7 +84,7 @@ void test_retry_mix(Env& env) {
   int home = slice_node(0);
   int owner = 31;
   int blocker = 30;
-  int slow = env.cfg.get_int("slow_latency", 1500);
+  int slow = env.cfg.get_int("slow_latency", 4000);
   u64 hot[2] = {env.random_line(0), env.random_line(0)};
   issue(env, owner, OP_STORE, hot[0], 0, 0x1111);
   issue(env, owner, OP_STORE, hot[1], 0, 0x2222);
@@ -97,9 +97,10 @@ void test_retry_mix(Env& env) {
   issue(env, blocker, OP_STORE, hot[1], 8, 0x4444);
   env.run(100);
 
+  // Stores only, so that every hand-over is owner to owner and no hot request waits for slow memory
   for (int a = 0; a < blocker; ++a) {
-    issue(env, a, a % 3 ? OP_STORE : OP_LOAD, hot[0], 8 * (a % 8), 0x0101010101010101ULL * (u64)(a + 1));
-    issue(env, a, a % 2 ? OP_STORE : OP_LOAD, hot[1], 8 * ((a + 3) % 8), 0x0202020202020202ULL * (u64)(a + 1));
+    issue(env, a, OP_STORE, hot[0], 8 * (a % 8), 0x0101010101010101ULL * (u64)(a + 1));
+    issue(env, a, OP_STORE, hot[1], 8 * ((a + 3) % 8), 0x0202020202020202ULL * (u64)(a + 1));
   }
   env.run(200);
 
@@ -118,27 +119,29 @@ void test_retry_mix(Env& env) {
   for (auto& agent : env.agents) retries += agent->retries_seen;
   u64 reads_at_poll = env.mem[0]->reads;
   env.run(1500);
-  printf("retry_mix: %llu trackers open at most while the owner was held, %d Retries, %llu memory reads in the last %d cycles\n",
-         (unsigned long long)most, retries, (unsigned long long)(env.mem[0]->reads - reads_at_poll), 1500);
+  printf("retry_mix: %llu trackers open at most while the owner was held, %d Retries, %llu memory reads issued in the last 1500 cycles\n",
+         (unsigned long long)most, retries, (unsigned long long)(env.mem[0]->reads - reads_at_poll));
   env.fabric.hold(owner, home, CH_DAT, false);
   env.fabric.hold(owner, home, CH_RSP, false);
   int resends_before = (int)env.cov.get("req.resend");
 
-  // A resend that arrives while slow misses still hold every tracker
-  bool probed = false;
+  // Resends that arrive while slow misses still hold every tracker
+  u64 busiest = 0;
+  int probes = 0;
   env.on_slice_in = [&](int slice, int channel, const Flit& flit) {
-    if (slice != 0 || channel != CH_REQ || !flit.bit(REQ_RESEND_LSB) || probed) return;
+    if (slice != 0 || channel != CH_REQ || !flit.bit(REQ_RESEND_LSB)) return;
     if ((int)env.cov.get("req.resend") <= resends_before) return;
-    probed = true;
-    env.apb_read(0, REG_STATUS, [&env](u32 status, bool) {
+    probes++;
+    env.apb_read(0, REG_STATUS, [&env, &busiest](u32 status, bool) {
       u64 open = (status >> STATUS_OPEN_TRACKERS_LSB) & 0x7f;
+      busiest = std::max(busiest, open);
       if (open + BUSY_SLACK >= (u64)TRACKERS) env.cov.hit("retry.resend_while_trackers_busy");
-      printf("retry_mix: %llu trackers open when the first resend after the release arrived\n",
-             (unsigned long long)open);
     });
   };
   settle(env, 200000);
   env.on_slice_in = nullptr;
+  printf("retry_mix: %d resends after the release, at most %llu trackers open at one of them\n", probes,
+         (unsigned long long)busiest);
   for (int s = 0; s < SLICES_IN_TB; ++s) env.mem[s]->latency = env.cfg.mem_latency;
   expect(agent_of(env, 0).idle(), "agent 0 still has requests open");
 
