@@ -138,9 +138,12 @@ because its feature is not built yet.
      - S0 takes tracker credits and answers Retry without a pipe slot. The
        budget with every read retried once is 0.454 lines per cycle at
        F = 20.
-     - top-level ``throughput`` with agents oversubscribing the trackers
+     - top-level ``throughput`` with agents oversubscribing the trackers;
+       ``throughput_mirror`` with mirroring on
      - the fix measured 0.408 lines per cycle and was replaced by the retry
-       list (rows 22 to 24), with which ``throughput`` passes at 0.489
+       list (rows 22 to 24), with which ``throughput`` passes at 0.497 and
+       ``throughput_two_open`` at 0.494 (minimal build, mirroring off).
+       ``throughput_mirror`` not run, mirroring not built
    * - 12
      - S1 stalling on every S4 write to its bank caps the pipe at 0.889
        headers per cycle, below the 0.9 needed for reads plus CleanEvicts.
@@ -183,7 +186,9 @@ because its feature is not built yet.
      - Forwarded data of a dirty line whose writeback did not reach memory
        carries M. The requester installs Modified and writes it back.
      - ``dct_dirty_forward_writeback``
-     - not written (direct transfer not built)
+     - passes against the direct-transfer RTL run with the ``BUILD`` mirror
+       check off, because mirroring is not built; the full default build is
+       not run
    * - 17
      - S4 evicts an owned mirrored line and gives its way to a new line. If
        the new line's Inv or Grant record reaches the mirror before the
@@ -233,8 +238,9 @@ because its feature is not built yet.
      - Only RdShared, RdOwn and Upgrade from the recorded owner wait for its
        victim. AMO, RdIO and WrIO snoop the owner, and a crossing victim is
        covered by the victim-already-sent answer.
-     - top-level ``io_from_owner``
-     - passes (RdIO and WrIO; AMO is not built)
+     - top-level ``io_from_owner``, ``amo_from_owner``
+     - passes (RdIO and WrIO). ``amo_from_owner`` passes against the
+       atomics RTL run with the ``BUILD`` mirror check off
    * - 22
      - Under full load a tracker completes and wakes a parked RdOwn of a hot
        line, but the freed tracker is reserved for the oldest held header of
@@ -251,7 +257,8 @@ because its feature is not built yet.
      - top-level ``hot_full_load`` (32 agents, 8 open each, hot lines among
        random misses, progress timeout armed); pipeline checker; unit test
        ``sch_pipe/pipe_retry``
-     - HOT_STATUS
+     - ``hot_full_load``, ``_s304`` and ``_256`` pass: every request within
+       its bound, no tracker timeout, trackers seen within 8 of all busy
    * - 23
      - A resend after RetryGrant arrives while the list is not empty and is
        held like a new request. Its own list entry is still there, so the
@@ -264,7 +271,10 @@ because its feature is not built yet.
      - unit tests ``sch_ingress/refuse_replay`` and
        ``sch_ingress/retry_random``; top-level ``retry_mix`` (full park list
        refusals and held headers for one agent at its limit of 8)
-     - MIX_STATUS
+     - ``retry_mix``, ``_s302`` and ``_s303`` pass: 21 or 22 resends arrive
+       after the hot lines are released, with up to 62 or 63 trackers open,
+       and no ``RSV_TIMEOUT`` or ``TRK_TIMEOUT`` is logged. The unit tests
+       were not run here
    * - 24
      - An RdOwn held in the list when failover starts is replayed after the
        handover straight into S0, skipping the range check. The emptied SF

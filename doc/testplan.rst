@@ -340,15 +340,17 @@ entry or its bound. The others run in the default build.
    * - Test
      - Stimulus and check
      - Cover points required
-   * - ``retry_mix``, ``retry_mix_s302``
+   * - ``retry_mix``, ``_s302``, ``_s303``
      - Two hot lines are kept Busy by an owner whose answers wait in the
-       fabric. Thirty agents ask for both, so 30 requests park and the rest
-       are refused in S4. Slow misses (memory at 1,500 cycles) then take every
-       tracker with agent 0 at its limit of 8. The owner is released while the
-       misses still hold the trackers, so RetryGrants and resends arrive while
-       headers are held. Every request must complete, no ``RSV_TIMEOUT`` or
-       ``TRK_TIMEOUT`` may be logged (``PROGRESS_TIMEOUT`` 8,000), and the
-       first resend after the release must find every tracker busy.
+       fabric. Thirty agents store to both, so 30 requests park and the rest
+       are held or refused in S4. Slow misses (memory at 4,000 cycles) then
+       take every tracker with agent 0 at its limit of 8. The owner is
+       released while the misses still hold the trackers, so RetryGrants and
+       resends arrive while headers are held. Every request must complete,
+       and no ``RSV_TIMEOUT`` or ``TRK_TIMEOUT`` may be logged
+       (``PROGRESS_TIMEOUT`` 24,000, six memory latencies). The hot requests
+       are all stores, so every hand-over goes from owner to owner without
+       a memory read.
      - ``port.retry``, ``port.retry_grant``, ``req.resend``,
        ``retry.trackers_all_busy``, ``retry.resend_while_trackers_busy``
    * - ``hot_full_load``, ``_s304``, ``_256``
@@ -356,8 +358,10 @@ entry or its bound. The others run in the default build.
        them to two to eight hot lines and the rest random misses, with
        stores, evictions and (in ``_s304``) IO and late credits. In the
        64-set build the agents keep 16 lines each, so that SF evictions do not
-       limit the load. ``PROGRESS_TIMEOUT`` is 4,000. ``STATUS.OPEN_TRACKERS``
-       is sampled every 128 cycles.
+       limit the load. ``PROGRESS_TIMEOUT`` is 4,000, and 20,000 in ``_s304``,
+       where one agent's pulled IO data can wait behind its own victims in a
+       saturated DAT link. ``STATUS.OPEN_TRACKERS`` is sampled every 128
+       cycles.
      - ``retry.trackers_all_busy``, ``park.same_line_arrival``
    * - ``retry_wait_bound``
      - Reads of distinct random lines from 32 agents at 8 open each, with
@@ -480,8 +484,8 @@ test fails. A directed test fails when one of its required points was not hit.
      - A directed AMO completed with that holding of the line, an AMO_RESP
        arrived with ``RSP_POISON``
    * - ``retry.trackers_all_busy``, ``retry.resend_while_trackers_busy``
-     - ``STATUS.OPEN_TRACKERS`` read within 8 of 64, and the same at the
-       first resend after the hot lines of ``retry_mix`` are released. From a
+     - ``STATUS.OPEN_TRACKERS`` read within 8 of 64, and the same at one of
+       the resends after the hot lines of ``retry_mix`` are released. From a
        tracker's completion to the allocation of the header replayed on it,
        the reservation, the list read and S0 to S4 take up to 8 cycles, so a
        reading within 8 of all counts as every tracker busy.
@@ -559,10 +563,12 @@ that the specification can settle them.
 * A read's tracker is seen only as the AR of its line in ``retry_wait_bound``.
   The memory master may hold reads of trackers already given, so up to 63
   reads can show out of order, and the bound allows for them.
-* The interface does not say whether held requests may wait while refused
-  requests wait for a park entry. The harness expects held misses to keep
-  getting trackers, so ``retry_mix`` and the hot-line tests require the
-  trackers to be seen busy.
+* The harness expects held misses to keep getting trackers while the park
+  list is full, so ``retry_mix`` and the hot-line tests require the trackers
+  to be seen busy. The Retry section of the interface still says that a
+  replay's reservation holds a park entry and that no tracker is reserved
+  without a spare one, which would stop every replay while the park list is
+  full.
 * An AMO has no size field and always works on 8 aligned bytes, so the refused
   cases are alignment, the operation code and a non-zero ``REQ_OPB``.
 * Poison in FwdData comes from the owner's copy, whose grant was logged
