@@ -170,15 +170,18 @@ void AxiMem::commit(const Sample& in, const Drive& driven) {
     aw_queue.pop_front();
     LineData& target = image.emplace(write.line, line_or_initial(write.line)).first->second;
     auto& poison = poisoned[write.line];
+    u32 strobes[BEATS] = {};
     for (int beat = 0; beat < BEATS; ++beat) {
       WriteBeat data = w_queue.front();
       w_queue.pop_front();
+      strobes[beat] = data.strb;
       if (data.last != (beat == 1)) tb_fail("WLAST on the wrong beat");
       for (int i = 0; i < BEAT_BYTES_TB; ++i)
         if ((data.strb >> i) & 1) target.b[beat * BEAT_BYTES_TB + i] = data.data.b[i];
       if (data.strb != 0) poison[(size_t)beat] = data.user;
     }
     if (poison[0] || poison[1]) cov.hit("poison.memory_write");
+    if (on_write) on_write(write.line, strobes[0], strobes[1]);
     writes++;
     b_queue.push_back({write.id, tb_cycle + 4 + (u64)rng.range(0, latency_rand / 4 + 1), AXI_RESP_OKAY, write.line});
   }

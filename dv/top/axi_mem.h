@@ -48,6 +48,9 @@ class AxiMem {
   u64 reads = 0, writes = 0;
   std::function<void(u64 axi_line, u64 cycle)> on_ar;
   std::function<void(u64 axi_line, u64 cycle)> on_last_r;
+  // Strobes of both beats of a line write, when its data is taken
+  std::function<void(u64 axi_line, u32 strobe0, u32 strobe1)> on_write;
+  bool write_open(u64 axi_line) const { return writes_open_per_line.count(axi_line) != 0; }
 
  private:
   struct Read {
