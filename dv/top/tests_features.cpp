@@ -406,9 +406,37 @@ void run_amo_case(Env& env, const AmoCase& amo, int holding, u64 line, int offse
   settle(env);
   int home = home_slice_of(line);
   u64 writes_before = env.mem[home]->writes;
+  std::string label = std::string(amo.name) + " from " + holding_name(holding);
+
+  // One write of the word alone, or of the whole line over an owner's dirty data,
+  // and its response before AMO_RESP
+  bool dirty = holding == HOLD_OWNER || holding == HOLD_NONE_OWNED;
+  std::vector<std::pair<u32, u32>> strobes;
+  env.mem[home]->on_write = [&](u64 written, u32 strobe0, u32 strobe1) {
+    if (written == line) strobes.push_back({strobe0, strobe1});
+  };
+  auto previous = env.on_slice_out;
+  env.on_slice_out = [&, previous](int slice, int channel, const Flit& flit) {
+    if (previous) previous(slice, channel, flit);
+    if (channel != CH_RSP || flit.get(RSP_OPC_LSB, RSP_OPC_W) != (u64)RSP_AMO_RESP) return;
+    if ((flit.get(RSP_ADDR_LSB, ADDR_W) >> LINE_OFS_W) != line) return;
+    if (strobes.empty() || env.mem[home]->write_open(line)) tb_fail(label + ": AMO_RESP sent before its write response");
+  };
   issue_amo(env, 0, line, offset, amo.op, amo.a, amo.b);
   settle(env);
-  std::string label = std::string(amo.name) + " from " + holding_name(holding);
+  env.on_slice_out = previous;
+  env.mem[home]->on_write = nullptr;
+  u32 word_strobe = 0xffu << (offset % BEAT_BYTES_TB);
+  std::pair<u32, u32> wanted_strobes = dirty ? std::make_pair(0xffffffffu, 0xffffffffu)
+                                       : offset < BEAT_BYTES_TB ? std::make_pair(word_strobe, 0u)
+                                                                : std::make_pair(0u, word_strobe);
+  if (strobes.size() != 1 || strobes[0] != wanted_strobes) {
+    char text[200];
+    snprintf(text, sizeof text, "%s: %zu writes of the line, first strobes 0x%08x 0x%08x, expected one with 0x%08x 0x%08x",
+             label.c_str(), strobes.size(), strobes.empty() ? 0u : strobes[0].first,
+             strobes.empty() ? 0u : strobes[0].second, wanted_strobes.first, wanted_strobes.second);
+    tb_fail(text);
+  }
   Agent& requester = agent_of(env, 0);
   u64 wanted = amo_expected(amo.op, amo.old, amo.a, amo.b);
   if (requester.last_amo_poison) tb_fail(label + ": AMO_RESP poisoned");
@@ -648,8 +676,11 @@ void test_dct_basic(Env& env, bool ownership, bool dirty) {
     issue(env, 1, OP_RDOWN, line);
   settle(env);
   expect_state(env, 1, line, dirty ? ST_M : ST_E);
+  int home = home_slice_of(line);
+  u64 reads_before = env.mem[home]->reads;
   issue(env, 0, ownership ? OP_RDOWN : OP_LOAD, line, 8);
   settle(env);
+  expect(env.mem[home]->reads == reads_before, "a forwarded request read memory");
   if (ownership) {
     // Not mirrored, so dirty data moves on in M and the home gets a header-only InvWB
     expect_grant(env, 0, DAT_FWD_DATA, dirty ? GRANT_M : GRANT_E, "InvFwd");
