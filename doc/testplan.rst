@@ -383,8 +383,10 @@ entry or its bound. The others run in the default build.
        owner, the requester as a sharer, another owner with dirty data in
        another word, no holder, and other sharers. The old value, the new
        word (computed in the test apart from the model), every copy ending
-       Invalid, a memory write (also for a failing CAS) and the whole memory
-       line are checked after each AMO.
+       Invalid and the whole memory line are checked after each AMO. Each AMO
+       must write its line once, with the strobes of its word alone, or of the
+       whole line over an owner's dirty data, also for a failing CAS, and
+       AMO_RESP may leave only after that write's response.
      - ``amo.from_<holding>`` for each holding
    * - ``amo_contend``
      - All 32 agents ADD and XOR into two words of four lines, with loads and
@@ -406,13 +408,14 @@ entry or its bound. The others run in the default build.
      - ``snoop.victim_sent_answer``, ``poison.amo_response``
    * - ``dct_rdshared_clean``, ``_dirty``
      - RdShared to a line held E or M by another agent. The owner gets DgdFwd
-       and keeps S, the requester gets FwdData in S, and memory holds the
-       owner's data.
+       and keeps S, the requester gets FwdData in S, memory is not read, and
+       memory holds the owner's data.
      - ``snoop.dgd_fwd.E`` or ``.M``
    * - ``dct_rdown_clean``, ``_dirty``
      - RdOwn of a line held E or M. FwdData in E, or in M for dirty data of a
-       line that is not mirrored, and the owner ends Invalid. The requester
-       drops the line and memory must then hold the data.
+       line that is not mirrored, memory is not read, and the owner ends
+       Invalid. The requester drops the line and memory must then hold the
+       data.
      - ``snoop.inv_fwd.E`` or ``.M``
    * - ``dct_upgrade_lost``
      - An Upgrade held in the fabric finds another owner and is served as
