@@ -257,8 +257,9 @@ because its feature is not built yet.
      - top-level ``hot_full_load`` (32 agents, 8 open each, hot lines among
        random misses, progress timeout armed); pipeline checker; unit test
        ``sch_pipe/pipe_retry``
-     - ``hot_full_load``, ``_s304`` and ``_256`` pass: every request within
-       its bound, no tracker timeout, trackers seen within 8 of all busy
+     - ``sch_pipe/pipe_retry`` passes. ``hot_full_load``, ``_s304`` and
+       ``_256`` pass: every request within its bound, no tracker timeout, and
+       trackers seen within 8 of all busy
    * - 23
      - A resend after RetryGrant arrives while the list is not empty and is
        held like a new request. Its own list entry is still there, so the
@@ -271,10 +272,10 @@ because its feature is not built yet.
      - unit tests ``sch_ingress/refuse_replay`` and
        ``sch_ingress/retry_random``; top-level ``retry_mix`` (full park list
        refusals and held headers for one agent at its limit of 8)
-     - ``retry_mix``, ``_s302`` and ``_s303`` pass: 21 or 22 resends arrive
-       after the hot lines are released, with up to 62 or 63 trackers open,
-       and no ``RSV_TIMEOUT`` or ``TRK_TIMEOUT`` is logged. The unit tests
-       were not run here
+     - unit tests pass. ``retry_mix``, ``_s302`` and ``_s303`` pass: 21 or
+       22 resends arrive after the hot lines are released, with up to 62 or 63
+       trackers open at one of them, and no ``RSV_TIMEOUT`` or ``TRK_TIMEOUT``
+       is logged
    * - 24
      - An RdOwn held in the list when failover starts is replayed after the
        handover straight into S0, skipping the range check. The emptied SF
