@@ -566,12 +566,6 @@ that the specification can settle them.
 * A read's tracker is seen only as the AR of its line in ``retry_wait_bound``.
   The memory master may hold reads of trackers already given, so up to 63
   reads can show out of order, and the bound allows for them.
-* The harness expects held misses to keep getting trackers while the park
-  list is full, so ``retry_mix`` and the hot-line tests require the trackers
-  to be seen busy. The Retry section of the interface still says that a
-  replay's reservation holds a park entry and that no tracker is reserved
-  without a spare one, which would stop every replay while the park list is
-  full.
 * An AMO has no size field and always works on 8 aligned bytes, so the refused
   cases are alignment, the operation code and a non-zero ``REQ_OPB``.
 * Poison in FwdData comes from the owner's copy, whose grant was logged
