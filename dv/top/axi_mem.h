@@ -61,6 +61,9 @@ class AxiMem {
   std::function<void(u64 axi_line, u64 cycle)> on_last_r;
   std::function<void(u64 axi_line, int beat, bool poisoned, u64 cycle)> on_r_beat;
   std::function<void(u64 axi_line, bool poisoned, u64 cycle)> on_write;
+  // Strobes of both beats of a line write, when its data is taken
+  std::function<void(u64 axi_line, u32 strobe0, u32 strobe1)> on_write_strobes;
+  bool write_open(u64 axi_line) const { return writes_open_per_line.count(axi_line) != 0; }
 
  private:
   struct Read {
