@@ -383,7 +383,6 @@ Tests
        measurement of the same target.
      - none
 
-<<<<<<< HEAD
 Mirroring tests
 ---------------
 
@@ -528,7 +527,6 @@ stream must start at ``SNP_SEQ`` 0.
 .. list-table::
    :header-rows: 1
    :widths: 22 52 26
-=======
 Retry list, atomics and direct transfer
 =======================================
 
@@ -540,12 +538,10 @@ entry or its bound. The others run in the default build.
 .. list-table::
    :header-rows: 1
    :widths: 22 54 24
->>>>>>> dv-features
 
    * - Test
      - Stimulus and check
      - Cover points required
-<<<<<<< HEAD
    * - ``mirror_off_mid_traffic``
      - Design review row 8. Slice 0 clears ``CTRL.MIRROR_ON`` while random
        traffic runs on both ranges. ``STATUS.MIRROR_DRAINING`` is set at once,
@@ -629,7 +625,6 @@ which receives the FillFail. Late MirrorAcks and FillFails are expected as
 ``RSP_UNEXPECTED`` one for one, as they enter the home. A forged FillFail may
 also log ``MIRROR_FILL_FAIL`` once at the home, because the interface counts a
 FillFail received as an event of that code.
-=======
    * - ``retry_mix``, ``_s302``, ``_s303``
      - Two hot lines are kept Busy by an owner whose answers wait in the
        fabric. Thirty agents store to both, so 30 requests park and the rest
@@ -735,7 +730,6 @@ DgdFwd reach only the owner, one agent in the vector, with ``SNP_FWD_STATE`` S
 for DgdFwd and E for InvFwd, a forward's FwdData matches the grant rules, no
 grant of a mirrored line is in M, and FwdData appears only in a build with
 direct transfer.
->>>>>>> dv-features
 
 Cover points
 ============
@@ -771,7 +765,6 @@ test fails. A directed test fails when one of its required points was not hit.
        on DAT out
    * - ``irq.bit<n>``, ``errlog.code<n>``, ``errlog.overflow``
      - Interrupt causes seen and error log entries read
-<<<<<<< HEAD
    * - ``mirror.rec.<record>``, ``mirror.mirror_ack``
      - A record of that kind (``inv``, ``grant``, ``owner_snoop``, ``fill``,
        ``fetch``, ``home_write``, ``stop``, ``handover``) or a MirrorAck leaves a
@@ -780,7 +773,6 @@ test fails. A directed test fails when one of its required points was not hit.
        ``mirror.fill_fail``, ``agent.fill_data``
      - The last beat of FillData, RecoveryData or HomeData, or a FillFail,
        leaves a slice, or an agent installs FillData
-=======
    * - ``snoop.<inv_fwd|dgd_fwd>.<state>``, ``agent.fwd_data.<state>``
      - A forward reaches the owner in that state, FwdData is received in that
        grant state
@@ -793,7 +785,6 @@ test fails. A directed test fails when one of its required points was not hit.
        tracker's completion to the allocation of the header replayed on it,
        the reservation, the list read and S0 to S4 take up to 8 cycles, so a
        reading within 8 of all counts as every tracker busy.
->>>>>>> dv-features
 
 Second-review cases
 ===================
@@ -878,7 +869,6 @@ that the specification can settle them.
   tracker. The retry list serves agents in turn, but a resend that finds the
   park list full again goes back to Retry, so the interface gives no bound on
   how often one request can be retried while others win its line.
-<<<<<<< HEAD
 * The interface does not say what a mirror does with a writeback copy that
   reaches it after its own reset and before its first record. The reset tests
   allow one ``DAT_UNEXPECTED`` per copy beat at the reset slice and fail on a
@@ -901,7 +891,6 @@ that the specification can settle them.
   when Stop ends its wait. The drain tests allow one ``DAT_UNEXPECTED`` per
   beat of a copy that reaches the mirror between the drain start and Stop, and
   none for a copy after Stop.
-=======
 * A read's tracker is seen only as the AR of its line in ``retry_wait_bound``.
   The memory master may hold reads of trackers already given, so up to 63
   reads can show out of order, and the bound allows for them.
@@ -911,4 +900,3 @@ that the specification can settle them.
   already, so no new ``POISON_FORWARDED`` event is expected for it. The
   interface does not say whether the home logs a grant of owner data that
   arrived poisoned.
->>>>>>> dv-features
