@@ -6,6 +6,7 @@ rtl/lib/sch_rr_arb.v
 rtl/lib/sch_rst_sync.v
 rtl/lib/sch_secded_dec.v
 rtl/lib/sch_secded_enc.v
+rtl/hn/sch_amo.v
 rtl/hn/sch_dbuf.v
 rtl/hn/sch_egress.v
 rtl/hn/sch_ingress.v
@@ -26,6 +27,7 @@ rtl/hn/sch_sf_update.v
 rtl/hn/sch_sf_victim.v
 rtl/hn/sch_snp.v
 rtl/hn/sch_trk.v
+rtl/hn/sch_trk_amo.v
 rtl/hn/sch_trk_arb.v
 rtl/hn/sch_trk_entry.v
 rtl/hn/sch_top.v

@@ -31,6 +31,8 @@ module sch_egress (
     egr_ing_close_rsp_agent,
     egr_ing_close_dat_valid,
     egr_ing_close_dat_agent,
+    egr_ing_close_snp_valid,
+    egr_ing_close_snp_agent,
     trk_egr_rsp_valid,
     trk_egr_rsp_flit,
     egr_trk_rsp_ready,
@@ -100,6 +102,8 @@ module sch_egress (
   output reg [AGENT_W-1:0] egr_ing_close_rsp_agent;
   output reg egr_ing_close_dat_valid;
   output reg [AGENT_W-1:0] egr_ing_close_dat_agent;
+  output reg egr_ing_close_snp_valid;
+  output reg [AGENT_W-1:0] egr_ing_close_snp_agent;
   input trk_egr_rsp_valid;
   input [RSP_W-1:0] trk_egr_rsp_flit;
   output egr_trk_rsp_ready;
@@ -176,6 +180,10 @@ module sch_egress (
   );
 
   assign egr_snp_ready = snp_send && snp_grant[0];
+
+  // A forward closes its requester's request, because the owner sends the grant
+  wire [SNP_OPC_W-1:0] snp_opc = snp_egr_flit[SNP_OPC_LSB+:SNP_OPC_W];
+  wire snp_closes = egr_snp_ready && ((snp_opc == SNP_INV_FWD) || (snp_opc == SNP_DGD_FWD));
   assign egr_mout_snp_ready = snp_send && snp_grant[1];
 
   // The counter saturates: the fabric never returns more than it holds
@@ -185,7 +193,9 @@ module sch_egress (
     if (!rst_n) begin
       snp_credits   <= {CREDIT_W{1'b0}};
       snp_out_valid <= 1'b0;
+      egr_ing_close_snp_valid <= 1'b0;
     end else begin
+      egr_ing_close_snp_valid <= snp_closes;
       if (!snp_credit_overflow) begin
         snp_credits <= snp_credits + {{(CREDIT_W - 1) {1'b0}}, snp_out_credit}
             - {{(CREDIT_W - 1) {1'b0}}, snp_send};
@@ -197,6 +207,9 @@ module sch_egress (
   always @(posedge clk) begin
     if (snp_send) begin
       snp_out_flit <= snp_grant[1] ? mout_egr_snp_flit : snp_egr_flit;
+    end
+    if (snp_closes) begin
+      egr_ing_close_snp_agent <= snp_egr_flit[SNP_FWD_NODE_LSB+:AGENT_W];
     end
   end
 

@@ -46,6 +46,8 @@ module sch_ingress (
     egr_ing_close_rsp_agent,
     egr_ing_close_dat_valid,
     egr_ing_close_dat_agent,
+    egr_ing_close_snp_valid,
+    egr_ing_close_snp_agent,
     ing_trk_rsp_valid,
     ing_trk_rsp_flit,
     ing_mout_rsp_valid,
@@ -150,6 +152,8 @@ module sch_ingress (
   input [AGENT_W-1:0] egr_ing_close_rsp_agent;
   input egr_ing_close_dat_valid;
   input [AGENT_W-1:0] egr_ing_close_dat_agent;
+  input egr_ing_close_snp_valid;
+  input [AGENT_W-1:0] egr_ing_close_snp_agent;
   output reg ing_trk_rsp_valid;
   output reg [RSP_W-1:0] ing_trk_rsp_flit;
   output reg ing_mout_rsp_valid;
@@ -821,7 +825,7 @@ module sch_ingress (
   // Open request counts
 
   // Up for a new request taken by the pipe, down for every final answer that
-  // egress reports. Up to two answers (RSP and DAT) close in one cycle.
+  // egress reports. Up to three answers (RSP, DAT and a forward on SNP) close in one cycle.
   wire open_up = ing_pipe_req_valid && pipe_ing_req_ready && req_counted;
   wire [AGENT_W-1:0] open_up_agent = req_src[AGENT_W-1:0];
 
@@ -835,7 +839,8 @@ module sch_ingress (
     for (k = 0; k < AGENTS; k = k + 1) begin
       open_old = open_count[k*OPEN_CNT_W+:OPEN_CNT_W];
       open_down = {1'b0, egr_ing_close_rsp_valid && (egr_ing_close_rsp_agent == k[AGENT_W-1:0])}
-          + {1'b0, egr_ing_close_dat_valid && (egr_ing_close_dat_agent == k[AGENT_W-1:0])};
+          + {1'b0, egr_ing_close_dat_valid && (egr_ing_close_dat_agent == k[AGENT_W-1:0])}
+          + {1'b0, egr_ing_close_snp_valid && (egr_ing_close_snp_agent == k[AGENT_W-1:0])};
       open_sum = {1'b0, open_old}
           + {{OPEN_CNT_W{1'b0}}, open_up && (open_up_agent == k[AGENT_W-1:0])};
       // An answer to a request that was never counted (a resend the agent

@@ -83,6 +83,10 @@ module sch_pipe (
     pipe_trk_mem_read_s4,
     pipe_trk_read_after_s4,
     pipe_trk_grant_s4,
+    pipe_trk_fwd_s4,
+    pipe_trk_amo_op_s4,
+    pipe_trk_amo_opa_s4,
+    pipe_trk_amo_opb_s4,
     pipe_trk_vic_s4,
     pipe_trk_vic_id_s4,
     pipe_trk_vic_capture_s4,
@@ -116,6 +120,9 @@ module sch_pipe (
     pipe_snp_vec_s4,
     pipe_snp_xid_s4,
     pipe_snp_addr_s4,
+    pipe_snp_fwd_s4,
+    pipe_snp_fwd_node_s4,
+    pipe_snp_fwd_txn_s4,
     mem_pipe_rd_ok,
     pipe_mem_rd_s4,
     pipe_mem_rd_line_addr_s4,
@@ -135,11 +142,11 @@ module sch_pipe (
   `include "sch_msg.vh"
   `include "sch_dir.vh"
   `include "sch_regs.vh"
-  // Mirror records, forwarded snoops and atomics are decided in S4 once those builds exist
+  // Mirror records are decided in S4 once that build exists
   /* verilator lint_off UNUSEDPARAM */
   parameter MIRROR_EN = 1;
-  parameter DCT_EN = 1;
   /* verilator lint_on UNUSEDPARAM */
+  parameter DCT_EN = 1;
   parameter AMO_EN = 1;
   parameter SF_SETS = 2048;
 
@@ -237,6 +244,10 @@ module sch_pipe (
   output pipe_trk_mem_read_s4;
   output pipe_trk_read_after_s4;
   output [2:0] pipe_trk_grant_s4;
+  output pipe_trk_fwd_s4;
+  output [REQ_AMO_OP_W-1:0] pipe_trk_amo_op_s4;
+  output [WORD_W-1:0] pipe_trk_amo_opa_s4;
+  output [WORD_W-1:0] pipe_trk_amo_opb_s4;
   output pipe_trk_vic_s4;
   output [TRK_W-1:0] pipe_trk_vic_id_s4;
   output pipe_trk_vic_capture_s4;
@@ -273,6 +284,9 @@ module sch_pipe (
   output [AGENTS-1:0] pipe_snp_vec_s4;
   output [XID_W-1:0] pipe_snp_xid_s4;
   output [ADDR_W-1:0] pipe_snp_addr_s4;
+  output pipe_snp_fwd_s4;
+  output [NODE_W-1:0] pipe_snp_fwd_node_s4;
+  output [TXN_W-1:0] pipe_snp_fwd_txn_s4;
   input mem_pipe_rd_ok;
   output pipe_mem_rd_s4;
   output [LINE_ADDR_W-1:0] pipe_mem_rd_line_addr_s4;
@@ -826,6 +840,7 @@ module sch_pipe (
   wire [2:0] grant;
   wire pinned;
   wire [REQ_OPC_W-1:0] opcode_out;
+  wire fwd;
   wire vic_to_trk;
   wire vic_capture;
   wire vic_to_evict;
@@ -842,7 +857,10 @@ module sch_pipe (
   wire park_open = park_claimed + 1'b1 < PARK_ENTRIES[TRK_W+1:0];
   wire park_room_s4 = reserved_s4 ? park_free_valid : park_open;
 
-  sch_pipe_decide u_decide (
+  sch_pipe_decide #(
+      .AMO_EN(AMO_EN),
+      .DCT_EN(DCT_EN)
+  ) u_decide (
       .is_request(request_s4),
       .is_victim(vic_s4),
       .opcode(opcode_s4),
@@ -888,6 +906,7 @@ module sch_pipe (
       .grant(grant),
       .pinned(pinned),
       .opcode_out(opcode_out),
+      .fwd(fwd),
       .vic_to_trk(vic_to_trk),
       .vic_capture(vic_capture),
       .vic_to_evict(vic_to_evict),
@@ -1071,12 +1090,19 @@ module sch_pipe (
   assign pipe_trk_mem_read_s4 = mem_read;
   assign pipe_trk_read_after_s4 = read_after;
   assign pipe_trk_grant_s4 = grant;
+  assign pipe_trk_fwd_s4 = fwd;
+  assign pipe_trk_amo_op_s4 = payload_s4[REQ_AMO_OP_LSB+:REQ_AMO_OP_W];
+  assign pipe_trk_amo_opa_s4 = payload_s4[REQ_OPA_LSB+:WORD_W];
+  assign pipe_trk_amo_opb_s4 = payload_s4[REQ_OPB_LSB+:WORD_W];
 
   assign pipe_snp_valid_s4 = outcome_alloc && snp_kind != 2'd0;
   assign pipe_snp_kind_s4 = snp_kind;
   assign pipe_snp_vec_s4 = snp_vec;
   assign pipe_snp_xid_s4 = {1'b0, tracker_s4};
   assign pipe_snp_addr_s4 = req_addr_s4;
+  assign pipe_snp_fwd_s4 = fwd;
+  assign pipe_snp_fwd_node_s4 = payload_s4[REQ_SRC_LSB+:NODE_W];
+  assign pipe_snp_fwd_txn_s4 = req_txn_s4;
 
   assign pipe_mem_rd_s4 = outcome_alloc && mem_read;
   assign pipe_mem_rd_line_addr_s4 = line_s4;

@@ -49,6 +49,7 @@ module sch_pipe_decide (
     grant,
     pinned,
     opcode_out,
+    fwd,
     vic_to_trk,
     vic_capture,
     vic_to_evict,
@@ -59,6 +60,9 @@ module sch_pipe_decide (
   `include "sch_msg.vh"
   `include "sch_dir.vh"
 
+  parameter AMO_EN = 1;
+  parameter DCT_EN = 1;
+
   localparam SNP_KIND_NONE = 2'd0;
   localparam SNP_KIND_INV = 2'd1;
   localparam SNP_KIND_DGD = 2'd2;
@@ -68,6 +72,7 @@ module sch_pipe_decide (
   localparam GRANT_UPGRADE = 3'd3;
   localparam GRANT_IO_READ = 3'd4;
   localparam GRANT_IO_WRITE = 3'd5;
+  localparam GRANT_AMO = 3'd6;
 
   input is_request;
   input is_victim;
@@ -114,6 +119,7 @@ module sch_pipe_decide (
   output reg [2:0] grant;
   output reg pinned;
   output reg [REQ_OPC_W-1:0] opcode_out;
+  output reg fwd;
   output reg vic_to_trk;
   output reg vic_capture;
   output reg vic_to_evict;
@@ -133,6 +139,7 @@ module sch_pipe_decide (
   wire op_clean_evict = opcode == REQ_CLEAN_EVICT;
   wire op_rd_io = opcode == REQ_RD_IO;
   wire op_wr_io = opcode == REQ_WR_IO;
+  wire op_amo = (AMO_EN != 0) && opcode == REQ_AMO;
   wire cacheable = op_rd_shared || op_rd_own || op_upgrade;
   wire upgrade_kept = op_upgrade && hit && !hit_excl && requester_sharer;
 
@@ -164,6 +171,7 @@ module sch_pipe_decide (
     grant = GRANT_NONE;
     pinned = 1'b0;
     opcode_out = opcode;
+    fwd = 1'b0;
     vic_to_trk = 1'b0;
     vic_capture = 1'b0;
     vic_to_evict = 1'b0;
@@ -203,6 +211,7 @@ module sch_pipe_decide (
           snp_kind = op_rd_shared ? SNP_KIND_DGD : SNP_KIND_INV;
           snp_vec = hit_sharers;
           buf_dat_wait = 1'b1;
+          fwd = (DCT_EN != 0);
           if (op_rd_shared) begin
             sf_sharers = hit_sharers | requester_bit;
           end
@@ -240,6 +249,20 @@ module sch_pipe_decide (
       end
     end else if (is_request && op_wr_io) begin
       grant = GRANT_IO_WRITE;
+      buf_need = 1'b1;
+      buf_dat_wait = 1'b1;
+      snp_kind = (hit && |hit_sharers) ? SNP_KIND_INV : SNP_KIND_NONE;
+      snp_vec = hit ? hit_sharers : {AGENTS{1'b0}};
+      sf_change = hit;
+      if (hit_excl) begin
+        owner_wait = 1'b1;
+        read_after = 1'b1;
+      end else begin
+        need_mem = 1'b1;
+      end
+    end else if (is_request && op_amo) begin
+      // Every copy is recalled, the requester's own included, and the line ends Unowned
+      grant = GRANT_AMO;
       buf_need = 1'b1;
       buf_dat_wait = 1'b1;
       snp_kind = (hit && |hit_sharers) ? SNP_KIND_INV : SNP_KIND_NONE;

@@ -14,6 +14,9 @@ module sch_snp (
     pipe_snp_vec_s4,
     pipe_snp_xid_s4,
     pipe_snp_addr_s4,
+    pipe_snp_fwd_s4,
+    pipe_snp_fwd_node_s4,
+    pipe_snp_fwd_txn_s4,
     evict_snp_valid,
     evict_snp_id,
     evict_snp_vec,
@@ -56,6 +59,7 @@ module sch_snp (
   localparam QUEUES = 2;
   localparam QUEUE_TRK = 0;
   localparam QUEUE_EVICT = 1;
+  localparam FWD_W = 1 + NODE_W + TXN_W;
 
   input clk;
   input rst_n;
@@ -68,6 +72,9 @@ module sch_snp (
   /* verilator lint_off UNUSEDSIGNAL */
   input [ADDR_W-1:0] pipe_snp_addr_s4;
   /* verilator lint_on UNUSEDSIGNAL */
+  input pipe_snp_fwd_s4;
+  input [NODE_W-1:0] pipe_snp_fwd_node_s4;
+  input [TXN_W-1:0] pipe_snp_fwd_txn_s4;
   input evict_snp_valid;
   input [EVICT_W-1:0] evict_snp_id;
   input [AGENTS-1:0] evict_snp_vec;
@@ -128,6 +135,21 @@ module sch_snp (
         end
       end
       assign trk_slot[g] = slot;
+    end
+  endgenerate
+
+  // Forward target of a tracker snoop, beside its slot
+  wire [FWD_W-1:0] fwd_slot[0:TRACKERS-1];
+  generate
+    for (g = 0; g < TRACKERS; g = g + 1) begin : g_fwd_slot
+      localparam [TRK_W-1:0] ID = g;
+      reg [FWD_W-1:0] slot;
+      always @(posedge clk) begin
+        if (pipe_snp_valid_s4 && (pipe_snp_xid_s4[TRK_W-1:0] == ID)) begin
+          slot <= {pipe_snp_fwd_s4, pipe_snp_fwd_node_s4, pipe_snp_fwd_txn_s4};
+        end
+      end
+      assign fwd_slot[g] = slot;
     end
   endgenerate
 
@@ -201,15 +223,31 @@ module sch_snp (
   wire [AGENTS-1:0] head_vec = queue_head[XID_W+LINE_ADDR_W+:AGENTS];
   wire [XID_W-1:0] head_xid = queue_head[LINE_ADDR_W+:XID_W];
   wire [LINE_ADDR_W-1:0] head_line = queue_head[LINE_ADDR_W-1:0];
+  wire [FWD_W-1:0] head_fwd_slot = fwd_slot[trk_head_id];
+  wire head_fwd = queue_grant[QUEUE_TRK] && head_fwd_slot[FWD_W-1];
+  wire head_dgd = (head_kind == SNP_KIND_DGD);
+  reg [SNP_OPC_W-1:0] head_opc;
+  always @(*) begin
+    if (head_fwd) begin
+      head_opc = head_dgd ? SNP_DGD_FWD : SNP_INV_FWD;
+    end else begin
+      head_opc = head_dgd ? SNP_DGD : SNP_INV;
+    end
+  end
 
   reg [SNP_W-1:0] flit;
   always @(*) begin
     flit = {SNP_W{1'b0}};
-    flit[SNP_OPC_LSB+:SNP_OPC_W] = (head_kind == SNP_KIND_DGD) ? SNP_DGD : SNP_INV;
+    flit[SNP_OPC_LSB+:SNP_OPC_W] = head_opc;
     flit[SNP_SRC_LSB+:NODE_W] = own_node;
     flit[SNP_VEC_LSB+:AGENTS] = head_vec;
     flit[SNP_XID_LSB+:XID_W] = head_xid;
     flit[SNP_ADDR_LSB+:ADDR_W] = {head_line, {LINE_OFS_W{1'b0}}};
+    if (head_fwd) begin
+      flit[SNP_FWD_NODE_LSB+:NODE_W] = head_fwd_slot[TXN_W+:NODE_W];
+      flit[SNP_FWD_TXN_LSB+:TXN_W] = head_fwd_slot[TXN_W-1:0];
+      flit[SNP_FWD_STATE_LSB+:DAT_STATE_W] = head_dgd ? GRANT_S : GRANT_E;
+    end
   end
 
   assign snp_egr_valid = queue_any;

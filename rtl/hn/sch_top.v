@@ -77,18 +77,18 @@ module sch_top (
   `include "sch_dir.vh"
   `include "sch_regs.vh"
 
-  // The three options are accepted for the build flow but have no effect yet
+  // Mirroring is accepted for the build flow but has no effect yet
   /* verilator lint_off UNUSEDPARAM */
   parameter MIRROR_EN = 1;
+  /* verilator lint_on UNUSEDPARAM */
   parameter AMO_EN = 1;
   parameter DCT_EN = 1;
-  /* verilator lint_on UNUSEDPARAM */
   parameter SF_SETS = 2048;
 
-  // Options as built. None of the three feature units exists yet.
+  // Options as built
   localparam MIRROR_BUILT = 0;
-  localparam AMO_BUILT = 0;
-  localparam DCT_BUILT = 0;
+  localparam AMO_BUILT = AMO_EN;
+  localparam DCT_BUILT = DCT_EN;
 
   localparam SET_W = $clog2(SF_SETS);
   localparam TAG_W = LINE_ADDR_W - SET_W;
@@ -193,6 +193,8 @@ module sch_top (
   wire [AGENT_W-1:0] egr_ing_close_rsp_agent;
   wire egr_ing_close_dat_valid;
   wire [AGENT_W-1:0] egr_ing_close_dat_agent;
+  wire egr_ing_close_snp_valid;
+  wire [AGENT_W-1:0] egr_ing_close_snp_agent;
   wire ing_trk_rsp_valid;
   wire [RSP_W-1:0] ing_trk_rsp_flit;
   wire [XID_W-1:0] ing_trk_xid;
@@ -274,6 +276,8 @@ module sch_top (
       .egr_ing_close_rsp_agent(egr_ing_close_rsp_agent),
       .egr_ing_close_dat_valid(egr_ing_close_dat_valid),
       .egr_ing_close_dat_agent(egr_ing_close_dat_agent),
+      .egr_ing_close_snp_valid(egr_ing_close_snp_valid),
+      .egr_ing_close_snp_agent(egr_ing_close_snp_agent),
       .ing_trk_rsp_valid(ing_trk_rsp_valid),
       .ing_trk_rsp_flit(ing_trk_rsp_flit),
       .ing_mout_rsp_valid(ing_mout_rsp_valid),
@@ -416,6 +420,10 @@ module sch_top (
   wire pipe_trk_mem_read_s4;
   wire pipe_trk_read_after_s4;
   wire [2:0] pipe_trk_grant_s4;
+  wire pipe_trk_fwd_s4;
+  wire [REQ_AMO_OP_W-1:0] pipe_trk_amo_op_s4;
+  wire [WORD_W-1:0] pipe_trk_amo_opa_s4;
+  wire [WORD_W-1:0] pipe_trk_amo_opb_s4;
   wire pipe_trk_vic_s4;
   wire [TRK_W-1:0] pipe_trk_vic_id_s4;
   wire pipe_trk_vic_capture_s4;
@@ -453,6 +461,9 @@ module sch_top (
   wire [AGENTS-1:0] pipe_snp_vec_s4;
   wire [XID_W-1:0] pipe_snp_xid_s4;
   wire [ADDR_W-1:0] pipe_snp_addr_s4;
+  wire pipe_snp_fwd_s4;
+  wire [NODE_W-1:0] pipe_snp_fwd_node_s4;
+  wire [TXN_W-1:0] pipe_snp_fwd_txn_s4;
   wire mem_pipe_rd_ok;
   wire pipe_mem_rd_s4;
   wire [LINE_ADDR_W-1:0] pipe_mem_rd_line_addr_s4;
@@ -552,6 +563,10 @@ module sch_top (
       .pipe_trk_mem_read_s4(pipe_trk_mem_read_s4),
       .pipe_trk_read_after_s4(pipe_trk_read_after_s4),
       .pipe_trk_grant_s4(pipe_trk_grant_s4),
+      .pipe_trk_fwd_s4(pipe_trk_fwd_s4),
+      .pipe_trk_amo_op_s4(pipe_trk_amo_op_s4),
+      .pipe_trk_amo_opa_s4(pipe_trk_amo_opa_s4),
+      .pipe_trk_amo_opb_s4(pipe_trk_amo_opb_s4),
       .pipe_trk_vic_s4(pipe_trk_vic_s4),
       .pipe_trk_vic_id_s4(pipe_trk_vic_id_s4),
       .pipe_trk_vic_capture_s4(pipe_trk_vic_capture_s4),
@@ -585,6 +600,9 @@ module sch_top (
       .pipe_snp_vec_s4(pipe_snp_vec_s4),
       .pipe_snp_xid_s4(pipe_snp_xid_s4),
       .pipe_snp_addr_s4(pipe_snp_addr_s4),
+      .pipe_snp_fwd_s4(pipe_snp_fwd_s4),
+      .pipe_snp_fwd_node_s4(pipe_snp_fwd_node_s4),
+      .pipe_snp_fwd_txn_s4(pipe_snp_fwd_txn_s4),
       .mem_pipe_rd_ok(mem_pipe_rd_ok),
       .pipe_mem_rd_s4(pipe_mem_rd_s4),
       .pipe_mem_rd_line_addr_s4(pipe_mem_rd_line_addr_s4),
@@ -657,6 +675,22 @@ module sch_top (
   wire [DBUF_LINES-1:0] evict_dbuf_dat_wait_done;
   wire [DBUF_LINES-1:0] trk_dbuf_free;
   wire [DBUF_LINES-1:0] trk_dbuf_dat_wait_done;
+  // A build without atomics has no reader of the tracker jobs
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire trk_amo_valid;
+  wire [TRK_W-1:0] trk_amo_id;
+  wire [DBUF_W-1:0] trk_amo_line;
+  wire [WORD_IDX_W-1:0] trk_amo_word;
+  wire [REQ_AMO_OP_W-1:0] trk_amo_op;
+  wire [WORD_W-1:0] trk_amo_opa;
+  wire [WORD_W-1:0] trk_amo_opb;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire amo_trk_ready;
+  wire amo_trk_done;
+  wire [TRK_W-1:0] amo_trk_done_id;
+  wire [WORD_W-1:0] amo_trk_done_old;
+  wire amo_trk_done_poison;
+  wire [MASK_W-1:0] amo_trk_done_strb;
 
   sch_trk #(
       .MIRROR_EN(MIRROR_BUILT),
@@ -708,6 +742,10 @@ module sch_top (
       .pipe_trk_mem_read_s4(pipe_trk_mem_read_s4),
       .pipe_trk_read_after_s4(pipe_trk_read_after_s4),
       .pipe_trk_grant_s4(pipe_trk_grant_s4),
+      .pipe_trk_fwd_s4(pipe_trk_fwd_s4),
+      .pipe_trk_amo_op_s4(pipe_trk_amo_op_s4),
+      .pipe_trk_amo_opa_s4(pipe_trk_amo_opa_s4),
+      .pipe_trk_amo_opb_s4(pipe_trk_amo_opb_s4),
       .pipe_trk_vic_s4(pipe_trk_vic_s4),
       .pipe_trk_vic_id_s4(pipe_trk_vic_id_s4),
       .pipe_trk_vic_capture_s4(pipe_trk_vic_capture_s4),
@@ -776,7 +814,20 @@ module sch_top (
       .evict_dbuf_free(evict_dbuf_free),
       .evict_dbuf_dat_wait_done(evict_dbuf_dat_wait_done),
       .trk_dbuf_free(trk_dbuf_free),
-      .trk_dbuf_dat_wait_done(trk_dbuf_dat_wait_done)
+      .trk_dbuf_dat_wait_done(trk_dbuf_dat_wait_done),
+      .trk_amo_valid(trk_amo_valid),
+      .amo_trk_ready(amo_trk_ready),
+      .trk_amo_id(trk_amo_id),
+      .trk_amo_line(trk_amo_line),
+      .trk_amo_word(trk_amo_word),
+      .trk_amo_op(trk_amo_op),
+      .trk_amo_opa(trk_amo_opa),
+      .trk_amo_opb(trk_amo_opb),
+      .amo_trk_done(amo_trk_done),
+      .amo_trk_done_id(amo_trk_done_id),
+      .amo_trk_done_old(amo_trk_done_old),
+      .amo_trk_done_poison(amo_trk_done_poison),
+      .amo_trk_done_strb(amo_trk_done_strb)
   );
 
   // Snoop sender and answer routing
@@ -804,6 +855,9 @@ module sch_top (
       .pipe_snp_vec_s4(pipe_snp_vec_s4),
       .pipe_snp_xid_s4(pipe_snp_xid_s4),
       .pipe_snp_addr_s4(pipe_snp_addr_s4),
+      .pipe_snp_fwd_s4(pipe_snp_fwd_s4),
+      .pipe_snp_fwd_node_s4(pipe_snp_fwd_node_s4),
+      .pipe_snp_fwd_txn_s4(pipe_snp_fwd_txn_s4),
       .evict_snp_valid(evict_snp_valid),
       .evict_snp_id(evict_snp_id),
       .evict_snp_vec(evict_snp_vec),
@@ -909,13 +963,70 @@ module sch_top (
   wire [DATA_W-1:0] dbuf_egr_rd_data;
   wire dbuf_egr_rd_poison;
 
-  // The atomics port of the data buffer has no client without the atomics unit
+  // Atomics unit on the data buffer, whose answers go unread in a build without it
   /* verilator lint_off UNUSEDSIGNAL */
   wire dbuf_amo_wr_ready;
   wire dbuf_amo_rd_ready;
   wire [DATA_W-1:0] dbuf_amo_rd_data;
   wire dbuf_amo_rd_poison;
   /* verilator lint_on UNUSEDSIGNAL */
+  wire amo_dbuf_wr_valid;
+  wire [DBUF_W-1:0] amo_dbuf_wr_line;
+  wire [BEAT_W-1:0] amo_dbuf_wr_beat;
+  wire [DATA_W-1:0] amo_dbuf_wr_data;
+  wire [BEAT_BYTES-1:0] amo_dbuf_wr_be;
+  wire amo_dbuf_rd_valid;
+  wire [DBUF_W-1:0] amo_dbuf_rd_line;
+  wire [BEAT_W-1:0] amo_dbuf_rd_beat;
+
+  generate
+    if (AMO_BUILT) begin : g_amo
+      sch_amo u_amo (
+          .clk(clk),
+          .rst_n(core_rst_n),
+          .trk_amo_valid(trk_amo_valid),
+          .amo_trk_ready(amo_trk_ready),
+          .trk_amo_id(trk_amo_id),
+          .trk_amo_line(trk_amo_line),
+          .trk_amo_word(trk_amo_word),
+          .trk_amo_op(trk_amo_op),
+          .trk_amo_opa(trk_amo_opa),
+          .trk_amo_opb(trk_amo_opb),
+          .amo_dbuf_rd_valid(amo_dbuf_rd_valid),
+          .dbuf_amo_rd_ready(dbuf_amo_rd_ready),
+          .amo_dbuf_rd_line(amo_dbuf_rd_line),
+          .amo_dbuf_rd_beat(amo_dbuf_rd_beat),
+          .dbuf_amo_rd_data(dbuf_amo_rd_data),
+          .dbuf_amo_rd_poison(dbuf_amo_rd_poison),
+          .amo_dbuf_wr_valid(amo_dbuf_wr_valid),
+          .dbuf_amo_wr_ready(dbuf_amo_wr_ready),
+          .amo_dbuf_wr_line(amo_dbuf_wr_line),
+          .amo_dbuf_wr_beat(amo_dbuf_wr_beat),
+          .amo_dbuf_wr_data(amo_dbuf_wr_data),
+          .amo_dbuf_wr_be(amo_dbuf_wr_be),
+          .amo_trk_done(amo_trk_done),
+          .amo_trk_done_id(amo_trk_done_id),
+          .amo_trk_done_old(amo_trk_done_old),
+          .amo_trk_done_poison(amo_trk_done_poison),
+          .amo_trk_done_strb(amo_trk_done_strb)
+      );
+    end else begin : g_no_amo
+      assign amo_trk_ready = 1'b0;
+      assign amo_dbuf_rd_valid = 1'b0;
+      assign amo_dbuf_rd_line = {DBUF_W{1'b0}};
+      assign amo_dbuf_rd_beat = {BEAT_W{1'b0}};
+      assign amo_dbuf_wr_valid = 1'b0;
+      assign amo_dbuf_wr_line = {DBUF_W{1'b0}};
+      assign amo_dbuf_wr_beat = {BEAT_W{1'b0}};
+      assign amo_dbuf_wr_data = {DATA_W{1'b0}};
+      assign amo_dbuf_wr_be = {BEAT_BYTES{1'b0}};
+      assign amo_trk_done = 1'b0;
+      assign amo_trk_done_id = {TRK_W{1'b0}};
+      assign amo_trk_done_old = {WORD_W{1'b0}};
+      assign amo_trk_done_poison = 1'b0;
+      assign amo_trk_done_strb = {MASK_W{1'b0}};
+    end
+  endgenerate
 
   assign dbuf_alloc_a = pipe_dbuf_alloc_s4 || evict_dbuf_alloc_gnt;
   assign dbuf_alloc_a_dat_wait = pipe_dbuf_alloc_s4 ? pipe_dbuf_alloc_dat_wait_s4 : evict_dbuf_alloc_gnt;
@@ -949,12 +1060,12 @@ module sch_top (
       .ing_dbuf_wr_be(ing_dbuf_wr_be),
       .ing_dbuf_wr_merge(ing_dbuf_wr_merge),
       .ing_dbuf_wr_poison(ing_dbuf_wr_poison),
-      .amo_dbuf_wr_valid(1'b0),
+      .amo_dbuf_wr_valid(amo_dbuf_wr_valid),
       .dbuf_amo_wr_ready(dbuf_amo_wr_ready),
-      .amo_dbuf_wr_line({DBUF_W{1'b0}}),
-      .amo_dbuf_wr_beat({BEAT_W{1'b0}}),
-      .amo_dbuf_wr_data({DATA_W{1'b0}}),
-      .amo_dbuf_wr_be({BEAT_BYTES{1'b0}}),
+      .amo_dbuf_wr_line(amo_dbuf_wr_line),
+      .amo_dbuf_wr_beat(amo_dbuf_wr_beat),
+      .amo_dbuf_wr_data(amo_dbuf_wr_data),
+      .amo_dbuf_wr_be(amo_dbuf_wr_be),
       .egr_dbuf_rd_valid(egr_dbuf_rd_valid),
       .dbuf_egr_rd_ready(dbuf_egr_rd_ready),
       .egr_dbuf_rd_line(egr_dbuf_rd_line),
@@ -967,10 +1078,10 @@ module sch_top (
       .mem_dbuf_rd_beat(mem_dbuf_rd_beat),
       .dbuf_mem_rd_data(dbuf_mem_rd_data),
       .dbuf_mem_rd_poison(dbuf_mem_rd_poison),
-      .amo_dbuf_rd_valid(1'b0),
+      .amo_dbuf_rd_valid(amo_dbuf_rd_valid),
       .dbuf_amo_rd_ready(dbuf_amo_rd_ready),
-      .amo_dbuf_rd_line({DBUF_W{1'b0}}),
-      .amo_dbuf_rd_beat({BEAT_W{1'b0}}),
+      .amo_dbuf_rd_line(amo_dbuf_rd_line),
+      .amo_dbuf_rd_beat(amo_dbuf_rd_beat),
       .dbuf_amo_rd_data(dbuf_amo_rd_data),
       .dbuf_amo_rd_poison(dbuf_amo_rd_poison)
   );
@@ -1140,6 +1251,8 @@ module sch_top (
       .egr_ing_close_rsp_agent(egr_ing_close_rsp_agent),
       .egr_ing_close_dat_valid(egr_ing_close_dat_valid),
       .egr_ing_close_dat_agent(egr_ing_close_dat_agent),
+      .egr_ing_close_snp_valid(egr_ing_close_snp_valid),
+      .egr_ing_close_snp_agent(egr_ing_close_snp_agent),
       .trk_egr_rsp_valid(trk_egr_rsp_valid),
       .trk_egr_rsp_flit(trk_egr_rsp_flit),
       .egr_trk_rsp_ready(egr_trk_rsp_ready),

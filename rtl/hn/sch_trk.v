@@ -51,6 +51,10 @@ module sch_trk (
     pipe_trk_mem_read_s4,
     pipe_trk_read_after_s4,
     pipe_trk_grant_s4,
+    pipe_trk_fwd_s4,
+    pipe_trk_amo_op_s4,
+    pipe_trk_amo_opa_s4,
+    pipe_trk_amo_opb_s4,
     pipe_trk_vic_s4,
     pipe_trk_vic_id_s4,
     pipe_trk_vic_capture_s4,
@@ -119,7 +123,20 @@ module sch_trk (
     evict_dbuf_free,
     evict_dbuf_dat_wait_done,
     trk_dbuf_free,
-    trk_dbuf_dat_wait_done
+    trk_dbuf_dat_wait_done,
+    trk_amo_valid,
+    amo_trk_ready,
+    trk_amo_id,
+    trk_amo_line,
+    trk_amo_word,
+    trk_amo_op,
+    trk_amo_opa,
+    trk_amo_opb,
+    amo_trk_done,
+    amo_trk_done_id,
+    amo_trk_done_old,
+    amo_trk_done_poison,
+    amo_trk_done_strb
 );
   `include "sch_params.vh"
   `include "sch_msg.vh"
@@ -127,12 +144,12 @@ module sch_trk (
   `include "sch_regs.vh"
 
   // Build options. The trackers of this revision serve the non-mirrored
-  // request set, and the options only size what later parts will use.
+  // request set, and forwarding is decided in the pipe.
   /* verilator lint_off UNUSEDPARAM */
   parameter MIRROR_EN = 1;
-  parameter AMO_EN = 1;
   parameter DCT_EN = 1;
   /* verilator lint_on UNUSEDPARAM */
+  parameter AMO_EN = 1;
 
   localparam GRANT_W = 3;
   localparam ACK_W = AGENT_W + 1;
@@ -197,6 +214,13 @@ module sch_trk (
   input pipe_trk_mem_read_s4;
   input pipe_trk_read_after_s4;
   input [GRANT_W-1:0] pipe_trk_grant_s4;
+  input pipe_trk_fwd_s4;
+  // Atomics inputs go unread in a build without them
+  /* verilator lint_off UNUSEDSIGNAL */
+  input [REQ_AMO_OP_W-1:0] pipe_trk_amo_op_s4;
+  input [WORD_W-1:0] pipe_trk_amo_opa_s4;
+  input [WORD_W-1:0] pipe_trk_amo_opb_s4;
+  /* verilator lint_on UNUSEDSIGNAL */
   input pipe_trk_vic_s4;
   input [TRK_W-1:0] pipe_trk_vic_id_s4;
   input pipe_trk_vic_capture_s4;
@@ -278,6 +302,24 @@ module sch_trk (
   input [DBUF_LINES-1:0] evict_dbuf_dat_wait_done;
   output [DBUF_LINES-1:0] trk_dbuf_free;
   output [DBUF_LINES-1:0] trk_dbuf_dat_wait_done;
+  output trk_amo_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
+  input amo_trk_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  output [TRK_W-1:0] trk_amo_id;
+  output [DBUF_W-1:0] trk_amo_line;
+  output [WORD_IDX_W-1:0] trk_amo_word;
+  output [REQ_AMO_OP_W-1:0] trk_amo_op;
+  output [WORD_W-1:0] trk_amo_opa;
+  output [WORD_W-1:0] trk_amo_opb;
+  // Unread without atomics. The trackers keep the word index and build the strobes themselves.
+  /* verilator lint_off UNUSEDSIGNAL */
+  input amo_trk_done;
+  input [TRK_W-1:0] amo_trk_done_id;
+  input [WORD_W-1:0] amo_trk_done_old;
+  input amo_trk_done_poison;
+  input [MASK_W-1:0] amo_trk_done_strb;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   integer i;
   genvar g;
@@ -304,6 +346,11 @@ module sch_trk (
   wire [TRACKERS-1:0] dat_fast_ok;
   wire [TRACKERS-1:0] rsp_req;
   wire [RSP_OPC_W-1:0] rsp_opcode[0:TRACKERS-1];
+  wire [TRACKERS-1:0] rsp_poison;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [TRACKERS-1:0] amo_req;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [TRACKERS-1:0] wr_word_only;
   wire [TRACKERS-1:0] rd_req;
   wire [TRACKERS-1:0] wr_req;
   wire [DBUF_W-1:0] wr_buf[0:TRACKERS-1];
@@ -383,6 +430,8 @@ module sch_trk (
   wire [TRACKERS-1:0] rd_taken;
   wire [TRACKERS-1:0] wr_taken;
   wire [TRACKERS-1:0] wake_taken;
+  wire [TRACKERS-1:0] amo_taken;
+  wire [TRACKERS-1:0] amo_done;
   reg rsv_cand_valid;
   reg [TRK_W-1:0] rsv_cand_id;
   wire rsv_take = ing_trk_rsv_valid && trk_ing_rsv_ready;
@@ -411,6 +460,7 @@ module sch_trk (
           .alloc_mem_read(pipe_trk_mem_read_s4),
           .alloc_read_after(pipe_trk_read_after_s4),
           .alloc_grant(pipe_trk_grant_s4),
+          .alloc_fwd(pipe_trk_fwd_s4),
           .ack_load(ack_load_q && (ack_load_id_q == ID)),
           .ack_load_count(ack_load_count),
           .snoop_ack(rsp_in_snoop_ack && (rsp_in_xid == ID)),
@@ -434,6 +484,10 @@ module sch_trk (
           .dat_taken(dat_taken[g]),
           .dat_sent(dat_sent[g]),
           .rsp_taken(rsp_taken[g]),
+          .amo_taken(amo_taken[g]),
+          .amo_done(amo_done[g]),
+          .amo_done_old(amo_trk_done_old),
+          .amo_done_poison(amo_trk_done_poison),
           .wake_taken(wake_taken[g]),
           .reserve(rsv_take && (rsv_cand_id == ID)),
           .reserve_agent(ing_trk_rsv_agent),
@@ -455,6 +509,9 @@ module sch_trk (
           .dat_fast_ok(dat_fast_ok[g]),
           .rsp_req(rsp_req[g]),
           .rsp_opcode(rsp_opcode[g]),
+          .rsp_poison(rsp_poison[g]),
+          .amo_req(amo_req[g]),
+          .wr_word_only(wr_word_only[g]),
           .rd_req(rd_req[g]),
           .wr_req(wr_req[g]),
           .wr_buf(wr_buf[g]),
@@ -680,9 +737,13 @@ module sch_trk (
     rsp_flit[RSP_SRC_LSB+:NODE_W] = own_node;
     rsp_flit[RSP_TGT_LSB+:NODE_W] = requester[rsp_sel_id];
     rsp_flit[RSP_TXN_LSB+:TXN_W] = txn[rsp_sel_id];
-    rsp_flit[RSP_XID_LSB+:XID_W] = (rsp_sel_opc != RSP_WR_DONE) ? {1'b0, rsp_sel_id} :
-        {XID_W{1'b0}};
+    rsp_flit[RSP_XID_LSB+:XID_W] = ((rsp_sel_opc != RSP_WR_DONE) && (rsp_sel_opc != RSP_AMO_RESP)) ?
+        {1'b0, rsp_sel_id} : {XID_W{1'b0}};
     rsp_flit[RSP_ADDR_LSB+:ADDR_W] = {line[rsp_sel_id], {LINE_OFS_W{1'b0}}};
+    if (rsp_sel_opc == RSP_AMO_RESP) begin
+      rsp_flit[RSP_VALUE_LSB+:WORD_W] = mask[rsp_sel_id];
+      rsp_flit[RSP_POISON_LSB] = rsp_poison[rsp_sel_id];
+    end
   end
 
   assign trk_egr_rsp_valid = rsp_any;
@@ -815,7 +876,9 @@ module sch_trk (
       {{(MEM_TAG_W - EVICT_W) {1'b0}}, evict_trk_wr_id}) : VWR_TAG);
   assign trk_mem_wr_mirror = 1'b0;
   assign trk_mem_wr_class = MEM_CLASS_HOME;
-  assign trk_mem_wr_strb = {MASK_W{1'b1}};
+  wire [MASK_W-1:0] amo_wr_strb;
+  assign trk_mem_wr_strb = (wr_client_grant[WR_TRK] && wr_word_only[wr_trk_id]) ?
+      amo_wr_strb : {MASK_W{1'b1}};
   assign trk_mem_wr_poison = 1'b0;
   assign trk_mem_wr_free = !wr_client_grant[WR_TRK];
 
@@ -829,6 +892,54 @@ module sch_trk (
   endgenerate
   assign trk_evict_wr_ready = wr_send && wr_client_grant[WR_EVICT];
   assign vwr_pop = wr_send && wr_client_grant[WR_VWR];
+
+  // ---------------------------------------------------------------------
+  // Atomics
+
+  generate
+    if (AMO_EN) begin : g_amo
+      wire [TRK_W-1:0] amo_pick_id;
+      sch_trk_amo u_amo (
+          .clk(clk),
+          .rst_n(rst_n),
+          .alloc(pipe_trk_alloc_s4),
+          .alloc_id(pipe_trk_id_s4),
+          .alloc_word(pipe_trk_addr_s4[LINE_OFS_W-1-:WORD_IDX_W]),
+          .alloc_op(pipe_trk_amo_op_s4),
+          .alloc_opa(pipe_trk_amo_opa_s4),
+          .alloc_opb(pipe_trk_amo_opb_s4),
+          .job_req(amo_req),
+          .job_taken(amo_taken),
+          .pick_id(amo_pick_id),
+          .pick_line(data_line[amo_pick_id]),
+          .trk_amo_valid(trk_amo_valid),
+          .amo_trk_ready(amo_trk_ready),
+          .trk_amo_id(trk_amo_id),
+          .trk_amo_line(trk_amo_line),
+          .trk_amo_word(trk_amo_word),
+          .trk_amo_op(trk_amo_op),
+          .trk_amo_opa(trk_amo_opa),
+          .trk_amo_opb(trk_amo_opb),
+          .amo_trk_done(amo_trk_done),
+          .amo_trk_done_id(amo_trk_done_id),
+          .done(amo_done),
+          .wr_id(wr_trk_id),
+          .wr_strb(amo_wr_strb)
+      );
+    end else begin : g_no_amo
+      // The pipe never allocates an AMO here, so no tracker asks
+      assign amo_taken = {TRACKERS{1'b0}};
+      assign amo_done = {TRACKERS{1'b0}};
+      assign amo_wr_strb = {MASK_W{1'b1}};
+      assign trk_amo_valid = 1'b0;
+      assign trk_amo_id = {TRK_W{1'b0}};
+      assign trk_amo_line = {DBUF_W{1'b0}};
+      assign trk_amo_word = {WORD_IDX_W{1'b0}};
+      assign trk_amo_op = {REQ_AMO_OP_W{1'b0}};
+      assign trk_amo_opa = {WORD_W{1'b0}};
+      assign trk_amo_opb = {WORD_W{1'b0}};
+    end
+  endgenerate
 
   // ---------------------------------------------------------------------
   // Parked victims handed back to the pipe

@@ -25,6 +25,7 @@ module sch_trk_entry (
     alloc_mem_read,
     alloc_read_after,
     alloc_grant,
+    alloc_fwd,
     ack_load,
     ack_load_count,
     snoop_ack,
@@ -48,6 +49,10 @@ module sch_trk_entry (
     dat_taken,
     dat_sent,
     rsp_taken,
+    amo_taken,
+    amo_done,
+    amo_done_old,
+    amo_done_poison,
     wake_taken,
     reserve,
     reserve_agent,
@@ -69,6 +74,9 @@ module sch_trk_entry (
     dat_fast_ok,
     rsp_req,
     rsp_opcode,
+    rsp_poison,
+    amo_req,
+    wr_word_only,
     rd_req,
     wr_req,
     wr_buf,
@@ -100,6 +108,7 @@ module sch_trk_entry (
   localparam [GRANT_W-1:0] GRANT_UPGRADE_ACK = 3'd3;
   localparam [GRANT_W-1:0] GRANT_IO_READ = 3'd4;
   localparam [GRANT_W-1:0] GRANT_IO_WRITE = 3'd5;
+  localparam [GRANT_W-1:0] GRANT_AMO = 3'd6;
   localparam ACK_W = AGENT_W + 1;
   localparam HDR_W = DAT_DATA_LSB;
 
@@ -123,6 +132,7 @@ module sch_trk_entry (
   input alloc_mem_read;
   input alloc_read_after;
   input [GRANT_W-1:0] alloc_grant;
+  input alloc_fwd;
   input ack_load;
   input [ACK_W-1:0] ack_load_count;
   input snoop_ack;
@@ -146,6 +156,10 @@ module sch_trk_entry (
   input dat_taken;
   input dat_sent;
   input rsp_taken;
+  input amo_taken;
+  input amo_done;
+  input [WORD_W-1:0] amo_done_old;
+  input amo_done_poison;
   input wake_taken;
   input reserve;
   input [AGENT_W-1:0] reserve_agent;
@@ -167,6 +181,9 @@ module sch_trk_entry (
   output dat_fast_ok;
   output reg rsp_req;
   output reg [RSP_OPC_W-1:0] rsp_opcode;
+  output reg rsp_poison;
+  output reg amo_req;
+  output wr_word_only;
   output rd_req;
   output reg wr_req;
   output [DBUF_W-1:0] wr_buf;
@@ -189,6 +206,8 @@ module sch_trk_entry (
   output reg [ACK_W-1:0] acks;
 
   reg [GRANT_W-1:0] grant;
+  reg fwd;
+  reg fwd_done;
   reg acks_loaded;
   reg owner_pend;
   reg [AGENT_W-1:0] owner;
@@ -241,7 +260,8 @@ module sch_trk_entry (
   // Waiting
   wire acks_clear = acks_loaded && (acks == {ACK_W{1'b0}});
   wire resolved = active && acks_clear && !owner_pend && !io_wait;
-  wire read_wanted = rd_need && !owner_dirty;
+  // An owner that forwarded the line answers with InvWB or DgdWB, and then there is nothing to read
+  wire read_wanted = rd_need && !owner_dirty && !fwd_done;
   // A read issued while an older one is open could be overtaken by its stale fill
   assign rd_req = resolved && read_wanted && !vic_wr_open && !rd_pend;
   wire data_ready = resolved && !read_wanted && (!rd_pend || rd_done);
@@ -260,6 +280,9 @@ module sch_trk_entry (
       (owner_dirty ? GRANT_M : GRANT_E) : GRANT_I);
 
   assign wr_buf = vic_wr_req ? vic_line : data_line;
+
+  // An AMO writes only its word, unless the owner's dirty line has to reach memory with it
+  assign wr_word_only = (grant == GRANT_AMO) && !owner_dirty;
 
   // Completion
   wire no_write = !wr_req && !wr_pend;
@@ -280,6 +303,10 @@ module sch_trk_entry (
     if (!rst_n) begin
       active <= 1'b0;
       grant <= GRANT_NONE;
+      fwd <= 1'b0;
+      fwd_done <= 1'b0;
+      amo_req <= 1'b0;
+      rsp_poison <= 1'b0;
       acks <= {ACK_W{1'b0}};
       acks_loaded <= 1'b0;
       owner_pend <= 1'b0;
@@ -326,6 +353,10 @@ module sch_trk_entry (
       if (alloc) begin
         active <= 1'b1;
         grant <= alloc_grant;
+        fwd <= alloc_fwd;
+        fwd_done <= 1'b0;
+        amo_req <= 1'b0;
+        rsp_poison <= 1'b0;
         pinned <= alloc_pinned;
         acks_loaded <= 1'b0;
         owner_pend <= alloc_owner_wait;
@@ -367,6 +398,9 @@ module sch_trk_entry (
         end
         if (from_owner_wb && !dat_notice_hdr_only) begin
           owner_dirty <= 1'b1;
+        end
+        if (from_owner_wb && fwd) begin
+          fwd_done <= 1'b1;
         end
         if (capture) begin
           owner_pend <= 1'b0;
@@ -412,7 +446,13 @@ module sch_trk_entry (
         // Grant
         if (launch) begin
           launched <= 1'b1;
-          if (is_dat_grant) begin
+          if (fwd_done) begin
+            // The owner sent the grant, we only write its dirty data
+            dat_done <= 1'b1;
+            wr_req <= owner_dirty;
+          end else if (grant == GRANT_AMO) begin
+            amo_req <= 1'b1;
+          end else if (is_dat_grant) begin
             dat_req <= !dat_taken;
             wr_req  <= owner_dirty && (grant != GRANT_OWN_ACK);
           end else if (grant == GRANT_UPGRADE_ACK) begin
@@ -429,10 +469,27 @@ module sch_trk_entry (
         if (dat_sent) begin
           dat_done <= 1'b1;
         end
+
+        // Atomic, a poisoned word is answered at once and never written
+        if (amo_taken) begin
+          amo_req <= 1'b0;
+        end
+        if (amo_done) begin
+          rsp_poison <= amo_done_poison;
+          if (amo_done_poison) begin
+            rsp_req <= 1'b1;
+            rsp_opcode <= RSP_AMO_RESP;
+          end else begin
+            wr_req <= 1'b1;
+          end
+        end
         if (rsp_taken) begin
           rsp_req <= 1'b0;
           if (rsp_opcode != RSP_WR_PULL) begin
             rsp_done <= 1'b1;
+          end
+          if (rsp_poison) begin
+            poison_sent <= 1'b1;
           end
         end
 
@@ -454,6 +511,9 @@ module sch_trk_entry (
           if (grant == GRANT_IO_WRITE) begin
             rsp_req <= 1'b1;
             rsp_opcode <= RSP_WR_DONE;
+          end else if (grant == GRANT_AMO) begin
+            rsp_req <= 1'b1;
+            rsp_opcode <= RSP_AMO_RESP;
           end
         end
 
@@ -514,6 +574,10 @@ module sch_trk_entry (
       txn <= alloc_txn;
       mask <= alloc_mask;
       owner <= alloc_owner;
+    end
+    // An AMO has no byte mask, so the register keeps its old word for AMO_RESP
+    if (active && amo_done) begin
+      mask <= amo_done_old;
     end
     if (alloc) begin
       data_line <= alloc_buf;
