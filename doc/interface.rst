@@ -794,7 +794,9 @@ hash equals ``strap_slice_id``.
 A request is open at the slice from its arrival until the slice sends its final
 answer (DataAck, OwnAck, UpgradeAck, IoRdData, WrDone, AMO_RESP or ERR_RESP), or
 the InvFwd, DgdFwd or Fill record that makes another node send the grant. Retry
-does not close a request.
+does not close a request. An owner that answers a forward with victim-sent
+leaves the grant to the home, and that DataAck or OwnAck closes nothing more,
+because the InvFwd or DgdFwd already closed the request.
 CleanEvict is never open. Because an agent counts a request open from sending
 it until receiving the final answer, an agent that keeps to 8 never trips the
 check.
@@ -969,10 +971,20 @@ included: Inv to every sharer, or to the owner (Z may be R). It takes the
 owner's dirty data, or reads memory. It then executes the operation on the
 64-bit word at the request address, writes the line to memory with the write
 strobes of that word only, and sends AMO_RESP with the old word in
-``RSP_VALUE``. The memory write is issued even when the word does not change
-(a CAS that fails). The line is Unowned afterwards. An AMO whose line is
-poisoned (and not repaired from the mirror) is not executed: AMO_RESP carries
-``RSP_POISON`` set and memory is not written. This is logged as
+``RSP_VALUE`` once the write response has arrived. The memory write is issued
+even when the word does not change (a CAS that fails). When the owner's data
+was dirty, the write covers the whole line instead, because memory does not
+hold the owner's other bytes. The line is Unowned afterwards.
+
+AMOs to one line are served one at a time in arrival order like any other
+request, and AMOs to different lines overlap. An AMO to a line that another
+agent holds Exclusive recalls it with Inv like any owned line. It is never
+forwarded. The address and operation checks are those of `Request checks`_,
+and an AMO always works on 8 aligned bytes.
+
+An AMO whose line is poisoned (and not repaired from the mirror) is not
+executed. AMO_RESP carries ``RSP_POISON`` set with the poisoned word in
+``RSP_VALUE``, and memory is not written. This is logged as
 ``POISON_FORWARDED``.
 
 Grants and CompAck
@@ -1214,7 +1226,7 @@ physical address with ``addr[52]`` zero. A mirror line (the partner's range, in
 this slice's memory) is at its physical address with ``addr[52]`` set. Beat 0
 carries bytes 0 to 31 of the line. Line writes assert all 32 strobes of both
 beats. An AMO write is a line write whose strobes select only the 8 bytes of its
-word. A WrIO writes the whole merged line.
+word, or all of them when it carries an owner's dirty data. A WrIO writes the whole merged line.
 
 The slice has at most 32 reads and 16 writes open. IDs are chosen by the slice,
 and read data of different IDs may return in any order. The slice asserts

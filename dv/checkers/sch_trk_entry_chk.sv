@@ -31,7 +31,14 @@ module sch_trk_entry_chk (
     input logic vic_wr_req,
     input logic vic_wr_pend,
     input logic rsp_req,
-    input logic [4:0] rsp_opcode
+    input logic [4:0] rsp_opcode,
+    input logic rsp_poison,
+    input logic wr_pend,
+    input logic fwd,
+    input logic fwd_done,
+    input logic amo_req,
+    input logic amo_taken,
+    input logic amo_done
 );
   `include "sch_params.vh"
   `include "sch_msg.vh"
@@ -94,6 +101,29 @@ module sch_trk_entry_chk (
   a_wr_done_after_victim :
   assert property (@(posedge clk) disable iff (!rst_n)
       rsp_req && (rsp_opcode == RSP_WR_DONE) |-> !vic_wr_req && !vic_wr_pend);
+
+
+  // A forwarded line is granted by its owner, or by us only when the owner had none to send
+  a_fwd_done_forwarded :
+  assert property (@(posedge clk) disable iff (!rst_n) fwd_done |-> fwd);
+  a_fwd_no_home_grant :
+  assert property (@(posedge clk) disable iff (!rst_n) fwd_done |-> !dat_req && !dat_taken);
+
+  // Atomics: one job at a time, the answer after the write or in place of it
+  a_amo_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) amo_taken |-> amo_req && active);
+  a_amo_one_job :
+  assert property (@(posedge clk) disable iff (!rst_n) amo_done |-> !amo_req && active);
+  a_amo_no_grant :
+  assert property (@(posedge clk) disable iff (!rst_n) amo_req |-> !dat_req);
+  a_amo_resp_after_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rsp_req && (rsp_opcode == RSP_AMO_RESP) |-> !wr_req && !wr_pend);
+  a_amo_poison_unwritten :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rsp_req && (rsp_opcode == RSP_AMO_RESP) && rsp_poison |-> !$past(
+      wr_taken
+  ));
 
 endmodule
 

@@ -43,6 +43,7 @@ module sch_egress (
     trk_egr_dat_hdr,
     trk_egr_dat_buf,
     trk_egr_dat_hdr_only,
+    trk_egr_dat_fwd,
     egr_trk_dat_ready,
     egr_trk_dat_sent,
     mout_egr_dat_valid,
@@ -117,6 +118,7 @@ module sch_egress (
   /* verilator lint_on UNUSEDSIGNAL */
   input [DBUF_W-1:0] trk_egr_dat_buf;
   input trk_egr_dat_hdr_only;
+  input trk_egr_dat_fwd;
   output egr_trk_dat_ready;
   output reg egr_trk_dat_sent;
   input mout_egr_dat_valid;
@@ -275,6 +277,7 @@ module sch_egress (
   reg line_b1_wait;
   reg line_rd1;
   reg line_client;
+  reg line_fwd;
   reg [HDR_W-1:0] line_hdr;
   reg [DBUF_W-1:0] line_buf;
   reg [DATA_W-1:0] hold_data;
@@ -361,8 +364,9 @@ module sch_egress (
   wire load_beat0 = (line_rd0 || line_b1_wait) && dbuf_egr_rd_ready;
   wire load_any = load_beat0 || line_rd1 || accept_hdr_only || egr_min_dat_ready;
 
-  // A tracker line closes its request with the last flit, beat 1 or the header
-  wire dat_closes = (line_rd1 && !line_client && dat_final(line_hdr))
+  // A tracker line closes its request with the last flit, beat 1 or the header. A home grant
+  // after a forward closes nothing, because the forward closed the request when it left.
+  wire dat_closes = (line_rd1 && !line_client && !line_fwd && dat_final(line_hdr))
       || (accept_hdr_only && egr_trk_dat_ready && dat_final(accept_hdr));
   wire [AGENT_W-1:0] dat_agent = line_rd1 ? line_hdr[DAT_TGT_LSB+:AGENT_W] :
       accept_hdr[DAT_TGT_LSB+:AGENT_W];
@@ -403,6 +407,7 @@ module sch_egress (
     if (accept_line) begin
       line_hdr <= accept_hdr;
       line_buf <= accept_buf;
+      line_fwd <= egr_trk_dat_ready && trk_egr_dat_fwd;
     end
     if (dat_closes) begin
       egr_ing_close_dat_agent <= dat_agent;

@@ -637,6 +637,7 @@ module sch_top (
   wire [DAT_W-1:0] trk_egr_dat_hdr;
   wire [DBUF_W-1:0] trk_egr_dat_buf;
   wire trk_egr_dat_hdr_only;
+  wire trk_egr_dat_fwd;
   wire egr_trk_dat_ready;
   wire egr_trk_dat_sent;
   wire trk_egr_rsp_valid;
@@ -777,6 +778,7 @@ module sch_top (
       .trk_egr_dat_hdr(trk_egr_dat_hdr),
       .trk_egr_dat_buf(trk_egr_dat_buf),
       .trk_egr_dat_hdr_only(trk_egr_dat_hdr_only),
+      .trk_egr_dat_fwd(trk_egr_dat_fwd),
       .egr_trk_dat_ready(egr_trk_dat_ready),
       .egr_trk_dat_sent(egr_trk_dat_sent),
       .trk_egr_rsp_valid(trk_egr_rsp_valid),
@@ -1263,6 +1265,7 @@ module sch_top (
       .trk_egr_dat_hdr(trk_egr_dat_hdr),
       .trk_egr_dat_buf(trk_egr_dat_buf),
       .trk_egr_dat_hdr_only(trk_egr_dat_hdr_only),
+      .trk_egr_dat_fwd(trk_egr_dat_fwd),
       .egr_trk_dat_ready(egr_trk_dat_ready),
       .egr_trk_dat_sent(egr_trk_dat_sent),
       .mout_egr_dat_valid(1'b0),

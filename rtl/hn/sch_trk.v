@@ -86,6 +86,7 @@ module sch_trk (
     trk_egr_dat_hdr,
     trk_egr_dat_buf,
     trk_egr_dat_hdr_only,
+    trk_egr_dat_fwd,
     egr_trk_dat_ready,
     egr_trk_dat_sent,
     trk_egr_rsp_valid,
@@ -258,6 +259,7 @@ module sch_trk (
   output [DAT_W-1:0] trk_egr_dat_hdr;
   output [DBUF_W-1:0] trk_egr_dat_buf;
   output trk_egr_dat_hdr_only;
+  output trk_egr_dat_fwd;
   input egr_trk_dat_ready;
   input egr_trk_dat_sent;
   output trk_egr_rsp_valid;
@@ -350,6 +352,7 @@ module sch_trk (
   /* verilator lint_off UNUSEDSIGNAL */
   wire [TRACKERS-1:0] amo_req;
   /* verilator lint_on UNUSEDSIGNAL */
+  wire [TRACKERS-1:0] forwarded;
   wire [TRACKERS-1:0] wr_word_only;
   wire [TRACKERS-1:0] rd_req;
   wire [TRACKERS-1:0] wr_req;
@@ -511,6 +514,7 @@ module sch_trk (
           .rsp_opcode(rsp_opcode[g]),
           .rsp_poison(rsp_poison[g]),
           .amo_req(amo_req[g]),
+          .forwarded(forwarded[g]),
           .wr_word_only(wr_word_only[g]),
           .rd_req(rd_req[g]),
           .wr_req(wr_req[g]),
@@ -677,6 +681,7 @@ module sch_trk (
   assign trk_egr_dat_hdr = dat_hdr;
   assign trk_egr_dat_buf = data_line[dat_sel_id];
   assign trk_egr_dat_hdr_only = 1'b0;
+  assign trk_egr_dat_fwd = forwarded[dat_sel_id];
 
   generate
     for (g = 0; g < TRACKERS; g = g + 1) begin : g_dat_taken
@@ -729,6 +734,7 @@ module sch_trk (
   );
 
   wire [RSP_OPC_W-1:0] rsp_sel_opc = rsp_opcode[rsp_sel_id];
+  wire [WORD_IDX_W-1:0] amo_rsp_word;
 
   reg [RSP_W-1:0] rsp_flit;
   always @(*) begin
@@ -741,6 +747,7 @@ module sch_trk (
         {1'b0, rsp_sel_id} : {XID_W{1'b0}};
     rsp_flit[RSP_ADDR_LSB+:ADDR_W] = {line[rsp_sel_id], {LINE_OFS_W{1'b0}}};
     if (rsp_sel_opc == RSP_AMO_RESP) begin
+      rsp_flit[RSP_ADDR_LSB+LINE_OFS_W-WORD_IDX_W+:WORD_IDX_W] = amo_rsp_word;
       rsp_flit[RSP_VALUE_LSB+:WORD_W] = mask[rsp_sel_id];
       rsp_flit[RSP_POISON_LSB] = rsp_poison[rsp_sel_id];
     end
@@ -924,13 +931,16 @@ module sch_trk (
           .amo_trk_done_id(amo_trk_done_id),
           .done(amo_done),
           .wr_id(wr_trk_id),
-          .wr_strb(amo_wr_strb)
+          .wr_strb(amo_wr_strb),
+          .rsp_id(rsp_sel_id),
+          .rsp_word(amo_rsp_word)
       );
     end else begin : g_no_amo
       // The pipe never allocates an AMO here, so no tracker asks
       assign amo_taken = {TRACKERS{1'b0}};
       assign amo_done = {TRACKERS{1'b0}};
       assign amo_wr_strb = {MASK_W{1'b1}};
+      assign amo_rsp_word = {WORD_IDX_W{1'b0}};
       assign trk_amo_valid = 1'b0;
       assign trk_amo_id = {TRK_W{1'b0}};
       assign trk_amo_line = {DBUF_W{1'b0}};

@@ -29,7 +29,9 @@ module sch_trk_amo (
     amo_trk_done_id,
     done,
     wr_id,
-    wr_strb
+    wr_strb,
+    rsp_id,
+    rsp_word
 );
   `include "sch_params.vh"
   `include "sch_msg.vh"
@@ -62,6 +64,8 @@ module sch_trk_amo (
   output [TRACKERS-1:0] done;
   input [TRK_W-1:0] wr_id;
   output [MASK_W-1:0] wr_strb;
+  input [TRK_W-1:0] rsp_id;
+  output [WORD_IDX_W-1:0] rsp_word;
 
   genvar g;
 
@@ -138,6 +142,9 @@ module sch_trk_amo (
       assign done[g] = amo_trk_done && (amo_trk_done_id == ID);
     end
   endgenerate
+
+  // AMO_RESP carries the request address
+  assign rsp_word = word_q[rsp_id];
 
   // Write strobes of the word
   wire [WORD_IDX_W-1:0] wr_word = word_q[wr_id];

@@ -76,6 +76,7 @@ module sch_trk_entry (
     rsp_opcode,
     rsp_poison,
     amo_req,
+    forwarded,
     wr_word_only,
     rd_req,
     wr_req,
@@ -183,6 +184,7 @@ module sch_trk_entry (
   output reg [RSP_OPC_W-1:0] rsp_opcode;
   output reg rsp_poison;
   output reg amo_req;
+  output forwarded;
   output wr_word_only;
   output rd_req;
   output reg wr_req;
@@ -280,6 +282,7 @@ module sch_trk_entry (
       (owner_dirty ? GRANT_M : GRANT_E) : GRANT_I);
 
   assign wr_buf = vic_wr_req ? vic_line : data_line;
+  assign forwarded = fwd;
 
   // An AMO writes only its word, unless the owner's dirty line has to reach memory with it
   assign wr_word_only = (grant == GRANT_AMO) && !owner_dirty;

@@ -14,6 +14,7 @@ module tb_sch_trk;
   localparam logic [2:0] G_UPGRADE = 3'd3;
   localparam logic [2:0] G_IO_READ = 3'd4;
   localparam logic [2:0] G_IO_WRITE = 3'd5;
+  localparam logic [2:0] G_AMO = 3'd6;
   localparam logic [1:0] K_NONE = 2'd0;
   localparam logic [1:0] K_INV = 2'd1;
   localparam logic [1:0] K_DGD = 2'd2;
@@ -57,6 +58,11 @@ module tb_sch_trk;
   logic [2:0] alloc_grant;
 
   logic next_any_owner = 1'b0;
+  logic alloc_fwd = 1'b0;
+  logic next_fwd = 1'b0;
+  logic [REQ_AMO_OP_W-1:0] alloc_amo_op = '0;
+  logic [WORD_W-1:0] alloc_opa = '0;
+  logic [WORD_W-1:0] alloc_opb = '0;
   logic rsv_release = 1'b0;
   logic [TRK_W-1:0] rsv_release_id = '0;
   logic [TRK_W-1:0] rsv_query_id = '0;
@@ -146,6 +152,7 @@ module tb_sch_trk;
   wire [DAT_W-1:0] dat_hdr;
   wire [DBUF_W-1:0] dat_buf;
   wire dat_hdr_only;
+  wire dat_fwd;
   wire dat_ready = dat_valid && egr_dat_ok;
   logic dat_sent = 1'b0;
   wire rsp_valid;
@@ -200,10 +207,86 @@ module tb_sch_trk;
   wire [AGENTS-1:0] evict_snp_vec;
   wire [LINE_ADDR_W-1:0] evict_snp_line;
 
+  // Atomics unit and a data buffer model behind it
+  wire trk_amo_valid;
+  wire amo_trk_ready;
+  wire [TRK_W-1:0] trk_amo_id;
+  wire [DBUF_W-1:0] trk_amo_line;
+  wire [WORD_IDX_W-1:0] trk_amo_word;
+  wire [REQ_AMO_OP_W-1:0] trk_amo_op;
+  wire [WORD_W-1:0] trk_amo_opa;
+  wire [WORD_W-1:0] trk_amo_opb;
+  wire amo_trk_done;
+  wire [TRK_W-1:0] amo_trk_done_id;
+  wire [WORD_W-1:0] amo_trk_done_old;
+  wire amo_trk_done_poison;
+  wire [MASK_W-1:0] amo_trk_done_strb;
+  wire amo_rd_valid;
+  wire [DBUF_W-1:0] amo_rd_line;
+  wire [BEAT_W-1:0] amo_rd_beat;
+  logic [DATA_W-1:0] amo_rd_data;
+  logic amo_rd_poison;
+  wire amo_wr_valid;
+  wire [DBUF_W-1:0] amo_wr_line;
+  wire [BEAT_W-1:0] amo_wr_beat;
+  wire [DATA_W-1:0] amo_wr_data;
+  wire [BEAT_BYTES-1:0] amo_wr_be;
+  logic dbuf_rd_ok = 1'b1;
+  logic dbuf_wr_ok = 1'b1;
+  logic [DATA_W-1:0] dbuf_data[DBUF_LINES][BEATS];
+  logic [DBUF_LINES-1:0] dbuf_poison = '0;
+  int amo_jobs = 0;
+  int amo_job_cycle[$];
+
+  always @(posedge clk) begin
+    if (amo_rd_valid && dbuf_rd_ok) begin
+      amo_rd_data <= dbuf_data[amo_rd_line][amo_rd_beat];
+      amo_rd_poison <= dbuf_poison[amo_rd_line];
+    end
+    if (amo_wr_valid && dbuf_wr_ok) begin
+      for (int b = 0; b < BEAT_BYTES; b++)
+        if (amo_wr_be[b]) dbuf_data[amo_wr_line][amo_wr_beat][b*8+:8] <= amo_wr_data[b*8+:8];
+    end
+    if (rst_n && trk_amo_valid && amo_trk_ready) begin
+      amo_jobs++;
+      amo_job_cycle.push_back(cycle);
+    end
+  end
+
+  sch_amo u_amo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .trk_amo_valid(trk_amo_valid),
+      .amo_trk_ready(amo_trk_ready),
+      .trk_amo_id(trk_amo_id),
+      .trk_amo_line(trk_amo_line),
+      .trk_amo_word(trk_amo_word),
+      .trk_amo_op(trk_amo_op),
+      .trk_amo_opa(trk_amo_opa),
+      .trk_amo_opb(trk_amo_opb),
+      .amo_dbuf_rd_valid(amo_rd_valid),
+      .dbuf_amo_rd_ready(dbuf_rd_ok),
+      .amo_dbuf_rd_line(amo_rd_line),
+      .amo_dbuf_rd_beat(amo_rd_beat),
+      .dbuf_amo_rd_data(amo_rd_data),
+      .dbuf_amo_rd_poison(amo_rd_poison),
+      .amo_dbuf_wr_valid(amo_wr_valid),
+      .dbuf_amo_wr_ready(dbuf_wr_ok),
+      .amo_dbuf_wr_line(amo_wr_line),
+      .amo_dbuf_wr_beat(amo_wr_beat),
+      .amo_dbuf_wr_data(amo_wr_data),
+      .amo_dbuf_wr_be(amo_wr_be),
+      .amo_trk_done(amo_trk_done),
+      .amo_trk_done_id(amo_trk_done_id),
+      .amo_trk_done_old(amo_trk_done_old),
+      .amo_trk_done_poison(amo_trk_done_poison),
+      .amo_trk_done_strb(amo_trk_done_strb)
+  );
+
   sch_trk #(
       .MIRROR_EN(0),
-      .AMO_EN(0),
-      .DCT_EN(0)
+      .AMO_EN(1),
+      .DCT_EN(1)
   ) dut (
       .clk(clk),
       .rst_n(rst_n),
@@ -250,6 +333,10 @@ module tb_sch_trk;
       .pipe_trk_mem_read_s4(alloc_mem_read),
       .pipe_trk_read_after_s4(alloc_read_after),
       .pipe_trk_grant_s4(alloc_grant),
+      .pipe_trk_fwd_s4(alloc_fwd),
+      .pipe_trk_amo_op_s4(alloc_amo_op),
+      .pipe_trk_amo_opa_s4(alloc_opa),
+      .pipe_trk_amo_opb_s4(alloc_opb),
       .pipe_trk_vic_s4(vic),
       .pipe_trk_vic_id_s4(vic_id),
       .pipe_trk_vic_capture_s4(vic_capture),
@@ -281,6 +368,7 @@ module tb_sch_trk;
       .trk_egr_dat_hdr(dat_hdr),
       .trk_egr_dat_buf(dat_buf),
       .trk_egr_dat_hdr_only(dat_hdr_only),
+      .trk_egr_dat_fwd(dat_fwd),
       .egr_trk_dat_ready(dat_ready),
       .egr_trk_dat_sent(dat_sent),
       .trk_egr_rsp_valid(rsp_valid),
@@ -318,7 +406,20 @@ module tb_sch_trk;
       .evict_dbuf_free(evict_free),
       .evict_dbuf_dat_wait_done(evict_wait_done),
       .trk_dbuf_free(trk_free),
-      .trk_dbuf_dat_wait_done(trk_wait_done)
+      .trk_dbuf_dat_wait_done(trk_wait_done),
+      .trk_amo_valid(trk_amo_valid),
+      .amo_trk_ready(amo_trk_ready),
+      .trk_amo_id(trk_amo_id),
+      .trk_amo_line(trk_amo_line),
+      .trk_amo_word(trk_amo_word),
+      .trk_amo_op(trk_amo_op),
+      .trk_amo_opa(trk_amo_opa),
+      .trk_amo_opb(trk_amo_opb),
+      .amo_trk_done(amo_trk_done),
+      .amo_trk_done_id(amo_trk_done_id),
+      .amo_trk_done_old(amo_trk_done_old),
+      .amo_trk_done_poison(amo_trk_done_poison),
+      .amo_trk_done_strb(amo_trk_done_strb)
   );
 
   sch_snp u_snp (
@@ -330,6 +431,9 @@ module tb_sch_trk;
       .pipe_snp_vec_s4(alloc_vec),
       .pipe_snp_xid_s4({1'b0, alloc_id}),
       .pipe_snp_addr_s4(alloc_addr),
+      .pipe_snp_fwd_s4(alloc_fwd),
+      .pipe_snp_fwd_node_s4(alloc_requester),
+      .pipe_snp_fwd_txn_s4(alloc_txn),
       .evict_snp_valid(evict_snp_valid),
       .evict_snp_id(evict_snp_id),
       .evict_snp_vec(evict_snp_vec),
@@ -427,17 +531,19 @@ module tb_sch_trk;
     int cycle;
     logic [DAT_W-1:0] hdr;
     logic [DBUF_W-1:0] buf_line;
+    logic fwd;
   } dat_msg_t;
   dat_msg_t dat_log[$];
   logic [RSP_W-1:0] rsp_log[$];
   logic [SNP_W-1:0] snp_log[$];
+  logic [SNP_W-1:0] last_snp;
   int sent_due[$];
   int fast_hits = 0;
 
   always @(posedge clk) begin
     if (rst_n) begin
       if (dat_ready) begin
-        dat_log.push_back('{cycle, dat_hdr, dat_buf});
+        dat_log.push_back('{cycle, dat_hdr, dat_buf, dat_fwd});
         sent_due.push_back(cycle + SENT_LATENCY);
         if (dat_hdr_only) fail("tracker grant without data");
       end
@@ -585,6 +691,7 @@ module tb_sch_trk;
       alloc_owner_wait = owner_wait;
       alloc_owner = owner;
       alloc_any_owner = next_any_owner;
+      alloc_fwd = next_fwd;
       alloc_buf_valid = buf_valid;
       alloc_buf = buf_line;
       alloc_mem_read = mem_read;
@@ -718,6 +825,7 @@ module tb_sch_trk;
         if (++waited > WAIT_LIMIT) fail("no snoop sent");
       end
       flit = snp_log.pop_front();
+      last_snp = flit;
       if (flit[SNP_OPC_LSB+:SNP_OPC_W] != opc) fail("snoop opcode mismatch");
       if (flit[SNP_VEC_LSB+:AGENTS] != vec) fail("snoop vector mismatch");
       if (flit[SNP_XID_LSB+:XID_W] != xid) fail("snoop xid mismatch");
@@ -1347,6 +1455,394 @@ module tb_sch_trk;
   // Many trackers at once with random answer order and backpressure
   int expected_done[TRACKERS];
 
+  // ---------------------------------------------------------------------------------------------
+  // Atomics
+
+  function automatic logic [WORD_W-1:0] amo_ref(input logic [REQ_AMO_OP_W-1:0] op,
+                                                input logic [WORD_W-1:0] old,
+                                                input logic [WORD_W-1:0] a,
+                                                input logic [WORD_W-1:0] b);
+    case (op)
+      AMO_ADD: return old + a;
+      AMO_AND: return old & a;
+      AMO_OR: return old | a;
+      AMO_XOR: return old ^ a;
+      AMO_SWAP: return a;
+      AMO_CAS: return (old == a) ? b : old;
+      AMO_SMIN: return ($signed(old) < $signed(a)) ? old : a;
+      AMO_SMAX: return ($signed(old) > $signed(a)) ? old : a;
+      AMO_UMIN: return (old < a) ? old : a;
+      AMO_UMAX: return (old > a) ? old : a;
+      default: return old;
+    endcase
+  endfunction
+
+  function automatic logic [WORD_W-1:0] word_of(input logic [DBUF_W-1:0] buf_line, input int word);
+    return dbuf_data[buf_line][word / 4][(word % 4)*WORD_W+:WORD_W];
+  endfunction
+
+  task automatic fill_line(input logic [DBUF_W-1:0] buf_line, input logic [WORD_W-1:0] seed);
+    for (int w = 0; w < WORDS_PER_LINE; w++)
+      dbuf_data[buf_line][w/4][(w%4)*WORD_W+:WORD_W] = seed ^ (64'h0101_0101_0101_0101 * w);
+  endtask
+
+  function automatic logic [MASK_W-1:0] word_strb(input int word);
+    return MASK_W'(64'hff) << (8 * word);
+  endfunction
+
+  task automatic amo_operands(input logic [REQ_AMO_OP_W-1:0] op, input logic [WORD_W-1:0] a,
+                              input logic [WORD_W-1:0] b);
+    alloc_amo_op = op;
+    alloc_opa = a;
+    alloc_opb = b;
+  endtask
+
+  task automatic expect_write_strb(input logic [ADDR_W-1:0] addr, input logic [DBUF_W-1:0] buf_line,
+                                   input logic [MEM_TAG_W-1:0] tag, input logic [MASK_W-1:0] strb);
+    int waited;
+    wr_msg_t msg;
+    begin
+      waited = 0;
+      while (wr_log.size() == 0) begin
+        @(negedge clk);
+        if (++waited > WAIT_LIMIT) fail("no memory write");
+      end
+      msg = wr_log.pop_front();
+      if (msg.line != addr[ADDR_W-1:LINE_OFS_W]) fail("memory write of the wrong line");
+      if (msg.buf_line != buf_line)
+        fail($sformatf("memory write from line %0d, expected %0d", msg.buf_line, buf_line));
+      if (msg.tag != tag) fail($sformatf("memory write tag %0d, expected %0d", msg.tag, tag));
+      if (msg.strb != strb) fail($sformatf("memory write strobes %h, expected %h", msg.strb, strb));
+      if (msg.free) fail("tracker write that frees its line");
+    end
+  endtask
+
+  // AMO_RESP: the old word, the request address, and no tracker id
+  task automatic expect_amo_resp(input logic [NODE_W-1:0] tgt, input logic [TXN_W-1:0] txn,
+                                 input logic [ADDR_W-1:0] addr, input logic [WORD_W-1:0] value,
+                                 input logic poison);
+    int waited;
+    logic [RSP_W-1:0] flit;
+    begin
+      waited = 0;
+      while (rsp_log.size() == 0) begin
+        @(negedge clk);
+        if (++waited > WAIT_LIMIT) fail("no AMO_RESP");
+      end
+      flit = rsp_log.pop_front();
+      if (flit[RSP_OPC_LSB+:RSP_OPC_W] != RSP_AMO_RESP)
+        fail($sformatf("RSP opcode %0d, expected AMO_RESP", flit[RSP_OPC_LSB+:RSP_OPC_W]));
+      if (flit[RSP_TGT_LSB+:NODE_W] != tgt || flit[RSP_TXN_LSB+:TXN_W] != txn)
+        fail("AMO_RESP target or txn mismatch");
+      if (flit[RSP_ADDR_LSB+:ADDR_W] != addr) fail("AMO_RESP address is not the request's");
+      if (flit[RSP_VALUE_LSB+:WORD_W] != value)
+        fail($sformatf("AMO_RESP value %h, expected %h", flit[RSP_VALUE_LSB+:WORD_W], value));
+      if (flit[RSP_POISON_LSB] != poison) fail("AMO_RESP poison flag mismatch");
+      if (flit[RSP_XID_LSB+:XID_W] != '0) fail("AMO_RESP carries a tracker id");
+      if (flit[RSP_SRC_LSB+:NODE_W] != OWN_NODE) fail("AMO_RESP source is not this slice");
+    end
+  endtask
+
+  task automatic case_amo_unowned;
+    logic [ADDR_W-1:0] a;
+    logic [WORD_W-1:0] old;
+    begin
+      a = line_addr(40) + 3 * 8;
+      fill_line(6'd30, 64'h1111_2222_3333_4444);
+      old = word_of(6'd30, 3);
+      amo_operands(AMO_ADD, 64'h10, 64'h0);
+      start(6'd30, G_AMO, 6'd4, 8'h81, a, K_NONE, '0, 0, 0, 1, 6'd30, 1, 0, '0);
+      expect_write_strb(a, 6'd30, 8'd30, word_strb(3));
+      if (word_of(6'd30, 3) != old + 64'h10) fail("ADD result not in the data buffer");
+      if (word_of(6'd30, 2) != (64'h1111_2222_3333_4444 ^ 64'h0202_0202_0202_0202))
+        fail("AMO write touched a neighbouring word");
+      expect_not_done(6'd30, 0, MEM_LATENCY - 1);
+      if (rsp_log.size() != 0) fail("AMO_RESP before the write response");
+      expect_amo_resp(6'd4, 8'h81, a, old, 0);
+      expect_done(6'd30, 1);
+      expect_freed(6'd30, 1);
+      if (dat_log.size() != 0 || snp_log.size() != 0) fail("AMO on an unowned line sent a grant or snoop");
+    end
+  endtask
+
+  task automatic case_amo_shared;
+    logic [ADDR_W-1:0] a;
+    logic [WORD_W-1:0] old;
+    begin
+      // The requester is one of the sharers and is invalidated too
+      a = line_addr(41) + 7 * 8;
+      fill_line(6'd31, 64'h8000_0000_0000_0005);
+      old = word_of(6'd31, 7);
+      amo_operands(AMO_SMIN, 64'h0000_0000_0000_0003, 64'h0);
+      start(6'd31, G_AMO, 6'd4, 8'h82, a, K_INV, 32'h0000_001c, 0, 0, 1, 6'd31, 1, 0, '0);
+      expect_snp(SNP_INV, 32'h0000_001c, 7'd31, {a[ADDR_W-1:LINE_OFS_W], 6'b0});
+      idle(MEM_LATENCY + 4);
+      if (wr_log.size() != 0) fail("AMO executed before every InvAck was in");
+      send_rsp(RSP_INV_ACK, 6'd2, 7'd31, 0);
+      send_rsp(RSP_INV_ACK, 6'd4, 7'd31, 0);
+      send_rsp(RSP_INV_ACK, 6'd3, 7'd31, 0);
+      expect_write_strb(a, 6'd31, 8'd31, word_strb(7));
+      if (word_of(6'd31, 7) != amo_ref(AMO_SMIN, old, 64'h3, 64'h0)) fail("SMIN result wrong");
+      expect_amo_resp(6'd4, 8'h82, a, old, 0);
+      expect_done(6'd31, 1);
+      expect_freed(6'd31, 1);
+    end
+  endtask
+
+  task automatic case_amo_owner_dirty;
+    logic [ADDR_W-1:0] a;
+    begin
+      // A dirty owner's line goes to memory whole, with the new word in it
+      a = line_addr(42);
+      fill_line(6'd32, 64'h5);
+      amo_operands(AMO_CAS, 64'h5, 64'h77);
+      start(6'd32, G_AMO, 6'd4, 8'h83, a, K_INV, 32'h0000_0200, 1, 5'd9, 1, 6'd32, 0, 1, '0);
+      expect_snp(SNP_INV, 32'h0000_0200, 7'd32, a);
+      send_dat(DAT_INV_WB, 6'd9, 7'd32, 0, 6'd32);
+      expect_write_strb(a, 6'd32, 8'd32, '1);
+      if (word_of(6'd32, 0) != 64'h77) fail("CAS did not store operand B");
+      expect_amo_resp(6'd4, 8'h83, a, 64'h5, 0);
+      expect_done(6'd32, 1);
+      expect_freed(6'd32, 1);
+      if (rd_q_log.size() != 0) fail("memory read although the owner sent dirty data");
+    end
+  endtask
+
+  task automatic case_amo_owner_clean;
+    logic [ADDR_W-1:0] a;
+    begin
+      // A clean owner leaves the line to memory, and a failed CAS still writes its word
+      a = line_addr(43) + 5 * 8;
+      fill_line(6'd33, 64'h99);
+      amo_operands(AMO_CAS, 64'h1, 64'h2);
+      start(6'd33, G_AMO, 6'd4, 8'h84, a, K_INV, 32'h0000_0400, 1, 5'd10, 1, 6'd33, 0, 1, '0);
+      expect_snp(SNP_INV, 32'h0000_0400, 7'd33, {a[ADDR_W-1:LINE_OFS_W], 6'b0});
+      send_dat(DAT_INV_WB, 6'd10, 7'd33, 1, 6'd33);
+      expect_write_strb(a, 6'd33, 8'd33, word_strb(5));
+      if (rd_q_log.size() != 1 || rd_q_log[0] != 8'd33) fail("no read on port Q after a clean owner");
+      void'(rd_q_log.pop_front());
+      expect_amo_resp(6'd4, 8'h84, a, word_of(6'd33, 5), 0);
+      expect_done(6'd33, 1);
+      expect_freed(6'd33, 1);
+    end
+  endtask
+
+  task automatic case_amo_from_owner_victim;
+    logic [ADDR_W-1:0] a;
+    logic [WORD_W-1:0] old;
+    begin
+      // The requester owns the line and its VictimWB crossed the Inv
+      a = line_addr(44) + 1 * 8;
+      fill_line(6'd35, 64'h0bad_cafe_0000_0000);
+      old = word_of(6'd35, 1);
+      amo_operands(AMO_SWAP, 64'h1234, 64'h0);
+      start(6'd34, G_AMO, 6'd4, 8'h85, a, K_INV, 32'h0000_0010, 1, 5'd4, 1, 6'd34, 0, 1, '0);
+      expect_snp(SNP_INV, 32'h0000_0010, 7'd34, {a[ADDR_W-1:LINE_OFS_W], 6'b0});
+      send_rsp(RSP_INV_ACK, 6'd4, 7'd34, 1);
+      send_victim(6'd34, 1, 6'd4, 1, 6'd35);
+      expect_write_strb(a, 6'd35, 8'd34, '1);
+      if (word_of(6'd35, 1) != 64'h1234) fail("SWAP did not land in the victim's line");
+      expect_amo_resp(6'd4, 8'h85, a, old, 0);
+      expect_done(6'd34, 1);
+      expect_freed(6'd34, 1);
+      expect_freed(6'd35, 1);
+    end
+  endtask
+
+  task automatic case_amo_poison;
+    logic [ADDR_W-1:0] a;
+    logic [WORD_W-1:0] old;
+    begin
+      a = line_addr(45) + 2 * 8;
+      fill_line(6'd36, 64'h4242);
+      old = word_of(6'd36, 2);
+      dbuf_poison[36] = 1'b1;
+      amo_operands(AMO_XOR, '1, 64'h0);
+      start(6'd36, G_AMO, 6'd4, 8'h86, a, K_NONE, '0, 0, 0, 1, 6'd36, 1, 0, '0);
+      expect_amo_resp(6'd4, 8'h86, a, old, 1);
+      expect_done(6'd36, 1);
+      expect_err(ERR_POISON_FORWARDED, 6'd36);
+      if (wr_log.size() != 0) fail("poisoned AMO wrote memory");
+      if (word_of(6'd36, 2) != old) fail("poisoned AMO changed the data buffer");
+      expect_freed(6'd36, 1);
+      dbuf_poison[36] = 1'b0;
+    end
+  endtask
+
+  // Ten AMOs to different lines, every operation once, with sch_amo held off so that all of
+  // them wait at once. The checker of sch_trk_amo asserts that no cycle is lost between jobs.
+  task automatic case_amo_all_ops;
+    logic [WORD_W-1:0] old[10];
+    logic [WORD_W-1:0] opa[10];
+    logic [WORD_W-1:0] opb[10];
+    int seen;
+    begin
+      dbuf_rd_ok = 1'b0;
+      amo_jobs = 0;
+      amo_job_cycle.delete();
+      for (int k = 0; k < 10; k++) begin
+        fill_line(DBUF_W'(40 + k), {$urandom, $urandom});
+        old[k] = word_of(DBUF_W'(40 + k), k % 8);
+        opa[k] = (k == 5) ? old[k] : {$urandom, $urandom};
+        opb[k] = (k == 5) ? {$urandom, $urandom} : 64'h0;
+        amo_operands(REQ_AMO_OP_W'(k), opa[k], opb[k]);
+        start(TRK_W'(40 + k), G_AMO, NODE_W'(k % 8), TXN_W'(8'h90 + k), line_addr(50 + k) + (k % 8) * 8,
+              K_NONE, '0, 0, 0, 1, DBUF_W'(40 + k), 1, 0, '0);
+      end
+      idle(MEM_LATENCY + 4);
+      dbuf_rd_ok = 1'b1;
+      seen = 0;
+      while (seen < 10) begin
+        int waited;
+        waited = 0;
+        while (wr_log.size() == 0 && rsp_log.size() == 0) begin
+          @(negedge clk);
+          if (++waited > WAIT_LIMIT) fail("AMO round stuck");
+        end
+        while (wr_log.size() > 0) begin
+          wr_msg_t msg;
+          int k;
+          msg = wr_log.pop_front();
+          k = int'(msg.tag) - 40;
+          if (k < 0 || k > 9) fail("AMO write from an unexpected tracker");
+          if (msg.strb != word_strb(k % 8)) fail("AMO write strobes wrong");
+          if (word_of(DBUF_W'(40 + k), k % 8) != amo_ref(REQ_AMO_OP_W'(k), old[k], opa[k], opb[k]))
+            fail($sformatf("operation %0d result %h, expected %h", k, word_of(DBUF_W'(40 + k), k % 8),
+                           amo_ref(REQ_AMO_OP_W'(k), old[k], opa[k], opb[k])));
+        end
+        while (rsp_log.size() > 0) begin
+          logic [RSP_W-1:0] flit;
+          int k;
+          flit = rsp_log.pop_front();
+          k = int'(flit[RSP_TXN_LSB+:TXN_W]) - 8'h90;
+          if (k < 0 || k > 9) fail("AMO_RESP for an unexpected txn");
+          if (flit[RSP_OPC_LSB+:RSP_OPC_W] != RSP_AMO_RESP) fail("not an AMO_RESP");
+          if (flit[RSP_VALUE_LSB+:WORD_W] != old[k]) fail($sformatf("operation %0d old value wrong", k));
+          if (flit[RSP_TGT_LSB+:NODE_W] != NODE_W'(k % 8)) fail("AMO_RESP to the wrong agent");
+          seen++;
+        end
+      end
+      for (int k = 0; k < 10; k++) expect_done(TRK_W'(40 + k), 1);
+      if (amo_jobs != 10) fail($sformatf("%0d AMO jobs taken, expected 10", amo_jobs));
+      $display("AMO jobs taken in cycles %p", amo_job_cycle);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
+  // Forwarded snoops
+
+  task automatic expect_fwd_snp(input logic [SNP_OPC_W-1:0] opc, input logic [AGENTS-1:0] vec,
+                                input logic [XID_W-1:0] xid, input logic [ADDR_W-1:0] addr,
+                                input logic [NODE_W-1:0] node, input logic [TXN_W-1:0] txn,
+                                input logic [DAT_STATE_W-1:0] state);
+    logic [SNP_W-1:0] flit;
+    begin
+      expect_snp(opc, vec, xid, addr);
+      flit = last_snp;
+      if (flit[SNP_FWD_NODE_LSB+:NODE_W] != node) fail("forward names the wrong requester");
+      if (flit[SNP_FWD_TXN_LSB+:TXN_W] != txn) fail("forward carries the wrong txn");
+      if (flit[SNP_FWD_STATE_LSB+:DAT_STATE_W] != state) fail("forward carries the wrong grant state");
+    end
+  endtask
+
+  task automatic case_fwd_dgd_dirty;
+    logic [ADDR_W-1:0] a;
+    begin
+      // The owner forwards S and sends its dirty data home, which we write to memory
+      a = line_addr(60);
+      next_fwd = 1'b1;
+      start(6'd20, G_DATA, 6'd4, 8'ha1, a, K_DGD, 32'h0000_0100, 1, 5'd8, 1, 6'd50, 0, 1, '1);
+      next_fwd = 1'b0;
+      expect_fwd_snp(SNP_DGD_FWD, 32'h0000_0100, 7'd20, a, 6'd4, 8'ha1, GRANT_S);
+      send_dat(DAT_DGD_WB, 6'd8, 7'd20, 0, 6'd50);
+      expect_write(a, 6'd50, 8'd20, 0);
+      expect_not_done(6'd20, 0, 2 * MEM_LATENCY);
+      send_rsp(RSP_COMP_ACK, 6'd4, 7'd20, 0);
+      expect_done(6'd20, 1);
+      expect_freed(6'd50, 1);
+      if (dat_log.size() != 0) fail("home grant after a forward");
+      if (rd_q_log.size() != 0) fail("memory read after a forward");
+    end
+  endtask
+
+  task automatic case_fwd_inv_comp_ack_first;
+    logic [ADDR_W-1:0] a;
+    begin
+      // The requester's CompAck may pass the owner's header-only InvWB
+      a = line_addr(61);
+      next_fwd = 1'b1;
+      start(6'd21, G_OWN, 6'd5, 8'ha2, a, K_INV, 32'h0000_0200, 1, 5'd9, 1, 6'd51, 0, 1, '1);
+      next_fwd = 1'b0;
+      expect_fwd_snp(SNP_INV_FWD, 32'h0000_0200, 7'd21, a, 6'd5, 8'ha2, GRANT_E);
+      send_rsp(RSP_COMP_ACK, 6'd5, 7'd21, 0);
+      expect_not_done(6'd21, 0, 20);
+      send_dat(DAT_INV_WB, 6'd9, 7'd21, 1, 6'd51);
+      expect_done(6'd21, 1);
+      expect_freed(6'd51, 1);
+      if (dat_log.size() != 0 || wr_log.size() != 0 || rd_q_log.size() != 0)
+        fail("clean forward sent a grant or used memory");
+    end
+  endtask
+
+  task automatic case_fwd_inv_mirrored_dirty;
+    logic [ADDR_W-1:0] a;
+    begin
+      // On a mirrored line the owner's InvWB carries the dirty data home as well
+      a = line_addr(62);
+      next_fwd = 1'b1;
+      start(6'd22, G_OWN, 6'd5, 8'ha3, a, K_INV, 32'h0000_0400, 1, 5'd10, 1, 6'd52, 0, 1, '1);
+      next_fwd = 1'b0;
+      expect_fwd_snp(SNP_INV_FWD, 32'h0000_0400, 7'd22, a, 6'd5, 8'ha3, GRANT_E);
+      send_dat(DAT_INV_WB, 6'd10, 7'd22, 0, 6'd52);
+      expect_write(a, 6'd52, 8'd22, 0);
+      send_rsp(RSP_COMP_ACK, 6'd5, 7'd22, 0);
+      expect_done(6'd22, 1);
+      expect_freed(6'd52, 1);
+      if (dat_log.size() != 0) fail("home grant after a forward");
+    end
+  endtask
+
+  task automatic case_fwd_victim_sent;
+    logic [ADDR_W-1:0] a;
+    begin
+      // The owner's VictimWB crossed the InvFwd, so we grant from the victim ourselves
+      a = line_addr(63);
+      next_fwd = 1'b1;
+      start(6'd23, G_OWN, 6'd5, 8'ha4, a, K_INV, 32'h0000_0800, 1, 5'd11, 1, 6'd53, 0, 1, '1);
+      next_fwd = 1'b0;
+      expect_fwd_snp(SNP_INV_FWD, 32'h0000_0800, 7'd23, a, 6'd5, 8'ha4, GRANT_E);
+      send_victim(6'd23, 1, 6'd11, 1, 6'd54);
+      send_rsp(RSP_INV_ACK, 6'd11, 7'd23, 1);
+      wait (dat_log.size() > 0);
+      if (!dat_log[0].fwd) fail("home grant after a forward not marked for egress");
+      expect_dat(DAT_OWN_ACK, GRANT_M, 6'd5, 8'ha4, 7'd23, a, 6'd54);
+      send_rsp(RSP_COMP_ACK, 6'd5, 7'd23, 0);
+      expect_done(6'd23, 1);
+      expect_freed(6'd53, 1);
+      expect_freed(6'd54, 1);
+      if (wr_log.size() != 0) fail("dirty victim handed on as M was also written");
+    end
+  endtask
+
+  task automatic case_fwd_owner_lost;
+    logic [ADDR_W-1:0] a;
+    begin
+      // An owner without the line and without a victim on its way: we read memory and grant
+      a = line_addr(64);
+      next_fwd = 1'b1;
+      start(6'd24, G_DATA, 6'd6, 8'ha5, a, K_DGD, 32'h0000_1000, 1, 5'd12, 1, 6'd55, 0, 1, '1);
+      next_fwd = 1'b0;
+      expect_fwd_snp(SNP_DGD_FWD, 32'h0000_1000, 7'd24, a, 6'd6, 8'ha5, GRANT_S);
+      send_rsp(RSP_DGD_ACK, 6'd12, 7'd24, 0);
+      expect_dat(DAT_DATA_ACK, GRANT_S, 6'd6, 8'ha5, 7'd24, a, 6'd55);
+      if (rd_q_log.size() != 1 || rd_q_log[0] != 8'd24) fail("no read after the owner had lost the line");
+      void'(rd_q_log.pop_front());
+      send_rsp(RSP_COMP_ACK, 6'd6, 7'd24, 0);
+      expect_done(6'd24, 1);
+      expect_freed(6'd55, 1);
+    end
+  endtask
+
   task automatic case_random(input int rounds);
     for (int t = 0; t < TRACKERS; t++) expected_done[t] = 0;
     for (int r = 0; r < rounds; r++) begin
@@ -1469,6 +1965,22 @@ module tb_sch_trk;
         wrio_victim_case(6'd16, line_addr(21), 5'd23, 6'd34, 6'd45, 1);
         wrio_victim_case(6'd17, line_addr(22), 5'd24, 6'd35, 6'd46, 0);
         case_wrio_clean_victim();
+      end
+      "amo": begin
+        case_amo_unowned();
+        case_amo_shared();
+        case_amo_owner_dirty();
+        case_amo_owner_clean();
+        case_amo_from_owner_victim();
+        case_amo_poison();
+        case_amo_all_ops();
+      end
+      "fwd": begin
+        case_fwd_dgd_dirty();
+        case_fwd_inv_comp_ack_first();
+        case_fwd_inv_mirrored_dirty();
+        case_fwd_victim_sent();
+        case_fwd_owner_lost();
       end
       "random": case_random(6);
       default: fail({"unknown test ", test_kind});
