@@ -123,6 +123,10 @@ module tb_sch_pipe;
   logic pipe_trk_mem_read_s4;
   logic pipe_trk_read_after_s4;
   logic [2:0] pipe_trk_grant_s4;
+  logic pipe_trk_fwd_s4;
+  logic [REQ_AMO_OP_W-1:0] pipe_trk_amo_op_s4;
+  logic [WORD_W-1:0] pipe_trk_amo_opa_s4;
+  logic [WORD_W-1:0] pipe_trk_amo_opb_s4;
   logic pipe_trk_vic_s4;
   logic [TRK_W-1:0] pipe_trk_vic_id_s4;
   logic pipe_trk_vic_capture_s4;
@@ -156,6 +160,9 @@ module tb_sch_pipe;
   logic [AGENTS-1:0] pipe_snp_vec_s4;
   logic [XID_W-1:0] pipe_snp_xid_s4;
   logic [ADDR_W-1:0] pipe_snp_addr_s4;
+  logic pipe_snp_fwd_s4;
+  logic [NODE_W-1:0] pipe_snp_fwd_node_s4;
+  logic [TXN_W-1:0] pipe_snp_fwd_txn_s4;
   logic mem_pipe_rd_ok;
   logic pipe_mem_rd_s4;
   logic [LINE_ADDR_W-1:0] pipe_mem_rd_line_addr_s4;
@@ -212,8 +219,8 @@ module tb_sch_pipe;
 
   sch_pipe #(
       .MIRROR_EN(0),
-      .AMO_EN(0),
-      .DCT_EN(0),
+      .AMO_EN(1),
+      .DCT_EN(1),
       .SF_SETS(SF_SETS)
   ) u_pipe (
       .clk(clk),
@@ -294,6 +301,10 @@ module tb_sch_pipe;
       .pipe_trk_mem_read_s4(pipe_trk_mem_read_s4),
       .pipe_trk_read_after_s4(pipe_trk_read_after_s4),
       .pipe_trk_grant_s4(pipe_trk_grant_s4),
+      .pipe_trk_fwd_s4(pipe_trk_fwd_s4),
+      .pipe_trk_amo_op_s4(pipe_trk_amo_op_s4),
+      .pipe_trk_amo_opa_s4(pipe_trk_amo_opa_s4),
+      .pipe_trk_amo_opb_s4(pipe_trk_amo_opb_s4),
       .pipe_trk_vic_s4(pipe_trk_vic_s4),
       .pipe_trk_vic_id_s4(pipe_trk_vic_id_s4),
       .pipe_trk_vic_capture_s4(pipe_trk_vic_capture_s4),
@@ -327,6 +338,9 @@ module tb_sch_pipe;
       .pipe_snp_vec_s4(pipe_snp_vec_s4),
       .pipe_snp_xid_s4(pipe_snp_xid_s4),
       .pipe_snp_addr_s4(pipe_snp_addr_s4),
+      .pipe_snp_fwd_s4(pipe_snp_fwd_s4),
+      .pipe_snp_fwd_node_s4(pipe_snp_fwd_node_s4),
+      .pipe_snp_fwd_txn_s4(pipe_snp_fwd_txn_s4),
       .mem_pipe_rd_ok(mem_pipe_rd_ok),
       .pipe_mem_rd_s4(pipe_mem_rd_s4),
       .pipe_mem_rd_line_addr_s4(pipe_mem_rd_line_addr_s4),
@@ -407,6 +421,9 @@ module tb_sch_pipe;
   int count_sf_lines;
   bit inject_expected;
   int count_retry_woken;
+  int count_fwd;
+  int count_amo;
+  int count_amo_woken;
 
   // Stimulus channels
   logic [REQ_W-1:0] req_queue[$];
@@ -436,7 +453,25 @@ module tb_sch_pipe;
     flit[REQ_RESEND_LSB] = resend;
     flit[REQ_RSV_TRK_LSB+:TRK_W] = rsv[TRK_W-1:0];
     flit[REQ_MASK_LSB+:MASK_W] = {MASK_W{1'b1}};
+    if (opcode == REQ_AMO) begin
+      flit[REQ_MASK_LSB+:MASK_W] = '0;
+      flit[REQ_ADDR_LSB+:ADDR_W] = {pool_line[line], amo_word(txn), 3'b000};
+      flit[REQ_AMO_OP_LSB+:REQ_AMO_OP_W] = amo_op(agent, txn);
+      flit[REQ_OPA_LSB+:WORD_W] = amo_opa(agent, txn, line);
+      flit[REQ_OPB_LSB+:WORD_W] = ~amo_opa(agent, txn, line);
+    end
     return flit;
+  endfunction
+
+  // AMO fields are made from the agent, txn and line, so that a woken AMO can be checked
+  function automatic logic [WORD_IDX_W-1:0] amo_word(input int txn);
+    return WORD_IDX_W'(txn * 3);
+  endfunction
+  function automatic logic [REQ_AMO_OP_W-1:0] amo_op(input int agent, input int txn);
+    return REQ_AMO_OP_W'((agent + txn) % 10);
+  endfunction
+  function automatic logic [WORD_W-1:0] amo_opa(input int agent, input int txn, input int line);
+    return {16'(line), 16'(agent), 16'(txn), 16'h5a5a};
   endfunction
 
   function automatic int free_txn(input int agent);
@@ -581,6 +616,7 @@ module tb_sch_pipe;
     logic write;
     logic [SF_STATE_W-1:0] state;
     logic [AGENTS-1:0] sharers;
+    logic fwd;
   } plan_t;
 
   function automatic logic [AGENT_W-1:0] low_agent(input logic [AGENTS-1:0] vec);
@@ -630,6 +666,7 @@ module tb_sch_pipe;
           if ((sharers & rbit) == 0) begin
             p.kind = (p.opcode == REQ_RD_SHARED) ? KIND_DGD : KIND_INV;
             p.vec  = sharers;
+            p.fwd  = 1'b1;
             if (p.opcode == REQ_RD_SHARED) p.sharers = sharers | rbit;
           end
         end else begin
@@ -668,8 +705,8 @@ module tb_sch_pipe;
           p.mem_read = 1'b1;
         end
       end
-      REQ_WR_IO: begin
-        p.grant = 3'd5;
+      REQ_WR_IO, REQ_AMO: begin
+        p.grant = (p.opcode == REQ_AMO) ? 3'd6 : 3'd5;
         p.buf_valid = 1'b1;
         p.write = state != SF_INVALID;
         p.state = SF_INVALID;
@@ -902,7 +939,8 @@ module tb_sch_pipe;
           pipe_trk_owner_wait_s4 != p.owner_wait || (p.owner_wait && pipe_trk_owner_s4 != p.owner) ||
           pipe_trk_mem_read_s4 != p.mem_read || pipe_trk_read_after_s4 != p.read_after ||
           pipe_trk_buf_valid_s4 != p.buf_valid || pipe_trk_grant_s4 != p.grant ||
-          pipe_trk_opcode_s4 != p.opcode || pipe_trk_pinned_s4 != p.pinned || pipe_trk_any_owner_s4 != p.any_owner) begin
+          pipe_trk_opcode_s4 != p.opcode || pipe_trk_pinned_s4 != p.pinned || pipe_trk_any_owner_s4 != p.any_owner ||
+          pipe_trk_fwd_s4 != p.fwd) begin
         fail($sformatf(
              "agent %0d op %0d line %0d ghost %0d/%h: dispatch kind %0d vec %h ow %0d/%0d mem %0d ra %0d buf %0d grant %0d op %0d, expected kind %0d vec %h ow %0d/%0d mem %0d ra %0d buf %0d grant %0d op %0d",
              agent,
@@ -940,6 +978,18 @@ module tb_sch_pipe;
       end
       if (pipe_mem_rd_s4 && pipe_mem_rd_tag_s4 != MEM_TAG_W'(pipe_trk_id_s4))
         fail("memory read tag is not the tracker");
+      if (pipe_snp_fwd_s4 != p.fwd || (p.fwd && (pipe_snp_fwd_node_s4 != NODE_W'(agent) ||
+                                                  pipe_snp_fwd_txn_s4 != TXN_W'(txn))))
+        fail($sformatf("agent %0d line %0d: forward fields do not name the requester", agent, line));
+      if (p.fwd) count_fwd++;
+      if (opcode == REQ_AMO) begin
+        if (pipe_trk_amo_op_s4 != amo_op(agent, txn) || pipe_trk_amo_opa_s4 != amo_opa(agent, txn, line) ||
+            pipe_trk_amo_opb_s4 != ~amo_opa(agent, txn, line) ||
+            pipe_trk_addr_s4[LINE_OFS_W-1:0] != {amo_word(txn), 3'b000})
+          fail($sformatf("agent %0d txn %0d: AMO operands or word lost on the way to the tracker", agent, txn));
+        count_amo++;
+        if (u_pipe.woken_s4) count_amo_woken++;
+      end
       // a miss must not take a way pinned by another open transaction of the set
       if (p.pinned && ghost_state[line] == SF_INVALID) begin
         for (int t = 0; t < TRACKERS; t++) begin
@@ -1198,19 +1248,22 @@ module tb_sch_pipe;
       A_I: begin
         if (pick < 40) issue_request(agent, line, REQ_RD_SHARED);
         else if (pick < 80) issue_request(agent, line, REQ_RD_OWN);
-        else if (pick < 90) issue_request(agent, line, REQ_RD_IO);
-        else issue_request(agent, line, REQ_WR_IO);
+        else if (pick < 86) issue_request(agent, line, REQ_RD_IO);
+        else if (pick < 93) issue_request(agent, line, REQ_WR_IO);
+        else issue_request(agent, line, REQ_AMO);
       end
       A_S: begin
         if (pick < 30) issue_request(agent, line, REQ_UPGRADE);
         else if (pick < 40) issue_request(agent, line, REQ_RD_IO);
         else if (pick < 45) issue_request(agent, line, REQ_WR_IO);
-        else if (pick < 45 + victim_percent) issue_request(agent, line, REQ_CLEAN_EVICT);
+        else if (pick < 48) issue_request(agent, line, REQ_AMO);
+        else if (pick < 48 + victim_percent) issue_request(agent, line, REQ_CLEAN_EVICT);
       end
       default: begin
         if (pick < victim_percent) issue_victim(agent, line, $urandom_range(0, 1));
         else if (pick < victim_percent + 10) issue_request(agent, line, REQ_RD_IO);
         else if (pick < victim_percent + 15) issue_request(agent, line, REQ_WR_IO);
+        else if (pick < victim_percent + 18) issue_request(agent, line, REQ_AMO);
       end
     endcase
   endtask
@@ -2026,7 +2079,10 @@ module tb_sch_pipe;
             report_name, count_issued, count_alloc, count_park, count_retry_s0, count_retry_s4,
             count_clean, count_victims, count_captured, count_slot, count_evicted, count_evict_vic,
             count_resend, count_no_tracker, count_retry_woken, count_clean_evict, count_sf_lines);
+        $display("%s: forwarded %0d amo %0d amo woken %0d", report_name, count_fwd, count_amo, count_amo_woken);
         if (count_alloc == 0) fail("nothing was allocated");
+        if (random_stimulus && (count_fwd == 0 || count_amo_woken == 0))
+          fail("random run without a forward or a woken AMO");
         if (errors == 0) $display("TEST PASSED %s", report_name);
         else $fatal(1, "%0d errors", errors);
         $finish;
