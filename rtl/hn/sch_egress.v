@@ -367,7 +367,7 @@ module sch_egress (
   // A tracker line closes its request with the last flit, beat 1 or the header. A home grant
   // after a forward closes nothing, because the forward closed the request when it left.
   wire dat_closes = (line_rd1 && !line_client && !line_fwd && dat_final(line_hdr))
-      || (accept_hdr_only && egr_trk_dat_ready && dat_final(accept_hdr));
+      || (accept_hdr_only && egr_trk_dat_ready && !trk_egr_dat_fwd && dat_final(accept_hdr));
   wire [AGENT_W-1:0] dat_agent = line_rd1 ? line_hdr[DAT_TGT_LSB+:AGENT_W] :
       accept_hdr[DAT_TGT_LSB+:AGENT_W];
 

@@ -414,7 +414,7 @@ module tb_sch_egress;
     for (int n = 0; n < 4; n++) begin
       ing_q.push_back(rsp_tagged(1, n));
       snp_src_q.push_back(snp_tagged(1, n));
-      trk_line_q.push_back('{dat_header(DAT_DATA_ACK, n, 3), 6'(n), 1'b0});
+      trk_line_q.push_back('{dat_header(DAT_DATA_ACK, n, 3), 6'(n), 1'b0, 1'b0});
     end
     snp_credit_percent = 100;
     rsp_credit_percent = 100;
@@ -537,11 +537,11 @@ module tb_sch_egress;
     dat_recycle = 1'b1;
     for (int n = 0; n < 40; n++) begin
       line_req_t r;
-      r = '{dat_header(DAT_DATA_ACK, seq, n), 6'($urandom_range(63)), ($urandom_range(4) == 0)};
+      r = '{dat_header(DAT_DATA_ACK, seq, n), 6'($urandom_range(63)), ($urandom_range(4) == 0), 1'b0};
       seq++;
       trk_line_q.push_back(r);
       trk_sent.push_back(r);
-      r = '{dat_header(DAT_HOME_DATA, seq, n), 6'($urandom_range(63)), ($urandom_range(4) == 0)};
+      r = '{dat_header(DAT_HOME_DATA, seq, n), 6'($urandom_range(63)), ($urandom_range(4) == 0), 1'b0};
       seq++;
       mout_line_q.push_back(r);
       mout_sent.push_back(r);
@@ -594,7 +594,7 @@ module tb_sch_egress;
     for (int n = 0; n < 3; n++) begin
       int p;
       int pos;
-      trk_line_q.push_back('{dat_header(DAT_DATA_ACK, n, 5), 6'(10 + n), 1'b0});
+      trk_line_q.push_back('{dat_header(DAT_DATA_ACK, n, 5), 6'(10 + n), 1'b0, 1'b0});
       wait_cycles(10);
       if (trk_accept_cycle.size() != n + 1 || rd_cycle.size() != n + 1) fail("line not taken");
       accept = trk_accept_cycle[n];
