@@ -486,6 +486,43 @@ module sch_top (
   wire pipe_ras_err_valid;
   wire [ERR_EVENT_W-1:0] pipe_ras_err_event;
 
+  // Records from S4 and the trackers to the mirror sender, and its answers.
+  // Records are unused in a build without mirroring.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [1:0] pipe_mout_rec_valid_s4;
+  wire [2*SNP_W-1:0] pipe_mout_rec_s4;
+  wire trk_mout_rec_valid;
+  wire [SNP_W-1:0] trk_mout_rec;
+  wire trk_mout_rec_owed;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire trk_dbuf_alloc_req;
+  wire trk_dbuf_alloc_gnt;
+  wire mout_pipe_room;
+  wire mout_pipe_mirrored;
+  wire mout_pipe_fill_en;
+  wire [AGENTS-1:0] ras_nearby_mask;
+  wire pipe_trk_mirrored_s4;
+  wire [1:0] pipe_trk_rec_count_s4;
+  wire pipe_trk_rec_hold_s4;
+  wire pipe_trk_fill_s4;
+  wire pipe_snp_mirrored_s4;
+  wire pipe_evict_mirrored_s4;
+  wire pipe_evict_rec_s4;
+  wire mout_trk_rec_ready;
+  wire mout_retire_valid;
+  wire [XID_W-1:0] mout_retire_xid;
+  wire mout_abort;
+  wire evict_snp_mirrored;
+
+  // No mirror sender is built yet, so no line is mirrored and no record is retired
+  assign mout_pipe_room = 1'b1;
+  assign mout_pipe_mirrored = 1'b0;
+  assign mout_pipe_fill_en = 1'b0;
+  assign mout_trk_rec_ready = 1'b0;
+  assign mout_retire_valid = 1'b0;
+  assign mout_retire_xid = {XID_W{1'b0}};
+  assign mout_abort = 1'b0;
+
   sch_pipe #(
       .MIRROR_EN(MIRROR_BUILT),
       .DCT_EN(DCT_BUILT),
@@ -624,6 +661,19 @@ module sch_top (
       .dbuf_pipe_line(dbuf_pipe_line),
       .pipe_dbuf_alloc_s4(pipe_dbuf_alloc_s4),
       .pipe_dbuf_alloc_dat_wait_s4(pipe_dbuf_alloc_dat_wait_s4),
+      .mout_pipe_room(mout_pipe_room),
+      .mout_pipe_mirrored(mout_pipe_mirrored),
+      .mout_pipe_fill_en(mout_pipe_fill_en),
+      .ras_pipe_nearby_mask(ras_nearby_mask),
+      .pipe_mout_rec_valid_s4(pipe_mout_rec_valid_s4),
+      .pipe_mout_rec_s4(pipe_mout_rec_s4),
+      .pipe_trk_mirrored_s4(pipe_trk_mirrored_s4),
+      .pipe_trk_rec_count_s4(pipe_trk_rec_count_s4),
+      .pipe_trk_rec_hold_s4(pipe_trk_rec_hold_s4),
+      .pipe_trk_fill_s4(pipe_trk_fill_s4),
+      .pipe_snp_mirrored_s4(pipe_snp_mirrored_s4),
+      .pipe_evict_mirrored_s4(pipe_evict_mirrored_s4),
+      .pipe_evict_rec_s4(pipe_evict_rec_s4),
       .pipe_ras_err_valid(pipe_ras_err_valid),
       .pipe_ras_err_event(pipe_ras_err_event)
   );
@@ -710,6 +760,7 @@ module sch_top (
       .clk(clk),
       .rst_n(core_rst_n),
       .strap_slice_id(strap_slice_id),
+      .strap_partner_id(strap_partner_id),
       .ras_progress_timeout(ras_progress_timeout),
       .ras_rsv_timeout(ras_rsv_timeout),
       .trk_ras_open_trackers(trk_ras_open_trackers),
@@ -841,7 +892,21 @@ module sch_top (
       .amo_trk_done_id(amo_trk_done_id),
       .amo_trk_done_old(amo_trk_done_old),
       .amo_trk_done_poison(amo_trk_done_poison),
-      .amo_trk_done_strb(amo_trk_done_strb)
+      .amo_trk_done_strb(amo_trk_done_strb),
+      .pipe_trk_mirrored_s4(pipe_trk_mirrored_s4),
+      .pipe_trk_rec_count_s4(pipe_trk_rec_count_s4),
+      .pipe_trk_rec_hold_s4(pipe_trk_rec_hold_s4),
+      .pipe_trk_fill_s4(pipe_trk_fill_s4),
+      .trk_mout_rec_valid(trk_mout_rec_valid),
+      .trk_mout_rec(trk_mout_rec),
+      .mout_trk_rec_ready(mout_trk_rec_ready),
+      .trk_mout_rec_owed(trk_mout_rec_owed),
+      .mout_retire_valid(mout_retire_valid),
+      .mout_retire_xid(mout_retire_xid),
+      .mout_abort(mout_abort),
+      .trk_dbuf_alloc_req(trk_dbuf_alloc_req),
+      .trk_dbuf_alloc_gnt(trk_dbuf_alloc_gnt),
+      .dbuf_trk_line(dbuf_pipe_line)
   );
 
   // Snoop sender and answer routing
@@ -872,10 +937,12 @@ module sch_top (
       .pipe_snp_fwd_s4(pipe_snp_fwd_s4),
       .pipe_snp_fwd_node_s4(pipe_snp_fwd_node_s4),
       .pipe_snp_fwd_txn_s4(pipe_snp_fwd_txn_s4),
+      .pipe_snp_mirrored_s4(pipe_snp_mirrored_s4),
       .evict_snp_valid(evict_snp_valid),
       .evict_snp_id(evict_snp_id),
       .evict_snp_vec(evict_snp_vec),
       .evict_snp_line(evict_snp_line),
+      .evict_snp_mirrored(evict_snp_mirrored),
       .snp_egr_valid(snp_egr_valid),
       .snp_egr_flit(snp_egr_flit),
       .egr_snp_ready(egr_snp_ready),
@@ -909,6 +976,8 @@ module sch_top (
   wire evict_dbuf_alloc_gnt;
 
   assign evict_dbuf_alloc_gnt = evict_dbuf_alloc_req && !pipe_dbuf_alloc_s4 && dbuf_pipe_avail_dat_wait;
+  assign trk_dbuf_alloc_gnt = trk_dbuf_alloc_req && !evict_dbuf_alloc_req && !pipe_dbuf_alloc_s4
+      && dbuf_pipe_avail_dat_wait;
 
   sch_sf_evict u_evict (
       .clk(clk),
@@ -950,7 +1019,13 @@ module sch_top (
       .evict_trk_wr_buf(evict_trk_wr_buf),
       .trk_evict_wr_ready(trk_evict_wr_ready),
       .evict_dbuf_free(evict_dbuf_free),
-      .evict_dbuf_dat_wait_done(evict_dbuf_dat_wait_done)
+      .evict_dbuf_dat_wait_done(evict_dbuf_dat_wait_done),
+      .pipe_evict_mirrored_s4(pipe_evict_mirrored_s4),
+      .pipe_evict_rec_s4(pipe_evict_rec_s4),
+      .mout_retire_valid(mout_retire_valid),
+      .mout_retire_xid(mout_retire_xid),
+      .mout_abort(mout_abort),
+      .evict_snp_mirrored(evict_snp_mirrored)
   );
 
   // Data buffer
@@ -1042,8 +1117,9 @@ module sch_top (
     end
   endgenerate
 
-  assign dbuf_alloc_a = pipe_dbuf_alloc_s4 || evict_dbuf_alloc_gnt;
-  assign dbuf_alloc_a_dat_wait = pipe_dbuf_alloc_s4 ? pipe_dbuf_alloc_dat_wait_s4 : evict_dbuf_alloc_gnt;
+  assign dbuf_alloc_a = pipe_dbuf_alloc_s4 || evict_dbuf_alloc_gnt || trk_dbuf_alloc_gnt;
+  assign dbuf_alloc_a_dat_wait = pipe_dbuf_alloc_s4 ? pipe_dbuf_alloc_dat_wait_s4 :
+      (evict_dbuf_alloc_gnt || trk_dbuf_alloc_gnt);
 
   sch_dbuf u_dbuf (
       .clk(clk),
@@ -1306,7 +1382,6 @@ module sch_top (
   wire ras_fill_en;
   wire ras_failover_start;
   wire ras_mirror_abort;
-  wire [AGENTS-1:0] ras_nearby_mask;
   wire [TIMER_W-1:0] ras_mirror_timeout;
   /* verilator lint_on UNUSEDSIGNAL */
 
