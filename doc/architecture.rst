@@ -242,6 +242,18 @@ victim had already left answers "victim already sent" and forwards nothing, and
 the tracker grants from the captured victim. Without ``DCT_EN`` the home
 collects the owner's data and grants it itself.
 
+The S4 decision marks the tracker as forwarded and ``sch_snp`` keeps the
+requester's node and transaction id beside the snoop, so the forward costs no
+extra cycle. The tracker treats the owner's InvWB or DgdWB as the sign that the
+line went across. It then sends no grant, writes any dirty data it got to
+memory, and completes on the requester's CompAck, which may arrive before the
+owner's answer. A "victim already sent" answer, or an owner that no longer
+holds the line at all, leaves the tracker on its normal path, and it grants
+from the victim or from memory. Egress closes the requester's open request when
+the forward leaves, and a home grant from a forwarded tracker closes nothing
+more. On a mirrored line the Grant record goes out with the OwnerSnoop in S4,
+ahead of the InvFwd, and the tracker owes no record of its own.
+
 IO reads and writes, atomics
 ----------------------------
 
@@ -252,6 +264,44 @@ dirty data under the byte mask and writes memory. ``sch_amo`` executes the ten
 min and max) in two pipelined stages on the word in the data buffer line, after
 the tracker has recalled every copy. The result is written to memory with the
 strobes of that word, and the old value returns on RSP.
+
+An AMO is planned in S4 like an IO write. It invalidates every holder, the
+requester included, and waits for the owner's data or reads memory.
+``sch_trk_amo`` sits between the trackers and ``sch_amo``. It keeps the opcode
+and both operands in a 64-entry RAM written at allocation, because 128 bits of
+operand flops per tracker would cost more than the rest of the tracker. A
+tracker whose line is complete raises a job request, a round-robin pick reads
+the operands in the same cycle, and the job waits in one register until
+``sch_amo`` takes it. A waiting request is picked in its first cycle, so jobs
+for different lines reach ``sch_amo`` back to back and the atomics run at its
+own rate. The completion comes back by tracker id with the old word, which the
+tracker keeps in its byte mask register (an AMO has no mask). The tracker then
+writes the line with the word's strobes, or with all strobes when the line
+holds an owner's dirty data or was repaired from the mirror, and sends AMO_RESP
+once the write response is in. A poisoned word is answered at once and not
+written. AMOs to one line meet in the park list like any other requests and
+run one at a time in arrival order. On a mirrored line the tracker queues a
+HomeWrite record when the result is final and sends the line as HomeData, as
+an IO write does.
+
+.. list-table:: AMO steps of a tracker
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Step
+     - Ends when
+   * - Recall
+     - every InvAck and the owner's InvWB are in, or the victim is captured
+   * - Read
+     - the memory read is back (skipped when the owner's data was dirty)
+   * - Job
+     - ``sch_trk_amo`` has picked the tracker and ``sch_amo`` has taken it
+   * - Execute
+     - ``sch_amo`` reports the old word, the new one is in the data buffer
+   * - Write
+     - the memory write response is in (skipped when poisoned)
+   * - Answer
+     - AMO_RESP has left, and on a mirrored line every record is retired
 
 Snoop filter
 ============

@@ -973,8 +973,9 @@ owner's dirty data, or reads memory. It then executes the operation on the
 strobes of that word only, and sends AMO_RESP with the old word in
 ``RSP_VALUE`` once the write response has arrived. The memory write is issued
 even when the word does not change (a CAS that fails). When the owner's data
-was dirty, the write covers the whole line instead, because memory does not
-hold the owner's other bytes. The line is Unowned afterwards.
+was dirty, or the line was repaired from the mirror, the write covers the whole
+line instead, because memory does not hold the other bytes of that line. The
+line is Unowned afterwards.
 
 AMOs to one line are served one at a time in arrival order like any other
 request, and AMOs to different lines overlap. An AMO to a line that another
