@@ -2533,6 +2533,40 @@ module tb_sch_trk;
     end
   endtask
 
+  // AMO whose home read is poisoned on a mirrored line: repaired by a Fetch, then executed, the
+  // whole line rewritten at home and sent to the mirror
+  task automatic case_mirror_amo_fetch;
+    logic [ADDR_W-1:0] a;
+    int rec_at;
+    dat_msg_t msg;
+    begin
+      a = line_addr(57) + 4 * 8;
+      poison_tag[38] = 1'b1;
+      buf_gnt_line = 6'd52;
+      fill_line(6'd52, 64'h600d);
+      amo_operands(AMO_UMAX, 64'hffff_0000_0000_0000, 64'h0);
+      mirror_next(2'd0, 0, 0);
+      start(6'd38, G_AMO, 6'd9, 8'h53, a, K_NONE, '0, 0, 0, 1, 6'd24, 1, 0, '0);
+      mirror_clear();
+      expect_rec(REC_FETCH, 7'd38, {a[ADDR_W-1:LINE_OFS_W], 6'b0}, 4'd0, 6'd0, rec_at);
+      poison_tag[38] = 1'b0;
+      send_dat(DAT_RECOVERY_DATA, PARTNER_NODE, 7'd38, 0, 6'd52);
+      expect_write_strb(a, 6'd52, 8'd38, '1);
+      if (word_of(6'd52, 4) != 64'hffff_0000_0000_0000) fail("UMAX result not in the recovered line");
+      expect_rec(REC_HOME_WRITE, 7'd38, {a[ADDR_W-1:LINE_OFS_W], 6'b0}, 4'd0, 6'd0, rec_at);
+      wait_dat();
+      msg = dat_log.pop_front();
+      if (msg.hdr[DAT_OPC_LSB+:DAT_OPC_W] != DAT_HOME_DATA || msg.buf_line != 6'd52)
+        fail("HomeData not sent from the recovered line");
+      expect_amo_resp(6'd9, 8'h53, a, 64'h600d ^ (64'h0101_0101_0101_0101 * 4), 0);
+      retire(7'd38);
+      retire(7'd38);
+      expect_done(6'd38, 1);
+      expect_freed(6'd24, 1);
+      expect_freed(6'd52, 1);
+    end
+  endtask
+
   // Forward on a mirrored line: the Grant went with the OwnerSnoop in S4, so the tracker owes no
   // record of its own, and the owner's dirty InvWB is written to memory
   task automatic case_mirror_fwd;
@@ -2979,6 +3013,7 @@ module tb_sch_trk;
       "mirror_amo": begin
         case_mirror_amo();
         case_mirror_amo_poison();
+        case_mirror_amo_fetch();
         case_mirror_fwd();
       end
       "mirror_abort": case_mirror_abort();
