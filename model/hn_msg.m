@@ -17,6 +17,7 @@ const
   AMO_ON: true;
   STOP_ON: true;
   FAILOVER_ON: true;
+  DCT_ON: false;
   -- requests one agent may have open over both lines
   AGENT_OPEN: 1;
   -- requests issued in one run, to bound the scenario length
@@ -34,13 +35,13 @@ type
     -- REQ
     M_RD_SHARED, M_RD_OWN, M_UPGRADE, M_CLEAN_EVICT, M_AMO,
     -- SNP to agents
-    M_INV, M_DGD,
+    M_INV, M_DGD, M_INV_FWD, M_DGD_FWD,
     -- RSP
     M_INV_ACK, M_DGD_ACK, M_COMP_ACK, M_UPGRADE_ACK, M_RETRY, M_AMO_RESP,
     M_MIRROR_ACK, M_STOP_ACK,
     -- DAT
     M_DATA_ACK, M_OWN_ACK, M_VICTIM_WB, M_INV_WB, M_DGD_WB, M_FILL_DATA,
-    M_RECOVERY_DATA,
+    M_RECOVERY_DATA, M_FWD_DATA,
     -- mirror records on SNP
     R_INV, R_GRANT, R_OWNER_SNOOP, R_FILL, R_FETCH, R_HOME_WRITE, R_STOP,
     R_HANDOVER
@@ -52,7 +53,8 @@ type
     value: Value;
     flag: boolean;       -- header only (writebacks) or victim already sent (acks)
     mirrored: boolean;   -- grant or snoop of a mirrored line
-    who: Agent;          -- agent named by a record
+    who: Agent;          -- agent named by a record, or the requester of a forward
+    st: CacheState;      -- grant state of forwarded data
   end;
 
   Fifo: record
@@ -105,6 +107,9 @@ type
     victim_parked: boolean;
     victim_header_only: boolean;
     victim_value: Value;
+    fwd: boolean;
+    fwd_done: boolean;
+    grant_rec: boolean;
   end;
 
   Parked: record
@@ -139,6 +144,8 @@ var
   a2h: array [Agent] of array [Chan] of Fifo;
   h2a: array [Agent] of array [Chan] of Fifo;
   a2m: array [Agent] of List;
+  -- forwarded data, by owner and requester
+  a2a: array [Agent] of array [Agent] of Fifo;
   m2a: array [Agent] of Fifo;
   h2m: Stream;
   m2h: array [Chan] of Fifo;
@@ -335,6 +342,9 @@ begin
   t.granted := false;
   t.comp_ack := false;
   t.victim_parked := false;
+  t.fwd := false;
+  t.fwd_done := false;
+  t.grant_rec := false;
 end;
 
 procedure ReadMemory(var t: Tracker; l: Line);
@@ -362,6 +372,27 @@ begin
   t.acks[z] := true;
   t.owner_wait := true;
   t.owner := z;
+  if t.mirrored then
+    RecordAgent(R_OWNER_SNOOP, t.line, z);
+  endif;
+end;
+
+-- InvFwd or DgdFwd: the owner sends the line to the requester and answers us
+procedure ForwardOwner(var t: Tracker; z: Agent; mtype: MsgType);
+var m: Message;
+begin
+  undefine m;
+  m.mtype := mtype;
+  m.line := t.line;
+  m.mirrored := t.mirrored;
+  m.who := t.req;
+  Send(h2a[z][C_SNP], m);
+  t.acks[z] := true;
+  t.owner_wait := true;
+  t.owner := z;
+  t.fwd := true;
+  -- the requester answers whichever grant it gets
+  t.comp_ack := true;
   if t.mirrored then
     RecordAgent(R_OWNER_SNOOP, t.line, z);
   endif;
@@ -400,7 +431,10 @@ var ready: boolean;
 begin
   if t.active & !t.granted & t.kind != RK_EVICT then
     ready := AcksDone(t) & !t.owner_wait & !t.fetch & (t.have_data | t.upgrade_only) & (!t.mirror_ack | t.early);
-    if ready then
+    if t.fwd_done & AcksDone(t) & !t.owner_wait then
+      -- the owner sent the grant
+      t.granted := true;
+    elsif ready then
       if t.kind = RK_AMO then
         -- home read-modify-write after every copy is recalled
         assert t.value = ghost[t.line] "atomic read a stale value";
@@ -419,7 +453,7 @@ begin
         else
           SendHomeToAgent(t.req, C_DAT, M_OWN_ACK, t.line, t.value, true, t.mirrored);
         endif;
-        if t.mirrored then
+        if t.mirrored & !t.grant_rec then
           RecordAgent(R_GRANT, t.line, t.req);
         endif;
         t.comp_ack := true;
@@ -473,6 +507,8 @@ begin
         -- the owner's victim is in flight
         trk[l].owner_wait := true;
         trk[l].owner := r;
+      elsif DCT_ON then
+        ForwardOwner(trk[l], owner, M_DGD_FWD);
       else
         SnoopOwner(trk[l], owner, M_DGD);
       endif;
@@ -505,6 +541,8 @@ begin
       if owner = r then
         trk[l].owner_wait := true;
         trk[l].owner := r;
+      elsif DCT_ON then
+        ForwardOwner(trk[l], owner, M_INV_FWD);
       else
         SnoopOwner(trk[l], owner, M_INV);
       endif;
@@ -521,6 +559,11 @@ begin
       trk[l].mirror_ack := true;
       -- early grant when the mirror is the only copy to invalidate
       trk[l].early := !excl & !others;
+      -- a forward's Grant record goes ahead of the forward
+      if trk[l].fwd then
+        RecordAgent(R_GRANT, l, r);
+        trk[l].grant_rec := true;
+      endif;
     endif;
     if kind = RK_UPGRADE & sharer then
       trk[l].upgrade_only := true;
@@ -599,7 +642,7 @@ begin
     WriteMemory(t.line, value);
     t.have_data := true;
     t.value := value;
-  elsif t.kind != RK_EVICT & !t.upgrade_only & !t.have_data & !t.granted then
+  elsif t.kind != RK_EVICT & !t.upgrade_only & !t.have_data & !t.granted & !t.fwd_done then
     ReadMemory(t, t.line);
   endif;
 end;
@@ -649,6 +692,10 @@ begin
     endfor;
     undefine a2m[a];
     a2m[a].count := 0;
+    for b: Agent do
+      undefine a2a[a][b];
+      a2a[a][b].count := 0;
+    endfor;
     undefine m2a[a];
     m2a[a].count := 0;
   endfor;
@@ -756,6 +803,9 @@ ruleset a: Agent do
   ==>
   var m: Message;
       al: AgentLine;
+      fwd: Message;
+      header_only: boolean;
+      answer: MsgType;
   begin
     m := h2a[a][C_SNP].slot[0];
     Pop(h2a[a][C_SNP]);
@@ -784,6 +834,43 @@ ruleset a: Agent do
         SendAgentToHome(a, C_RSP, M_DGD_ACK, m.line, 0, false, true);
       else
         error "downgrade reached a plain sharer";
+      endif;
+    elsif m.mtype = M_INV_FWD | m.mtype = M_DGD_FWD then
+      if al.st = CE | al.st = CM then
+        undefine fwd;
+        fwd.mtype := M_FWD_DATA;
+        fwd.line := m.line;
+        fwd.value := al.value;
+        fwd.mirrored := m.mirrored;
+        if m.mtype = M_DGD_FWD then
+          fwd.st := CS;
+        elsif al.st = CM & !m.mirrored then
+          fwd.st := CM;
+        else
+          fwd.st := CE;
+        endif;
+        Send(a2a[a][m.who], fwd);
+        -- dirty data goes home with a downgrade, or with an invalidation of a mirrored line
+        header_only := al.st = CE | (m.mtype = M_INV_FWD & !m.mirrored);
+        if m.mtype = M_DGD_FWD then answer := M_DGD_WB; else answer := M_INV_WB; endif;
+        SendAgentToHome(a, C_DAT, answer, m.line, al.value, !header_only, header_only);
+        if m.mirrored then
+          SendAgentToMirror(a, answer, m.line, al.value, header_only);
+        endif;
+        if m.mtype = M_DGD_FWD then
+          agents[a][m.line].st := CS;
+          undefine agents[a][m.line].mirrored;
+        else
+          agents[a][m.line].st := CI;
+          undefine agents[a][m.line].value;
+          undefine agents[a][m.line].mirrored;
+        endif;
+      elsif al.st = CI then
+        -- the victim is already on its way, the home grants from it
+        if m.mtype = M_DGD_FWD then answer := M_DGD_ACK; else answer := M_INV_ACK; endif;
+        SendAgentToHome(a, C_RSP, answer, m.line, 0, false, true);
+      else
+        error "forward reached a plain sharer";
       endif;
     else
       error "agent got an unexpected snoop";
@@ -834,6 +921,32 @@ ruleset a: Agent do
       error "agent got unexpected data";
     endif;
     agents[a][m.line].value := m.value;
+    agents[a][m.line].pend := RK_NONE;
+    SendAgentToHome(a, C_RSP, M_COMP_ACK, m.line, 0, false, false);
+  end;
+
+  rule "agent takes forwarded data"
+    exists z: Agent do a2a[z][a].count > 0 endexists
+  ==>
+  var m: Message;
+      src: Agent;
+  begin
+    for z: Agent do
+      if a2a[z][a].count > 0 then src := z; endif;
+    endfor;
+    m := a2a[src][a].slot[0];
+    Pop(a2a[src][a]);
+    assert m.mtype = M_FWD_DATA "agent got unexpected data from an agent";
+    if m.st = CS then
+      assert agents[a][m.line].pend = RK_RD_SHARED & agents[a][m.line].st = CI "forwarded S not awaited";
+    else
+      assert (agents[a][m.line].pend = RK_RD_OWN & agents[a][m.line].st = CI)
+           | (agents[a][m.line].pend = RK_UPGRADE & agents[a][m.line].st != CE & agents[a][m.line].st != CM)
+           "forwarded ownership not awaited";
+    endif;
+    agents[a][m.line].st := m.st;
+    agents[a][m.line].value := m.value;
+    agents[a][m.line].mirrored := m.mirrored;
     agents[a][m.line].pend := RK_NONE;
     SendAgentToHome(a, C_RSP, M_COMP_ACK, m.line, 0, false, false);
   end;
@@ -935,6 +1048,8 @@ ruleset a: Agent do
     if m.mtype = M_INV_WB | m.mtype = M_DGD_WB then
       if trk[l].active & trk[l].acks[a] & trk[l].owner_wait & trk[l].owner = a then
         trk[l].acks[a] := false;
+        -- an owner writeback after a forward means the line went across
+        if trk[l].fwd then trk[l].fwd_done := true; endif;
         OwnerData(trk[l], m.flag, m.value);
         TryGrant(trk[l]);
       elsif evb.active & evb.line = l & evb.acks[a] & evb.owner_wait & evb.owner = a then
@@ -949,7 +1064,7 @@ ruleset a: Agent do
         TryGrant(trk[l]);
       elsif evb.active & evb.line = l & evb.owner_wait & evb.owner = a then
         OwnerData(evb, m.flag, m.value);
-      elsif trk[l].active & trk[l].req = a & trk[l].granted & !trk[l].victim_parked
+      elsif trk[l].active & trk[l].req = a & (trk[l].granted | trk[l].fwd) & !trk[l].victim_parked
             & (trk[l].kind = RK_RD_OWN | trk[l].kind = RK_UPGRADE) then
         -- ownership was granted and CompAck is still out
         trk[l].victim_parked := true;
@@ -1228,6 +1343,7 @@ begin
     & forall c: Chan do m2h[c].count = 0 endforall
     & forall a: Agent do
         a2m[a].count = 0 & m2a[a].count = 0
+        & forall b: Agent do a2a[a][b].count = 0 endforall
         & forall c: Chan do a2h[a][c].count = 0 & h2a[a][c].count = 0 endforall
       endforall
     & forall l: Line do !trk[l].active & park[l].count = 0 endforall
