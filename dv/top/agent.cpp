@@ -417,7 +417,8 @@ void Agent::grant_data(const Flit& flit) {
   request.poison[beat] = flit.bit(DAT_POISON_LSB);
   request.beats++;
   if (request.beats < BEATS) return;
-  if (request.poison[0] || request.poison[1]) {
+  // Poison in FwdData comes from the owner's copy, whose grant was logged already
+  if ((request.poison[0] || request.poison[1]) && opcode != DAT_FWD_DATA) {
     cov.hit("poison.forwarded_to_agent");
     ref.expect_error(request.home, ERR_POISON_FORWARDED, 1, 0);
   }
@@ -701,8 +702,11 @@ void Agent::drop_slice(int slice) {
   open_at[slice] = 0;
   for (int channel = 0; channel < CHANNELS; ++channel) {
     std::deque<std::pair<int, Flit>> kept;
-    for (auto& item : txq[channel])
-      if (item.first != slice_node(slice)) kept.push_back(item);
+    for (auto& item : txq[channel]) {
+      bool forward = channel == CH_DAT && is_agent(item.first) &&
+                     home_slice_of(item.second.get(DAT_ADDR_LSB, ADDR_W) >> LINE_OFS_W) == slice;
+      if (item.first != slice_node(slice) && !forward) kept.push_back(item);
+    }
     txq[channel] = kept;
   }
 }
