@@ -5,7 +5,9 @@
 // the same flops hold a reservation for a retried request.
 // On a mirrored line the entry also counts its records until the mirror has
 // retired them, queues the Grant, Fetch and HomeWrite records it owes, and
-// falls back to a home read when a mirror fill or fetch fails.
+// falls back to a home read when a mirror fill or fetch fails. An AMO hands its
+// word to sch_trk_amo once the line is in, and a forwarded request sends no grant
+// of ours when the owner answers with its writeback.
 
 module sch_trk_entry (
     clk,
@@ -371,7 +373,8 @@ module sch_trk_entry (
   assign wr_buf = vic_wr_req ? vic_line : data_line;
   assign forwarded = fwd;
 
-  // An AMO writes only its word, unless the owner's dirty line has to reach memory with it
+  // An AMO writes only its word, unless memory lacks the rest of the line too (dirty owner data
+  // or a mirror repair)
   assign wr_word_only = (grant == GRANT_AMO) && !owner_dirty && !recovered;
 
   // Completion
