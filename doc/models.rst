@@ -58,6 +58,16 @@ wall time. The target fails if any run failed. The runs are outside CI.
      - 186,761
      - 50 s
      - pass
+   * - ``msg_dct``
+     - message model, direct transfer and Stop, 2 requests
+     - 150,108
+     - 46 s
+     - pass
+   * - ``msg_dct_chain``
+     - message model, direct transfer, RdOwn only, 3 requests
+     - 477,840
+     - 113 s
+     - pass
    * - ``pipe_core``
      - pipeline model, 2 lines in one set
      - 179,085
@@ -112,6 +122,16 @@ The model contains:
   Handover.
 * AMO as a home read-modify-write that recalls every copy, the requester's own
   copy included, and sends HomeWrite to the mirror.
+* Direct transfer, in the runs that switch it on. A RdShared or RdOwn that
+  finds another owner sends it DgdFwd or InvFwd naming the requester. The
+  owner sends the line on a channel of its own to the requester (S for a
+  downgrade, M for a dirty line that is not mirrored, E otherwise) and
+  answers the home with DgdWB or InvWB, carrying the data when it is dirty and
+  the snoop was a downgrade or the line is mirrored. An owner whose victim is
+  already sent answers with "victim already sent" and the home grants from the
+  victim. The requester answers either grant with CompAck, which may reach the
+  home before the owner's answer. On a mirrored line the Grant record goes out
+  with the OwnerSnoop, ahead of the InvFwd.
 
 Properties checked:
 
@@ -136,7 +156,7 @@ every feature on and three requests the message model runs far past five
 minutes. The core features alone with three requests reach about 1.28
 million states. On two threads the exploration took 94 s, and the liveness
 pass still had over a million states to go when it was stopped at about
-270 s. So the features are split over five runs, and only the runs that need
+270 s. So the features are split over seven runs, and only the runs that need
 three requests get them, each with a narrower scenario. With three requests
 the AMO run had passed 5.3 million states after 689 s and the mode run 7.5
 million states after 1,200 s when they were stopped, which is why both now
@@ -184,13 +204,30 @@ hand, not counted.
        taking a victim its shadow entry still waits for
      - Stop or failover during a chain of three owners, so the worked
        timeline is not checked across a failover
+   * - ``msg_dct``
+     - ``DCT_ON``, ``REQUEST_BUDGET=2``, Stop on, AMO, poison and failover off
+     - forwards of clean and dirty lines on mirrored lines and, after Stop,
+       on lines that are not mirrored (the forwarded M and its later
+       writeback), a forward crossing the owner's victim, a victim from the
+       new owner while the forward's tracker is still open
+     - a forward among three requests on a line that is not mirrored
+   * - ``msg_dct_chain``
+     - ``DCT_ON``, ``REQUEST_BUDGET=3``, RdShared, AMO, poison, Stop and
+       failover off
+     - the worked timeline with every ownership move forwarded, three owners
+       of one line in turn on a mirrored line, victims crossing InvFwd
+     - DgdFwd, and every line that is not mirrored
+
+To see that the direct-transfer runs can fail at all, we ran two copies of
+``msg_dct`` with a deliberate test bug each (the copies are not kept). In one
+the owner forwards a dirty line that is not mirrored as E instead of M, in the
+other it sends its dirty InvWB of a mirrored line header-only. Both copies
+failed on "home memory current when drained and unowned".
 
 Left out of every message run
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-* Direct transfer (InvFwd and DgdFwd). The state count did not allow it, so
-  the rule that forwarded dirty data carries M and must be written back by the
-  requester is not checked here.
+* Direct transfer in the runs other than ``msg_dct`` and ``msg_dct_chain``.
 * Tainted sets and their broadcast Inv.
 * RdIO and WrIO. AMO stands in for the recall and home write they share.
 * Retry lists, RetryGrant and reservations. A Retry ends the request and the

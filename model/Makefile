@@ -16,7 +16,7 @@ msg_chain_SET := RD_SHARED_ON=false POISON_BUDGET=0 AMO_ON=false STOP_ON=false F
 msg_one_line_SET := NUM_LINES=1 POISON_BUDGET=0 AMO_ON=false STOP_ON=false FAILOVER_ON=false REQUEST_BUDGET=3
 msg_amo_SET := POISON_BUDGET=1 AMO_ON=true STOP_ON=false FAILOVER_ON=false REQUEST_BUDGET=2
 msg_modes_SET := POISON_BUDGET=0 AMO_ON=false STOP_ON=true FAILOVER_ON=true REQUEST_BUDGET=2
-msg_dct_SET := DCT_ON=true POISON_BUDGET=0 AMO_ON=false STOP_ON=false FAILOVER_ON=false REQUEST_BUDGET=2
+msg_dct_SET := DCT_ON=true POISON_BUDGET=0 AMO_ON=false STOP_ON=true FAILOVER_ON=false REQUEST_BUDGET=2
 msg_dct_chain_SET := DCT_ON=true RD_SHARED_ON=false POISON_BUDGET=0 AMO_ON=false STOP_ON=false FAILOVER_ON=false REQUEST_BUDGET=3
 
 PIPE_RUNS := pipe_core pipe_sets
