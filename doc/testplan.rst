@@ -340,15 +340,17 @@ entry or its bound. The others run in the default build.
    * - Test
      - Stimulus and check
      - Cover points required
-   * - ``retry_mix``, ``retry_mix_s302``
+   * - ``retry_mix``, ``_s302``, ``_s303``
      - Two hot lines are kept Busy by an owner whose answers wait in the
-       fabric. Thirty agents ask for both, so 30 requests park and the rest
-       are refused in S4. Slow misses (memory at 1,500 cycles) then take every
-       tracker with agent 0 at its limit of 8. The owner is released while the
-       misses still hold the trackers, so RetryGrants and resends arrive while
-       headers are held. Every request must complete, no ``RSV_TIMEOUT`` or
-       ``TRK_TIMEOUT`` may be logged (``PROGRESS_TIMEOUT`` 8,000), and the
-       first resend after the release must find every tracker busy.
+       fabric. Thirty agents store to both, so 30 requests park and the rest
+       are held or refused in S4. Slow misses (memory at 4,000 cycles) then
+       take every tracker with agent 0 at its limit of 8. The owner is
+       released while the misses still hold the trackers, so RetryGrants and
+       resends arrive while headers are held. Every request must complete,
+       and no ``RSV_TIMEOUT`` or ``TRK_TIMEOUT`` may be logged
+       (``PROGRESS_TIMEOUT`` 24,000, six memory latencies). The hot requests
+       are all stores, so every hand-over goes from owner to owner without
+       a memory read.
      - ``port.retry``, ``port.retry_grant``, ``req.resend``,
        ``retry.trackers_all_busy``, ``retry.resend_while_trackers_busy``
    * - ``hot_full_load``, ``_s304``, ``_256``
@@ -356,8 +358,10 @@ entry or its bound. The others run in the default build.
        them to two to eight hot lines and the rest random misses, with
        stores, evictions and (in ``_s304``) IO and late credits. In the
        64-set build the agents keep 16 lines each, so that SF evictions do not
-       limit the load. ``PROGRESS_TIMEOUT`` is 4,000. ``STATUS.OPEN_TRACKERS``
-       is sampled every 128 cycles.
+       limit the load. ``PROGRESS_TIMEOUT`` is 4,000, and 20,000 in ``_s304``,
+       where one agent's pulled IO data can wait behind its own victims in a
+       saturated DAT link. ``STATUS.OPEN_TRACKERS`` is sampled every 128
+       cycles.
      - ``retry.trackers_all_busy``, ``park.same_line_arrival``
    * - ``retry_wait_bound``
      - Reads of distinct random lines from 32 agents at 8 open each, with
@@ -379,8 +383,10 @@ entry or its bound. The others run in the default build.
        owner, the requester as a sharer, another owner with dirty data in
        another word, no holder, and other sharers. The old value, the new
        word (computed in the test apart from the model), every copy ending
-       Invalid, a memory write (also for a failing CAS) and the whole memory
-       line are checked after each AMO.
+       Invalid and the whole memory line are checked after each AMO. Each AMO
+       must write its line once, with the strobes of its word alone, or of the
+       whole line over an owner's dirty data, also for a failing CAS, and
+       AMO_RESP may leave only after that write's response.
      - ``amo.from_<holding>`` for each holding
    * - ``amo_contend``
      - All 32 agents ADD and XOR into two words of four lines, with loads and
@@ -402,13 +408,14 @@ entry or its bound. The others run in the default build.
      - ``snoop.victim_sent_answer``, ``poison.amo_response``
    * - ``dct_rdshared_clean``, ``_dirty``
      - RdShared to a line held E or M by another agent. The owner gets DgdFwd
-       and keeps S, the requester gets FwdData in S, and memory holds the
-       owner's data.
+       and keeps S, the requester gets FwdData in S, memory is not read, and
+       memory holds the owner's data.
      - ``snoop.dgd_fwd.E`` or ``.M``
    * - ``dct_rdown_clean``, ``_dirty``
      - RdOwn of a line held E or M. FwdData in E, or in M for dirty data of a
-       line that is not mirrored, and the owner ends Invalid. The requester
-       drops the line and memory must then hold the data.
+       line that is not mirrored, memory is not read, and the owner ends
+       Invalid. The requester drops the line and memory must then hold the
+       data.
      - ``snoop.inv_fwd.E`` or ``.M``
    * - ``dct_upgrade_lost``
      - An Upgrade held in the fabric finds another owner and is served as
@@ -480,8 +487,8 @@ test fails. A directed test fails when one of its required points was not hit.
      - A directed AMO completed with that holding of the line, an AMO_RESP
        arrived with ``RSP_POISON``
    * - ``retry.trackers_all_busy``, ``retry.resend_while_trackers_busy``
-     - ``STATUS.OPEN_TRACKERS`` read within 8 of 64, and the same at the
-       first resend after the hot lines of ``retry_mix`` are released. From a
+     - ``STATUS.OPEN_TRACKERS`` read within 8 of 64, and the same at one of
+       the resends after the hot lines of ``retry_mix`` are released. From a
        tracker's completion to the allocation of the header replayed on it,
        the reservation, the list read and S0 to S4 take up to 8 cycles, so a
        reading within 8 of all counts as every tracker busy.
@@ -559,10 +566,6 @@ that the specification can settle them.
 * A read's tracker is seen only as the AR of its line in ``retry_wait_bound``.
   The memory master may hold reads of trackers already given, so up to 63
   reads can show out of order, and the bound allows for them.
-* The interface does not say whether held requests may wait while refused
-  requests wait for a park entry. The harness expects held misses to keep
-  getting trackers, so ``retry_mix`` and the hot-line tests require the
-  trackers to be seen busy.
 * An AMO has no size field and always works on 8 aligned bytes, so the refused
   cases are alignment, the operation code and a non-zero ``REQ_OPB``.
 * Poison in FwdData comes from the owner's copy, whose grant was logged

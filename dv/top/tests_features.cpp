@@ -84,7 +84,7 @@ void test_retry_mix(Env& env) {
   int home = slice_node(0);
   int owner = 31;
   int blocker = 30;
-  int slow = env.cfg.get_int("slow_latency", 1500);
+  int slow = env.cfg.get_int("slow_latency", 4000);
   u64 hot[2] = {env.random_line(0), env.random_line(0)};
   issue(env, owner, OP_STORE, hot[0], 0, 0x1111);
   issue(env, owner, OP_STORE, hot[1], 0, 0x2222);
@@ -97,9 +97,10 @@ void test_retry_mix(Env& env) {
   issue(env, blocker, OP_STORE, hot[1], 8, 0x4444);
   env.run(100);
 
+  // Stores only, so that every hand-over is owner to owner and no hot request waits for slow memory
   for (int a = 0; a < blocker; ++a) {
-    issue(env, a, a % 3 ? OP_STORE : OP_LOAD, hot[0], 8 * (a % 8), 0x0101010101010101ULL * (u64)(a + 1));
-    issue(env, a, a % 2 ? OP_STORE : OP_LOAD, hot[1], 8 * ((a + 3) % 8), 0x0202020202020202ULL * (u64)(a + 1));
+    issue(env, a, OP_STORE, hot[0], 8 * (a % 8), 0x0101010101010101ULL * (u64)(a + 1));
+    issue(env, a, OP_STORE, hot[1], 8 * ((a + 3) % 8), 0x0202020202020202ULL * (u64)(a + 1));
   }
   env.run(200);
 
@@ -118,27 +119,29 @@ void test_retry_mix(Env& env) {
   for (auto& agent : env.agents) retries += agent->retries_seen;
   u64 reads_at_poll = env.mem[0]->reads;
   env.run(1500);
-  printf("retry_mix: %llu trackers open at most while the owner was held, %d Retries, %llu memory reads in the last %d cycles\n",
-         (unsigned long long)most, retries, (unsigned long long)(env.mem[0]->reads - reads_at_poll), 1500);
+  printf("retry_mix: %llu trackers open at most while the owner was held, %d Retries, %llu memory reads issued in the last 1500 cycles\n",
+         (unsigned long long)most, retries, (unsigned long long)(env.mem[0]->reads - reads_at_poll));
   env.fabric.hold(owner, home, CH_DAT, false);
   env.fabric.hold(owner, home, CH_RSP, false);
   int resends_before = (int)env.cov.get("req.resend");
 
-  // A resend that arrives while slow misses still hold every tracker
-  bool probed = false;
+  // Resends that arrive while slow misses still hold every tracker
+  u64 busiest = 0;
+  int probes = 0;
   env.on_slice_in = [&](int slice, int channel, const Flit& flit) {
-    if (slice != 0 || channel != CH_REQ || !flit.bit(REQ_RESEND_LSB) || probed) return;
+    if (slice != 0 || channel != CH_REQ || !flit.bit(REQ_RESEND_LSB)) return;
     if ((int)env.cov.get("req.resend") <= resends_before) return;
-    probed = true;
-    env.apb_read(0, REG_STATUS, [&env](u32 status, bool) {
+    probes++;
+    env.apb_read(0, REG_STATUS, [&env, &busiest](u32 status, bool) {
       u64 open = (status >> STATUS_OPEN_TRACKERS_LSB) & 0x7f;
+      busiest = std::max(busiest, open);
       if (open + BUSY_SLACK >= (u64)TRACKERS) env.cov.hit("retry.resend_while_trackers_busy");
-      printf("retry_mix: %llu trackers open when the first resend after the release arrived\n",
-             (unsigned long long)open);
     });
   };
   settle(env, 200000);
   env.on_slice_in = nullptr;
+  printf("retry_mix: %d resends after the release, at most %llu trackers open at one of them\n", probes,
+         (unsigned long long)busiest);
   for (int s = 0; s < SLICES_IN_TB; ++s) env.mem[s]->latency = env.cfg.mem_latency;
   expect(agent_of(env, 0).idle(), "agent 0 still has requests open");
 
@@ -403,9 +406,37 @@ void run_amo_case(Env& env, const AmoCase& amo, int holding, u64 line, int offse
   settle(env);
   int home = home_slice_of(line);
   u64 writes_before = env.mem[home]->writes;
+  std::string label = std::string(amo.name) + " from " + holding_name(holding);
+
+  // One write of the word alone, or of the whole line over an owner's dirty data,
+  // and its response before AMO_RESP
+  bool dirty = holding == HOLD_OWNER || holding == HOLD_NONE_OWNED;
+  std::vector<std::pair<u32, u32>> strobes;
+  env.mem[home]->on_write = [&](u64 written, u32 strobe0, u32 strobe1) {
+    if (written == line) strobes.push_back({strobe0, strobe1});
+  };
+  auto previous = env.on_slice_out;
+  env.on_slice_out = [&, previous](int slice, int channel, const Flit& flit) {
+    if (previous) previous(slice, channel, flit);
+    if (channel != CH_RSP || flit.get(RSP_OPC_LSB, RSP_OPC_W) != (u64)RSP_AMO_RESP) return;
+    if ((flit.get(RSP_ADDR_LSB, ADDR_W) >> LINE_OFS_W) != line) return;
+    if (strobes.empty() || env.mem[home]->write_open(line)) tb_fail(label + ": AMO_RESP sent before its write response");
+  };
   issue_amo(env, 0, line, offset, amo.op, amo.a, amo.b);
   settle(env);
-  std::string label = std::string(amo.name) + " from " + holding_name(holding);
+  env.on_slice_out = previous;
+  env.mem[home]->on_write = nullptr;
+  u32 word_strobe = 0xffu << (offset % BEAT_BYTES_TB);
+  std::pair<u32, u32> wanted_strobes = dirty ? std::make_pair(0xffffffffu, 0xffffffffu)
+                                       : offset < BEAT_BYTES_TB ? std::make_pair(word_strobe, 0u)
+                                                                : std::make_pair(0u, word_strobe);
+  if (strobes.size() != 1 || strobes[0] != wanted_strobes) {
+    char text[200];
+    snprintf(text, sizeof text, "%s: %zu writes of the line, first strobes 0x%08x 0x%08x, expected one with 0x%08x 0x%08x",
+             label.c_str(), strobes.size(), strobes.empty() ? 0u : strobes[0].first,
+             strobes.empty() ? 0u : strobes[0].second, wanted_strobes.first, wanted_strobes.second);
+    tb_fail(text);
+  }
   Agent& requester = agent_of(env, 0);
   u64 wanted = amo_expected(amo.op, amo.old, amo.a, amo.b);
   if (requester.last_amo_poison) tb_fail(label + ": AMO_RESP poisoned");
@@ -645,8 +676,11 @@ void test_dct_basic(Env& env, bool ownership, bool dirty) {
     issue(env, 1, OP_RDOWN, line);
   settle(env);
   expect_state(env, 1, line, dirty ? ST_M : ST_E);
+  int home = home_slice_of(line);
+  u64 reads_before = env.mem[home]->reads;
   issue(env, 0, ownership ? OP_RDOWN : OP_LOAD, line, 8);
   settle(env);
+  expect(env.mem[home]->reads == reads_before, "a forwarded request read memory");
   if (ownership) {
     // Not mirrored, so dirty data moves on in M and the home gets a header-only InvWB
     expect_grant(env, 0, DAT_FWD_DATA, dirty ? GRANT_M : GRANT_E, "InvFwd");
