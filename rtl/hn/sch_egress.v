@@ -31,6 +31,8 @@ module sch_egress (
     egr_ing_close_rsp_agent,
     egr_ing_close_dat_valid,
     egr_ing_close_dat_agent,
+    egr_ing_close_snp_valid,
+    egr_ing_close_snp_agent,
     trk_egr_rsp_valid,
     trk_egr_rsp_flit,
     egr_trk_rsp_ready,
@@ -41,6 +43,7 @@ module sch_egress (
     trk_egr_dat_hdr,
     trk_egr_dat_buf,
     trk_egr_dat_hdr_only,
+    trk_egr_dat_fwd,
     egr_trk_dat_ready,
     egr_trk_dat_sent,
     mout_egr_dat_valid,
@@ -100,6 +103,8 @@ module sch_egress (
   output reg [AGENT_W-1:0] egr_ing_close_rsp_agent;
   output reg egr_ing_close_dat_valid;
   output reg [AGENT_W-1:0] egr_ing_close_dat_agent;
+  output reg egr_ing_close_snp_valid;
+  output reg [AGENT_W-1:0] egr_ing_close_snp_agent;
   input trk_egr_rsp_valid;
   input [RSP_W-1:0] trk_egr_rsp_flit;
   output egr_trk_rsp_ready;
@@ -113,6 +118,7 @@ module sch_egress (
   /* verilator lint_on UNUSEDSIGNAL */
   input [DBUF_W-1:0] trk_egr_dat_buf;
   input trk_egr_dat_hdr_only;
+  input trk_egr_dat_fwd;
   output egr_trk_dat_ready;
   output reg egr_trk_dat_sent;
   input mout_egr_dat_valid;
@@ -176,6 +182,10 @@ module sch_egress (
   );
 
   assign egr_snp_ready = snp_send && snp_grant[0];
+
+  // A forward closes its requester's request, because the owner sends the grant
+  wire [SNP_OPC_W-1:0] snp_opc = snp_egr_flit[SNP_OPC_LSB+:SNP_OPC_W];
+  wire snp_closes = egr_snp_ready && ((snp_opc == SNP_INV_FWD) || (snp_opc == SNP_DGD_FWD));
   assign egr_mout_snp_ready = snp_send && snp_grant[1];
 
   // The counter saturates: the fabric never returns more than it holds
@@ -185,7 +195,9 @@ module sch_egress (
     if (!rst_n) begin
       snp_credits   <= {CREDIT_W{1'b0}};
       snp_out_valid <= 1'b0;
+      egr_ing_close_snp_valid <= 1'b0;
     end else begin
+      egr_ing_close_snp_valid <= snp_closes;
       if (!snp_credit_overflow) begin
         snp_credits <= snp_credits + {{(CREDIT_W - 1) {1'b0}}, snp_out_credit}
             - {{(CREDIT_W - 1) {1'b0}}, snp_send};
@@ -197,6 +209,9 @@ module sch_egress (
   always @(posedge clk) begin
     if (snp_send) begin
       snp_out_flit <= snp_grant[1] ? mout_egr_snp_flit : snp_egr_flit;
+    end
+    if (snp_closes) begin
+      egr_ing_close_snp_agent <= snp_egr_flit[SNP_FWD_NODE_LSB+:AGENT_W];
     end
   end
 
@@ -263,6 +278,7 @@ module sch_egress (
   reg line_b1_wait;
   reg line_rd1;
   reg line_client;
+  reg line_fwd;
   reg [HDR_W-1:0] line_hdr;
   reg [DBUF_W-1:0] line_buf;
   reg [DATA_W-1:0] hold_data;
@@ -349,12 +365,10 @@ module sch_egress (
   wire load_beat0 = (line_rd0 || line_b1_wait) && dbuf_egr_rd_ready;
   wire load_any = load_beat0 || line_rd1 || accept_hdr_only || egr_min_dat_ready;
 
-  // A tracker line closes its request with the last flit, beat 1 or the header
-  wire dat_closes = (line_rd1 && !line_client && dat_final(
-      line_hdr
-  )) || (accept_hdr_only && egr_trk_dat_ready && dat_final(
-      accept_hdr
-  ));
+  // A tracker line closes its request with the last flit, beat 1 or the header. A home grant
+  // after a forward closes nothing, because the forward closed the request when it left.
+  wire dat_closes = (line_rd1 && !line_client && !line_fwd && dat_final(line_hdr))
+      || (accept_hdr_only && egr_trk_dat_ready && !trk_egr_dat_fwd && dat_final(accept_hdr));
   wire [AGENT_W-1:0] dat_agent = line_rd1 ? line_hdr[DAT_TGT_LSB+:AGENT_W] :
       accept_hdr[DAT_TGT_LSB+:AGENT_W];
 
@@ -394,6 +408,7 @@ module sch_egress (
     if (accept_line) begin
       line_hdr <= accept_hdr;
       line_buf <= accept_buf;
+      line_fwd <= egr_trk_dat_ready && trk_egr_dat_fwd;
     end
     if (dat_closes) begin
       egr_ing_close_dat_agent <= dat_agent;

@@ -48,6 +48,8 @@ module sch_ingress (
     egr_ing_close_rsp_agent,
     egr_ing_close_dat_valid,
     egr_ing_close_dat_agent,
+    egr_ing_close_snp_valid,
+    egr_ing_close_snp_agent,
     ing_trk_rsp_valid,
     ing_trk_rsp_flit,
     ing_mout_rsp_valid,
@@ -147,6 +149,8 @@ module sch_ingress (
   input [AGENT_W-1:0] egr_ing_close_rsp_agent;
   input egr_ing_close_dat_valid;
   input [AGENT_W-1:0] egr_ing_close_dat_agent;
+  input egr_ing_close_snp_valid;
+  input [AGENT_W-1:0] egr_ing_close_snp_agent;
   output reg ing_trk_rsp_valid;
   output reg [RSP_W-1:0] ing_trk_rsp_flit;
   output reg ing_mout_rsp_valid;
@@ -448,7 +452,9 @@ module sch_ingress (
       .egr_ing_close_rsp_valid(egr_ing_close_rsp_valid),
       .egr_ing_close_rsp_agent(egr_ing_close_rsp_agent),
       .egr_ing_close_dat_valid(egr_ing_close_dat_valid),
-      .egr_ing_close_dat_agent(egr_ing_close_dat_agent)
+      .egr_ing_close_dat_agent(egr_ing_close_dat_agent),
+      .egr_ing_close_snp_valid(egr_ing_close_snp_valid),
+      .egr_ing_close_snp_agent(egr_ing_close_snp_agent)
   );
 
   // ---------------------------------------------------------------------

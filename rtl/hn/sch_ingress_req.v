@@ -38,7 +38,9 @@ module sch_ingress_req (
     egr_ing_close_rsp_valid,
     egr_ing_close_rsp_agent,
     egr_ing_close_dat_valid,
-    egr_ing_close_dat_agent
+    egr_ing_close_dat_agent,
+    egr_ing_close_snp_valid,
+    egr_ing_close_snp_agent
 );
   `include "sch_params.vh"
   `include "sch_msg.vh"
@@ -81,6 +83,8 @@ module sch_ingress_req (
   input [AGENT_W-1:0] egr_ing_close_rsp_agent;
   input egr_ing_close_dat_valid;
   input [AGENT_W-1:0] egr_ing_close_dat_agent;
+  input egr_ing_close_snp_valid;
+  input [AGENT_W-1:0] egr_ing_close_snp_agent;
 
   // Open requests per agent, read by the limit check
   reg [AGENTS*OPEN_CNT_W-1:0] open_count;
@@ -216,7 +220,8 @@ module sch_ingress_req (
 
   // Open request counts
   // Up for a new request taken from the FIFO, whether to S0 or into the list, down for every
-  // final answer that egress reports. Up to two answers (RSP and DAT) close in one cycle.
+  // final answer that egress reports. Up to three answers (RSP, DAT and a forward on SNP) close
+  // in one cycle.
   wire open_up = (head_taken || hold_valid) && req_counted;
 
   reg [OPEN_CNT_W-1:0] open_old;
@@ -229,7 +234,8 @@ module sch_ingress_req (
     for (k = 0; k < AGENTS; k = k + 1) begin
       open_old = open_count[k*OPEN_CNT_W+:OPEN_CNT_W];
       open_down = {1'b0, egr_ing_close_rsp_valid && (egr_ing_close_rsp_agent == k[AGENT_W-1:0])}
-          + {1'b0, egr_ing_close_dat_valid && (egr_ing_close_dat_agent == k[AGENT_W-1:0])};
+          + {1'b0, egr_ing_close_dat_valid && (egr_ing_close_dat_agent == k[AGENT_W-1:0])}
+          + {1'b0, egr_ing_close_snp_valid && (egr_ing_close_snp_agent == k[AGENT_W-1:0])};
       open_sum = {1'b0, open_old} + {{OPEN_CNT_W{1'b0}}, open_up && (req_agent == k[AGENT_W-1:0])};
       // An answer to a request that was never counted (a resend the agent
       // made up) must not wrap the count, so it stops at zero.

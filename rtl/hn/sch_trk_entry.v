@@ -5,7 +5,9 @@
 // the same flops hold a reservation for a retried request.
 // On a mirrored line the entry also counts its records until the mirror has
 // retired them, queues the Grant, Fetch and HomeWrite records it owes, and
-// falls back to a home read when a mirror fill or fetch fails.
+// falls back to a home read when a mirror fill or fetch fails. An AMO hands its
+// word to sch_trk_amo once the line is in, and a forwarded request sends no grant
+// of ours when the owner answers with its writeback.
 
 module sch_trk_entry (
     clk,
@@ -28,6 +30,7 @@ module sch_trk_entry (
     alloc_mem_read,
     alloc_read_after,
     alloc_grant,
+    alloc_fwd,
     alloc_mirrored,
     alloc_rec_count,
     alloc_rec_hold,
@@ -55,6 +58,10 @@ module sch_trk_entry (
     dat_taken,
     dat_sent,
     rsp_taken,
+    amo_taken,
+    amo_done,
+    amo_done_old,
+    amo_done_poison,
     wake_taken,
     reserve,
     reserve_agent,
@@ -84,6 +91,10 @@ module sch_trk_entry (
     dat_fast_ok,
     rsp_req,
     rsp_opcode,
+    rsp_poison,
+    amo_req,
+    forwarded,
+    wr_word_only,
     rd_req,
     wr_req,
     wr_buf,
@@ -123,6 +134,7 @@ module sch_trk_entry (
   localparam [GRANT_W-1:0] GRANT_UPGRADE_ACK = 3'd3;
   localparam [GRANT_W-1:0] GRANT_IO_READ = 3'd4;
   localparam [GRANT_W-1:0] GRANT_IO_WRITE = 3'd5;
+  localparam [GRANT_W-1:0] GRANT_AMO = 3'd6;
   localparam ACK_W = AGENT_W + 1;
   localparam HDR_W = DAT_DATA_LSB;
   localparam REC_W = 3;
@@ -147,6 +159,7 @@ module sch_trk_entry (
   input alloc_mem_read;
   input alloc_read_after;
   input [GRANT_W-1:0] alloc_grant;
+  input alloc_fwd;
   input alloc_mirrored;
   input [1:0] alloc_rec_count;
   input alloc_rec_hold;
@@ -174,6 +187,10 @@ module sch_trk_entry (
   input dat_taken;
   input dat_sent;
   input rsp_taken;
+  input amo_taken;
+  input amo_done;
+  input [WORD_W-1:0] amo_done_old;
+  input amo_done_poison;
   input wake_taken;
   input reserve;
   input [AGENT_W-1:0] reserve_agent;
@@ -203,6 +220,10 @@ module sch_trk_entry (
   output dat_fast_ok;
   output reg rsp_req;
   output reg [RSP_OPC_W-1:0] rsp_opcode;
+  output reg rsp_poison;
+  output reg amo_req;
+  output forwarded;
+  output wr_word_only;
   output rd_req;
   output reg wr_req;
   output [DBUF_W-1:0] wr_buf;
@@ -233,6 +254,8 @@ module sch_trk_entry (
   output fail_owed;
 
   reg [GRANT_W-1:0] grant;
+  reg fwd;
+  reg fwd_done;
   reg acks_loaded;
   reg owner_pend;
   reg [AGENT_W-1:0] owner;
@@ -300,7 +323,8 @@ module sch_trk_entry (
   // Waiting
   wire acks_clear = acks_loaded && (acks == {ACK_W{1'b0}});
   wire resolved = active && acks_clear && !owner_pend && !io_wait;
-  wire read_wanted = rd_need && !owner_dirty;
+  // An owner that forwarded the line answers with InvWB or DgdWB, and then there is nothing to read
+  wire read_wanted = rd_need && !owner_dirty && !fwd_done;
   // A read issued while an older one is open could be overtaken by its stale fill
   assign rd_req = resolved && read_wanted && !vic_wr_open && !rd_pend;
   wire is_dat_grant = (grant == GRANT_DATA_ACK) || (grant == GRANT_OWN_ACK) ||
@@ -311,7 +335,7 @@ module sch_trk_entry (
   // The old line is not kept while the new one is awaited, because it may be one of the lines
   // that reads and victims must always find. A FillFail or an abort ends the recovery with a
   // second home read into the new line.
-  wire fetch_ok = mirrored && !mirror_failed && is_dat_grant;
+  wire fetch_ok = mirrored && !mirror_failed && (is_dat_grant || (grant == GRANT_AMO));
   wire fetch_start = rd_done && rd_poisoned && fetch_ok;
   wire fetching = fetch_buf || fetch_rec || fetch_wait;
   wire recovery_in = dat_notice && (dat_notice_opcode == DAT_RECOVERY_DATA) && fetch_wait;
@@ -325,11 +349,11 @@ module sch_trk_entry (
 
   // An OwnAck of a mirrored line follows its Grant record, and a held grant waits for the
   // retirement of the first record of the transaction
-  wire grant_rec_need = mirrored && (grant == GRANT_OWN_ACK);
+  wire grant_rec_need = mirrored && (grant == GRANT_OWN_ACK) && !fwd;
   wire launch = data_ready && !launched && !hold_pend && (!grant_rec_need || grant_rec_done);
   // A HomeWrite is queued when the line's new contents are final, and its HomeData leaves from
   // the tracker's line once the record is taken. The IO write starts it at its memory write.
-  wire hw_need = mirrored && (grant == GRANT_IO_WRITE);
+  wire hw_need = mirrored && ((grant == GRANT_IO_WRITE) || (grant == GRANT_AMO));
   wire poison_now = rd_poison || (rd_done && rd_poisoned);
 
   assign rec_req = fetch_rec || grant_rec_req || hw_rec;
@@ -349,6 +373,11 @@ module sch_trk_entry (
       ((owner_dirty && !mirrored) ? GRANT_M : GRANT_E) : GRANT_I);
 
   assign wr_buf = vic_wr_req ? vic_line : data_line;
+  assign forwarded = fwd;
+
+  // An AMO writes only its word, unless memory lacks the rest of the line too (dirty owner data
+  // or a mirror repair)
+  assign wr_word_only = (grant == GRANT_AMO) && !owner_dirty && !recovered;
 
   // Completion
   wire no_write = !wr_req && !wr_pend;
@@ -372,6 +401,10 @@ module sch_trk_entry (
     if (!rst_n) begin
       active <= 1'b0;
       grant <= GRANT_NONE;
+      fwd <= 1'b0;
+      fwd_done <= 1'b0;
+      amo_req <= 1'b0;
+      rsp_poison <= 1'b0;
       acks <= {ACK_W{1'b0}};
       acks_loaded <= 1'b0;
       owner_pend <= 1'b0;
@@ -433,6 +466,10 @@ module sch_trk_entry (
       if (alloc) begin
         active <= 1'b1;
         grant <= alloc_grant;
+        fwd <= alloc_fwd;
+        fwd_done <= 1'b0;
+        amo_req <= 1'b0;
+        rsp_poison <= 1'b0;
         pinned <= alloc_pinned;
         acks_loaded <= 1'b0;
         owner_pend <= alloc_owner_wait;
@@ -488,6 +525,9 @@ module sch_trk_entry (
         if (from_owner_wb && !dat_notice_hdr_only) begin
           owner_dirty <= 1'b1;
         end
+        if (from_owner_wb && fwd) begin
+          fwd_done <= 1'b1;
+        end
         if (capture) begin
           owner_pend <= 1'b0;
         end
@@ -532,7 +572,13 @@ module sch_trk_entry (
         // Grant
         if (launch) begin
           launched <= 1'b1;
-          if (is_dat_grant) begin
+          if (fwd_done) begin
+            // The owner sent the grant, we only write its dirty data
+            dat_done <= 1'b1;
+            wr_req <= owner_dirty;
+          end else if (grant == GRANT_AMO) begin
+            amo_req <= 1'b1;
+          end else if (is_dat_grant) begin
             dat_req <= !dat_taken;
             wr_req  <= (owner_dirty && ((grant != GRANT_OWN_ACK) || mirrored)) || recovered;
           end else if (grant == GRANT_UPGRADE_ACK) begin
@@ -551,10 +597,28 @@ module sch_trk_entry (
           dat_done <= 1'b1;
           hw_dat <= 1'b0;
         end
+
+        // Atomic, a poisoned word is answered at once and never written
+        if (amo_taken) begin
+          amo_req <= 1'b0;
+        end
+        if (amo_done) begin
+          rsp_poison <= amo_done_poison;
+          if (amo_done_poison) begin
+            rsp_req <= 1'b1;
+            rsp_opcode <= RSP_AMO_RESP;
+          end else begin
+            wr_req <= 1'b1;
+            hw_rec <= hw_need;
+          end
+        end
         if (rsp_taken) begin
           rsp_req <= 1'b0;
           if (rsp_opcode != RSP_WR_PULL) begin
             rsp_done <= 1'b1;
+          end
+          if (rsp_poison) begin
+            poison_sent <= 1'b1;
           end
         end
 
@@ -576,6 +640,9 @@ module sch_trk_entry (
           if (grant == GRANT_IO_WRITE) begin
             rsp_req <= 1'b1;
             rsp_opcode <= RSP_WR_DONE;
+          end else if (grant == GRANT_AMO) begin
+            rsp_req <= 1'b1;
+            rsp_opcode <= RSP_AMO_RESP;
           end
         end
 
@@ -725,6 +792,10 @@ module sch_trk_entry (
       txn <= alloc_txn;
       mask <= alloc_mask;
       owner <= alloc_owner;
+    end
+    // An AMO has no byte mask, so the register keeps its old word for AMO_RESP
+    if (active && amo_done) begin
+      mask <= amo_done_old;
     end
     if (alloc) begin
       data_line <= alloc_buf;

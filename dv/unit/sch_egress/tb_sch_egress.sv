@@ -30,9 +30,9 @@ module tb_sch_egress;
   rsp_t ing_egr_rsp_flit, trk_egr_rsp_flit, min_egr_rsp_flit;
   logic egr_ing_rsp_ready, egr_trk_rsp_ready, egr_min_rsp_ready;
   logic ing_egr_rsp_final = 1'b0;
-  logic egr_ing_close_rsp_valid, egr_ing_close_dat_valid;
-  logic [AGENT_W-1:0] egr_ing_close_rsp_agent, egr_ing_close_dat_agent;
-  logic trk_egr_dat_valid = 1'b0, trk_egr_dat_hdr_only;
+  logic egr_ing_close_rsp_valid, egr_ing_close_dat_valid, egr_ing_close_snp_valid;
+  logic [AGENT_W-1:0] egr_ing_close_rsp_agent, egr_ing_close_dat_agent, egr_ing_close_snp_agent;
+  logic trk_egr_dat_valid = 1'b0, trk_egr_dat_hdr_only, trk_egr_dat_fwd = 1'b0;
   dat_t trk_egr_dat_hdr;
   logic [DBUF_W-1:0] trk_egr_dat_buf;
   logic egr_trk_dat_ready, egr_trk_dat_sent;
@@ -77,6 +77,8 @@ module tb_sch_egress;
       .egr_ing_close_rsp_agent(egr_ing_close_rsp_agent),
       .egr_ing_close_dat_valid(egr_ing_close_dat_valid),
       .egr_ing_close_dat_agent(egr_ing_close_dat_agent),
+      .egr_ing_close_snp_valid(egr_ing_close_snp_valid),
+      .egr_ing_close_snp_agent(egr_ing_close_snp_agent),
       .trk_egr_rsp_valid(trk_egr_rsp_valid),
       .trk_egr_rsp_flit(trk_egr_rsp_flit),
       .egr_trk_rsp_ready(egr_trk_rsp_ready),
@@ -87,6 +89,7 @@ module tb_sch_egress;
       .trk_egr_dat_hdr(trk_egr_dat_hdr),
       .trk_egr_dat_buf(trk_egr_dat_buf),
       .trk_egr_dat_hdr_only(trk_egr_dat_hdr_only),
+      .trk_egr_dat_fwd(trk_egr_dat_fwd),
       .egr_trk_dat_ready(egr_trk_dat_ready),
       .egr_trk_dat_sent(egr_trk_dat_sent),
       .mout_egr_dat_valid(mout_egr_dat_valid),
@@ -139,6 +142,8 @@ module tb_sch_egress;
       .egr_ing_close_rsp_agent(),
       .egr_ing_close_dat_valid(),
       .egr_ing_close_dat_agent(),
+      .egr_ing_close_snp_valid(),
+      .egr_ing_close_snp_agent(),
       .trk_egr_rsp_valid(1'b0),
       .trk_egr_rsp_flit({RSP_W{1'b0}}),
       .egr_trk_rsp_ready(),
@@ -149,6 +154,7 @@ module tb_sch_egress;
       .trk_egr_dat_hdr({DAT_W{1'b0}}),
       .trk_egr_dat_buf({DBUF_W{1'b0}}),
       .trk_egr_dat_hdr_only(1'b0),
+      .trk_egr_dat_fwd(1'b0),
       .egr_trk_dat_ready(),
       .egr_trk_dat_sent(),
       .mout_egr_dat_valid(1'b1),
@@ -267,7 +273,7 @@ module tb_sch_egress;
   end
 
   // Close reports, keyed by the address of the flit they came with
-  logic [ADDR_W-1:0] rsp_closed_addr[$], dat_closed_addr[$];
+  logic [ADDR_W-1:0] rsp_closed_addr[$], dat_closed_addr[$], snp_closed_addr[$];
 
   always @(posedge clk) begin
     if (rst_n && egr_ing_close_rsp_valid) begin
@@ -283,6 +289,12 @@ module tb_sch_egress;
         fail("DAT close names another agent than the flit target");
       dat_closed_addr.push_back(dat_out_flit[DAT_ADDR_LSB+:ADDR_W]);
     end
+    if (rst_n && egr_ing_close_snp_valid) begin
+      if (!snp_out_valid) fail("SNP close without a flit on the port");
+      if (egr_ing_close_snp_agent != snp_out_flit[SNP_FWD_NODE_LSB+:AGENT_W])
+        fail("SNP close names another agent than the forward requester");
+      snp_closed_addr.push_back(snp_out_flit[SNP_ADDR_LSB+:ADDR_W]);
+    end
   end
 
   // ---------------------------------------------------------------------
@@ -295,6 +307,7 @@ module tb_sch_egress;
     dat_t hdr;
     logic [DBUF_W-1:0] buf_line;
     logic hdr_only;
+    logic fwd;
   } line_req_t;
   line_req_t trk_line_q[$], mout_line_q[$];
   dat_t min_dat_q[$];
@@ -334,6 +347,7 @@ module tb_sch_egress;
       trk_egr_dat_hdr = trk_line_q[0].hdr;
       trk_egr_dat_buf = trk_line_q[0].buf_line;
       trk_egr_dat_hdr_only = trk_line_q[0].hdr_only;
+      trk_egr_dat_fwd = trk_line_q[0].fwd;
     end
     mout_egr_dat_valid = (mout_line_q.size() != 0);
     if (mout_egr_dat_valid) begin
@@ -400,7 +414,7 @@ module tb_sch_egress;
     for (int n = 0; n < 4; n++) begin
       ing_q.push_back(rsp_tagged(1, n));
       snp_src_q.push_back(snp_tagged(1, n));
-      trk_line_q.push_back('{dat_header(DAT_DATA_ACK, n, 3), 6'(n), 1'b0});
+      trk_line_q.push_back('{dat_header(DAT_DATA_ACK, n, 3), 6'(n), 1'b0, 1'b0});
     end
     snp_credit_percent = 100;
     rsp_credit_percent = 100;
@@ -523,11 +537,11 @@ module tb_sch_egress;
     dat_recycle = 1'b1;
     for (int n = 0; n < 40; n++) begin
       line_req_t r;
-      r = '{dat_header(DAT_DATA_ACK, seq, n), 6'($urandom_range(63)), ($urandom_range(4) == 0)};
+      r = '{dat_header(DAT_DATA_ACK, seq, n), 6'($urandom_range(63)), ($urandom_range(4) == 0), 1'b0};
       seq++;
       trk_line_q.push_back(r);
       trk_sent.push_back(r);
-      r = '{dat_header(DAT_HOME_DATA, seq, n), 6'($urandom_range(63)), ($urandom_range(4) == 0)};
+      r = '{dat_header(DAT_HOME_DATA, seq, n), 6'($urandom_range(63)), ($urandom_range(4) == 0), 1'b0};
       seq++;
       mout_line_q.push_back(r);
       mout_sent.push_back(r);
@@ -580,7 +594,7 @@ module tb_sch_egress;
     for (int n = 0; n < 3; n++) begin
       int p;
       int pos;
-      trk_line_q.push_back('{dat_header(DAT_DATA_ACK, n, 5), 6'(10 + n), 1'b0});
+      trk_line_q.push_back('{dat_header(DAT_DATA_ACK, n, 5), 6'(10 + n), 1'b0, 1'b0});
       wait_cycles(10);
       if (trk_accept_cycle.size() != n + 1 || rd_cycle.size() != n + 1) fail("line not taken");
       accept = trk_accept_cycle[n];
@@ -612,6 +626,8 @@ module tb_sch_egress;
   task automatic test_final_answers();
     bit rsp_expect[int];
     bit dat_expect[int];
+    bit snp_expect[int];
+    int snp_closes = 0;
     int rsp_closes = 0;
     int dat_closes = 0;
     int seq = 1;
@@ -624,6 +640,8 @@ module tb_sch_egress;
     dat_credit_percent = 50;
     // Exactly one RSP credit per flit, and a fabric that holds eight DAT flits
     rsp_budget = 900;
+    snp_credit_percent = 60;
+    snp_budget = 600;
     dat_budget = 8;
     dat_recycle = 1'b1;
     for (int n = 0; n < 300; n++) begin
@@ -659,13 +677,36 @@ module tb_sch_egress;
       r.hdr[DAT_TGT_LSB+:6] = tgt[5:0];
       r.buf_line = 6'($urandom_range(63));
       r.hdr_only = ($urandom_range(3) == 0);
+      // A home grant after a forward closes nothing, the forward did
+      r.fwd = ($urandom_range(3) == 0);
       trk_line_q.push_back(r);
-      closes = (tgt < 32) && (opc != DAT_HOME_DATA);
+      closes = (tgt < 32) && (opc != DAT_HOME_DATA) && !r.fwd;
       dat_expect[seq] = closes;
       dat_closes += closes;
       seq++;
+      // Snoops: a forward closes its requester's request when it leaves
+      begin
+        snp_t f;
+        int k;
+        k = $urandom_range(3);
+        f = '0;
+        f[SNP_OPC_LSB+:SNP_OPC_W] = (k == 0) ? SNP_INV : (k == 1) ? SNP_DGD : (k == 2) ? SNP_INV_FWD : SNP_DGD_FWD;
+        f[SNP_ADDR_LSB+:ADDR_W] = seq;
+        f[SNP_FWD_NODE_LSB+:NODE_W] = NODE_W'($urandom_range(31));
+        snp_src_q.push_back(f);
+        snp_expect[seq] = (k >= 2);
+        snp_closes += (k >= 2);
+        seq++;
+        // Records of the mirror sender never close
+        f[SNP_OPC_LSB+:SNP_OPC_W] = SNP_INV_FWD;
+        f[SNP_ADDR_LSB+:ADDR_W] = seq;
+        mout_snp_q.push_back(f);
+        snp_expect[seq] = 1'b0;
+        seq++;
+      end
       // Lines of the mirror sender and flits of the mirror receiver never close here
       if (n % 3 == 0) begin
+        r.fwd = 1'b0;
         r.hdr = dat_header(DAT_DATA_ACK, seq, n);
         r.hdr_only = ($urandom_range(1) == 0);
         mout_line_q.push_back(r);
@@ -679,7 +720,7 @@ module tb_sch_egress;
       end
     end
     wait_cycles(6000);
-    if (ing_q.size() || trk_rsp_q.size() || min_rsp_q.size() || trk_line_q.size()
+    if (snp_src_q.size() || mout_snp_q.size() || ing_q.size() || trk_rsp_q.size() || min_rsp_q.size() || trk_line_q.size()
         || mout_line_q.size() || min_dat_q.size())
       fail("messages left");
     foreach (rsp_closed_addr[i]) begin
@@ -699,7 +740,15 @@ module tb_sch_egress;
       fail($sformatf("%0d RSP closes, expected %0d", rsp_closed_addr.size(), rsp_closes));
     if (dat_closed_addr.size() != dat_closes)
       fail($sformatf("%0d DAT closes, expected %0d", dat_closed_addr.size(), dat_closes));
-    if (rsp_closes == 0 || dat_closes == 0) fail("no final answers were generated");
+    foreach (snp_closed_addr[i]) begin
+      int a = int'(snp_closed_addr[i]);
+      if (!snp_expect.exists(a) || !snp_expect[a])
+        fail($sformatf("SNP flit %0d reported as a forward or twice", a));
+      snp_expect[a] = 1'b0;
+    end
+    if (snp_closed_addr.size() != snp_closes)
+      fail($sformatf("%0d SNP closes, expected %0d", snp_closed_addr.size(), snp_closes));
+    if (rsp_closes == 0 || dat_closes == 0 || snp_closes == 0) fail("no final answers were generated");
   endtask
 
   initial begin
