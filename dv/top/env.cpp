@@ -317,18 +317,19 @@ void Env::observe_mirror(int s, int channel, const Flit& flit) {
         int state = ref.holder_state(named->second, line);
         if (state == ST_E || state == ST_M) {
           if (!records_out.owner_snooped.erase({line, named->second})) {
-            std::string what = "snoop of the owner of a mirrored line before its OwnerSnoop record, " +
-                               std::to_string(records_out.unretired_at_home) + " records unretired at the home";
-            fail(what.c_str(), line);
+            cov.hit("mirror.snoop_ahead_of_record");
+            records_out.snoop_early.insert({line, named->second});
           }
         }
       }
       if (opcode == SNP_INV_FWD) {
         auto unsent = records_out.grant_unsent.find(line);
-        if (unsent == records_out.grant_unsent.end() || unsent->second != (int)flit.get(SNP_FWD_NODE_LSB, NODE_W))
-          fail("InvFwd of a mirrored line before the Grant record of its requester", line);
-        else
+        if (unsent == records_out.grant_unsent.end() || unsent->second != (int)flit.get(SNP_FWD_NODE_LSB, NODE_W)) {
+          if (records_out.grant_early.count(line)) fail("a second grant of a line ahead of its Grant record", line);
+          records_out.grant_early[line] = (int)flit.get(SNP_FWD_NODE_LSB, NODE_W);
+        } else {
           records_out.grant_unsent.erase(unsent);
+        }
       }
       return;
     }
@@ -354,10 +355,15 @@ void Env::observe_mirror(int s, int channel, const Flit& flit) {
     int named = (int)flit.get(SNP_REC_OWNER_LSB, NODE_W);
     if (opcode == REC_GRANT) {
       records_out.owner[line] = named;
-      records_out.grant_unsent[line] = named;
+      auto early = records_out.grant_early.find(line);
+      if (early != records_out.grant_early.end() && early->second == named)
+        records_out.grant_early.erase(early);
+      else
+        records_out.grant_unsent[line] = named;
       for (int a = 0; a < AGENTS; ++a) records_out.owner_snooped.erase({line, a});
     }
-    if (opcode == REC_OWNER_SNOOP) records_out.owner_snooped.insert({line, named});
+    if (opcode == REC_OWNER_SNOOP && !records_out.snoop_early.erase({line, named}))
+      records_out.owner_snooped.insert({line, named});
     if (flit.get(SNP_REC_SET_LSB, SF_SET_W_MAX) != (line & (u64)(sf_sets - 1)))
       fail("record SET is not the line's SF set", line);
     if (opcode == REC_FILL || opcode == REC_FETCH || opcode == REC_HOME_WRITE) {
@@ -376,17 +382,21 @@ void Env::observe_mirror(int s, int channel, const Flit& flit) {
   auto granted = [&](u64 line, int requester, const char* what) {
     if (!check_record_order || !mirror_active[s]) return;
     auto unsent = stream[s].grant_unsent.find(line);
-    if (unsent == stream[s].grant_unsent.end() || unsent->second != requester)
-      fail(what, line);
-    else
+    if (unsent != stream[s].grant_unsent.end() && unsent->second == requester) {
       stream[s].grant_unsent.erase(unsent);
+      return;
+    }
+    // The Grant record may still be queued at the home, and must follow
+    cov.hit("mirror.grant_ahead_of_record");
+    if (stream[s].grant_early.count(line)) fail(what, line);
+    stream[s].grant_early[line] = requester;
   };
 
   if (channel == CH_RSP) {
     int opcode = (int)flit.get(RSP_OPC_LSB, RSP_OPC_W);
     u64 line = flit.get(RSP_ADDR_LSB, ADDR_W) >> LINE_OFS_W;
     if (opcode == RSP_UPGRADE_ACK)
-      granted(line, (int)flit.get(RSP_TGT_LSB, NODE_W), "UpgradeAck of a mirrored line before its Grant record");
+      granted(line, (int)flit.get(RSP_TGT_LSB, NODE_W), "a second UpgradeAck of a mirrored line ahead of its Grant record");
     if (opcode == RSP_MIRROR_ACK) {
       cov.hit("mirror.mirror_ack");
       int credits = (int)flit.get(RSP_CREDITS_LSB, CREDIT_W);
@@ -418,7 +428,7 @@ void Env::observe_mirror(int s, int channel, const Flit& flit) {
                             : "grant with DAT_MIRRORED while mirroring is off",
            line);
     if (opcode == DAT_OWN_ACK && !last)
-      granted(line, (int)flit.get(DAT_TGT_LSB, NODE_W), "OwnAck of a mirrored line before its Grant record");
+      granted(line, (int)flit.get(DAT_TGT_LSB, NODE_W), "a second OwnAck of a mirrored line ahead of its Grant record");
     return;
   }
   int kind = opcode == DAT_FILL_DATA       ? REC_FILL
@@ -747,6 +757,22 @@ void Env::finish_checks() {
   ref.final_check([this](u64 line, LineData& data, bool poison[2]) {
     return mem[home_slice_of(line)]->read_line(line, data, poison);
   });
+  // Every grant and owner snoop that left ahead of its record has seen that record by now
+  // An abort discards the records not yet sent, so a slice whose mirroring was turned off is left out
+  for (int s = 0; s < SLICES_IN_TB && check_record_order; ++s) {
+    if (!mirror_active[s]) continue;
+    char text[200];
+    for (auto& early : stream[s].grant_early) {
+      snprintf(text, sizeof text, "slice %d: grant of line 0x%llx to %d never followed by its Grant record", s,
+               (unsigned long long)early.first, early.second);
+      tb_fail(text);
+    }
+    for (auto& early : stream[s].snoop_early) {
+      snprintf(text, sizeof text, "slice %d: snoop of owner %d of line 0x%llx never followed by its OwnerSnoop record",
+               s, early.second, (unsigned long long)early.first);
+      tb_fail(text);
+    }
+  }
   // No line is Exclusive after the drain, so every mirror copy holds the model value
   if (tb_failed()) return;
   for (u64 line : ref.touched) {

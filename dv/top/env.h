@@ -89,6 +89,9 @@ class Env {
     std::map<u64, int> owner;            // agent named by the last Grant record of a line
     std::map<u64, int> grant_unsent;     // Grant records whose grant has not left yet
     std::set<std::pair<u64, int>> owner_snooped;
+    // Grants and owner snoops that left ahead of their records, which may still be queued at the home
+    std::map<u64, int> grant_early;
+    std::set<std::pair<u64, int>> snoop_early;
   };
   bool mirror_active[SLICES_IN_TB] = {};
   bool check_mirrored_bits = true;
