@@ -399,9 +399,10 @@ of "Design review" that the test covers.
      - Three agents take turns writing and reading one line (store, store,
        load, store, load, then a nearby fill, a load and a store) while the
        record stream lags by 300 cycles and two owners' copies lag by 150 and
-       400. Each of the three owners' writebacks waits in its own source queue
-       at the mirror, at least two of them ahead of their OwnerSnoop and one
-       behind it. The fill in the middle must carry the last store.
+       400. Each of the three owners' writebacks passes through its own source
+       queue at the mirror, and at least two of them must arrive ahead of
+       their OwnerSnoop (the third is made to arrive after it). The fill in
+       the middle must carry the last store.
      - 5
    * - ``mirror_victim_crosses_inv``
      - The owner's VictimWB to the home is held while another agent's RdOwn
@@ -419,14 +420,14 @@ of "Design review" that the test covers.
        victim's line must carry the owner's data.
      - 3
    * - ``mirror_early_victims``, ``mirror_early_victims_s802``
-     - A snoop of one owner is held while that agent takes and evicts 20 more
-       lines, so early grants overtake the snoop and their victim copies reach
-       the mirror ahead of its InvWB. At least 15 must (the window of 32
+     - Two seeds. A snoop of one owner is held while that agent takes and
+       evicts 20 more lines, so early grants overtake the snoop and their
+       victim copies reach the mirror ahead of its InvWB. At least 15 must (the window of 32
        records holds the OwnerSnoop and Grant of the snooped line and two
        records for each of 15 lines). With the window full, a RdOwn and a
        RdShared of lines owned by other agents may not snoop those owners,
-       because their OwnerSnoop records can not leave. Everything completes when the
-       snoop is released.
+       because their OwnerSnoop records can not leave. Everything completes
+       when the snoop is released.
      - 5, 6
    * - ``mirror_poison_wb_pending``
      - Poisoned home reads of mirrored lines with the owner's data pending: a
