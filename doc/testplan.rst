@@ -441,6 +441,13 @@ of "Design review" that the test covers.
        rewritten with good data, and for RdOwn the Grant record follows the
        Fetch and precedes the OwnAck.
      - 18
+   * - ``mirror_poison_both``
+     - A poisoned home read behind an RdIO is repaired by Fetch. With the
+       mirror copy poisoned as well, the Fetch gets FillFail and the home's
+       second read decides: a good second read is granted clean, and a line
+       poisoned in both memories is granted with poison and logged as
+       ``POISON_FORWARDED``.
+     - none
    * - ``mirror_io_owned``
      - RdIO and WrIO of lines that another agent owns, served at once and
        from the park list behind the owner's own RdOwn while the record stream

@@ -508,6 +508,42 @@ void test_poison_recovery(Env& env, bool own) {
   env.cov.require("mirror.recovery_data");
 }
 
+// Poisoned home reads behind IoRdData, and with the mirror copy poisoned too
+void test_poison_both(Env& env) {
+  StreamLog log;
+  log.attach(env);
+
+  // An RdIO is repaired like a grant
+  u64 line = env.random_line(HOME);
+  u64 forwarded = env.cov.get("poison.forwarded_to_agent");
+  env.mem[HOME]->poison_next_read(line, 1);
+  issue(env, 3, OP_RDIO, line);
+  settle(env);
+  expect(log.count_sent(REC_FETCH, line) == 1, "no Fetch record for a poisoned RdIO of a mirrored line");
+  expect(env.cov.get("poison.forwarded_to_agent") == forwarded, "RdIO of a mirrored line delivered with poison");
+
+  // Mirror copy poisoned too, the home's second read is good: FillFail, then good data
+  u64 second = env.random_line(HOME);
+  env.mem[HOME]->poison_next_read(second, 2);
+  env.mem[MIRROR]->poison_stored(mirror_line(second), 2);
+  issue(env, 4, OP_LOAD, second, 40);
+  settle(env);
+  expect(log.count_sent(REC_FETCH, second) == 1, "no Fetch record for a poisoned home read");
+  expect(env.cov.get("mirror.fill_fail") == 1, "no FillFail for a Fetch of a poisoned mirror copy");
+  expect(!poisoned(env, 4, second), "grant poisoned although the home's second read was good");
+
+  // Both copies stored poisoned: the grant carries the poison
+  u64 third = env.random_line(HOME);
+  env.mem[HOME]->poison_stored(third, 1);
+  env.mem[MIRROR]->poison_stored(mirror_line(third), 1);
+  issue(env, 5, OP_LOAD, third, 0);
+  settle(env);
+  expect(env.cov.get("mirror.fill_fail") == 2, "no FillFail for the second poisoned mirror copy");
+  expect(poisoned(env, 5, third), "grant of a line poisoned in both copies delivered without poison");
+  env.run(500);
+  env.cov.require("errlog.code" + std::to_string(ERR_POISON_FORWARDED));
+}
+
 // Poisoned read of a mirrored line, corrected within 150 cycles of the poisoned beat
 void test_poison_time(Env& env) {
   StreamLog log;
@@ -905,6 +941,7 @@ const std::map<std::string, std::function<void(Env&)>>& mirror_test_table() {
       {"mirror_poison_rdshared", [](Env& env) { test_poison_recovery(env, false); }},
       {"mirror_poison_rdown_recovery", [](Env& env) { test_poison_recovery(env, true); }},
       {"mirror_poison_time", test_poison_time},
+      {"mirror_poison_both", test_poison_both},
       {"mirror_io_owned", test_io_owned},
       {"mirror_fill", test_fill},
       {"mirror_fill_fail", test_fill_fail},
