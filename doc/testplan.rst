@@ -451,8 +451,10 @@ of "Design review" that the test covers.
    * - ``mirror_io_owned``
      - RdIO and WrIO of lines that another agent owns, served at once and
        from the park list behind the owner's own RdOwn while the record stream
-       lags. Each snoop of the owner follows an OwnerSnoop record, each WrIO
-       sends HomeWrite and HomeData, and the mirror copies end current.
+       lags, so HomeData reaches the mirror ahead of its HomeWrite. Each snoop
+       of the owner follows an OwnerSnoop record, each WrIO sends HomeWrite
+       and HomeData, a nearby fill after the write carries it, and the mirror
+       copies end current.
      - none
    * - ``mirror_fill``
      - A nearby RdShared of a Shared line is served by FillData and the home
