@@ -448,6 +448,12 @@ of "Design review" that the test covers.
        poisoned in both memories is granted with poison and logged as
        ``POISON_FORWARDED``.
      - none
+   * - ``mirror_tainted_owner``
+     - A double-bit error loses the SF entry of a mirrored line that agent 0
+       holds Modified. Agent 1's RdOwn misses in the tainted set, invalidates
+       every agent and gets agent 0's data. The RdOwn must complete, the
+       stream keep moving and the mirror copy end current.
+     - 9, 19
    * - ``mirror_io_owned``
      - RdIO and WrIO of lines that another agent owns, served at once and
        from the park list behind the owner's own RdOwn while the record stream
@@ -624,6 +630,12 @@ that the specification can settle them.
   writeback that ends the agent's ownership, but an UpgradeAck carries no
   mirrored bit, and the home records an upgrade of a mirrored line, so the new
   owner must copy its writebacks again.
+* A miss in a tainted set counts as a line Shared by other agents and sends Inv
+  and Grant records, while the mirror's shadow entry still names the owner
+  whose SF entry was lost. Ordering rule 3 then holds the Inv record for that
+  owner's VictimWB, but the owner answers the broadcast Inv with an InvWB, so
+  no record ever takes its copy. ``mirror_tainted_owner`` expects the RdOwn to
+  complete and allows one ``DAT_UNEXPECTED`` at the mirror for that copy.
 * Three writebacks of one line can not all wait at the mirror at once, because
   the line stays Busy until every record of its transaction is retired. The
   worked timeline therefore makes each owner's writeback wait in its own source

@@ -602,6 +602,32 @@ void test_io_owned(Env& env) {
   env.cov.require("mirror.home_data");
 }
 
+// A double-bit SF error loses the Exclusive entry of a mirrored line. The
+// tainted miss of the next RdOwn invalidates every agent, the old owner answers
+// with its InvWB, and the stream must keep moving.
+void test_tainted_owner(Env& env) {
+  u64 line = env.random_line(HOME);
+  u32 inject = (1u << ECC_INJECT_ARM_BIT) | (1u << ECC_INJECT_DOUBLE_BIT) | (3u << ECC_INJECT_BIT_A_LSB) |
+               (9u << ECC_INJECT_BIT_B_LSB);
+  env.write_reg(HOME, REG_ECC_INJECT, inject);
+  issue(env, 0, OP_STORE, line, 0, value_of(0, 70));
+  settle(env);
+  env.ref.expect_error(HOME, ERR_SF_UNCORRECTABLE, 1, 4);
+  // The old owner's InvWB copy answers a record that names no owner
+  env.ref.expect_error(MIRROR, ERR_DAT_UNEXPECTED, 0, 1);
+  issue(env, 1, OP_STORE, line, 8, value_of(1, 70));
+  finish(env, 1, "the RdOwn of a tainted mirrored line whose lost owner answers with InvWB");
+  settle(env);
+  expect_state(env, 1, line, ST_M);
+  expect_state(env, 0, line, ST_I);
+  issue(env, 2, OP_LOAD, line, 0);
+  settle(env);
+  check_mirror_copies(env, "after the tainted miss");
+  issue(env, 3, OP_STORE, line, 16, value_of(3, 70));
+  settle(env);
+  env.run(500);
+}
+
 // Mirror fills: nearby RdShared of a Shared line, a reader that is not nearby,
 // a nearby miss and a nearby read with fills turned off
 void test_fill(Env& env) {
@@ -943,6 +969,7 @@ const std::map<std::string, std::function<void(Env&)>>& mirror_test_table() {
       {"mirror_poison_time", test_poison_time},
       {"mirror_poison_both", test_poison_both},
       {"mirror_io_owned", test_io_owned},
+      {"mirror_tainted_owner", test_tainted_owner},
       {"mirror_fill", test_fill},
       {"mirror_fill_fail", test_fill_fail},
       {"mirror_evict_owned_way_reuse", test_evict_owned_way_reuse},
