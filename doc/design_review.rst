@@ -117,8 +117,11 @@ transfer options turned off (``+amo_en=0 +dct_en=0``) and every other check on.
      - data corruption
      - The way is pinned out of use and its set tainted. A miss in a tainted
        set snoops all agents before it is granted.
-     - unit test ``sch_sf/sf_ecc_double_excl``; top-level ``ecc_double_excl``
-     - both pass
+     - unit test ``sch_sf/sf_ecc_double_excl``; top-level ``ecc_double_excl``, ``mirror_tainted_owner``
+     - both pass in the minimal build; with mirroring on,
+       ``mirror_tainted_owner`` hangs, because the Inv record of the tainted
+       miss waits at the mirror for a VictimWB of the lost owner, which
+       answers with an InvWB instead
    * - 10
      - A slice reset in mid-traffic empties the SF while agents still hold M
        lines of its range.
