@@ -318,12 +318,12 @@ void Env::observe_mirror(int s, int channel, const Flit& flit) {
           }
         }
       }
+      // The Grant record stays usable, because an owner whose victim crossed the
+      // InvFwd forwards nothing and the home then grants with OwnAck itself
       if (opcode == SNP_INV_FWD) {
         auto unsent = records_out.grant_unsent.find(line);
         if (unsent == records_out.grant_unsent.end() || unsent->second != (int)flit.get(SNP_FWD_NODE_LSB, NODE_W))
           fail("InvFwd of a mirrored line before the Grant record of its requester", line);
-        else
-          records_out.grant_unsent.erase(unsent);
       }
       return;
     }
