@@ -322,13 +322,14 @@ void Env::observe_mirror(int s, int channel, const Flit& flit) {
           }
         }
       }
+      // The Grant record stays usable, because an owner whose victim crossed the
+      // InvFwd forwards nothing and the home then grants with OwnAck itself
       if (opcode == SNP_INV_FWD) {
         auto unsent = records_out.grant_unsent.find(line);
+        // The Grant record stays usable for the home's own OwnAck after a crossed victim
         if (unsent == records_out.grant_unsent.end() || unsent->second != (int)flit.get(SNP_FWD_NODE_LSB, NODE_W)) {
           if (records_out.grant_early.count(line)) fail("a second grant of a line ahead of its Grant record", line);
           records_out.grant_early[line] = (int)flit.get(SNP_FWD_NODE_LSB, NODE_W);
-        } else {
-          records_out.grant_unsent.erase(unsent);
         }
       }
       return;
@@ -356,10 +357,8 @@ void Env::observe_mirror(int s, int channel, const Flit& flit) {
     if (opcode == REC_GRANT) {
       records_out.owner[line] = named;
       auto early = records_out.grant_early.find(line);
-      if (early != records_out.grant_early.end() && early->second == named)
-        records_out.grant_early.erase(early);
-      else
-        records_out.grant_unsent[line] = named;
+      if (early != records_out.grant_early.end() && early->second == named) records_out.grant_early.erase(early);
+      records_out.grant_unsent[line] = named;
       for (int a = 0; a < AGENTS; ++a) records_out.owner_snooped.erase({line, a});
     }
     if (opcode == REC_OWNER_SNOOP && !records_out.snoop_early.erase({line, named}))
@@ -388,7 +387,8 @@ void Env::observe_mirror(int s, int channel, const Flit& flit) {
     }
     // The Grant record may still be queued at the home, and must follow
     cov.hit("mirror.grant_ahead_of_record");
-    if (stream[s].grant_early.count(line)) fail(what, line);
+    auto early = stream[s].grant_early.find(line);
+    if (early != stream[s].grant_early.end() && early->second != requester) fail(what, line);
     stream[s].grant_early[line] = requester;
   };
 

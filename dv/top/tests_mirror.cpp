@@ -508,6 +508,42 @@ void test_poison_recovery(Env& env, bool own) {
   env.cov.require("mirror.recovery_data");
 }
 
+// Poisoned home reads behind IoRdData, and with the mirror copy poisoned too
+void test_poison_both(Env& env) {
+  StreamLog log;
+  log.attach(env);
+
+  // An RdIO is repaired like a grant
+  u64 line = env.random_line(HOME);
+  u64 forwarded = env.cov.get("poison.forwarded_to_agent");
+  env.mem[HOME]->poison_next_read(line, 1);
+  issue(env, 3, OP_RDIO, line);
+  settle(env);
+  expect(log.count_sent(REC_FETCH, line) == 1, "no Fetch record for a poisoned RdIO of a mirrored line");
+  expect(env.cov.get("poison.forwarded_to_agent") == forwarded, "RdIO of a mirrored line delivered with poison");
+
+  // Mirror copy poisoned too, the home's second read is good: FillFail, then good data
+  u64 second = env.random_line(HOME);
+  env.mem[HOME]->poison_next_read(second, 2);
+  env.mem[MIRROR]->poison_stored(mirror_line(second), 2);
+  issue(env, 4, OP_LOAD, second, 40);
+  settle(env);
+  expect(log.count_sent(REC_FETCH, second) == 1, "no Fetch record for a poisoned home read");
+  expect(env.cov.get("mirror.fill_fail") == 1, "no FillFail for a Fetch of a poisoned mirror copy");
+  expect(!poisoned(env, 4, second), "grant poisoned although the home's second read was good");
+
+  // Both copies stored poisoned: the grant carries the poison
+  u64 third = env.random_line(HOME);
+  env.mem[HOME]->poison_stored(third, 1);
+  env.mem[MIRROR]->poison_stored(mirror_line(third), 1);
+  issue(env, 5, OP_LOAD, third, 0);
+  settle(env);
+  expect(env.cov.get("mirror.fill_fail") == 2, "no FillFail for the second poisoned mirror copy");
+  expect(poisoned(env, 5, third), "grant of a line poisoned in both copies delivered without poison");
+  env.run(500);
+  env.cov.require("errlog.code" + std::to_string(ERR_POISON_FORWARDED));
+}
+
 // Poisoned read of a mirrored line, corrected within 150 cycles of the poisoned beat
 void test_poison_time(Env& env) {
   StreamLog log;
@@ -564,6 +600,32 @@ void test_io_owned(Env& env) {
   env.fabric.lag(slice_node(HOME), slice_node(MIRROR), CH_SNP, 0);
   check_mirror_copies(env, "after the IO requests");
   env.cov.require("mirror.home_data");
+}
+
+// A double-bit SF error loses the Exclusive entry of a mirrored line. The
+// tainted miss of the next RdOwn invalidates every agent, the old owner answers
+// with its InvWB, and the stream must keep moving.
+void test_tainted_owner(Env& env) {
+  u64 line = env.random_line(HOME);
+  u32 inject = (1u << ECC_INJECT_ARM_BIT) | (1u << ECC_INJECT_DOUBLE_BIT) | (3u << ECC_INJECT_BIT_A_LSB) |
+               (9u << ECC_INJECT_BIT_B_LSB);
+  env.write_reg(HOME, REG_ECC_INJECT, inject);
+  issue(env, 0, OP_STORE, line, 0, value_of(0, 70));
+  settle(env);
+  env.ref.expect_error(HOME, ERR_SF_UNCORRECTABLE, 1, 4);
+  // The old owner's InvWB copy answers a record that names no owner
+  env.ref.expect_error(MIRROR, ERR_DAT_UNEXPECTED, 0, 1);
+  issue(env, 1, OP_STORE, line, 8, value_of(1, 70));
+  finish(env, 1, "the RdOwn of a tainted mirrored line whose lost owner answers with InvWB");
+  settle(env);
+  expect_state(env, 1, line, ST_M);
+  expect_state(env, 0, line, ST_I);
+  issue(env, 2, OP_LOAD, line, 0);
+  settle(env);
+  check_mirror_copies(env, "after the tainted miss");
+  issue(env, 3, OP_STORE, line, 16, value_of(3, 70));
+  settle(env);
+  env.run(500);
 }
 
 // Mirror fills: nearby RdShared of a Shared line, a reader that is not nearby,
@@ -905,7 +967,9 @@ const std::map<std::string, std::function<void(Env&)>>& mirror_test_table() {
       {"mirror_poison_rdshared", [](Env& env) { test_poison_recovery(env, false); }},
       {"mirror_poison_rdown_recovery", [](Env& env) { test_poison_recovery(env, true); }},
       {"mirror_poison_time", test_poison_time},
+      {"mirror_poison_both", test_poison_both},
       {"mirror_io_owned", test_io_owned},
+      {"mirror_tainted_owner", test_tainted_owner},
       {"mirror_fill", test_fill},
       {"mirror_fill_fail", test_fill_fail},
       {"mirror_evict_owned_way_reuse", test_evict_owned_way_reuse},
