@@ -1719,7 +1719,9 @@ last MirrorAck. A snoop or grant that a record describes is sent only once the
 record is queued at the home, behind every earlier record. The record may still
 wait there for window credit, so a snoop or grant can reach the agent, and the
 writeback copy it causes can reach the mirror, ahead of the record itself. The
-mirror keeps such early copies until their record arrives. At most 48 records
+mirror keeps such early copies until their record arrives. HomeData leaves the
+home after its HomeWrite record, but it can overtake the record in the same
+way, and the mirror keeps it until the record arrives. At most 48 records
 (16 queued at the home and 32 in the window) can be ahead of any copy, which
 bounds what the mirror holds.
 
@@ -1903,13 +1905,18 @@ A writeback copy waits at the mirror only for a record that the home queued
 before the copy was sent. The home queues at most 16 records and sends at most
 32 ahead of the mirror, so a copy that is still held after 48 records have
 retired since its arrival can match no record. The mirror logs it as
-``DAT_UNEXPECTED`` (node the sender, ID its opcode) and drops it. When Stop
+``DAT_UNEXPECTED`` (node the sender, ID its opcode) and drops it, and HomeData
+held that long is treated the same way. When Stop
 retires, every copy still held is logged and dropped in the same way and the
 shadow directory is cleared. From then until a record with ``SEQ`` 0 is taken,
 and from reset until the first record, the mirror drops arriving copies without
 logging them, because late copies of lines granted before the drain are
-normal. A copy flit out of beat order for its sender is logged as
-``DAT_UNEXPECTED`` and dropped.
+normal. When the record with ``SNP_SEQ`` 0 arrives between the two beats of
+such a copy, the second beat is dropped as well. HomeData is never dropped this way. Its
+HomeWrite may be the first record of the new period and still be on its way,
+while no HomeData of the last period can be late, because Stop retires only
+after every HomeWrite before it has taken its data. A copy flit out of beat
+order for its sender is logged as ``DAT_UNEXPECTED`` and dropped.
 
 ``IRQ.MIRROR_TIMEOUT`` is raised once when records have been unretired and no
 MirrorAck has arrived for ``MIRROR_TIMEOUT`` cycles. It is raised again only

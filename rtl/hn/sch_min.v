@@ -455,9 +455,9 @@ module sch_min (
   // ---------------------------------------------------------------------
   // Job start: records and victim checks take turns
 
-  reg rec_wait_q;
-  reg event_seen_q;
-  reg last_rec_q;
+  reg  rec_wait_q;
+  reg  event_seen_q;
+  reg  last_rec_q;
   wire can_start = (state_q == ST_IDLE) && shd_init_done && !shd_walking && !walk_pend_q;
   wire rec_ok = (unproc_count != {STREAM_CNT_W{1'b0}}) && !rec_wait_q;
   assign start_rec = can_start && rec_ok && (!pool_chk_valid || !last_rec_q);
@@ -465,17 +465,17 @@ module sch_min (
 
   always @(posedge clk) begin
     if (start_rec || start_chk) begin
-      job_rec_q <= start_rec;
-      job_opc_q <= start_rec ? head_opc : {SNP_OPC_W{1'b0}};
-      job_xid_q <= head[REC_XID_LSB+:XID_W];
-      job_line_q <= rd_line;
+      job_rec_q   <= start_rec;
+      job_opc_q   <= start_rec ? head_opc : {SNP_OPC_W{1'b0}};
+      job_xid_q   <= head[REC_XID_LSB+:XID_W];
+      job_line_q  <= rd_line;
       job_owner_q <= head[REC_OWNER_LSB+:AGENT_W];
-      job_set_q <= start_rec ? head_set : pool_chk_line[SET_W-1:0];
-      job_way_q <= head[REC_WAY_LSB+:WAY_W];
-      job_node_q <= head[REC_NODE_LSB+:NODE_W];
-      job_txn_q <= head[REC_TXN_LSB+:TXN_W];
-      job_desc_q <= pool_chk_idx;
-      job_src_q <= pool_chk_src;
+      job_set_q   <= start_rec ? head_set : pool_chk_line[SET_W-1:0];
+      job_way_q   <= head[REC_WAY_LSB+:WAY_W];
+      job_node_q  <= head[REC_NODE_LSB+:NODE_W];
+      job_txn_q   <= head[REC_TXN_LSB+:TXN_W];
+      job_desc_q  <= pool_chk_idx;
+      job_src_q   <= pool_chk_src;
     end
   end
 
@@ -512,12 +512,12 @@ module sch_min (
 
   always @(*) begin
     key_line = job_line_q;
-    key_src = {{(NODE_W - AGENT_W) {1'b0}}, job_owner_q};
+    key_src  = {{(NODE_W - AGENT_W) {1'b0}}, job_owner_q};
     if (!job_rec_q) begin
       key_src = job_src_q;
     end else if (claim_named) begin
       key_line = named_line;
-      key_src = {{(NODE_W - AGENT_W) {1'b0}}, named_owner};
+      key_src  = {{(NODE_W - AGENT_W) {1'b0}}, named_owner};
     end else if (claim_hit) begin
       key_src = {{(NODE_W - AGENT_W) {1'b0}}, hit_owner};
     end
@@ -557,7 +557,7 @@ module sch_min (
           act_wait = 1'b1;
         end
       end else if (is_place) begin
-        act_retire = 1'b1;
+        act_retire   = 1'b1;
         shd_wr_valid = 1'b1;
         shd_wr_clear = other_vec;
         if (is_grant && own_victim) begin
@@ -565,7 +565,7 @@ module sch_min (
           take = 1'b1;
           shd_wr_clear = other_vec | named_vec;
         end else begin
-          shd_wr_put = 1'b1;
+          shd_wr_put   = 1'b1;
           shd_wr_entry = {job_line_q[LINE_ADDR_W-1:SET_W], job_owner_q, is_grant, 1'b1};
         end
       end else if (is_osnp) begin
@@ -644,8 +644,8 @@ module sch_min (
   wire [LINE_ADDR_W-1:0] rd_fail_line;
   wire [NODE_W-1:0] fail_node;
   assign eng_err_go = rd_fail_valid && rsp_free;
-  assign proc_step = act && (act_retire || act_read);
-  assign mark_done = act && act_retire;
+  assign proc_step  = act && (act_retire || act_read);
+  assign mark_done  = act && act_retire;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -662,8 +662,8 @@ module sch_min (
           end
         end
         ST_DECODE: state_q <= ST_PICK;
-        ST_PICK: state_q <= ST_ACT;
-        default: state_q <= ST_IDLE;
+        ST_PICK:   state_q <= ST_ACT;
+        default:   state_q <= ST_IDLE;
       endcase
 
       // A waiting record is tried again once the pool has changed
@@ -779,11 +779,18 @@ module sch_min (
 
   always @(posedge clk) begin
     if (eng_err_go) begin
-      min_ras_err_event <= {ERR_MIRROR_FILL_FAIL, rd_fail_line, {LINE_OFS_W{1'b0}}, fail_node,
-                            {(ERR_ID_W - XID_W) {1'b0}}, rd_fail_xid};
+      min_ras_err_event <= {
+        ERR_MIRROR_FILL_FAIL,
+        rd_fail_line,
+        {LINE_OFS_W{1'b0}},
+        fail_node,
+        {(ERR_ID_W - XID_W) {1'b0}},
+        rd_fail_xid
+      };
     end else if (snp_err_go) begin
-      min_ras_err_event <= {ERR_SNP_UNEXPECTED, snp_addr, snp_src,
-                            {(ERR_ID_W - SNP_OPC_W) {1'b0}}, snp_opc};
+      min_ras_err_event <= {
+        ERR_SNP_UNEXPECTED, snp_addr, snp_src, {(ERR_ID_W - SNP_OPC_W) {1'b0}}, snp_opc
+      };
     end else begin
       min_ras_err_event <= pool_err_event;
     end

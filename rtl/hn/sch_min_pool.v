@@ -211,7 +211,7 @@ module sch_min_pool (
   reg [MIN_DESC_W:0] free_count_q;
   wire two_free = (free_count_q >= 2);
   assign pool_eng_rd_avail = (free_count_q != {(MIN_DESC_W + 1) {1'b0}});
-  assign pool_eng_rd_idx = high_free;
+  assign pool_eng_rd_idx   = high_free;
 
   // ---------------------------------------------------------------------
   // DAT in
@@ -249,15 +249,29 @@ module sch_min_pool (
   end
   wire dat_order_ok = dat_hdr ? (!dat_beat && !dat_pend) : (dat_beat == dat_pend);
   wire dat_room = (dat_beat || two_free) && (dat_hdr || !mem_min_pool_wr_valid);
-  wire dat_err_req = ing_min_dat_valid && !eng_pool_stopped && !dat_order_ok;
-  wire dat_take = ing_min_dat_valid && !eng_pool_stopped && dat_order_ok && dat_room;
+
+  // Copies are dropped unlogged while mirroring is stopped, and so is the second beat of a copy
+  // whose first beat was. HomeData is kept, because its HomeWrite can still be on the way.
+  reg [MIN_SOURCES-1:0] sink_q;
+  wire dat_sink = (eng_pool_stopped && (dat_opc != DAT_HOME_DATA)) ||
+      (dat_beat && |(sink_q & dat_list));
+  wire dat_err_req = ing_min_dat_valid && !dat_sink && !dat_order_ok;
+  wire dat_take = ing_min_dat_valid && !dat_sink && dat_order_ok && dat_room;
   wire dat_alloc = dat_take && !dat_beat;
   wire dat_complete = dat_take && (dat_hdr || dat_beat);
   wire [MIN_DESC_W-1:0] dat_idx = dat_beat ? dat_pend_idx : low_free;
   wire dat_victim = (dat_opc == DAT_VICTIM_WB);
 
-  // Copies are dropped unlogged while mirroring is stopped
-  assign min_ing_dat_ready = eng_pool_stopped || (dat_order_ok ? dat_room : pool_err_ready);
+  assign min_ing_dat_ready = dat_sink || (dat_order_ok ? dat_room : pool_err_ready);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sink_q <= {MIN_SOURCES{1'b0}};
+    end else if (ing_min_dat_valid && min_ing_dat_ready) begin
+      sink_q <= (sink_q & ~dat_list) |
+          ((dat_sink && !dat_hdr && !dat_beat) ? dat_list : {MIN_SOURCES{1'b0}});
+    end
+  end
 
   // ---------------------------------------------------------------------
   // Drops and their events
@@ -269,8 +283,8 @@ module sch_min_pool (
     end
   end
 
-  wire [MIN_DESC-1:0] drop_vec = (fill_q | held_q) & (stale_vec | flush_q);
-  reg [MIN_DESC_W-1:0] drop_idx;
+  wire [  MIN_DESC-1:0] drop_vec = (fill_q | held_q) & (stale_vec | flush_q);
+  reg  [MIN_DESC_W-1:0] drop_idx;
   always @(*) begin
     drop_idx = {MIN_DESC_W{1'b0}};
     for (i = MIN_DESC - 1; i >= 0; i = i - 1) begin
@@ -296,17 +310,17 @@ module sch_min_pool (
   // ---------------------------------------------------------------------
   // Search: same source and line, oldest first; HomeData by tracker; queued writes of the line
 
-  reg [MIN_DESC-1:0] line_eq;
-  reg [MIN_DESC-1:0] own_cand;
-  reg [MIN_DESC-1:0] home_cand;
-  reg [MIN_DESC-1:0] own_oldest;
-  reg [MIN_DESC-1:0] home_oldest;
+  reg [  MIN_DESC-1:0] line_eq;
+  reg [  MIN_DESC-1:0] own_cand;
+  reg [  MIN_DESC-1:0] home_cand;
+  reg [  MIN_DESC-1:0] own_oldest;
+  reg [  MIN_DESC-1:0] home_oldest;
   reg [MIN_DESC_W-1:0] own_pick;
   reg [MIN_DESC_W-1:0] home_pick;
   always @(*) begin
     for (i = 0; i < MIN_DESC; i = i + 1) begin
-      line_eq[i] = (line_q[i] == eng_pool_key_line);
-      own_cand[i] = held_q[i] && line_eq[i] && (src_q[i] == eng_pool_key_src);
+      line_eq[i]   = (line_q[i] == eng_pool_key_line);
+      own_cand[i]  = held_q[i] && line_eq[i] && (src_q[i] == eng_pool_key_src);
       home_cand[i] = held_q[i] && (opc_q[i] == DAT_HOME_DATA) && (xid_q[i] == eng_pool_key_xid);
     end
     own_pick  = {MIN_DESC_W{1'b0}};
@@ -325,20 +339,20 @@ module sch_min_pool (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pool_eng_own_found <= 1'b0;
-      pool_eng_home_found <= 1'b0;
+      pool_eng_own_found   <= 1'b0;
+      pool_eng_home_found  <= 1'b0;
       pool_eng_line_queued <= 1'b0;
     end else if (eng_pool_find) begin
-      pool_eng_own_found <= |own_cand;
-      pool_eng_home_found <= |home_cand;
+      pool_eng_own_found   <= |own_cand;
+      pool_eng_home_found  <= |home_cand;
       pool_eng_line_queued <= |(waitq_q & line_eq);
     end
   end
 
   always @(posedge clk) begin
     if (eng_pool_find) begin
-      pool_eng_own_idx <= own_pick;
-      pool_eng_own_opc <= opc_q[own_pick];
+      pool_eng_own_idx  <= own_pick;
+      pool_eng_own_opc  <= opc_q[own_pick];
       pool_eng_home_idx <= home_pick;
     end
   end
@@ -346,8 +360,8 @@ module sch_min_pool (
   // ---------------------------------------------------------------------
   // Victims to check, lowest first, registered for the engine's next job
 
-  wire [MIN_DESC-1:0] chk_vec = check_q & held_q;
-  reg [MIN_DESC_W-1:0] chk_pick;
+  wire [  MIN_DESC-1:0] chk_vec = check_q & held_q;
+  reg  [MIN_DESC_W-1:0] chk_pick;
   always @(*) begin
     chk_pick = {MIN_DESC_W{1'b0}};
     for (i = MIN_DESC - 1; i >= 0; i = i - 1) begin

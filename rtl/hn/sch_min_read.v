@@ -138,9 +138,9 @@ module sch_min_read (
   reg [MIN_READ_W-1:0] back_pick;
   reg [MIN_READS-1:0] wr_match;
   always @(*) begin
-    new_slot = {MIN_READ_W{1'b0}};
+    new_slot   = {MIN_READ_W{1'b0}};
     issue_pick = {MIN_READ_W{1'b0}};
-    back_pick = {MIN_READ_W{1'b0}};
+    back_pick  = {MIN_READ_W{1'b0}};
     for (i = MIN_READS - 1; i >= 0; i = i - 1) begin
       if (!valid_q[i]) begin
         new_slot = i[MIN_READ_W-1:0];
@@ -223,7 +223,7 @@ module sch_min_read (
             out_q <= OUT_IDLE;
           end
         end
-        default: out_q <= OUT_IDLE;
+        default:   out_q <= OUT_IDLE;
       endcase
     end
   end
@@ -281,9 +281,9 @@ module sch_min_read (
       back_q <= {MIN_READS{1'b0}};
       issue_busy_q <= 1'b0;
     end else begin
-      valid_q <= (valid_q | new_vec) & ~done_vec;
+      valid_q  <= (valid_q | new_vec) & ~done_vec;
       issued_q <= (issued_q | issue_vec) & ~new_vec;
-      back_q <= (back_q | back_vec) & ~new_vec;
+      back_q   <= (back_q | back_vec) & ~new_vec;
       if (issue_go) begin
         issue_busy_q <= 1'b0;
       end else if (issue_load) begin
@@ -298,13 +298,13 @@ module sch_min_read (
     end
     for (i = 0; i < MIN_READS; i = i + 1) begin
       if (new_vec[i]) begin
-        buf_q[i] <= eng_rd_buf;
+        buf_q[i]   <= eng_rd_buf;
         index_q[i] <= eng_rd_index;
-        line_q[i] <= eng_rd_line;
-        fill_q[i] <= eng_rd_fill;
-        xid_q[i] <= eng_rd_xid;
-        node_q[i] <= eng_rd_node;
-        txn_q[i] <= eng_rd_txn;
+        line_q[i]  <= eng_rd_line;
+        fill_q[i]  <= eng_rd_fill;
+        xid_q[i]   <= eng_rd_xid;
+        node_q[i]  <= eng_rd_node;
+        txn_q[i]   <= eng_rd_txn;
       end
       if (back_vec[i]) begin
         poison_q[i] <= mem_min_rd_poisoned;

@@ -84,7 +84,7 @@ module sch_min_shadow (
     end else if (shd_walking) begin
       walk_set <= walk_set + 1'b1;
       if (walk_set == LAST_SET) begin
-        shd_walking <= 1'b0;
+        shd_walking   <= 1'b0;
         shd_init_done <= 1'b1;
       end
     end else if (eng_shd_walk_start) begin
@@ -182,8 +182,8 @@ module sch_min_shadow (
   reg [ENTRY_W-1:0] named_s2;
   always @(*) begin
     hit_way_s2 = {WAY_W{1'b0}};
-    found_s2 = {ENTRY_W{1'b0}};
-    named_s2 = {ENTRY_W{1'b0}};
+    found_s2   = {ENTRY_W{1'b0}};
+    named_s2   = {ENTRY_W{1'b0}};
     for (way = 0; way < SF_WAYS; way = way + 1) begin
       entries_s2[way*ENTRY_W+:ENTRY_W] = double_s2[way] ? {ENTRY_W{1'b0}} :
           fixed_s2[way*ENTRY_W+:ENTRY_W];
@@ -191,7 +191,7 @@ module sch_min_shadow (
           (entries_s2[way*ENTRY_W+SHD_TAG_LSB+:TAG_W] == tag_s2);
       if (hit_s2[way]) begin
         hit_way_s2 = hit_way_s2 | way[WAY_W-1:0];
-        found_s2 = found_s2 | entries_s2[way*ENTRY_W+:ENTRY_W];
+        found_s2   = found_s2 | entries_s2[way*ENTRY_W+:ENTRY_W];
       end
       if (way_s2 == way[WAY_W-1:0]) begin
         named_s2 = entries_s2[way*ENTRY_W+:ENTRY_W];
@@ -211,8 +211,8 @@ module sch_min_shadow (
     if (read_s2) begin
       shd_eng_entries <= entries_s2;
       shd_eng_hit_way <= hit_way_s2;
-      shd_eng_found <= found_s2;
-      shd_eng_named <= named_s2;
+      shd_eng_found   <= found_s2;
+      shd_eng_named   <= named_s2;
     end
   end
 

@@ -1149,6 +1149,63 @@ module tb_sch_min;
     quiesce();
   endtask
 
+  // Wait until the mirror has taken every record queued so far
+  task automatic wait_taken(int limit = 20000);
+    int start;
+    start = cyc;
+    while ((home_q.size() > 0 || snp_busy) && !failed) begin
+      step();
+      if (cyc - start > limit) fail("watchdog: records not taken");
+    end
+  endtask
+
+  // Hold the stream, send HomeData, wait lag cycles with the data at the mirror, then release
+  task automatic home_data_ahead(line_t line, int lag);
+    rec_hold = 1'b1;
+    op_home_write(line, 1'b1);
+    while (!dat_empty() && !failed) step();
+    step(lag);
+    if (held_count() == 0) fail($sformatf("HomeData of line %h dropped before its record", line));
+    if (axi_img.exists(line) && axi_img[line] === exp_get(line))
+      fail($sformatf("HomeData of line %h written before its record", line));
+    rec_hold = 1'b0;
+  endtask
+
+  task automatic t_home_data_early();
+    // Turn-on: the first HomeWrite is still in flight when its HomeData arrives, so the data
+    // reaches the mirror before record SEQ 0 and must be kept
+    home_data_ahead(line_a, 300);
+    quiesce();
+    if (axi_get(line_a) !== exp_get(line_a)) fail("HomeData that came before SEQ 0 not written");
+    // Mid-stream: HomeData 300 cycles ahead of its record, with other records and copies between
+    op_grant(line_b, 3);
+    op_grant(line_b + 1, 4);
+    quiesce();
+    rec_hold = 1'b1;
+    op_evict(line_b);
+    op_grant(line_c, 7);
+    op_home_write(line_a, 1'b1);
+    op_grant(line_b + 1, 9);
+    op_evict(line_c);
+    op_home_write(line_c + 2, 1'b1);
+    op_evict(line_b + 1);
+    while (!dat_empty() && !failed) step();
+    step(300);
+    rec_hold = 1'b0;
+    quiesce();
+    // After Stop the next period starts with HomeData ahead of SEQ 0 again
+    rec(REC_STOP, line_a);
+    wait_acked(rec_gen);
+    step(SF_SETS + 20);
+    home_data_ahead(line_c + 3, 300);
+    op_grant(line_c + 4, 2);
+    quiesce();
+    op_evict(line_c + 4);
+    op_read(line_c + 3, 1'b1);
+    op_read(line_a, 1'b0);
+    quiesce();
+  endtask
+
   task automatic t_bad_seq();
     // Records with a wrong sequence number are logged and dropped and earn no credit
     for (int n = 0; n < 40 && !failed; n++) begin
@@ -1412,16 +1469,65 @@ module tb_sch_min;
     if (cyc - start > 6 * rd_lat_max) fail($sformatf("ten reads took %0d cycles", cyc - start));
   endtask
 
-  task automatic t_turn_on_race();
-    // The first grant's victim overtakes the first records after reset. The mirror drops copies
-    // until a record arrives, so this copy is lost and the final image check fails.
-    rec_hold = 1'b1;
-    op_grant(line_a, 5);
-    op_evict(line_a);
+  // A late copy of the last period, before record SEQ 0: dropped without an event
+  task automatic late_copy(int src, line_t line);
+    copy(src, DAT_VICTIM_WB, line, rand_line(), 1'b0, 1'b0);
     while (!dat_empty() && !failed) step();
     step(20);
+    if (held_count() != 0) fail($sformatf("copy of line %h before SEQ 0 held", line));
+  endtask
+
+  // First grant of a period: its Inv is record SEQ 0, and the new owner's victim reaches the
+  // mirror after that record and before the Grant, so it is kept until the Grant and written.
+  // With split_src, that agent's late copy has its first beat before SEQ 0 and its second after.
+  task automatic turn_on_grant(line_t line, int r, int split_src = -1, line_t split_line = '0);
+    logic [DAT_W-1:0] beat1;
+    if (split_src >= 0) begin
+      copy(split_src, DAT_INV_WB, split_line, rand_line(), 1'b0, 1'b0);
+      beat1 = src_q[split_src].pop_back();
+      while (!dat_empty() && !failed) step();
+    end
+    rec(REC_INV, line);
+    wait_taken();
+    if (split_src >= 0) begin
+      src_q[split_src].push_back(beat1);
+      while (!dat_empty() && !failed) step();
+    end
+    rec_hold = 1'b1;
+    rec(REC_GRANT, line, r);
+    owner[line] = r;
+    owner_dirty[line] = 1'b1;
+    owner_val[line] = rand_line();
+    op_evict(line);
+    while (!dat_empty() && !failed) step();
+    step(40);
+    if (held_count() != 1) fail($sformatf("victim of line %h before its Grant not kept", line));
+    if (axi_img.exists(line) && axi_img[line] === exp_get(line))
+      fail($sformatf("victim of line %h written before its Grant", line));
     rec_hold = 1'b0;
     quiesce();
+    if (axi_get(line) !== exp_get(line)) fail($sformatf("victim of line %h not written", line));
+  endtask
+
+  task automatic t_turn_on_race();
+    // After reset
+    late_copy(5, line_b);
+    turn_on_grant(line_a, 5);
+    op_read(line_a, 1'b1);
+    quiesce();
+    // After Stop, with a late copy split around record SEQ 0
+    op_grant(line_c, 8);
+    op_evict(line_c);
+    quiesce();
+    rec(REC_STOP, line_a);
+    wait_acked(rec_gen);
+    step(SF_SETS + 20);
+    late_copy(9, line_b + 1);
+    turn_on_grant(line_c, 3, 12, line_b + 2);
+    op_read(line_c, 1'b0);
+    quiesce();
+    if (axi_img.exists(line_b) || axi_img.exists(line_b + 1) || axi_img.exists(line_b + 2))
+      fail("a copy before SEQ 0 was written");
   endtask
 
   task automatic t_random();
@@ -1457,9 +1563,9 @@ module tb_sch_min;
     @(negedge clk);
     rst_n = 1'b1;
 
-    // Mirroring starts with a record, as the home's first record comes before any grant it
-    // describes; copies before it are dropped (see the turn_on_race test)
-    if (test_name != "turn_on_race") begin
+    // Mirroring starts with a record. The home grants nothing early before the first MirrorAck,
+    // so no copy of the new period comes ahead of it (see the turn_on_race test).
+    if (test_name != "turn_on_race" && test_name != "home_data_early") begin
       rec(REC_OWNER_SNOOP, line_t'(46'h3f_0000_0000), 0);
       wait_acked(1);
     end
@@ -1473,6 +1579,7 @@ module tb_sch_min;
       "fill_poison": t_fill_poison();
       "fetch_poison": t_fetch_poison();
       "home_write": t_home_write();
+      "home_data_early": t_home_data_early();
       "bad_seq": t_bad_seq();
       "unmatched_copy": t_unmatched_copy();
       "stop_late": t_stop_late();
