@@ -544,17 +544,56 @@ does not hang.
 Mirror receiver
 ---------------
 
-``sch_min`` holds the stream queue (32 records, the size of the window), a
-queue per source (the 32 agents and the partner home) built as linked lists in
-one 64-entry descriptor pool with their data in a 64-line mirror data pool, and
-the shadow directory. As in the receiver with linked-list queues of
-"Fault-Tolerant Distributed Shared Memory on a Broadcast-based Interconnection
-Architecture", section 3.3, the engine can take an entry from anywhere in a
-source's list, by source and line, oldest first, so no message waits behind an
-unrelated one from the same agent. The shadow directory has the SF's geometry,
-and the home's records name the set and way, so it never overflows. An entry
-holds the tag, the owner and ECC, and exists while the line is Exclusive at the
-home and the mirror copy is stale.
+``sch_min`` holds the stream queue (32 records, the size of the window), the
+shadow directory, and a pool of 64 descriptors whose data sits in a 64-line
+mirror data pool. Every writeback copy and every HomeData takes a descriptor,
+and the descriptor's number is also its line in the data pool.
+
+The pool keeps one list per source (the 32 agents and the partner home), as the
+receiver of "Fault-Tolerant Distributed Shared Memory on a Broadcast-based
+Interconnection Architecture" (section 3.3) does, but without pointers. Each
+descriptor stores its source, line, opcode and XID, and a 64 by 64 age matrix
+holds one bit per pair of descriptors, set when the other one arrived first. A
+search compares every held descriptor with the key (source and line for a
+copy, XID for HomeData) and the matrix picks the oldest match in the same
+cycle. The engine can therefore take an entry from anywhere in a source's
+list, oldest first, and no message waits behind an unrelated one from the same
+agent. A new descriptor is made younger than every other one by clearing its
+column and setting its row to the descriptors in use. Linked lists would have
+needed a walk to find the oldest match of a line.
+
+.. list-table:: Descriptor states
+   :header-rows: 1
+   :widths: 20 80
+
+   * - State
+     - Meaning
+   * - Filling
+     - First beat in, second beat awaited
+   * - Held
+     - In its source's list, waiting for the engine
+   * - Queued
+     - Taken by the engine, waiting for its memory write
+   * - Writing
+     - Memory write issued, freed by its write response
+   * - Reading
+     - Line of a Fill or Fetch in a read slot
+
+Copies allocate the lowest free line and always leave one free for the
+engine's reads, which allocate the highest. Each held descriptor counts the
+records retired since it arrived and is dropped (and logged) at 48, and Stop
+drops every held one. While mirroring is stopped, copies are dropped without a
+log, but HomeData is kept because its HomeWrite can still be in flight.
+
+The shadow directory has the SF's geometry, and the home's records name the
+set and way, so it never overflows. It is one single-port RAM with a row per
+set. An entry holds the tag, the owner, a valid bit, an owned bit and a lost
+bit under SECDED, and exists while the line is Exclusive at the home and the
+mirror copy is stale. A row is read when a job starts and corrected and
+compared in the next cycle. A row with an error is written back in the job's
+last cycle, corrected, and the error is logged. An uncorrectable entry reads
+as empty and sets the lost bit in every entry of its set, which then fails
+every Fill and Fetch of the set until the next clear walk.
 
 Ordering engine
 ---------------

@@ -88,8 +88,9 @@ transfer options turned off (``+amo_en=0 +dct_en=0``) and every other check on.
        queue. With FIFO source queues and a 16-entry victim side table, 17
        such victims deadlock the mirror and then the home.
      - deadlock
-     - Source queues are linked lists from which the engine takes any entry
-       by source and line. The side table is gone.
+     - Source queues are kept in arrival order by an age matrix over the
+       descriptor pool, from which the engine takes any entry by source and
+       line. The side table is gone.
      - message model ``msg_chain`` and ``msg_one_line`` (worked timeline); ``mirror_worked_timeline``, ``mirror_early_victims``, ``mirror_early_victims_s802``, ``mirror_soak_stream_delayed``
      - model run passes; the tests pass with atomics and direct transfer off
        (15 early victims wait ahead of the InvWB, as many as the window

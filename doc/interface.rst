@@ -1518,7 +1518,7 @@ them are ignored.
      - An event found the error log full
    * - ``SF_UNCORRECTABLE``
      - 2
-     - An uncorrectable SF ECC error was found
+     - An uncorrectable SF or shadow directory ECC error was found
    * - ``TRK_TIMEOUT``
      - 3
      - A tracker passed ``PROGRESS_TIMEOUT``
@@ -1634,10 +1634,12 @@ bits above them. Its width depends on ``SF_SETS`` (79 bits at 2048 sets, with a
      - SNP flit not expected
    * - ``SF_CORRECTED``
      - 7
-     - Single-bit SF error corrected
+     - Single-bit SF or shadow directory error corrected
    * - ``SF_UNCORRECTABLE``
      - 8
-     - Double-bit SF error, way taken out of use and set tainted
+     - Double-bit SF error, way taken out of use and set tainted, or
+       double-bit shadow directory error, set lost (see `Shadow directory
+       errors`_)
    * - ``TRK_TIMEOUT``
      - 9
      - Tracker passed the progress bound
@@ -1883,6 +1885,34 @@ and its poisoned beats are logged again. An abort while a Fetch is open does
 the same. Fetch repairs the reads behind DataAck, OwnAck and IoRdData. The read
 that fills the bytes around a WrIO's data is not repaired, so a poisoned
 merge is written to memory, and sent as HomeData, with its poison.
+
+Shadow directory errors
+-----------------------
+
+Every shadow entry is kept under SECDED. A single-bit error is corrected, the
+row is written back corrected, and the read is logged as ``SF_CORRECTED``. An
+uncorrectable error is logged as ``SF_UNCORRECTABLE``, which also raises
+``IRQ.SF_UNCORRECTABLE``. Both events carry the set and the tag of the reported
+entry in the address (the tag reads zero for an uncorrectable entry), node 0,
+and in ``ID`` the way, with bit 4 set when more than one way of the row had an
+error. One event is logged for each row read that finds errors.
+
+An uncorrectable entry could have named any line of its set and any owner, so
+the mirror treats the whole set as lost until the shadow directory is next
+cleared (after Stop, or by reset). In a lost set:
+
+* The bad entry reads as empty, and records are applied to the other entries
+  as usual, so every record retires and the home never waits on the lost
+  entry. An OwnerSnoop whose owner no entry names retires at once.
+* A writeback copy that no entry takes is held, then logged as
+  ``DAT_UNEXPECTED`` and dropped once 48 records have retired, as for any
+  unmatched copy. The mirror copy of the lost line can therefore stay stale
+  until the line is next written.
+* A Fill or Fetch of any line of the set is answered with FillFail and logged
+  as ``MIRROR_FILL_FAIL``, because the mirror copy may be stale. The home then
+  reads its own memory, as for a poisoned mirror copy.
+* Handover does not wait for a victim of the owner that a lost entry may have
+  named.
 
 Turning mirroring off and abort
 -------------------------------

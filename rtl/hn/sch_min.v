@@ -323,6 +323,13 @@ module sch_min (
   wire [WAY_W-1:0] shd_hit_way;
   wire [ENTRY_W-1:0] found;
   wire [ENTRY_W-1:0] named;
+  wire shd_lost;
+  wire shd_err_single;
+  wire shd_err_double;
+  wire [SF_WAYS-1:0] shd_err_double_vec;
+  wire [WAY_W-1:0] shd_err_way;
+  wire shd_err_several;
+  wire [TAG_W-1:0] shd_err_tag;
   reg shd_wr_valid;
   reg [SF_WAYS-1:0] shd_wr_clear;
   reg shd_wr_put;
@@ -351,6 +358,13 @@ module sch_min (
       .shd_eng_hit_way(shd_hit_way),
       .shd_eng_found(found),
       .shd_eng_named(named),
+      .shd_eng_lost(shd_lost),
+      .shd_eng_err_single(shd_err_single),
+      .shd_eng_err_double(shd_err_double),
+      .shd_eng_err_double_vec(shd_err_double_vec),
+      .shd_eng_err_way(shd_err_way),
+      .shd_eng_err_several(shd_err_several),
+      .shd_eng_err_tag(shd_err_tag),
       .eng_shd_wr_valid(shd_wr_valid),
       .eng_shd_wr_set(job_set_q),
       .eng_shd_wr_clear(shd_wr_clear),
@@ -361,7 +375,8 @@ module sch_min (
 
   wire pool_err_valid;
   wire [ERR_EVENT_W-1:0] pool_err_event;
-  wire pool_err_ready = !eng_err_go && !snp_err_req;
+  reg ecc_pend_q;
+  wire pool_err_ready = !eng_err_go && !snp_err_req && !ecc_pend_q;
   reg [NODE_W-1:0] key_src;
   reg [LINE_ADDR_W-1:0] key_line;
   wire own_found;
@@ -455,10 +470,11 @@ module sch_min (
   // ---------------------------------------------------------------------
   // Job start: records and victim checks take turns
 
-  reg  rec_wait_q;
-  reg  event_seen_q;
-  reg  last_rec_q;
-  wire can_start = (state_q == ST_IDLE) && shd_init_done && !shd_walking && !walk_pend_q;
+  reg rec_wait_q;
+  reg event_seen_q;
+  reg last_rec_q;
+  wire can_start = (state_q == ST_IDLE) && shd_init_done && !shd_walking && !walk_pend_q &&
+      !ecc_pend_q;
   wire rec_ok = (unproc_count != {STREAM_CNT_W{1'b0}}) && !rec_wait_q;
   assign start_rec = can_start && rec_ok && (!pool_chk_valid || !last_rec_q);
   assign start_chk = can_start && pool_chk_valid && !start_rec;
@@ -525,6 +541,7 @@ module sch_min (
 
   wire own_victim = own_found && (own_opc == DAT_VICTIM_WB);
   reg [OWNED_W-1:0] owned_q;
+  reg [OWNED_W-1:0] lost_q;
   wire act = (state_q == ST_ACT);
   reg act_retire;
   reg act_wait;
@@ -539,7 +556,7 @@ module sch_min (
     shd_wr_valid = 1'b0;
     shd_wr_clear = {SF_WAYS{1'b0}};
     shd_wr_put = 1'b0;
-    shd_wr_entry = {job_line_q[LINE_ADDR_W-1:SET_W], job_owner_q, 1'b0, 1'b1};
+    shd_wr_entry = {job_line_q[LINE_ADDR_W-1:SET_W], 1'b0, job_owner_q, 1'b0, 1'b1};
     if (act) begin
       if (!job_rec_q) begin
         // Rule 1: the oldest copy of its source and line, and the entry names the sender
@@ -566,7 +583,7 @@ module sch_min (
           shd_wr_clear = other_vec | named_vec;
         end else begin
           shd_wr_put   = 1'b1;
-          shd_wr_entry = {job_line_q[LINE_ADDR_W-1:SET_W], job_owner_q, is_grant, 1'b1};
+          shd_wr_entry = {job_line_q[LINE_ADDR_W-1:SET_W], 1'b0, job_owner_q, is_grant, 1'b1};
         end
       end else if (is_osnp) begin
         // Rule 2
@@ -595,13 +612,18 @@ module sch_min (
           act_wait = 1'b1;
         end
       end else if (is_hand) begin
-        if (writes_idle && (owned_q == {OWNED_W{1'b0}})) begin
+        if (writes_idle && (owned_q <= lost_q)) begin
           act_retire = 1'b1;
         end else begin
           act_wait = 1'b1;
         end
       end else begin
         act_retire = 1'b1;
+      end
+
+      // A row read with an error is written back, corrected and with its set marked lost
+      if (shd_err_single || shd_err_double) begin
+        shd_wr_valid = 1'b1;
       end
     end
   end
@@ -632,6 +654,28 @@ module sch_min (
       owned_q <= {OWNED_W{1'b0}};
     end else if (shd_wr_valid) begin
       owned_q <= owned_q + owned_delta;
+    end
+  end
+
+  // Ways lost to uncorrectable errors. The count of owned entries keeps one for a lost entry that
+  // named an owner, so Handover waits only until no more are counted than ways were lost.
+  reg [OWNED_W-1:0] lost_sum;
+  always @(*) begin
+    lost_sum = lost_q;
+    for (way = 0; way < SF_WAYS; way = way + 1) begin
+      if (shd_err_double_vec[way] && !(&lost_sum)) begin
+        lost_sum = lost_sum + 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lost_q <= {OWNED_W{1'b0}};
+    end else if (walk_go) begin
+      lost_q <= {OWNED_W{1'b0}};
+    end else if (act && shd_err_double) begin
+      lost_q <= lost_sum;
     end
   end
 
@@ -696,6 +740,7 @@ module sch_min (
       .eng_rd_xid(job_xid_q),
       .eng_rd_node(job_node_q),
       .eng_rd_txn(job_txn_q),
+      .eng_rd_lost(shd_lost),
       .rd_eng_slot_free(slot_free),
       .min_mem_rd_valid(min_mem_rd_valid),
       .mem_min_rd_ready(mem_min_rd_ready),
@@ -766,14 +811,42 @@ module sch_min (
   end
 
   // ---------------------------------------------------------------------
-  // Events: FillFail first, then the sequence check, then the pool
+  // Events: FillFail first, then the sequence check, the shadow ECC and the pool
 
+  // A job whose row had an error holds the next job until its event is out
+  reg [ERR_EVENT_W-1:0] ecc_event_q;
+  wire ecc_go = ecc_pend_q && !eng_err_go && !snp_err_req;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ecc_pend_q <= 1'b0;
+    end else if (act && (shd_err_single || shd_err_double)) begin
+      ecc_pend_q <= 1'b1;
+    end else if (ecc_go) begin
+      ecc_pend_q <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (act) begin
+      ecc_event_q <= {
+        shd_err_double ? ERR_SF_UNCORRECTABLE : ERR_SF_CORRECTED,
+        shd_err_tag,
+        job_set_q,
+        {LINE_OFS_W{1'b0}},
+        {NODE_W{1'b0}},
+        {(ERR_ID_W - WAY_W - 1) {1'b0}},
+        shd_err_several,
+        shd_err_way
+      };
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       min_ras_err_valid <= 1'b0;
     end else begin
-      min_ras_err_valid <= eng_err_go || snp_err_go || (pool_err_valid && pool_err_ready);
+      min_ras_err_valid <= eng_err_go || snp_err_go || ecc_go || (pool_err_valid && pool_err_ready);
     end
   end
 
@@ -791,6 +864,8 @@ module sch_min (
       min_ras_err_event <= {
         ERR_SNP_UNEXPECTED, snp_addr, snp_src, {(ERR_ID_W - SNP_OPC_W) {1'b0}}, snp_opc
       };
+    end else if (ecc_go) begin
+      min_ras_err_event <= ecc_event_q;
     end else begin
       min_ras_err_event <= pool_err_event;
     end

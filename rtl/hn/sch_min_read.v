@@ -1,6 +1,7 @@
 // Mirror reads of the receiver. A Fill or Fetch takes a read slot and a pool line and leaves the
 // ordering engine free for the records behind it. Once its line is in the pool, the slot sends
-// FillData or RecoveryData, or FillFail for a poisoned copy, and marks its record done. A write of
+// FillData or RecoveryData, or FillFail for a poisoned copy or a lost shadow set, and marks its
+// record done. A write of
 // a line whose read has not returned waits, so that it can not overtake the read in the memory master.
 
 module sch_min_read (
@@ -16,6 +17,7 @@ module sch_min_read (
     eng_rd_xid,
     eng_rd_node,
     eng_rd_txn,
+    eng_rd_lost,
     rd_eng_slot_free,
     min_mem_rd_valid,
     mem_min_rd_ready,
@@ -75,6 +77,7 @@ module sch_min_read (
   input [XID_W-1:0] eng_rd_xid;
   input [NODE_W-1:0] eng_rd_node;
   input [TXN_W-1:0] eng_rd_txn;
+  input eng_rd_lost;
   output rd_eng_slot_free;
 
   // Memory reads
@@ -125,6 +128,7 @@ module sch_min_read (
   reg [MIN_READS-1:0] back_q;
   reg [MIN_READS-1:0] poison_q;
   reg [MIN_READS-1:0] fill_q;
+  reg [MIN_READS-1:0] lost_q;
   reg [MIN_DESC_W-1:0] buf_q[0:MIN_READS-1];
   reg [MIN_STREAM_W-1:0] index_q[0:MIN_READS-1];
   reg [LINE_ADDR_W-1:0] line_q[0:MIN_READS-1];
@@ -305,9 +309,11 @@ module sch_min_read (
         xid_q[i]   <= eng_rd_xid;
         node_q[i]  <= eng_rd_node;
         txn_q[i]   <= eng_rd_txn;
+        lost_q[i]  <= eng_rd_lost;
       end
+      // The copy of a line in a lost shadow set may be stale, so it is failed like a poisoned one
       if (back_vec[i]) begin
-        poison_q[i] <= mem_min_rd_poisoned;
+        poison_q[i] <= mem_min_rd_poisoned || lost_q[i];
       end
     end
   end

@@ -1,7 +1,9 @@
 // Shadow directory of the mirror receiver: SF_SETS sets by 16 ways in one single-port RAM, one set
 // per row, SECDED per entry. An entry holds the tag, the owner and a valid bit. A row is read in
 // one cycle and corrected and compared in the next, where the decoded row is kept for the write
-// that follows. The clear walk runs after reset and again when asked, one set per cycle.
+// that follows. An entry with an uncorrectable error reads as empty and marks its set lost, and
+// every entry of that set is written with the lost bit until the next clear walk. The walk runs
+// after reset and again when asked, one set per cycle.
 
 module sch_min_shadow (
     clk,
@@ -18,6 +20,13 @@ module sch_min_shadow (
     shd_eng_hit_way,
     shd_eng_found,
     shd_eng_named,
+    shd_eng_lost,
+    shd_eng_err_single,
+    shd_eng_err_double,
+    shd_eng_err_double_vec,
+    shd_eng_err_way,
+    shd_eng_err_several,
+    shd_eng_err_tag,
     eng_shd_wr_valid,
     eng_shd_wr_set,
     eng_shd_wr_clear,
@@ -63,6 +72,16 @@ module sch_min_shadow (
   output reg [WAY_W-1:0] shd_eng_hit_way;
   output reg [ENTRY_W-1:0] shd_eng_found;
   output reg [ENTRY_W-1:0] shd_eng_named;
+
+  // Set lost, and the ECC errors of the row read
+  output reg shd_eng_lost;
+  output reg shd_eng_err_single;
+  output reg shd_eng_err_double;
+  output reg [SF_WAYS-1:0] shd_eng_err_double_vec;
+  output reg [WAY_W-1:0] shd_eng_err_way;
+  output reg shd_eng_err_several;
+  output reg [TAG_W-1:0] shd_eng_err_tag;
+
   input eng_shd_wr_valid;
   input [SET_W-1:0] eng_shd_wr_set;
   input [SF_WAYS-1:0] eng_shd_wr_clear;
@@ -101,10 +120,11 @@ module sch_min_shadow (
       wire [ENTRY_W-1:0] kept = shd_eng_entries[g*ENTRY_W+:ENTRY_W];
       wire [ENTRY_W-1:0] next = (eng_shd_wr_put && eng_shd_wr_way == WAY) ? eng_shd_wr_entry :
           (eng_shd_wr_clear[g] ? {ENTRY_W{1'b0}} : kept);
+      wire [ENTRY_W-1:0] marked = next | ({{(ENTRY_W - 1) {1'b0}}, shd_eng_lost} << SHD_LOST_BIT);
       sch_secded_enc #(
           .DATA_W(ENTRY_W)
       ) u_enc (
-          .data(next),
+          .data(marked),
           .code(write_row[g*CODE_W+:CODE_W])
       );
     end
@@ -156,10 +176,7 @@ module sch_min_shadow (
 
   wire [SF_WAYS*ENTRY_W-1:0] fixed_s2;
   wire [SF_WAYS-1:0] double_s2;
-  // A corrected entry goes back to the RAM only with the next change of its row
-  // verilator lint_off UNUSEDSIGNAL
   wire [SF_WAYS-1:0] single_s2;
-  // verilator lint_on UNUSEDSIGNAL
   generate
     for (g = 0; g < SF_WAYS; g = g + 1) begin : g_dec
       sch_secded_dec #(
@@ -173,17 +190,19 @@ module sch_min_shadow (
     end
   endgenerate
 
-  // An entry with two bad bits is taken as invalid, and the next write of its row clears it
+  // An entry with two bad bits is taken as empty, and the engine writes the row back
   // The entry of the hit and the entry of the job's way are kept apart for the search that follows
   reg [SF_WAYS*ENTRY_W-1:0] entries_s2;
   reg [SF_WAYS-1:0] hit_s2;
   reg [WAY_W-1:0] hit_way_s2;
   reg [ENTRY_W-1:0] found_s2;
   reg [ENTRY_W-1:0] named_s2;
+  reg lost_s2;
   always @(*) begin
+    lost_s2 = |double_s2;
     hit_way_s2 = {WAY_W{1'b0}};
-    found_s2   = {ENTRY_W{1'b0}};
-    named_s2   = {ENTRY_W{1'b0}};
+    found_s2 = {ENTRY_W{1'b0}};
+    named_s2 = {ENTRY_W{1'b0}};
     for (way = 0; way < SF_WAYS; way = way + 1) begin
       entries_s2[way*ENTRY_W+:ENTRY_W] = double_s2[way] ? {ENTRY_W{1'b0}} :
           fixed_s2[way*ENTRY_W+:ENTRY_W];
@@ -196,14 +215,37 @@ module sch_min_shadow (
       if (way_s2 == way[WAY_W-1:0]) begin
         named_s2 = entries_s2[way*ENTRY_W+:ENTRY_W];
       end
+      lost_s2 = lost_s2 || entries_s2[way*ENTRY_W+SHD_LOST_BIT];
+    end
+  end
+
+  // Error report: the lowest way with the worst error
+  wire [SF_WAYS-1:0] errors_s2 = single_s2 | double_s2;
+  wire [SF_WAYS-1:0] report_s2 = (|double_s2) ? double_s2 : single_s2;
+  reg  [  WAY_W-1:0] report_way_s2;
+  reg  [  TAG_W-1:0] report_tag_s2;
+  always @(*) begin
+    report_way_s2 = {WAY_W{1'b0}};
+    report_tag_s2 = {TAG_W{1'b0}};
+    for (way = SF_WAYS - 1; way >= 0; way = way - 1) begin
+      if (report_s2[way]) begin
+        report_way_s2 = way[WAY_W-1:0];
+        report_tag_s2 = entries_s2[way*ENTRY_W+SHD_TAG_LSB+:TAG_W];
+      end
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       shd_eng_hit <= 1'b0;
+      shd_eng_lost <= 1'b0;
+      shd_eng_err_single <= 1'b0;
+      shd_eng_err_double <= 1'b0;
     end else if (read_s2) begin
       shd_eng_hit <= |hit_s2;
+      shd_eng_lost <= lost_s2;
+      shd_eng_err_single <= |single_s2;
+      shd_eng_err_double <= |double_s2;
     end
   end
 
@@ -211,8 +253,12 @@ module sch_min_shadow (
     if (read_s2) begin
       shd_eng_entries <= entries_s2;
       shd_eng_hit_way <= hit_way_s2;
-      shd_eng_found   <= found_s2;
-      shd_eng_named   <= named_s2;
+      shd_eng_found <= found_s2;
+      shd_eng_named <= named_s2;
+      shd_eng_err_double_vec <= double_s2;
+      shd_eng_err_way <= report_way_s2;
+      shd_eng_err_several <= |(errors_s2 & (errors_s2 - 1'b1));
+      shd_eng_err_tag <= report_tag_s2;
     end
   end
 

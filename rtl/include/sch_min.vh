@@ -2,11 +2,13 @@
 // Each unit uses only some of these constants
 /* verilator lint_off UNUSEDPARAM */
 
-// Shadow directory entry, tag on top
+// Shadow directory entry, tag on top. Every entry of a set that has lost an entry to an
+// uncorrectable error carries the lost bit, until the next clear walk.
 localparam SHD_VALID_BIT = 0;
 localparam SHD_OWNED_BIT = 1;
 localparam SHD_OWNER_LSB = 2;
-localparam SHD_TAG_LSB = SHD_OWNER_LSB + AGENT_W;
+localparam SHD_LOST_BIT = SHD_OWNER_LSB + AGENT_W;
+localparam SHD_TAG_LSB = SHD_LOST_BIT + 1;
 
 // Source lists: the 32 agents and the partner home
 localparam MIN_SOURCES = AGENTS + 1;

@@ -1425,17 +1425,39 @@ module tb_sch_min;
     quiesce();
   endtask
 
-  task automatic t_shadow_ecc();
+  // Flip bits of one entry's code word in the RAM model, as a failing cell would
+  task automatic flip_entry(line_t line, int way_index, int bit_a, int bit_b = -1);
     int set;
     int code_w;
-    // A single flipped bit in an owned entry and in an invalid one is corrected on read, so the
-    // Fill still waits for the owner's victim
+    set = line[SET_W-1:0];
+    code_w = $bits(u_min.u_shadow.u_ram.mem[0]) / SF_WAYS;
+    u_min.u_shadow.u_ram.mem[set][way_index*code_w+bit_a] =
+        !u_min.u_shadow.u_ram.mem[set][way_index*code_w+bit_a];
+    if (bit_b >= 0)
+      u_min.u_shadow.u_ram.mem[set][way_index*code_w+bit_b] =
+          !u_min.u_shadow.u_ram.mem[set][way_index*code_w+bit_b];
+  endtask
+
+  // A Fill or Fetch the mirror must fail, because the shadow set of its line is lost
+  task automatic op_read_lost(line_t line, bit fill);
+    int fails;
+    fails = exp_ev[ERR_MIRROR_FILL_FAIL];
+    op_read(line, fill);
+    exp_q[exp_q.size()-1].fail = 1'b1;
+    exp_ev[ERR_MIRROR_FILL_FAIL] = fails + 1;
+  endtask
+
+  task automatic t_shadow_ecc();
+    line_t same_set;
+    data_t stale;
+    int index;
+    // A single flipped bit in an owned entry and in an invalid one of the same row is corrected
+    // on read and logged once, so the Fill still waits for the owner's victim
     op_grant(line_a, 5);
     quiesce();
-    set = line_a[SET_W-1:0];
-    code_w = $bits(u_min.u_shadow.u_ram.mem[0]) / SF_WAYS;
-    u_min.u_shadow.u_ram.mem[set][way(line_a) * code_w + 9] = !u_min.u_shadow.u_ram.mem[set][way(line_a) * code_w + 9];
-    u_min.u_shadow.u_ram.mem[set][5 * code_w + 2] = !u_min.u_shadow.u_ram.mem[set][5 * code_w + 2];
+    flip_entry(line_a, way(line_a), 9);
+    flip_entry(line_a, 5, 2);
+    exp_ev[ERR_SF_CORRECTED]++;
     src_hold[5] = 1'b1;
     op_evict(line_a);
     op_read(line_a, 1'b1);
@@ -1446,6 +1468,53 @@ module tb_sch_min;
     op_grant(line_a, 6);
     op_evict(line_a);
     op_read(line_a, 1'b0);
+    quiesce();
+
+    // Two flipped bits in the entry that names agent 7 as owner of line b: the set is lost, so the
+    // owner's victim is not written, reads of any line of the set fail, and the rest goes on
+    same_set = line_b + line_t'(SF_SETS);
+    op_grant(line_b, 7);
+    op_grant(line_c, 8);
+    quiesce();
+    flip_entry(line_b, way(line_b), 3, 11);
+    exp_ev[ERR_SF_UNCORRECTABLE]++;
+    stale = exp_get(line_b);
+    op_evict(line_b);
+    exp_img[line_b] = stale;
+    exp_psn[line_b] = 1'b0;
+    exp_ev[ERR_DAT_UNEXPECTED]++;
+    while (!dat_empty() && !failed) step();
+    step(50);
+    if (held_count() != 1) fail("victim of a lost entry not held");
+    op_read_lost(line_b, 1'b1);
+    op_read_lost(same_set, 1'b0);
+    op_evict(line_c);
+    op_read(line_c, 1'b1);
+    quiesce();
+    // Handover does not wait for the owner of the lost entry
+    rec(REC_HANDOVER, line_a);
+    index = rec_gen;
+    wait_acked(index, 2000);
+    // The held victim matches no record and is dropped after 48 more
+    for (int n = 0; n < 30 && !failed; n++) begin
+      home_room(3);
+      op_grant(line_a + line_t'(n % 3), n % 4);
+    end
+    foreach (owner[line]) if (owner[line] >= 0) op_evict(line);
+    quiesce();
+    if (held_count() != 0) fail("victim of a lost entry still held");
+    if (axi_get(line_b) !== stale) fail("victim of a lost entry written");
+    op_read_lost(same_set, 1'b1);
+    quiesce();
+
+    // Stop clears the shadow directory, and with it the lost set
+    rec(REC_STOP, line_a);
+    wait_acked(rec_gen);
+    step(SF_SETS + 20);
+    rec(REC_INV, line_c);
+    wait_acked(rec_gen);
+    op_read(same_set, 1'b1);
+    op_read(line_b, 1'b0);
     quiesce();
   endtask
 
