@@ -195,7 +195,10 @@ module sch_min_pool_chk (
     mem_min_pool_wr_valid,
     mem_min_pool_wr_line,
     mem_min_pool_rd_valid,
-    mem_min_pool_rd_line
+    mem_min_pool_rd_line,
+    ing_min_dat_valid,
+    ing_min_dat_flit,
+    dat_sink
 );
   `include "sch_params.vh"
   `include "sch_msg.vh"
@@ -231,6 +234,9 @@ module sch_min_pool_chk (
   input [DBUF_W-1:0] mem_min_pool_wr_line;
   input mem_min_pool_rd_valid;
   input [DBUF_W-1:0] mem_min_pool_rd_line;
+  input ing_min_dat_valid;
+  input [DAT_W-1:0] ing_min_dat_flit;
+  input dat_sink;
 
   wire [MIN_DESC-1:0] list_vec = fill_q | held_q | waitq_q | writing_q;
 
@@ -309,6 +315,10 @@ module sch_min_pool_chk (
   a_beat_to_read :
   assert property (@(posedge clk) disable iff (!rst_n)
       mem_min_pool_wr_valid |-> reading_q[mem_min_pool_wr_line]);
+  // HomeData is never dropped unlogged, even before the first record
+  a_home_data_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ing_min_dat_valid && ing_min_dat_flit[DAT_OPC_LSB+:DAT_OPC_W] == DAT_HOME_DATA |-> !dat_sink);
   a_data_of_write :
   assert property (@(posedge clk) disable iff (!rst_n)
       mem_min_pool_rd_valid |-> writing_q[mem_min_pool_rd_line]);
