@@ -1910,7 +1910,8 @@ cleared (after Stop, or by reset). In a lost set:
   until the line is next written.
 * A Fill or Fetch of any line of the set is answered with FillFail and logged
   as ``MIRROR_FILL_FAIL``, because the mirror copy may be stale. The home then
-  reads its own memory, as for a poisoned mirror copy.
+  acts as for a poisoned mirror copy (see `Mirror fills`_ and `Poison
+  recovery`_).
 * Handover does not wait for a victim of the owner that a lost entry may have
   named.
 
@@ -1936,16 +1937,16 @@ before the copy was sent. The home queues at most 16 records and sends at most
 32 ahead of the mirror, so a copy that is still held after 48 records have
 retired since its arrival can match no record. The mirror logs it as
 ``DAT_UNEXPECTED`` (node the sender, ID its opcode) and drops it, and HomeData
-held that long is treated the same way. When Stop
-retires, every copy still held is logged and dropped in the same way and the
-shadow directory is cleared. From then until a record with ``SEQ`` 0 is taken,
+held that long is treated the same way. When Stop retires, every copy still
+held is logged and dropped in the same way and the shadow directory is
+cleared. From then until a record with ``SEQ`` 0 is taken,
 and from reset until the first record, the mirror drops arriving copies without
 logging them, because late copies of lines granted before the drain are
 normal. When the record with ``SNP_SEQ`` 0 arrives between the two beats of
-such a copy, the second beat is dropped as well. HomeData is never dropped this way. Its
-HomeWrite may be the first record of the new period and still be on its way,
-while no HomeData of the last period can be late, because Stop retires only
-after every HomeWrite before it has taken its data. A copy flit out of beat
+such a copy, the second beat is dropped as well. HomeData is never dropped
+this way. Its HomeWrite may be the first record of the new period and still be
+on its way, while no HomeData of the last period can be late, because Stop
+retires only after every HomeWrite before it has taken its data. A copy flit out of beat
 order for its sender is logged as ``DAT_UNEXPECTED`` and dropped.
 
 ``IRQ.MIRROR_TIMEOUT`` is raised once when records have been unretired and no
