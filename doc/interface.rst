@@ -1531,7 +1531,7 @@ them are ignored.
      - An event found the error log full
    * - ``SF_UNCORRECTABLE``
      - 2
-     - An uncorrectable SF ECC error was found
+     - An uncorrectable SF or shadow directory ECC error was found
    * - ``TRK_TIMEOUT``
      - 3
      - A tracker passed ``PROGRESS_TIMEOUT``
@@ -1647,10 +1647,12 @@ bits above them. Its width depends on ``SF_SETS`` (79 bits at 2048 sets, with a
      - SNP flit not expected
    * - ``SF_CORRECTED``
      - 7
-     - Single-bit SF error corrected
+     - Single-bit SF or shadow directory error corrected
    * - ``SF_UNCORRECTABLE``
      - 8
-     - Double-bit SF error, way taken out of use and set tainted
+     - Double-bit SF error, way taken out of use and set tainted, or
+       double-bit shadow directory error, set lost (see `Shadow directory
+       errors`_)
    * - ``TRK_TIMEOUT``
      - 9
      - Tracker passed the progress bound
@@ -1732,7 +1734,9 @@ last MirrorAck. A snoop or grant that a record describes is sent only once the
 record is queued at the home, behind every earlier record. The record may still
 wait there for window credit, so a snoop or grant can reach the agent, and the
 writeback copy it causes can reach the mirror, ahead of the record itself. The
-mirror keeps such early copies until their record arrives. At most 48 records
+mirror keeps such early copies until their record arrives. HomeData leaves the
+home after its HomeWrite record, but it can overtake the record in the same
+way, and the mirror keeps it until the record arrives. At most 48 records
 (16 queued at the home and 32 in the window) can be ahead of any copy, which
 bounds what the mirror holds.
 
@@ -1895,6 +1899,35 @@ the same. Fetch repairs the reads behind DataAck, OwnAck and IoRdData. The read
 that fills the bytes around a WrIO's data is not repaired, so a poisoned
 merge is written to memory, and sent as HomeData, with its poison.
 
+Shadow directory errors
+-----------------------
+
+Every shadow entry is kept under SECDED. A single-bit error is corrected, the
+row is written back corrected, and the read is logged as ``SF_CORRECTED``. An
+uncorrectable error is logged as ``SF_UNCORRECTABLE``, which also raises
+``IRQ.SF_UNCORRECTABLE``. Both events carry the set and the tag of the reported
+entry in the address (the tag reads zero for an uncorrectable entry), node 0,
+and in ``ID`` the way, with bit 4 set when more than one way of the row had an
+error. One event is logged for each row read that finds errors.
+
+An uncorrectable entry could have named any line of its set and any owner, so
+the mirror treats the whole set as lost until the shadow directory is next
+cleared (after Stop, or by reset). In a lost set:
+
+* The bad entry reads as empty, and records are applied to the other entries
+  as usual, so every record retires and the home never waits on the lost
+  entry. An OwnerSnoop whose owner no entry names retires at once.
+* A writeback copy that no entry takes is held, then logged as
+  ``DAT_UNEXPECTED`` and dropped once 48 records have retired, as for any
+  unmatched copy. The mirror copy of the lost line can therefore stay stale
+  until the line is next written.
+* A Fill or Fetch of any line of the set is answered with FillFail and logged
+  as ``MIRROR_FILL_FAIL``, because the mirror copy may be stale. The home then
+  acts as for a poisoned mirror copy (see `Mirror fills`_ and `Poison
+  recovery`_).
+* Handover does not wait for a victim of the owner that a lost entry may have
+  named.
+
 Turning mirroring off and abort
 -------------------------------
 
@@ -1916,13 +1949,18 @@ A writeback copy waits at the mirror only for a record that the home queued
 before the copy was sent. The home queues at most 16 records and sends at most
 32 ahead of the mirror, so a copy that is still held after 48 records have
 retired since its arrival can match no record. The mirror logs it as
-``DAT_UNEXPECTED`` (node the sender, ID its opcode) and drops it. When Stop
-retires, every copy still held is logged and dropped in the same way and the
-shadow directory is cleared. From then until a record with ``SEQ`` 0 is taken,
+``DAT_UNEXPECTED`` (node the sender, ID its opcode) and drops it, and HomeData
+held that long is treated the same way. When Stop retires, every copy still
+held is logged and dropped in the same way and the shadow directory is
+cleared. From then until a record with ``SEQ`` 0 is taken,
 and from reset until the first record, the mirror drops arriving copies without
 logging them, because late copies of lines granted before the drain are
-normal. A copy flit out of beat order for its sender is logged as
-``DAT_UNEXPECTED`` and dropped.
+normal. When the record with ``SNP_SEQ`` 0 arrives between the two beats of
+such a copy, the second beat is dropped as well. HomeData is never dropped
+this way. Its HomeWrite may be the first record of the new period and still be
+on its way, while no HomeData of the last period can be late, because Stop
+retires only after every HomeWrite before it has taken its data. A copy flit out of beat
+order for its sender is logged as ``DAT_UNEXPECTED`` and dropped.
 
 ``IRQ.MIRROR_TIMEOUT`` is raised once when records have been unretired and no
 MirrorAck has arrived for ``MIRROR_TIMEOUT`` cycles. It is raised again only
