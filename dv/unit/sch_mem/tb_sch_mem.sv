@@ -419,6 +419,8 @@ module tb_sch_mem;
   bit r_stall;
   int r_stall_cycle = -1;
   int via_b_pct;
+  int aw_mirror_stall;
+  bit directed;
   bit check_starve;
   bit check_full;
   bit check_first_beat;
@@ -764,6 +766,7 @@ module tb_sch_mem;
   // New AR on the bus: S4 latency, mirror order and the starvation rule
   bit ar_prev_valid;
   bit ar_prev_hs;
+  int aw_wait;
   task automatic observe_ar_presentation();
     bit fresh = arvalid && (!ar_prev_valid || ar_prev_hs);
     logic [KEY_W-1:0] key = araddr[AXI_ADDR_W-1:LINE_OFS_W];
@@ -790,6 +793,8 @@ module tb_sch_mem;
       fail($sformatf("AR for line %h that no op waits for", key));
       return;
     end
+    if (key_wr_open.exists(key) && key_wr_open[key] > 0)
+      fail($sformatf("read of line %h issued while an accepted write of it has no B", key));
     op_t_issue[t_found] = cyc;
     if (op_class[t_found] == MEM_CLASS_MIRROR) begin
       int wait_cycles = cyc - op_t_accept[t_found] - 1;
@@ -820,6 +825,7 @@ module tb_sch_mem;
       aw_id_used[awid] = 1'b1;
       a.id = awid;
       a.key = awaddr[AXI_ADDR_W-1:LINE_OFS_W];
+      key_aw_cycle[a.key] = cyc;
       slv_aw.push_back(a);
       wr_open++;
       if (wr_open > max_wr_open) max_wr_open = wr_open;
@@ -1378,7 +1384,7 @@ module tb_sch_mem;
     int total = w_hrd + w_hwr + w_mrd + w_mwr + w_ham;
     int r;
     int kind;
-    int t;
+    int pl = -1;
     logic [KEY_W-1:0] k;
     if (ops_started >= n_ops || active_ops >= max_active || !chance(gen_pct)) return;
     r = int'(rnd() % total);
@@ -1387,20 +1393,28 @@ module tb_sch_mem;
     // The full test starts with dat_wait writes only, until the cap is reached
     if (dw_hold != 0) kind = K_HWR;
     if (kind == K_MRD || kind == K_MWR) begin
-      int pl;
       if (free_tags_mirror.size() == 0) return;
       pl = free_pool_line();
       if (pl < 0) return;
       k = pick_key(1'b1);
-      if (kind == K_MRD ? !key_readable(k) : !key_writable(k)) return;
+    end else begin
+      if (free_tags_home.size() == 0) return;
+      k = pick_key(1'b0);
+    end
+    if ((kind == K_HRD || kind == K_MRD) ? !key_readable(k) : !key_writable(k)) return;
+    void'(launch_op(kind, k, pl, -1, 1'b0));
+  endtask
+
+  // Start one op on line k and return its tag. Mirror ops take pool line pl. via_p picks the
+  // S4 port for a home read (-1 at random), and hold_p keeps that read off port A for now.
+  function automatic int launch_op(int kind, logic [KEY_W-1:0] k, int pl, int via_p, bit hold_p);
+    int t;
+    if (kind == K_MRD || kind == K_MWR) begin
       t = free_tags_mirror.pop_front();
       pool_busy[pl] = 1'b1;
       pool_owner[pl] = t;
       op_buf[t] = pl;
     end else begin
-      if (free_tags_home.size() == 0) return;
-      k = pick_key(1'b0);
-      if (kind == K_HRD ? !key_readable(k) : !key_writable(k)) return;
       t = free_tags_home.pop_front();
     end
     op_kind[t] = kind;
@@ -1419,10 +1433,10 @@ module tb_sch_mem;
       K_HRD: begin
         key_rd_active[k] = key_rd_active.exists(k) ? key_rd_active[k] + 1 : 1;
         op_class[t] = chance(recovery_pct) ? MEM_CLASS_RECOVERY : MEM_CLASS_HOME;
-        op_via_p[t] = chance(p_pct);
+        op_via_p[t] = (via_p < 0) ? chance(p_pct) : (via_p != 0);
         if (op_via_p[t]) begin
           op_state[t] = S_ALLOC;
-          q_p.push_back(t);
+          if (!hold_p) q_p.push_back(t);
         end else begin
           op_state[t] = S_ALLOC;
           op_dw[t] = 1'b0;
@@ -1458,6 +1472,96 @@ module tb_sch_mem;
         pool_psn[op_buf[t]] = chance(dat_poison_pct);
         op_state[t] = S_REQ;
         q_min_wr.push_back(t);
+      end
+    endcase
+    return t;
+  endfunction
+
+
+  // ---------------------------------------------------------------------------------------------
+  // Directed rounds on same-line order under the starvation bound. Each round parks mirror-region
+  // writes at AW until they are starved, then writes line L and reads it back while that write
+  // still waits behind them. Round kinds, in turn:
+  //   0  home write, read through the tracker port
+  //   1  home write, S4 read
+  //   2  mirror-role write of a mirror line, mirror-role read of it
+  //   3  home write and S4 read of L offered in the same cycle
+  localparam DIR_BLOCKERS = 4;
+  int dir_rounds;
+  int dir_round;
+  int dir_phase;
+  int dir_blockers[$];
+  int dir_wr;
+  int dir_rd;
+  bit dir_gate;
+  int dir_held;
+  int dir_same_cycle;
+  int key_aw_cycle[logic [KEY_W-1:0]];
+
+  function automatic bit dir_all_free();
+    if (op_state[dir_wr] != S_FREE || op_state[dir_rd] != S_FREE) return 1'b0;
+    foreach (dir_blockers[i]) if (op_state[dir_blockers[i]] != S_FREE) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  task automatic directed_step();
+    int kind = dir_round % 4;
+    int half = keys.size() / 2;
+    logic [KEY_W-1:0] line_key = keys[dir_round%half];
+    case (dir_phase)
+      0:
+      if (dir_round < dir_rounds) begin
+        for (int i = 0; i < DIR_BLOCKERS; i++) begin
+          logic [KEY_W-1:0] k = keys[half+(dir_round*DIR_BLOCKERS+i)%half];
+          k[LINE_ADDR_W] = 1'b1;
+          dir_blockers.push_back(launch_op(K_MWR, k, free_pool_line(), 0, 1'b0));
+        end
+        dir_phase = 1;
+      end
+      1: begin
+        bit starved = 1'b1;
+        foreach (dir_blockers[i]) begin
+          int t = dir_blockers[i];
+          if (op_state[t] != S_MEM || cyc - op_t_accept[t] <= int'(starve_bound)) starved = 1'b0;
+        end
+        if (starved) begin
+          if (kind == 2) begin
+            line_key[LINE_ADDR_W] = 1'b1;
+            dir_wr = launch_op(K_MWR, line_key, free_pool_line(), 0, 1'b0);
+          end else begin
+            dir_wr = launch_op(K_HWR, line_key, -1, 0, 1'b0);
+          end
+          if (kind == 3) begin
+            dir_rd = launch_op(K_HRD, line_key, -1, 1, 1'b1);
+            dir_gate = 1'b1;
+          end
+          dir_phase = 2;
+        end
+      end
+      2:
+      if (kind == 3) begin
+        // Let the write request and the S4 read go in the same cycle
+        if (op_state[dir_wr] == S_REQ && q_trk_wr.size() > 0 && q_trk_wr[0] == dir_wr &&
+            q_alloc_a.size() == 0 && q_p.size() == 0 && !trk_wr_valid && !p_want) begin
+          q_p.push_back(dir_rd);
+          dir_gate  = 1'b0;
+          dir_phase = 3;
+        end
+      end else if (op_state[dir_wr] == S_MEM) begin
+        if (kind == 2) dir_rd = launch_op(K_MRD, op_key[dir_wr], free_pool_line(), 0, 1'b0);
+        else dir_rd = launch_op(K_HRD, op_key[dir_wr], -1, kind, 1'b0);
+        dir_phase = 3;
+      end
+      default:
+      if (dir_all_free()) begin
+        if (!key_aw_cycle.exists(op_key[dir_wr]) || key_aw_cycle[op_key[dir_wr]] < op_t_accept[dir_rd])
+          fail($sformatf("round %0d: the write of line %h left before its read came", dir_round,
+                         op_key[dir_wr]));
+        else dir_held++;
+        if (kind == 3 && op_t_accept[dir_rd] == op_t_accept[dir_wr]) dir_same_cycle++;
+        dir_blockers.delete();
+        dir_round++;
+        dir_phase = 0;
       end
     endcase
   endtask
@@ -1537,7 +1641,7 @@ module tb_sch_mem;
       end else min_rd_valid <= 1'b0;
     end
     if (!(trk_wr_valid && !trk_wr_ready)) begin
-      if (q_trk_wr.size() > 0 && !chance(ing_gap_pct)) begin
+      if (q_trk_wr.size() > 0 && !(dir_gate && q_trk_wr[0] == dir_wr) && !chance(ing_gap_pct)) begin
         int t = q_trk_wr[0];
         trk_wr_valid <= 1'b1;
         trk_wr_key <= op_key[t];
@@ -1605,7 +1709,11 @@ module tb_sch_mem;
 
     // Slave ready signals
     arready <= chance(ar_ready_pct);
-    awready <= chance(aw_ready_pct);
+    // A mirror-region AW is taken only once it has waited aw_mirror_stall cycles
+    if (awvalid && !awready) aw_wait++;
+    else aw_wait = 0;
+    awready <= chance(aw_ready_pct) &&
+        (aw_mirror_stall == 0 || (awvalid && (!awaddr[AXI_ADDR_W-1] || aw_wait >= aw_mirror_stall)));
     wready <= chance(w_ready_pct);
     pool_ready <= chance(pool_ready_pct);
     if (pool_pend) begin
@@ -1632,7 +1740,8 @@ module tb_sch_mem;
       observe_buffer_reads();
       observe_events();
       advance_ops();
-      generate_op();
+      if (directed) directed_step();
+      else generate_op();
       slave_r_drive();
       slave_b_drive();
       drive_inputs();
@@ -1683,6 +1792,9 @@ module tb_sch_mem;
     dw_pct = 70;
     b_stall_until = 0;
     via_b_pct = 30;
+    aw_mirror_stall = 0;
+    directed = 1'b0;
+    dir_rounds = 0;
     starve_bound = STARVE_BOUND_RESET;
     first_beat_mode = 1'b0;
     case (test_name)
@@ -1825,6 +1937,38 @@ module tb_sch_mem;
         dw_hold = 1;
         check_full = 1'b1;
       end
+      "mem_order_starved": begin
+        directed = 1'b1;
+        dir_rounds = 24;
+        n_ops = dir_rounds * (DIR_BLOCKERS + 2);
+        max_cycles = 60000;
+        nkeys = 32;
+        starve_bound = 20'd16;
+        aw_mirror_stall = 24;
+        pre_pct = 0;
+        post_pct = 0;
+        amo_pct = 0;
+        amo_rd_pct = 0;
+        ar_ready_pct = 100;
+        aw_ready_pct = 100;
+        w_ready_pct = 100;
+        r_gap_pct = 0;
+        b_gap_pct = 0;
+        pool_ready_pct = 100;
+        egr_gap_pct = 0;
+        ing_gap_pct = 0;
+        rd_lat_min = 5;
+        rd_lat_max = 10;
+        wr_lat_min = 3;
+        wr_lat_max = 10;
+        poison_pct = 0;
+        slverr_pct = 0;
+        decerr_pct = 0;
+        berr_pct = 0;
+        wpoison_pct = 0;
+        dat_poison_pct = 0;
+        recovery_pct = 0;
+      end
       default: fail($sformatf("unknown test %s", test_name));
     endcase
   endtask
@@ -1872,6 +2016,14 @@ module tb_sch_mem;
       event_count[i] = 0;
     end
     b_busy = -1;
+    aw_wait = 0;
+    dir_round = 0;
+    dir_phase = 0;
+    dir_wr = 0;
+    dir_rd = 0;
+    dir_gate = 1'b0;
+    dir_held = 0;
+    dir_same_cycle = 0;
     r_busy = 1'b0;
     r_stall = 1'b0;
     p_check_cycle = -1;
@@ -1970,6 +2122,11 @@ module tb_sch_mem;
     end
     if (!failed && check_same_line && same_line_overlaps < 50)
       fail($sformatf("only %0d overlapping same-line writes", same_line_overlaps));
+    if (!failed && directed) begin
+      if (dir_round != dir_rounds) fail($sformatf("%0d of %0d rounds ran", dir_round, dir_rounds));
+      if (dir_same_cycle * 2 < dir_rounds / 4)
+        fail($sformatf("write and S4 read met in one cycle in only %0d rounds", dir_same_cycle));
+    end
     if (!failed && check_merge && rmw_writes < 200)
       fail($sformatf("only %0d merging writes", rmw_writes));
     if (!failed && check_poison) begin
@@ -1984,6 +2141,9 @@ module tb_sch_mem;
         "stats: mirror waits %0d max %0d at bound %0d, home waits %0d avg %0d, dat_wait peak %0d",
         mirror_waits, mirror_wait_max, mirror_wait_bounded, home_waits,
         home_waits > 0 ? home_wait_sum / home_waits : 0, dw_peak);
+    if (directed)
+      $display("stats: directed rounds %0d, reads held behind their write %0d, same-cycle pairs %0d",
+               dir_round, dir_held, dir_same_cycle);
     if (failed) begin
       $display("TEST FAILED %s: %s", report_name, fail_reason);
       $error("test failed");
