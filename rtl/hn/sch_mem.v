@@ -261,6 +261,8 @@ module sch_mem (
 
   wire [MEM_WRITES-1:0] mem_wr_open;
   wire [MEM_WRITES*LINE_W-1:0] mem_wr_lines;
+  wire mem_wr_new;
+  wire [LINE_W-1:0] mem_wr_new_line;
   wire mem_rd_err_valid;
   wire [ERR_CODE_W-1:0] mem_rd_err_code;
   wire [ADDR_W-1:0] mem_rd_err_addr;
@@ -297,6 +299,8 @@ module sch_mem (
       .min_mem_rd_class(min_mem_rd_class),
       .mem_wr_open(mem_wr_open),
       .mem_wr_lines(mem_wr_lines),
+      .mem_wr_new(mem_wr_new),
+      .mem_wr_new_line(mem_wr_new_line),
       .m_axi_arvalid(m_axi_arvalid),
       .m_axi_arready(m_axi_arready),
       .m_axi_arid(m_axi_arid),
@@ -355,6 +359,8 @@ module sch_mem (
       .min_mem_wr_free(min_mem_wr_free),
       .mem_wr_open(mem_wr_open),
       .mem_wr_lines(mem_wr_lines),
+      .mem_wr_new(mem_wr_new),
+      .mem_wr_new_line(mem_wr_new_line),
       .m_axi_awvalid(m_axi_awvalid),
       .m_axi_awready(m_axi_awready),
       .m_axi_awid(m_axi_awid),

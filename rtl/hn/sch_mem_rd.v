@@ -32,6 +32,8 @@ module sch_mem_rd (
     min_mem_rd_class,
     mem_wr_open,
     mem_wr_lines,
+    mem_wr_new,
+    mem_wr_new_line,
     m_axi_arvalid,
     m_axi_arready,
     m_axi_arid,
@@ -104,6 +106,8 @@ module sch_mem_rd (
   // Open writes, for the line check
   input [MEM_WRITES-1:0] mem_wr_open;
   input [MEM_WRITES*LINE_W-1:0] mem_wr_lines;
+  input mem_wr_new;
+  input [LINE_W-1:0] mem_wr_new_line;
 
   // AXI read channels
   output reg m_axi_arvalid;
@@ -239,7 +243,9 @@ module sch_mem_rd (
       .empty(rd_mirror_empty)
   );
 
-  // Line check against open writes
+  // Line check against open writes and the write taken this cycle. A write counts as soon as it
+  // is taken, whichever class queue it then waits in, and one taken in the same cycle as a read
+  // of its line goes first.
   wire [SLOT_W-1:0] rd_mirror_slot = rd_mirror_head[SLOT_W-1:0];
   wire [STAMP_W-1:0] rd_mirror_stamp = rd_mirror_head[STAMP_W+SLOT_W-1:SLOT_W];
   wire [LINE_W-1:0] rd_home_line = rd_line_q[rd_home_head];
@@ -248,9 +254,9 @@ module sch_mem_rd (
   reg rd_mirror_blocked;
   reg rd_p_blocked;
   always @(*) begin
-    rd_home_blocked = 1'b0;
-    rd_mirror_blocked = 1'b0;
-    rd_p_blocked = 1'b0;
+    rd_home_blocked = mem_wr_new && (mem_wr_new_line == rd_home_line);
+    rd_mirror_blocked = mem_wr_new && (mem_wr_new_line == rd_mirror_line);
+    rd_p_blocked = mem_wr_new && (mem_wr_new_line == rd_p_line);
     for (i = 0; i < MEM_WRITES; i = i + 1) begin
       if (mem_wr_open[i] && (mem_wr_lines[i*LINE_W+:LINE_W] == rd_home_line)) begin
         rd_home_blocked = 1'b1;

@@ -32,6 +32,8 @@ module sch_mem_wr (
     min_mem_wr_free,
     mem_wr_open,
     mem_wr_lines,
+    mem_wr_new,
+    mem_wr_new_line,
     m_axi_awvalid,
     m_axi_awready,
     m_axi_awid,
@@ -108,6 +110,8 @@ module sch_mem_wr (
   // Open writes, for the read side
   output reg [MEM_WRITES-1:0] mem_wr_open;
   output [MEM_WRITES*LINE_W-1:0] mem_wr_lines;
+  output mem_wr_new;
+  output [LINE_W-1:0] mem_wr_new_line;
 
   // AXI write channels
   output reg m_axi_awvalid;
@@ -200,6 +204,10 @@ module sch_mem_wr (
   wire wr_req_poison = wr_grant[1] ? min_mem_wr_poison : trk_mem_wr_poison;
   wire wr_req_free = wr_grant[1] ? min_mem_wr_free : trk_mem_wr_free;
   wire wr_req_mirror_class = (wr_req_class == MEM_CLASS_MIRROR);
+
+  // The write taken this cycle, so that a read of its line waits from this cycle on
+  assign mem_wr_new = wr_take;
+  assign mem_wr_new_line = wr_req_line;
 
   reg [SLOT_W-1:0] wr_new_slot;
   always @(*) begin
