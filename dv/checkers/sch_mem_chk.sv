@@ -67,7 +67,6 @@ module sch_mem_chk (
   `include "sch_dir.vh"
 
   localparam LINE_W = LINE_ADDR_W + 1;
-  localparam TAGS = 1 << MEM_TAG_W;
 
   input clk;
   input rst_n;
@@ -225,12 +224,9 @@ module sch_mem_chk (
   int lines_aw_open[logic [LINE_W-1:0]];
   logic [LINE_W-1:0] aw_line_of_id[1<<AXI_ID_W];
 
-  // Writes accepted on the request ports, by tag, for the open-write rule
-  logic wr_known[TAGS];
-  logic [LINE_W-1:0] wr_line[TAGS];
-  int wr_accept_cycle[TAGS];
-  int wr_done_cycle[TAGS];
-  int cycle;
+  // Writes taken on the request ports and not yet answered by B, per line. Counted by line
+  // rather than tag, because writes of different lines may share a tag.
+  int lines_wr_open[logic [LINE_W-1:0]];
   logic ar_prev_valid;
   logic ar_prev_taken;
 
@@ -238,19 +234,18 @@ module sch_mem_chk (
     if (!rst_n) begin
       reads_open <= 0;
       writes_open <= 0;
-      cycle <= 0;
       ar_prev_valid <= 1'b0;
       ar_prev_taken <= 1'b0;
       for (int i = 0; i < (1 << AXI_ID_W); i++) r_beats[i] <= 0;
-      for (int t = 0; t < TAGS; t++) wr_known[t] <= 1'b0;
       lines_aw_open.delete();
+      lines_wr_open.delete();
     end else begin
       int rd_next;
       int wr_next;
       logic [LINE_W-1:0] ar_line;
       logic [LINE_W-1:0] aw_line;
       logic [LINE_W-1:0] b_line;
-      cycle <= cycle + 1;
+      logic [LINE_W-1:0] taken_line;
       rd_next = reads_open + ((m_axi_arvalid && m_axi_arready) ? 1 : 0) -
           ((m_axi_rvalid && m_axi_rready && m_axi_rlast) ? 1 : 0);
       wr_next = writes_open + ((m_axi_awvalid && m_axi_awready) ? 1 : 0) -
@@ -272,19 +267,20 @@ module sch_mem_chk (
         r_beats[m_axi_rid] <= m_axi_rlast ? 0 : r_beats[m_axi_rid] + 1;
       end
 
-      // A newly presented AR was loaded last cycle, against writes accepted before that
+      // A newly presented AR was decided last cycle, so every write of its line taken up to
+      // then must have had its B by then. The counts here still stand as of last cycle.
       ar_prev_valid <= m_axi_arvalid;
       ar_prev_taken <= m_axi_arvalid && m_axi_arready;
       ar_line = m_axi_araddr[AXI_ADDR_W-1:LINE_OFS_W];
       if (m_axi_arvalid && (!ar_prev_valid || ar_prev_taken)) begin
-        for (int t = 0; t < TAGS; t++) begin
-          if (wr_known[t] && wr_line[t] == ar_line && wr_accept_cycle[t] <= cycle - 2 &&
-              (wr_done_cycle[t] < 0 || wr_done_cycle[t] >= cycle - 1)) begin
-            a_read_after_write :
-            assert (0)
-            else $error("read of line %h issued while write tag %0d of it is open", ar_line, t);
-          end
-        end
+        a_read_after_write :
+        assert (!lines_wr_open.exists(ar_line) || lines_wr_open[ar_line] == 0)
+        else
+          $error(
+              "read of line %h issued while %0d taken writes of it have no B",
+              ar_line,
+              lines_wr_open[ar_line]
+          );
       end
 
       // Writes of one line never overlap on AXI, so they land in issue order
@@ -299,27 +295,22 @@ module sch_mem_chk (
       if (m_axi_bvalid && m_axi_bready) begin
         b_line = aw_line_of_id[m_axi_bid];
         if (lines_aw_open.exists(b_line)) lines_aw_open[b_line] = lines_aw_open[b_line] - 1;
+        a_b_of_taken_write :
+        assert (lines_wr_open.exists(b_line) && lines_wr_open[b_line] > 0)
+        else $error("B for line %h, which has no taken write", b_line);
+        if (lines_wr_open.exists(b_line)) lines_wr_open[b_line] = lines_wr_open[b_line] - 1;
       end
 
-      // Request-port write bookkeeping
-      if (mem_trk_wr_done) wr_done_cycle[mem_trk_wr_tag] <= cycle;
-      if (mem_min_wr_done) wr_done_cycle[mem_min_wr_tag] <= cycle;
-      for (int t = 0; t < TAGS; t++) begin
-        if (wr_known[t] && wr_done_cycle[t] >= 0 && wr_done_cycle[t] < cycle - 2) begin
-          wr_known[t] <= 1'b0;
-        end
-      end
+      // Writes taken on the request ports
       if (trk_mem_wr_valid && mem_trk_wr_ready) begin
-        wr_known[trk_mem_wr_tag] <= 1'b1;
-        wr_line[trk_mem_wr_tag] <= {trk_mem_wr_mirror, trk_mem_wr_line_addr};
-        wr_accept_cycle[trk_mem_wr_tag] <= cycle;
-        wr_done_cycle[trk_mem_wr_tag] <= -1;
+        taken_line = {trk_mem_wr_mirror, trk_mem_wr_line_addr};
+        lines_wr_open[taken_line] = lines_wr_open.exists(taken_line) ?
+            lines_wr_open[taken_line] + 1 : 1;
       end
       if (min_mem_wr_valid && mem_min_wr_ready) begin
-        wr_known[min_mem_wr_tag] <= 1'b1;
-        wr_line[min_mem_wr_tag] <= {min_mem_wr_mirror, min_mem_wr_line_addr};
-        wr_accept_cycle[min_mem_wr_tag] <= cycle;
-        wr_done_cycle[min_mem_wr_tag] <= -1;
+        taken_line = {min_mem_wr_mirror, min_mem_wr_line_addr};
+        lines_wr_open[taken_line] = lines_wr_open.exists(taken_line) ?
+            lines_wr_open[taken_line] + 1 : 1;
       end
     end
   end
