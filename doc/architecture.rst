@@ -385,6 +385,18 @@ poison, or an error response, marks the data buffer line poisoned and is
 logged. An idle ``sch_mem`` loads its AR register straight from S4 so that a
 miss reaches AR in 6 cycles.
 
+A write is open from the cycle ``sch_mem`` takes it on a request port until its
+B, whichever class queue it waits in. Each read candidate (the heads of both
+read class queues and the S4 read) is compared with the lines of the 16 write
+slots and with the write being taken in the same cycle, so a read and a write
+of one line taken together go write first. A home write held behind starved
+mirror writes therefore still holds a later home read of its line, and a
+mirror-role read waits for the mirror-role writes of its line in the same way.
+The rule starts when the write is taken. A write that is still waiting on a
+request port, because all 16 slots are in use, orders nothing, so a client
+that posts writes must itself hold reads of a line until that line's write has
+been taken.
+
 Mirroring
 =========
 
