@@ -27,7 +27,12 @@ Built and tested in the minimal build (`MIRROR_EN=0 AMO_EN=0 DCT_EN=0`):
 - 64-line data buffer with byte-mask merge and per-line poison, AXI4 master with 32 reads and 16 writes open, same-line write order, poison on RUSER and error responses
 - APB registers, error log, counters, interrupts and ECC injection
 
-Specified and not built yet: mirroring into the partner slice (`sch_mout`, `sch_min`), far atomics in the slice (the `sch_amo` unit exists and passes its own tests but no tracker drives it), and direct owner-to-requester transfer. The three build options are accepted by `sch_top` but change nothing yet, so the default build is the minimal build (see the known issues).
+Built and tested in the default build besides, with `AMO_EN` and `DCT_EN`:
+
+- Far atomics in the slice: the ten 64-bit operations in `sch_amo`, fed by the trackers through `sch_trk_amo` after every copy of the line is recalled, written back with the word's strobes, answered with AMO_RESP
+- Direct transfer: RdShared and RdOwn that find another owner send it DgdFwd or InvFwd, and the owner sends the line to the requester
+
+Specified and not built yet: mirroring into the partner slice (`sch_mout`, `sch_min`). `MIRROR_EN` is accepted by `sch_top` but changes nothing yet (see the known issues).
 
 ## Build and test
 
@@ -65,11 +70,11 @@ The slow-corner figure is a synthesis estimate with buffering assumed. No layout
 
 ## Known issues
 
-- Mirroring, far atomics in the slice and direct transfer are not built. `MIRROR_EN`, `AMO_EN` and `DCT_EN` have no effect, `BUILD` reads them as 0, and an AMO is answered with the `DISABLED` error response.
+- Mirroring is not built. `MIRROR_EN` has no effect and `BUILD` reads it as 0, so the default-build top tests, which expect it set, stop at that check and are listed in `dv/known_issues.txt`. Run with `+mirror_en=0`, every one of them that does not turn mirroring on passes.
 - Under load dominated by a few hot lines, their requests fill the 32-entry park list, so each further one is refused, granted and resent, and up to 28 trackers sit reserved for RetryGrants in flight. An agent whose oldest request is such a refused one keeps its held misses behind it until a park entry is spare, while trackers stand free. Every request completes (`top/hot_full_load`), but the tracker occupancy it expects is not reached.
 - The top-level tests `retry_mix` (both seeds) and `hot_full_load` (two of three seeds) miss one cover point each and are listed in `dv/known_issues.txt` with the figures seen. Every request completes and every other check passes.
 - Failover is not built. The drain must answer every request held in the retry list with Retry and stop replays and RetryGrants until the handover, and the list's stage register is where that goes. A replay does not repeat the range check, which only failover can change.
-- The message model's runs are cut to fit five minutes, and both models leave features out (listed in "Scilla-HN protocol models"). Direct transfer and tainted sets are not model-checked.
+- The message model's runs are cut to fit five minutes, and both models leave features out (listed in "Scilla-HN protocol models"). Tainted sets are not model-checked, and direct transfer only in two runs.
 - Two mutant rows (m005, m007) survive and are waived with their reasons in `dv/known_issues.txt`. m005 is argued equivalent but not proved. Row m031 (a reset value in `sch_trk_entry`) survives every tracker test and stays out of CI. A SymbiYosys miter run showed it equivalent under the assumption that reset is asserted in the first cycle, but that run is not part of the project. Rows m003, m011, m013 and m021 left the table because their lines changed, and m031 to m034 were drawn to keep 30 rows. The rows of `sch_top` are not enabled.
 - Verilator runs no `sch_sf` unit test, because its bench takes minutes to build there. The team simulator runs all of them.
 - Line coverage is measured outside CI by `make top-cov` (Verilator, the minimal build at 64 sets): 95.2% of the line points over the top-level tests that run in that build. Branch coverage, the exclusion list and the test plan's cover points in the coverage report are not done. Formal proofs, `make pnr` (256 sets, all 64 trackers) and equivalence checking are not set up yet.
