@@ -33,5 +33,6 @@ rtl/hn/sch_snp.v
 rtl/hn/sch_trk.v
 rtl/hn/sch_trk_amo.v
 rtl/hn/sch_trk_arb.v
+rtl/hn/sch_trk_vwr.v
 rtl/hn/sch_trk_entry.v
 rtl/hn/sch_top.v

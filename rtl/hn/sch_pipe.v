@@ -99,6 +99,8 @@ module sch_pipe (
     pipe_trk_vwr_s4,
     pipe_trk_vwr_line_addr_s4,
     pipe_trk_vwr_buf_s4,
+    pipe_trk_line_s3,
+    trk_pipe_vwr_hit_s4,
     trk_pipe_vic_wake_valid,
     trk_pipe_vic_wake_flit,
     trk_pipe_vic_wake_buf,
@@ -273,6 +275,8 @@ module sch_pipe (
   output pipe_trk_vwr_s4;
   output [LINE_ADDR_W-1:0] pipe_trk_vwr_line_addr_s4;
   output [DBUF_W-1:0] pipe_trk_vwr_buf_s4;
+  output [LINE_ADDR_W-1:0] pipe_trk_line_s3;
+  input trk_pipe_vwr_hit_s4;
   input trk_pipe_vic_wake_valid;
   // verilator lint_off UNUSEDSIGNAL
   // Only the header of a handed-back victim is kept
@@ -906,6 +910,10 @@ module sch_pipe (
   wire park_held_s4 = reserved_s4 && trk_pipe_rsv_park[rsv_id_s4];
   wire park_room_s4 = park_held_s4 ? park_free_valid : park_open;
 
+  // A victim write of this line still queued in the trackers orders nothing in the memory master,
+  // so the read is left to the tracker, which waits for the write to be taken
+  wire mem_rd_ok_s4 = mem_pipe_rd_ok && !trk_pipe_vwr_hit_s4;
+
   sch_pipe_decide #(
       .AMO_EN(AMO_EN),
       .DCT_EN(DCT_EN)
@@ -928,7 +936,7 @@ module sch_pipe (
       .evict_avail(evict_pipe_avail),
       .dbuf_avail(dbuf_pipe_avail),
       .dbuf_avail_dat_wait(dbuf_pipe_avail_dat_wait),
-      .mem_rd_ok(mem_pipe_rd_ok),
+      .mem_rd_ok(mem_rd_ok_s4),
       .park_room(park_room_s4),
       .vic_trk_capture(vic_trk_capture),
       .vic_trk_park(vic_trk_park),
@@ -1189,6 +1197,7 @@ module sch_pipe (
   assign pipe_trk_vwr_s4 = vic_write;
   assign pipe_trk_vwr_line_addr_s4 = line_s4;
   assign pipe_trk_vwr_buf_s4 = vic_buf_s4;
+  assign pipe_trk_line_s3 = line_s3;
 
   // Mirror records
   wire [1:0] trk_rec_count;

@@ -448,6 +448,8 @@ module sch_top (
   wire pipe_trk_vwr_s4;
   wire [LINE_ADDR_W-1:0] pipe_trk_vwr_line_addr_s4;
   wire [DBUF_W-1:0] pipe_trk_vwr_buf_s4;
+  wire [LINE_ADDR_W-1:0] pipe_trk_line_s3;
+  wire trk_pipe_vwr_hit_s4;
   wire trk_pipe_vic_wake_valid;
   wire [DAT_W-1:0] trk_pipe_vic_wake_flit;
   wire [DBUF_W-1:0] trk_pipe_vic_wake_buf;
@@ -622,6 +624,8 @@ module sch_top (
       .pipe_trk_vwr_s4(pipe_trk_vwr_s4),
       .pipe_trk_vwr_line_addr_s4(pipe_trk_vwr_line_addr_s4),
       .pipe_trk_vwr_buf_s4(pipe_trk_vwr_buf_s4),
+      .pipe_trk_line_s3(pipe_trk_line_s3),
+      .trk_pipe_vwr_hit_s4(trk_pipe_vwr_hit_s4),
       .trk_pipe_vic_wake_valid(trk_pipe_vic_wake_valid),
       .trk_pipe_vic_wake_flit(trk_pipe_vic_wake_flit),
       .trk_pipe_vic_wake_buf(trk_pipe_vic_wake_buf),
@@ -819,6 +823,8 @@ module sch_top (
       .pipe_trk_vwr_s4(pipe_trk_vwr_s4),
       .pipe_trk_vwr_line_addr_s4(pipe_trk_vwr_line_addr_s4),
       .pipe_trk_vwr_buf_s4(pipe_trk_vwr_buf_s4),
+      .pipe_trk_line_s3(pipe_trk_line_s3),
+      .trk_pipe_vwr_hit_s4(trk_pipe_vwr_hit_s4),
       .trk_pipe_vic_wake_valid(trk_pipe_vic_wake_valid),
       .trk_pipe_vic_wake_flit(trk_pipe_vic_wake_flit),
       .trk_pipe_vic_wake_buf(trk_pipe_vic_wake_buf),
@@ -1454,8 +1460,8 @@ module sch_top (
         end
       end
 
-      assign dbuf_mem_rd_ready = mem_dbuf_rd_pool ? min_mem_pool_rd_ready : dbuf_home_rd_ready;
-      assign dbuf_mem_rd_data = pool_rd_q ? min_mem_pool_rd_data : dbuf_home_rd_data;
+      assign dbuf_mem_rd_ready  = mem_dbuf_rd_pool ? min_mem_pool_rd_ready : dbuf_home_rd_ready;
+      assign dbuf_mem_rd_data   = pool_rd_q ? min_mem_pool_rd_data : dbuf_home_rd_data;
       assign dbuf_mem_rd_poison = pool_rd_q ? min_mem_pool_rd_poison : dbuf_home_rd_poison;
 
       sch_mout u_mout (

@@ -72,6 +72,8 @@ module sch_trk (
     pipe_trk_vwr_s4,
     pipe_trk_vwr_line_addr_s4,
     pipe_trk_vwr_buf_s4,
+    pipe_trk_line_s3,
+    trk_pipe_vwr_hit_s4,
     trk_pipe_vic_wake_valid,
     trk_pipe_vic_wake_flit,
     trk_pipe_vic_wake_buf,
@@ -260,6 +262,8 @@ module sch_trk (
   input pipe_trk_vwr_s4;
   input [LINE_ADDR_W-1:0] pipe_trk_vwr_line_addr_s4;
   input [DBUF_W-1:0] pipe_trk_vwr_buf_s4;
+  input [LINE_ADDR_W-1:0] pipe_trk_line_s3;
+  output trk_pipe_vwr_hit_s4;
   output trk_pipe_vic_wake_valid;
   output [DAT_W-1:0] trk_pipe_vic_wake_flit;
   output [DBUF_W-1:0] trk_pipe_vic_wake_buf;
@@ -867,10 +871,44 @@ module sch_trk (
   reg [TRK_W-1:0] rd_hold_id;
   wire [TRK_W-1:0] rd_sel_id = rd_hold ? rd_hold_id : rd_arb_id;
 
+  // Reads held behind victim writes of their line
+  // A tracker whose line is queued as a victim write waits until the queue has drained past the
+  // newest such entry. The entry is found at allocation from the pipe's S4 hit, or at the push
+  // itself for a victim that reaches the queue while the tracker is open.
+  localparam VWR_PTR_W = $clog2(DBUF_LINES) + 1;
+  wire [VWR_PTR_W-1:0] vwr_head_ptr;
+  wire [VWR_PTR_W-1:0] vwr_tail_ptr;
+  wire vwr_hit_s4;
+  reg [TRACKERS-1:0] rd_vwr_wait;
+  reg [VWR_PTR_W-1:0] rd_vwr_until[0:TRACKERS-1];
+
+  generate
+    for (g = 0; g < TRACKERS; g = g + 1) begin : g_rd_vwr
+      localparam [TRK_W-1:0] ID = g;
+      wire alloc_here = pipe_trk_alloc_s4 && (pipe_trk_id_s4 == ID);
+      wire push_here = pipe_trk_vwr_s4 && active[g] && (line[g] == pipe_trk_vwr_line_addr_s4);
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          rd_vwr_wait[g]  <= 1'b0;
+          rd_vwr_until[g] <= {VWR_PTR_W{1'b0}};
+        end else if (alloc_here) begin
+          rd_vwr_wait[g]  <= vwr_hit_s4;
+          rd_vwr_until[g] <= vwr_tail_ptr;
+        end else if (push_here) begin
+          rd_vwr_wait[g]  <= 1'b1;
+          rd_vwr_until[g] <= vwr_tail_ptr + 1'b1;
+        end else if (vwr_head_ptr == rd_vwr_until[g]) begin
+          rd_vwr_wait[g] <= 1'b0;
+        end
+      end
+    end
+  endgenerate
+
   sch_trk_arb u_rd_arb (
       .clk(clk),
       .rst_n(rst_n),
-      .req(rd_req),
+      .req(rd_req & ~rd_vwr_wait),
       .advance(mem_trk_rd_ready && !rd_hold),
       .grant(rd_arb_grant),
       .grant_id(rd_arb_id),
@@ -906,24 +944,35 @@ module sch_trk (
   // Memory writes: trackers, eviction entries and idle-line victims
 
   wire vwr_empty;
-  wire [VWR_W-1:0] vwr_head;
+  wire [LINE_ADDR_W-1:0] vwr_head_line;
+  wire [DBUF_W-1:0] vwr_head_buf;
+  wire [VWR_W-1:0] vwr_head = {vwr_head_line, vwr_head_buf};
   wire vwr_pop;
-  /* verilator lint_off PINCONNECTEMPTY */
-  sch_fifo #(
-      .WIDTH(VWR_W),
+  // Read only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire vwr_full;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Victim writes are held here in order, one per data buffer line, so the queue never fills
+  sch_trk_vwr #(
       .DEPTH(DBUF_LINES)
   ) u_vwr (
       .clk(clk),
       .rst_n(rst_n),
       .push(pipe_trk_vwr_s4),
-      .push_data({pipe_trk_vwr_line_addr_s4, pipe_trk_vwr_buf_s4}),
+      .push_line(pipe_trk_vwr_line_addr_s4),
+      .push_buf(pipe_trk_vwr_buf_s4),
       .pop(vwr_pop),
-      .pop_data(vwr_head),
+      .head_line(vwr_head_line),
+      .head_buf(vwr_head_buf),
       .empty(vwr_empty),
-      .full(),
-      .count()
+      .full(vwr_full),
+      .head_ptr(vwr_head_ptr),
+      .tail_ptr(vwr_tail_ptr),
+      .probe_line_s3(pipe_trk_line_s3),
+      .probe_hit_s4(vwr_hit_s4)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
+  assign trk_pipe_vwr_hit_s4 = vwr_hit_s4;
 
   wire wr_trk_any;
   wire [TRACKERS-1:0] wr_arb_grant;

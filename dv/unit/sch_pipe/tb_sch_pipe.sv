@@ -155,6 +155,8 @@ module tb_sch_pipe;
   logic pipe_trk_vwr_s4;
   logic [LINE_ADDR_W-1:0] pipe_trk_vwr_line_addr_s4;
   logic [DBUF_W-1:0] pipe_trk_vwr_buf_s4;
+  logic [LINE_ADDR_W-1:0] pipe_trk_line_s3;
+  logic trk_pipe_vwr_hit_s4 = 1'b0;
   logic trk_pipe_vic_wake_valid;
   logic [DAT_W-1:0] trk_pipe_vic_wake_flit;
   logic [DBUF_W-1:0] trk_pipe_vic_wake_buf;
@@ -336,6 +338,8 @@ module tb_sch_pipe;
       .pipe_trk_vwr_s4(pipe_trk_vwr_s4),
       .pipe_trk_vwr_line_addr_s4(pipe_trk_vwr_line_addr_s4),
       .pipe_trk_vwr_buf_s4(pipe_trk_vwr_buf_s4),
+      .pipe_trk_line_s3(pipe_trk_line_s3),
+      .trk_pipe_vwr_hit_s4(trk_pipe_vwr_hit_s4),
       .trk_pipe_vic_wake_valid(trk_pipe_vic_wake_valid),
       .trk_pipe_vic_wake_flit(trk_pipe_vic_wake_flit),
       .trk_pipe_vic_wake_buf(trk_pipe_vic_wake_buf),
@@ -441,6 +445,29 @@ module tb_sch_pipe;
   int count_park;
   int count_held;
   int count_read_later;
+  int count_vwr_later;
+
+  // Victim-write queue model of the trackers: pushes from S4, pops at random, and the S3 line
+  // compared with the queue and the push, registered into S4
+  logic [LINE_ADDR_W-1:0] vwr_model[$];
+  int vwr_drain_percent = 50;
+  always @(posedge clk) begin
+    bit hit;
+    if (rst_n) begin
+      hit = pipe_trk_vwr_s4 && pipe_trk_vwr_line_addr_s4 == pipe_trk_line_s3;
+      foreach (vwr_model[i]) if (vwr_model[i] == pipe_trk_line_s3) hit = 1'b1;
+      trk_pipe_vwr_hit_s4 <= hit;
+      if (pipe_mem_rd_s4) begin
+        foreach (vwr_model[i]) begin
+          if (vwr_model[i] == pipe_mem_rd_line_addr_s4)
+            fail($sformatf("S4 read of line %h while a victim write of it is queued", vwr_model[i]));
+        end
+      end
+      if (vwr_model.size() > 0 && $urandom_range(0, 99) < vwr_drain_percent)
+        void'(vwr_model.pop_front());
+      if (pipe_trk_vwr_s4) vwr_model.push_back(pipe_trk_vwr_line_addr_s4);
+    end
+  end
   int count_retry_s4;
   int count_rsv_park;
   int count_park_kept;
@@ -1116,11 +1143,13 @@ module tb_sch_pipe;
       // a mirror fill adds the sharer and reads no memory
       if (m.fill) p.mem_read = 1'b0;
       check_records(line, agent, txn, opcode, m, ghost_state[line], ghost_sharers[line]);
-      // With every memory read slot taken, the tracker issues the read itself
-      if (p.mem_read && !mem_pipe_rd_ok) begin
+      // With every memory read slot taken, or a victim write of the line still queued, the tracker
+      // issues the read itself
+      if (p.mem_read && (!mem_pipe_rd_ok || trk_pipe_vwr_hit_s4)) begin
         p.mem_read = 1'b0;
         p.read_after = 1'b1;
         count_read_later++;
+        if (mem_pipe_rd_ok) count_vwr_later++;
       end
       if (arrival[line].size() == 0 || arrival[line][0] != agent * TXNS + txn) begin
         fail($sformatf("agent %0d txn %0d allocated line %0d out of arrival order", agent, txn, line
@@ -2020,6 +2049,43 @@ module tb_sch_pipe;
     stimulus_on = 1'b0;
   endtask
 
+  // A read of a line whose VictimWB waits in the trackers' queue is left to its tracker
+  task automatic test_vwr_read();
+    no_resource_retry();
+    set_pool(2, 8);
+    agents_used = 4;
+    random_stimulus = 1'b0;
+    stimulus_on = 1'b1;
+    vwr_drain_percent = 0;
+    for (int l = 0; l < 4; l++) begin
+      issue_request(1, l, REQ_RD_OWN);
+      wait_line_free(1, l);
+    end
+    wait_idle(500);
+    for (int l = 0; l < 4; l++) issue_victim(1, l, 1'b1);
+    wait_idle(500);
+    if (vwr_model.size() != 4) fail($sformatf("%0d victim writes queued, expected 4", vwr_model.size()));
+    for (int l = 0; l < 4; l++) issue_request(2, l, REQ_RD_SHARED);
+    wait_idle(500);
+    if (count_vwr_later != 4)
+      fail($sformatf("%0d reads left to trackers behind queued victims, expected 4", count_vwr_later));
+
+    // A line with no queued victim still reads in S4
+    issue_request(3, 5, REQ_RD_SHARED);
+    wait_idle(500);
+    if (count_vwr_later != 4) fail("read of a line without a queued victim left to its tracker");
+
+    // Victims and reads of the same lines, with the queue draining at random
+    vwr_drain_percent = 10;
+    agents_used = 8;
+    victim_percent = 50;
+    random_stimulus = 1'b1;
+    run_cycles(stimulus_cycles);
+    stimulus_on = 1'b0;
+    vwr_drain_percent = 50;
+    $display("%s: reads left to trackers behind victim writes %0d", report_name, count_vwr_later);
+  endtask
+
   task automatic test_retry();
     set_pool(4, 3);
     agents_used = 32;
@@ -2325,6 +2391,7 @@ module tb_sch_pipe;
           "pipe_ecc_scrub": test_ecc_scrub();
           "model_pipe_victim_forward": test_victim_forward();
           "pipe_mirror_directed": test_mirror_directed();
+          "pipe_vwr_read": test_vwr_read();
           "pipe_mirror": begin
             // A small pool with many agents, so lines are owned, shared and evicted
             set_pool(2, 24);

@@ -3,6 +3,7 @@ rtl/lib/sch_fifo.v
 rtl/lib/sch_rr_arb.v
 rtl/lib/sch_ram_1r1w.v
 rtl/hn/sch_trk_arb.v
+rtl/hn/sch_trk_vwr.v
 rtl/hn/sch_trk_entry.v
 rtl/hn/sch_trk.v
 rtl/hn/sch_trk_amo.v

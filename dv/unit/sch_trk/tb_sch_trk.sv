@@ -86,6 +86,8 @@ module tb_sch_trk;
   logic vwr = 1'b0;
   logic [LINE_ADDR_W-1:0] vwr_line = '0;
   logic [DBUF_W-1:0] vwr_buf = '0;
+  logic [LINE_ADDR_W-1:0] probe_line = '1;
+  wire vwr_hit;
   logic wake_ready = 1'b0;
 
   logic evict_alloc = 1'b0;
@@ -382,6 +384,8 @@ module tb_sch_trk;
       .pipe_trk_vwr_s4(vwr),
       .pipe_trk_vwr_line_addr_s4(vwr_line),
       .pipe_trk_vwr_buf_s4(vwr_buf),
+      .pipe_trk_line_s3(probe_line),
+      .trk_pipe_vwr_hit_s4(vwr_hit),
       .trk_pipe_vic_wake_valid(wake_valid),
       .trk_pipe_vic_wake_flit(wake_flit),
       .trk_pipe_vic_wake_buf(wake_buf),
@@ -1484,6 +1488,110 @@ module tb_sch_trk;
       @(negedge clk);
       vwr = 1'b0;
       expect_write(line_addr(13), 6'd43, XIDS, 1);
+    end
+  endtask
+
+  // A victim write refused at the write port holds every read of its line: the S4 read is turned
+  // into a read-later by the hit, and the tracker reads only once the write is taken
+  int vwr_taken_cycle;
+  int vwr_read_cycle;
+  logic [LINE_ADDR_W-1:0] vwr_watch_line = '1;
+  always @(posedge clk) begin
+    if (rst_n && wr_valid && wr_ready && wr_line == vwr_watch_line && wr_tag == XIDS)
+      vwr_taken_cycle = cycle;
+    if (rst_n && rd_valid && rd_line == vwr_watch_line) begin
+      if (vwr_read_cycle < 0) vwr_read_cycle = cycle;
+    end
+  end
+
+  task automatic vwr_push(input logic [ADDR_W-1:0] a, input logic [DBUF_W-1:0] buf_line);
+    begin
+      @(negedge clk);
+      vwr = 1'b1;
+      vwr_line = a[ADDR_W-1:LINE_OFS_W];
+      vwr_buf = buf_line;
+      @(negedge clk);
+      vwr = 1'b0;
+    end
+  endtask
+
+  task automatic expect_vwr_hit(input logic [ADDR_W-1:0] a, input logic expected);
+    begin
+      probe_line = a[ADDR_W-1:LINE_OFS_W];
+      @(negedge clk);
+      if (vwr_hit !== expected)
+        fail($sformatf("victim-write hit %0b for line %h, expected %0b", vwr_hit, probe_line,
+                       expected));
+    end
+  endtask
+
+  task automatic case_vwr_read_order;
+    logic [ADDR_W-1:0] a;
+    logic [ADDR_W-1:0] b;
+    begin
+      a = line_addr(30);
+      b = line_addr(31);
+      vwr_watch_line = a[ADDR_W-1:LINE_OFS_W];
+      vwr_taken_cycle = -1;
+      vwr_read_cycle = -1;
+      mem_wr_ok = 1'b0;
+
+      // Hit from a queued entry, from the push in the probe cycle, and none for another line
+      expect_vwr_hit(a, 1'b0);
+      vwr_push(b, 6'd45);
+      expect_vwr_hit(b, 1'b1);
+      expect_vwr_hit(a, 1'b0);
+      @(negedge clk);
+      vwr = 1'b1;
+      vwr_line = a[ADDR_W-1:LINE_OFS_W];
+      vwr_buf = 6'd44;
+      probe_line = a[ADDR_W-1:LINE_OFS_W];
+      @(negedge clk);
+      vwr = 1'b0;
+      if (vwr_hit !== 1'b1) fail("no victim-write hit for a line pushed in the probe cycle");
+
+      // The pipe allocates a read-later on the hit and the tracker must not read yet
+      start(6'd9, G_DATA, 6'd4, 8'h19, a, K_NONE, '0, 0, 0, 1, 6'd8, 0, 1, '1);
+      probe_line = '1;
+      idle(40);
+      if (vwr_read_cycle >= 0) fail("read of a line offered while its victim write was refused");
+      if (wr_log.size() != 0) fail("memory write taken while the port refused");
+
+      // Both writes go, in order, and only then the read of the line
+      mem_wr_ok = 1'b1;
+      expect_write(b, 6'd45, XIDS, 1);
+      expect_write(a, 6'd44, XIDS, 1);
+      expect_dat(DAT_DATA_ACK, GRANT_S, 6'd4, 8'h19, 7'd9, a, 6'd8);
+      if (vwr_taken_cycle < 0 || vwr_read_cycle <= vwr_taken_cycle)
+        fail($sformatf("read of the line at cycle %0d, victim write taken at %0d", vwr_read_cycle,
+                       vwr_taken_cycle));
+      void'(rd_q_log.pop_front());
+      send_rsp(RSP_COMP_ACK, 6'd4, 7'd9, 0);
+      expect_done(6'd9, 1);
+      expect_freed(6'd8, 1);
+
+      // A victim of the line reaches the queue while its tracker waits on an owner, and the
+      // tracker's memory read after a clean owner must wait for that write
+      vwr_taken_cycle = -1;
+      vwr_read_cycle = -1;
+      mem_wr_ok = 1'b0;
+      start(6'd10, G_OWN, 6'd6, 8'h5a, a, K_INV, 32'h0000_0400, 1, 5'd10, 1, 6'd23, 0, 1, '1);
+      expect_snp(SNP_INV, 32'h0000_0400, 7'd10, a);
+      vwr_push(a, 6'd46);
+      send_dat(DAT_INV_WB, 6'd10, 7'd10, 1, 6'd23);
+      idle(40);
+      if (vwr_read_cycle >= 0) fail("tracker read offered while a victim write of its line waits");
+      mem_wr_ok = 1'b1;
+      expect_write(a, 6'd46, XIDS, 1);
+      expect_dat(DAT_OWN_ACK, GRANT_E, 6'd6, 8'h5a, 7'd10, a, 6'd23);
+      if (vwr_taken_cycle < 0 || vwr_read_cycle <= vwr_taken_cycle)
+        fail($sformatf("tracker read at cycle %0d, victim write taken at %0d", vwr_read_cycle,
+                       vwr_taken_cycle));
+      void'(rd_q_log.pop_front());
+      send_rsp(RSP_COMP_ACK, 6'd6, 7'd10, 0);
+      expect_done(6'd10, 1);
+      expect_freed(6'd23, 1);
+      vwr_watch_line = '1;
     end
   endtask
 
@@ -3028,6 +3136,7 @@ module tb_sch_trk;
         case_fwd_owner_lost();
       end
       "random": case_random(6);
+      "vwr_read_order": case_vwr_read_order();
       "mirror_grant": begin
         case_mirror_rdown_early();
         case_mirror_rdown_held();
