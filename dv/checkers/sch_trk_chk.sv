@@ -41,7 +41,14 @@ module sch_trk_chk (
     mout_abort,
     mout_retire_valid,
     mout_retire_xid,
-    recs
+    recs,
+    pipe_trk_mem_read_s4,
+    pipe_trk_vwr_s4,
+    pipe_trk_vwr_line_addr_s4,
+    vwr_pop,
+    vwr_head_line,
+    vwr_full,
+    trk_mem_rd_line_addr
 );
   `include "sch_params.vh"
   `include "sch_msg.vh"
@@ -86,6 +93,13 @@ module sch_trk_chk (
   input logic mout_retire_valid;
   input logic [XID_W-1:0] mout_retire_xid;
   input logic [2:0] recs[TRACKERS];
+  input logic pipe_trk_mem_read_s4;
+  input logic pipe_trk_vwr_s4;
+  input logic [LINE_ADDR_W-1:0] pipe_trk_vwr_line_addr_s4;
+  input logic vwr_pop;
+  input logic [LINE_ADDR_W-1:0] vwr_head_line;
+  input logic vwr_full;
+  input logic [LINE_ADDR_W-1:0] trk_mem_rd_line_addr;
 
   // Records the trackers queue: their own kinds and ids, never in an abort cycle
   wire [SNP_OPC_W-1:0] rec_opc = trk_mout_rec[SNP_OPC_LSB+:SNP_OPC_W];
@@ -111,6 +125,44 @@ module sch_trk_chk (
         a_one_per_line :
         assert (!(trk_pipe_active[t] && trk_pipe_line[t*LINE_ADDR_W+:LINE_ADDR_W] == alloc_line))
         else $error("tracker %0d allocated for a line that tracker %0d holds", pipe_trk_id_s4, t);
+      end
+    end
+  end
+
+  // Home reads stay behind queued victim writes of their line
+  // The model counts victim writes per line from the pushes and pops alone, apart from the CAM.
+  int unsigned vwr_queued[logic [LINE_ADDR_W-1:0]];
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      vwr_queued.delete();
+    end else begin
+      if (pipe_trk_alloc_s4 && pipe_trk_mem_read_s4) begin
+        a_s4_read_after_vwr :
+        assert (!vwr_queued.exists(alloc_line))
+        else $error("S4 read of line %h while a victim write of it is queued", alloc_line);
+      end
+      if (trk_mem_rd_valid) begin
+        a_trk_read_after_vwr :
+        assert (!vwr_queued.exists(trk_mem_rd_line_addr))
+        else
+          $error("tracker read of line %h offered while a victim write of it is queued",
+                 trk_mem_rd_line_addr);
+      end
+      a_vwr_room :
+      assert (!(pipe_trk_vwr_s4 && vwr_full))
+      else $error("victim write pushed into a full queue");
+      if (vwr_pop) begin
+        a_vwr_pop_queued :
+        assert (vwr_queued.exists(vwr_head_line))
+        else $error("victim write of line %h taken but never queued", vwr_head_line);
+        if (vwr_queued.exists(vwr_head_line)) begin
+          if (vwr_queued[vwr_head_line] == 1) vwr_queued.delete(vwr_head_line);
+          else vwr_queued[vwr_head_line] -= 1;
+        end
+      end
+      if (pipe_trk_vwr_s4) begin
+        if (vwr_queued.exists(pipe_trk_vwr_line_addr_s4)) vwr_queued[pipe_trk_vwr_line_addr_s4] += 1;
+        else vwr_queued[pipe_trk_vwr_line_addr_s4] = 1;
       end
     end
   end
