@@ -266,6 +266,29 @@ SNP, could overtake the earlier grant on DAT, and the agent would install stale
 data after acking the invalidation ("Design of a Shared Coherent Cache for a
 Multiple Channel Architecture", section 5.4).
 
+A VictimWB of a line that no tracker holds takes no tracker. Its header is
+dropped in S4 and its data goes to memory through the victim-write queue, 64
+entries in flops (one per data buffer line, so it never fills). The queue
+shares the trackers' memory write port with the trackers and the eviction
+buffer, and an entry leaves only when ``sch_mem`` takes it. Until then
+``sch_mem`` orders no read against it, so the trackers hold the reads of its
+line themselves:
+
+* Every entry compares its line with the header in S3, and so does a VictimWB
+  queued from S4 in that cycle. The hit is registered into S4, where a request
+  that would read memory is allocated as a read-later, exactly as when every
+  memory read slot is taken.
+* A tracker keeps its memory read back while a victim write of its line is
+  queued. It learns of the entry from the S4 hit when it allocates, or when a
+  VictimWB of its line is queued while it is open, and then waits until the
+  queue head has passed the newest such entry.
+
+For example, with all 16 write slots held by starved mirror writes, a VictimWB
+of line L waits in the queue, and a RdShared of L two cycles later is allocated
+as a read-later and reads only after ``sch_mem`` takes the victim write. The
+victim writes need only the write port, which the held reads never occupy, so
+they always drain.
+
 Snoops and victim crossing
 --------------------------
 
