@@ -281,7 +281,9 @@ line themselves:
 * A tracker keeps its memory read back while a victim write of its line is
   queued. It learns of the entry from the S4 hit when it allocates, or when a
   VictimWB of its line is queued while it is open, and then waits until the
-  queue head has passed the newest such entry.
+  queue head has passed the newest such entry. A read that ``sch_mem`` has
+  already refused stays on the port, because a refused request must be held,
+  so a victim write of its line queued after the refusal does not stop it.
 
 For example, with all 16 write slots held by starved mirror writes, a VictimWB
 of line L waits in the queue, and a RdShared of L two cycles later is allocated
