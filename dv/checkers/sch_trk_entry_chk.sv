@@ -152,9 +152,12 @@ module sch_trk_entry_chk (
   assert property (@(posedge clk) disable iff (!rst_n) complete |-> recs == 0 && !rec_req);
   a_retire_counted :
   assert property (@(posedge clk) disable iff (!rst_n) retire && !mirror_abort |-> recs != 0);
+  // An idle entry keeps the mirrored mark of its last transaction, which means nothing there
   a_abort_clears :
   assert property (@(posedge clk) disable iff (!rst_n)
-      mirror_abort && !alloc |=> recs == 0 && !mirrored);
+      mirror_abort && active && !alloc |=> recs == 0 && !mirrored);
+  a_idle_no_records :
+  assert property (@(posedge clk) disable iff (!rst_n) !active |-> recs == 0 && !rec_req);
   a_rec_taken :
   assert property (@(posedge clk) disable iff (!rst_n) rec_taken |-> rec_req && active);
   a_unmirrored_quiet :
