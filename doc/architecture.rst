@@ -591,6 +591,23 @@ is handed back for a record queued before it. While mirroring is off, tracker
 records are taken and dropped, so that a tracker that sends one after an abort
 does not hang.
 
+``mout_early_ok`` is cleared at turn-on and set by the first MirrorAck that
+retires a record, or by an abort. A stray MirrorAck with nothing unretired does
+not set it, because it may be a late answer from before the turn-on. While it is
+clear, S4 marks every ownership grant of a mirrored line as held, so the grant
+waits for the retirement of its Inv or OwnerSnoop. A tracker allocated in that
+gap also keeps its OwnAck or UpgradeAck back until the flag is set. The tracker
+samples the flag at allocation, because a grant decided before a drain must not
+wait on a later turn-on that may never send a record. Once the first MirrorAck
+is in, the sole-sharer Upgrade leaves in its dispatch again.
+
+A Fill record that leaves for egress closes its requester's request at ingress,
+as a forward does, and ``sch_mout`` reports it to the tracker one cycle later
+(``mout_fill_sent_valid``). The tracker then marks its own DataAck, should a
+FillFail or an abort turn the fill into a home read, as one that closes
+nothing. A Fill that an abort drops before it leaves closed nothing, so the
+DataAck of that tracker closes the request.
+
 Mirror receiver
 ---------------
 
@@ -640,6 +657,13 @@ of reading its own memory, and the mirror sends the data with the home's
 tracker id. A miss always reads home memory, so the AR target holds with
 mirroring on. The requester's CompAck goes to the home as usual. A poisoned
 mirror read answers FillFail and the home reads its own memory.
+
+Ingress sends a FillFail from the partner to the trackers and logs nothing for
+it, unless its id is not a tracker's. The trackers decide alone whether one was
+awaited, and log ``RSP_UNEXPECTED`` for a FillFail that names no tracker with an
+open Fill or Fetch. That covers a FillFail after an abort and while mirroring is
+off, because an abort closes every open Fill and Fetch. The mirror logs
+``MIRROR_FILL_FAIL`` when it sends one.
 
 Poison recovery
 ---------------

@@ -183,17 +183,22 @@ module sch_egress (
 
   assign egr_snp_ready = snp_send && snp_grant[0];
 
-  // A forward closes its requester's request, because the owner sends the grant
-  wire [SNP_OPC_W-1:0] snp_opc = snp_egr_flit[SNP_OPC_LSB+:SNP_OPC_W];
-  wire snp_closes = egr_snp_ready && ((snp_opc == SNP_INV_FWD) || (snp_opc == SNP_DGD_FWD));
   assign egr_mout_snp_ready = snp_send && snp_grant[1];
+
+  // A forward or a Fill record closes its requester's request, because another
+  // node sends the grant
+  wire [SNP_OPC_W-1:0] snp_opc = snp_egr_flit[SNP_OPC_LSB+:SNP_OPC_W];
+  wire [SNP_OPC_W-1:0] rec_opc = mout_egr_snp_flit[SNP_OPC_LSB+:SNP_OPC_W];
+  wire fwd_closes = egr_snp_ready && ((snp_opc == SNP_INV_FWD) || (snp_opc == SNP_DGD_FWD));
+  wire fill_closes = egr_mout_snp_ready && (rec_opc == REC_FILL);
+  wire snp_closes = fwd_closes || fill_closes;
 
   // The counter saturates: the fabric never returns more than it holds
   wire snp_credit_overflow = snp_out_credit && !snp_send && (snp_credits == CREDIT_MAX);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      snp_credits   <= {CREDIT_W{1'b0}};
+      snp_credits <= {CREDIT_W{1'b0}};
       snp_out_valid <= 1'b0;
       egr_ing_close_snp_valid <= 1'b0;
     end else begin
@@ -211,7 +216,8 @@ module sch_egress (
       snp_out_flit <= snp_grant[1] ? mout_egr_snp_flit : snp_egr_flit;
     end
     if (snp_closes) begin
-      egr_ing_close_snp_agent <= snp_egr_flit[SNP_FWD_NODE_LSB+:AGENT_W];
+      egr_ing_close_snp_agent <= fill_closes ? mout_egr_snp_flit[SNP_REC_NODE_LSB+:AGENT_W] :
+          snp_egr_flit[SNP_FWD_NODE_LSB+:AGENT_W];
     end
   end
 
@@ -366,9 +372,13 @@ module sch_egress (
   wire load_any = load_beat0 || line_rd1 || accept_hdr_only || egr_min_dat_ready;
 
   // A tracker line closes its request with the last flit, beat 1 or the header. A home grant
-  // after a forward closes nothing, because the forward closed the request when it left.
-  wire dat_closes = (line_rd1 && !line_client && !line_fwd && dat_final(line_hdr))
-      || (accept_hdr_only && egr_trk_dat_ready && !trk_egr_dat_fwd && dat_final(accept_hdr));
+  // after a forward or a Fill closes nothing, because the forward or the Fill record closed the
+  // request when it left.
+  wire dat_closes = (line_rd1 && !line_client && !line_fwd && dat_final(
+      line_hdr
+  )) || (accept_hdr_only && egr_trk_dat_ready && !trk_egr_dat_fwd && dat_final(
+      accept_hdr
+  ));
   wire [AGENT_W-1:0] dat_agent = line_rd1 ? line_hdr[DAT_TGT_LSB+:AGENT_W] :
       accept_hdr[DAT_TGT_LSB+:AGENT_W];
 

@@ -561,10 +561,9 @@ module sch_ingress (
   wire rsp_fill_fail = (rsp_opc == RSP_FILL_FAIL) && rsp_from_partner
       && (rsp_xid < TRACKERS[XID_W-1:0]);
   wire rsp_to_trk = rsp_tgt_ok && (rsp_snoop_ack || rsp_comp_ack || rsp_fill_fail);
-  wire rsp_to_mout = rsp_tgt_ok && (rsp_mirror_ack || rsp_fill_fail);
+  wire rsp_to_mout = rsp_tgt_ok && rsp_mirror_ack;
   wire rsp_bad = !rsp_to_trk && !rsp_to_mout;
-  wire rsp_logs = rsp_bad || (rsp_tgt_ok && rsp_fill_fail);
-  assign rsp_pop = rsp_valid && !(rsp_logs && hold_valid[CH_RSP]);
+  assign rsp_pop = rsp_valid && !(rsp_bad && hold_valid[CH_RSP]);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -656,10 +655,9 @@ module sch_ingress (
         {(ERR_ID_W - SNP_OPC_W) {1'b0}}, snp_opc
       }
     );
-    hold_load[CH_RSP] = rsp_pop && rsp_logs;
-    hold_new[CH_RSP] = rsp_bad ? err_event(ERR_RSP_UNEXPECTED, rsp_addr, rsp_src,
-                                           {{(ERR_ID_W - RSP_OPC_W) {1'b0}}, rsp_opc}) :
-        err_event(ERR_MIRROR_FILL_FAIL, rsp_addr, rsp_src, {{(ERR_ID_W - XID_W) {1'b0}}, rsp_xid});
+    hold_load[CH_RSP] = rsp_pop && rsp_bad;
+    hold_new[CH_RSP] = err_event(ERR_RSP_UNEXPECTED, rsp_addr, rsp_src,
+                                 {{(ERR_ID_W - RSP_OPC_W) {1'b0}}, rsp_opc});
     hold_load[CH_DAT] = dat_drop;
     hold_new[CH_DAT] = err_event(ERR_DAT_UNEXPECTED, dat_addr, dat_src,
                                  {{(ERR_ID_W - DAT_OPC_W) {1'b0}}, dat_opc});

@@ -25,6 +25,7 @@ module sch_mout (
     mout_pipe_room,
     mout_pipe_mirrored,
     mout_pipe_fill_en,
+    mout_early_ok,
     trk_mout_rec_valid,
     trk_mout_rec,
     mout_trk_rec_ready,
@@ -32,6 +33,8 @@ module sch_mout (
     mout_retire_valid,
     mout_retire_xid,
     mout_abort,
+    mout_fill_sent_valid,
+    mout_fill_sent_xid,
     ing_mout_rsp_valid,
     ing_mout_rsp_flit,
     mout_egr_snp_valid,
@@ -83,6 +86,7 @@ module sch_mout (
   output reg mout_pipe_room;
   output mout_pipe_mirrored;
   output mout_pipe_fill_en;
+  output reg mout_early_ok;
   input trk_mout_rec_valid;
   input [SNP_W-1:0] trk_mout_rec;
   output mout_trk_rec_ready;
@@ -90,6 +94,8 @@ module sch_mout (
   output reg mout_retire_valid;
   output reg [XID_W-1:0] mout_retire_xid;
   output reg mout_abort;
+  output reg mout_fill_sent_valid;
+  output reg [XID_W-1:0] mout_fill_sent_xid;
   input ing_mout_rsp_valid;
   // Ingress has checked the target, and a MirrorAck names no line or id
   /* verilator lint_off UNUSEDSIGNAL */
@@ -179,6 +185,20 @@ module sch_mout (
   assign mout_trk_rec_ready = (trk_turn && send) || !running;
   wire trk_wait = running && trk_mout_rec_valid && !mout_trk_rec_ready;
 
+  // A Fill that leaves has closed its request, so the tracker's home read after a
+  // FillFail or an abort closes nothing
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mout_fill_sent_valid <= 1'b0;
+    end else begin
+      mout_fill_sent_valid <= send && (head_opc == REC_FILL);
+    end
+  end
+
+  always @(posedge clk) begin
+    mout_fill_sent_xid <= q_head_entry[E_XID_LSB+:XID_W];
+  end
+
   always @(*) begin
     mout_egr_snp_flit = {SNP_W{1'b0}};
     mout_egr_snp_flit[SNP_OPC_LSB+:SNP_OPC_W] = head_opc;
@@ -191,12 +211,11 @@ module sch_mout (
   end
 
   // ---------------------------------------------------------------------
-  // MirrorAck and FillFail
+  // MirrorAck
 
   wire [RSP_OPC_W-1:0] rsp_opc = ing_mout_rsp_flit[RSP_OPC_LSB+:RSP_OPC_W];
   wire [CREDITS_W-1:0] rsp_credits = ing_mout_rsp_flit[RSP_CREDITS_LSB+:CREDITS_W];
   wire mirror_ack = ing_mout_rsp_valid && (rsp_opc == RSP_MIRROR_ACK);
-  wire fill_fail = ing_mout_rsp_valid && (rsp_opc == RSP_FILL_FAIL);
 
   // Credits beyond the unretired records are dropped and logged
   wire [WCNT_W-1:0] unretired = w_count - w_retired;
@@ -204,7 +223,7 @@ module sch_mout (
       || ({{(WCNT_W - CREDITS_W) {1'b0}}, rsp_credits} > unretired));
   wire [WCNT_W-1:0] ack_credits = !mirror_ack ? {WCNT_W{1'b0}} :
       (ack_excess ? unretired : {{(WCNT_W - CREDITS_W) {1'b0}}, rsp_credits});
-  wire rsp_unexpected = ack_excess || (fill_fail && !running);
+  wire rsp_unexpected = ack_excess;
 
   // One retirement handed back per cycle
   wire retire_pop = (w_retired != {WCNT_W{1'b0}});
@@ -254,6 +273,18 @@ module sch_mout (
           end
         endcase
       end
+    end
+  end
+
+  // Early grants wait for the first MirrorAck after turn-on, because until the
+  // mirror takes SEQ 0 it may drop a new writeback copy as a late one
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mout_early_ok <= 1'b0;
+    end else if ((state == ST_OFF) && ras_mirror_on) begin
+      mout_early_ok <= 1'b0;
+    end else if ((ack_credits != {WCNT_W{1'b0}}) || abort_take) begin
+      mout_early_ok <= 1'b1;
     end
   end
 

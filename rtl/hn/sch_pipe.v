@@ -141,6 +141,7 @@ module sch_pipe (
     mout_pipe_room,
     mout_pipe_mirrored,
     mout_pipe_fill_en,
+    mout_early_ok,
     ras_pipe_nearby_mask,
     pipe_mout_rec_valid_s4,
     pipe_mout_rec_s4,
@@ -318,6 +319,7 @@ module sch_pipe (
   input mout_pipe_room;
   input mout_pipe_mirrored;
   input mout_pipe_fill_en;
+  input mout_early_ok;
   input [AGENTS-1:0] ras_pipe_nearby_mask;
   output [1:0] pipe_mout_rec_valid_s4;
   output [2*SNP_W-1:0] pipe_mout_rec_s4;
@@ -937,6 +939,7 @@ module sch_pipe (
       .vic_has_data(vic_data_s4),
       .mirrored(mirrored_s4),
       .fill_ok(fill_ok_s4),
+      .early_ok(mout_early_ok),
       .rec_room(mout_pipe_room),
       .outcome_alloc(outcome_alloc),
       .outcome_park(outcome_park),

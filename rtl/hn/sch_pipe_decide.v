@@ -31,6 +31,7 @@ module sch_pipe_decide (
     vic_has_data,
     mirrored,
     fill_ok,
+    early_ok,
     rec_room,
     outcome_alloc,
     outcome_park,
@@ -113,6 +114,7 @@ module sch_pipe_decide (
   input vic_has_data;
   input mirrored;
   input fill_ok;
+  input early_ok;
   input rec_room;
   output reg outcome_alloc;
   output reg outcome_park;
@@ -314,9 +316,10 @@ module sch_pipe_decide (
         rec_grant = fwd && !op_rd_shared;
         rec_hold  = cacheable && !op_rd_shared;
       end else if (cacheable && !op_rd_shared) begin
+        // early grant only once the first MirrorAck since turn-on is in
         rec_first = REC_FIRST_INV;
         rec_grant = upgrade_kept;
-        rec_hold  = |others;
+        rec_hold  = (|others) || !early_ok;
       end else if (op_rd_shared && hit && fill_ok) begin
         rec_first = REC_FIRST_FILL;
         fill = 1'b1;

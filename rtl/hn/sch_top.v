@@ -520,6 +520,9 @@ module sch_top (
   wire mout_retire_valid;
   wire [XID_W-1:0] mout_retire_xid;
   wire mout_abort;
+  wire mout_fill_sent_valid;
+  wire [XID_W-1:0] mout_fill_sent_xid;
+  wire mout_early_ok;
   wire evict_snp_mirrored;
 
   sch_pipe #(
@@ -664,6 +667,7 @@ module sch_top (
       .mout_pipe_room(mout_pipe_room),
       .mout_pipe_mirrored(mout_pipe_mirrored),
       .mout_pipe_fill_en(mout_pipe_fill_en),
+      .mout_early_ok(mout_early_ok),
       .ras_pipe_nearby_mask(ras_nearby_mask),
       .pipe_mout_rec_valid_s4(pipe_mout_rec_valid_s4),
       .pipe_mout_rec_s4(pipe_mout_rec_s4),
@@ -905,6 +909,9 @@ module sch_top (
       .mout_retire_valid(mout_retire_valid),
       .mout_retire_xid(mout_retire_xid),
       .mout_abort(mout_abort),
+      .mout_fill_sent_valid(mout_fill_sent_valid),
+      .mout_fill_sent_xid(mout_fill_sent_xid),
+      .mout_early_ok(mout_early_ok),
       .trk_dbuf_alloc_req(trk_dbuf_alloc_req),
       .trk_dbuf_alloc_gnt(trk_dbuf_alloc_gnt),
       .dbuf_trk_line(dbuf_pipe_line)
@@ -1454,8 +1461,8 @@ module sch_top (
         end
       end
 
-      assign dbuf_mem_rd_ready = mem_dbuf_rd_pool ? min_mem_pool_rd_ready : dbuf_home_rd_ready;
-      assign dbuf_mem_rd_data = pool_rd_q ? min_mem_pool_rd_data : dbuf_home_rd_data;
+      assign dbuf_mem_rd_ready  = mem_dbuf_rd_pool ? min_mem_pool_rd_ready : dbuf_home_rd_ready;
+      assign dbuf_mem_rd_data   = pool_rd_q ? min_mem_pool_rd_data : dbuf_home_rd_data;
       assign dbuf_mem_rd_poison = pool_rd_q ? min_mem_pool_rd_poison : dbuf_home_rd_poison;
 
       sch_mout u_mout (
@@ -1476,6 +1483,7 @@ module sch_top (
           .mout_pipe_room(mout_pipe_room),
           .mout_pipe_mirrored(mout_pipe_mirrored),
           .mout_pipe_fill_en(mout_pipe_fill_en),
+          .mout_early_ok(mout_early_ok),
           .trk_mout_rec_valid(trk_mout_rec_valid),
           .trk_mout_rec(trk_mout_rec),
           .mout_trk_rec_ready(mout_trk_rec_ready),
@@ -1483,6 +1491,8 @@ module sch_top (
           .mout_retire_valid(mout_retire_valid),
           .mout_retire_xid(mout_retire_xid),
           .mout_abort(mout_abort),
+          .mout_fill_sent_valid(mout_fill_sent_valid),
+          .mout_fill_sent_xid(mout_fill_sent_xid),
           .ing_mout_rsp_valid(ing_mout_rsp_valid),
           .ing_mout_rsp_flit(ing_mout_rsp_flit),
           .mout_egr_snp_valid(mout_egr_snp_valid),
@@ -1567,6 +1577,9 @@ module sch_top (
       assign mout_retire_valid = 1'b0;
       assign mout_retire_xid = {XID_W{1'b0}};
       assign mout_abort = 1'b0;
+      assign mout_fill_sent_valid = 1'b0;
+      assign mout_fill_sent_xid = {XID_W{1'b0}};
+      assign mout_early_ok = 1'b0;
       assign mout_egr_snp_valid = 1'b0;
       assign mout_egr_snp_flit = {SNP_W{1'b0}};
       assign mout_ras_err_valid = 1'b0;

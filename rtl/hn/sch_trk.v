@@ -156,6 +156,9 @@ module sch_trk (
     mout_retire_valid,
     mout_retire_xid,
     mout_abort,
+    mout_fill_sent_valid,
+    mout_early_ok,
+    mout_fill_sent_xid,
     trk_dbuf_alloc_req,
     trk_dbuf_alloc_gnt,
     dbuf_trk_line
@@ -358,6 +361,9 @@ module sch_trk (
   input mout_retire_valid;
   input [XID_W-1:0] mout_retire_xid;
   input mout_abort;
+  input mout_fill_sent_valid;
+  input mout_early_ok;
+  input [XID_W-1:0] mout_fill_sent_xid;
   output trk_dbuf_alloc_req;
   input trk_dbuf_alloc_gnt;
   input [DBUF_W-1:0] dbuf_trk_line;
@@ -470,6 +476,8 @@ module sch_trk (
   wire mirror_abort = (MIRROR_EN != 0) && mout_abort;
   wire retire_valid = (MIRROR_EN != 0) && mout_retire_valid && !mout_retire_xid[XID_W-1];
   wire [TRK_W-1:0] retire_id = mout_retire_xid[TRK_W-1:0];
+  wire fill_sent_valid = (MIRROR_EN != 0) && mout_fill_sent_valid && !mout_fill_sent_xid[XID_W-1];
+  wire [TRK_W-1:0] fill_sent_id = mout_fill_sent_xid[TRK_W-1:0];
   wire alloc_mirrored = (MIRROR_EN != 0) && pipe_trk_mirrored_s4;
 
   wire [DAT_OPC_W-1:0] dat_in_opc = snp_trk_dat_flit[DAT_OPC_LSB+:DAT_OPC_W];
@@ -562,7 +570,9 @@ module sch_trk (
           .rsv_release(pipe_trk_rsv_release_s4 && (pipe_trk_rsv_release_id_s4 == ID)),
           .retire(retire_valid && (retire_id == ID)),
           .mirror_abort(mirror_abort),
+          .early_ok(mout_early_ok),
           .fill_fail(rsp_in_fill_fail && (rsp_in_xid == ID)),
+          .fill_sent(fill_sent_valid && (fill_sent_id == ID)),
           .rec_taken(rec_taken[g]),
           .buf_gnt(buf_gnt[g]),
           .buf_gnt_line(dbuf_trk_line),

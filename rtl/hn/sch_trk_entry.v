@@ -71,7 +71,9 @@ module sch_trk_entry (
     rsv_release,
     retire,
     mirror_abort,
+    early_ok,
     fill_fail,
+    fill_sent,
     rec_taken,
     buf_gnt,
     buf_gnt_line,
@@ -200,7 +202,9 @@ module sch_trk_entry (
   input rsv_release;
   input retire;
   input mirror_abort;
+  input early_ok;
   input fill_fail;
+  input fill_sent;
   input rec_taken;
   input buf_gnt;
   input [DBUF_W-1:0] buf_gnt_line;
@@ -284,6 +288,8 @@ module sch_trk_entry (
   // Mirror state
   reg hold_pend;
   reg fill_pend;
+  reg fill_closed;
+  reg early_hold;
   reg mirror_failed;
   reg fetch_buf;
   reg fetch_rec;
@@ -350,7 +356,13 @@ module sch_trk_entry (
   // An OwnAck of a mirrored line follows its Grant record, and a held grant waits for the
   // retirement of the first record of the transaction
   wire grant_rec_need = mirrored && (grant == GRANT_OWN_ACK) && !fwd;
-  wire launch = data_ready && !launched && !hold_pend && (!grant_rec_need || grant_rec_done);
+  // An ownership grant decided before the first MirrorAck since turn-on waits for it. Only
+  // entries allocated in that gap wait, because a grant left over from before a drain would
+  // otherwise wait on a turn-on that sends no record.
+  wire early_wait = early_hold && !early_ok && ((grant == GRANT_OWN_ACK) ||
+      (grant == GRANT_UPGRADE_ACK));
+  wire launch = data_ready && !launched && !hold_pend && !early_wait &&
+      (!grant_rec_need || grant_rec_done);
   // A HomeWrite is queued when the line's new contents are final, and its HomeData leaves from
   // the tracker's line once the record is taken. The IO write starts it at its memory write.
   wire hw_need = mirrored && ((grant == GRANT_IO_WRITE) || (grant == GRANT_AMO));
@@ -364,7 +376,7 @@ module sch_trk_entry (
   // The poison gate is taken here, ahead of the tracker mux, because the fast grant path has
   // no time to spare
   assign dat_fast_ok = resolved && rd_pend && !read_wanted && !launched && is_dat_grant &&
-      !hold_pend && !grant_rec_need && !fetching && !(rd_poisoned && fetch_ok);
+      !hold_pend && !early_wait && !grant_rec_need && !fetching && !(rd_poisoned && fetch_ok);
   assign buf_ok = active && buf_valid && (!acks_clear || owner_pend || io_wait || fetch_wait);
 
   assign dat_opcode = hw_dat ? DAT_HOME_DATA : ((grant == GRANT_DATA_ACK) ? DAT_DATA_ACK :
@@ -373,7 +385,7 @@ module sch_trk_entry (
       ((owner_dirty && !mirrored) ? GRANT_M : GRANT_E) : GRANT_I);
 
   assign wr_buf = vic_wr_req ? vic_line : data_line;
-  assign forwarded = fwd;
+  assign forwarded = fwd || fill_closed;
 
   // An AMO writes only its word, unless memory lacks the rest of the line too (dirty owner data
   // or a mirror repair)
@@ -446,6 +458,8 @@ module sch_trk_entry (
       recs <= {REC_W{1'b0}};
       hold_pend <= 1'b0;
       fill_pend <= 1'b0;
+      fill_closed <= 1'b0;
+      early_hold <= 1'b0;
       mirror_failed <= 1'b0;
       fetch_buf <= 1'b0;
       fetch_rec <= 1'b0;
@@ -502,6 +516,8 @@ module sch_trk_entry (
         recs <= {1'b0, alloc_rec_count};
         hold_pend <= alloc_rec_hold;
         fill_pend <= alloc_fill;
+        fill_closed <= 1'b0;
+        early_hold <= alloc_mirrored && !early_ok;
         mirror_failed <= 1'b0;
         fetch_buf <= 1'b0;
         fetch_rec <= 1'b0;
@@ -575,7 +591,7 @@ module sch_trk_entry (
           if (fwd_done) begin
             // The owner sent the grant, we only write its dirty data
             dat_done <= 1'b1;
-            wr_req <= owner_dirty;
+            wr_req   <= owner_dirty;
           end else if (grant == GRANT_AMO) begin
             amo_req <= 1'b1;
           end else if (is_dat_grant) begin
@@ -595,7 +611,7 @@ module sch_trk_entry (
         end
         if (dat_sent) begin
           dat_done <= 1'b1;
-          hw_dat <= 1'b0;
+          hw_dat   <= 1'b0;
         end
 
         // Atomic, a poisoned word is answered at once and never written
@@ -690,6 +706,12 @@ module sch_trk_entry (
         // Mirror fill: the grant is the mirror's, and a FillFail or an abort makes it a home read
         if (comp_ack) begin
           fill_pend <= 1'b0;
+        end
+        if (fill_sent) begin
+          fill_closed <= 1'b1;
+        end
+        if (early_ok) begin
+          early_hold <= 1'b0;
         end
         if (fill_lost) begin
           fill_pend <= 1'b0;

@@ -1601,12 +1601,18 @@ module tb_sch_ingress;
     if (mout_rsp_q.size() != 1 || mout_rsp_q[0] !== r || trk_rsp_q.size() != 0)
       fail("MirrorAck routing");
     void'(mout_rsp_q.pop_front());
+    // The trackers decide whether a FillFail was awaited, so ingress logs none of them
     r = make_rsp(RSP_FILL_FAIL, PARTNER_NODE, 3, a);
     send_rsp(r);
-    expect_err(err_q, ERR_MIRROR_FILL_FAIL, a, PARTNER_NODE, 3, "FillFail");
-    if (mout_rsp_q.size() != 1 || trk_rsp_q.size() != 1) fail("FillFail routing");
-    void'(mout_rsp_q.pop_front());
+    wait_cycles(6);
+    if (err_q.size() != 0) fail("FillFail logged at ingress");
+    if (mout_rsp_q.size() != 0 || trk_rsp_q.size() != 1 || trk_rsp_q[0] !== r)
+      fail("FillFail routing");
     void'(trk_rsp_q.pop_front());
+    r = make_rsp(RSP_FILL_FAIL, PARTNER_NODE, 70, a);
+    send_rsp(r);
+    expect_err(err_q, ERR_RSP_UNEXPECTED, a, PARTNER_NODE, RSP_FILL_FAIL, "FillFail for an eviction id");
+    if (mout_rsp_q.size() != 0 || trk_rsp_q.size() != 0) fail("FillFail for an eviction id routed");
     s = make_rec(REC_GRANT, PARTNER_NODE, p);
     send_snp(s);
     wait_cycles(8);

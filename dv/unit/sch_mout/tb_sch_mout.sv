@@ -38,6 +38,9 @@ module tb_sch_mout;
   logic mout_retire_valid;
   logic [XID_W-1:0] mout_retire_xid;
   logic mout_abort;
+  logic mout_fill_sent_valid;
+  logic [XID_W-1:0] mout_fill_sent_xid;
+  logic mout_early_ok;
   logic ing_mout_rsp_valid = 1'b0;
   rsp_t ing_mout_rsp_flit = '0;
   logic mout_egr_snp_valid;
@@ -64,6 +67,7 @@ module tb_sch_mout;
       .mout_pipe_room(mout_pipe_room),
       .mout_pipe_mirrored(mout_pipe_mirrored),
       .mout_pipe_fill_en(mout_pipe_fill_en),
+      .mout_early_ok(mout_early_ok),
       .trk_mout_rec_valid(trk_mout_rec_valid),
       .trk_mout_rec(trk_mout_rec),
       .mout_trk_rec_ready(mout_trk_rec_ready),
@@ -71,6 +75,8 @@ module tb_sch_mout;
       .mout_retire_valid(mout_retire_valid),
       .mout_retire_xid(mout_retire_xid),
       .mout_abort(mout_abort),
+      .mout_fill_sent_valid(mout_fill_sent_valid),
+      .mout_fill_sent_xid(mout_fill_sent_xid),
       .ing_mout_rsp_valid(ing_mout_rsp_valid),
       .ing_mout_rsp_flit(ing_mout_rsp_flit),
       .mout_egr_snp_valid(mout_egr_snp_valid),
@@ -136,6 +142,19 @@ module tb_sch_mout;
   logic [SEQ_W-1:0] expect_seq = '0;
   err_t errors[$];
   logic allow_s4_while_off = 1'b0;
+
+  // Every Fill that leaves is reported to its tracker in the next cycle
+  logic fill_left = 1'b0;
+  logic [XID_W-1:0] fill_left_xid;
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (mout_fill_sent_valid !== fill_left) fail("Fill sent report");
+      if (fill_left && (mout_fill_sent_xid !== fill_left_xid)) fail("Fill sent xid");
+      fill_left <= mout_egr_snp_valid && egr_mout_snp_ready &&
+          (mout_egr_snp_flit[SNP_OPC_LSB+:SNP_OPC_W] == REC_FILL);
+      fill_left_xid <= mout_egr_snp_flit[SNP_XID_LSB+:XID_W];
+    end
+  end
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -447,13 +466,11 @@ module tb_sch_mout;
     if (off_done_count != 1) fail("no off-done at the abort");
     if (mout_ras_mirror_active || mout_ras_mirror_draining || mout_egr_snp_valid) fail("state after the abort");
     expect_error(ERR_MIRROR_ABORT, "abort");
-    // Acknowledgments and fill failures that arrive afterwards are unexpected
+    // A MirrorAck that arrives afterwards is unexpected. FillFails never reach this unit.
     send_rsp(RSP_MIRROR_ACK, 4, '0);
-    send_rsp(RSP_FILL_FAIL, 0, 7'd12);
     wait_cycles(3);
     if (retired_total != retired_at_abort) fail("retirement after the abort");
     expect_error(ERR_RSP_UNEXPECTED, "MirrorAck after the abort");
-    expect_error(ERR_RSP_UNEXPECTED, "FillFail after the abort");
     expect_no_error("abort");
     // A tracker record after the abort is taken and dropped
     tracker_records(2);
@@ -522,6 +539,57 @@ module tb_sch_mout;
     expect_no_error("excess");
   endtask
 
+  // Early grants wait for the first MirrorAck after each turn-on
+  task automatic test_early_ok();
+    start();
+    if (mout_early_ok) fail("early grants allowed after reset");
+    turn_on();
+    s4_dispatch(2'b11);
+    wait_cycles(20);
+    if (sent_total != 2) fail("records not sent");
+    if (mout_early_ok) fail("early grants allowed before the first MirrorAck");
+    ack(1);
+    wait_cycles(2);
+    if (!mout_early_ok) fail("early grants still held after the first MirrorAck");
+    ack(1);
+    ack_rate = 50;
+    drain_and_check();
+    if (!mout_early_ok) fail("early grants held after the drain");
+    // A stray MirrorAck with nothing unretired does not count
+    ack_rate = 0;
+    turn_on();
+    if (mout_early_ok) fail("early grants allowed right after the second turn-on");
+    send_rsp(RSP_MIRROR_ACK, 1, '0);
+    wait_cycles(3);
+    expect_error(ERR_RSP_UNEXPECTED, "stray MirrorAck");
+    if (mout_early_ok) fail("a stray MirrorAck allowed early grants");
+    s4_dispatch(2'b01);
+    wait_cycles(5);
+    ack(1);
+    wait_cycles(2);
+    if (!mout_early_ok) fail("early grants held after the MirrorAck");
+    // An abort counts every awaited MirrorAck as received
+    turn_on_again_after_drain();
+    s4_dispatch(2'b01);
+    wait_cycles(5);
+    if (mout_early_ok) fail("early grants allowed before the abort");
+    ras_mirror_on = 1'b0;
+    ras_mirror_abort = 1'b1;
+    @(negedge clk);
+    ras_mirror_abort = 1'b0;
+    wait_cycles(3);
+    expect_error(ERR_MIRROR_ABORT, "abort");
+    if (!mout_early_ok) fail("early grants held after the abort");
+    expect_no_error("early grants");
+  endtask
+
+  task automatic turn_on_again_after_drain();
+    ack_rate = 50;
+    drain_and_check();
+    ack_rate = 0;
+    turn_on();
+  endtask
+
   // Random traffic on every port, then a drain
   task automatic test_random();
     int rounds;
@@ -565,6 +633,7 @@ module tb_sch_mout;
       "drain_owed": test_drain_owed();
       "abort": test_abort();
       "excess_credits": test_excess_credits();
+      "early_ok": test_early_ok();
       "abort_with_clear": test_abort_with_clear();
       "random": test_random();
       default: fail("unknown test");

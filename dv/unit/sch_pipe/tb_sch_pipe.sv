@@ -107,6 +107,7 @@ module tb_sch_pipe;
   logic mout_room = 1'b1;
   logic mout_mirrored = 1'b0;
   logic mout_fill_en = 1'b0;
+  logic mout_early_ok = 1'b1;
   logic [AGENTS-1:0] nearby_mask = '0;
   wire [1:0] rec_valid_s4;
   wire [2*SNP_W-1:0] rec_s4;
@@ -378,6 +379,7 @@ module tb_sch_pipe;
       .mout_pipe_room(mout_room),
       .mout_pipe_mirrored(mout_mirrored),
       .mout_pipe_fill_en(mout_fill_en),
+      .mout_early_ok(mout_early_ok),
       .ras_pipe_nearby_mask(nearby_mask),
       .pipe_mout_rec_valid_s4(rec_valid_s4),
       .pipe_mout_rec_s4(rec_s4),

@@ -107,6 +107,9 @@ module tb_sch_trk;
   logic retire_valid = 1'b0;
   logic [XID_W-1:0] retire_xid = '0;
   logic mirror_abort = 1'b0;
+  logic early_ok = 1'b1;
+  logic fill_sent_valid = 1'b0;
+  logic [XID_W-1:0] fill_sent_xid = '0;
   logic buf_gnt_ok = 1'b1;
   logic [DBUF_W-1:0] buf_gnt_line = 6'd50;
 
@@ -466,6 +469,9 @@ module tb_sch_trk;
       .mout_retire_valid(retire_valid),
       .mout_retire_xid(retire_xid),
       .mout_abort(mirror_abort),
+      .mout_fill_sent_valid(fill_sent_valid),
+      .mout_fill_sent_xid(fill_sent_xid),
+      .mout_early_ok(early_ok),
       .trk_dbuf_alloc_req(buf_req),
       .trk_dbuf_alloc_gnt(buf_gnt),
       .dbuf_trk_line(buf_gnt_line)
@@ -2324,6 +2330,101 @@ module tb_sch_trk;
     end
   endtask
 
+  // The Fill record closed the request, so the DataAck after a FillFail is marked for egress as
+  // closing nothing. A FillFail before the record left, as after an abort, leaves it unmarked.
+  task automatic case_mirror_fill_closed;
+    logic [ADDR_W-1:0] a;
+    begin
+      a = line_addr(48);
+      mirror_next(2'd1, 0, 1);
+      start(6'd28, G_DATA, 6'd5, 8'h4a, a, K_NONE, '0, 0, 0, 1, 6'd15, 0, 0, '1);
+      mirror_clear();
+      @(negedge clk);
+      fill_sent_valid = 1'b1;
+      fill_sent_xid = 7'd28;
+      @(negedge clk);
+      fill_sent_valid = 1'b0;
+      expect_quiet(5);
+      send_rsp(RSP_FILL_FAIL, PARTNER_NODE, 7'd28, 0);
+      wait_dat();
+      if (!dat_log[0].fwd) fail("DataAck after the Fill record left would close the request again");
+      dat_mirrored_expect = 1'b1;
+      expect_dat(DAT_DATA_ACK, GRANT_S, 6'd5, 8'h4a, 7'd28, a, 6'd15);
+      dat_mirrored_expect = 1'b0;
+      void'(rd_q_log.pop_front());
+      send_rsp(RSP_COMP_ACK, 6'd5, 7'd28, 0);
+      retire(7'd28);
+      expect_done(6'd28, 1);
+      expect_freed(6'd15, 1);
+      // The Fill record of another tracker leaving does not mark this one
+      mirror_next(2'd1, 0, 1);
+      start(6'd29, G_DATA, 6'd6, 8'h4b, a, K_NONE, '0, 0, 0, 1, 6'd16, 0, 0, '1);
+      mirror_clear();
+      @(negedge clk);
+      fill_sent_valid = 1'b1;
+      fill_sent_xid = 7'd30;
+      @(negedge clk);
+      fill_sent_valid = 1'b0;
+      send_rsp(RSP_FILL_FAIL, PARTNER_NODE, 7'd29, 0);
+      wait_dat();
+      if (dat_log[0].fwd) fail("DataAck marked although its Fill record never left");
+      dat_mirrored_expect = 1'b1;
+      expect_dat(DAT_DATA_ACK, GRANT_S, 6'd6, 8'h4b, 7'd29, a, 6'd16);
+      dat_mirrored_expect = 1'b0;
+      void'(rd_q_log.pop_front());
+      send_rsp(RSP_COMP_ACK, 6'd6, 7'd29, 0);
+      retire(7'd29);
+      expect_done(6'd29, 1);
+      expect_freed(6'd16, 1);
+    end
+  endtask
+
+  // An ownership grant allocated before the first MirrorAck since turn-on waits for it, even
+  // where it would otherwise be an early grant. One allocated after it does not wait when the
+  // flag drops again at the next turn-on.
+  task automatic case_mirror_early_wait;
+    logic [ADDR_W-1:0] a;
+    logic [ADDR_W-1:0] b;
+    int rec_at;
+    begin
+      a = line_addr(42);
+      b = line_addr(43);
+      early_ok = 1'b0;
+      mirror_next(2'd1, 0, 0);
+      start(6'd40, G_OWN, 6'd4, 8'h43, a, K_NONE, '0, 0, 0, 1, 6'd62, 1, 0, '1);
+      mirror_clear();
+      expect_rec(REC_GRANT, 7'd40, a, 4'd2, 6'd4, rec_at);
+      expect_quiet(30);
+      early_ok = 1'b1;
+      dat_mirrored_expect = 1'b1;
+      expect_dat(DAT_OWN_ACK, GRANT_E, 6'd4, 8'h43, 7'd40, a, 6'd62);
+      dat_mirrored_expect = 1'b0;
+      send_rsp(RSP_COMP_ACK, 6'd4, 7'd40, 0);
+      retire(7'd40);
+      retire(7'd40);
+      expect_done(6'd40, 1);
+      expect_freed(6'd62, 1);
+      // Allocated with the flag set: the grant leaves even though the flag drops meanwhile
+      mirror_next(2'd1, 0, 0);
+      start(6'd41, G_OWN, 6'd5, 8'h44, b, K_NONE, '0, 0, 0, 1, 6'd63, 1, 0, '1);
+      mirror_clear();
+      early_ok = 1'b0;
+      expect_rec(REC_GRANT, 7'd41, b, 4'd2, 6'd5, rec_at);
+      dat_mirrored_expect = 1'b1;
+      expect_dat(DAT_OWN_ACK, GRANT_E, 6'd5, 8'h44, 7'd41, b, 6'd63);
+      dat_mirrored_expect = 1'b0;
+      early_ok = 1'b1;
+      send_rsp(RSP_COMP_ACK, 6'd5, 7'd41, 0);
+      retire(7'd41);
+      retire(7'd41);
+      expect_done(6'd41, 1);
+      expect_freed(6'd63, 1);
+      // An abort with idle trackers that last served mirrored lines
+      abort_mirror();
+      expect_quiet(5);
+    end
+  endtask
+
   // Poisoned home read: the poisoned line is given back at once, and the Fetch goes out only
   // once a new line that counts toward the DAT-in cap is taken. RecoveryData is granted and
   // written home.
@@ -3030,6 +3131,7 @@ module tb_sch_trk;
       "random": case_random(6);
       "mirror_grant": begin
         case_mirror_rdown_early();
+        case_mirror_early_wait();
         case_mirror_rdown_held();
         case_mirror_upgrade_sole();
         case_mirror_owner_dirty();
@@ -3038,6 +3140,7 @@ module tb_sch_trk;
       "mirror_fill": begin
         case_mirror_fill();
         case_mirror_fill_fail();
+        case_mirror_fill_closed();
       end
       "mirror_fetch": begin
         case_mirror_fetch();
