@@ -665,7 +665,8 @@ module tb_sch_pipe;
   function automatic mplan_t mirror_plan(input logic [REQ_OPC_W-1:0] opcode, input int agent,
                                          input logic [SF_STATE_W-1:0] state,
                                          input logic [AGENTS-1:0] sharers, input bit tainted,
-                                         input bit mirrored, input bit fill_on);
+                                         input bit mirrored, input bit fill_on,
+                                         input bit early_ok);
     mplan_t m;
     logic [AGENTS-1:0] rbit;
     bit own;
@@ -686,10 +687,11 @@ module tb_sch_pipe;
           // a forward to another owner queues the Grant ahead of the InvFwd
           m.grant = own && (sharers & rbit) == 0;
         end else if (own) begin
-          // the mirror is the only other copy when no agent but R holds the line
+          // the mirror is the only other copy when no agent but R holds the line, and the grant
+          // leaves early only once the first MirrorAck since turn-on is in
           m.first = R_INV;
           m.grant = kept;
-          m.hold = (sharers & ~rbit) != 0;
+          m.hold = (sharers & ~rbit) != 0 || !early_ok;
         end else if (state == SF_SHARED && fill_on) begin
           m.first = R_FILL;
           m.fill = 1'b1;
@@ -1114,7 +1116,7 @@ module tb_sch_pipe;
       );
       m = mirror_plan(opcode, agent, ghost_state[line], ghost_sharers[line],
                       tainted_set[pool_line[line][SET_W-1:0]], mout_mirrored,
-                      mout_fill_en && nearby_mask[agent]);
+                      mout_fill_en && nearby_mask[agent], mout_early_ok);
       // a mirror fill adds the sharer and reads no memory
       if (m.fill) p.mem_read = 1'b0;
       check_records(line, agent, txn, opcode, m, ghost_state[line], ghost_sharers[line]);
@@ -1284,7 +1286,7 @@ module tb_sch_pipe;
     end else if (u_pipe.outcome_retry) begin
       m = mirror_plan(opcode, agent, ghost_state[line], ghost_sharers[line],
                       tainted_set[pool_line[line][SET_W-1:0]], mout_mirrored,
-                      mout_fill_en && nearby_mask[agent]);
+                      mout_fill_en && nearby_mask[agent], mout_early_ok);
       if (!mout_room && !u_pipe.hold_any && (m.first != R_NONE || u_pipe.rec_evict)) count_room_retry++;
       if (rec_valid_s4 != 2'b00) fail("records written for a retried header");
       if (!(pipe_ing_retry_valid && pipe_ing_retry_agent == agent && pipe_ing_retry_txn == txn)) begin
@@ -1611,6 +1613,8 @@ module tb_sch_pipe;
     ev_next = free_low < 0 ? 0 : free_low;
     evict_pipe_avail <= free_low >= 0 && ($urandom_range(0, 99) < evict_avail_percent);
     if (mirror_random) mout_room <= $urandom_range(0, 99) < room_percent;
+    // early grants held for stretches, as after a turn-on
+    if (mirror_random && $urandom_range(0, 199) == 0) mout_early_ok <= !mout_early_ok;
 
     step_trackers();
     step_evictions();
@@ -2019,6 +2023,21 @@ module tb_sch_pipe;
     wait_idle(3000);
     if (count_upgrade_records != 2 || count_mirror_held != mark)
       fail("sole-sharer Upgrade did not send Inv and Grant at once");
+
+    // Before the first MirrorAck since turn-on the same two grants are held
+    mout_early_ok = 1'b0;
+    issue_request(4, 22, REQ_RD_SHARED);
+    wait_idle(3000);
+    mark = count_mirror_held;
+    issue_request(4, 22, REQ_UPGRADE);
+    wait_idle(3000);
+    if (count_upgrade_records != 3 || count_mirror_held != mark + 1)
+      fail("sole-sharer Upgrade before the first MirrorAck not held");
+    mark = count_mirror_held;
+    issue_request(5, 23, REQ_RD_OWN);
+    wait_idle(3000);
+    if (count_mirror_held != mark + 1) fail("RdOwn of an Unowned line before the first MirrorAck not held");
+    mout_early_ok = 1'b1;
     stimulus_on = 1'b0;
   endtask
 
