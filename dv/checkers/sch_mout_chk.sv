@@ -22,12 +22,34 @@ module sch_mout_chk (
     input logic mout_retire_valid,
     input logic mout_abort,
     input logic mout_ras_mirror_active,
-    input logic mout_ras_mirror_draining
+    input logic mout_ras_mirror_draining,
+    input logic ras_mirror_on,
+    input logic [5:0] ack_credits,
+    input logic mout_early_ok,
+    input logic mout_fill_sent_valid,
+    input logic [6:0] mout_fill_sent_xid
 );
   `include "sch_params.vh"
   `include "sch_msg.vh"
 
   localparam logic [1:0] ST_OFF = 2'd0;
+
+  // Every Fill that leaves is reported to its tracker in the next cycle, and nothing else is
+  wire fill_leaves = send && (mout_egr_snp_flit[SNP_OPC_LSB+:SNP_OPC_W] == REC_FILL);
+  a_fill_sent_reported :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fill_leaves |=> mout_fill_sent_valid &&
+      mout_fill_sent_xid == $past(mout_egr_snp_flit[SNP_XID_LSB+:XID_W]));
+  a_fill_sent_only :
+  assert property (@(posedge clk) disable iff (!rst_n) mout_fill_sent_valid |-> $past(fill_leaves));
+
+  // Early grants: closed at turn-on, opened only by a MirrorAck that retires records or an abort
+  a_early_closed_at_turn_on :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state == ST_OFF && ras_mirror_on |=> !mout_early_ok);
+  a_early_opened_by_ack :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !mout_early_ok ##1 mout_early_ok |-> $past(ack_credits != 0 || abort_take));
 
   a_queue_bound :
   assert property (@(posedge clk) disable iff (!rst_n) q_count <= MOUT_QUEUE);

@@ -7,6 +7,8 @@ module sch_trk_entry_chk (
     input logic ack_load,
     input logic reserve,
     input logic active,
+    input logic launched,
+    input logic early_wait,
     input logic acks_loaded,
     input logic [5:0] acks,
     input logic ack_unexpected,
@@ -156,6 +158,10 @@ module sch_trk_entry_chk (
   a_abort_clears :
   assert property (@(posedge clk) disable iff (!rst_n)
       mirror_abort && active && !alloc |=> recs == 0 && !mirrored);
+  // A grant held for the first MirrorAck since turn-on has not left
+  a_early_wait_holds :
+  assert property (@(posedge clk) disable iff (!rst_n) active && early_wait |-> !launched);
+
   a_idle_no_records :
   assert property (@(posedge clk) disable iff (!rst_n) !active |-> recs == 0 && !rec_req);
   a_rec_taken :
