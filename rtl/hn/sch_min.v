@@ -659,15 +659,18 @@ module sch_min (
 
   // Ways lost to uncorrectable errors. The count of owned entries keeps one for a lost entry that
   // named an owner, so Handover waits only until no more are counted than ways were lost.
-  reg [OWNED_W-1:0] lost_sum;
+  // The ways are counted first and added once, saturating, because a chain of sixteen
+  // increments does not fit the cycle
+  reg [WAY_W:0] lost_ways;
   always @(*) begin
-    lost_sum = lost_q;
+    lost_ways = {(WAY_W + 1) {1'b0}};
     for (way = 0; way < SF_WAYS; way = way + 1) begin
-      if (shd_err_double_vec[way] && !(&lost_sum)) begin
-        lost_sum = lost_sum + 1'b1;
-      end
+      lost_ways = lost_ways + {{WAY_W{1'b0}}, shd_err_double_vec[way]};
     end
   end
+
+  wire [  OWNED_W:0] lost_add = {1'b0, lost_q} + {{(OWNED_W - WAY_W) {1'b0}}, lost_ways};
+  wire [OWNED_W-1:0] lost_sum = lost_add[OWNED_W] ? {OWNED_W{1'b1}} : lost_add[OWNED_W-1:0];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
