@@ -1899,6 +1899,13 @@ the same. Fetch repairs the reads behind DataAck, OwnAck and IoRdData. The read
 that fills the bytes around a WrIO's data is not repaired, so a poisoned
 merge is written to memory, and sent as HomeData, with its poison.
 
+One read is not repaired. With direct transfer, an RdOwn whose owner answers
+InvFwd with "victim already sent" is granted by the home from its own memory,
+after its Grant record has already gone to the mirror with the InvFwd. A Fetch
+would then wait at the mirror, under its third ordering rule, for a victim from
+the requester, which does not hold the line yet. A poisoned read of that kind
+is therefore sent with ``DAT_POISON`` set and logged as ``POISON_FORWARDED``.
+
 Shadow directory errors
 -----------------------
 
@@ -2038,7 +2045,8 @@ results are kept in the README, each with the make target that measured it.
    * - Mirror-on upgrade at most 2 cycles slower
      - Upgrade from the sole sharer, from ``req_in_valid`` to the UpgradeAck on
        ``rsp_out_valid``, with mirroring on, at most 2 cycles longer than with
-       it off.
+       it off. Measured once the home has received its first MirrorAck after
+       turn-on, because no grant leaves early before it.
    * - Poison recovery within 150 cycles
      - Read miss of a mirrored line whose home read has a poisoned beat. From
        the R handshake of the poisoned beat to ``dat_out_valid`` carrying beat

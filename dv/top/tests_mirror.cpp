@@ -931,6 +931,9 @@ void test_upgrade_delta(Env& env) {
         (flit.get(RSP_ADDR_LSB, ADDR_W) >> LINE_OFS_W) == target && !ack_cycle)
       ack_cycle = tb_cycle;
   };
+  // The first grant after turn-on waits for the first MirrorAck, so one store runs before the rounds
+  issue(env, 15, OP_STORE, env.random_line(0), 0, value_of(15, 99));
+  settle(env);
   u64 worst[2] = {0, 0}, best[2] = {~0ULL, ~0ULL};
   for (int round = 0; round < 16; ++round) {
     int slice = round & 1;

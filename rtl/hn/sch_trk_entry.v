@@ -341,7 +341,10 @@ module sch_trk_entry (
   // The old line is not kept while the new one is awaited, because it may be one of the lines
   // that reads and victims must always find. A FillFail or an abort ends the recovery with a
   // second home read into the new line.
-  wire fetch_ok = mirrored && !mirror_failed && (is_dat_grant || (grant == GRANT_AMO));
+  // A forward of an ownership request queued its Grant record in S4, so the mirror would hold a
+  // Fetch for a victim from the requester, which has no line yet. Its poisoned read goes out as it is.
+  wire fetch_ok = mirrored && !mirror_failed && (is_dat_grant || (grant == GRANT_AMO)) &&
+      !(fwd && (grant == GRANT_OWN_ACK));
   wire fetch_start = rd_done && rd_poisoned && fetch_ok;
   wire fetching = fetch_buf || fetch_rec || fetch_wait;
   wire recovery_in = dat_notice && (dat_notice_opcode == DAT_RECOVERY_DATA) && fetch_wait;
