@@ -1899,7 +1899,7 @@ the same. Fetch repairs the reads behind DataAck, OwnAck and IoRdData. The read
 that fills the bytes around a WrIO's data is not repaired, so a poisoned
 merge is written to memory, and sent as HomeData, with its poison.
 
-One read is not repaired. With direct transfer, an RdOwn whose owner answers
+Another read is not repaired. With direct transfer, an RdOwn whose owner answers
 InvFwd with "victim already sent" is granted by the home from its own memory,
 after its Grant record has already gone to the mirror with the InvFwd. A Fetch
 would then wait at the mirror, under its third ordering rule, for a victim from
