@@ -570,6 +570,13 @@ stream must start at ``SNP_SEQ`` 0.
        normally. One slice is then reset in mid-traffic with credits and an
        APB access in the first cycle after reset.
      - ``reset.apb_first_cycle``, ``reset.mid_traffic``
+   * - ``mirror_on_during_drain``
+     - After random traffic has drained, slice 0 clears ``CTRL.MIRROR_ON``
+       and sets it again while the drain still runs. One Stop leaves,
+       ``IRQ.MIRROR_OFF_DONE`` is raised, mirroring is on again right after
+       it and the next record carries ``SNP_SEQ`` 0. Random traffic then runs
+       with mirroring on and every mirror copy is checked.
+     - ``irq.bit7``
    * - ``mirror_errors``
      - Forged flits, each logged once with its code and dropped: a record
        from the partner far out of sequence, in mid-traffic and while idle

@@ -718,6 +718,40 @@ void test_mirror_errors(Env& env) {
   env.cov.require("errlog.code" + std::to_string(ERR_RSP_UNEXPECTED));
 }
 
+// CTRL.MIRROR_ON set again while the drain that clearing it started still runs:
+// mirroring turns on again once the drain has ended, and the stream restarts at SEQ 0
+void test_mirror_on_during_drain(Env& env) {
+  require_mirror_build(env);
+  ModeWatch watch(env);
+  if (tb_failed()) return;
+  int ops = env.cfg.ops;
+  start_random(env, -1, ops);
+  wait_random(env);
+  if (!env.drain()) return;
+
+  u32 ctrl = env.read_reg(0, REG_CTRL);
+  begin_drain(env, watch, 0);
+  tb_trace("test: slice 0 sets CTRL.MIRROR_ON again during the drain");
+  env.write_reg(0, REG_CTRL, ctrl);
+  expect(bit_of(env.read_reg(0, REG_STATUS), STATUS_MIRROR_DRAINING_BIT), "drain ended before a MirrorAck could arrive");
+  if (!env.wait_until([&] { return watch.irq_count[0][IRQ_MIRROR_OFF_DONE] > 0; }, 5000, "IRQ.MIRROR_OFF_DONE of slice 0"))
+    return;
+  expect(watch.stops[0] == 1, "slice 0 sent " + std::to_string(watch.stops[0]) + " Stop records for one drain");
+  env.stream[0] = Env::RecordStream();
+  env.mirror_active[0] = true;
+  watch.off_pending[0] = false;
+  env.run(4);
+  u32 status = env.read_reg(0, REG_STATUS);
+  expect(bit_of(status, STATUS_MIRROR_ACTIVE_BIT) && !bit_of(status, STATUS_MIRROR_DRAINING_BIT),
+         "mirroring not on again after the drain that CTRL.MIRROR_ON interrupted");
+  steady_checks(env, true);
+
+  // Nothing changed during the drain, so the copies are still identical
+  start_random(env, -1, ops);
+  wait_random(env);
+  env.cov.require("irq.bit" + std::to_string(IRQ_MIRROR_OFF_DONE));
+}
+
 // Random traffic with mirroring on and the mirror's memory or stream slowed
 void test_mirror_random(Env& env) {
   require_mirror_build(env);
@@ -744,6 +778,7 @@ const std::map<std::string, std::function<void(Env&)>>& mirror_mode_tests() {
       {"mirror_reset_s0", [](Env& env) { test_mirror_reset(env, 0); }},
       {"mirror_reset_s1", [](Env& env) { test_mirror_reset(env, 1); }},
       {"mirror_errors", test_mirror_errors},
+      {"mirror_on_during_drain", test_mirror_on_during_drain},
       {"mirror_random", test_mirror_random},
   };
   return table;
