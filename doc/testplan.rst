@@ -756,12 +756,6 @@ that the specification can settle them.
 * Whether a grant decided before a drain, and sent while the drain runs,
   carries the mirrored bit is left open. The harness checks mirrored bits only
   outside a drain.
-* An agent copies writebacks to the mirror up to the first that ends its
-  ownership, so after a mirrored Dgd it keeps its Shared copy without the
-  mirrored mark. If it then upgrades, the home names it in a Grant record but
-  the UpgradeAck carries no mirrored bit, and the agent does not copy its later
-  VictimWB. The interface does not say whether the mark should outlive the
-  downgrade. ``random_mirror_io`` meets this case.
 * A writeback copy from an owner that the home snooped after a drain began has
   no OwnerSnoop record. The interface does not say whether the mirror logs it
   when Stop ends its wait. The drain tests allow one ``DAT_UNEXPECTED`` per
