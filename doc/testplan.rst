@@ -596,7 +596,7 @@ stream must start at ``SNP_SEQ`` 0.
        with mirroring on and off (``RSP_UNEXPECTED`` at the home). A VictimWB
        copy from an agent that was never granted the line is never written to
        the mirror region, and one that arrives after Stop is dropped without a
-       log entry. ``CTRL.MIRROR_ABORT`` written while mirroring runs without a
+       log entry. After Stop a record with ``SNP_SEQ`` 7 is out of sequence. ``CTRL.MIRROR_ABORT`` written while mirroring runs without a
        drain changes nothing. Traffic runs after each, so a hang fails the
        test.
      - ``errlog.code6``, ``errlog.code4``

@@ -711,6 +711,9 @@ void test_mirror_errors(Env& env) {
   env.ref.expect_error(0, ERR_MIRROR_FILL_FAIL, 0, 1);
   env.fabric.send(node1, node0, CH_RSP, mirror_ack(1, 3));
   env.fabric.send(node1, node0, CH_RSP, fill_fail(1, 3, after_stop));
+  // After Stop the mirror expects SEQ 0, so any other number is out of sequence
+  env.ref.expect_error(1, ERR_SNP_UNEXPECTED, 1, 1);
+  env.fabric.send(node0, node1, CH_SNP, record_flit(env, REC_INV, 0, 7, after_stop));
   env.run(1000);
   expect(err_count(env, 1, ERR_DAT_UNEXPECTED) == dat_before, "writeback copy after Stop was logged");
   env.mem[1]->on_write = nullptr;
