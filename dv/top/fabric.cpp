@@ -67,14 +67,18 @@ Fabric::SliceDrive Fabric::drive_slice(int slice, bool in_reset, u64 cycles_out_
   int node = slice_node(slice);
   for (int channel = 0; channel < CHANNELS; ++channel) {
     // Inbound flit, one per cycle, against a slice credit
+    std::vector<Queue*> ready;
+    for (Queue* candidate : by_dst[node][channel]) {
+      if (candidate->messages.empty()) continue;
+      if (candidate->messages.front().ready > tb_cycle) continue;
+      if (held.count(queue_key(candidate->src, candidate->dst, channel))) continue;
+      ready.push_back(candidate);
+    }
+    u64& run = credit_wait_run[slice][channel];
+    run = !ready.empty() && in_credits[slice][channel] == 0 ? run + 1 : 0;
+    credit_wait_longest[slice][channel] = std::max(credit_wait_longest[slice][channel], run);
+    if (run) credit_wait[slice][channel]++;
     if (in_credits[slice][channel] > 0) {
-      std::vector<Queue*> ready;
-      for (Queue* candidate : by_dst[node][channel]) {
-        if (candidate->messages.empty()) continue;
-        if (candidate->messages.front().ready > tb_cycle) continue;
-        if (held.count(queue_key(candidate->src, candidate->dst, channel))) continue;
-        ready.push_back(candidate);
-      }
       if (!ready.empty()) {
         Queue* chosen = ready[rng.range(0, (int)ready.size() - 1)];
         out.valid[channel] = true;

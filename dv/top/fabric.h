@@ -46,6 +46,9 @@ class Fabric {
   int out_depth;
   int out_credit_delay;
   u64 delivered[CHANNELS] = {};
+  // Cycles in which a flit was ready for a slice port that had no credit out
+  u64 credit_wait[SLICES_IN_TB][CHANNELS] = {};
+  u64 credit_wait_longest[SLICES_IN_TB][CHANNELS] = {};
 
  private:
   Queue& queue(int src, int dst, int channel);
@@ -62,4 +65,5 @@ class Fabric {
   int out_to_return[SLICES_IN_TB][CHANNELS] = {};
   std::multiset<u64> out_release[SLICES_IN_TB][CHANNELS];
   bool out_initial_pending[SLICES_IN_TB] = {true, true};
+  u64 credit_wait_run[SLICES_IN_TB][CHANNELS] = {};
 };

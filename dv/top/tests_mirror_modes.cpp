@@ -768,6 +768,10 @@ void test_mirror_random(Env& env) {
   }
   start_random(env, -1, env.cfg.ops);
   wait_random(env);
+  for (int s = 0; s < SLICES_IN_TB; ++s)
+    printf("slice %d: DAT in waited for a credit %llu cycles, longest %llu\n", s,
+           (unsigned long long)env.fabric.credit_wait[s][CH_DAT],
+           (unsigned long long)env.fabric.credit_wait_longest[s][CH_DAT]);
 }
 
 }  // namespace
