@@ -628,6 +628,12 @@ stream must start at ``SNP_SEQ`` 0.
        writebacks. Neither role may stall for good, and every mirror copy is
        checked.
      - none
+   * - ``random_mirror_starve_bound``
+     - As ``mirror_soak_memory_starved`` without the held mirror region, with
+       ``STARVE_BOUND`` at 1,000 cycles and slow, uneven read and write
+       responses, so that the slice itself keeps mirror writes behind home
+       traffic for long stretches.
+     - none
 
 In these tests a poisoned mirror-region read is expected to log
 ``MIRROR_FILL_FAIL`` exactly once at the mirror and at most once at the home,
