@@ -90,10 +90,13 @@ transfer options turned off (``+amo_en=0 +dct_en=0``) and every other check on.
      - Such victims are written on arrival and drain through memory. Only
        writebacks waiting for a record (at most 48) stay, so 64 lines
        suffice.
-     - ``mirror_soak_memory_starved``, ``random_mirror_mem_slow``
-     - both fail: the home reads a line while the memory write of its
-       VictimWB still waits behind held mirror-region writes, and grants the
-       data from before the victim
+     - ``mirror_soak_memory_starved``, ``random_mirror_mem_slow``,
+       ``random_mirror_starve_bound``
+     - the first two fail: the home reads a line while the memory write of
+       its VictimWB still waits behind held mirror-region writes, and grants
+       the data from before the victim. ``random_mirror_starve_bound`` passes
+       without the record-order check of row 4, but DAT in waits for a credit
+       at most 13 cycles in a row there, so it does not fill the pool
    * - 7
      - RdOwn of a line pins way 3 in S4 while a miss of the same set in S3
        picks way 3 from the forwarded row without the new pin. The line is
