@@ -599,6 +599,13 @@ entry or its bound. The others run in the default build.
        normally. One slice is then reset in mid-traffic with credits and an
        APB access in the first cycle after reset.
      - ``reset.apb_first_cycle``, ``reset.mid_traffic``
+   * - ``mirror_on_during_drain``
+     - After random traffic has drained, slice 0 clears ``CTRL.MIRROR_ON``
+       and sets it again while the drain still runs. One Stop leaves,
+       ``IRQ.MIRROR_OFF_DONE`` is raised, mirroring is on again right after
+       it and the next record carries ``SNP_SEQ`` 0. Random traffic then runs
+       with mirroring on and every mirror copy is checked.
+     - ``irq.bit7``
    * - ``mirror_errors``
      - Forged flits, each logged once with its code and dropped: a record
        from the partner far out of sequence, in mid-traffic and while idle
@@ -608,7 +615,7 @@ entry or its bound. The others run in the default build.
        with mirroring on and off (``RSP_UNEXPECTED`` at the home). A VictimWB
        copy from an agent that was never granted the line is never written to
        the mirror region, and one that arrives after Stop is dropped without a
-       log entry. ``CTRL.MIRROR_ABORT`` written while mirroring runs without a
+       log entry. After Stop a record with ``SNP_SEQ`` 7 is out of sequence. ``CTRL.MIRROR_ABORT`` written while mirroring runs without a
        drain changes nothing. Traffic runs after each, so a hang fails the
        test.
      - ``errlog.code6``, ``errlog.code4``
@@ -633,6 +640,12 @@ entry or its bound. The others run in the default build.
        ago at a high rate, so that the mirror's data pool fills with
        writebacks. Neither role may stall for good, and every mirror copy is
        checked.
+     - none
+   * - ``random_mirror_starve_bound``
+     - As ``mirror_soak_memory_starved`` without the held mirror region, with
+       ``STARVE_BOUND`` at 1,000 cycles and slow, uneven read and write
+       responses, so that the slice itself keeps mirror writes behind home
+       traffic for long stretches.
      - none
 
 In these tests a poisoned mirror-region read is expected to log
@@ -902,12 +915,6 @@ that the specification can settle them.
 * Whether a grant decided before a drain, and sent while the drain runs,
   carries the mirrored bit is left open. The harness checks mirrored bits only
   outside a drain.
-* An agent copies writebacks to the mirror up to the first that ends its
-  ownership, so after a mirrored Dgd it keeps its Shared copy without the
-  mirrored mark. If it then upgrades, the home names it in a Grant record but
-  the UpgradeAck carries no mirrored bit, and the agent does not copy its later
-  VictimWB. The interface does not say whether the mark should outlive the
-  downgrade. ``random_mirror_io`` meets this case.
 * A writeback copy from an owner that the home snooped after a drain began has
   no OwnerSnoop record. The interface does not say whether the mirror logs it
   when Stop ends its wait. The drain tests allow one ``DAT_UNEXPECTED`` per
