@@ -10,12 +10,14 @@ THREADS ?= 2
 TIMEOUT ?= 300
 
 # runs and the constants each one sets
-MSG_RUNS := msg_core msg_chain msg_one_line msg_amo msg_modes
+MSG_RUNS := msg_core msg_chain msg_one_line msg_amo msg_modes msg_dct msg_dct_poison
 msg_core_SET := POISON_BUDGET=0 AMO_ON=false STOP_ON=false FAILOVER_ON=false REQUEST_BUDGET=2
 msg_chain_SET := RD_SHARED_ON=false POISON_BUDGET=0 AMO_ON=false STOP_ON=false FAILOVER_ON=false REQUEST_BUDGET=3
 msg_one_line_SET := NUM_LINES=1 POISON_BUDGET=0 AMO_ON=false STOP_ON=false FAILOVER_ON=false REQUEST_BUDGET=3
 msg_amo_SET := POISON_BUDGET=1 AMO_ON=true STOP_ON=false FAILOVER_ON=false REQUEST_BUDGET=2
 msg_modes_SET := POISON_BUDGET=0 AMO_ON=false STOP_ON=true FAILOVER_ON=true REQUEST_BUDGET=2
+msg_dct_SET := DCT_ON=true POISON_BUDGET=0 AMO_ON=false STOP_ON=false FAILOVER_ON=false REQUEST_BUDGET=2
+msg_dct_poison_SET := DCT_ON=true POISON_BUDGET=1 AMO_ON=false STOP_ON=false FAILOVER_ON=false REQUEST_BUDGET=2
 
 PIPE_RUNS := pipe_core pipe_sets
 pipe_core_SET :=
@@ -104,7 +106,7 @@ $(PIPE_BUILD)/%.c: $(PIPE_BUILD)/%.m
 	line="$(notdir $*): $$verdict, $$states, $$seconds s wall, $(THREADS) threads"; \
 	echo "$$line" > $@; echo "$$line"; \
 	if [ "$$verdict" != pass ]; then \
-	  grep -a -m 1 -A3 'error trace for\|failed\|error:' $*.log; exit 1; fi
+	  grep -a -m 1 -A3 'error trace for\|failed\|error:\|violated\|not hit' $*.log; exit 1; fi
 
 clean:
 	rm -rf $(MSG_BUILD) $(PIPE_BUILD)

@@ -17,6 +17,7 @@ const
   AMO_ON: true;
   STOP_ON: true;
   FAILOVER_ON: true;
+  DCT_ON: false;
   -- requests one agent may have open over both lines
   AGENT_OPEN: 1;
   -- requests issued in one run, to bound the scenario length
@@ -34,13 +35,13 @@ type
     -- REQ
     M_RD_SHARED, M_RD_OWN, M_UPGRADE, M_CLEAN_EVICT, M_AMO,
     -- SNP to agents
-    M_INV, M_DGD,
+    M_INV, M_DGD, M_INV_FWD, M_DGD_FWD,
     -- RSP
     M_INV_ACK, M_DGD_ACK, M_COMP_ACK, M_UPGRADE_ACK, M_RETRY, M_AMO_RESP,
     M_MIRROR_ACK, M_STOP_ACK,
     -- DAT
     M_DATA_ACK, M_OWN_ACK, M_VICTIM_WB, M_INV_WB, M_DGD_WB, M_FILL_DATA,
-    M_RECOVERY_DATA,
+    M_RECOVERY_DATA, M_FWD_DATA,
     -- mirror records on SNP
     R_INV, R_GRANT, R_OWNER_SNOOP, R_FILL, R_FETCH, R_HOME_WRITE, R_STOP,
     R_HANDOVER
@@ -50,9 +51,10 @@ type
     mtype: MsgType;
     line: Line;
     value: Value;
-    flag: boolean;       -- header only (writebacks) or victim already sent (acks)
+    flag: boolean;       -- header only, victim already sent, or a record of the eviction entry
     mirrored: boolean;   -- grant or snoop of a mirrored line
-    who: Agent;          -- agent named by a record
+    who: Agent;          -- agent named by a record, or the requester of a forward
+    grant: CacheState;   -- state of a FwdData
   end;
 
   Fifo: record
@@ -98,8 +100,10 @@ type
     value: Value;
     upgrade_only: boolean;
     fetch: boolean;
-    mirror_ack: boolean;
-    early: boolean;
+    hold: boolean;
+    records: 0..3;
+    fwd: boolean;
+    grant_recorded: boolean;
     granted: boolean;
     comp_ack: boolean;
     victim_parked: boolean;
@@ -140,6 +144,7 @@ var
   h2a: array [Agent] of array [Chan] of Fifo;
   a2m: array [Agent] of List;
   m2a: array [Agent] of Fifo;
+  fwd: array [Agent] of Fifo;
   h2m: Stream;
   m2h: array [Chan] of Fifo;
 
@@ -216,33 +221,51 @@ begin
   h2m.count := h2m.count + 1;
 end;
 
-procedure RecordLine(mtype: MsgType; l: Line);
+-- Stop and Handover belong to no tracker
+procedure RecordMode(mtype: MsgType);
 var m: Message;
 begin
   undefine m;
   m.mtype := mtype;
-  m.line := l;
+  m.line := 0;
   PushRecord(m);
 end;
 
-procedure RecordAgent(mtype: MsgType; l: Line; who: Agent);
+-- a record owed by a tracker or the eviction entry, which stays open until
+-- the mirror has retired it
+procedure PushFor(var t: Tracker; var m: Message);
+begin
+  m.line := t.line;
+  m.flag := t.kind = RK_EVICT;
+  assert t.records < 3 "tracker record count too small for the model";
+  t.records := t.records + 1;
+  PushRecord(m);
+end;
+
+procedure RecordFor(var t: Tracker; mtype: MsgType);
 var m: Message;
 begin
   undefine m;
   m.mtype := mtype;
-  m.line := l;
+  PushFor(t, m);
+end;
+
+procedure RecordAgent(var t: Tracker; mtype: MsgType; who: Agent);
+var m: Message;
+begin
+  undefine m;
+  m.mtype := mtype;
   m.who := who;
-  PushRecord(m);
+  PushFor(t, m);
 end;
 
-procedure RecordValue(mtype: MsgType; l: Line; value: Value);
+procedure RecordValue(var t: Tracker; mtype: MsgType; value: Value);
 var m: Message;
 begin
   undefine m;
   m.mtype := mtype;
-  m.line := l;
   m.value := value;
-  PushRecord(m);
+  PushFor(t, m);
 end;
 
 procedure PopStream();
@@ -330,8 +353,10 @@ begin
   t.have_data := false;
   t.upgrade_only := false;
   t.fetch := false;
-  t.mirror_ack := false;
-  t.early := false;
+  t.hold := false;
+  t.records := 0;
+  t.fwd := false;
+  t.grant_recorded := false;
   t.granted := false;
   t.comp_ack := false;
   t.victim_parked := false;
@@ -343,7 +368,7 @@ begin
     -- poisoned home read, recover from the mirror copy
     assert t.mirrored "poisoned read of a line that is not mirrored";
     t.fetch := true;
-    RecordLine(R_FETCH, l);
+    RecordFor(t, R_FETCH);
   else
     t.have_data := true;
     t.value := home_mem[l].value;
@@ -357,14 +382,35 @@ begin
 end;
 
 procedure SnoopOwner(var t: Tracker; z: Agent; mtype: MsgType);
+var m: Message;
 begin
-  SendHomeToAgent(z, C_SNP, mtype, t.line, 0, false, t.mirrored);
+  if t.mirrored then
+    RecordAgent(t, R_OWNER_SNOOP, z);
+  endif;
+  undefine m;
+  m.mtype := mtype;
+  m.line := t.line;
+  m.mirrored := t.mirrored;
+  if mtype = M_INV_FWD | mtype = M_DGD_FWD then
+    m.who := t.req;
+    t.fwd := true;
+    -- the requester acks whichever grant reaches it, FwdData or the home's own
+    t.comp_ack := true;
+  endif;
+  Send(h2a[z][C_SNP], m);
   t.acks[z] := true;
   t.owner_wait := true;
   t.owner := z;
+end;
+
+-- a line Exclusive to the requester: its victim is in flight
+procedure AwaitOwnVictim(var t: Tracker; r: Agent);
+begin
   if t.mirrored then
-    RecordAgent(R_OWNER_SNOOP, t.line, z);
+    RecordAgent(t, R_OWNER_SNOOP, r);
   endif;
+  t.owner_wait := true;
+  t.owner := r;
 end;
 
 procedure StartEviction(l: Line);
@@ -394,12 +440,13 @@ begin
   return forall a: Agent do !t.acks[a] endforall;
 end;
 
--- send the grant once snoops, owner data, memory and (unless early) the mirror are in
+-- send the grant once snoops, owner data, memory and (unless early) the first
+-- retirement are in
 procedure TryGrant(var t: Tracker);
 var ready: boolean;
 begin
   if t.active & !t.granted & t.kind != RK_EVICT then
-    ready := AcksDone(t) & !t.owner_wait & !t.fetch & (t.have_data | t.upgrade_only) & (!t.mirror_ack | t.early);
+    ready := AcksDone(t) & !t.owner_wait & !t.fetch & !t.fwd & (t.have_data | t.upgrade_only) & !t.hold;
     if ready then
       if t.kind = RK_AMO then
         -- home read-modify-write after every copy is recalled
@@ -407,20 +454,22 @@ begin
         ghost[t.line] := 1 - t.value;
         WriteMemory(t.line, ghost[t.line]);
         if t.mirrored then
-          RecordValue(R_HOME_WRITE, t.line, ghost[t.line]);
+          RecordValue(t, R_HOME_WRITE, ghost[t.line]);
         endif;
         SendHomeToAgent(t.req, C_RSP, M_AMO_RESP, t.line, t.value, true, false);
       elsif t.kind = RK_RD_SHARED then
         SendHomeToAgent(t.req, C_DAT, M_DATA_ACK, t.line, t.value, true, t.mirrored);
         t.comp_ack := true;
       else
+        if t.mirrored & !t.grant_recorded then
+          RecordAgent(t, R_GRANT, t.req);
+          t.grant_recorded := true;
+        endif;
+        -- UpgradeAck has no mirrored bit
         if t.upgrade_only then
-          SendHomeToAgent(t.req, C_RSP, M_UPGRADE_ACK, t.line, 0, false, t.mirrored);
+          SendHomeToAgent(t.req, C_RSP, M_UPGRADE_ACK, t.line, 0, false, false);
         else
           SendHomeToAgent(t.req, C_DAT, M_OWN_ACK, t.line, t.value, true, t.mirrored);
-        endif;
-        if t.mirrored then
-          RecordAgent(R_GRANT, t.line, t.req);
         endif;
         t.comp_ack := true;
       endif;
@@ -470,9 +519,9 @@ begin
   if kind = RK_RD_SHARED then
     if excl then
       if owner = r then
-        -- the owner's victim is in flight
-        trk[l].owner_wait := true;
-        trk[l].owner := r;
+        AwaitOwnVictim(trk[l], r);
+      elsif DCT_ON then
+        SnoopOwner(trk[l], owner, M_DGD_FWD);
       else
         SnoopOwner(trk[l], owner, M_DGD);
       endif;
@@ -492,7 +541,7 @@ begin
       sf.sharers[r] := true;
       if mirrored & hit & use_fill then
         -- nearby requester, the mirror sends the data
-        RecordAgent(R_FILL, l, r);
+        RecordAgent(trk[l], R_FILL, r);
         trk[l].granted := true;
         trk[l].comp_ack := true;
       else
@@ -502,25 +551,31 @@ begin
 
   elsif kind = RK_RD_OWN | kind = RK_UPGRADE then
     if excl then
+      -- the grant is held until the OwnerSnoop retires, except for a forward
       if owner = r then
-        trk[l].owner_wait := true;
-        trk[l].owner := r;
+        AwaitOwnVictim(trk[l], r);
+      elsif DCT_ON then
+        SnoopOwner(trk[l], owner, M_INV_FWD);
+        if mirrored then
+          RecordAgent(trk[l], R_GRANT, r);
+          trk[l].grant_recorded := true;
+        endif;
       else
         SnoopOwner(trk[l], owner, M_INV);
       endif;
+      trk[l].hold := mirrored & !trk[l].fwd;
     else
+      if mirrored then
+        RecordFor(trk[l], R_INV);
+        -- early grant when the mirror is the only copy to invalidate
+        trk[l].hold := others;
+      endif;
       for a: Agent do
         if a != r & hit & sf.sharers[a] then
           SendHomeToAgent(a, C_SNP, M_INV, l, 0, false, mirrored);
           trk[l].acks[a] := true;
         endif;
       endfor;
-    endif;
-    if mirrored then
-      RecordAgent(R_INV, l, r);
-      trk[l].mirror_ack := true;
-      -- early grant when the mirror is the only copy to invalidate
-      trk[l].early := !excl & !others;
     endif;
     if kind = RK_UPGRADE & sharer then
       trk[l].upgrade_only := true;
@@ -591,11 +646,16 @@ begin
 end;
 
 -- a dirty or clean owner writeback reaches the tracker waiting on it
-procedure OwnerData(var t: Tracker; header_only: boolean; value: Value);
+procedure OwnerData(var t: Tracker; header_only: boolean; value: Value; forwarded: boolean);
 begin
   t.owner_wait := false;
   undefine t.owner;
-  if !header_only then
+  if forwarded then
+    -- the owner granted the requester itself
+    if !header_only then WriteMemory(t.line, value); endif;
+    t.fwd := false;
+    t.granted := true;
+  elsif !header_only then
     WriteMemory(t.line, value);
     t.have_data := true;
     t.value := value;
@@ -606,7 +666,7 @@ end;
 
 function Done(t: Tracker): boolean;
 begin
-  return t.active & AcksDone(t) & !t.owner_wait & !t.fetch & !t.mirror_ack & !t.comp_ack
+  return t.active & AcksDone(t) & !t.owner_wait & !t.fetch & !t.fwd & t.records = 0 & !t.comp_ack
          & (t.granted | t.kind = RK_EVICT);
 end;
 
@@ -651,6 +711,8 @@ begin
     a2m[a].count := 0;
     undefine m2a[a];
     m2a[a].count := 0;
+    undefine fwd[a];
+    fwd[a].count := 0;
   endfor;
   for c: Chan do
     undefine m2h[c];
@@ -756,15 +818,46 @@ ruleset a: Agent do
   ==>
   var m: Message;
       al: AgentLine;
+      owned: boolean;
+      dirty: boolean;
+      marked: boolean;
+      out: Message;
   begin
     m := h2a[a][C_SNP].slot[0];
     Pop(h2a[a][C_SNP]);
     al := agents[a][m.line];
-    if m.mtype = M_INV then
-      if al.st = CE | al.st = CM then
-        SendAgentToHome(a, C_DAT, M_INV_WB, m.line, al.value, al.st = CM, al.st = CE);
-        if m.mirrored then
-          SendAgentToMirror(a, M_INV_WB, m.line, al.value, al.st = CE);
+    owned := al.st = CE | al.st = CM;
+    dirty := al.st = CM;
+    marked := owned & (al.mirrored | m.mirrored);
+    undefine out;
+
+    if m.mtype = M_INV_FWD | m.mtype = M_DGD_FWD then
+      if owned then
+        -- line to the requester, answer to the home (and mirror)
+        out.mtype := M_FWD_DATA;
+        out.line := m.line;
+        out.value := al.value;
+        out.mirrored := m.mirrored;
+        if m.mtype = M_DGD_FWD then
+          out.grant := CS;
+        elsif dirty & !m.mirrored then
+          out.grant := CM;
+        else
+          out.grant := CE;
+        endif;
+        Send(fwd[m.who], out);
+      elsif al.st = CS then
+        error "forward reached a plain sharer";
+      endif;
+    endif;
+
+    if m.mtype = M_INV | m.mtype = M_INV_FWD then
+      if owned then
+        -- an unmirrored forward leaves the dirty data with the requester
+        if m.mtype = M_INV_FWD & !m.mirrored then dirty := false; endif;
+        SendAgentToHome(a, C_DAT, M_INV_WB, m.line, al.value, dirty, !dirty);
+        if marked then
+          SendAgentToMirror(a, M_INV_WB, m.line, al.value, !dirty);
         endif;
       else
         SendAgentToHome(a, C_RSP, M_INV_ACK, m.line, 0, false, al.st = CI);
@@ -772,14 +865,15 @@ ruleset a: Agent do
       agents[a][m.line].st := CI;
       undefine agents[a][m.line].value;
       undefine agents[a][m.line].mirrored;
-    elsif m.mtype = M_DGD then
-      if al.st = CE | al.st = CM then
-        SendAgentToHome(a, C_DAT, M_DGD_WB, m.line, al.value, al.st = CM, al.st = CE);
-        if m.mirrored then
-          SendAgentToMirror(a, M_DGD_WB, m.line, al.value, al.st = CE);
+    elsif m.mtype = M_DGD | m.mtype = M_DGD_FWD then
+      if owned then
+        SendAgentToHome(a, C_DAT, M_DGD_WB, m.line, al.value, dirty, !dirty);
+        if marked then
+          SendAgentToMirror(a, M_DGD_WB, m.line, al.value, !dirty);
         endif;
+        -- the line stays Shared and keeps its mark
         agents[a][m.line].st := CS;
-        undefine agents[a][m.line].mirrored;
+        agents[a][m.line].mirrored := marked;
       elsif al.st = CI then
         SendAgentToHome(a, C_RSP, M_DGD_ACK, m.line, 0, false, true);
       else
@@ -800,7 +894,6 @@ ruleset a: Agent do
     if m.mtype = M_UPGRADE_ACK then
       assert agents[a][m.line].pend = RK_UPGRADE & agents[a][m.line].st = CS "UpgradeAck without a shared copy";
       agents[a][m.line].st := CE;
-      agents[a][m.line].mirrored := m.mirrored;
       agents[a][m.line].pend := RK_NONE;
       SendAgentToHome(a, C_RSP, M_COMP_ACK, m.line, 0, false, false);
     elsif m.mtype = M_RETRY then
@@ -824,6 +917,7 @@ ruleset a: Agent do
     if m.mtype = M_DATA_ACK then
       assert agents[a][m.line].pend = RK_RD_SHARED & agents[a][m.line].st = CI "DataAck not awaited";
       agents[a][m.line].st := CS;
+      agents[a][m.line].mirrored := m.mirrored;
     elsif m.mtype = M_OWN_ACK then
       assert (agents[a][m.line].pend = RK_RD_OWN & agents[a][m.line].st = CI)
            | (agents[a][m.line].pend = RK_UPGRADE & agents[a][m.line].st != CE & agents[a][m.line].st != CM)
@@ -848,6 +942,29 @@ ruleset a: Agent do
     assert m.mtype = M_FILL_DATA "agent got unexpected data from the mirror";
     assert agents[a][m.line].pend = RK_RD_SHARED & agents[a][m.line].st = CI "fill not awaited";
     agents[a][m.line].st := CS;
+    -- FillData is sent only for a mirrored line
+    agents[a][m.line].mirrored := true;
+    agents[a][m.line].value := m.value;
+    agents[a][m.line].pend := RK_NONE;
+    SendAgentToHome(a, C_RSP, M_COMP_ACK, m.line, 0, false, false);
+  end;
+
+  rule "agent takes forwarded data"
+    fwd[a].count > 0
+  ==>
+  var m: Message;
+  begin
+    m := fwd[a].slot[0];
+    Pop(fwd[a]);
+    assert m.mtype = M_FWD_DATA "agent got unexpected forwarded data";
+    if m.grant = CS then
+      assert agents[a][m.line].pend = RK_RD_SHARED & agents[a][m.line].st = CI "FwdData (S) not awaited";
+    else
+      assert (agents[a][m.line].pend = RK_RD_OWN | agents[a][m.line].pend = RK_UPGRADE)
+             & agents[a][m.line].st = CI "FwdData (E or M) not awaited";
+    endif;
+    agents[a][m.line].st := m.grant;
+    agents[a][m.line].mirrored := m.mirrored;
     agents[a][m.line].value := m.value;
     agents[a][m.line].pend := RK_NONE;
     SendAgentToHome(a, C_RSP, M_COMP_ACK, m.line, 0, false, false);
@@ -911,6 +1028,8 @@ ruleset a: Agent do
       if trk[l].active & trk[l].acks[a] then
         assert !(trk[l].owner_wait & trk[l].owner = a & !m.flag) "owner acked without data";
         trk[l].acks[a] := false;
+        -- the owner's victim had left, so the home grants from it
+        if trk[l].fwd then trk[l].fwd := false; endif;
         TryGrant(trk[l]);
       elsif evb.active & evb.line = l & evb.acks[a] then
         assert !(evb.owner_wait & evb.owner = a & !m.flag) "owner acked without data";
@@ -935,23 +1054,23 @@ ruleset a: Agent do
     if m.mtype = M_INV_WB | m.mtype = M_DGD_WB then
       if trk[l].active & trk[l].acks[a] & trk[l].owner_wait & trk[l].owner = a then
         trk[l].acks[a] := false;
-        OwnerData(trk[l], m.flag, m.value);
+        OwnerData(trk[l], m.flag, m.value, trk[l].fwd);
         TryGrant(trk[l]);
       elsif evb.active & evb.line = l & evb.acks[a] & evb.owner_wait & evb.owner = a then
         evb.acks[a] := false;
-        OwnerData(evb, m.flag, m.value);
+        OwnerData(evb, m.flag, m.value, false);
       else
         error "owner writeback not awaited";
       endif;
     elsif m.mtype = M_VICTIM_WB then
       if trk[l].active & trk[l].owner_wait & trk[l].owner = a then
-        OwnerData(trk[l], m.flag, m.value);
+        OwnerData(trk[l], m.flag, m.value, false);
         TryGrant(trk[l]);
       elsif evb.active & evb.line = l & evb.owner_wait & evb.owner = a then
-        OwnerData(evb, m.flag, m.value);
-      elsif trk[l].active & trk[l].req = a & trk[l].granted & !trk[l].victim_parked
+        OwnerData(evb, m.flag, m.value, false);
+      elsif trk[l].active & trk[l].req = a & (trk[l].granted | trk[l].fwd) & !trk[l].victim_parked
             & (trk[l].kind = RK_RD_OWN | trk[l].kind = RK_UPGRADE) then
-        -- ownership was granted and CompAck is still out
+        -- ownership was granted (by the home or a forward) and the tracker is still open
         trk[l].victim_parked := true;
         trk[l].victim_header_only := m.flag;
         if !m.flag then trk[l].victim_value := m.value; endif;
@@ -976,9 +1095,14 @@ var m: Message;
 begin
   m := m2h[C_RSP].slot[0];
   Pop(m2h[C_RSP]);
-  if m.mtype = M_MIRROR_ACK then
-    assert trk[m.line].active & trk[m.line].mirror_ack "MirrorAck not awaited";
-    trk[m.line].mirror_ack := false;
+  if m.mtype = M_MIRROR_ACK & m.flag then
+    assert evb.active & evb.line = m.line & evb.records > 0 "MirrorAck not awaited";
+    evb.records := evb.records - 1;
+  elsif m.mtype = M_MIRROR_ACK then
+    -- the first retirement of a transaction releases a held grant
+    assert trk[m.line].active & trk[m.line].records > 0 "MirrorAck not awaited";
+    trk[m.line].records := trk[m.line].records - 1;
+    trk[m.line].hold := false;
     TryGrant(trk[m.line]);
   elsif m.mtype = M_STOP_ACK then
     assert home_mode = HM_STOP_WAIT "Stop acknowledge not awaited";
@@ -1025,7 +1149,7 @@ ruleset l: Line do
   end;
 
   rule "home eviction entry completes"
-    evb.active & evb.line = l & AcksDone(evb) & !evb.owner_wait
+    evb.active & evb.line = l & AcksDone(evb) & !evb.owner_wait & evb.records = 0
   ==>
   begin
     ClearTracker(evb);
@@ -1058,7 +1182,7 @@ rule "home sends Stop"
   & !(evb.active & evb.mirrored)
 ==>
 begin
-  RecordLine(R_STOP, 0);
+  RecordMode(R_STOP);
   home_mode := HM_STOP_WAIT;
 end;
 
@@ -1083,7 +1207,7 @@ rule "home sends Handover"
   & forall l: Line do !trk[l].active & park[l].count = 0 endforall
 ==>
 begin
-  RecordLine(R_HANDOVER, 0);
+  RecordMode(R_HANDOVER);
   home_mode := HM_HANDED;
 end;
 
@@ -1091,11 +1215,11 @@ end;
 -- mirror
 
 rule "mirror takes a record"
-  h2m.count > 0
+  h2m.count > 0 & m2h[C_RSP].count < CHAN_DEPTH
 ==>
 var m: Message;
     l: Line;
-    ok: boolean;
+    done: boolean;
     index: 0..LIST_DEPTH;
     out: Message;
 begin
@@ -1103,26 +1227,28 @@ begin
   l := m.line;
   undefine out;
   assert mirror_mode = MM_ON "record after Stop or Handover";
+  done := false;
 
   if m.mtype = R_INV then
     -- rule 3: an owner named in the way gives up its victim first
-    ok := AbsorbShadowVictim(l, true);
-    if ok then
+    if AbsorbShadowVictim(l, true) then
       undefine shadow;
       shadow.valid := true;
       shadow.line := l;
       shadow.has_owner := false;
-      out.mtype := M_MIRROR_ACK;
-      out.line := l;
-      Send(m2h[C_RSP], out);
-      PopStream();
+      done := true;
     endif;
 
   elsif m.mtype = R_GRANT then
-    assert shadow.valid & shadow.line = l & !shadow.has_owner "Grant record without its Inv";
-    shadow.has_owner := true;
-    shadow.owner := m.who;
-    PopStream();
+    -- after an OwnerSnoop there is no entry yet, and the Grant places it
+    if AbsorbShadowVictim(l, true) then
+      undefine shadow;
+      shadow.valid := true;
+      shadow.line := l;
+      shadow.has_owner := true;
+      shadow.owner := m.who;
+      done := true;
+    endif;
 
   elsif m.mtype = R_OWNER_SNOOP then
     -- rule 2
@@ -1135,37 +1261,34 @@ begin
         ListRemove(a2m[m.who], index);
         undefine shadow;
         shadow.valid := false;
-        PopStream();
+        done := true;
       endif;
     else
-      PopStream();
+      done := true;
     endif;
 
   elsif m.mtype = R_FILL then
-    ok := AbsorbShadowVictim(l, false);
-    if ok then
+    if AbsorbShadowVictim(l, false) then
       out.mtype := M_FILL_DATA;
       out.line := l;
       out.value := mirror_mem[l];
       Send(m2a[m.who], out);
-      PopStream();
+      done := true;
     endif;
 
   elsif m.mtype = R_FETCH then
-    ok := AbsorbShadowVictim(l, false);
-    if ok then
+    if AbsorbShadowVictim(l, false) then
       out.mtype := M_RECOVERY_DATA;
       out.line := l;
       out.value := mirror_mem[l];
       Send(m2h[C_DAT], out);
-      PopStream();
+      done := true;
     endif;
 
   elsif m.mtype = R_HOME_WRITE then
-    ok := AbsorbShadowVictim(l, false);
-    if ok then
+    if AbsorbShadowVictim(l, false) then
       mirror_mem[l] := m.value;
-      PopStream();
+      done := true;
     endif;
 
   elsif m.mtype = R_STOP then
@@ -1177,8 +1300,7 @@ begin
 
   elsif m.mtype = R_HANDOVER then
     -- promote only once every shadow entry has taken its owner's victim
-    ok := AbsorbShadowVictim(l, true);
-    if ok then
+    if AbsorbShadowVictim(l, true) then
       for l2: Line do
         assert mirror_mem[l2] = ghost[l2] "promoted mirror holds stale data";
       endfor;
@@ -1188,6 +1310,16 @@ begin
 
   else
     error "mirror got an unexpected record";
+  endif;
+
+  -- one retirement per record, naming its tracker or eviction entry
+  if done then
+    undefine out;
+    out.mtype := M_MIRROR_ACK;
+    out.line := l;
+    out.flag := m.flag;
+    Send(m2h[C_RSP], out);
+    PopStream();
   endif;
 end;
 
@@ -1227,7 +1359,7 @@ begin
   return h2m.count = 0
     & forall c: Chan do m2h[c].count = 0 endforall
     & forall a: Agent do
-        a2m[a].count = 0 & m2a[a].count = 0
+        a2m[a].count = 0 & m2a[a].count = 0 & fwd[a].count = 0
         & forall c: Chan do a2h[a][c].count = 0 & h2a[a][c].count = 0 endforall
       endforall
     & forall l: Line do !trk[l].active & park[l].count = 0 endforall
@@ -1265,3 +1397,47 @@ invariant "mirror agrees with home when drained"
 
 liveness "every transaction drains"
   Quiet() & forall a: Agent do forall l: Line do agents[a][l].pend = RK_NONE endforall endforall;
+
+-- Scenarios each run must reach. A cover of a feature that the run switches
+-- off holds trivially.
+
+cover "a Grant record places the shadow entry after an OwnerSnoop"
+  h2m.count > 0 & h2m.slot[0].mtype = R_GRANT & !shadow.valid;
+
+cover "a writeback copy reaches the mirror ahead of its OwnerSnoop"
+  exists a: Agent do
+    exists i: 0..LIST_DEPTH-1 do
+      i < a2m[a].count & a2m[a].slot[i].mtype != M_VICTIM_WB
+      & exists j: 0..STREAM_DEPTH-1 do
+          j < h2m.count & h2m.slot[j].mtype = R_OWNER_SNOOP & h2m.slot[j].who = a
+          & h2m.slot[j].line = a2m[a].slot[i].line
+        endexists
+    endexists
+  endexists;
+
+cover "an UpgradeAck reaches a Shared copy that keeps its mark"
+  !RD_SHARED_ON | exists a: Agent do
+    h2a[a][C_RSP].count > 0 & h2a[a][C_RSP].slot[0].mtype = M_UPGRADE_ACK
+    & agents[a][h2a[a][C_RSP].slot[0].line].mirrored
+  endexists;
+
+cover "a forward is on its way to the requester"
+  !DCT_ON | exists a: Agent do fwd[a].count > 0 endexists;
+
+cover "an owner answers a forward with victim already sent"
+  !DCT_ON | exists l: Line do
+    trk[l].active & trk[l].fwd
+    & exists z: Agent do
+        a2h[z][C_RSP].count > 0 & a2h[z][C_RSP].slot[0].line = l
+        & a2h[z][C_RSP].slot[0].flag
+        & (a2h[z][C_RSP].slot[0].mtype = M_INV_ACK | a2h[z][C_RSP].slot[0].mtype = M_DGD_ACK)
+      endexists
+  endexists;
+
+cover "a mirrored forward carries dirty data to the mirror"
+  !DCT_ON | exists a: Agent do
+    exists i: 0..LIST_DEPTH-1 do
+      i < a2m[a].count & a2m[a].slot[i].mtype = M_INV_WB & !a2m[a].slot[i].flag
+      & trk[a2m[a].slot[i].line].active & trk[a2m[a].slot[i].line].fwd
+    endexists
+  endexists;
