@@ -21,7 +21,8 @@ msg`` and ``make -C model pipe`` run one model, and a run can be named alone
 
 A run passes only when the verifier exits 0 within 300 s of wall time and its
 log says "No error found". A run that times out, crashes, does not build or
-leaves no verdict fails. Every run is attempted even when an earlier one
+leaves no verdict fails, and so does a run in which a cover property is
+never reached. Every run is attempted even when an earlier one
 fails, and the summary at the end gives each run's verdict, state count and
 wall time. The target fails if any run failed. The runs are outside CI.
 
@@ -35,38 +36,48 @@ wall time. The target fails if any run failed. The runs are outside CI.
      - Result
    * - ``msg_core``
      - message model, core features, 2 requests
-     - 36,518
-     - 9 s
+     - 40,910
+     - 12 s
      - pass
    * - ``msg_chain``
      - message model, RdOwn only, 3 requests
-     - 358,238
-     - 73 s
+     - 398,650
+     - 92 s
      - pass
    * - ``msg_one_line``
      - message model, core features on one line, 3 requests
-     - 25,159
-     - 4 s
+     - 20,880
+     - 3 s
      - pass
    * - ``msg_amo``
      - message model, AMO and one poisoned read, 2 requests
-     - 171,788
-     - 48 s
+     - 200,256
+     - 58 s
      - pass
    * - ``msg_modes``
      - message model, Stop and failover, 2 requests
-     - 186,761
-     - 50 s
+     - 189,979
+     - 79 s
      - pass
+   * - ``msg_dct``
+     - message model, direct transfer, 2 requests
+     - 43,094
+     - 16 s
+     - pass
+   * - ``msg_dct_poison``
+     - message model, direct transfer and one poisoned read, 2 requests
+     - 184,093
+     - 75 s
+     - fail, progress (see Counterexamples)
    * - ``pipe_core``
      - pipeline model, 2 lines in one set
      - 179,085
-     - 10 s
+     - 13 s
      - pass
    * - ``pipe_sets``
      - pipeline model, 3 lines in two sets of one bank
      - 997,747
-     - 65 s
+     - 51 s
      - pass
 
 The times are wall times of the verifier alone, on this machine with other
@@ -89,11 +100,30 @@ lines conflict and every miss of the other line evicts through the eviction
 buffer (one entry). A message that the receiving state does not expect is an
 error.
 
+Records go into one FIFO from the home to the mirror in the same rule as the
+snoop or grant they describe. The mirror takes them at its own pace, so a
+snoop or grant, the agent's answer and the writeback copy it causes can all
+be ahead of the record, and the mirror keeps such early copies in its source
+lists. A copy is in the mirror's list as soon as the agent sends it. A copy
+that is slow on the fabric is the same, for the mirror, as a record that
+waits for it. Each record names its tracker or the eviction entry, and the
+mirror returns one MirrorAck per record it retires. A tracker counts its
+records and stays open (the line Busy) until every one is retired, and a
+held grant leaves at the first retirement of its transaction.
+
 The model contains:
 
 * RdShared (Shared grant), RdOwn, Upgrade (served as RdOwn when the requester
-  is no longer a sharer), CleanEvict and VictimWB (header-only when clean),
-  sent to home and mirror when the grant said mirrored.
+  is no longer a sharer), CleanEvict and VictimWB (header-only when clean).
+* The agent's mirrored mark. It is set by a grant or snoop with the mirrored
+  bit and kept while the agent holds the line, through a DgdWB that leaves
+  it Shared and through UpgradeAck (which has no mirrored bit). While it is
+  set the agent copies every VictimWB, InvWB and DgdWB to the mirror.
+* The records of every transaction in the order of "Records per
+  transaction" in the "Scilla-HN interface". An ownership grant of a line
+  Exclusive to Z sends OwnerSnoop Z and then Grant naming R, with no Inv,
+  and the Grant record places the shadow entry. A line Exclusive to the
+  requester (its victim in flight) counts as Exclusive to Z with Z = R.
 * A victim crossing an Inv or Dgd. The owner answers InvAck or DgdAck with
   "victim already sent", and the tracker takes the victim in whichever order
   the two arrive.
@@ -102,7 +132,14 @@ The model contains:
   in the tracker's victim slot and runs when the tracker completes.
 * CompAck after every grant, with the line Busy until it arrives.
 * Early grant when the mirror is the only copy to invalidate, with the tracker
-  held until MirrorAck.
+  held until its records are retired.
+* Direct transfer (``DCT_ON``, two runs only). InvFwd or DgdFwd goes to an
+  owner other than the requester, and the owner sends FwdData (S, E, or M
+  for a dirty line that is not mirrored) to the requester and answers the
+  home. For a mirrored line the answer carries the dirty data to home and
+  mirror. An owner whose victim already left answers "victim already sent"
+  and the home grants from the captured victim. The OwnerSnoop and Grant
+  records go with the forward, which is not held.
 * Mirror fills of Shared lines (the home chooses a fill or a memory read on
   every RdShared hit in Shared), and Fetch on a poisoned home read.
 * The mirror's three ordering rules, with the per-source list searched by
@@ -126,6 +163,19 @@ Properties checked:
   tracker, eviction entry or parked request, and no request open at any agent
   can be reached (a rumur ``liveness`` property). A deadlock fails this too.
 
+The model also has six rumur ``cover`` properties, and a run in which one is
+never reached fails. Three cover the changed mirroring rules in every run: a
+Grant record at the head of the stream with no shadow entry (it follows an
+OwnerSnoop), an InvWB or DgdWB copy in the mirror's list while its OwnerSnoop
+is still in the stream, and an UpgradeAck on its way to a Shared copy that
+keeps its mark (trivial in ``msg_chain``, which has no RdShared). Three
+cover direct transfer: a FwdData on its way, a "victim
+already sent" answer to a forward, and a mirrored forward whose InvWB copy
+carries dirty data. In a run without direct transfer those three hold
+trivially, so they count only in ``msg_dct`` and ``msg_dct_poison``.
+Each verifier log lists how many states reached each cover. In ``msg_dct``
+the three direct transfer covers were reached in 158, 114 and 76 states.
+
 Bounds of the runs
 ~~~~~~~~~~~~~~~~~~
 
@@ -140,9 +190,12 @@ pass still had over a million states to go when it was stopped at about
 three requests get them, each with a narrower scenario. With three requests
 the AMO run had passed 5.3 million states after 689 s and the mode run 7.5
 million states after 1,200 s when they were stopped, which is why both now
-have two. rumur reports no
-coverage, so the scenarios below are the ones the bound allows, worked out by
-hand, not counted.
+have two. These cut-down attempts were measured before the record order of
+decision 13, the per-record retirements and the agent's mark were brought
+in line with the design, and were not repeated. The
+direct transfer runs have two requests, their smallest useful size, and
+three requests were not tried. The scenarios below are the ones the bound allows, worked out by
+hand. Only those named by a cover property are counted by rumur.
 
 .. list-table::
    :header-rows: 1
@@ -184,24 +237,44 @@ hand, not counted.
        taking a victim its shadow entry still waits for
      - Stop or failover during a chain of three owners, so the worked
        timeline is not checked across a failover
+   * - ``msg_dct``
+     - ``REQUEST_BUDGET=2``, direct transfer on, AMO, poison, Stop and
+       failover off
+     - InvFwd and DgdFwd to an owner holding the line clean or dirty, the
+       owner's answer with dirty data to home and mirror, the owner's victim
+       crossing the forward (the home grants from the victim), the
+       requester's victim reaching the home ahead of the owner's answer
+     - a forward to an owner that itself got the line by a forward, and
+       every forward of a line that is not mirrored (FwdData with M and the
+       requester's writeback of it), because mirroring never stops here
+   * - ``msg_dct_poison``
+     - as ``msg_dct`` with one poisoned home read
+     - the same, with the home read behind a clean victim that crossed a
+       forward coming back poisoned
+     - as ``msg_dct``
 
 Left out of every message run
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-* Direct transfer (InvFwd and DgdFwd). The state count did not allow it, so
-  the rule that forwarded dirty data carries M and must be written back by the
-  requester is not checked here.
+* Direct transfer outside ``msg_dct`` and ``msg_dct_poison``.
+* Turning mirroring on, the first time or again after Stop. Every run
+  starts with mirroring on, no agent holding a line and the mirror taking
+  every copy, so the rule that the home sends no early grant before its first
+  MirrorAck after turn-on is not modelled, nor the mirror's dropping of late
+  copies until the record with sequence number 0.
 * Tainted sets and their broadcast Inv.
 * RdIO and WrIO. AMO stands in for the recall and home write they share.
 * Retry lists, RetryGrant and reservations. A Retry ends the request and the
   agent may send it again. The pipeline model covers the retry causes.
-* Credits, the window of 32 records and the data pool bound. Channels are
-  unbounded in effect (an overflow of the model's FIFO is an error).
+* Credits, the home's record queue of 16, the window of 32 records and the
+  data pool bound. Channels are unbounded in effect (an overflow of the
+  model's FIFO is an error), and a decision never waits for room in the
+  record queue. MirrorAck carries one retirement and names its tracker,
+  where the design returns counts that the home matches in send order.
 * The separate DAT transfer of HomeWrite data. The record carries the value.
 * A poisoned mirror copy, and so FillFail. At most one home read is poisoned.
 * The data buffer. The rule that a poisoned read frees its buffer line before
   Fetch is not represented.
-* Turning mirroring on again.
 * After Handover the promoted mirror is checked, but it does not serve
   requests.
 
@@ -433,9 +506,12 @@ Messages
     sharer vector written at decision time. The bit is stale but harmless (a
     later Inv is answered with InvAck), because no tracker writes the snoop
     filter at completion.
-13. For an ownership grant of a mirrored line the home sends the Inv record
-    at decision time and the Grant record when the grant leaves. For RdOwn
-    with an owner Z the order is OwnerSnoop(Z), Inv, Grant.
+13. For an ownership grant of a mirrored line the home sends the first record
+    (Inv, or OwnerSnoop when the line is owned) at decision time and the
+    Grant record when the grant leaves. For RdOwn with an owner Z the order
+    is OwnerSnoop Z, then Grant naming R. The model used to send an Inv
+    between the two. The built design sends none, because the Grant record
+    places the shadow entry itself, and the model now does the same.
 14. The home sends Stop only when no open tracker or eviction entry still
     owes a record. Transactions decided after the drain starts send no
     records and mark their grants and snoops as not mirrored.
@@ -477,7 +553,37 @@ testbench.
 Message model
 ~~~~~~~~~~~~~
 
-No message run has reported a protocol counterexample, so no directed case
-comes from the message model. The only traces seen were model artefacts: a
-deadlock report in a state where the request budget was spent and everything
-had drained (deadlock detection is now left to the liveness property).
+``msg_dct_poison`` fails the progress property. With direct transfer the
+Grant record leaves with the InvFwd, and when the owner's victim crossed the
+forward and the home's read behind it comes back poisoned, the Fetch lands
+behind that Grant. For line A, mirrored, and agents 1 and 2:
+
+1. Agent 1 sends RdOwn A while A is Unowned. The home queues Inv and Grant 1
+   and sends OwnAck (E) early.
+2. Agent 1 drops A clean, so a header-only VictimWB goes to the home and its
+   copy to the mirror. Agent 2 sends RdOwn A, which parks until agent 1's
+   tracker has its CompAck and both retirements.
+3. The home copy of A is poisoned.
+4. Agent 2's RdOwn wakes. The home still records A as Exclusive to agent 1,
+   so it queues OwnerSnoop 1 and Grant 2 and sends InvFwd to agent 1.
+5. Agent 1 answers InvAck with "victim already sent". The home takes the
+   header-only victim, reads A for the grant, finds poison and queues Fetch
+   behind Grant 2.
+6. The mirror takes OwnerSnoop 1 with agent 1's copy and then Grant 2, so the
+   shadow entry names agent 2. Under ordering rule 3 the Fetch now waits for
+   agent 2's VictimWB. Agent 2 has no line, because its OwnAck waits for the
+   recovery, and nothing drains.
+
+This is the hazard that "Records at the home" in the "Scilla-HN architecture"
+avoids by queuing the Grant of an OwnAck only once the data is good, reached
+through the forward path. The interface needs a rule for it (for example that
+a Fetch never waits for a victim from the agent its own tracker is granting,
+or that this read is forwarded with poison). The RTL is built without direct
+transfer, so no directed case is written. ``msg_dct_poison`` stays in ``make
+model`` and fails until the rule is decided. ``msg_dct`` has no poison and
+passes.
+
+The other message runs have reported no protocol counterexample. The only
+other traces seen were model artefacts: a deadlock report in a state where
+the request budget was spent and everything had drained (deadlock detection
+is now left to the liveness property).
