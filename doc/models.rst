@@ -169,12 +169,18 @@ Grant record at the head of the stream with no shadow entry (it follows an
 OwnerSnoop), an InvWB or DgdWB copy in the mirror's list while its OwnerSnoop
 is still in the stream, and an UpgradeAck on its way to a Shared copy that
 keeps its mark (trivial in ``msg_chain``, which has no RdShared). Three
-cover direct transfer: a FwdData on its way, a "victim
-already sent" answer to a forward, and a mirrored forward whose InvWB copy
-carries dirty data. In a run without direct transfer those three hold
-trivially, so they count only in ``msg_dct`` and ``msg_dct_poison``.
-Each verifier log lists how many states reached each cover. In ``msg_dct``
-the three direct transfer covers were reached in 158, 114 and 76 states.
+cover direct transfer: a FwdData on its way, a "victim already sent" answer
+to a forward, and a mirrored forward whose InvWB copy carries dirty data. In
+a run without direct transfer those three hold trivially, so they count only
+in ``msg_dct`` and ``msg_dct_poison``. Each verifier log lists how many
+states reached each cover. In ``msg_dct`` the three direct transfer covers
+were reached in 158, 114 and 76 states.
+
+As a deliberate test bug (not part of the project), a copy of ``msg_one_line``
+in ``build/model_bugs`` in which a DgdWB clears the agent's mark fails "mirror
+agrees with home when drained" after 21,100 states. The agent later upgrades,
+stores and drops the line without a copy, so the mirror keeps stale data.
+This is the only deliberate test bug run on the message model.
 
 Bounds of the runs
 ~~~~~~~~~~~~~~~~~~
