@@ -55,6 +55,7 @@ type
     mirrored: boolean;   -- grant or snoop of a mirrored line
     who: Agent;          -- agent named by a record, or the requester of a forward
     grant: CacheState;   -- state of a FwdData
+    poison: boolean;     -- DAT_POISON of a grant or FwdData
   end;
 
   Fifo: record
@@ -77,6 +78,7 @@ type
     value: Value;
     pend: ReqKind;
     mirrored: boolean;
+    poison: boolean;
   end;
 
   SfEntry: record
@@ -98,6 +100,7 @@ type
     owner: Agent;
     have_data: boolean;
     value: Value;
+    poison: boolean;
     upgrade_only: boolean;
     fetch: boolean;
     hold: boolean;
@@ -290,6 +293,18 @@ begin
   Send(h2a[a][c], m);
 end;
 
+procedure SendGrant(var t: Tracker; mtype: MsgType);
+var m: Message;
+begin
+  undefine m;
+  m.mtype := mtype;
+  m.line := t.line;
+  m.value := t.value;
+  m.mirrored := t.mirrored;
+  m.poison := t.poison;
+  Send(h2a[t.req][C_DAT], m);
+end;
+
 procedure SendAgentToHome(a: Agent; c: Chan; mtype: MsgType; l: Line; value: Value; use_value: boolean; flag: boolean);
 var m: Message;
 begin
@@ -351,6 +366,7 @@ begin
   for a: Agent do t.acks[a] := false; endfor;
   t.owner_wait := false;
   t.have_data := false;
+  t.poison := false;
   t.upgrade_only := false;
   t.fetch := false;
   t.hold := false;
@@ -364,7 +380,14 @@ end;
 
 procedure ReadMemory(var t: Tracker; l: Line);
 begin
-  if home_mem[l].poison then
+  if home_mem[l].poison & t.grant_recorded then
+    -- The Grant record already left (with a forward), so the shadow entry
+    -- names the requester and a Fetch would wait for its victim. Grant the
+    -- poisoned data instead (POISON_FORWARDED).
+    t.have_data := true;
+    t.value := home_mem[l].value;
+    t.poison := true;
+  elsif home_mem[l].poison then
     -- poisoned home read, recover from the mirror copy
     assert t.mirrored "poisoned read of a line that is not mirrored";
     t.fetch := true;
@@ -450,6 +473,7 @@ begin
     if ready then
       if t.kind = RK_AMO then
         -- home read-modify-write after every copy is recalled
+        assert !t.poison "atomic on poisoned data";
         assert t.value = ghost[t.line] "atomic read a stale value";
         ghost[t.line] := 1 - t.value;
         WriteMemory(t.line, ghost[t.line]);
@@ -458,7 +482,7 @@ begin
         endif;
         SendHomeToAgent(t.req, C_RSP, M_AMO_RESP, t.line, t.value, true, false);
       elsif t.kind = RK_RD_SHARED then
-        SendHomeToAgent(t.req, C_DAT, M_DATA_ACK, t.line, t.value, true, t.mirrored);
+        SendGrant(t, M_DATA_ACK);
         t.comp_ack := true;
       else
         if t.mirrored & !t.grant_recorded then
@@ -469,7 +493,7 @@ begin
         if t.upgrade_only then
           SendHomeToAgent(t.req, C_RSP, M_UPGRADE_ACK, t.line, 0, false, false);
         else
-          SendHomeToAgent(t.req, C_DAT, M_OWN_ACK, t.line, t.value, true, t.mirrored);
+          SendGrant(t, M_OWN_ACK);
         endif;
         t.comp_ack := true;
       endif;
@@ -781,8 +805,9 @@ ruleset a: Agent; l: Line do
     agents[a][l].pend := RK_AMO;
   end;
 
+  -- a line that arrived poisoned is never stored into, only dropped
   rule "agent stores"
-    (agents[a][l].st = CE | agents[a][l].st = CM) & agents[a][l].pend = RK_NONE
+    (agents[a][l].st = CE | agents[a][l].st = CM) & agents[a][l].pend = RK_NONE & !agents[a][l].poison
   ==>
   begin
     agents[a][l].value := 1 - agents[a][l].value;
@@ -807,6 +832,7 @@ ruleset a: Agent; l: Line do
     agents[a][l].st := CI;
     undefine agents[a][l].value;
     undefine agents[a][l].mirrored;
+    undefine agents[a][l].poison;
   end;
 
 endruleset;
@@ -838,6 +864,7 @@ ruleset a: Agent do
         out.line := m.line;
         out.value := al.value;
         out.mirrored := m.mirrored;
+        out.poison := al.poison;
         if m.mtype = M_DGD_FWD then
           out.grant := CS;
         elsif dirty & !m.mirrored then
@@ -865,6 +892,7 @@ ruleset a: Agent do
       agents[a][m.line].st := CI;
       undefine agents[a][m.line].value;
       undefine agents[a][m.line].mirrored;
+      undefine agents[a][m.line].poison;
     elsif m.mtype = M_DGD | m.mtype = M_DGD_FWD then
       if owned then
         SendAgentToHome(a, C_DAT, M_DGD_WB, m.line, al.value, dirty, !dirty);
@@ -918,12 +946,14 @@ ruleset a: Agent do
       assert agents[a][m.line].pend = RK_RD_SHARED & agents[a][m.line].st = CI "DataAck not awaited";
       agents[a][m.line].st := CS;
       agents[a][m.line].mirrored := m.mirrored;
+      agents[a][m.line].poison := m.poison;
     elsif m.mtype = M_OWN_ACK then
       assert (agents[a][m.line].pend = RK_RD_OWN & agents[a][m.line].st = CI)
            | (agents[a][m.line].pend = RK_UPGRADE & agents[a][m.line].st != CE & agents[a][m.line].st != CM)
            "OwnAck not awaited";
       agents[a][m.line].st := CE;
       agents[a][m.line].mirrored := m.mirrored;
+      agents[a][m.line].poison := m.poison;
     else
       error "agent got unexpected data";
     endif;
@@ -944,6 +974,7 @@ ruleset a: Agent do
     agents[a][m.line].st := CS;
     -- FillData is sent only for a mirrored line
     agents[a][m.line].mirrored := true;
+    agents[a][m.line].poison := false;
     agents[a][m.line].value := m.value;
     agents[a][m.line].pend := RK_NONE;
     SendAgentToHome(a, C_RSP, M_COMP_ACK, m.line, 0, false, false);
@@ -965,6 +996,7 @@ ruleset a: Agent do
     endif;
     agents[a][m.line].st := m.grant;
     agents[a][m.line].mirrored := m.mirrored;
+    agents[a][m.line].poison := m.poison;
     agents[a][m.line].value := m.value;
     agents[a][m.line].pend := RK_NONE;
     SendAgentToHome(a, C_RSP, M_COMP_ACK, m.line, 0, false, false);
@@ -1163,8 +1195,11 @@ ruleset l: Line do
     poison_left > 0 & home_mode = HM_ON & !home_mem[l].poison
   ==>
   begin
+    -- the stored bits are garbled too, so poisoned data taken as good data
+    -- fails the value checks
     poison_left := poison_left - 1;
     home_mem[l].poison := true;
+    home_mem[l].value := 1 - home_mem[l].value;
   end;
 endruleset;
 
@@ -1374,10 +1409,19 @@ invariant "single writer or many readers"
     endforall
   endforall;
 
+-- a poisoned copy is not good data, but it must stay clean so that its
+-- value never reaches memory or the mirror
 invariant "every copy holds the last written value"
   forall a: Agent do
     forall l: Line do
-      agents[a][l].st != CI -> agents[a][l].value = ghost[l]
+      (agents[a][l].st != CI & !agents[a][l].poison) -> agents[a][l].value = ghost[l]
+    endforall
+  endforall;
+
+invariant "a poisoned copy is clean"
+  forall a: Agent do
+    forall l: Line do
+      (agents[a][l].st != CI & agents[a][l].poison) -> agents[a][l].st != CM
     endforall
   endforall;
 
@@ -1393,6 +1437,14 @@ invariant "mirror agrees with home when drained"
     forall l: Line do
       (!home_mem[l].poison & forall a: Agent do agents[a][l].st != CE & agents[a][l].st != CM endforall)
       -> mirror_mem[l] = home_mem[l].value
+    endforall;
+
+-- the last written value of a poisoned line survives at the mirror
+invariant "mirror can repair a poisoned line when drained"
+  (Quiet() & home_mode = HM_ON & mirror_mode = MM_ON) ->
+    forall l: Line do
+      (home_mem[l].poison & forall a: Agent do agents[a][l].st != CM endforall)
+      -> mirror_mem[l] = ghost[l]
     endforall;
 
 liveness "every transaction drains"
@@ -1440,4 +1492,9 @@ cover "a mirrored forward carries dirty data to the mirror"
       i < a2m[a].count & a2m[a].slot[i].mtype = M_INV_WB & !a2m[a].slot[i].flag
       & trk[a2m[a].slot[i].line].active & trk[a2m[a].slot[i].line].fwd
     endexists
+  endexists;
+
+cover "a poisoned home read is granted with its poison"
+  !DCT_ON | POISON_BUDGET = 0 | exists a: Agent do
+    h2a[a][C_DAT].count > 0 & h2a[a][C_DAT].slot[0].mtype = M_OWN_ACK & h2a[a][C_DAT].slot[0].poison
   endexists;
