@@ -446,10 +446,10 @@ the Grant record. Were the Grant queued in S4, the mirror could see the new
 owner named before the Fetch and, under rule 3, hold the Fetch for a victim
 from an owner that does not have the line yet.
 
-The message model sent an Inv between the OwnerSnoop of the old owner and the
-Grant of an ownership grant of an owned line. The interface sends no Inv there,
-because the Grant record places the shadow entry itself, and the RTL follows
-the interface. The model also fixed when Stop may go: only once no tracker or
+An ownership grant of an owned line sends the OwnerSnoop of the old owner and
+then the Grant naming the requester, with no Inv between them, because the
+Grant record places the shadow entry itself. The RTL and the message model both
+use this order. The model also fixed when Stop may go: only once no tracker or
 eviction entry still owes a record. Transactions decided after the drain
 starts send no records, and their grants and snoops are marked not mirrored.
 
