@@ -37,53 +37,54 @@ wall time. The target fails if any run failed. The runs are outside CI.
    * - ``msg_core``
      - message model, core features, 2 requests
      - 40,910
-     - 12 s
+     - 11 s
      - pass
    * - ``msg_chain``
      - message model, RdOwn only, 3 requests
      - 398,650
-     - 92 s
+     - 90 s
      - pass
    * - ``msg_one_line``
      - message model, core features on one line, 3 requests
      - 20,880
-     - 3 s
+     - 4 s
      - pass
    * - ``msg_amo``
      - message model, AMO and one poisoned read, 2 requests
      - 200,256
-     - 58 s
+     - 61 s
      - pass
    * - ``msg_modes``
      - message model, Stop and failover, 2 requests
      - 189,979
-     - 79 s
+     - 54 s
      - pass
    * - ``msg_dct``
      - message model, direct transfer, 2 requests
      - 43,094
-     - 16 s
+     - 12 s
      - pass
    * - ``msg_dct_poison``
      - message model, direct transfer and one poisoned read, 2 requests
-     - 184,093
-     - 75 s
-     - fail, progress (see Counterexamples)
+     - 184,203
+     - 55 s
+     - pass
    * - ``pipe_core``
      - pipeline model, 2 lines in one set
      - 179,085
-     - 13 s
+     - 8 s
      - pass
    * - ``pipe_sets``
      - pipeline model, 3 lines in two sets of one bank
      - 997,747
-     - 51 s
+     - 45 s
      - pass
 
 The times are wall times of the verifier alone, on this machine with other
 jobs running beside it. Compiling each verifier takes between 20 s and a few
-minutes more. The message runs spend most of their time in the liveness pass
-that follows the exploration.
+minutes more, and the whole of ``make model`` took about 15 minutes. The
+message runs spend most of their time in the liveness pass that follows the
+exploration.
 
 Message model
 -------------
@@ -142,6 +143,11 @@ The model contains:
   records go with the forward, which is not held.
 * Mirror fills of Shared lines (the home chooses a fill or a memory read on
   every RdShared hit in Shared), and Fetch on a poisoned home read.
+* Poisoned grants. Poison also flips the stored bit, so poisoned data taken
+  as good data fails the value checks. A tracker whose Grant record is
+  already queued grants the poisoned data with ``DAT_POISON`` instead of
+  sending a Fetch (decision 16). FwdData passes the poison on, and an agent
+  never stores into a poisoned line, it only drops it.
 * The mirror's three ordering rules, with the per-source list searched by
   (source, line), oldest first, and a shadow directory with the snoop filter's
   geometry (one entry).
@@ -153,17 +159,23 @@ The model contains:
 Properties checked:
 
 * One writer or any number of readers per line.
-* Every valid agent copy holds the last written value, and an AMO reads it.
+* Every valid agent copy that is not poisoned holds the last written value,
+  and an AMO reads it.
+* A poisoned agent copy is never Modified, so its data can never be written
+  back as good data.
 * With every channel empty and nothing open, home memory holds the last
   written value of every line that no agent owns.
 * Under the same condition, with mirroring on, the mirror copy equals the home
   copy for every line that no agent owns and that is not poisoned at home.
+* Under the same condition, with mirroring on, the mirror copy holds the
+  last written value of every line that is poisoned at home and that no
+  agent holds Modified, so a later read of it can still be repaired.
 * The promoted mirror holds the last written value of every line.
 * Progress. From every reachable state a state with every channel empty, no
   tracker, eviction entry or parked request, and no request open at any agent
   can be reached (a rumur ``liveness`` property). A deadlock fails this too.
 
-The model also has six rumur ``cover`` properties, and a run in which one is
+The model also has seven rumur ``cover`` properties, and a run in which one is
 never reached fails. Three cover the changed mirroring rules in every run: a
 Grant record at the head of the stream with no shadow entry (it follows an
 OwnerSnoop), an InvWB or DgdWB copy in the mirror's list while its OwnerSnoop
@@ -174,13 +186,32 @@ to a forward, and a mirrored forward whose InvWB copy carries dirty data. In
 a run without direct transfer those three hold trivially, so they count only
 in ``msg_dct`` and ``msg_dct_poison``. Each verifier log lists how many
 states reached each cover. In ``msg_dct`` the three direct transfer covers
-were reached in 158, 114 and 76 states.
+were reached in 158, 114 and 76 states. The seventh covers decision 16, an
+OwnAck with ``DAT_POISON`` on its way to the requester. It counts only in
+``msg_dct_poison`` and was reached there in 14 states.
 
-As a deliberate test bug (not part of the project), a copy of ``msg_one_line``
-in ``build/model_bugs`` in which a DgdWB clears the agent's mark fails "mirror
-agrees with home when drained" after 21,100 states. The agent later upgrades,
-stores and drops the line without a copy, so the mirror keeps stale data.
-This is the only deliberate test bug run on the message model.
+Three deliberate test bugs (not part of the project) were run on copies of
+the message model in ``build/model_bugs``. Each was caught:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Deliberate test bug
+     - Run copied
+     - Result
+   * - A DgdWB clears the agent's mark. The agent later upgrades, stores and
+       drops the line without a copy, so the mirror keeps stale data.
+     - ``msg_one_line``
+     - caught, "mirror agrees with home when drained", after 21,430 states
+   * - The poisoned grant of decision 16 leaves ``DAT_POISON`` clear
+     - ``msg_dct_poison``
+     - caught, "every copy holds the last written value", after 52,754 states
+   * - An agent may store into a line that arrived poisoned
+     - ``msg_dct_poison``
+     - caught, "a poisoned copy is clean", after 63,891 states
+
+Each copy was built without compiler optimization and run on one thread,
+and the state count is the number explored when the check failed.
 
 Bounds of the runs
 ~~~~~~~~~~~~~~~~~~
@@ -256,7 +287,7 @@ hand. Only those named by a cover property are counted by rumur.
    * - ``msg_dct_poison``
      - as ``msg_dct`` with one poisoned home read
      - the same, with the home read behind a clean victim that crossed a
-       forward coming back poisoned
+       forward coming back poisoned and granted with its poison
      - as ``msg_dct``
 
 Left out of every message run
@@ -279,6 +310,8 @@ Left out of every message run
   where the design returns counts that the home matches in send order.
 * The separate DAT transfer of HomeWrite data. The record carries the value.
 * A poisoned mirror copy, and so FillFail. At most one home read is poisoned.
+* The event log. A poisoned grant stands for ``POISON_FORWARDED``, which is
+  not counted.
 * The data buffer. The rule that a poisoned read frees its buffer line before
   Fetch is not represented.
 * After Handover the promoted mirror is checked, but it does not serve
@@ -529,6 +562,14 @@ Messages
     working the failover through by hand while writing the model, and
     ``msg_modes`` checks it (the promoted mirror must hold the last written
     value of every line).
+16. A tracker whose Grant record is already queued when its home read comes
+    back poisoned does not send a Fetch. It grants the poisoned data with
+    ``DAT_POISON`` set and logs ``POISON_FORWARDED``, as for a line that is
+    not mirrored. With direct transfer this is the tracker of a forward
+    answered with "victim already sent" behind a clean victim, because the
+    Grant record went with the InvFwd. The rule covers every tracker that
+    queues its Grant record before it reads memory.
+    This came from the counterexample below.
 
 Counterexamples
 ---------------
@@ -559,10 +600,10 @@ testbench.
 Message model
 ~~~~~~~~~~~~~
 
-``msg_dct_poison`` fails the progress property. With direct transfer the
-Grant record leaves with the InvFwd, and when the owner's victim crossed the
-forward and the home's read behind it comes back poisoned, the Fetch lands
-behind that Grant. For line A, mirrored, and agents 1 and 2:
+``msg_dct_poison`` failed the progress property as first written. With
+direct transfer the Grant record leaves with the InvFwd, and when the owner's
+victim crossed the forward and the home's read behind it came back poisoned,
+the Fetch landed behind that Grant. For line A, mirrored, and agents 1 and 2:
 
 1. Agent 1 sends RdOwn A while A is Unowned. The home queues Inv and Grant 1
    and sends OwnAck (E) early.
@@ -580,14 +621,18 @@ behind that Grant. For line A, mirrored, and agents 1 and 2:
    agent 2's VictimWB. Agent 2 has no line, because its OwnAck waits for the
    recovery, and nothing drains.
 
-This is the hazard that "Records at the home" in the "Scilla-HN architecture"
-avoids by queuing the Grant of an OwnAck only once the data is good, reached
-through the forward path. The interface needs a rule for it (for example that
-a Fetch never waits for a victim from the agent its own tracker is granting,
-or that this read is forwarded with poison). The RTL is built without direct
-transfer, so no directed case is written. ``msg_dct_poison`` stays in ``make
-model`` and fails until the rule is decided. ``msg_dct`` has no poison and
-passes.
+Without direct transfer "Records at the home" in the "Scilla-HN
+architecture" avoids this by queuing the Grant of an OwnAck only once the
+data is good. A forward takes its Grant record with it and cannot wait for
+good data, so the rule chosen is decision 16. In step 5 the home now sends OwnAck with ``DAT_POISON`` to agent
+2 and no Fetch. Agent 2 never stores into the line, and its later VictimWB is
+header-only, so home memory stays poisoned while the mirror keeps the last
+written value. A later grant from home memory repairs A with a Fetch as
+usual, and a forward from agent 2 passes the poison on. With the rule
+``msg_dct_poison`` passes, and its poisoned-grant cover shows that the case
+is reached. The deliberate test bug that leaves ``DAT_POISON`` clear on this
+grant is caught (see Message model). The RTL does not send InvFwd or DgdFwd
+yet, so no directed case is written.
 
 The other message runs have reported no protocol counterexample. The only
 other traces seen were model artefacts: a deadlock report in a state where
