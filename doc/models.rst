@@ -21,7 +21,8 @@ msg`` and ``make -C model pipe`` run one model, and a run can be named alone
 
 A run passes only when the verifier exits 0 within 300 s of wall time and its
 log says "No error found". A run that times out, crashes, does not build or
-leaves no verdict fails. Every run is attempted even when an earlier one
+leaves no verdict fails, and so does a run in which a cover property is
+never reached. Every run is attempted even when an earlier one
 fails, and the summary at the end gives each run's verdict, state count and
 wall time. The target fails if any run failed. The runs are outside CI.
 
@@ -35,54 +36,55 @@ wall time. The target fails if any run failed. The runs are outside CI.
      - Result
    * - ``msg_core``
      - message model, core features, 2 requests
-     - 36,518
-     - 9 s
+     - 40,910
+     - 11 s
      - pass
    * - ``msg_chain``
      - message model, RdOwn only, 3 requests
-     - 358,238
-     - 73 s
+     - 398,650
+     - 90 s
      - pass
    * - ``msg_one_line``
      - message model, core features on one line, 3 requests
-     - 25,159
+     - 20,880
      - 4 s
      - pass
    * - ``msg_amo``
      - message model, AMO and one poisoned read, 2 requests
-     - 171,788
-     - 48 s
+     - 200,256
+     - 61 s
      - pass
    * - ``msg_modes``
      - message model, Stop and failover, 2 requests
-     - 186,761
-     - 50 s
+     - 189,979
+     - 54 s
      - pass
    * - ``msg_dct``
-     - message model, direct transfer and Stop, 2 requests
-     - 150,108
-     - 46 s
+     - message model, direct transfer, 2 requests
+     - 43,094
+     - 12 s
      - pass
-   * - ``msg_dct_chain``
-     - message model, direct transfer, RdOwn only, 3 requests
-     - 477,840
-     - 113 s
+   * - ``msg_dct_poison``
+     - message model, direct transfer and one poisoned read, 2 requests
+     - 184,203
+     - 55 s
      - pass
    * - ``pipe_core``
      - pipeline model, 2 lines in one set
      - 179,085
-     - 10 s
+     - 8 s
      - pass
    * - ``pipe_sets``
      - pipeline model, 3 lines in two sets of one bank
      - 997,747
-     - 65 s
+     - 45 s
      - pass
 
 The times are wall times of the verifier alone, on this machine with other
 jobs running beside it. Compiling each verifier takes between 20 s and a few
-minutes more. The message runs spend most of their time in the liveness pass
-that follows the exploration.
+minutes more, and the whole of ``make model`` took about 15 minutes. The
+message runs spend most of their time in the liveness pass that follows the
+exploration.
 
 Message model
 -------------
@@ -99,11 +101,30 @@ lines conflict and every miss of the other line evicts through the eviction
 buffer (one entry). A message that the receiving state does not expect is an
 error.
 
+Records go into one FIFO from the home to the mirror in the same rule as the
+snoop or grant they describe. The mirror takes them at its own pace, so a
+snoop or grant, the agent's answer and the writeback copy it causes can all
+be ahead of the record, and the mirror keeps such early copies in its source
+lists. A copy is in the mirror's list as soon as the agent sends it. A copy
+that is slow on the fabric is the same, for the mirror, as a record that
+waits for it. Each record names its tracker or the eviction entry, and the
+mirror returns one MirrorAck per record it retires. A tracker counts its
+records and stays open (the line Busy) until every one is retired, and a
+held grant leaves at the first retirement of its transaction.
+
 The model contains:
 
 * RdShared (Shared grant), RdOwn, Upgrade (served as RdOwn when the requester
-  is no longer a sharer), CleanEvict and VictimWB (header-only when clean),
-  sent to home and mirror when the grant said mirrored.
+  is no longer a sharer), CleanEvict and VictimWB (header-only when clean).
+* The agent's mirrored mark. It is set by a grant or snoop with the mirrored
+  bit and kept while the agent holds the line, through a DgdWB that leaves
+  it Shared and through UpgradeAck (which has no mirrored bit). While it is
+  set the agent copies every VictimWB, InvWB and DgdWB to the mirror.
+* The records of every transaction in the order of "Records per
+  transaction" in the "Scilla-HN interface". An ownership grant of a line
+  Exclusive to Z sends OwnerSnoop Z and then Grant naming R, with no Inv,
+  and the Grant record places the shadow entry. A line Exclusive to the
+  requester (its victim in flight) counts as Exclusive to Z with Z = R.
 * A victim crossing an Inv or Dgd. The owner answers InvAck or DgdAck with
   "victim already sent", and the tracker takes the victim in whichever order
   the two arrive.
@@ -112,9 +133,21 @@ The model contains:
   in the tracker's victim slot and runs when the tracker completes.
 * CompAck after every grant, with the line Busy until it arrives.
 * Early grant when the mirror is the only copy to invalidate, with the tracker
-  held until MirrorAck.
+  held until its records are retired.
+* Direct transfer (``DCT_ON``, two runs only). InvFwd or DgdFwd goes to an
+  owner other than the requester, and the owner sends FwdData (S, E, or M
+  for a dirty line that is not mirrored) to the requester and answers the
+  home. For a mirrored line the answer carries the dirty data to home and
+  mirror. An owner whose victim already left answers "victim already sent"
+  and the home grants from the captured victim. The OwnerSnoop and Grant
+  records go with the forward, which is not held.
 * Mirror fills of Shared lines (the home chooses a fill or a memory read on
   every RdShared hit in Shared), and Fetch on a poisoned home read.
+* Poisoned grants. Poison also flips the stored bit, so poisoned data taken
+  as good data fails the value checks. A tracker whose Grant record is
+  already queued grants the poisoned data with ``DAT_POISON`` instead of
+  sending a Fetch (decision 16). FwdData passes the poison on, and an agent
+  never stores into a poisoned line, it only drops it.
 * The mirror's three ordering rules, with the per-source list searched by
   (source, line), oldest first, and a shadow directory with the snoop filter's
   geometry (one entry).
@@ -122,29 +155,63 @@ The model contains:
   Handover.
 * AMO as a home read-modify-write that recalls every copy, the requester's own
   copy included, and sends HomeWrite to the mirror.
-* Direct transfer, in the runs that switch it on. A RdShared or RdOwn that
-  finds another owner sends it DgdFwd or InvFwd naming the requester. The
-  owner sends the line on a channel of its own to the requester (S for a
-  downgrade, M for a dirty line that is not mirrored, E otherwise) and
-  answers the home with DgdWB or InvWB, carrying the data when it is dirty and
-  the snoop was a downgrade or the line is mirrored. An owner whose victim is
-  already sent answers with "victim already sent" and the home grants from the
-  victim. The requester answers either grant with CompAck, which may reach the
-  home before the owner's answer. On a mirrored line the Grant record goes out
-  with the OwnerSnoop, ahead of the InvFwd.
 
 Properties checked:
 
 * One writer or any number of readers per line.
-* Every valid agent copy holds the last written value, and an AMO reads it.
+* Every valid agent copy that is not poisoned holds the last written value,
+  and an AMO reads it.
+* A poisoned agent copy is never Modified, so its data can never be written
+  back as good data.
 * With every channel empty and nothing open, home memory holds the last
   written value of every line that no agent owns.
 * Under the same condition, with mirroring on, the mirror copy equals the home
   copy for every line that no agent owns and that is not poisoned at home.
+* Under the same condition, with mirroring on, the mirror copy holds the
+  last written value of every line that is poisoned at home and that no
+  agent holds Modified, so a later read of it can still be repaired.
 * The promoted mirror holds the last written value of every line.
 * Progress. From every reachable state a state with every channel empty, no
   tracker, eviction entry or parked request, and no request open at any agent
   can be reached (a rumur ``liveness`` property). A deadlock fails this too.
+
+The model also has seven rumur ``cover`` properties, and a run in which one is
+never reached fails. Three cover the changed mirroring rules in every run: a
+Grant record at the head of the stream with no shadow entry (it follows an
+OwnerSnoop), an InvWB or DgdWB copy in the mirror's list while its OwnerSnoop
+is still in the stream, and an UpgradeAck on its way to a Shared copy that
+keeps its mark (trivial in ``msg_chain``, which has no RdShared). Three
+cover direct transfer: a FwdData on its way, a "victim already sent" answer
+to a forward, and a mirrored forward whose InvWB copy carries dirty data. In
+a run without direct transfer those three hold trivially, so they count only
+in ``msg_dct`` and ``msg_dct_poison``. Each verifier log lists how many
+states reached each cover. In ``msg_dct`` the three direct transfer covers
+were reached in 158, 114 and 76 states. The seventh covers decision 16, an
+OwnAck with ``DAT_POISON`` on its way to the requester. It counts only in
+``msg_dct_poison`` and was reached there in 14 states.
+
+Three deliberate test bugs (not part of the project) were run on copies of
+the message model in ``build/model_bugs``. Each was caught:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Deliberate test bug
+     - Run copied
+     - Result
+   * - A DgdWB clears the agent's mark. The agent later upgrades, stores and
+       drops the line without a copy, so the mirror keeps stale data.
+     - ``msg_one_line``
+     - caught, "mirror agrees with home when drained", after 21,430 states
+   * - The poisoned grant of decision 16 leaves ``DAT_POISON`` clear
+     - ``msg_dct_poison``
+     - caught, "every copy holds the last written value", after 52,754 states
+   * - An agent may store into a line that arrived poisoned
+     - ``msg_dct_poison``
+     - caught, "a poisoned copy is clean", after 63,891 states
+
+Each copy was built without compiler optimization and run on one thread,
+and the state count is the number explored when the check failed.
 
 Bounds of the runs
 ~~~~~~~~~~~~~~~~~~
@@ -156,13 +223,16 @@ every feature on and three requests the message model runs far past five
 minutes. The core features alone with three requests reach about 1.28
 million states. On two threads the exploration took 94 s, and the liveness
 pass still had over a million states to go when it was stopped at about
-270 s. So the features are split over seven runs, and only the runs that need
+270 s. So the features are split over five runs, and only the runs that need
 three requests get them, each with a narrower scenario. With three requests
 the AMO run had passed 5.3 million states after 689 s and the mode run 7.5
 million states after 1,200 s when they were stopped, which is why both now
-have two. rumur reports no
-coverage, so the scenarios below are the ones the bound allows, worked out by
-hand, not counted.
+have two. These cut-down attempts were measured before the record order of
+decision 13, the per-record retirements and the agent's mark were brought
+in line with the design, and were not repeated. The
+direct transfer runs have two requests, their smallest useful size, and
+three requests were not tried. The scenarios below are the ones the bound allows, worked out by
+hand. Only those named by a cover property are counted by rumur.
 
 .. list-table::
    :header-rows: 1
@@ -205,40 +275,45 @@ hand, not counted.
      - Stop or failover during a chain of three owners, so the worked
        timeline is not checked across a failover
    * - ``msg_dct``
-     - ``DCT_ON``, ``REQUEST_BUDGET=2``, Stop on, AMO, poison and failover off
-     - forwards of clean and dirty lines on mirrored lines and, after Stop,
-       on lines that are not mirrored (the forwarded M and its later
-       writeback), a forward crossing the owner's victim, a victim from the
-       new owner while the forward's tracker is still open
-     - a forward among three requests on a line that is not mirrored
-   * - ``msg_dct_chain``
-     - ``DCT_ON``, ``REQUEST_BUDGET=3``, RdShared, AMO, poison, Stop and
+     - ``REQUEST_BUDGET=2``, direct transfer on, AMO, poison, Stop and
        failover off
-     - the worked timeline with every ownership move forwarded, three owners
-       of one line in turn on a mirrored line, victims crossing InvFwd
-     - DgdFwd, and every line that is not mirrored
-
-To see that the direct-transfer runs can fail at all, we ran two copies of
-``msg_dct`` with a deliberate test bug each (the copies are not kept). In one
-the owner forwards a dirty line that is not mirrored as E instead of M, in the
-other it sends its dirty InvWB of a mirrored line header-only. Both copies
-failed on "home memory current when drained and unowned".
+     - InvFwd and DgdFwd to an owner holding the line clean or dirty, the
+       owner's answer with dirty data to home and mirror, the owner's victim
+       crossing the forward (the home grants from the victim), the
+       requester's victim reaching the home ahead of the owner's answer
+     - a forward to an owner that itself got the line by a forward, and
+       every forward of a line that is not mirrored (FwdData with M and the
+       requester's writeback of it), because mirroring never stops here
+   * - ``msg_dct_poison``
+     - as ``msg_dct`` with one poisoned home read
+     - the same, with the home read behind a clean victim that crossed a
+       forward coming back poisoned and granted with its poison
+     - as ``msg_dct``
 
 Left out of every message run
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-* Direct transfer in the runs other than ``msg_dct`` and ``msg_dct_chain``.
+* Direct transfer outside ``msg_dct`` and ``msg_dct_poison``.
+* Turning mirroring on, the first time or again after Stop. Every run
+  starts with mirroring on, no agent holding a line and the mirror taking
+  every copy, so the rule that the home sends no early grant before its first
+  MirrorAck after turn-on is not modelled, nor the mirror's dropping of late
+  copies until the record with sequence number 0.
 * Tainted sets and their broadcast Inv.
 * RdIO and WrIO. AMO stands in for the recall and home write they share.
 * Retry lists, RetryGrant and reservations. A Retry ends the request and the
   agent may send it again. The pipeline model covers the retry causes.
-* Credits, the window of 32 records and the data pool bound. Channels are
-  unbounded in effect (an overflow of the model's FIFO is an error).
+* Credits, the home's record queue of 16, the window of 32 records and the
+  data pool bound. Channels are unbounded in effect (an overflow of the
+  model's FIFO is an error), and a decision never waits for room in the
+  record queue. MirrorAck carries one retirement and names its tracker,
+  where the design returns counts that the home matches in send order.
 * The separate DAT transfer of HomeWrite data. The record carries the value.
 * A poisoned mirror copy, and so FillFail. At most one home read is poisoned.
+* The event log. A poisoned grant stands for ``POISON_FORWARDED``, which is
+  not counted.
 * The data buffer. The rule that a poisoned read frees its buffer line before
   Fetch is not represented.
-* Turning mirroring on again.
 * After Handover the promoted mirror is checked, but it does not serve
   requests.
 
@@ -470,9 +545,12 @@ Messages
     sharer vector written at decision time. The bit is stale but harmless (a
     later Inv is answered with InvAck), because no tracker writes the snoop
     filter at completion.
-13. For an ownership grant of a mirrored line the home sends the Inv record
-    at decision time and the Grant record when the grant leaves. For RdOwn
-    with an owner Z the order is OwnerSnoop(Z), Inv, Grant.
+13. For an ownership grant of a mirrored line the home sends the first record
+    (Inv, or OwnerSnoop when the line is owned) at decision time and the
+    Grant record when the grant leaves. For RdOwn with an owner Z the order
+    is OwnerSnoop Z, then Grant naming R. The model used to send an Inv
+    between the two. The built design sends none, because the Grant record
+    places the shadow entry itself, and the model now does the same.
 14. The home sends Stop only when no open tracker or eviction entry still
     owes a record. Transactions decided after the drain starts send no
     records and mark their grants and snoops as not mirrored.
@@ -484,6 +562,14 @@ Messages
     working the failover through by hand while writing the model, and
     ``msg_modes`` checks it (the promoted mirror must hold the last written
     value of every line).
+16. A tracker whose Grant record is already queued when its home read comes
+    back poisoned does not send a Fetch. It grants the poisoned data with
+    ``DAT_POISON`` set and logs ``POISON_FORWARDED``, as for a line that is
+    not mirrored. With direct transfer this is the tracker of a forward
+    answered with "victim already sent" behind a clean victim, because the
+    Grant record went with the InvFwd. The rule covers every tracker that
+    queues its Grant record before it reads memory.
+    This came from the counterexample below.
 
 Counterexamples
 ---------------
@@ -514,7 +600,41 @@ testbench.
 Message model
 ~~~~~~~~~~~~~
 
-No message run has reported a protocol counterexample, so no directed case
-comes from the message model. The only traces seen were model artefacts: a
-deadlock report in a state where the request budget was spent and everything
-had drained (deadlock detection is now left to the liveness property).
+``msg_dct_poison`` failed the progress property as first written. With
+direct transfer the Grant record leaves with the InvFwd, and when the owner's
+victim crossed the forward and the home's read behind it came back poisoned,
+the Fetch landed behind that Grant. For line A, mirrored, and agents 1 and 2:
+
+1. Agent 1 sends RdOwn A while A is Unowned. The home queues Inv and Grant 1
+   and sends OwnAck (E) early.
+2. Agent 1 drops A clean, so a header-only VictimWB goes to the home and its
+   copy to the mirror. Agent 2 sends RdOwn A, which parks until agent 1's
+   tracker has its CompAck and both retirements.
+3. The home copy of A is poisoned.
+4. Agent 2's RdOwn wakes. The home still records A as Exclusive to agent 1,
+   so it queues OwnerSnoop 1 and Grant 2 and sends InvFwd to agent 1.
+5. Agent 1 answers InvAck with "victim already sent". The home takes the
+   header-only victim, reads A for the grant, finds poison and queues Fetch
+   behind Grant 2.
+6. The mirror takes OwnerSnoop 1 with agent 1's copy and then Grant 2, so the
+   shadow entry names agent 2. Under ordering rule 3 the Fetch now waits for
+   agent 2's VictimWB. Agent 2 has no line, because its OwnAck waits for the
+   recovery, and nothing drains.
+
+Without direct transfer "Records at the home" in the "Scilla-HN
+architecture" avoids this by queuing the Grant of an OwnAck only once the
+data is good. A forward takes its Grant record with it and cannot wait for
+good data, so the rule chosen is decision 16. In step 5 the home now sends OwnAck with ``DAT_POISON`` to agent
+2 and no Fetch. Agent 2 never stores into the line, and its later VictimWB is
+header-only, so home memory stays poisoned while the mirror keeps the last
+written value. A later grant from home memory repairs A with a Fetch as
+usual, and a forward from agent 2 passes the poison on. With the rule
+``msg_dct_poison`` passes, and its poisoned-grant cover shows that the case
+is reached. The deliberate test bug that leaves ``DAT_POISON`` clear on this
+grant is caught (see Message model). The RTL does not send InvFwd or DgdFwd
+yet, so no directed case is written.
+
+The other message runs have reported no protocol counterexample. The only
+other traces seen were model artefacts: a deadlock report in a state where
+the request budget was spent and everything had drained (deadlock detection
+is now left to the liveness property).
