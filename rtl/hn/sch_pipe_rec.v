@@ -67,7 +67,9 @@ module sch_pipe_rec (
       record[SNP_XID_LSB+:XID_W] = xid;
       record[SNP_ADDR_LSB+:ADDR_W] = {rec_line, {LINE_OFS_W{1'b0}}};
       record[SNP_REC_OWNER_LSB+:NODE_W] = {1'b0, rec_owner};
-      record[SNP_REC_SET_LSB+:SF_SET_W_MAX] = {{(SF_SET_W_MAX - SET_W) {1'b0}}, rec_line[SET_W-1:0]};
+      record[SNP_REC_SET_LSB+:SF_SET_W_MAX] = {
+        {(SF_SET_W_MAX - SET_W) {1'b0}}, rec_line[SET_W-1:0]
+      };
       record[SNP_REC_WAY_LSB+:WAY_W] = rec_way;
     end
   endfunction
@@ -87,7 +89,7 @@ module sch_pipe_rec (
 
   // Records of the transaction
   wire [XID_W-1:0] trk_xid = {1'b0, tracker};
-  reg [SNP_W-1:0] first;
+  reg  [SNP_W-1:0] first;
   always @(*) begin
     case (rec_first)
       FIRST_INV: first = record(REC_INV, line, way, {AGENT_W{1'b0}}, trk_xid);
@@ -96,15 +98,16 @@ module sch_pipe_rec (
     endcase
     if (rec_first == FIRST_FILL) begin
       first[SNP_REC_NODE_LSB+:NODE_W] = {1'b0, requester};
-      first[SNP_REC_TXN_LSB+:TXN_W] = txn;
+      first[SNP_REC_TXN_LSB+:TXN_W]   = txn;
     end
   end
   wire [SNP_W-1:0] grant = record(REC_GRANT, line, way, requester, trk_xid);
 
   // OwnerSnoop of the victim, for its eviction entry
   wire [XID_W-1:0] evict_xid = EVICT_XID_BASE[XID_W-1:0] + {{(XID_W - EVICT_W) {1'b0}}, evict_id};
-  wire [SNP_W-1:0] victim = record(REC_OWNER_SNOOP, victim_line, victim_way,
-                                   encode_agent(victim_sharers), evict_xid);
+  wire [SNP_W-1:0] victim = record(
+      REC_OWNER_SNOOP, victim_line, victim_way, encode_agent(victim_sharers), evict_xid
+  );
 
   // Slots
   wire first_valid = alloc && rec_first != FIRST_NONE;

@@ -126,7 +126,7 @@ module sch_trk_amo (
 
   always @(posedge clk) begin
     if (pick_take) begin
-      trk_amo_id <= pick_id;
+      trk_amo_id   <= pick_id;
       trk_amo_line <= pick_line;
       trk_amo_word <= word_q[pick_id];
     end
