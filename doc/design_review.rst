@@ -23,11 +23,9 @@ The status column gives the result of the covering test or run from ``make
 test``, ``make model`` and ``make synth``, or says that the test is not written
 because its feature is not built yet.
 
-The mirroring tests run in the ``def64`` testbench build. The default build does
-not have atomics or direct transfer yet, so through ``make test`` every one of
-them stops at the ``BUILD`` check and is listed as a known issue. Their status
-below is from runs of the same tests with the testbench's atomics and direct
-transfer options turned off (``+amo_en=0 +dct_en=0``) and every other check on.
+The mirroring, atomics and direct-transfer tests run in the default build
+(``def64`` and ``def256`` testbench builds) with every check on. The status is
+from the last ``make test`` run of the build as it stands.
 
 .. list-table::
    :header-rows: 1
@@ -72,7 +70,7 @@ transfer options turned off (``+amo_en=0 +dct_en=0``) and every other check on.
      - Ordering rule 3: a record that changes or reads a line whose shadow
        entry names Z first takes Z's victim.
      - message model ``msg_core``; ``mirror_victim_held_in_fabric``
-     - model run passes; test passes with atomics and direct transfer off
+     - model run passes; test passes
    * - 4
      - Z's victim crosses an Inv. The mirror writes the victim on arrival,
        then the OwnerSnoop waits for a writeback from Z that never comes.
@@ -81,7 +79,7 @@ transfer options turned off (``+amo_en=0 +dct_en=0``) and every other check on.
      - Ordering rule 2: an OwnerSnoop finishes at once when the shadow entry
        no longer names Z.
      - message model ``msg_core``; ``mirror_victim_crosses_inv``
-     - model run passes; test passes with atomics and direct transfer off
+     - model run passes; test passes
    * - 5
      - A grant on RSP overtakes an earlier snoop on SNP at an agent, so the
        agent's victim sits ahead of the snoop's writeback in its mirror
@@ -92,9 +90,8 @@ transfer options turned off (``+amo_en=0 +dct_en=0``) and every other check on.
        descriptor pool, from which the engine takes any entry by source and
        line. The side table is gone.
      - message model ``msg_chain`` and ``msg_one_line`` (worked timeline); ``mirror_worked_timeline``, ``mirror_early_victims``, ``mirror_early_victims_s802``, ``mirror_soak_stream_delayed``
-     - model run passes; the tests pass with atomics and direct transfer off
-       (15 early victims wait ahead of the InvWB, as many as the window
-       allows)
+     - model run passes; the tests pass (15 early victims wait ahead of the
+       InvWB, as many as the window allows)
    * - 6
      - Victims of lines granted long ago were not counted in the mirror data
        pool's bound, so the pool could fill and block DAT in for both roles.
@@ -104,11 +101,13 @@ transfer options turned off (``+amo_en=0 +dct_en=0``) and every other check on.
        suffice.
      - ``mirror_soak_memory_starved``, ``random_mirror_mem_slow``,
        ``random_mirror_starve_bound``
-     - the first two fail: the home reads a line while the memory write of
-       its VictimWB still waits behind held mirror-region writes, and grants
-       the data from before the victim. ``random_mirror_starve_bound`` passes
-       without the record-order check of row 4, but DAT in waits for a credit
-       at most 13 cycles in a row there, so it does not fill the pool
+     - ``random_mirror_mem_slow`` and ``random_mirror_starve_bound`` pass.
+       ``mirror_soak_memory_starved`` fails on its request bound: one RdOwn is
+       retried for longer than 20000 cycles while other agents win the line,
+       and completes when the bound is raised. An earlier stale read in these
+       runs (a home read overtaking a VictimWB write still queued in the
+       trackers) is fixed. DAT in waits for a credit at most 13 cycles in a
+       row in these runs, so the pool is not filled
    * - 7
      - RdOwn of a line pins way 3 in S4 while a miss of the same set in S3
        picks way 3 from the forwarded row without the new pin. The line is
@@ -129,11 +128,7 @@ transfer options turned off (``+amo_en=0 +dct_en=0``) and every other check on.
      - ``mirror_off_mid_traffic``, ``mirror_abort_answers_held``,
        ``mirror_partner_reset``, ``mirror_partner_reset_s0``,
        ``mirror_reset_s0``, ``mirror_reset_s1``
-     - the drain tests pass with fills off and without the record-order check
-       of row 4, and stop on TOO_MANY with fills on, because a filled request
-       stays counted open at the home; the abort tests fail on a tracker
-       assertion four cycles after ``CTRL.MIRROR_ABORT`` and pass with
-       assertions disabled
+     - all six pass
    * - 9
      - A double-bit error in an SF entry loses an Exclusive owner. A later
        RdOwn misses and grants the line to a second writer.
@@ -165,8 +160,9 @@ transfer options turned off (``+amo_en=0 +dct_en=0``) and every other check on.
        ``throughput_mirror`` with mirroring on
      - the fix measured 0.408 lines per cycle and was replaced by the retry
        list (rows 22 to 24), with which ``throughput`` passes at 0.497 and
-       ``throughput_two_open`` at 0.494 (minimal build, mirroring off).
-       ``throughput_mirror`` not run, mirroring not built
+       ``throughput_two_open`` at 0.494 (minimal build), and
+       ``throughput_mirror`` at 0.496 and ``throughput_mirror_two_open`` at
+       0.493 (default build, mirroring on)
    * - 12
      - S1 stalling on every S4 write to its bank caps the pipe at 0.889
        headers per cycle, below the 0.9 needed for reads plus CleanEvicts.
@@ -211,9 +207,7 @@ transfer options turned off (``+amo_en=0 +dct_en=0``) and every other check on.
      - Forwarded data of a dirty line whose writeback did not reach memory
        carries M. The requester installs Modified and writes it back.
      - ``dct_dirty_forward_writeback``
-     - passes against the direct-transfer RTL run with the ``BUILD`` mirror
-       check off, because mirroring is not built; the full default build is
-       not run
+     - passes
    * - 17
      - S4 evicts an owned mirrored line and gives its way to a new line. If
        the new line's Inv or Grant record reaches the mirror before the
@@ -223,7 +217,7 @@ transfer options turned off (``+amo_en=0 +dct_en=0``) and every other check on.
      - The evicted line's OwnerSnoop is queued in the same S4 dispatch, ahead
        of any record of the line taking the way.
      - message model ``msg_core`` (eviction of an owned line); ``mirror_evict_owned_way_reuse``
-     - model run passes; test passes with atomics and direct transfer off
+     - model run passes; test passes
    * - 18
      - RdOwn of a mirrored line reads memory and queues the Grant record in
        S4. The read comes back poisoned and the Fetch follows the Grant. The
@@ -233,8 +227,8 @@ transfer options turned off (``+amo_en=0 +dct_en=0``) and every other check on.
      - The Grant record is queued only when the home holds good data, so a
        Fetch comes before it. The OwnAck still follows the record.
      - message model ``msg_amo`` (one poisoned home read); ``mirror_poison_rdown_recovery``, ``mirror_poison_time``
-     - model run passes; both tests pass with atomics and direct transfer off
-       (recovery within 113 cycles of the poisoned beat)
+     - model run passes; both tests pass (recovery within 116 cycles of the
+       poisoned beat)
    * - 19
      - A RdShared misses in a tainted set and sends Dgd to all agents. The
        owner of the lost entry keeps a Shared copy that the new entry does
@@ -255,10 +249,13 @@ transfer options turned off (``+amo_en=0 +dct_en=0``) and every other check on.
      - The poisoned read frees its line and sends the Fetch only after
        taking a line that counts toward the 56-line cap.
      - ``dbuf_poison_recovery_burst``
-     - fails: with 55 or more poisoned reads at once and 32 dirty victims
-       arriving, the home takes no DAT flit after its Fetches, the
-       RecoveryData stays in the fabric and the reads hang. 54 reads, or 64
-       reads with 24 victims, recover.
+     - fails: with 55 or more poisoned reads at once and dirty victims
+       arriving, 56 Fetches hold the lines that count toward the DAT-in cap,
+       seven of the other eight hold beat 0 of victims whose beat 1 is still
+       behind in DAT in, and the next victim at the head of DAT in finds no
+       line, so the reads hang. The rule that reads and victims can always
+       drain does not hold for victims whose agents stop between their two
+       beats
    * - 21
      - An agent issues WrIO (or AMO or RdIO) to a line it holds M. The home
        sees a request from the recorded owner and waits for a VictimWB that
@@ -268,8 +265,7 @@ transfer options turned off (``+amo_en=0 +dct_en=0``) and every other check on.
        victim. AMO, RdIO and WrIO snoop the owner, and a crossing victim is
        covered by the victim-already-sent answer.
      - top-level ``io_from_owner``, ``amo_from_owner``
-     - passes (RdIO and WrIO). ``amo_from_owner`` passes against the
-       atomics RTL run with the ``BUILD`` mirror check off
+     - passes (RdIO and WrIO); ``amo_from_owner`` passes
    * - 22
      - Under full load a tracker completes and wakes a parked RdOwn of a hot
        line, but the freed tracker is reserved for the oldest held header of
@@ -316,4 +312,4 @@ transfer options turned off (``+amo_en=0 +dct_en=0``) and every other check on.
        passes the range check.
      - ``failover_retry_list`` (failover in mid-traffic with requests held in
        the retry list)
-     - not written (failover needs mirroring, not built)
+     - not written (failover is not built)
