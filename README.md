@@ -1,17 +1,17 @@
 # Scilla-HN
 
-Scilla-HN is a directory home-node slice for a 32-agent coherent mesh. Each slice is home for a hashed sixteenth of physical memory. It keeps an inclusive snoop filter of every line its agents hold, serializes requests per line, snoops holders, reads and writes memory through an AXI4 master and grants lines to the agents. Software reaches it through APB. The RTL is Verilog-2005, with SystemVerilog only in the bound checkers and testbenches, and targets one 400 MHz clock on ASAP7.
+Scilla-HN is a directory home-node slice for a 32-agent coherent mesh. Each slice is home for a hashed sixteenth of physical memory. It keeps an inclusive snoop filter of every line its agents hold, serializes requests per line, snoops holders, reads and writes memory through an AXI4 master and grants lines to the agents. It executes far atomics, lets an owner send a line straight to the requester, and mirrors its range into a partner slice, which keeps a second copy in its own memory. Software reaches it through APB. The RTL is Verilog-2005, with SystemVerilog only in the bound checkers and testbenches, and targets one 400 MHz clock on ASAP7.
 
 ```
  REQ in ──► sch_ingress ──► sch_pipe (S0..S4) ──► sch_trk ──► sch_egress ──► SNP / RSP / DAT out
  RSP in ──►  checks,           │   ▲     │          │   ▲         ▲
  DAT in ──►  retry list        ▼   │     ▼          ▼   │         │
  SNP in ─┐                  sch_sf   sch_snp ───── sch_dbuf ◄── sch_mem ◄──► AXI4 master
-         │                  sch_sf_evict                          ▲
-         └───────── (mirror role, not built yet) ─────────────────┘
+         │                  sch_sf_evict  sch_amo ───┘            ▲
+         │                  sch_mout: records to the partner ──► sch_egress
+         └──────────► sch_min: mirror role ───────────────────────┘
                              sch_ras ◄──► APB, irq
 ```
-
 The specification is in `doc/`: "Scilla-HN interface" (`doc/interface.rst`, everything seen at the ports and registers), "Scilla-HN architecture" (`doc/architecture.rst`), "Scilla-HN protocol models" (`doc/models.rst`), the design review (`doc/design_review.rst`) and the test plan (`doc/testplan.rst`). The C register header `sw/sch_regs.h` is generated from `rtl/include/sch_regs.vh` by `scripts/gen_regs_header.py`, and `make test` checks that it is current.
 
 ## Features
@@ -27,12 +27,14 @@ Built and tested in the minimal build (`MIRROR_EN=0 AMO_EN=0 DCT_EN=0`):
 - 64-line data buffer with byte-mask merge and per-line poison, AXI4 master with 32 reads and 16 writes open, same-line write order, poison on RUSER and error responses
 - APB registers, error log, counters, interrupts and ECC injection
 
-Built and tested in the default build besides, with `AMO_EN` and `DCT_EN`:
+Built and tested in the default build besides (`MIRROR_EN=1 AMO_EN=1 DCT_EN=1`):
 
-- Far atomics in the slice: the ten 64-bit operations in `sch_amo`, fed by the trackers through `sch_trk_amo` after every copy of the line is recalled, written back with the word's strobes, answered with AMO_RESP
+- Mirroring into the partner slice. `sch_mout` sends a numbered record for every Inv, OwnerSnoop, Grant, Fill, Fetch and HomeWrite of a mirrored line, with a window of 32 unretired records and a 16-record queue, keeps the line Busy until its MirrorAck, grants early when the mirror is the only copy to invalidate, and runs turn-on, the drain with its Stop record, the abort and the MirrorAck timeout. `sch_min` keeps the stream queue, per-source queues of writeback copies in a 64-entry descriptor pool and a 64-line data pool, and a shadow directory with the SF's geometry under SECDED, orders writebacks under the three rules of "Scilla-HN interface", serves mirror fills to nearby requesters, answers Fetches for poison recovery, and writes the mirror region through `sch_mem` at mirror priority under the starvation bound
+- Poison recovery: a poisoned home read of a mirrored line is served from the mirror copy and the home copy is rewritten
+- Far atomics in the slice: the ten 64-bit operations in `sch_amo`, fed by the trackers through `sch_trk_amo` after every copy of the line is recalled, written back with the word's strobes, answered with AMO_RESP, and sent to the mirror as a HomeWrite on a mirrored line
 - Direct transfer: RdShared and RdOwn that find another owner send it DgdFwd or InvFwd, and the owner sends the line to the requester
 
-Specified and not built yet: mirroring into the partner slice (`sch_mout`, `sch_min`). `MIRROR_EN` is accepted by `sch_top` but changes nothing yet (see the known issues).
+Specified and not built yet: failover and promotion to home. The Handover record is retired by the mirror but promotes nothing, and `CTRL.FAILOVER_START` has no effect.
 
 ## Build and test
 
@@ -44,10 +46,10 @@ make -k lint elab mutants test
 
 | Target | What it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on `sch_top` in each shipped build. Any warning fails. |
+| `make lint` | Every RTL file as the formatter leaves it, then Verilator `-Wall` and slang on `sch_top` in each shipped build. Any warning fails. |
 | `make elab` | The synthesis tool's elaboration check on each shipped build, which fails on a latch, a combinational loop, or an undriven or multiply driven net. |
 | `make test` | Every unit test in `dv/unit/*/tests.txt` on the team simulator and the subset in `dv/verilator_tests.txt` on Verilator, then the top-level tests (`dv/top`) and the register header check. Prints `N passed, N failed`. |
-| `make mutants` | The enabled rows of the mutant table `dv/mutants/table.tsv`. |
+| `make mutants` | The enabled rows of the mutant table `dv/mutants/table.tsv`. A row that names `proof/<name>` is proved equal to the unit by induction, under the relaxation in `dv/mutants/proofs/<name>`, instead of being run against a test. |
 | `make synth` | Synthesis of the whole slice at 2,048 sets at the slow corner (`make synth-units` does each unit). See `syn/README.rst`. Outside CI. |
 | `make model` | The protocol models with rumur. Outside CI. |
 
@@ -57,24 +59,29 @@ A unit testbench lives in `dv/unit/<unit>/` as `tb_<unit>.sv`, `files.f` and `te
 
 ## Results
 
+Figures from the top-level tests at the harness fabric's nominal latency of 20 cycles and memory at 40 cycles.
+
 | Target (from the requirements) | Result | Measured by |
 |---|---|---|
-| Random read misses from 32 agents, memory at 40 cycles, mirroring on: at least 0.45 lines per cycle | Mirroring is not built, so not measured as specified. Mirroring off: 0.494 with 2 requests open per agent, 0.497 with 8 open per agent | `make test` (`top/throughput_two_open`, `top/throughput`) |
-| Unloaded read miss reaches AXI AR within 6 cycles | 6 cycles (mirroring off) | `make test` (`top/latency`) |
-| First data beat leaves within 3 cycles of the last memory beat | 3 cycles | `make test` (`top/latency`) |
-| Mirror-on upgrade from the sole sharer at most 2 cycles slower | not measured (mirroring not built) | |
-| Poisoned read of a mirrored line corrected within 150 cycles | not measured (mirroring not built) | |
-| 400 MHz at the slow corner on ASAP7 | met by the synthesis tool's layout estimate: +52 ps worst slack, 369,165 cells and 50 macros at 2,048 sets | `make synth` |
+| Random read misses from 32 agents, memory at 40 cycles, mirroring on: at least 0.45 lines per cycle | 0.496 with 8 requests open per agent, 0.493 with 2 open (mirroring off: 0.497 and 0.494) | `make test` (`top/throughput_mirror`, `top/throughput_mirror_two_open`, `top/throughput`, `top/throughput_two_open`) |
+| Unloaded read miss reaches AXI AR within 6 cycles | 6 cycles with mirroring on, fills on and nearby requesters, and 6 with mirroring off | `make test` (`top/mirror_latency`, `top/latency`) |
+| First data beat leaves within 3 cycles of the last memory beat | 3 cycles | `make test` (`top/mirror_latency`, `top/latency`) |
+| Mirror-on upgrade from the sole sharer at most 2 cycles slower | 9 cycles with mirroring on and 9 with it off, after the first MirrorAck that follows turn-on | `make test` (`top/mirror_upgrade_delta`) |
+| Poisoned read of a mirrored line corrected within 150 cycles, home copy rewritten | 116 cycles from the poisoned beat to beat 1 of the corrected grant, home copy rewritten | `make test` (`top/mirror_poison_time`) |
+| 400 MHz at the slow corner on ASAP7 | met by the synthesis tool's layout estimate: +69 ps worst slack, 529,429 cells and 93 macros, default build at 2,048 sets | `make synth` |
 
-The slow-corner figure is a synthesis estimate with buffering assumed. No layout has been run.
+The slow-corner figure is a synthesis estimate with buffering assumed. No layout has been run. The minimal build was not synthesized again after the retry list landed (+52 ps then).
 
 ## Known issues
 
-- Mirroring is not built. `MIRROR_EN` has no effect and `BUILD` reads it as 0, so the default-build top tests, which expect it set, stop at that check and are listed in `dv/known_issues.txt`. Run with `+mirror_en=0`, every one of them that does not turn mirroring on passes.
-- Under load dominated by a few hot lines, their requests fill the 32-entry park list, so each further one is refused, granted and resent, and up to 28 trackers sit reserved for RetryGrants in flight. An agent whose oldest request is such a refused one keeps its held misses behind it until a park entry is spare, while trackers stand free. Every request completes (`top/hot_full_load`), but the tracker occupancy it expects is not reached.
-- The top-level tests `retry_mix` (both seeds) and `hot_full_load` (two of three seeds) miss one cover point each and are listed in `dv/known_issues.txt` with the figures seen. Every request completes and every other check passes.
-- Failover is not built. The drain must answer every request held in the retry list with Retry and stop replays and RetryGrants until the handover, and the list's stage register is where that goes. A replay does not repeat the range check, which only failover can change.
-- The message model's runs are cut to fit five minutes, and both models leave features out (listed in "Scilla-HN protocol models"). Tainted sets are not model-checked, and direct transfer only in two runs.
-- Two mutant rows (m005, m007) survive and are waived with their reasons in `dv/known_issues.txt`. m005 is argued equivalent but not proved. Row m031 (a reset value in `sch_trk_entry`) survives every tracker test and stays out of CI. A SymbiYosys miter run showed it equivalent under the assumption that reset is asserted in the first cycle, but that run is not part of the project. Rows m003, m011, m013 and m021 left the table because their lines changed, and m031 to m034 were drawn to keep 30 rows. The rows of `sch_top` are not enabled.
+- Failover and promotion to home are not built. The drain must answer every request held in the retry list with Retry and stop replays and RetryGrants until the handover, and the list's stage register is where that goes. A replay does not repeat the range check, which only failover can change.
+- `top/dbuf_poison_recovery_burst` hangs. With 55 or more poisoned reads of mirrored lines at once and dirty victims arriving, 56 Fetches hold the data buffer lines that count toward the DAT-in cap, the other eight hold the first beats of victims whose second beats are still behind in DAT in, and the next victim finds no line. The architecture's rule that reads and victims can always drain does not hold for agents that stop between the two beats of a victim. A fix needs a rule change (holding a victim's first beat outside the data buffer, or reserving lines for every victim part-way through).
+- `top/mirror_tainted_owner` hangs. A miss in a tainted SF set of a mirrored line sends Inv and Grant records without an OwnerSnoop, because the home does not know the lost owner, and the mirror holds the Inv for a VictimWB of the owner its shadow entry names, while that owner answers the broadcast Inv with an InvWB. This needs only an uncorrectable SF error on an owned mirrored line.
+- `top/mirror_soak_memory_starved` fails its request bound: with every mirror-region write held 64 cycles at AW and a few hot lines, one RdOwn is retried and resent for more than 20,000 cycles while other agents win the line. It completes when the bound is raised, so it is starvation, not deadlock. The specification gives no bound on how often one request can be retried.
+- Under load dominated by a few hot lines, their requests fill the 32-entry park list, each further one is refused, granted and resent, and up to 28 trackers sit reserved for RetryGrants in flight. An agent whose oldest request is such a refused one keeps its held misses behind it until a park entry is spare.
+- Direct transfer: an RdOwn whose owner answers InvFwd with "victim already sent" and whose home read is then poisoned is granted with its poison, not repaired from the mirror (the rule is in "Scilla-HN interface", "Poison recovery"). No top-level test reaches this case yet. An AMO or WrIO miss in a tainted set does not broadcast an Inv.
+- Three mutant rows survive and are waived in `dv/known_issues.txt`, one more than the two allowed: m005 and m047 (reset values argued, not proved, to be unobservable) and m007 (not equivalent at the data buffer port, explained there). Rows m037, m040 and m041 of `sch_min` survive their tests, are not enabled and have neither a killing test nor a proof. Row m031 is proved equivalent by its induction proof in `dv/mutants/proofs/m031`.
+- `sch_pipe` and `sch_trk` are past 600 lines of logic and are not split yet, and the four copies of the lowest-set-bit encoder in `sch_pipe` are not yet one library cell.
+- The message model's runs are cut to fit five minutes, and both models leave features out (listed in "Scilla-HN protocol models"). Tainted sets and turn-on are not model-checked.
 - Verilator runs no `sch_sf` unit test, because its bench takes minutes to build there. The team simulator runs all of them.
-- Line coverage is measured outside CI by `make top-cov` (Verilator, the minimal build at 64 sets): 95.2% of the line points over the top-level tests that run in that build. Branch coverage, the exclusion list and the test plan's cover points in the coverage report are not done. Formal proofs, `make pnr` (256 sets, all 64 trackers) and equivalence checking are not set up yet.
+- Line coverage was last measured on the minimal build before mirroring (`make top-cov`, 95.2%). Branch coverage, the exclusion list, the test plan's cover points in the coverage report, formal proofs of the protocol properties, `make pnr` (256 sets, all 64 trackers) and equivalence checking are not set up yet.
