@@ -713,9 +713,10 @@ The ordering engine takes records in sequence order under three rules.
 3. Any other record that would change an entry naming owner Z (an Inv or Grant
    of the same line, even to Z again, or another line taking the same set and
    way), and any Fill, Fetch or HomeWrite of a line whose entry names Z, first
-   takes Z's VictimWB of that line. The home lets such a record follow only
-   after it has absorbed that victim, so the victim's copy is on its way to the
-   mirror as well.
+   takes Z's writeback copy of that line, normally its VictimWB, or after a
+   lost SF entry the InvWB or DgdWB with which Z answers the broadcast Inv. The
+   home lets such a record follow only after it has absorbed that victim, so
+   the victim's copy is on its way to the mirror as well.
 
 Rule 3 is what keeps a Fill or Fetch from reading a copy made stale by a victim
 copy still in the fabric. The data pool never blocks DAT in for good. A

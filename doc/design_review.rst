@@ -136,10 +136,11 @@ from the last ``make test`` run of the build as it stands.
      - The way is pinned out of use and its set tainted. A miss in a tainted
        set snoops all agents before it is granted.
      - unit test ``sch_sf/sf_ecc_double_excl``; top-level ``ecc_double_excl``, ``mirror_tainted_owner``
-     - both pass in the minimal build; with mirroring on,
-       ``mirror_tainted_owner`` hangs, because the Inv record of the tainted
-       miss waits at the mirror for a VictimWB of the lost owner, which
-       answers with an InvWB instead
+     - both pass in the minimal build; ``mirror_tainted_owner`` passes with
+       mirroring on. It first hung, because the Inv record of the tainted miss
+       waited at the mirror for a VictimWB of the lost owner, which answers
+       with an InvWB; ordering rule 3 now takes any writeback copy of the
+       named owner
    * - 10
      - A slice reset in mid-traffic empties the SF while agents still hold M
        lines of its range.

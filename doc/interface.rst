@@ -1812,7 +1812,10 @@ a line that has no SF entry at the home, WAY is zero. The mirror applies writeba
 * Any record that would change a shadow entry naming owner Z (Inv or Grant of
   the line, even to Z again, or another line taking its set and way), and any
   Fill, Fetch or HomeWrite of a line whose entry names Z, first takes Z's
-  VictimWB copy of the line.
+  writeback copy of the line. This is normally a VictimWB. After an
+  uncorrectable SF error has lost the entry at the home, the home snoops every
+  agent with Inv and sends no OwnerSnoop, so Z's copy is the InvWB or DgdWB
+  with which it answers.
 
 Records per transaction
 -----------------------

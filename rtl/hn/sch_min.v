@@ -566,7 +566,9 @@ module sch_min (
           shd_wr_clear = hit_vec;
         end
       end else if (claim) begin
-        if (own_victim) begin
+        // Rule 3 takes any writeback copy of the named owner. After a lost SF entry the owner
+        // answers the home's broadcast Inv with an InvWB or DgdWB, which no OwnerSnoop names.
+        if (own_found) begin
           take = 1'b1;
           shd_wr_valid = 1'b1;
           shd_wr_clear = claim_named ? named_vec : hit_vec;

@@ -76,7 +76,6 @@ The slow-corner figure is a synthesis estimate with buffering assumed. No layout
 
 - Failover and promotion to home are not built. The drain must answer every request held in the retry list with Retry and stop replays and RetryGrants until the handover, and the list's stage register is where that goes. A replay does not repeat the range check, which only failover can change.
 - `top/dbuf_poison_recovery_burst` hangs. With 55 or more poisoned reads of mirrored lines at once and dirty victims arriving, 56 Fetches hold the data buffer lines that count toward the DAT-in cap, the other eight hold the first beats of victims whose second beats are still behind in DAT in, and the next victim finds no line. The architecture's rule that reads and victims can always drain does not hold for agents that stop between the two beats of a victim. A fix needs a rule change (holding a victim's first beat outside the data buffer, or reserving lines for every victim part-way through).
-- `top/mirror_tainted_owner` hangs. A miss in a tainted SF set of a mirrored line sends Inv and Grant records without an OwnerSnoop, because the home does not know the lost owner, and the mirror holds the Inv for a VictimWB of the owner its shadow entry names, while that owner answers the broadcast Inv with an InvWB. This needs only an uncorrectable SF error on an owned mirrored line.
 - `top/mirror_soak_memory_starved` fails its request bound: with every mirror-region write held 64 cycles at AW and a few hot lines, one RdOwn is retried and resent for more than 20,000 cycles while other agents win the line. It completes when the bound is raised, so it is starvation, not deadlock. The specification gives no bound on how often one request can be retried.
 - Under load dominated by a few hot lines, their requests fill the 32-entry park list, each further one is refused, granted and resent, and up to 28 trackers sit reserved for RetryGrants in flight. An agent whose oldest request is such a refused one keeps its held misses behind it until a park entry is spare.
 - Direct transfer: an RdOwn whose owner answers InvFwd with "victim already sent" and whose home read is then poisoned is granted with its poison, not repaired from the mirror (the rule is in "Scilla-HN interface", "Poison recovery"). No top-level test reaches this case yet. An AMO or WrIO miss in a tainted set does not broadcast an Inv.
