@@ -389,6 +389,13 @@ def locate(row):
     return (matches[0], lines) if len(matches) == 1 else (None, lines)
 
 
+def mutated(lines, index, new):
+    """A copy of the lines with the row's new text at its line, under the old indent."""
+    copy = list(lines)
+    copy[index] = copy[index][:len(copy[index]) - len(copy[index].lstrip())] + new
+    return copy
+
+
 def command_prune(args):
     rows = read_table()
     kept = []
@@ -496,11 +503,9 @@ def run_proof(row, lines, index, out, timeout):
     if os.path.isdir(work):
         shutil.rmtree(work)
     os.makedirs(work)
-    mutated = list(lines)
-    indent = mutated[index][:len(mutated[index]) - len(mutated[index].lstrip())]
-    mutated[index] = indent + row["new"]
-    renamed = [re.sub(rf"^(\s*module\s+){module}\b", rf"\g<1>{module}_mutant", line) for line in mutated]
-    if renamed == mutated:
+    changed = mutated(lines, index, row["new"])
+    renamed = [re.sub(rf"^(\s*module\s+){module}\b", rf"\g<1>{module}_mutant", line) for line in changed]
+    if renamed == changed:
         return "NO-VERDICT", f"{row['file']} does not declare module {module}"
     with open(os.path.join(work, "mutant.v"), "w") as handle:
         handle.write("\n".join(renamed) + "\n")
@@ -547,10 +552,8 @@ def run_mutant(row, hook, out, timeout):
         shutil.rmtree(tree)
     for folder in ("rtl", "dv"):
         shutil.copytree(folder, os.path.join(tree, folder))
-    indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
-    lines[index] = indent + row["new"]
     with open(os.path.join(tree, row["file"]), "w") as handle:
-        handle.write("\n".join(lines) + "\n")
+        handle.write("\n".join(mutated(lines, index, row["new"])) + "\n")
 
     unit_dir = os.path.join("dv", "unit", bench)
     work = os.path.join(tree, "work")
