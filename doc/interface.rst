@@ -1467,11 +1467,12 @@ Write-only registers read as zero.
    * - ``FAILOVER_START``
      - 1
      - WO
-     - Writing 1 starts the failover drain. Reads as zero.
+     - Writing 1 starts the failover drain (see `Failover`_). Reads as zero.
    * - ``MIRROR_ABORT``
      - 2
      - WO
-     - Writing 1 while mirroring drains aborts the drain. Reads as zero.
+     - Writing 1 while mirroring drains, or during the failover drain,
+       aborts the drain. Reads as zero.
    * - ``FILL_EN``
      - 3
      - RW
@@ -1680,6 +1681,9 @@ bits above them. Its width depends on ``SF_SETS`` (79 bits at 2048 sets, with a
    * - ``MEM_WRITE_ERROR``
      - 17
      - Memory write response not OKAY
+   * - ``FAILOVER_REFUSED``
+     - 18
+     - Failover start ignored (see `Failover`_)
 
 .. list-table:: Error response codes (``RSP_ERR``)
    :header-rows: 1
@@ -1989,18 +1993,72 @@ Failover
 Failover is started at the home whose memory is failing. The home sets
 ``STATUS.FAILOVER_DRAINING``, answers every new request for its range with
 Retry, answers every request held in its retry list with Retry, and replays
-nothing and sends no RetryGrant until the handover is done. It lets its
-trackers finish and recalls every line it tracks through the eviction buffer. Writebacks reach the mirror as usual, and poisoned home reads
-use Fetch. It then sends the Handover record. When the partner has applied
-every earlier record, has taken every VictimWB that a shadow entry still waits
-for (as for ordering rule 3) and its memory writes are done, it retires Handover,
-sets its ``STATUS.PROMOTED`` and from then on accepts requests for the old
-home's range. Those lines are kept in its mirror region (``addr[52]`` set) and
-its SF tracks them from empty. The old home, on the MirrorAck of Handover, sets
-``HANDED_OVER``, clears ``FAILOVER_DRAINING``, raises ``IRQ.FAILOVER_DONE``,
-sends RetryGrant to every retried agent and answers every request for its
-former range with ERR_RESP ``WRONG_HOME`` naming the partner. The promoted
-slice's own range is no longer mirrored and should be turned off by software.
+nothing and sends no RetryGrant until the handover is done. A resend that
+arrives during the drain is answered Retry as well, and its reservation is
+released. CleanEvicts and writebacks are taken as usual, and parked requests
+and open transactions run to their end. Mirroring stays active during the
+drain, so every decision still sends its records, and a poisoned home read uses
+Fetch.
+
+Once its trackers are idle, the home recalls every line it tracks. It walks the
+SF set by set and moves every valid entry into the eviction buffer, which
+back-invalidates the holders and writes the owner's data as for any SF
+eviction (an owned mirrored line sends its OwnerSnoop record). A set is left
+once it holds no valid entry. When the walk has ended and the eviction buffer
+and the trackers are empty, the home queues the Handover record behind every
+earlier record.
+
+The mirror retires Handover once it has applied every earlier record, has
+taken every VictimWB that a shadow entry still waits for (as for ordering rule
+3) and its memory writes are done. It then sets ``STATUS.PROMOTED`` and from
+then on is home for the old home's range as well as its own:
+
+* Its hash check accepts addresses whose slice hash names either slice.
+* Lines of the old home's range are kept in its mirror region (``addr[52]``
+  set), where the mirror copies already are, and its SF tracks them from empty.
+* Writebacks and other DAT of those lines from agents are home data, no longer
+  mirror copies.
+* Its own mirroring is turned off by a drain, exactly as if software had cleared
+  ``CTRL.MIRROR_ON`` (which then reads as zero), because its partner can no
+  longer hold a copy.
+
+The old home, on the MirrorAck of Handover, sets ``STATUS.HANDED_OVER``, clears
+``FAILOVER_DRAINING`` and ``MIRROR_ACTIVE`` and ``CTRL.MIRROR_ON``, raises
+``IRQ.FAILOVER_DONE`` and lets its retry list run again. Every agent that was
+answered Retry therefore gets its RetryGrant in turn, and its resend, like
+every later request for the former range, is answered with ERR_RESP
+``WRONG_HOME`` naming the partner (see `Request checks`_). The reservation of
+such a resend is released with the answer. ``HANDED_OVER`` and ``PROMOTED`` stay
+set until reset, and a slice with either set ignores a write that sets
+``CTRL.MIRROR_ON``, because the pair no longer has two working memories. The
+old home keeps its mirror role until the promoted slice's drain has retired
+Stop.
+
+A failover start (a ``CTRL.FAILOVER_START`` write or the error threshold) is
+ignored and logged as ``FAILOVER_REFUSED`` unless ``STATUS.MIRROR_ACTIVE`` is
+set, ``MIRROR_DRAINING`` and ``FAILOVER_DRAINING`` are clear, and the slice has
+neither handed over nor been promoted. A second failover, one started while
+mirroring is off or being turned off, and one started in either slice of a
+pair that has already failed over are therefore all refused. ``CTRL.MIRROR_ON``
+cleared during the failover drain has no effect, because the handover turns
+mirroring off.
+
+If the partner stops answering during the drain (``IRQ.MIRROR_TIMEOUT``),
+software can write ``CTRL.MIRROR_ABORT``. The abort acts as for the mirroring
+drain (awaited MirrorAcks count as received, open Fills and Fetches become home
+reads, and ``MIRROR_ABORT`` is logged), and it also ends the failover without a
+handover. ``FAILOVER_DRAINING``, ``MIRROR_ACTIVE`` and ``CTRL.MIRROR_ON`` clear,
+``IRQ.MIRROR_OFF_DONE`` is raised and ``FAILOVER_DONE`` is not, the SF walk
+stops, and the slice stays home for its range with mirroring off. Its retry
+list runs again, so the retried agents are granted and served here. Software
+must not abort once the partner has set ``PROMOTED``, and it reads the
+partner's ``STATUS`` to be sure.
+
+A reset of either slice during the drain follows the rule for mirroring: the
+drain is aborted at the old home first, and then either slice may be reset
+(with the agents' copies of its lines, as for any reset). A reset clears
+``HANDED_OVER`` and ``PROMOTED``, and a slice that comes out of reset is home
+for its own range only.
 
 Build options
 =============
