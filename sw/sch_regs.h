@@ -178,6 +178,7 @@
 #define SCH_ERR_MIRROR_ABORT 15u
 #define SCH_ERR_MIRROR_FILL_FAIL 16u
 #define SCH_ERR_MEM_WRITE_ERROR 17u
+#define SCH_ERR_FAILOVER_REFUSED 18u
 
 /* Error counter of one code */
 #define SCH_REG_ERR_COUNT(code) (SCH_REG_ERR_COUNT_BASE + 4u * (code))

@@ -106,6 +106,7 @@ localparam [ERR_CODE_W-1:0] ERR_POISON_FORWARDED = 6'd14;
 localparam [ERR_CODE_W-1:0] ERR_MIRROR_ABORT = 6'd15;
 localparam [ERR_CODE_W-1:0] ERR_MIRROR_FILL_FAIL = 6'd16;
 localparam [ERR_CODE_W-1:0] ERR_MEM_WRITE_ERROR = 6'd17;
+localparam [ERR_CODE_W-1:0] ERR_FAILOVER_REFUSED = 6'd18;
 
 // Error event port carried from every unit to sch_ras
 localparam ERR_ID_W = 8;
