@@ -1961,8 +1961,8 @@ on again once the drain has ended.
 
 A writeback copy waits at the mirror only for a record that the home queued
 before the copy was sent. The home queues at most 16 records and sends at most
-32 ahead of the mirror, so a copy that is still held after 48 records have
-retired since its arrival can match no record. The mirror logs it as
+32 ahead of the mirror, so a complete copy (both beats in) that is still held after
+48 records have retired since its last beat arrived can match no record. The mirror logs it as
 ``DAT_UNEXPECTED`` (node the sender, ID its opcode) and drops it, and HomeData
 held that long is treated the same way. When Stop retires, every copy still
 held is logged and dropped in the same way and the shadow directory is
@@ -2050,9 +2050,10 @@ reads, and ``MIRROR_ABORT`` is logged), and it also ends the failover without a
 handover. ``FAILOVER_DRAINING``, ``MIRROR_ACTIVE`` and ``CTRL.MIRROR_ON`` clear,
 ``IRQ.MIRROR_OFF_DONE`` is raised and ``FAILOVER_DONE`` is not, the SF walk
 stops, and the slice stays home for its range with mirroring off. Its retry
-list runs again, so the retried agents are granted and served here. Software
-must not abort once the partner has set ``PROMOTED``, and it reads the
-partner's ``STATUS`` to be sure.
+list runs again, so the retried agents are granted and served here. Once the
+Handover record has been sent the abort is ignored and the home keeps waiting
+for its MirrorAck, because the partner may already be promoting and a record
+on its way cannot be called back.
 
 A reset of either slice during the drain follows the rule for mirroring: the
 drain is aborted at the old home first, and then either slice may be reset
