@@ -182,6 +182,27 @@ Pipeline
      - Decide: allocate a tracker, park, retry or answer. Write the SF.
        Dispatch to ``sch_trk``, ``sch_snp``, ``sch_mem`` and ``sch_mout``.
 
+``sch_pipe`` itself only connects the modules that hold the stages.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Module
+     - Contents
+   * - ``sch_pipe_pick``
+     - S0: the source pick, tracker credits and reservation claims, and the
+       S1 register
+   * - ``sch_pipe_look``
+     - S1 to S3: the SF lookup, the tracker, eviction and park CAMs, the
+       same-set wait, way pins, the forwarding into S1 to S3, and the S4
+       register
+   * - ``sch_pipe_dispatch``
+     - S4: the holder of the line, the decision (``sch_pipe_decide``), the
+       park list (``sch_pipe_park``), the next eviction entry, the table that
+       routes VictimWB to its tracker, the dispatch, and the mirror records
+       (``sch_pipe_rec``)
+
 Only S4 writes the SF, and it writes the state that the transaction will leave
 behind. A RdOwn writes Exclusive for its requester in S4 while its
 invalidations are still out, because the open tracker keeps the line Busy and

@@ -25,7 +25,10 @@ rtl/hn/sch_min_shadow.v
 rtl/hn/sch_mout.v
 rtl/hn/sch_pipe.v
 rtl/hn/sch_pipe_decide.v
+rtl/hn/sch_pipe_dispatch.v
+rtl/hn/sch_pipe_look.v
 rtl/hn/sch_pipe_park.v
+rtl/hn/sch_pipe_pick.v
 rtl/hn/sch_pipe_rec.v
 rtl/hn/sch_ras.v
 rtl/hn/sch_sf.v

@@ -20,7 +20,10 @@ rtl/hn/sch_mem_rd.v
 rtl/hn/sch_mem_wr.v
 rtl/hn/sch_pipe.v
 rtl/hn/sch_pipe_decide.v
+rtl/hn/sch_pipe_dispatch.v
+rtl/hn/sch_pipe_look.v
 rtl/hn/sch_pipe_park.v
+rtl/hn/sch_pipe_pick.v
 rtl/hn/sch_pipe_rec.v
 rtl/hn/sch_ras.v
 rtl/hn/sch_sf.v

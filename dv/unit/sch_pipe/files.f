@@ -8,7 +8,10 @@ rtl/hn/sch_sf_victim.v
 rtl/hn/sch_sf_update.v
 rtl/hn/sch_sf.v
 rtl/hn/sch_pipe_decide.v
+rtl/hn/sch_pipe_dispatch.v
+rtl/hn/sch_pipe_look.v
 rtl/hn/sch_pipe_park.v
+rtl/hn/sch_pipe_pick.v
 rtl/hn/sch_pipe_rec.v
 rtl/hn/sch_pipe.v
 dv/checkers/sch_sf_chk.sv

@@ -1120,7 +1120,7 @@ module tb_sch_pipe;
         count_clean_evict++;
       end
       had_bit = (ghost_sharers[line] >> agent) & 1'b1;
-      if (pipe_trk_alloc_s4 || u_pipe.outcome_park || u_pipe.outcome_retry) begin
+      if (pipe_trk_alloc_s4 || u_pipe.u_dispatch.outcome_park || u_pipe.u_dispatch.outcome_retry) begin
         fail($sformatf(
              "CleanEvict of agent %0d line %0d allocated, parked or was retried", agent, line));
       end
@@ -1131,7 +1131,7 @@ module tb_sch_pipe;
       return;
     end
 
-    if (line == watch_line && u_pipe.outcome_park) watch_parks++;
+    if (line == watch_line && u_pipe.u_dispatch.outcome_park) watch_parks++;
 
     if (pipe_trk_alloc_s4) begin
       p = plan(
@@ -1308,24 +1308,24 @@ module tb_sch_pipe;
       if (hold_until_s2 && line == hold_line) hold_until_s2 = 1'b0;
       if (line == watch_line) watch_allocs++;
       count_alloc++;
-    end else if (u_pipe.outcome_park) begin
+    end else if (u_pipe.u_dispatch.outcome_park) begin
       count_park++;
       if (u_pipe.reserved_s4) count_rsv_park++;
       check_sf_write("park", line, 1'b0);
-    end else if (u_pipe.outcome_retry) begin
+    end else if (u_pipe.u_dispatch.outcome_retry) begin
       m = mirror_plan(opcode, agent, ghost_state[line], ghost_sharers[line],
                       tainted_set[pool_line[line][SET_W-1:0]], mout_mirrored,
                       mout_fill_en && nearby_mask[agent], mout_early_ok);
-      if (!mout_room && !u_pipe.hold_any && (m.first != R_NONE || u_pipe.rec_evict)) count_room_retry++;
+      if (!mout_room && !u_pipe.u_dispatch.hold_any && (m.first != R_NONE || u_pipe.u_dispatch.rec_evict)) count_room_retry++;
       if (rec_valid_s4 != 2'b00) fail("records written for a retried header");
       if (!(pipe_ing_retry_valid && pipe_ing_retry_agent == agent && pipe_ing_retry_txn == txn)) begin
         fail($sformatf("S4 retry of agent %0d txn %0d not reported", agent, txn));
       end
       if (!trk_pipe_next_free_valid && !u_pipe.reserved_s4) count_no_tracker++;
-      if (u_pipe.hold_any && !u_pipe.woken_s4) begin
+      if (u_pipe.u_dispatch.hold_any && !u_pipe.woken_s4) begin
         if (u_pipe.reserved_s4) fail($sformatf("reserved resend of agent %0d txn %0d retried on a busy line",
                                                agent, txn));
-        else if (u_pipe.park_free_valid) count_park_kept++;
+        else if (u_pipe.u_dispatch.park_free_valid) count_park_kept++;
       end
       check_sf_write("retry", line, 1'b0);
       drop_arrival(line, agent, txn);
@@ -1442,7 +1442,7 @@ module tb_sch_pipe;
         if (trk_timer[t] > 0) trk_timer[t]--;
         if (trk_hold_done[t]) begin
           // directed: complete in the cycle a younger header of the line is in S2
-          if (u_pipe.valid_s2 && u_pipe.line_s2 == pool_line[trk_lineidx[t]] && !u_pipe.victim_s2) begin
+          if (u_pipe.u_look.valid_s2 && u_pipe.u_look.line_s2 == pool_line[trk_lineidx[t]] && !u_pipe.u_look.victim_s2) begin
             trk_done_now[t]  = 1'b1;
             trk_hold_done[t] = 1'b0;
             hold_seen_alloc  = 1'b1;
@@ -1558,8 +1558,8 @@ module tb_sch_pipe;
     end
     trk_pipe_free_count <= (TRK_W + 1)'(free_cnt);
     trk_pipe_rsv_count <= (TRK_W + 1)'(rsv_cnt);
-    if (rst_n && int'(u_pipe.park_count) + rsv_cnt > PARK_ENTRIES) begin
-      fail($sformatf("%0d parked and %0d reserved exceed the park list", u_pipe.park_count, rsv_cnt));
+    if (rst_n && int'(u_pipe.u_dispatch.park_count) + rsv_cnt > PARK_ENTRIES) begin
+      fail($sformatf("%0d parked and %0d reserved exceed the park list", u_pipe.u_dispatch.park_count, rsv_cnt));
     end
     trk_pipe_next_free_valid <= next_id >= 0;
     trk_pipe_next_free_id <= next_id >= 0 ? TRK_W'(next_id) : '0;
@@ -1611,13 +1611,13 @@ module tb_sch_pipe;
       agent = ing_pipe_req_flit[REQ_SRC_LSB+:NODE_W];
       txn = ing_pipe_req_flit[REQ_TXN_LSB+:TXN_W];
       line = line_index(ing_pipe_req_flit[REQ_ADDR_LSB+LINE_OFS_W+:LINE_ADDR_W]);
-      if (pipe_ing_retry_valid && !u_pipe.outcome_retry) fail("Retry reported outside S4");
+      if (pipe_ing_retry_valid && !u_pipe.u_dispatch.outcome_retry) fail("Retry reported outside S4");
       if (ing_pipe_req_flit[REQ_OPC_LSB+:REQ_OPC_W] != REQ_CLEAN_EVICT) begin
         arrival[line].push_back(agent * TXNS + txn);
       end
       req_present = 1'b0;
     end else if (ing_pipe_req_valid && ing_pipe_req_flit[REQ_OPC_LSB+:REQ_OPC_W] != REQ_CLEAN_EVICT &&
-                 !u_pipe.ing_reserved && !pipe_ing_credit_ok) begin
+                 !u_pipe.u_pick.ing_reserved && !pipe_ing_credit_ok) begin
       // Ingress holds a header that finds no credit, and replays it on a reservation
       agent = ing_pipe_req_flit[REQ_SRC_LSB+:NODE_W];
       txn = ing_pipe_req_flit[REQ_TXN_LSB+:TXN_W];
@@ -1625,7 +1625,7 @@ module tb_sch_pipe;
       retried(agent, txn);
       req_present = 1'b0;
     end
-    if (u_pipe.take_woken && !u_pipe.credit_free) fail("woken head entered S1 without a credit");
+    if (u_pipe.take_woken && !u_pipe.u_pick.credit_free) fail("woken head entered S1 without a credit");
     if (ing_pipe_vic_valid && pipe_ing_vic_ready) vic_present = 1'b0;
     if (trk_pipe_vic_wake_valid && pipe_trk_vic_wake_ready) wake_present = 1'b0;
 
@@ -1694,7 +1694,7 @@ module tb_sch_pipe;
     if (req_present || vic_present || wake_present || req_queue.size() || vic_queue.size() ||
         wake_queue.size() || resend_queue.size() || list_queue.size())
       return 1'b0;
-    if (u_pipe.valid_s1 || u_pipe.valid_s2 || u_pipe.valid_s3 || u_pipe.valid_s4) return 1'b0;
+    if (u_pipe.valid_s1 || u_pipe.u_look.valid_s2 || u_pipe.u_look.valid_s3 || u_pipe.valid_s4) return 1'b0;
     for (int t = 0; t < TRACKERS; t++) if (trk_phase[t] != T_FREE || trk_reserved[t]) return 1'b0;
     for (int e = 0; e < EVICT_ENTRIES; e++) if (ev_active[e]) return 1'b0;
     for (int a = 0; a < MAX_AGENTS; a++)
@@ -1804,25 +1804,25 @@ module tb_sch_pipe;
         $display(
             "%0d S4 vic=%0d woken=%0d pidx=%0d agent=%0d line=%h alloc=%0d/%0d park=%0d retry=%0d hold trk=%h ev=%h park=%h",
             cycle, u_pipe.victim_s4, u_pipe.woken_s4, u_pipe.park_index_s4, u_pipe.agent_s4,
-            u_pipe.line_s4, pipe_trk_alloc_s4, pipe_trk_id_s4, u_pipe.outcome_park,
-            u_pipe.outcome_retry, u_pipe.trk_hold_s4, u_pipe.evict_hold_s4, u_pipe.park_hold_s4);
+            u_pipe.line_s4, pipe_trk_alloc_s4, pipe_trk_id_s4, u_pipe.u_dispatch.outcome_park,
+            u_pipe.u_dispatch.outcome_retry, u_pipe.trk_hold_s4, u_pipe.evict_hold_s4, u_pipe.park_hold_s4);
       end
       if (trk_pipe_done != 0) $display("%0d done trk %h", cycle, trk_pipe_done);
       $display("%0d park valid %h hold %h prev %h inpipe %h h0 %0d h1 %0d act %h", cycle,
-               u_pipe.u_park.valid_q, u_pipe.u_park.hold_q, u_pipe.u_park.has_prev_q,
-               u_pipe.u_park.in_pipe_q, u_pipe.u_park.holder_q[0], u_pipe.u_park.holder_q[1],
+               u_pipe.u_dispatch.u_park.valid_q, u_pipe.u_dispatch.u_park.hold_q, u_pipe.u_dispatch.u_park.has_prev_q,
+               u_pipe.u_dispatch.u_park.in_pipe_q, u_pipe.u_dispatch.u_park.holder_q[0], u_pipe.u_dispatch.u_park.holder_q[1],
                trk_pipe_active);
       if (evict_pipe_done != 0) $display("%0d done evict %h", cycle, evict_pipe_done);
       if (u_pipe.take_woken) $display("%0d S0 woken entry %0d", cycle, u_pipe.park_pick_index);
-      if (u_pipe.outcome_park)
+      if (u_pipe.u_dispatch.outcome_park)
         $display(
             "%0d park into %0d new=%0d holder %0d hasprev %0d prev %0d",
             cycle,
             u_pipe.park_free_index,
             u_pipe.s4_park_new,
-            u_pipe.hold_xid,
+            u_pipe.u_dispatch.hold_xid,
             |u_pipe.park_hold_s4,
-            u_pipe.park_prev_vector
+            u_pipe.u_dispatch.park_prev_vector
         );
     end
   end
@@ -2310,7 +2310,7 @@ module tb_sch_pipe;
     run_cycles(300);
     if (count_park_kept == 0) fail("no header was retried to keep a park entry for a reservation");
     if (count_rsv_park == 0) fail("no reserved resend parked on the busy line");
-    if (u_pipe.park_count != PARK_ENTRIES) fail($sformatf("park list holds %0d, not full", u_pipe.park_count));
+    if (u_pipe.u_dispatch.park_count != PARK_ENTRIES) fail($sformatf("park list holds %0d, not full", u_pipe.u_dispatch.park_count));
     trk_delay_max = 6;
     wait_idle(20000);
   endtask
@@ -2451,7 +2451,7 @@ module tb_sch_pipe;
         endcase
         stimulus_on = 1'b0;
         wait_idle(20000);
-        if (u_pipe.u_park.valid_q != '0) fail("parked headers left after the drain");
+        if (u_pipe.u_dispatch.u_park.valid_q != '0) fail("parked headers left after the drain");
         for (int l = 0; l < lines_used; l++) begin
           if (arrival[l].size() != 0) fail($sformatf("line %0d has requests that never ended", l));
         end
