@@ -281,6 +281,33 @@ snoops and returned by their answers, so ``sch_snp`` routes every answer with a
 single decode. When a timer passes ``PROGRESS_TIMEOUT``, the tracker logs its
 id, line and state, raises the interrupt, and keeps waiting.
 
+The trackers are ``sch_trk_entry`` instances, and ``sch_trk`` decodes the
+events for them by id. The functions they share sit in modules of their own.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Module
+     - Contents
+   * - ``sch_trk_credit``
+     - Free tracker count, the next tracker for S4 (lowest free) and for a
+       reservation (highest free), and the park entries held by reservations
+   * - ``sch_trk_egr``
+     - DAT grants and RSP messages to egress, with their round-robin picks
+   * - ``sch_trk_mem``
+     - Memory reads on port Q and the shared write port, with the reads held
+       behind queued victim writes
+   * - ``sch_trk_vwr``
+     - The victim-write queue
+   * - ``sch_trk_amo``
+     - Operands and job pick for ``sch_amo``
+   * - ``sch_trk_err``
+     - Open tracker count and the trackers' error events
+   * - ``sch_trk_arb``
+     - The round-robin pick over the 64 trackers, one for every port they
+       share
+
 Every grant of a cacheable line is answered with CompAck, and the tracker keeps
 the line Busy until it arrives. Without it an Inv for a later writer, sent on
 SNP, could overtake the earlier grant on DAT, and the agent would install stale

@@ -36,6 +36,10 @@ rtl/hn/sch_snp.v
 rtl/hn/sch_trk.v
 rtl/hn/sch_trk_amo.v
 rtl/hn/sch_trk_arb.v
+rtl/hn/sch_trk_credit.v
+rtl/hn/sch_trk_egr.v
+rtl/hn/sch_trk_err.v
+rtl/hn/sch_trk_mem.v
 rtl/hn/sch_trk_vwr.v
 rtl/hn/sch_trk_entry.v
 rtl/hn/sch_top.v

@@ -5,7 +5,8 @@
 // trees. The memory write port also serves the eviction entries and a queue of
 // victim writebacks for idle lines. With mirroring the trackers also put their
 // own records on a port to the record stream, take retirements back by id, and
-// take data buffer lines for poison recovery.
+// take data buffer lines for poison recovery. Credits, egress messages, the memory ports and
+// error events sit in sch_trk_credit, sch_trk_egr, sch_trk_mem and sch_trk_err.
 
 module sch_trk (
     clk,
@@ -183,13 +184,7 @@ module sch_trk (
   localparam OPEN_TRK_W = TRK_W + 1;
   localparam COUNT_W = TRK_W + 1;
   localparam SNP_KIND_W = 2;
-  localparam [MEM_TAG_W-1:0] VWR_TAG = XIDS;
-  localparam SENT_DEPTH = 4;
-  localparam VWR_W = LINE_ADDR_W + DBUF_W;
-  localparam WR_CLIENTS = 3;
-  localparam WR_TRK = 0;
-  localparam WR_EVICT = 1;
-  localparam WR_VWR = 2;
+  localparam VWR_PTR_W = $clog2(DBUF_LINES) + 1;
 
   input clk;
   input rst_n;
@@ -197,18 +192,18 @@ module sch_trk (
   input [SLICE_W-1:0] strap_partner_id;
   input [TIMER_W-1:0] ras_progress_timeout;
   input [TIMER_W-1:0] ras_rsv_timeout;
-  output reg [OPEN_TRK_W-1:0] trk_ras_open_trackers;
-  output reg trk_ras_err_valid;
-  output reg [ERR_EVENT_W-1:0] trk_ras_err_event;
+  output [OPEN_TRK_W-1:0] trk_ras_open_trackers;
+  output trk_ras_err_valid;
+  output [ERR_EVENT_W-1:0] trk_ras_err_event;
   output [TRACKERS-1:0] trk_pipe_active;
   output [TRACKERS*LINE_ADDR_W-1:0] trk_pipe_line;
   output [TRACKERS*SF_SET_W_MAX-1:0] trk_pipe_set;
   output [TRACKERS*WAY_W-1:0] trk_pipe_way;
   output [TRACKERS-1:0] trk_pipe_pinned;
   output [TRACKERS-1:0] trk_pipe_done;
-  output reg [COUNT_W-1:0] trk_pipe_free_count;
-  output reg trk_pipe_next_free_valid;
-  output reg [TRK_W-1:0] trk_pipe_next_free_id;
+  output [COUNT_W-1:0] trk_pipe_free_count;
+  output trk_pipe_next_free_valid;
+  output [TRK_W-1:0] trk_pipe_next_free_id;
   input [TRK_W-1:0] pipe_trk_rsv_id;
   output trk_pipe_rsv_valid;
   output [AGENT_W-1:0] trk_pipe_rsv_agent;
@@ -437,6 +432,17 @@ module sch_trk (
   wire [TRACKERS-1:0] buf_req;
   wire [TRACKERS-1:0] fail_owed;
 
+  // The same fields side by side, for the units that pick a tracker by id
+  wire [TRACKERS*NODE_W-1:0] requesters;
+  wire [TRACKERS*TXN_W-1:0] txns;
+  wire [TRACKERS*MASK_W-1:0] masks;
+  wire [TRACKERS*DBUF_W-1:0] data_lines;
+  wire [TRACKERS*DBUF_W-1:0] wr_bufs;
+  wire [TRACKERS*AGENT_W-1:0] rsv_agents;
+  wire [TRACKERS*DAT_OPC_W-1:0] dat_opcodes;
+  wire [TRACKERS*DAT_STATE_W-1:0] dat_states;
+  wire [TRACKERS*RSP_OPC_W-1:0] rsp_opcodes;
+
   // ---------------------------------------------------------------------
   // Events by id
 
@@ -505,9 +511,7 @@ module sch_trk (
   wire [TRACKERS-1:0] amo_done;
   wire [TRACKERS-1:0] rec_taken;
   wire [TRACKERS-1:0] buf_gnt;
-  reg rsv_cand_valid;
-  reg [TRK_W-1:0] rsv_cand_id;
-  wire rsv_take = ing_trk_rsv_valid && trk_ing_rsv_ready;
+  wire rsv_take;
 
   generate
     for (g = 0; g < TRACKERS; g = g + 1) begin : g_trk
@@ -566,7 +570,7 @@ module sch_trk (
           .amo_done_old(amo_trk_done_old),
           .amo_done_poison(amo_trk_done_poison),
           .wake_taken(wake_taken[g]),
-          .reserve(rsv_take && (rsv_cand_id == ID)),
+          .reserve(rsv_take && (trk_ing_rsv_trk == ID)),
           .reserve_agent(ing_trk_rsv_agent),
           .reserve_txn(ing_trk_rsv_txn),
           .reserve_claimed(ing_trk_rsv_replay),
@@ -633,6 +637,15 @@ module sch_trk (
       assign trk_pipe_line[g*LINE_ADDR_W+:LINE_ADDR_W] = line[g];
       assign trk_pipe_set[g*SF_SET_W_MAX+:SF_SET_W_MAX] = set[g];
       assign trk_pipe_way[g*WAY_W+:WAY_W] = way[g];
+      assign requesters[g*NODE_W+:NODE_W] = requester[g];
+      assign txns[g*TXN_W+:TXN_W] = txn[g];
+      assign masks[g*MASK_W+:MASK_W] = mask[g];
+      assign data_lines[g*DBUF_W+:DBUF_W] = data_line[g];
+      assign wr_bufs[g*DBUF_W+:DBUF_W] = wr_buf[g];
+      assign rsv_agents[g*AGENT_W+:AGENT_W] = rsv_agent[g];
+      assign dat_opcodes[g*DAT_OPC_W+:DAT_OPC_W] = dat_opcode[g];
+      assign dat_states[g*DAT_STATE_W+:DAT_STATE_W] = dat_state[g];
+      assign rsp_opcodes[g*RSP_OPC_W+:RSP_OPC_W] = rsp_opcode[g];
     end
   endgenerate
 
@@ -654,309 +667,86 @@ module sch_trk (
   // ---------------------------------------------------------------------
   // Credits and reservations
 
-  wire [TRACKERS-1:0] alloc_vec;
-  wire [TRACKERS-1:0] reserve_vec;
-  generate
-    for (g = 0; g < TRACKERS; g = g + 1) begin : g_free
-      localparam [TRK_W-1:0] ID = g;
-      assign alloc_vec[g]   = pipe_trk_alloc_s4 && (pipe_trk_id_s4 == ID);
-      assign reserve_vec[g] = rsv_take && (rsv_cand_id == ID);
-    end
-  endgenerate
-
-  wire [TRACKERS-1:0] free_now = ~active & ~wake_req & ~rsv;
-  wire [TRACKERS-1:0] free_cand = free_now & ~alloc_vec & ~reserve_vec;
-
-  reg [COUNT_W-1:0] free_cand_count;
-  reg [TRK_W-1:0] free_low;
-  reg [TRK_W-1:0] free_high;
-  always @(*) begin
-    free_cand_count = {COUNT_W{1'b0}};
-    free_low = {TRK_W{1'b0}};
-    free_high = {TRK_W{1'b0}};
-    for (i = 0; i < TRACKERS; i = i + 1) begin
-      free_cand_count = free_cand_count + {{(COUNT_W - 1) {1'b0}}, free_cand[i]};
-      if (free_cand[TRACKERS-1-i]) begin
-        free_low = TRACKERS[TRK_W-1:0] - 1'b1 - i[TRK_W-1:0];
-      end
-      if (free_cand[i]) begin
-        free_high = i[TRK_W-1:0];
-      end
-    end
-  end
-
-  // New requests take the lowest free tracker and reservations the highest,
-  // so both can be handed out in one cycle
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      trk_pipe_free_count <= {COUNT_W{1'b0}};
-      trk_pipe_next_free_valid <= 1'b0;
-      trk_pipe_next_free_id <= {TRK_W{1'b0}};
-      rsv_cand_valid <= 1'b0;
-      rsv_cand_id <= {TRK_W{1'b0}};
-    end else begin
-      trk_pipe_free_count <= free_cand_count;
-      trk_pipe_next_free_valid <= |free_cand;
-      trk_pipe_next_free_id <= free_low;
-      rsv_cand_valid <= |free_cand;
-      rsv_cand_id <= free_high;
-    end
-  end
-
-  // The pipe opens a reservation only while a tracker is left over for the headers that already
-  // hold a credit, so the reserved tracker is never the one S4 allocates. Only a RetryGrant takes
-  // a park entry with its reservation.
-  assign trk_ing_rsv_ready = rsv_cand_valid && pipe_trk_rsv_open &&
-      (pipe_trk_park_spare || ing_trk_rsv_replay);
-  assign trk_ing_rsv_trk = rsv_cand_id;
-
-  // Park entries held by reservations
-  // The count is taken from registers and lags a cycle, so a grant is added
-  // back for the cycle after it. It may run high for a cycle after a release
-  // or a time-out, never low.
-  reg [COUNT_W-1:0] rsv_count_q;
-  reg rsv_took_q;
-  reg [COUNT_W-1:0] rsv_count_now;
-  always @(*) begin
-    rsv_count_now = {COUNT_W{1'b0}};
-    for (i = 0; i < TRACKERS; i = i + 1) begin
-      rsv_count_now = rsv_count_now + {{(COUNT_W - 1) {1'b0}}, rsv_park[i]};
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rsv_count_q <= {COUNT_W{1'b0}};
-      rsv_took_q  <= 1'b0;
-    end else begin
-      rsv_count_q <= rsv_count_now;
-      rsv_took_q  <= rsv_take && !ing_trk_rsv_replay;
-    end
-  end
-
-  assign trk_pipe_rsv_count = rsv_count_q + {{(COUNT_W - 1) {1'b0}}, rsv_took_q};
-  assign trk_pipe_rsv_park  = rsv_park;
-
-  // ---------------------------------------------------------------------
-  // DAT grants to egress
-
-  wire dat_any;
-  wire [TRACKERS-1:0] dat_arb_grant;
-  wire [TRK_W-1:0] dat_arb_id;
-
-  // A read that completes while no grant is waiting goes to egress in the
-  // same cycle, because a pending bit and a pick would cost a cycle
-  wire dat_fast = !dat_any && mem_rd_home && dat_fast_ok[mem_rd_id];
-  wire [TRK_W-1:0] dat_sel_id = dat_fast ? mem_rd_id : dat_arb_id;
-
-  sch_trk_arb u_dat_arb (
+  sch_trk_credit u_credit (
       .clk(clk),
       .rst_n(rst_n),
-      .req(dat_req),
-      .advance(egr_trk_dat_ready && !dat_fast),
-      .grant(dat_arb_grant),
-      .grant_id(dat_arb_id),
-      .any(dat_any)
+      .active(active),
+      .wake_req(wake_req),
+      .rsv(rsv),
+      .rsv_park(rsv_park),
+      .pipe_trk_alloc_s4(pipe_trk_alloc_s4),
+      .pipe_trk_id_s4(pipe_trk_id_s4),
+      .pipe_trk_rsv_open(pipe_trk_rsv_open),
+      .pipe_trk_park_spare(pipe_trk_park_spare),
+      .ing_trk_rsv_valid(ing_trk_rsv_valid),
+      .ing_trk_rsv_replay(ing_trk_rsv_replay),
+      .trk_pipe_free_count(trk_pipe_free_count),
+      .trk_pipe_next_free_valid(trk_pipe_next_free_valid),
+      .trk_pipe_next_free_id(trk_pipe_next_free_id),
+      .trk_pipe_rsv_count(trk_pipe_rsv_count),
+      .trk_ing_rsv_ready(trk_ing_rsv_ready),
+      .trk_ing_rsv_trk(trk_ing_rsv_trk),
+      .rsv_take(rsv_take)
   );
 
-  wire [DAT_OPC_W-1:0] dat_sel_opc = dat_opcode[dat_sel_id];
-  wire dat_sel_xid_used = (dat_sel_opc != DAT_IO_RD_DATA);
-
-  // Target, txn and mirrored bit per tracker, so the header pick stays one mux deep
-  wire [NODE_W-1:0] dat_target[0:TRACKERS-1];
-  wire [TXN_W-1:0] dat_txn[0:TRACKERS-1];
-  wire [TRACKERS-1:0] dat_mirrored;
-  generate
-    for (g = 0; g < TRACKERS; g = g + 1) begin : g_dat_fields
-      wire home_data = (dat_opcode[g] == DAT_HOME_DATA);
-      assign dat_target[g] = home_data ? partner_node : requester[g];
-      assign dat_txn[g] = home_data ? {TXN_W{1'b0}} : txn[g];
-      assign dat_mirrored[g] = mirrored[g] && ((dat_opcode[g] == DAT_DATA_ACK) ||
-          (dat_opcode[g] == DAT_OWN_ACK));
-    end
-  endgenerate
-
-  reg [DAT_W-1:0] dat_hdr;
-  always @(*) begin
-    dat_hdr = {DAT_W{1'b0}};
-    dat_hdr[DAT_OPC_LSB+:DAT_OPC_W] = dat_sel_opc;
-    dat_hdr[DAT_SRC_LSB+:NODE_W] = own_node;
-    dat_hdr[DAT_TGT_LSB+:NODE_W] = dat_target[dat_sel_id];
-    dat_hdr[DAT_TXN_LSB+:TXN_W] = dat_txn[dat_sel_id];
-    dat_hdr[DAT_XID_LSB+:XID_W] = dat_sel_xid_used ? {1'b0, dat_sel_id} : {XID_W{1'b0}};
-    dat_hdr[DAT_ADDR_LSB+:ADDR_W] = {line[dat_sel_id], {LINE_OFS_W{1'b0}}};
-    dat_hdr[DAT_STATE_LSB+:DAT_STATE_W] = dat_state[dat_sel_id];
-    dat_hdr[DAT_MIRRORED_LSB] = dat_mirrored[dat_sel_id];
-  end
-
-  assign trk_egr_dat_valid = dat_any || dat_fast;
-  assign trk_egr_dat_hdr = dat_hdr;
-  assign trk_egr_dat_buf = data_line[dat_sel_id];
-  assign trk_egr_dat_hdr_only = 1'b0;
-  assign trk_egr_dat_fwd = forwarded[dat_sel_id];
-
-  generate
-    for (g = 0; g < TRACKERS; g = g + 1) begin : g_dat_taken
-      localparam [TRK_W-1:0] ID = g;
-      assign dat_taken[g] = egr_trk_dat_ready && (dat_fast ? (mem_rd_id == ID) : dat_arb_grant[g]);
-    end
-  endgenerate
-
-  // Egress reports lines sent in the order it accepted them
-  wire [TRK_W-1:0] sent_id;
-  /* verilator lint_off PINCONNECTEMPTY */
-  sch_fifo #(
-      .WIDTH(TRK_W),
-      .DEPTH(SENT_DEPTH)
-  ) u_sent (
-      .clk(clk),
-      .rst_n(rst_n),
-      .push(egr_trk_dat_ready),
-      .push_data(dat_sel_id),
-      .pop(egr_trk_dat_sent),
-      .pop_data(sent_id),
-      .empty(),
-      .full(),
-      .count()
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
-
-  generate
-    for (g = 0; g < TRACKERS; g = g + 1) begin : g_dat_sent
-      localparam [TRK_W-1:0] ID = g;
-      assign dat_sent[g] = egr_trk_dat_sent && (sent_id == ID);
-    end
-  endgenerate
+  assign trk_pipe_rsv_park = rsv_park;
 
   // ---------------------------------------------------------------------
-  // RSP messages to egress
+  // DAT grants and RSP messages to egress
 
-  wire rsp_any;
-  wire [TRACKERS-1:0] rsp_arb_grant;
+  // Read only by the atomics unit, which a build without atomics leaves out
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [TRK_W-1:0] rsp_sel_id;
-
-  sch_trk_arb u_rsp_arb (
-      .clk(clk),
-      .rst_n(rst_n),
-      .req(rsp_req),
-      .advance(egr_trk_rsp_ready),
-      .grant(rsp_arb_grant),
-      .grant_id(rsp_sel_id),
-      .any(rsp_any)
-  );
-
-  wire [RSP_OPC_W-1:0] rsp_sel_opc = rsp_opcode[rsp_sel_id];
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [WORD_IDX_W-1:0] amo_rsp_word;
 
-  reg [RSP_W-1:0] rsp_flit;
-  always @(*) begin
-    rsp_flit = {RSP_W{1'b0}};
-    rsp_flit[RSP_OPC_LSB+:RSP_OPC_W] = rsp_sel_opc;
-    rsp_flit[RSP_SRC_LSB+:NODE_W] = own_node;
-    rsp_flit[RSP_TGT_LSB+:NODE_W] = requester[rsp_sel_id];
-    rsp_flit[RSP_TXN_LSB+:TXN_W] = txn[rsp_sel_id];
-    rsp_flit[RSP_XID_LSB+:XID_W] = ((rsp_sel_opc != RSP_WR_DONE) && (rsp_sel_opc != RSP_AMO_RESP)) ?
-        {1'b0, rsp_sel_id} : {XID_W{1'b0}};
-    rsp_flit[RSP_ADDR_LSB+:ADDR_W] = {line[rsp_sel_id], {LINE_OFS_W{1'b0}}};
-    if (rsp_sel_opc == RSP_AMO_RESP) begin
-      rsp_flit[RSP_ADDR_LSB+LINE_OFS_W-WORD_IDX_W+:WORD_IDX_W] = amo_rsp_word;
-      rsp_flit[RSP_VALUE_LSB+:WORD_W] = mask[rsp_sel_id];
-      rsp_flit[RSP_POISON_LSB] = rsp_poison[rsp_sel_id];
-    end
-  end
-
-  assign trk_egr_rsp_valid = rsp_any;
-  assign trk_egr_rsp_flit = rsp_flit;
-  assign rsp_taken = egr_trk_rsp_ready ? rsp_arb_grant : {TRACKERS{1'b0}};
+  sch_trk_egr u_egr (
+      .clk(clk),
+      .rst_n(rst_n),
+      .own_node(own_node),
+      .partner_node(partner_node),
+      .lines(trk_pipe_line),
+      .data_lines(data_lines),
+      .requesters(requesters),
+      .txns(txns),
+      .masks(masks),
+      .mirrored(mirrored),
+      .forwarded(forwarded),
+      .dat_req(dat_req),
+      .dat_fast_ok(dat_fast_ok),
+      .dat_opcodes(dat_opcodes),
+      .dat_states(dat_states),
+      .rsp_req(rsp_req),
+      .rsp_opcodes(rsp_opcodes),
+      .rsp_poison(rsp_poison),
+      .mem_rd_home(mem_rd_home),
+      .mem_rd_id(mem_rd_id),
+      .amo_rsp_word(amo_rsp_word),
+      .trk_egr_dat_valid(trk_egr_dat_valid),
+      .trk_egr_dat_hdr(trk_egr_dat_hdr),
+      .trk_egr_dat_buf(trk_egr_dat_buf),
+      .trk_egr_dat_hdr_only(trk_egr_dat_hdr_only),
+      .trk_egr_dat_fwd(trk_egr_dat_fwd),
+      .egr_trk_dat_ready(egr_trk_dat_ready),
+      .egr_trk_dat_sent(egr_trk_dat_sent),
+      .trk_egr_rsp_valid(trk_egr_rsp_valid),
+      .trk_egr_rsp_flit(trk_egr_rsp_flit),
+      .egr_trk_rsp_ready(egr_trk_rsp_ready),
+      .dat_taken(dat_taken),
+      .dat_sent(dat_sent),
+      .rsp_taken(rsp_taken),
+      .rsp_sel_id(rsp_sel_id)
+  );
 
   // ---------------------------------------------------------------------
-  // Memory reads on port Q
+  // Memory reads and writes: trackers, eviction entries and idle-line victims
 
-  wire rd_any;
-  wire [TRACKERS-1:0] rd_arb_grant;
-  wire [TRK_W-1:0] rd_arb_id;
-
-  // The memory master wants a refused request held, so the pick is kept
-  reg rd_hold;
-  reg [TRK_W-1:0] rd_hold_id;
-  wire [TRK_W-1:0] rd_sel_id = rd_hold ? rd_hold_id : rd_arb_id;
-
-  // Reads held behind victim writes of their line
-  // A tracker whose line is queued as a victim write waits until the queue has drained past the
-  // newest such entry. The entry is found at allocation from the pipe's S4 hit, or at the push
-  // itself for a victim that reaches the queue while the tracker is open.
-  localparam VWR_PTR_W = $clog2(DBUF_LINES) + 1;
   wire [VWR_PTR_W-1:0] vwr_head_ptr;
   wire [VWR_PTR_W-1:0] vwr_tail_ptr;
   wire vwr_hit_s4;
-  reg [TRACKERS-1:0] rd_vwr_wait;
-  reg [VWR_PTR_W-1:0] rd_vwr_until[0:TRACKERS-1];
-
-  generate
-    for (g = 0; g < TRACKERS; g = g + 1) begin : g_rd_vwr
-      localparam [TRK_W-1:0] ID = g;
-      wire alloc_here = pipe_trk_alloc_s4 && (pipe_trk_id_s4 == ID);
-      wire push_here = pipe_trk_vwr_s4 && active[g] && (line[g] == pipe_trk_vwr_line_addr_s4);
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          rd_vwr_wait[g]  <= 1'b0;
-          rd_vwr_until[g] <= {VWR_PTR_W{1'b0}};
-        end else if (alloc_here) begin
-          rd_vwr_wait[g]  <= vwr_hit_s4;
-          rd_vwr_until[g] <= vwr_tail_ptr;
-        end else if (push_here) begin
-          rd_vwr_wait[g]  <= 1'b1;
-          rd_vwr_until[g] <= vwr_tail_ptr + 1'b1;
-        end else if (vwr_head_ptr == rd_vwr_until[g]) begin
-          rd_vwr_wait[g] <= 1'b0;
-        end
-      end
-    end
-  endgenerate
-
-  sch_trk_arb u_rd_arb (
-      .clk(clk),
-      .rst_n(rst_n),
-      .req(rd_req & ~rd_vwr_wait),
-      .advance(mem_trk_rd_ready && !rd_hold),
-      .grant(rd_arb_grant),
-      .grant_id(rd_arb_id),
-      .any(rd_any)
-  );
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rd_hold <= 1'b0;
-      rd_hold_id <= {TRK_W{1'b0}};
-    end else begin
-      rd_hold <= rd_any && !mem_trk_rd_ready;
-      rd_hold_id <= rd_sel_id;
-    end
-  end
-
-  assign trk_mem_rd_valid = rd_any;
-  assign trk_mem_rd_line_addr = line[rd_sel_id];
-  assign trk_mem_rd_mirror = 1'b0;
-  assign trk_mem_rd_buf = data_line[rd_sel_id];
-  assign trk_mem_rd_tag = {{(MEM_TAG_W - TRK_W) {1'b0}}, rd_sel_id};
-  assign trk_mem_rd_class = MEM_CLASS_HOME;
-
-  generate
-    for (g = 0; g < TRACKERS; g = g + 1) begin : g_rd_taken
-      localparam [TRK_W-1:0] ID = g;
-      assign rd_taken[g] = mem_trk_rd_ready && rd_any && (rd_hold ? (rd_hold_id == ID) :
-          rd_arb_grant[g]);
-    end
-  endgenerate
-
-  // ---------------------------------------------------------------------
-  // Memory writes: trackers, eviction entries and idle-line victims
-
   wire vwr_empty;
   wire [LINE_ADDR_W-1:0] vwr_head_line;
   wire [DBUF_W-1:0] vwr_head_buf;
-  wire [VWR_W-1:0] vwr_head = {vwr_head_line, vwr_head_buf};
   wire vwr_pop;
   // Read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
@@ -984,78 +774,60 @@ module sch_trk (
   );
   assign trk_pipe_vwr_hit_s4 = vwr_hit_s4;
 
-  wire wr_trk_any;
-  wire [TRACKERS-1:0] wr_arb_grant;
-  wire [TRK_W-1:0] wr_arb_id;
-  wire [WR_CLIENTS-1:0] wr_client_req = {!vwr_empty, evict_trk_wr_valid, wr_trk_any};
-  wire [WR_CLIENTS-1:0] wr_client_arb;
-  wire wr_any = |wr_client_req;
-
-  // A refused write keeps its client and tracker until taken
-  reg wr_hold;
-  reg [WR_CLIENTS-1:0] wr_hold_client;
-  reg [TRK_W-1:0] wr_hold_id;
-  wire [WR_CLIENTS-1:0] wr_client_grant = wr_hold ? wr_hold_client : wr_client_arb;
-  wire [TRK_W-1:0] wr_trk_id = wr_hold ? wr_hold_id : wr_arb_id;
-
-  sch_rr_arb #(
-      .N(WR_CLIENTS)
-  ) u_wr_client_arb (
-      .clk(clk),
-      .rst_n(rst_n),
-      .req(wr_client_req),
-      .advance(mem_trk_wr_ready && !wr_hold),
-      .grant(wr_client_arb)
-  );
-
-  sch_trk_arb u_wr_arb (
-      .clk(clk),
-      .rst_n(rst_n),
-      .req(wr_req),
-      .advance(mem_trk_wr_ready && wr_client_arb[WR_TRK] && !wr_hold),
-      .grant(wr_arb_grant),
-      .grant_id(wr_arb_id),
-      .any(wr_trk_any)
-  );
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wr_hold <= 1'b0;
-      wr_hold_client <= {WR_CLIENTS{1'b0}};
-      wr_hold_id <= {TRK_W{1'b0}};
-    end else begin
-      wr_hold <= wr_any && !mem_trk_wr_ready;
-      wr_hold_client <= wr_client_grant;
-      wr_hold_id <= wr_trk_id;
-    end
-  end
-
-  assign trk_mem_wr_valid = wr_any;
-  assign trk_mem_wr_line_addr = wr_client_grant[WR_TRK] ? line[wr_trk_id] :
-      (wr_client_grant[WR_EVICT] ? evict_trk_wr_line_addr : vwr_head[DBUF_W+:LINE_ADDR_W]);
-  assign trk_mem_wr_buf = wr_client_grant[WR_TRK] ? wr_buf[wr_trk_id] :
-      (wr_client_grant[WR_EVICT] ? evict_trk_wr_buf : vwr_head[DBUF_W-1:0]);
-  assign trk_mem_wr_tag = wr_client_grant[WR_TRK] ? {{(MEM_TAG_W - TRK_W) {1'b0}}, wr_trk_id} :
-      (wr_client_grant[WR_EVICT] ? (EVICT_XID_BASE[MEM_TAG_W-1:0] +
-      {{(MEM_TAG_W - EVICT_W) {1'b0}}, evict_trk_wr_id}) : VWR_TAG);
-  assign trk_mem_wr_mirror = 1'b0;
-  assign trk_mem_wr_class = MEM_CLASS_HOME;
+  // Read only by the atomics unit, which a build without atomics leaves out
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [ TRK_W-1:0] wr_trk_id;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [MASK_W-1:0] amo_wr_strb;
-  assign trk_mem_wr_strb = (wr_client_grant[WR_TRK] && wr_word_only[wr_trk_id]) ?
-      amo_wr_strb : {MASK_W{1'b1}};
-  assign trk_mem_wr_poison = 1'b0;
-  assign trk_mem_wr_free = !wr_client_grant[WR_TRK];
 
-  wire wr_send = mem_trk_wr_ready && wr_any;
-  generate
-    for (g = 0; g < TRACKERS; g = g + 1) begin : g_wr_taken
-      localparam [TRK_W-1:0] ID = g;
-      assign wr_taken[g] = wr_send && wr_client_grant[WR_TRK] && (wr_hold ? (wr_hold_id == ID) :
-          wr_arb_grant[g]);
-    end
-  endgenerate
-  assign trk_evict_wr_ready = wr_send && wr_client_grant[WR_EVICT];
-  assign vwr_pop = wr_send && wr_client_grant[WR_VWR];
+  sch_trk_mem u_mem (
+      .clk(clk),
+      .rst_n(rst_n),
+      .active(active),
+      .lines(trk_pipe_line),
+      .data_lines(data_lines),
+      .wr_bufs(wr_bufs),
+      .rd_req(rd_req),
+      .wr_req(wr_req),
+      .wr_word_only(wr_word_only),
+      .pipe_trk_alloc_s4(pipe_trk_alloc_s4),
+      .pipe_trk_id_s4(pipe_trk_id_s4),
+      .pipe_trk_vwr_s4(pipe_trk_vwr_s4),
+      .pipe_trk_vwr_line_addr_s4(pipe_trk_vwr_line_addr_s4),
+      .vwr_empty(vwr_empty),
+      .vwr_head_line(vwr_head_line),
+      .vwr_head_buf(vwr_head_buf),
+      .vwr_head_ptr(vwr_head_ptr),
+      .vwr_tail_ptr(vwr_tail_ptr),
+      .vwr_hit_s4(vwr_hit_s4),
+      .vwr_pop(vwr_pop),
+      .trk_mem_rd_valid(trk_mem_rd_valid),
+      .mem_trk_rd_ready(mem_trk_rd_ready),
+      .trk_mem_rd_line_addr(trk_mem_rd_line_addr),
+      .trk_mem_rd_mirror(trk_mem_rd_mirror),
+      .trk_mem_rd_buf(trk_mem_rd_buf),
+      .trk_mem_rd_tag(trk_mem_rd_tag),
+      .trk_mem_rd_class(trk_mem_rd_class),
+      .trk_mem_wr_valid(trk_mem_wr_valid),
+      .mem_trk_wr_ready(mem_trk_wr_ready),
+      .trk_mem_wr_line_addr(trk_mem_wr_line_addr),
+      .trk_mem_wr_mirror(trk_mem_wr_mirror),
+      .trk_mem_wr_buf(trk_mem_wr_buf),
+      .trk_mem_wr_tag(trk_mem_wr_tag),
+      .trk_mem_wr_class(trk_mem_wr_class),
+      .trk_mem_wr_strb(trk_mem_wr_strb),
+      .trk_mem_wr_poison(trk_mem_wr_poison),
+      .trk_mem_wr_free(trk_mem_wr_free),
+      .evict_trk_wr_valid(evict_trk_wr_valid),
+      .evict_trk_wr_id(evict_trk_wr_id),
+      .evict_trk_wr_line_addr(evict_trk_wr_line_addr),
+      .evict_trk_wr_buf(evict_trk_wr_buf),
+      .trk_evict_wr_ready(trk_evict_wr_ready),
+      .amo_wr_strb(amo_wr_strb),
+      .wr_trk_id(wr_trk_id),
+      .rd_taken(rd_taken),
+      .wr_taken(wr_taken)
+  );
 
   // ---------------------------------------------------------------------
   // Atomics
@@ -1205,104 +977,28 @@ module sch_trk (
   // ---------------------------------------------------------------------
   // Open count and error events
 
-  reg [OPEN_TRK_W-1:0] open_count;
-  always @(*) begin
-    open_count = {OPEN_TRK_W{1'b0}};
-    for (i = 0; i < TRACKERS; i = i + 1) begin
-      open_count = open_count + {{(OPEN_TRK_W - 1) {1'b0}}, active[i]};
-    end
-  end
-
-  // An RSP that names no waiting tracker
-  wire comp_ack_bad = rsp_in_comp_ack && !(active[rsp_in_xid] && comp_owed[rsp_in_xid]);
-  wire snoop_ack_bad = rsp_in_snoop_ack && (!active[rsp_in_xid] || ack_unexpected[rsp_in_xid]);
-  wire fill_fail_bad = rsp_in_fill_fail && !fail_owed[rsp_in_xid];
-  wire rsp_bad = comp_ack_bad || snoop_ack_bad || fill_fail_bad;
-
-  // Events wait in per-tracker pending bits and leave one per cycle
-  reg [TRACKERS-1:0] timeout_pend;
-  reg [TRACKERS-1:0] rsv_pend;
-  reg [TRACKERS-1:0] poison_pend;
-  reg [AGENT_W-1:0] rsv_pend_agent[0:TRACKERS-1];
-  reg rsp_bad_pend;
-  reg [ERR_EVENT_W-1:0] rsp_bad_event;
-
-  reg pick_valid;
-  reg [ERR_CODE_W-1:0] pick_code;
-  reg [TRK_W-1:0] pick_id;
-  always @(*) begin
-    pick_valid = 1'b0;
-    pick_code = ERR_TRK_TIMEOUT;
-    pick_id = {TRK_W{1'b0}};
-    for (i = TRACKERS - 1; i >= 0; i = i - 1) begin
-      if (timeout_pend[i]) begin
-        pick_valid = 1'b1;
-        pick_code = ERR_TRK_TIMEOUT;
-        pick_id = i[TRK_W-1:0];
-      end
-    end
-    for (i = TRACKERS - 1; i >= 0; i = i - 1) begin
-      if (rsv_pend[i]) begin
-        pick_valid = 1'b1;
-        pick_code = ERR_RSV_TIMEOUT;
-        pick_id = i[TRK_W-1:0];
-      end
-    end
-    for (i = TRACKERS - 1; i >= 0; i = i - 1) begin
-      if (poison_pend[i]) begin
-        pick_valid = 1'b1;
-        pick_code = ERR_POISON_FORWARDED;
-        pick_id = i[TRK_W-1:0];
-      end
-    end
-  end
-
-  wire pick_rsv = (pick_code == ERR_RSV_TIMEOUT);
-  wire [ADDR_W-1:0] pick_addr = pick_rsv ? {ADDR_W{1'b0}} : {line[pick_id], {LINE_OFS_W{1'b0}}};
-  wire [NODE_W-1:0] pick_node = pick_rsv ? {1'b0, rsv_pend_agent[pick_id]} : requester[pick_id];
-  wire [ERR_EVENT_W-1:0] pick_event = {
-    pick_code, pick_addr, pick_node, {(ERR_ID_W - TRK_W) {1'b0}}, pick_id
-  };
-  wire pick_take = pick_valid && !rsp_bad_pend;
-
-  reg [TRACKERS-1:0] pick_clear;
-  always @(*) begin
-    pick_clear = {TRACKERS{1'b0}};
-    pick_clear[pick_id] = pick_take;
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      trk_ras_open_trackers <= {OPEN_TRK_W{1'b0}};
-      trk_ras_err_valid <= 1'b0;
-      timeout_pend <= {TRACKERS{1'b0}};
-      rsv_pend <= {TRACKERS{1'b0}};
-      poison_pend <= {TRACKERS{1'b0}};
-      rsp_bad_pend <= 1'b0;
-    end else begin
-      trk_ras_open_trackers <= open_count;
-      trk_ras_err_valid <= rsp_bad_pend || pick_valid;
-      timeout_pend <= (timeout_pend & ~(pick_code == ERR_TRK_TIMEOUT ? pick_clear :
-          {TRACKERS{1'b0}})) | timeout_hit;
-      rsv_pend <= (rsv_pend & ~(pick_rsv ? pick_clear : {TRACKERS{1'b0}})) | rsv_expired;
-      poison_pend <= (poison_pend & ~(pick_code == ERR_POISON_FORWARDED ? pick_clear :
-          {TRACKERS{1'b0}})) | poison_sent;
-      rsp_bad_pend <= rsp_bad;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (rsp_bad) begin
-      rsp_bad_event <= {
-        ERR_RSP_UNEXPECTED, rsp_in_addr, rsp_in_src, {(ERR_ID_W - TRK_W) {1'b0}}, rsp_in_xid
-      };
-    end
-    trk_ras_err_event <= rsp_bad_pend ? rsp_bad_event : pick_event;
-    for (i = 0; i < TRACKERS; i = i + 1) begin
-      if (rsv_expired[i]) begin
-        rsv_pend_agent[i] <= rsv_agent[i];
-      end
-    end
-  end
+  sch_trk_err u_err (
+      .clk(clk),
+      .rst_n(rst_n),
+      .active(active),
+      .timeout_hit(timeout_hit),
+      .rsv_expired(rsv_expired),
+      .poison_sent(poison_sent),
+      .comp_owed(comp_owed),
+      .ack_unexpected(ack_unexpected),
+      .fail_owed(fail_owed),
+      .lines(trk_pipe_line),
+      .requesters(requesters),
+      .rsv_agents(rsv_agents),
+      .rsp_in_comp_ack(rsp_in_comp_ack),
+      .rsp_in_snoop_ack(rsp_in_snoop_ack),
+      .rsp_in_fill_fail(rsp_in_fill_fail),
+      .rsp_in_xid(rsp_in_xid),
+      .rsp_in_addr(rsp_in_addr),
+      .rsp_in_src(rsp_in_src),
+      .trk_ras_open_trackers(trk_ras_open_trackers),
+      .trk_ras_err_valid(trk_ras_err_valid),
+      .trk_ras_err_event(trk_ras_err_event)
+  );
 
 endmodule

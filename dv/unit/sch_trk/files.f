@@ -3,6 +3,10 @@ rtl/lib/sch_fifo.v
 rtl/lib/sch_rr_arb.v
 rtl/lib/sch_ram_1r1w.v
 rtl/hn/sch_trk_arb.v
+rtl/hn/sch_trk_credit.v
+rtl/hn/sch_trk_egr.v
+rtl/hn/sch_trk_err.v
+rtl/hn/sch_trk_mem.v
 rtl/hn/sch_trk_vwr.v
 rtl/hn/sch_trk_entry.v
 rtl/hn/sch_trk.v
