@@ -1,5 +1,6 @@
 +incdir+rtl/include
 rtl/lib/sch_fifo.v
+rtl/lib/sch_lowest_set.v
 rtl/lib/sch_ram_1r1w.v
 rtl/lib/sch_ram_sp.v
 rtl/lib/sch_rr_arb.v

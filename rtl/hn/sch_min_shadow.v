@@ -222,18 +222,26 @@ module sch_min_shadow (
   // Error report: the lowest way with the worst error
   wire [SF_WAYS-1:0] errors_s2 = single_s2 | double_s2;
   wire [SF_WAYS-1:0] report_s2 = (|double_s2) ? double_s2 : single_s2;
-  reg  [  WAY_W-1:0] report_way_s2;
-  reg  [  TAG_W-1:0] report_tag_s2;
-  always @(*) begin
-    report_way_s2 = {WAY_W{1'b0}};
-    report_tag_s2 = {TAG_W{1'b0}};
-    for (way = SF_WAYS - 1; way >= 0; way = way - 1) begin
-      if (report_s2[way]) begin
-        report_way_s2 = way[WAY_W-1:0];
-        report_tag_s2 = entries_s2[way*ENTRY_W+SHD_TAG_LSB+:TAG_W];
-      end
-    end
-  end
+  wire [  WAY_W-1:0] report_way_s2;
+  // Only the tag of the reported entry is used
+  // verilator lint_off UNUSEDSIGNAL
+  wire [ENTRY_W-1:0] report_entry_s2;
+  // verilator lint_on UNUSEDSIGNAL
+  wire [  TAG_W-1:0] report_tag_s2 = report_entry_s2[SHD_TAG_LSB+:TAG_W];
+
+  // verilator lint_off PINCONNECTEMPTY
+  sch_lowest_set #(
+      .N(SF_WAYS),
+      .INDEX_W(WAY_W),
+      .DATA_W(ENTRY_W)
+  ) u_report (
+      .vector(report_s2),
+      .found (),
+      .index (report_way_s2),
+      .data  (entries_s2),
+      .pick  (report_entry_s2)
+  );
+  // verilator lint_on PINCONNECTEMPTY
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -324,46 +324,6 @@ module sch_pipe_dispatch (
 
   integer index;
 
-  // Helpers
-  function [TRK_W-1:0] encode_tracker;
-    input [TRACKERS-1:0] vector;
-    integer bit_index;
-    begin
-      encode_tracker = {TRK_W{1'b0}};
-      for (bit_index = TRACKERS - 1; bit_index >= 0; bit_index = bit_index - 1) begin
-        if (vector[bit_index]) begin
-          encode_tracker = bit_index[TRK_W-1:0];
-        end
-      end
-    end
-  endfunction
-
-  function [EVICT_W-1:0] encode_evict;
-    input [EVICT_ENTRIES-1:0] vector;
-    integer bit_index;
-    begin
-      encode_evict = {EVICT_W{1'b0}};
-      for (bit_index = EVICT_ENTRIES - 1; bit_index >= 0; bit_index = bit_index - 1) begin
-        if (vector[bit_index]) begin
-          encode_evict = bit_index[EVICT_W-1:0];
-        end
-      end
-    end
-  endfunction
-
-  function [PARK_W-1:0] encode_park;
-    input [PARK_ENTRIES-1:0] vector;
-    integer bit_index;
-    begin
-      encode_park = {PARK_W{1'b0}};
-      for (bit_index = PARK_ENTRIES - 1; bit_index >= 0; bit_index = bit_index - 1) begin
-        if (vector[bit_index]) begin
-          encode_park = bit_index[PARK_W-1:0];
-        end
-      end
-    end
-  endfunction
-
   // Tracker facts the pipe keeps for VictimWB routing, written at allocation
   reg [TRACKERS-1:0] table_owner_wait;
   reg [TRACKERS-1:0] table_any_owner;
@@ -390,8 +350,34 @@ module sch_pipe_dispatch (
   wire [TRACKERS-1:0] trk_hold_now = trk_hold_s4 & ~trk_pipe_done & trk_pipe_active;
   wire [EVICT_ENTRIES-1:0] evict_hold_now = evict_hold_s4 & ~evict_pipe_done & evict_pipe_active;
   wire hold_any = |trk_hold_now || |evict_hold_now || |park_hold_s4;
-  wire [TRK_W-1:0] hold_tracker = encode_tracker(trk_hold_now);
-  wire [EVICT_W-1:0] hold_evict = encode_evict(evict_hold_now);
+  wire [TRK_W-1:0] hold_tracker;
+  wire [EVICT_W-1:0] hold_evict;
+
+  // Only the index of the lowest holder is used
+  /* verilator lint_off PINCONNECTEMPTY */
+  sch_lowest_set #(
+      .N(TRACKERS),
+      .INDEX_W(TRK_W)
+  ) u_hold_tracker (
+      .vector(trk_hold_now),
+      .found (),
+      .index (hold_tracker),
+      .data  ({TRACKERS{1'b0}}),
+      .pick  ()
+  );
+
+  sch_lowest_set #(
+      .N(EVICT_ENTRIES),
+      .INDEX_W(EVICT_W)
+  ) u_hold_evict (
+      .vector(evict_hold_now),
+      .found (),
+      .index (hold_evict),
+      .data  ({EVICT_ENTRIES{1'b0}}),
+      .pick  ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
   // An eviction entry of a line can only be younger than a tracker of that line
   wire [XID_W-1:0] hold_xid = (|evict_hold_now) ? (EVICT_XID_BASE[XID_W-1:0] + {{(XID_W - EVICT_W) {1'b0}},
                                                                                  hold_evict}) :
@@ -568,6 +554,21 @@ module sch_pipe_dispatch (
   endgenerate
 
   wire [PARK_ENTRIES-1:0] park_prev_vector = park_hold_s4 & park_entry_tail;
+  wire [PARK_W-1:0] park_prev;
+
+  // Only the index of the tail is used
+  /* verilator lint_off PINCONNECTEMPTY */
+  sch_lowest_set #(
+      .N(PARK_ENTRIES),
+      .INDEX_W(PARK_W)
+  ) u_park_prev (
+      .vector(park_prev_vector),
+      .found (),
+      .index (park_prev),
+      .data  ({PARK_ENTRIES{1'b0}}),
+      .pick  ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   sch_pipe_park #(
       .PAYLOAD_W(PARK_PAYLOAD_W)
@@ -578,7 +579,7 @@ module sch_pipe_dispatch (
       .park_payload(park_payload),
       .park_line(line_s4),
       .park_has_prev(|park_hold_s4),
-      .park_prev(encode_park(park_prev_vector)),
+      .park_prev(park_prev),
       .park_hold(!(|park_hold_s4)),
       .park_holder(hold_xid),
       .park_index(park_free_index),
@@ -605,17 +606,23 @@ module sch_pipe_dispatch (
 
   // The eviction buffer gives a new victim its lowest free entry, chosen a cycle ahead. We follow
   // the same pick here so that younger headers of the victim line know which entry to wait for.
-  reg [EVICT_W-1:0] evict_free_low;
+  wire [EVICT_W-1:0] evict_free_low;
   wire [EVICT_ENTRIES-1:0] s4_evict_bit = {{(EVICT_ENTRIES - 1) {1'b0}}, 1'b1} << evict_next_id;
   wire [EVICT_ENTRIES-1:0] evict_free = ~evict_pipe_active & ~(evict_alloc ? s4_evict_bit : {EVICT_ENTRIES{1'b0}});
-  always @(*) begin
-    evict_free_low = {EVICT_W{1'b0}};
-    for (index = EVICT_ENTRIES - 1; index >= 0; index = index - 1) begin
-      if (evict_free[index]) begin
-        evict_free_low = index[EVICT_W-1:0];
-      end
-    end
-  end
+
+  // Only the index of the free entry is used
+  /* verilator lint_off PINCONNECTEMPTY */
+  sch_lowest_set #(
+      .N(EVICT_ENTRIES),
+      .INDEX_W(EVICT_W)
+  ) u_evict_free (
+      .vector(evict_free),
+      .found (),
+      .index (evict_free_low),
+      .data  ({EVICT_ENTRIES{1'b0}}),
+      .pick  ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

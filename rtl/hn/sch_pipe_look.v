@@ -182,19 +182,6 @@ module sch_pipe_look (
 
   integer index;
 
-  function [AGENT_W-1:0] encode_agent;
-    input [AGENTS-1:0] vector;
-    integer bit_index;
-    begin
-      encode_agent = {AGENT_W{1'b0}};
-      for (bit_index = AGENTS - 1; bit_index >= 0; bit_index = bit_index - 1) begin
-        if (vector[bit_index]) begin
-          encode_agent = bit_index[AGENT_W-1:0];
-        end
-      end
-    end
-  endfunction
-
   // Stage registers
   reg valid_s2;
   reg victim_s2;
@@ -392,7 +379,22 @@ module sch_pipe_look (
   // ---------------------------------------------------------------------------------------------
   // S3 to S4
 
-  wire [AGENTS-1:0] hit_sharers_s3 = sf_pipe_hit_entry_s3[SF_SHARERS_LSB+:AGENTS];
+  wire [ AGENTS-1:0] hit_sharers_s3 = sf_pipe_hit_entry_s3[SF_SHARERS_LSB+:AGENTS];
+  wire [AGENT_W-1:0] owner_s3;
+
+  // The owner is the lowest sharer, only its index is used
+  /* verilator lint_off PINCONNECTEMPTY */
+  sch_lowest_set #(
+      .N(AGENTS),
+      .INDEX_W(AGENT_W)
+  ) u_owner (
+      .vector(hit_sharers_s3),
+      .found (),
+      .index (owner_s3),
+      .data  ({AGENTS{1'b0}}),
+      .pick  ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -421,7 +423,7 @@ module sch_pipe_look (
     hit_way_s4 <= sf_pipe_hit_way_s3;
     hit_state_s4 <= sf_pipe_hit_entry_s3[SF_STATE_LSB+:SF_STATE_W];
     hit_sharers_s4 <= hit_sharers_s3;
-    owner_s4 <= encode_agent(hit_sharers_s3);
+    owner_s4 <= owner_s3;
     victim_ok_s4 <= sf_pipe_victim_ok_s3;
     victim_way_s4 <= sf_pipe_victim_way_s3;
     victim_entry_s4 <= sf_pipe_victim_entry_s3;

@@ -57,14 +57,14 @@ module sch_pipe_park (
   input [XIDS-1:0] done_xid;
   input pick_take;
   output pick_valid;
-  output reg [PARK_W-1:0] pick_index;
+  output [PARK_W-1:0] pick_index;
   output [PAYLOAD_W-1:0] pick_payload;
   output [LINE_ADDR_W-1:0] pick_line;
   output [PARK_ENTRIES-1:0] entry_valid;
   output [PARK_ENTRIES-1:0] entry_tail;
   output [PARK_ENTRIES*LINE_ADDR_W-1:0] entry_lines;
   output free_valid;
-  output reg [PARK_W-1:0] free_index;
+  output [PARK_W-1:0] free_index;
   output reg [PARK_W:0] entry_count;
 
   reg [PARK_ENTRIES-1:0] valid_q;
@@ -75,38 +75,50 @@ module sch_pipe_park (
   reg [PARK_W-1:0] prev_q[0:PARK_ENTRIES-1];
   reg [XID_W-1:0] holder_q[0:PARK_ENTRIES-1];
   wire [PARK_ENTRIES*PAYLOAD_W-1:0] payload_flat;
-  reg [PARK_ENTRIES-1:0] woken;
   wire [(1<<XID_W)-1:0] done_padded = {{((1 << XID_W) - XIDS) {1'b0}}, done_xid};
   integer entry;
 
   // Heads with no holder are offered to S0, lowest index first
-  always @(*) begin
-    woken = valid_q & ~has_prev_q & ~hold_q & ~in_pipe_q;
-    pick_index = {PARK_W{1'b0}};
-    for (entry = PARK_ENTRIES - 1; entry >= 0; entry = entry - 1) begin
-      if (woken[entry]) begin
-        pick_index = entry[PARK_W-1:0];
-      end
-    end
-  end
+  wire [PARK_ENTRIES-1:0] woken = valid_q & ~has_prev_q & ~hold_q & ~in_pipe_q;
 
-  assign pick_valid = |woken;
+  // The payload and line are taken by index below, so the cells pick no data
+  // verilator lint_off PINCONNECTEMPTY
+  sch_lowest_set #(
+      .N(PARK_ENTRIES),
+      .INDEX_W(PARK_W)
+  ) u_pick (
+      .vector(woken),
+      .found (pick_valid),
+      .index (pick_index),
+      .data  ({PARK_ENTRIES{1'b0}}),
+      .pick  ()
+  );
+  // verilator lint_on PINCONNECTEMPTY
+
   assign pick_payload = payload_flat[pick_index*PAYLOAD_W+:PAYLOAD_W];
   assign pick_line = entry_lines[pick_index*LINE_ADDR_W+:LINE_ADDR_W];
 
   // Free entry and count
+  // verilator lint_off PINCONNECTEMPTY
+  sch_lowest_set #(
+      .N(PARK_ENTRIES),
+      .INDEX_W(PARK_W)
+  ) u_free (
+      .vector(~valid_q),
+      .found (free_valid),
+      .index (free_index),
+      .data  ({PARK_ENTRIES{1'b0}}),
+      .pick  ()
+  );
+  // verilator lint_on PINCONNECTEMPTY
+
   always @(*) begin
-    free_index  = {PARK_W{1'b0}};
     entry_count = {(PARK_W + 1) {1'b0}};
     for (entry = PARK_ENTRIES - 1; entry >= 0; entry = entry - 1) begin
-      if (!valid_q[entry]) begin
-        free_index = entry[PARK_W-1:0];
-      end
       entry_count = entry_count + {{PARK_W{1'b0}}, valid_q[entry]};
     end
   end
 
-  assign free_valid  = !(&valid_q);
   assign entry_valid = valid_q;
   assign entry_tail  = tail_q;
 

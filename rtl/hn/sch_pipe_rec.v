@@ -74,19 +74,6 @@ module sch_pipe_rec (
     end
   endfunction
 
-  function [AGENT_W-1:0] encode_agent;
-    input [AGENTS-1:0] vector;
-    integer bit_index;
-    begin
-      encode_agent = {AGENT_W{1'b0}};
-      for (bit_index = AGENTS - 1; bit_index >= 0; bit_index = bit_index - 1) begin
-        if (vector[bit_index]) begin
-          encode_agent = bit_index[AGENT_W-1:0];
-        end
-      end
-    end
-  endfunction
-
   // Records of the transaction
   wire [XID_W-1:0] trk_xid = {1'b0, tracker};
   reg  [SNP_W-1:0] first;
@@ -101,12 +88,28 @@ module sch_pipe_rec (
       first[SNP_REC_TXN_LSB+:TXN_W]   = txn;
     end
   end
-  wire [SNP_W-1:0] grant = record(REC_GRANT, line, way, requester, trk_xid);
+  wire [  SNP_W-1:0] grant = record(REC_GRANT, line, way, requester, trk_xid);
 
   // OwnerSnoop of the victim, for its eviction entry
+  wire [AGENT_W-1:0] victim_owner;
+
+  // The owner is the lowest sharer, only its index is used
+  /* verilator lint_off PINCONNECTEMPTY */
+  sch_lowest_set #(
+      .N(AGENTS),
+      .INDEX_W(AGENT_W)
+  ) u_victim_owner (
+      .vector(victim_sharers),
+      .found (),
+      .index (victim_owner),
+      .data  ({AGENTS{1'b0}}),
+      .pick  ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
   wire [XID_W-1:0] evict_xid = EVICT_XID_BASE[XID_W-1:0] + {{(XID_W - EVICT_W) {1'b0}}, evict_id};
   wire [SNP_W-1:0] victim = record(
-      REC_OWNER_SNOOP, victim_line, victim_way, encode_agent(victim_sharers), evict_xid
+      REC_OWNER_SNOOP, victim_line, victim_way, victim_owner, evict_xid
   );
 
   // Slots

@@ -415,19 +415,26 @@ module sch_sf (
   wire [SF_WAYS-1:0] errors_s4 = single_s4 | double_s4;
   wire [SF_WAYS-1:0] report_s4 = (|double_s4) ? double_s4 : single_s4;
   wire several_s4 = |(errors_s4 & (errors_s4 - 1'b1));
-  reg [WAY_W-1:0] report_way_s4;
-  reg [TAG_W-1:0] report_tag_s4;
+  wire [WAY_W-1:0] report_way_s4;
+  // Only the tag of the reported entry is used
+  // verilator lint_off UNUSEDSIGNAL
+  wire [ENTRY_W-1:0] report_entry_s4;
+  // verilator lint_on UNUSEDSIGNAL
+  wire [TAG_W-1:0] report_tag_s4 = report_entry_s4[SF_TAG_LSB+:TAG_W];
 
-  always @(*) begin
-    report_way_s4 = {WAY_W{1'b0}};
-    report_tag_s4 = {TAG_W{1'b0}};
-    for (way = SF_WAYS - 1; way >= 0; way = way - 1) begin
-      if (report_s4[way]) begin
-        report_way_s4 = way[WAY_W-1:0];
-        report_tag_s4 = entries_s4[way*ENTRY_W+SF_TAG_LSB+:TAG_W];
-      end
-    end
-  end
+  // verilator lint_off PINCONNECTEMPTY
+  sch_lowest_set #(
+      .N(SF_WAYS),
+      .INDEX_W(WAY_W),
+      .DATA_W(ENTRY_W)
+  ) u_report (
+      .vector(report_s4),
+      .found (),
+      .index (report_way_s4),
+      .data  (entries_s4),
+      .pick  (report_entry_s4)
+  );
+  // verilator lint_on PINCONNECTEMPTY
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

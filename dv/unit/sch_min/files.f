@@ -2,6 +2,7 @@
 rtl/lib/sch_ram_1r1w.v
 rtl/lib/sch_ram_sp.v
 rtl/lib/sch_fifo.v
+rtl/lib/sch_lowest_set.v
 rtl/lib/sch_rr_arb.v
 rtl/lib/sch_secded_enc.v
 rtl/lib/sch_secded_dec.v

@@ -1,4 +1,5 @@
 +incdir+rtl/include
+rtl/lib/sch_lowest_set.v
 rtl/lib/sch_ram_sp.v
 rtl/lib/sch_secded_enc.v
 rtl/lib/sch_secded_dec.v

@@ -80,7 +80,7 @@ The slow-corner figure is a synthesis estimate with buffering assumed. No layout
 - Under load dominated by a few hot lines, their requests fill the 32-entry park list, each further one is refused, granted and resent, and up to 28 trackers sit reserved for RetryGrants in flight. An agent whose oldest request is such a refused one keeps its held misses behind it until a park entry is spare.
 - Direct transfer: an RdOwn whose owner answers InvFwd with "victim already sent" and whose home read is then poisoned is granted with its poison, not repaired from the mirror (the rule is in "Scilla-HN interface", "Poison recovery"). No top-level test reaches this case yet. An AMO or WrIO miss in a tainted set does not broadcast an Inv.
 - Three mutant rows survive and are waived in `dv/known_issues.txt`, one more than the two allowed: m005 and m047 (reset values argued, not proved, to be unobservable) and m007 (not equivalent at the data buffer port, explained there). Rows m037, m040 and m041 of `sch_min` survive their tests, are not enabled and have neither a killing test nor a proof. Row m031 is proved equivalent by its induction proof in `dv/mutants/proofs/m031`.
-- The four copies of the lowest-set-bit encoder in `sch_pipe` are not yet one library cell.
+- `sch_min` is past about 600 lines of logic and is not split yet.
 - The message model's runs are cut to fit five minutes, and both models leave features out (listed in "Scilla-HN protocol models"). Tainted sets and turn-on are not model-checked.
 - Verilator runs no `sch_sf` unit test, because its bench takes minutes to build there. The team simulator runs all of them.
 - Line coverage was last measured on the minimal build before mirroring (`make top-cov`, 95.2%). Branch coverage, the exclusion list, the test plan's cover points in the coverage report, formal proofs of the protocol properties, `make pnr` (256 sets, all 64 trackers) and equivalence checking are not set up yet.
