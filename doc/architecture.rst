@@ -182,6 +182,27 @@ Pipeline
      - Decide: allocate a tracker, park, retry or answer. Write the SF.
        Dispatch to ``sch_trk``, ``sch_snp``, ``sch_mem`` and ``sch_mout``.
 
+``sch_pipe`` itself only connects the modules that hold the stages.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Module
+     - Contents
+   * - ``sch_pipe_pick``
+     - S0: the source pick, tracker credits and reservation claims, and the
+       S1 register
+   * - ``sch_pipe_look``
+     - S1 to S3: the SF lookup, the tracker, eviction and park CAMs, the
+       same-set wait, way pins, the forwarding into S1 to S3, and the S4
+       register
+   * - ``sch_pipe_dispatch``
+     - S4: the holder of the line, the decision (``sch_pipe_decide``), the
+       park list (``sch_pipe_park``), the next eviction entry, the table that
+       routes VictimWB to its tracker, the dispatch, and the mirror records
+       (``sch_pipe_rec``)
+
 Only S4 writes the SF, and it writes the state that the transaction will leave
 behind. A RdOwn writes Exclusive for its requester in S4 while its
 invalidations are still out, because the open tracker keeps the line Busy and
@@ -259,6 +280,33 @@ ids 0 to 63 and eviction entry ids 64 to 71 form one 7-bit id space, carried by
 snoops and returned by their answers, so ``sch_snp`` routes every answer with a
 single decode. When a timer passes ``PROGRESS_TIMEOUT``, the tracker logs its
 id, line and state, raises the interrupt, and keeps waiting.
+
+The trackers are ``sch_trk_entry`` instances, and ``sch_trk`` decodes the
+events for them by id. The functions they share sit in modules of their own.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Module
+     - Contents
+   * - ``sch_trk_credit``
+     - Free tracker count, the next tracker for S4 (lowest free) and for a
+       reservation (highest free), and the park entries held by reservations
+   * - ``sch_trk_egr``
+     - DAT grants and RSP messages to egress, with their round-robin picks
+   * - ``sch_trk_mem``
+     - Memory reads on port Q and the shared write port, with the reads held
+       behind queued victim writes
+   * - ``sch_trk_vwr``
+     - The victim-write queue
+   * - ``sch_trk_amo``
+     - Operands and job pick for ``sch_amo``
+   * - ``sch_trk_err``
+     - Open tracker count and the trackers' error events
+   * - ``sch_trk_arb``
+     - The round-robin pick over the 64 trackers, one for every port they
+       share
 
 Every grant of a cacheable line is answered with CompAck, and the tracker keeps
 the line Busy until it arrives. Without it an Inv for a later writer, sent on
