@@ -16,10 +16,17 @@ module sch_mout (
     ras_fill_en,
     ras_mirror_abort,
     ras_mirror_timeout,
+    ras_failover_start,
+    min_promoted,
+    fo_recall_done,
     mout_ras_mirror_active,
     mout_ras_mirror_draining,
     mout_ras_mirror_timeout,
     mout_ras_mirror_off_done,
+    mout_fo_draining,
+    mout_fo_handed_over,
+    mout_ras_failover_done,
+    mout_ras_mirror_on_clear,
     pipe_mout_rec_valid_s4,
     pipe_mout_rec_s4,
     mout_pipe_room,
@@ -77,10 +84,19 @@ module sch_mout (
   input ras_fill_en;
   input ras_mirror_abort;
   input [TIMER_W-1:0] ras_mirror_timeout;
+  /* verilator lint_off UNUSEDSIGNAL */
+  input ras_failover_start;
+  input min_promoted;
+  input fo_recall_done;
+  /* verilator lint_on UNUSEDSIGNAL */
   output mout_ras_mirror_active;
   output mout_ras_mirror_draining;
   output reg mout_ras_mirror_timeout;
   output reg mout_ras_mirror_off_done;
+  output mout_fo_draining;
+  output mout_fo_handed_over;
+  output mout_ras_failover_done;
+  output mout_ras_mirror_on_clear;
   input [1:0] pipe_mout_rec_valid_s4;
   input [2*SNP_W-1:0] pipe_mout_rec_s4;
   output reg mout_pipe_room;
@@ -136,6 +152,11 @@ module sch_mout (
   assign mout_ras_mirror_draining = draining;
   assign mout_pipe_mirrored = (state == ST_ON);
   assign mout_pipe_fill_en = (state == ST_ON) && ras_fill_en;
+
+  assign mout_fo_draining = 1'b0;
+  assign mout_fo_handed_over = 1'b0;
+  assign mout_ras_failover_done = 1'b0;
+  assign mout_ras_mirror_on_clear = 1'b0;
 
   // ---------------------------------------------------------------------
   // Record queue

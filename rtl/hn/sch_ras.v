@@ -30,6 +30,7 @@ module sch_ras (
     mout_ras_mirror_timeout,
     mout_ras_failover_done,
     mout_ras_mirror_off_done,
+    mout_ras_mirror_on_clear,
     sf_ras_inject_done,
     ras_mirror_on,
     ras_fill_en,
@@ -88,6 +89,9 @@ module sch_ras (
   input mout_ras_mirror_timeout;
   input mout_ras_failover_done;
   input mout_ras_mirror_off_done;
+  /* verilator lint_off UNUSEDSIGNAL */
+  input mout_ras_mirror_on_clear;
+  /* verilator lint_on UNUSEDSIGNAL */
   input sf_ras_inject_done;
   output reg ras_mirror_on;
   output reg ras_fill_en;

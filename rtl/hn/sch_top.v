@@ -1441,10 +1441,18 @@ module sch_top (
   wire [ERR_EVENT_W-1:0] min_ras_err_event;
   wire min_ras_promoted;
 
-  // Failover is not built, so its start has no client
+  // Failover state of the home role
   /* verilator lint_off UNUSEDSIGNAL */
   wire ras_failover_start;
+  wire fo_recall_done;
   /* verilator lint_on UNUSEDSIGNAL */
+  wire mout_fo_draining;
+  wire mout_fo_handed_over;
+  wire mout_ras_failover_done;
+  wire mout_ras_mirror_on_clear;
+
+  // The recall walk is not built yet
+  assign fo_recall_done = 1'b0;
 
   // Mirror data pool read port, unused in a build without mirroring
   /* verilator lint_off UNUSEDSIGNAL */
@@ -1480,10 +1488,17 @@ module sch_top (
           .ras_fill_en(ras_fill_en),
           .ras_mirror_abort(ras_mirror_abort),
           .ras_mirror_timeout(ras_mirror_timeout),
+          .ras_failover_start(ras_failover_start),
+          .min_promoted(min_ras_promoted),
+          .fo_recall_done(fo_recall_done),
           .mout_ras_mirror_active(mout_ras_mirror_active),
           .mout_ras_mirror_draining(mout_ras_mirror_draining),
           .mout_ras_mirror_timeout(mout_ras_mirror_timeout),
           .mout_ras_mirror_off_done(mout_ras_mirror_off_done),
+          .mout_fo_draining(mout_fo_draining),
+          .mout_fo_handed_over(mout_fo_handed_over),
+          .mout_ras_failover_done(mout_ras_failover_done),
+          .mout_ras_mirror_on_clear(mout_ras_mirror_on_clear),
           .pipe_mout_rec_valid_s4(pipe_mout_rec_valid_s4),
           .pipe_mout_rec_s4(pipe_mout_rec_s4),
           .mout_pipe_room(mout_pipe_room),
@@ -1576,6 +1591,10 @@ module sch_top (
       assign mout_ras_mirror_draining = 1'b0;
       assign mout_ras_mirror_timeout = 1'b0;
       assign mout_ras_mirror_off_done = 1'b0;
+      assign mout_fo_draining = 1'b0;
+      assign mout_fo_handed_over = 1'b0;
+      assign mout_ras_failover_done = 1'b0;
+      assign mout_ras_mirror_on_clear = 1'b0;
       assign mout_pipe_room = 1'b0;
       assign mout_pipe_mirrored = 1'b0;
       assign mout_pipe_fill_en = 1'b0;
@@ -1670,13 +1689,14 @@ module sch_top (
       .sf_ras_init_done(init_done),
       .mout_ras_mirror_active(mout_ras_mirror_active),
       .mout_ras_mirror_draining(mout_ras_mirror_draining),
-      .mout_ras_failover_draining(1'b0),
-      .mout_ras_handed_over(1'b0),
+      .mout_ras_failover_draining(mout_fo_draining),
+      .mout_ras_handed_over(mout_fo_handed_over),
       .min_ras_promoted(min_ras_promoted),
       .trk_ras_open_trackers(trk_ras_open_trackers),
       .mout_ras_mirror_timeout(mout_ras_mirror_timeout),
-      .mout_ras_failover_done(1'b0),
+      .mout_ras_failover_done(mout_ras_failover_done),
       .mout_ras_mirror_off_done(mout_ras_mirror_off_done),
+      .mout_ras_mirror_on_clear(mout_ras_mirror_on_clear),
       .sf_ras_inject_done(sf_ras_inject_done),
       .ras_mirror_on(ras_mirror_on),
       .ras_fill_en(ras_fill_en),

@@ -28,6 +28,8 @@ module tb_sch_mout;
   logic [TIMER_W-1:0] ras_mirror_timeout = 20'd65536;
   logic mout_ras_mirror_active, mout_ras_mirror_draining;
   logic mout_ras_mirror_timeout, mout_ras_mirror_off_done;
+  logic ras_failover_start = 1'b0, min_promoted = 1'b0, fo_recall_done = 1'b0;
+  logic mout_fo_draining, mout_fo_handed_over, mout_ras_failover_done, mout_ras_mirror_on_clear;
   logic [1:0] pipe_mout_rec_valid_s4 = 2'b00;
   logic [2*SNP_W-1:0] pipe_mout_rec_s4 = '0;
   logic mout_pipe_room, mout_pipe_mirrored, mout_pipe_fill_en;
@@ -58,10 +60,17 @@ module tb_sch_mout;
       .ras_fill_en(ras_fill_en),
       .ras_mirror_abort(ras_mirror_abort),
       .ras_mirror_timeout(ras_mirror_timeout),
+      .ras_failover_start(ras_failover_start),
+      .min_promoted(min_promoted),
+      .fo_recall_done(fo_recall_done),
       .mout_ras_mirror_active(mout_ras_mirror_active),
       .mout_ras_mirror_draining(mout_ras_mirror_draining),
       .mout_ras_mirror_timeout(mout_ras_mirror_timeout),
       .mout_ras_mirror_off_done(mout_ras_mirror_off_done),
+      .mout_fo_draining(mout_fo_draining),
+      .mout_fo_handed_over(mout_fo_handed_over),
+      .mout_ras_failover_done(mout_ras_failover_done),
+      .mout_ras_mirror_on_clear(mout_ras_mirror_on_clear),
       .pipe_mout_rec_valid_s4(pipe_mout_rec_valid_s4),
       .pipe_mout_rec_s4(pipe_mout_rec_s4),
       .mout_pipe_room(mout_pipe_room),

@@ -29,6 +29,7 @@ module tb_sch_ras;
   logic failover_draining = 1'b0, handed_over = 1'b0, promoted = 1'b0;
   logic [6:0] open_trackers = '0;
   logic mirror_timeout = 1'b0, failover_done = 1'b0, mirror_off_done = 1'b0, inject_done = 1'b0;
+  logic mirror_on_clear = 1'b0;
   logic ras_mirror_on, ras_fill_en, ras_failover_start, ras_mirror_abort;
   logic [AGENTS-1:0] ras_nearby_mask;
   logic [TIMER_W-1:0] ras_progress_timeout, ras_rsv_timeout, ras_starve_bound, ras_mirror_timeout;
@@ -69,6 +70,7 @@ module tb_sch_ras;
       .mout_ras_mirror_timeout(mirror_timeout),
       .mout_ras_failover_done(failover_done),
       .mout_ras_mirror_off_done(mirror_off_done),
+      .mout_ras_mirror_on_clear(mirror_on_clear),
       .sf_ras_inject_done(inject_done),
       .ras_mirror_on(ras_mirror_on),
       .ras_fill_en(ras_fill_en),
@@ -117,6 +119,7 @@ module tb_sch_ras;
       .mout_ras_mirror_timeout(mirror_timeout),
       .mout_ras_failover_done(failover_done),
       .mout_ras_mirror_off_done(mirror_off_done),
+      .mout_ras_mirror_on_clear(mirror_on_clear),
       .sf_ras_inject_done(inject_done),
       .ras_mirror_on(off_mirror_on),
       .ras_fill_en(off_fill_en),
