@@ -3,7 +3,7 @@
 module sch_mout_chk (
     input logic clk,
     input logic rst_n,
-    input logic [1:0] state,
+    input logic [2:0] state,
     input logic [1:0] pipe_mout_rec_valid_s4,
     input logic mout_pipe_room,
     input logic mout_pipe_mirrored,
@@ -24,15 +24,36 @@ module sch_mout_chk (
     input logic mout_ras_mirror_active,
     input logic mout_ras_mirror_draining,
     input logic ras_mirror_on,
+    input logic turn_on,
     input logic [5:0] ack_credits,
     input logic mout_early_ok,
     input logic mout_fill_sent_valid,
-    input logic [6:0] mout_fill_sent_xid
+    input logic [6:0] mout_fill_sent_xid,
+    input logic ras_failover_start,
+    input logic min_promoted,
+    input logic fo_recall_done,
+    input logic start_take,
+    input logic start_refused,
+    input logic handover_push,
+    input logic handover_done,
+    input logic mout_fo_draining,
+    input logic mout_fo_handed_over,
+    input logic mout_ras_failover_done,
+    input logic mout_ras_mirror_on_clear,
+    input logic mout_ras_mirror_off_done,
+    input logic mout_ras_err_valid,
+    input logic [71:0] mout_ras_err_event,
+    input logic rsp_unexpected,
+    input logic abort_log
 );
   `include "sch_params.vh"
   `include "sch_msg.vh"
+  `include "sch_regs.vh"
 
-  localparam logic [1:0] ST_OFF = 2'd0;
+  localparam logic [2:0] ST_OFF = 3'd0;
+  localparam logic [2:0] ST_ON = 3'd1;
+  localparam logic [2:0] ST_FAILOVER = 3'd4;
+  localparam logic [2:0] ST_HANDOVER = 3'd5;
 
   // Every Fill that leaves is reported to its tracker in the next cycle, and nothing else is
   wire fill_leaves = send && (mout_egr_snp_flit[SNP_OPC_LSB+:SNP_OPC_W] == REC_FILL);
@@ -46,7 +67,7 @@ module sch_mout_chk (
   // Early grants: closed at turn-on, opened only by a MirrorAck that retires records or an abort
   a_early_closed_at_turn_on :
   assert property (@(posedge clk) disable iff (!rst_n)
-      state == ST_OFF && ras_mirror_on |=> !mout_early_ok);
+      state == ST_OFF && turn_on |=> !mout_early_ok);
   a_early_opened_by_ack :
   assert property (@(posedge clk) disable iff (!rst_n)
       !mout_early_ok ##1 mout_early_ok |-> $past(ack_credits != 0 || abort_take));
@@ -101,6 +122,97 @@ module sch_mout_chk (
   a_off_empty :
   assert property (@(posedge clk) disable iff (!rst_n)
       state == ST_OFF |-> q_count == 0 && w_count == 0);
+
+  // Failover: a start is taken only while mirroring runs undisturbed and the
+  // slice has neither handed over nor been promoted
+  a_start_conditions :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      start_take |-> state == ST_ON && !mout_fo_handed_over && !min_promoted && !abort_take);
+  a_start_decided :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ras_failover_start |-> start_take != start_refused);
+  a_start_enters_failover :
+  assert property (@(posedge clk) disable iff (!rst_n) start_take |=> mout_fo_draining);
+  a_refused_logged :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      start_refused && !rsp_unexpected && !abort_take && !abort_log |=> mout_ras_err_valid
+      && mout_ras_err_event[ERR_EVENT_W-1-:ERR_CODE_W] == ERR_FAILOVER_REFUSED);
+
+  // The failover drain keeps mirroring on and is never the mirroring drain
+  a_fo_draining_active :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mout_fo_draining |-> mout_ras_mirror_active && !mout_ras_mirror_draining);
+  a_fo_not_handed_over :
+  assert property (@(posedge clk) disable iff (!rst_n) !(mout_fo_draining && mout_fo_handed_over));
+  a_handed_over_held :
+  assert property (@(posedge clk) disable iff (!rst_n) mout_fo_handed_over |=> mout_fo_handed_over);
+  a_no_turn_on_after_handover :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mout_fo_handed_over || min_promoted || mout_ras_mirror_on_clear |-> !turn_on);
+  a_handed_over_off :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mout_fo_handed_over |-> !mout_pipe_mirrored && state != ST_ON);
+
+  // Handover is queued once per failover, after the walk and the owed records,
+  // and nothing is queued or sent behind it
+  a_handover_after_walk :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      handover_push |-> state == ST_FAILOVER && fo_recall_done && !trk_mout_rec_owed
+      && pipe_mout_rec_valid_s4 == 2'b00);
+  a_nothing_behind_handover :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state == ST_HANDOVER |-> pipe_mout_rec_valid_s4 == 2'b00
+      && !(trk_mout_rec_valid && mout_trk_rec_ready) && !stop_push && !handover_push);
+
+  int handovers_queued;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      handovers_queued <= 0;
+    end else if (state == ST_ON) begin
+      handovers_queued <= 0;
+    end else if (handover_push) begin
+      a_handover_once :
+      assert (handovers_queued == 0)
+      else $error("Handover queued twice in one failover");
+      handovers_queued <= handovers_queued + 1;
+    end
+  end
+
+  logic handover_sent;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      handover_sent <= 1'b0;
+    end else if (state != ST_HANDOVER) begin
+      handover_sent <= 1'b0;
+    end else if (send) begin
+      a_handover_last :
+      assert (!handover_sent)
+      else $error("record sent behind Handover");
+      handover_sent <= mout_egr_snp_flit[SNP_OPC_LSB+:SNP_OPC_W] == REC_HANDOVER;
+    end
+  end
+
+  // The handover: Handover retired, failover done, MIRROR_ON cleared, no off-done
+  a_handover_done_sent :
+  assert property (@(posedge clk) disable iff (!rst_n) handover_done |-> handover_sent);
+  a_failover_done_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mout_ras_failover_done |-> mout_fo_handed_over && !$past(mout_fo_handed_over)
+      && !mout_fo_draining && !mout_ras_mirror_active && mout_ras_mirror_on_clear
+      && !mout_ras_mirror_off_done);
+  a_handed_over_by_done :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !$past(mout_fo_handed_over) && mout_fo_handed_over |-> mout_ras_failover_done);
+
+  // MIRROR_ON is cleared only at the handover or at an abort of the failover drain
+  a_mirror_on_clear_cause :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mout_ras_mirror_on_clear |-> $past(handover_done || (abort_take && mout_fo_draining)));
+  a_failover_abort :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      abort_take && mout_fo_draining |=> !mout_fo_draining && !mout_fo_handed_over
+      && mout_ras_mirror_off_done && mout_abort && mout_ras_mirror_on_clear
+      && !mout_ras_failover_done);
 
   // Consecutive records carry consecutive sequence numbers within one turn-on
   logic [SEQ_W-1:0] next_seq;

@@ -15,7 +15,13 @@ module sch_ras_chk (
     input logic log_push,
     input logic log_full,
     input logic log_pop,
-    input logic log_empty
+    input logic log_empty,
+    input logic write_ctrl,
+    input logic ras_mirror_on,
+    input logic mout_ras_mirror_on_clear,
+    input logic mout_ras_handed_over,
+    input logic min_ras_promoted,
+    input logic promoted_rise
 );
 
   // APB protocol: setup then access, one access phase
@@ -51,6 +57,15 @@ module sch_ras_chk (
   assert property (@(posedge clk) disable iff (!rst_n) log_push |-> !log_full);
   a_log_pop_entry :
   assert property (@(posedge clk) disable iff (!rst_n) log_pop |-> !log_empty);
+
+  // MIRROR_ON: cleared at the sender's request and at the promotion, and never
+  // set once the slice has handed over or been promoted
+  a_mirror_on_cleared :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (mout_ras_mirror_on_clear || promoted_rise) && !write_ctrl |=> !ras_mirror_on);
+  a_mirror_on_locked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mout_ras_handed_over || min_ras_promoted |=> !ras_mirror_on);
 
 endmodule
 

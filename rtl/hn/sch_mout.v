@@ -5,7 +5,10 @@
 // MirrorAck credits retire records in order, and each retirement is handed back
 // to the tracker or eviction entry that queued the record. The unit also runs
 // turn-on, the drain with its Stop record, the abort of a drain and the
-// MirrorAck timeout.
+// MirrorAck timeout. It also owns the failover state of the home role: the
+// failover drain, which keeps mirroring on until the recall walk has ended, the
+// Handover record behind every earlier record, and the handover on its
+// MirrorAck.
 
 module sch_mout (
     clk,
@@ -71,10 +74,13 @@ module sch_mout (
   localparam SETTLE_CYCLES = 3;
   localparam SETTLE_W = 2;
 
-  localparam [1:0] ST_OFF = 2'd0;
-  localparam [1:0] ST_ON = 2'd1;
-  localparam [1:0] ST_DRAIN = 2'd2;
-  localparam [1:0] ST_STOP = 2'd3;
+  localparam STATE_W = 3;
+  localparam [STATE_W-1:0] ST_OFF = 3'd0;
+  localparam [STATE_W-1:0] ST_ON = 3'd1;
+  localparam [STATE_W-1:0] ST_DRAIN = 3'd2;
+  localparam [STATE_W-1:0] ST_STOP = 3'd3;
+  localparam [STATE_W-1:0] ST_FAILOVER = 3'd4;
+  localparam [STATE_W-1:0] ST_HANDOVER = 3'd5;
 
   input clk;
   input rst_n;
@@ -84,19 +90,17 @@ module sch_mout (
   input ras_fill_en;
   input ras_mirror_abort;
   input [TIMER_W-1:0] ras_mirror_timeout;
-  /* verilator lint_off UNUSEDSIGNAL */
   input ras_failover_start;
   input min_promoted;
   input fo_recall_done;
-  /* verilator lint_on UNUSEDSIGNAL */
   output mout_ras_mirror_active;
   output mout_ras_mirror_draining;
   output reg mout_ras_mirror_timeout;
   output reg mout_ras_mirror_off_done;
   output mout_fo_draining;
-  output mout_fo_handed_over;
-  output mout_ras_failover_done;
-  output mout_ras_mirror_on_clear;
+  output reg mout_fo_handed_over;
+  output reg mout_ras_failover_done;
+  output reg mout_ras_mirror_on_clear;
   input [1:0] pipe_mout_rec_valid_s4;
   input [2*SNP_W-1:0] pipe_mout_rec_s4;
   output reg mout_pipe_room;
@@ -141,22 +145,20 @@ module sch_mout (
   wire [NODE_W-1:0] own_node = SLICE_NODE_BASE[NODE_W-1:0] + {2'b00, strap_slice_id};
   wire [NODE_W-1:0] partner_node = SLICE_NODE_BASE[NODE_W-1:0] + {2'b00, strap_partner_id};
 
-  reg [1:0] state;
+  reg [STATE_W-1:0] state;
   reg [SETTLE_W-1:0] settle;
   reg [SEQ_W-1:0] seq;
 
   wire running = (state != ST_OFF);
   wire draining = (state == ST_DRAIN) || (state == ST_STOP);
+  wire fo_draining = (state == ST_FAILOVER) || (state == ST_HANDOVER);
+  wire mirrored = (state == ST_ON) || (state == ST_FAILOVER);
 
   assign mout_ras_mirror_active = running;
   assign mout_ras_mirror_draining = draining;
-  assign mout_pipe_mirrored = (state == ST_ON);
-  assign mout_pipe_fill_en = (state == ST_ON) && ras_fill_en;
-
-  assign mout_fo_draining = 1'b0;
-  assign mout_fo_handed_over = 1'b0;
-  assign mout_ras_failover_done = 1'b0;
-  assign mout_ras_mirror_on_clear = 1'b0;
+  assign mout_fo_draining = fo_draining;
+  assign mout_pipe_mirrored = mirrored;
+  assign mout_pipe_fill_en = mirrored && ras_fill_en;
 
   // ---------------------------------------------------------------------
   // Record queue
@@ -177,7 +179,15 @@ module sch_mout (
       && (q_count != MOUT_QUEUE[QCNT_W-1:0]);
   wire [ENTRY_W-1:0] stop_entry = {{(ENTRY_W - SNP_OPC_W) {1'b0}}, REC_STOP};
 
-  wire [QCNT_W-1:0] q_pushes = {3'b000, s4_pushes} + {{(QCNT_W - 1) {1'b0}}, stop_push};
+  // Handover goes once the walk has ended, by the same rule as Stop. S4 makes
+  // no record from the next cycle on, because the state leaves ST_FAILOVER.
+  wire handover_push = (state == ST_FAILOVER) && fo_recall_done
+      && !trk_mout_rec_owed && !trk_mout_rec_valid && (s4_push == 2'b00)
+      && (q_count != MOUT_QUEUE[QCNT_W-1:0]);
+  wire [ENTRY_W-1:0] handover_entry = {{(ENTRY_W - SNP_OPC_W) {1'b0}}, REC_HANDOVER};
+
+  wire [QCNT_W-1:0] q_pushes = {3'b000, s4_pushes}
+      + {{(QCNT_W - 1) {1'b0}}, stop_push || handover_push};
 
   // ---------------------------------------------------------------------
   // Window of sent, unretired records: the xid of each, in order
@@ -251,11 +261,28 @@ module sch_mout (
   wire [XID_W:0] retire_head = window[w_head];
 
   // ---------------------------------------------------------------------
-  // Turn-on, drain and abort
+  // Turn-on, drains and abort
 
-  wire abort_take = ras_mirror_abort && (draining || ((state == ST_ON) && !ras_mirror_on));
   wire drain_done = (state == ST_STOP) && (q_count == {QCNT_W{1'b0}})
       && (w_count == {WCNT_W{1'b0}});
+  wire handover_done = (state == ST_HANDOVER) && (q_count == {QCNT_W{1'b0}})
+      && (w_count == {WCNT_W{1'b0}});
+
+  // An abort during the failover drain also ends the failover. Once Handover
+  // has retired the partner is home, so an abort in that cycle is ignored.
+  wire abort_take = ras_mirror_abort && (draining || (fo_draining && !handover_done)
+      || ((state == ST_ON) && !ras_mirror_on));
+
+  // A start is taken only while mirroring runs undisturbed. A write that clears
+  // MIRROR_ON in the cycle of the start loses to the start.
+  wire start_ok = (state == ST_ON) && !mout_fo_handed_over && !min_promoted && !abort_take;
+  wire start_take = ras_failover_start && start_ok;
+  wire start_refused = ras_failover_start && !start_ok;
+
+  // CTRL.MIRROR_ON is cleared a cycle after the handover or a failover abort,
+  // so a turn-on waits out that cycle
+  wire turn_on = ras_mirror_on && !mout_fo_handed_over && !min_promoted
+      && !mout_ras_mirror_on_clear;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -263,21 +290,39 @@ module sch_mout (
       settle <= {SETTLE_W{1'b0}};
       mout_abort <= 1'b0;
       mout_ras_mirror_off_done <= 1'b0;
+      mout_fo_handed_over <= 1'b0;
+      mout_ras_failover_done <= 1'b0;
+      mout_ras_mirror_on_clear <= 1'b0;
     end else begin
       mout_abort <= abort_take;
       mout_ras_mirror_off_done <= abort_take || drain_done;
+      mout_ras_failover_done <= handover_done;
+      mout_ras_mirror_on_clear <= handover_done || (abort_take && fo_draining);
+      if (handover_done) begin
+        mout_fo_handed_over <= 1'b1;
+      end
       if (abort_take) begin
         state <= ST_OFF;
       end else begin
         case (state)
           ST_OFF:
-          if (ras_mirror_on) begin
+          if (turn_on) begin
             state <= ST_ON;
           end
           ST_ON:
-          if (!ras_mirror_on) begin
+          if (start_take) begin
+            state <= ST_FAILOVER;
+          end else if (!ras_mirror_on) begin
             state  <= ST_DRAIN;
             settle <= {SETTLE_W{1'b0}};
+          end
+          ST_FAILOVER:
+          if (handover_push) begin
+            state <= ST_HANDOVER;
+          end
+          ST_HANDOVER:
+          if (handover_done) begin
+            state <= ST_OFF;
           end
           ST_DRAIN: begin
             if (settle != SETTLE_CYCLES[SETTLE_W-1:0]) begin
@@ -287,11 +332,11 @@ module sch_mout (
               state <= ST_STOP;
             end
           end
-          default: begin
-            if (drain_done) begin
-              state <= ST_OFF;
-            end
+          ST_STOP:
+          if (drain_done) begin
+            state <= ST_OFF;
           end
+          default: state <= ST_OFF;
         endcase
       end
     end
@@ -302,7 +347,7 @@ module sch_mout (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mout_early_ok <= 1'b0;
-    end else if ((state == ST_OFF) && ras_mirror_on) begin
+    end else if ((state == ST_OFF) && turn_on) begin
       mout_early_ok <= 1'b0;
     end else if ((ack_credits != {WCNT_W{1'b0}}) || abort_take) begin
       mout_early_ok <= 1'b1;
@@ -343,7 +388,7 @@ module sch_mout (
 
       mout_pipe_room <= (q_count_next <= MOUT_QUEUE[QCNT_W-1:0] - 5'd2) && !trk_wait;
 
-      if ((state == ST_OFF) && ras_mirror_on) begin
+      if ((state == ST_OFF) && turn_on) begin
         seq <= {SEQ_W{1'b0}};
       end else if (send) begin
         seq <= seq + 1'b1;
@@ -366,6 +411,9 @@ module sch_mout (
     end
     if (stop_push) begin
       queue[q_tail] <= stop_entry;
+    end
+    if (handover_push) begin
+      queue[q_tail] <= handover_entry;
     end
     if (send) begin
       window[w_tail] <= {head_notifies, q_head_entry[E_XID_LSB+:XID_W]};
@@ -401,9 +449,13 @@ module sch_mout (
   end
 
   // ---------------------------------------------------------------------
-  // Error events. An abort event waits one cycle behind an unexpected answer.
+  // Error events. An unexpected answer goes first, then an abort, then a
+  // refused start, and the others wait.
 
   reg abort_log;
+  reg refused_log;
+  wire abort_wait = abort_log || abort_take;
+  wire refused_wait = refused_log || start_refused;
   wire [ERR_EVENT_W-1:0] rsp_event = {
     ERR_RSP_UNEXPECTED,
     ing_mout_rsp_flit[RSP_ADDR_LSB+:ADDR_W],
@@ -415,18 +467,30 @@ module sch_mout (
     ERR_MIRROR_ABORT, {ADDR_W{1'b0}}, partner_node, {ERR_ID_W{1'b0}}
   };
 
+  wire [ERR_EVENT_W-1:0] refused_event = {
+    ERR_FAILOVER_REFUSED, {ADDR_W{1'b0}}, partner_node, {ERR_ID_W{1'b0}}
+  };
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       abort_log <= 1'b0;
+      refused_log <= 1'b0;
       mout_ras_err_valid <= 1'b0;
     end else begin
-      abort_log <= (abort_log || abort_take) && rsp_unexpected;
-      mout_ras_err_valid <= rsp_unexpected || abort_log || abort_take;
+      abort_log <= abort_wait && rsp_unexpected;
+      refused_log <= refused_wait && (rsp_unexpected || abort_wait);
+      mout_ras_err_valid <= rsp_unexpected || abort_wait || refused_wait;
     end
   end
 
   always @(posedge clk) begin
-    mout_ras_err_event <= rsp_unexpected ? rsp_event : abort_event;
+    if (rsp_unexpected) begin
+      mout_ras_err_event <= rsp_event;
+    end else if (abort_wait) begin
+      mout_ras_err_event <= abort_event;
+    end else begin
+      mout_ras_err_event <= refused_event;
+    end
   end
 
 endmodule

@@ -89,9 +89,7 @@ module sch_ras (
   input mout_ras_mirror_timeout;
   input mout_ras_failover_done;
   input mout_ras_mirror_off_done;
-  /* verilator lint_off UNUSEDSIGNAL */
   input mout_ras_mirror_on_clear;
-  /* verilator lint_on UNUSEDSIGNAL */
   input sf_ras_inject_done;
   output reg ras_mirror_on;
   output reg ras_fill_en;
@@ -360,9 +358,16 @@ module sch_ras (
       (err_count[ERR_MEM_DECERR[COUNT_INDEX_W-1:0]] >= err_threshold));
   wire threshold_start = mirror_built && threshold_hit && !threshold_fired;
 
+  // Mirroring ends for good once the slice has handed over or been promoted
+  reg promoted_seen;
+  wire promoted_rise = mirror_built && min_ras_promoted && !promoted_seen;
+  wire mirror_on_locked = mout_ras_handed_over || min_ras_promoted;
+  wire mirror_on_clear = mirror_built && mout_ras_mirror_on_clear;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ras_mirror_on <= 1'b0;
+      promoted_seen <= 1'b0;
       ras_fill_en <= 1'b0;
       ras_failover_start <= 1'b0;
       ras_mirror_abort <= 1'b0;
@@ -382,9 +387,14 @@ module sch_ras (
       ras_failover_start <= threshold_start || (write_ctrl && mirror_built
           && apb_pwdata[CTRL_FAILOVER_START_BIT]);
       ras_mirror_abort <= write_ctrl && mirror_built && apb_pwdata[CTRL_MIRROR_ABORT_BIT];
+      promoted_seen <= min_ras_promoted;
+
+      // A CTRL write in the cycle of a clear is newer, so it wins
       if (write_ctrl && mirror_built) begin
-        ras_mirror_on <= apb_pwdata[CTRL_MIRROR_ON_BIT];
+        ras_mirror_on <= apb_pwdata[CTRL_MIRROR_ON_BIT] && !mirror_on_locked;
         ras_fill_en   <= apb_pwdata[CTRL_FILL_EN_BIT];
+      end else if (mirror_on_clear || promoted_rise) begin
+        ras_mirror_on <= 1'b0;
       end
       if (apb_write && (apb_paddr == REG_NEARBY_MASK)) begin
         ras_nearby_mask <= apb_pwdata;

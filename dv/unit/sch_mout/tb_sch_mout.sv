@@ -147,6 +147,7 @@ module tb_sch_mout;
   logic [XID_W-1:0] acked_q[$];  // retirements owed to trackers, in order
   int sent_total = 0, stop_sent = 0, retired_total = 0, off_done_count = 0;
   int timeout_count = 0, abort_count = 0;
+  int handover_sent = 0, handover_total = 0, failover_done_count = 0, on_clear_count = 0;
   int max_unacked = 0;
   logic [SEQ_W-1:0] expect_seq = '0;
   err_t errors[$];
@@ -177,6 +178,7 @@ module tb_sch_mout;
         snp_t want;
         logic [4:0] opc;
         opc = mout_egr_snp_flit[SNP_OPC_LSB+:SNP_OPC_W];
+        if (handover_sent != 0) fail("record sent behind Handover");
         if (opc == REC_STOP) begin
           if (expect_q.size() != 0) fail($sformatf("Stop sent ahead of %0d records", expect_q.size()));
           if (trk_mout_rec_owed) fail("Stop sent while a tracker owes a record");
@@ -184,13 +186,23 @@ module tb_sch_mout;
           want[SNP_OPC_LSB+:SNP_OPC_W] = REC_STOP;
           want = expected_flit(want, expect_seq);
           stop_sent++;
+        end else if (opc == REC_HANDOVER) begin
+          if (expect_q.size() != 0) fail($sformatf("Handover sent ahead of %0d records", expect_q.size()));
+          if (trk_mout_rec_owed) fail("Handover sent while a tracker owes a record");
+          if (!fo_recall_done) fail("Handover sent before the recall walk ended");
+          want = '0;
+          want[SNP_OPC_LSB+:SNP_OPC_W] = REC_HANDOVER;
+          want = expected_flit(want, expect_seq);
+          handover_sent++;
+          handover_total++;
         end else begin
           if (expect_q.size() == 0) fail("record sent that was never queued");
           want = expected_flit(expect_q.pop_front(), expect_seq);
         end
         if (mout_egr_snp_flit !== want)
           fail($sformatf("record %0d: sent %h, expected %h", sent_total, mout_egr_snp_flit, want));
-        sent_q.push_back({opc != REC_STOP, mout_egr_snp_flit[SNP_XID_LSB+:XID_W]});
+        sent_q.push_back({(opc != REC_STOP) && (opc != REC_HANDOVER),
+                          mout_egr_snp_flit[SNP_XID_LSB+:XID_W]});
         if (sent_q.size() > MIRROR_WINDOW) fail("more than 32 records unretired");
         if (sent_q.size() > max_unacked) max_unacked = sent_q.size();
         expect_seq++;
@@ -207,9 +219,18 @@ module tb_sch_mout;
       if (mout_ras_mirror_timeout) timeout_count++;
       if (mout_abort) abort_count++;
       if (mout_ras_err_valid) errors.push_back(mout_ras_err_event);
+      if (mout_ras_failover_done) failover_done_count++;
+      if (mout_ras_mirror_on_clear) on_clear_count++;
+      if (!mout_ras_mirror_active) handover_sent = 0;
       if (mout_ras_mirror_draining && !mout_ras_mirror_active) fail("draining while not active");
-      if (mout_pipe_mirrored != (mout_ras_mirror_active && !mout_ras_mirror_draining))
-        fail("mirrored does not follow the status bits");
+      if (mout_fo_draining && (!mout_ras_mirror_active || mout_ras_mirror_draining))
+        fail("failover drain outside active mirroring");
+      if (mout_fo_draining && mout_fo_handed_over) fail("failover draining after the handover");
+      // Mirrored follows the status bits, except once Handover is queued
+      if (mout_pipe_mirrored && !(mout_ras_mirror_active && !mout_ras_mirror_draining))
+        fail("mirrored while not active or draining");
+      if (!mout_pipe_mirrored && mout_ras_mirror_active && !mout_ras_mirror_draining && !mout_fo_draining)
+        fail("not mirrored while active");
       if (mout_pipe_fill_en != (mout_pipe_mirrored && ras_fill_en)) fail("fill enable");
     end
   end
@@ -289,6 +310,11 @@ module tb_sch_mout;
       n = $urandom_range(1, sent_q.size() < ack_max ? sent_q.size() : ack_max);
       ack(n);
     end
+  end
+
+  // Registers: MIRROR_ON is cleared the cycle after the request, as sch_ras does
+  always @(posedge clk) begin
+    if (rst_n && mout_ras_mirror_on_clear) ras_mirror_on <= 1'b0;
   end
 
   // ---------------------------------------------------------------------
@@ -592,6 +618,247 @@ module tb_sch_mout;
     expect_no_error("early grants");
   endtask
 
+  // ---------------------------------------------------------------------
+  // Failover
+
+  task automatic pulse_start();
+    ras_failover_start = 1'b1;
+    @(negedge clk);
+    ras_failover_start = 1'b0;
+  endtask
+
+  task automatic pulse_abort();
+    ras_mirror_abort = 1'b1;
+    @(negedge clk);
+    ras_mirror_abort = 1'b0;
+  endtask
+
+  task automatic expect_refused(string what);
+    pulse_start();
+    wait_cycles(3);
+    expect_error(ERR_FAILOVER_REFUSED, what);
+    expect_no_error(what);
+  endtask
+
+  task automatic start_failover();
+    pulse_start();
+    if (!mout_fo_draining) fail("failover drain did not start");
+    if (!mout_pipe_mirrored || !mout_ras_mirror_active || mout_ras_mirror_draining)
+      fail("mirroring state at the failover start");
+    expect_no_error("failover start");
+  endtask
+
+  // Failover drain with records from S4 and the trackers, CTRL.MIRROR_ON
+  // cleared on the way, then the walk ends and Handover goes behind them all
+  task automatic test_failover();
+    int sent_before;
+    start();
+    turn_on();
+    for (int k = 0; k < 5; k++) s4_dispatch(2'b11);
+    wait_cycles(20);
+    ack(6);
+    start_failover();
+    // Records still flow during the drain, and trackers still retire
+    s4_dispatch(2'b01);
+    tracker_records(2);
+    ras_mirror_on = 1'b0;
+    wait_cycles(10);
+    if (!mout_fo_draining || mout_ras_mirror_draining || !mout_pipe_mirrored)
+      fail("clearing MIRROR_ON during the failover drain took effect");
+    if (stop_sent != 0) fail("Stop during the failover drain");
+    for (int k = 0; k < 20; k++) s4_dispatch(2'b11);
+    // A tracker still owes a record: no Handover yet
+    trk_mout_rec_owed = 1'b1;
+    fo_recall_done = 1'b1;
+    wait_cycles(40);
+    if (handover_sent != 0) fail("Handover while a tracker owed a record");
+    if (!mout_pipe_mirrored) fail("mirroring stopped before Handover was queued");
+    ack(20);
+    tracker_records(1);
+    s4_dispatch(2'b11);
+    s4_dispatch(2'b11);
+    wait_cycles(10);
+    if (sent_total != 6 + 20 + MIRROR_WINDOW) fail($sformatf("window not full, %0d sent", sent_total));
+    s4_dispatch(2'b01);
+    trk_mout_rec_owed = 1'b0;
+    wait_cycles(30);
+    if (mout_pipe_mirrored) fail("still mirrored with Handover queued");
+    if (mout_pipe_fill_en) fail("fills enabled with Handover queued");
+    // The window is full, so Handover waits behind the queued record
+    if (handover_total != 0) fail("Handover sent into a full window");
+    sent_before = sent_total;
+    ack_rate = 30;
+    wait_for(failover_done_count, 1, 20000, "the handover");
+    ack_rate = 0;
+    if (handover_total != 1) fail("no Handover");
+    if (sent_total != sent_before + 2) fail($sformatf("%0d records after the full window", sent_total - sent_before));
+    wait_cycles(1);
+    if (!mout_fo_handed_over || mout_fo_draining || mout_ras_mirror_active) fail("state after the handover");
+    if (on_clear_count != 1) fail("MIRROR_ON not cleared at the handover");
+    if (off_done_count != 0) fail("off-done at the handover");
+    if (abort_count != 0) fail("abort pulse at the handover");
+    if (expect_q.size() != 0 || sent_q.size() != 0 || acked_q.size() != 0)
+      fail("records left after the handover");
+    if (retired_total != 10 + 3 + 40 + 1 + 4 + 1) fail($sformatf("%0d retirements", retired_total));
+    fo_recall_done = 1'b0;
+    expect_no_error("handover");
+    // Handed over until reset: no turn-on, no second failover, no late Handover
+    ras_mirror_on = 1'b1;
+    wait_cycles(10);
+    if (mout_ras_mirror_active) fail("mirroring turned on after the handover");
+    expect_refused("start after the handover");
+    if (failover_done_count != 1 || !mout_fo_handed_over) fail("handed over state");
+    start();
+    if (mout_fo_handed_over || mout_fo_draining) fail("handed over after reset");
+    turn_on();
+    ras_mirror_on = 1'b1;
+    start_failover();
+  endtask
+
+  // Every start that the conditions refuse is logged and changes nothing
+  task automatic test_failover_refused();
+    start();
+    expect_refused("start while mirroring is off");
+    if (mout_fo_draining || mout_ras_mirror_active) fail("failover while off");
+    turn_on();
+    s4_dispatch(2'b11);
+    ras_mirror_on = 1'b0;
+    wait_cycles(2);
+    if (!mout_ras_mirror_draining) fail("drain did not start");
+    expect_refused("start during the mirroring drain");
+    if (mout_fo_draining) fail("failover during the mirroring drain");
+    ack_rate = 50;
+    wait_for(off_done_count, 1, 2000, "the end of the drain");
+    ack_rate = 0;
+    wait_cycles(2);
+    // Promoted slice
+    turn_on();
+    min_promoted = 1'b1;
+    expect_refused("start while promoted");
+    if (mout_fo_draining) fail("failover while promoted");
+    min_promoted = 1'b0;
+    // A second start during the failover drain
+    start_failover();
+    expect_refused("second start");
+    if (!mout_fo_draining) fail("second start ended the failover");
+    // A start in the cycle of an abort
+    ras_failover_start = 1'b1;
+    ras_mirror_abort = 1'b1;
+    @(negedge clk);
+    ras_failover_start = 1'b0;
+    ras_mirror_abort = 1'b0;
+    wait_cycles(4);
+    expect_error(ERR_MIRROR_ABORT, "abort");
+    expect_error(ERR_FAILOVER_REFUSED, "start with the abort");
+    expect_no_error("start with the abort");
+    if (mout_fo_draining || mout_ras_mirror_active) fail("state after the abort");
+    // Start and a MIRROR_ON clear in the same cycle: the start wins
+    expect_q.delete();
+    sent_q.delete();
+    acked_q.delete();
+    turn_on();
+    ras_mirror_on = 1'b0;
+    start_failover();
+    wait_cycles(5);
+    if (!mout_fo_draining || mout_ras_mirror_draining) fail("start lost to the MIRROR_ON clear");
+    if (failover_done_count != 0) fail("failover done without a handover");
+  endtask
+
+  // An abort during the failover drain ends it without a handover, both
+  // before and after Handover is queued
+  task automatic test_failover_abort();
+    int retired_at_abort;
+    start();
+    turn_on();
+    start_failover();
+    for (int k = 0; k < 20; k++) s4_dispatch(2'b11);
+    wait_cycles(20);
+    ack(8);
+    wait_cycles(10);
+    retired_at_abort = retired_total;
+    pulse_abort();
+    // MIRROR_ON is still set in the cycle after the abort, and must not turn mirroring on
+    for (int k = 0; k < 4; k++) begin
+      if (mout_ras_mirror_active) fail("mirroring active after the failover abort");
+      @(negedge clk);
+    end
+    if (abort_count != 1 || off_done_count != 1 || on_clear_count != 1) fail("abort pulses");
+    if (mout_fo_draining || mout_fo_handed_over || failover_done_count != 0) fail("failover state after the abort");
+    if (ras_mirror_on) fail("MIRROR_ON not cleared by the abort");
+    if (retired_total != retired_at_abort) fail("retirement at the abort");
+    expect_error(ERR_MIRROR_ABORT, "failover abort");
+    expect_no_error("failover abort");
+    expect_q.delete();
+    sent_q.delete();
+    acked_q.delete();
+    // Mirroring and failover can be started again
+    turn_on();
+    start_failover();
+    s4_dispatch(2'b11);
+    fo_recall_done = 1'b1;
+    wait_cycles(10);
+    if (handover_sent != 1) fail("Handover not sent");
+    if (mout_ras_mirror_active != 1 || !mout_fo_draining) fail("state with Handover unretired");
+    pulse_abort();
+    wait_cycles(3);
+    fo_recall_done = 1'b0;
+    if (abort_count != 2 || off_done_count != 2 || on_clear_count != 2) fail("second abort pulses");
+    if (mout_fo_draining || mout_fo_handed_over || mout_ras_mirror_active || failover_done_count != 0)
+      fail("state after the abort of an unretired Handover");
+    expect_error(ERR_MIRROR_ABORT, "abort with Handover out");
+    send_rsp(RSP_MIRROR_ACK, 3, '0);
+    wait_cycles(3);
+    expect_error(ERR_RSP_UNEXPECTED, "MirrorAck after the abort");
+    if (mout_fo_handed_over || failover_done_count != 0) fail("late MirrorAck handed over");
+    expect_no_error("failover abort");
+  endtask
+
+  // Random traffic, a failover, and the handover or an abort
+  task automatic test_failover_random();
+    start();
+    for (int r = 0; r < 3; r++) begin
+      expect_q.delete();
+      sent_q.delete();
+      acked_q.delete();
+      ras_fill_en = $urandom_range(1);
+      turn_on();
+      s4_rate = $urandom_range(10, 70);
+      trk_rate = $urandom_range(5, 60);
+      trk_auto = 1'b1;
+      egr_rate = $urandom_range(20, 100);
+      ack_rate = $urandom_range(2, 30);
+      ack_max = $urandom_range(1, 32);
+      wait_cycles($urandom_range(100, 1000));
+      start_failover();
+      wait_cycles($urandom_range(100, 1000));
+      s4_rate = 0;
+      trk_mout_rec_owed = 1'b1;
+      wait_cycles(100);
+      trk_rate = 0;
+      wait_cycles(5);
+      trk_mout_rec_owed = 1'b0;
+      fo_recall_done = 1'b1;
+      if (r < 2) begin
+        // Partner stops answering, software aborts
+        ack_rate = 0;
+        wait_cycles($urandom_range(1, 60));
+        pulse_abort();
+        wait_cycles(3);
+        if (mout_fo_draining || mout_ras_mirror_active || mout_fo_handed_over) fail("state after the abort");
+        expect_error(ERR_MIRROR_ABORT, "random abort");
+      end else begin
+        wait_for(failover_done_count, 1, 50000, "the handover");
+        wait_cycles(2);
+        if (!mout_fo_handed_over || handover_sent != 0) fail("state after the handover");
+        if (expect_q.size() != 0 || sent_q.size() != 0 || acked_q.size() != 0) fail("records left");
+      end
+      fo_recall_done = 1'b0;
+      // A late MirrorAck after an abort would log RSP_UNEXPECTED; none is sent here
+      expect_no_error("random failover");
+    end
+    $display("failover_random: %0d records, %0d retirements", sent_total, retired_total);
+  endtask
+
   task automatic turn_on_again_after_drain();
     ack_rate = 50;
     drain_and_check();
@@ -645,6 +912,10 @@ module tb_sch_mout;
       "early_ok": test_early_ok();
       "abort_with_clear": test_abort_with_clear();
       "random": test_random();
+      "failover": test_failover();
+      "failover_refused": test_failover_refused();
+      "failover_abort": test_failover_abort();
+      "failover_random": test_failover_random();
       default: fail("unknown test");
     endcase
     $display("TEST PASSED %s", test_name);

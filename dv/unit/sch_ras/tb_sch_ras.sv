@@ -319,7 +319,8 @@ module tb_sch_ras;
       expect_read(regs[i].offset, regs[i].reset, $sformatf("reset of %h", regs[i].offset));
     status = 32'h0025_6515;
     expect_read(REG_STATUS, status, "STATUS");
-    // Access types
+    // Access types, with MIRROR_ON writable again
+    handed_over = 1'b0;
     foreach (regs[i]) begin
       apb_write(regs[i].offset, 32'hFFFF_FFFF);
       if (last_err) fail($sformatf("PSLVERR on a write to %h", regs[i].offset));
@@ -332,6 +333,7 @@ module tb_sch_ras;
       expect_read(regs[i].offset, regs[i].kind == RW ? 32'h0 : regs[i].reset, $sformatf(
                   "cleared %h", regs[i].offset));
     end
+    handed_over = 1'b1;
     expect_read(REG_STATUS, status, "STATUS after writes");
     apb_write(REG_STATUS, 32'h0);
     expect_read(REG_STATUS, status, "STATUS is read-only");
@@ -645,6 +647,80 @@ module tb_sch_ras;
     if (got !== 32'h8000_0001) fail("NEARBY_MASK read");
   endtask
 
+  // CTRL.MIRROR_ON around failover: cleared by the sender's request and by the
+  // promotion, locked while handed over or promoted
+  task automatic pulse_on_clear();
+    mirror_on_clear = 1'b1;
+    @(negedge clk);
+    mirror_on_clear = 1'b0;
+  endtask
+
+  task automatic test_failover_ctrl();
+    start();
+    init_done = 1'b1;
+    apb_write(REG_CTRL, 32'h9);
+    if (!ras_mirror_on || !ras_fill_en) fail("MIRROR_ON and FILL_EN");
+    // Cleared at the handover or a failover abort, FILL_EN kept
+    pulse_on_clear();
+    if (ras_mirror_on || !ras_fill_en) fail("clear request");
+    expect_read(REG_CTRL, 32'h8, "CTRL after the clear request");
+    if (off_mirror_on) fail("reduced build");
+    // A CTRL write in the cycle of the clear request wins
+    apb_write(REG_CTRL, 32'h1);
+    apb_psel = 1'b1;
+    apb_pwrite = 1'b1;
+    apb_paddr = REG_CTRL;
+    apb_pwdata = 32'h1;
+    @(negedge clk);
+    apb_penable = 1'b1;
+    mirror_on_clear = 1'b1;
+    @(negedge clk);
+    apb_psel = 1'b0;
+    apb_penable = 1'b0;
+    apb_pwrite = 1'b0;
+    mirror_on_clear = 1'b0;
+    if (!ras_mirror_on) fail("write in the cycle of the clear request");
+    pulse_on_clear();
+    // Handed over: a write that sets MIRROR_ON is ignored, the rest is taken
+    handed_over = 1'b1;
+    @(negedge clk);
+    apb_write(REG_CTRL, 32'h9);
+    wait_cycles(2);
+    if (ras_mirror_on || !ras_fill_en) fail("MIRROR_ON set while handed over");
+    expect_read(REG_CTRL, 32'h8, "CTRL while handed over");
+    apb_write(REG_CTRL, 32'h0);
+    if (ras_fill_en) fail("FILL_EN write while handed over");
+    // Failover done raises its interrupt
+    apb_write(REG_IRQ_ENABLE, 32'h40);
+    failover_done = 1'b1;
+    @(negedge clk);
+    failover_done = 1'b0;
+    wait_cycles(3);
+    if (!irq || off_irq) fail("failover done interrupt");
+    expect_read(REG_IRQ_STATUS, 32'h40, "FAILOVER_DONE");
+    if (last_off_data !== 32'h0) fail("reduced build raised FAILOVER_DONE");
+    apb_write(REG_IRQ_STATUS, 32'h40);
+    // Reset unlocks. The promotion clears MIRROR_ON once, on its rising edge.
+    handed_over = 1'b0;
+    start();
+    apb_write(REG_CTRL, 32'h1);
+    if (!ras_mirror_on) fail("MIRROR_ON after reset");
+    promoted = 1'b1;
+    @(negedge clk);
+    @(negedge clk);
+    if (ras_mirror_on) fail("MIRROR_ON kept at the promotion");
+    expect_read(REG_CTRL, 32'h0, "CTRL after the promotion");
+    apb_write(REG_CTRL, 32'h1);
+    wait_cycles(2);
+    if (ras_mirror_on) fail("MIRROR_ON set while promoted");
+    if (start_pulses != 0 || abort_pulses != 0) fail("pulses from MIRROR_ON writes");
+    // Writes of FAILOVER_START and MIRROR_ABORT still pulse; the sender refuses them
+    apb_write(REG_CTRL, 32'h6);
+    wait_cycles(2);
+    if (start_pulses != 1 || abort_pulses != 1 || ras_mirror_on) fail("pulses while promoted");
+    promoted = 1'b0;
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "reset_values";
     case (test_name)
@@ -658,6 +734,7 @@ module tb_sch_ras;
       "ecc_inject": test_ecc_inject();
       "threshold": test_threshold();
       "mirror_fields": test_mirror_fields();
+      "failover_ctrl": test_failover_ctrl();
       default: fail("unknown test");
     endcase
     $display("TEST PASSED %s", test_name);
