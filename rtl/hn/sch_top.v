@@ -234,6 +234,17 @@ module sch_top (
   wire [ADDR_W-1:0] ing_trk_rsv_addr;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Failover state: the drain and handover of the home role, and the promotion of the mirror role
+  wire mout_fo_draining;
+  wire mout_fo_handed_over;
+  wire min_ras_promoted;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire fo_recall_done;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // The recall walk is not built yet
+  assign fo_recall_done = 1'b0;
+
   // Mirror-role streams of ingress, unused in a build without mirroring
   /* verilator lint_off UNUSEDSIGNAL */
   wire ing_mout_rsp_valid;
@@ -1439,20 +1450,12 @@ module sch_top (
   wire [ERR_EVENT_W-1:0] mout_ras_err_event;
   wire min_ras_err_valid;
   wire [ERR_EVENT_W-1:0] min_ras_err_event;
-  wire min_ras_promoted;
-
-  // Failover state of the home role
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire ras_failover_start;
-  wire fo_recall_done;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire mout_fo_draining;
-  wire mout_fo_handed_over;
   wire mout_ras_failover_done;
   wire mout_ras_mirror_on_clear;
 
-  // The recall walk is not built yet
-  assign fo_recall_done = 1'b0;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire ras_failover_start;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Mirror data pool read port, unused in a build without mirroring
   /* verilator lint_off UNUSEDSIGNAL */
