@@ -25,6 +25,7 @@ rtl/hn/sch_pipe_look.v
 rtl/hn/sch_pipe_park.v
 rtl/hn/sch_pipe_pick.v
 rtl/hn/sch_pipe_rec.v
+rtl/hn/sch_pipe_recall.v
 rtl/hn/sch_ras.v
 rtl/hn/sch_sf.v
 rtl/hn/sch_sf_dec.v

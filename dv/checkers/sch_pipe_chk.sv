@@ -60,7 +60,15 @@ module sch_pipe_chk #(
     input logic pipe_trk_alloc_s4_any,
     input logic reserved_s4,
     input logic park_pick_valid,
-    input logic pipe_ing_credit_ok
+    input logic pipe_ing_credit_ok,
+    input logic mout_fo_draining,
+    input logic fo_recall_done,
+    input logic recall_op_s4,
+    input logic take_recall,
+    input logic load_s1,
+    input logic outcome_park,
+    input logic valid_s1,
+    input logic valid_s2
 );
   localparam int SET_W = $clog2(SF_SETS);
 
@@ -81,8 +89,9 @@ module sch_pipe_chk #(
   wire [1:0] trans_count = 2'(rec_valid[0]) + 2'(rec_valid[1]) - 2'(pipe_evict_alloc_s4 && evict_rec);
 
   a_rec_alloc :
-  assert property (rec_valid != 0 |-> pipe_trk_alloc_s4 && mirrored && rec_room)
-  else $error("sch_pipe: records written without a mirrored allocation with room");
+  assert property (rec_valid != 0 |-> (pipe_trk_alloc_s4 || (recall_op_s4 && pipe_evict_alloc_s4))
+      && mirrored && rec_room)
+  else $error("sch_pipe: records written without a mirrored allocation or recall with room");
   a_rec_order :
   assert property (rec_valid[1] |-> rec_valid[0])
   else $error("sch_pipe: record slot 1 written without slot 0");
@@ -193,6 +202,30 @@ module sch_pipe_chk #(
       trk_pipe_free_count > {4'b0, credits_held} + 7'd1))
   else $error("sch_pipe: new header offered the credit of a woken head");
 
+  // Recall walk: ops only during the failover drain, last in S0, and each one at most moves one
+  // way into the eviction buffer
+  a_recall_in_drain :
+  assert property (take_recall |-> mout_fo_draining)
+  else $error("sch_pipe: recall op outside the failover drain");
+
+  a_recall_alone :
+  assert property (take_recall |-> load_s1 && !take_req && !take_woken)
+  else $error("sch_pipe: recall op taken beside another header");
+
+  a_recall_outcome :
+  assert property (recall_op_s4 |-> !pipe_trk_alloc_s4 && !outcome_park && !outcome_retry &&
+      !pipe_trk_rsv_release_s4)
+  else $error("sch_pipe: recall op allocated, parked, was retried or released a reservation");
+
+  a_recall_done_quiet :
+  assert property (fo_recall_done |-> mout_fo_draining && trk_pipe_active == '0 &&
+      evict_pipe_active == '0 && park_count == '0)
+  else $error("sch_pipe: recall walk reported done with work still open");
+
+  a_recall_done_held :
+  assert property (fo_recall_done && mout_fo_draining |=> fo_recall_done || !mout_fo_draining)
+  else $error("sch_pipe: recall walk done fell during the drain");
+
   // Every parked header waits on a live holder, on an older entry of its line, or is woken
   localparam int XIDS = TRACKERS + EVICT_ENTRIES;
   logic [XIDS-1:0] live;
@@ -272,5 +305,13 @@ bind sch_pipe sch_pipe_chk #(
     .pipe_trk_alloc_s4_any(pipe_trk_alloc_s4),
     .reserved_s4(reserved_s4),
     .park_pick_valid(park_pick_valid),
-    .pipe_ing_credit_ok(pipe_ing_credit_ok)
+    .pipe_ing_credit_ok(pipe_ing_credit_ok),
+    .mout_fo_draining(mout_fo_draining),
+    .fo_recall_done(fo_recall_done),
+    .recall_op_s4(u_dispatch.recall_op_s4),
+    .take_recall(u_pick.take_recall),
+    .load_s1(u_pick.load_s1),
+    .outcome_park(u_dispatch.outcome_park),
+    .valid_s1(valid_s1),
+    .valid_s2(u_look.valid_s2)
 );

@@ -19,6 +19,8 @@ module sch_sf_chk #(
     input logic [$clog2(SF_SETS)-1:0] set_s4,
     input logic [SF_WAYS-1:0] pipe_sf_pin_s3,
     input logic [SF_WAYS-1:0] broken_s3,
+    input logic [SF_WAYS-1:0] empty_s3,
+    input logic pipe_sf_recall_s3,
     input logic [SF_WAYS-1:0] hit_ways_s3,
     input logic sf_pipe_victim_ok_s3,
     input logic [WAY_W-1:0] sf_pipe_victim_way_s3,
@@ -71,6 +73,15 @@ module sch_sf_chk #(
       !pipe_sf_pin_s3[sf_pipe_victim_way_s3] && !broken_s3[sf_pipe_victim_way_s3])
   else $error("sch_sf: victim way is pinned or BROKEN");
 
+  a_recall_victim_valid :
+  assert property (sf_pipe_victim_ok_s3 && pipe_sf_recall_s3 |-> !empty_s3[sf_pipe_victim_way_s3])
+  else $error("sch_sf: recall victim way is invalid");
+
+  a_recall_none_left :
+  assert property (valid_s3 && pipe_sf_recall_s3 && !sf_pipe_victim_ok_s3
+      |-> (~empty_s3 & ~broken_s3 & ~pipe_sf_pin_s3) == '0)
+  else $error("sch_sf: recall found no victim with a valid way free");
+
   a_stall_only_for_write :
   assert property (sf_pipe_stall_s1 && sf_init_done |-> pipe_sf_write_s4)
   else $error("sch_sf: S1 stalled without an S4 write");
@@ -107,6 +118,8 @@ bind sch_sf sch_sf_chk #(
     .set_s4(set_s4),
     .pipe_sf_pin_s3(pipe_sf_pin_s3),
     .broken_s3(broken_s3),
+    .empty_s3(empty_s3),
+    .pipe_sf_recall_s3(pipe_sf_recall_s3),
     .hit_ways_s3(hit_ways_s3),
     .sf_pipe_victim_ok_s3(sf_pipe_victim_ok_s3),
     .sf_pipe_victim_way_s3(sf_pipe_victim_way_s3),

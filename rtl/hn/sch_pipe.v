@@ -28,6 +28,8 @@ module sch_pipe (
     sf_pipe_stall_s1,
     pipe_sf_hold_s2,
     pipe_sf_pin_s3,
+    pipe_sf_recall_s3,
+    sf_pipe_occupied_s3,
     sf_pipe_hit_s3,
     sf_pipe_hit_way_s3,
     sf_pipe_hit_entry_s3,
@@ -155,6 +157,8 @@ module sch_pipe (
     pipe_snp_mirrored_s4,
     pipe_evict_mirrored_s4,
     pipe_evict_rec_s4,
+    mout_fo_draining,
+    fo_recall_done,
     pipe_ras_err_valid,
     pipe_ras_err_event
 );
@@ -196,6 +200,8 @@ module sch_pipe (
   input sf_pipe_stall_s1;
   output pipe_sf_hold_s2;
   output [SF_WAYS-1:0] pipe_sf_pin_s3;
+  output pipe_sf_recall_s3;
+  input sf_pipe_occupied_s3;
   input sf_pipe_hit_s3;
   input [WAY_W-1:0] sf_pipe_hit_way_s3;
   input [ENTRY_W-1:0] sf_pipe_hit_entry_s3;
@@ -323,6 +329,8 @@ module sch_pipe (
   output pipe_snp_mirrored_s4;
   output pipe_evict_mirrored_s4;
   output pipe_evict_rec_s4;
+  input mout_fo_draining;
+  output fo_recall_done;
   output pipe_ras_err_valid;
   output [ERR_EVENT_W-1:0] pipe_ras_err_event;
 
@@ -340,14 +348,21 @@ module sch_pipe (
   wire vic_data_s1;
   wire [LINE_ADDR_W-1:0] line_s1;
   wire [AGENT_W-1:0] agent_s1;
+  wire recall_s1;
+  wire recall_valid;
+  wire [SET_W-1:0] recall_set;
 
   // S2 to S4
   wire hold_s2;
   wire credit_s2;
   wire credit_s3;
   wire [LINE_ADDR_W-1:0] line_s3;
+  wire request_s2_s3;
+  wire busy_s2_s3;
   wire valid_s4;
   wire victim_s4;
+  wire recall_s4;
+  wire occupied_s4;
   wire woken_s4;
   wire [PARK_W-1:0] park_index_s4;
   wire credit_s4;
@@ -435,6 +450,8 @@ module sch_pipe (
       .credit_s2(credit_s2),
       .credit_s3(credit_s3),
       .credit_s4(credit_s4),
+      .recall_valid(recall_valid),
+      .recall_line({{(LINE_ADDR_W - SET_W) {1'b0}}, recall_set}),
       .take_woken(take_woken),
       .advance_s1(advance_s1),
       .valid_s1(valid_s1),
@@ -447,7 +464,8 @@ module sch_pipe (
       .vic_buf_s1(vic_buf_s1),
       .vic_data_s1(vic_data_s1),
       .line_s1(line_s1),
-      .agent_s1(agent_s1)
+      .agent_s1(agent_s1),
+      .recall_s1(recall_s1)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -470,11 +488,14 @@ module sch_pipe (
       .vic_data_s1(vic_data_s1),
       .line_s1(line_s1),
       .agent_s1(agent_s1),
+      .recall_s1(recall_s1),
       .pipe_sf_lookup_s1(pipe_sf_lookup_s1),
       .pipe_sf_set_s1(pipe_sf_set_s1),
       .pipe_sf_tag_s1(pipe_sf_tag_s1),
       .pipe_sf_hold_s2(pipe_sf_hold_s2),
       .pipe_sf_pin_s3(pipe_sf_pin_s3),
+      .pipe_sf_recall_s3(pipe_sf_recall_s3),
+      .sf_pipe_occupied_s3(sf_pipe_occupied_s3),
       .sf_pipe_hit_s3(sf_pipe_hit_s3),
       .sf_pipe_hit_way_s3(sf_pipe_hit_way_s3),
       .sf_pipe_hit_entry_s3(sf_pipe_hit_entry_s3),
@@ -512,8 +533,12 @@ module sch_pipe (
       .credit_s2(credit_s2),
       .credit_s3(credit_s3),
       .line_s3(line_s3),
+      .request_s2_s3(request_s2_s3),
+      .busy_s2_s3(busy_s2_s3),
       .valid_s4(valid_s4),
       .victim_s4(victim_s4),
+      .recall_s4(recall_s4),
+      .occupied_s4(occupied_s4),
       .woken_s4(woken_s4),
       .park_index_s4(park_index_s4),
       .credit_s4(credit_s4),
@@ -552,6 +577,7 @@ module sch_pipe (
       .rst_n(rst_n),
       .valid_s4(valid_s4),
       .victim_s4(victim_s4),
+      .recall_s4(recall_s4),
       .woken_s4(woken_s4),
       .park_index_s4(park_index_s4),
       .reserved_s4(reserved_s4),
@@ -699,5 +725,33 @@ module sch_pipe (
   );
 
   assign pipe_trk_line_s3 = line_s3;
+
+  // ---------------------------------------------------------------------------------------------
+  // Recall walk of the failover drain
+
+  wire trackers_idle = trk_pipe_active == {TRACKERS{1'b0}};
+  wire park_empty = park_entry_valid == {PARK_ENTRIES{1'b0}};
+  wire request_s1 = valid_s1 && !victim_s1 && !recall_s1;
+  wire request_s4 = valid_s4 && !victim_s4 && !recall_s4;
+  wire pipe_empty = !valid_s1 && !busy_s2_s3 && !valid_s4;
+
+  sch_pipe_recall #(
+      .SF_SETS(SF_SETS)
+  ) u_recall (
+      .clk(clk),
+      .rst_n(rst_n),
+      .mout_fo_draining((MIRROR_EN != 0) && mout_fo_draining),
+      .recall_idle(trackers_idle && park_empty && !request_s1 && !request_s2_s3 && !request_s4 &&
+                   !pipe_ing_req_ready),
+      .recall_drained(trackers_idle && park_empty && pipe_empty &&
+                      evict_pipe_active == {EVICT_ENTRIES{1'b0}}),
+      .evict_pipe_avail(evict_pipe_avail),
+      .recall_result_valid(valid_s4 && recall_s4),
+      .recall_result_set(line_s4[SET_W-1:0]),
+      .recall_result_empty(!occupied_s4),
+      .recall_valid(recall_valid),
+      .recall_set(recall_set),
+      .fo_recall_done(fo_recall_done)
+  );
 
 endmodule

@@ -1,11 +1,13 @@
 // S4 decision of the request pipeline. From the snoop filter result, the same-line holders and
 // the free resources it chooses one outcome for the header (park, Retry, allocate a tracker, or
 // for CleanEvict and VictimWB an answer without one), the entry the SF way takes, and the snoop,
-// data buffer and memory read that go with a tracker allocation.
+// data buffer and memory read that go with a tracker allocation. A recall op of the failover walk
+// moves its victim into the eviction buffer and leaves the way invalid.
 
 module sch_pipe_decide (
     is_request,
     is_victim,
+    is_recall,
     opcode,
     requester,
     woken,
@@ -89,6 +91,7 @@ module sch_pipe_decide (
 
   input is_request;
   input is_victim;
+  input is_recall;
   input [REQ_OPC_W-1:0] opcode;
   input [AGENT_W-1:0] requester;
   input woken;
@@ -327,6 +330,11 @@ module sch_pipe_decide (
       end
       rec_evict = cacheable && need_evict && victim_state == SF_EXCL;
     end
+    // The recall victim is always a valid way, and an owned one sends its OwnerSnoop
+    if (is_recall) begin
+      need_evict = 1'b1;
+      rec_evict  = mirrored && victim_state == SF_EXCL;
+    end
     rec_need = rec_first != REC_NONE || rec_evict;
 
     // Outcome
@@ -363,6 +371,14 @@ module sch_pipe_decide (
         vic_write = vic_has_data;
         vic_unexpected = !requester_sharer && !tainted;
       end
+    end else if (is_recall) begin
+      if (victim_ok && evict_avail && (!rec_evict || rec_room)) begin
+        evict_alloc = 1'b1;
+        sf_change = 1'b1;
+        sf_way = victim_way;
+        sf_state = SF_INVALID;
+        sf_sharers = {AGENTS{1'b0}};
+      end
     end
 
     if (drop_sender) begin
@@ -373,7 +389,7 @@ module sch_pipe_decide (
       sf_touch = 1'b0;
     end
 
-    if (!outcome_alloc && !drop_sender) begin
+    if (!outcome_alloc && !drop_sender && !evict_alloc) begin
       sf_change = 1'b0;
       sf_touch  = 1'b0;
     end

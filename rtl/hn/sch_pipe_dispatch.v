@@ -2,12 +2,14 @@
 // eviction entries and park list, decide the outcome, and dispatch it to the trackers, the
 // snoop unit, the memory master, the eviction buffer and the mirror sender. The park list, the
 // pick of the next eviction entry and the table that routes VictimWB to its tracker live here.
+// A recall op of the failover walk only moves a valid way of its set into the eviction buffer.
 
 module sch_pipe_dispatch (
     clk,
     rst_n,
     valid_s4,
     victim_s4,
+    recall_s4,
     woken_s4,
     park_index_s4,
     reserved_s4,
@@ -174,6 +176,7 @@ module sch_pipe_dispatch (
   input rst_n;
   input valid_s4;
   input victim_s4;
+  input recall_s4;
   input woken_s4;
   input [PARK_W-1:0] park_index_s4;
   input reserved_s4;
@@ -383,8 +386,9 @@ module sch_pipe_dispatch (
   wire [ADDR_W-1:0] req_addr_s4 = payload_s4[REQ_ADDR_LSB+:ADDR_W];
   wire [TXN_W-1:0] req_txn_s4 = payload_s4[REQ_TXN_LSB+:TXN_W];
   wire [TRK_W-1:0] rsv_id_s4 = payload_s4[REQ_RSV_TRK_LSB+:TRK_W];
-  wire request_s4 = valid_s4 && !victim_s4;
+  wire request_s4 = valid_s4 && !victim_s4 && !recall_s4;
   wire vic_s4 = valid_s4 && victim_s4;
+  wire recall_op_s4 = valid_s4 && recall_s4;
 
   // Holder of the line
   wire [TRACKERS-1:0] trk_hold_now = trk_hold_s4 & ~trk_pipe_done & trk_pipe_active;
@@ -476,6 +480,7 @@ module sch_pipe_dispatch (
   ) u_decide (
       .is_request(request_s4),
       .is_victim(vic_s4),
+      .is_recall(recall_op_s4),
       .opcode(opcode_s4),
       .requester(agent_s4),
       .woken(woken_s4),
@@ -540,7 +545,7 @@ module sch_pipe_dispatch (
   assign s4_tracker = tracker_s4;
   assign s4_park_new = outcome_park && !woken_s4;
   assign s4_evict = evict_alloc;
-  assign s4_pin = outcome_alloc && (pinned || evict_alloc);
+  assign s4_pin = (outcome_alloc && pinned) || evict_alloc;
   assign s4_pin_way = sf_way;
   assign s4_victim_line = {victim_entry_s4[SF_TAG_LSB+:TAG_W], set_s4};
   assign s4_release = woken_s4 && (outcome_alloc || outcome_retry);

@@ -1,7 +1,7 @@
 // S1 to S3 of the request pipeline. S1 starts the SF read and searches the trackers, eviction
 // entries and park list for the same line and set. S2 waits while S3 holds the same set and
 // gathers the ways pinned by open transactions, and S3 takes the SF row and victim into the S4
-// register. Every stage keeps its holders and pins current with completions and S4 outcomes.
+// register. A recall op of the failover walk rides along with its set only. Every stage keeps its holders and pins current with completions and S4 outcomes.
 
 module sch_pipe_look (
     clk,
@@ -18,11 +18,14 @@ module sch_pipe_look (
     vic_data_s1,
     line_s1,
     agent_s1,
+    recall_s1,
     pipe_sf_lookup_s1,
     pipe_sf_set_s1,
     pipe_sf_tag_s1,
     pipe_sf_hold_s2,
     pipe_sf_pin_s3,
+    pipe_sf_recall_s3,
+    sf_pipe_occupied_s3,
     sf_pipe_hit_s3,
     sf_pipe_hit_way_s3,
     sf_pipe_hit_entry_s3,
@@ -60,8 +63,12 @@ module sch_pipe_look (
     credit_s2,
     credit_s3,
     line_s3,
+    request_s2_s3,
+    busy_s2_s3,
     valid_s4,
     victim_s4,
+    recall_s4,
+    occupied_s4,
     woken_s4,
     park_index_s4,
     credit_s4,
@@ -109,11 +116,14 @@ module sch_pipe_look (
   input vic_data_s1;
   input [LINE_ADDR_W-1:0] line_s1;
   input [AGENT_W-1:0] agent_s1;
+  input recall_s1;
   output pipe_sf_lookup_s1;
   output [SET_W-1:0] pipe_sf_set_s1;
   output [TAG_W-1:0] pipe_sf_tag_s1;
   output pipe_sf_hold_s2;
   output [SF_WAYS-1:0] pipe_sf_pin_s3;
+  output pipe_sf_recall_s3;
+  input sf_pipe_occupied_s3;
   input sf_pipe_hit_s3;
   input [WAY_W-1:0] sf_pipe_hit_way_s3;
   // verilator lint_off UNUSEDSIGNAL
@@ -154,8 +164,12 @@ module sch_pipe_look (
   output reg credit_s2;
   output reg credit_s3;
   output reg [LINE_ADDR_W-1:0] line_s3;
+  output request_s2_s3;
+  output busy_s2_s3;
   output reg valid_s4;
   output reg victim_s4;
+  output reg recall_s4;
+  output reg occupied_s4;
   output reg woken_s4;
   output reg [PARK_W-1:0] park_index_s4;
   output reg credit_s4;
@@ -198,6 +212,7 @@ module sch_pipe_look (
   // Stage registers
   reg valid_s2;
   reg victim_s2;
+  reg recall_s2;
   reg woken_s2;
   reg [PARK_W-1:0] park_index_s2;
   reg reserved_s2;
@@ -215,6 +230,7 @@ module sch_pipe_look (
 
   reg valid_s3;
   reg victim_s3;
+  reg recall_s3;
   reg woken_s3;
   reg [PARK_W-1:0] park_index_s3;
   reg reserved_s3;
@@ -334,6 +350,7 @@ module sch_pipe_look (
   always @(posedge clk) begin
     if (advance_s1) begin
       victim_s2 <= victim_s1;
+      recall_s2 <= recall_s1;
       woken_s2 <= woken_s1;
       park_index_s2 <= park_index_s1;
       reserved_s2 <= reserved_s1;
@@ -360,6 +377,7 @@ module sch_pipe_look (
   // S3: hit, state and victim in the SF
 
   assign pipe_sf_pin_s3 = pin_s3 | pin_forward_s3;
+  assign pipe_sf_recall_s3 = valid_s3 && recall_s3;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -374,6 +392,7 @@ module sch_pipe_look (
   always @(posedge clk) begin
     if (advance_s2) begin
       victim_s3 <= victim_s2;
+      recall_s3 <= recall_s2;
       woken_s3 <= woken_s2;
       park_index_s3 <= park_index_s2;
       reserved_s3 <= reserved_s2;
@@ -406,6 +425,7 @@ module sch_pipe_look (
 
   always @(posedge clk) begin
     victim_s4 <= victim_s3;
+    recall_s4 <= recall_s3;
     woken_s4 <= woken_s3;
     park_index_s4 <= park_index_s3;
     reserved_s4 <= reserved_s3;
@@ -428,6 +448,11 @@ module sch_pipe_look (
     tainted_s4 <= sf_pipe_tainted_s3;
     ecc_s4 <= sf_pipe_ecc_s3;
     nearby_s4 <= ras_pipe_nearby_mask[agent_s3];
+    occupied_s4 <= sf_pipe_occupied_s3;
   end
+
+  // Occupancy for the recall walk
+  assign request_s2_s3 = (valid_s2 && !victim_s2 && !recall_s2) || (valid_s3 && !victim_s3 && !recall_s3);
+  assign busy_s2_s3 = valid_s2 || valid_s3;
 
 endmodule

@@ -1,7 +1,7 @@
 // S0 of the request pipeline. Each cycle we pick one header for S1: a victim handed back by
 // the trackers, then a woken parked request, then a resend on a reservation, a new victim and a
-// new request from ingress. A request takes its tracker credit here, and the S1 register sits
-// at the end of this module.
+// new request from ingress, and last a recall op of the failover walk. A request takes its
+// tracker credit here, and the S1 register sits at the end of this module.
 
 module sch_pipe_pick (
     clk,
@@ -37,6 +37,8 @@ module sch_pipe_pick (
     credit_s2,
     credit_s3,
     credit_s4,
+    recall_valid,
+    recall_line,
     take_woken,
     advance_s1,
     valid_s1,
@@ -49,7 +51,8 @@ module sch_pipe_pick (
     vic_buf_s1,
     vic_data_s1,
     line_s1,
-    agent_s1
+    agent_s1,
+    recall_s1
 );
   `include "sch_params.vh"
   `include "sch_msg.vh"
@@ -101,6 +104,8 @@ module sch_pipe_pick (
   input credit_s2;
   input credit_s3;
   input credit_s4;
+  input recall_valid;
+  input [LINE_ADDR_W-1:0] recall_line;
   output take_woken;
   output advance_s1;
   output reg valid_s1;
@@ -114,6 +119,7 @@ module sch_pipe_pick (
   output reg vic_data_s1;
   output reg [LINE_ADDR_W-1:0] line_s1;
   output reg [AGENT_W-1:0] agent_s1;
+  output reg recall_s1;
 
   // Credits in flight
   wire [HELD_W-1:0] credits_held = {2'b0, credit_s1} + {2'b0, credit_s2} + {2'b0, credit_s3} + {2'b0, credit_s4};
@@ -150,7 +156,11 @@ module sch_pipe_pick (
   assign take_woken = pick_woken && s1_free;
   reg [REQ_W-1:0] woken_payload;
   wire take_ing_vic = pick_ing_vic && s1_free;
-  wire load_s1 = take_req || take_wake || take_woken || take_ing_vic;
+
+  // A recall op takes S0 only when no other header does
+  wire take_recall = sf_init_done && recall_valid && s1_free && !take_req && !take_wake &&
+      !take_woken && !take_ing_vic;
+  wire load_s1 = take_req || take_wake || take_woken || take_ing_vic || take_recall;
 
   assign pipe_ing_req_ready = take_req;
   assign pipe_ing_vic_ready = take_ing_vic;
@@ -209,6 +219,8 @@ module sch_pipe_pick (
       s0_vic_data = ing_pipe_vic_has_data;
     end else if (take_woken) begin
       s0_payload = woken_payload;
+    end else if (take_recall) begin
+      s0_payload = {REQ_W{1'b0}};
     end else begin
       // A resend without its reservation counts as a new request from here on, also for Retry
       s0_payload = ing_pipe_req_flit & REQ_KEEP;
@@ -217,6 +229,9 @@ module sch_pipe_pick (
     if (take_wake || take_ing_vic) begin
       s0_line  = s0_payload[DAT_ADDR_LSB+LINE_OFS_W+:LINE_ADDR_W];
       s0_agent = s0_payload[DAT_SRC_LSB+:AGENT_W];
+    end else if (take_recall) begin
+      s0_line  = recall_line;
+      s0_agent = {AGENT_W{1'b0}};
     end else begin
       s0_line  = s0_payload[REQ_ADDR_LSB+LINE_OFS_W+:LINE_ADDR_W];
       s0_agent = s0_payload[REQ_SRC_LSB+:AGENT_W];
@@ -227,12 +242,14 @@ module sch_pipe_pick (
     if (!rst_n) begin
       valid_s1 <= 1'b0;
       victim_s1 <= 1'b0;
+      recall_s1 <= 1'b0;
       woken_s1 <= 1'b0;
       credit_s1 <= 1'b0;
       reserved_s1 <= 1'b0;
     end else if (load_s1) begin
       valid_s1 <= 1'b1;
       victim_s1 <= take_wake || take_ing_vic;
+      recall_s1 <= take_recall;
       woken_s1 <= take_woken;
       credit_s1 <= load_credit;
       reserved_s1 <= take_req && ing_reserved;

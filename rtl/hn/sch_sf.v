@@ -13,6 +13,8 @@ module sch_sf (
     sf_pipe_stall_s1,
     pipe_sf_hold_s2,
     pipe_sf_pin_s3,
+    pipe_sf_recall_s3,
+    sf_pipe_occupied_s3,
     sf_pipe_hit_s3,
     sf_pipe_hit_way_s3,
     sf_pipe_hit_entry_s3,
@@ -70,6 +72,8 @@ module sch_sf (
   output sf_pipe_stall_s1;
   input pipe_sf_hold_s2;
   input [SF_WAYS-1:0] pipe_sf_pin_s3;
+  input pipe_sf_recall_s3;
+  output sf_pipe_occupied_s3;
   output sf_pipe_hit_s3;
   output reg [WAY_W-1:0] sf_pipe_hit_way_s3;
   output reg [ENTRY_W-1:0] sf_pipe_hit_entry_s3;
@@ -379,8 +383,13 @@ module sch_sf (
   wire victim_any_s3;
   wire [SF_WAYS-1:0] victim_onehot_s3;
 
+  // A recall op of the failover walk takes only a valid way, and its set is done once no way
+  // holds a valid entry
+  assign sf_pipe_occupied_s3 = valid_s3 && |(~empty_s3 & ~broken_s3);
+  wire [SF_WAYS-1:0] recall_skip_s3 = pipe_sf_recall_s3 ? empty_s3 : {SF_WAYS{1'b0}};
+
   sch_sf_victim u_victim (
-      .candidate(~pipe_sf_pin_s3 & ~broken_s3),
+      .candidate(~pipe_sf_pin_s3 & ~broken_s3 & ~recall_skip_s3),
       .empty(empty_s3),
       .classes(classes_s3),
       .plru(plru_s3),

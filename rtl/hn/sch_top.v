@@ -242,9 +242,6 @@ module sch_top (
   wire fo_recall_done;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // The recall walk is not built yet
-  assign fo_recall_done = 1'b0;
-
   // Mirror-role streams of ingress, unused in a build without mirroring
   /* verilator lint_off UNUSEDSIGNAL */
   wire ing_mout_rsp_valid;
@@ -350,6 +347,8 @@ module sch_top (
   wire sf_pipe_stall_s1;
   wire pipe_sf_hold_s2;
   wire [SF_WAYS-1:0] pipe_sf_pin_s3;
+  wire pipe_sf_recall_s3;
+  wire sf_pipe_occupied_s3;
   wire sf_pipe_hit_s3;
   wire [WAY_W-1:0] sf_pipe_hit_way_s3;
   wire [ENTRY_W-1:0] sf_pipe_hit_entry_s3;
@@ -383,6 +382,8 @@ module sch_top (
       .sf_pipe_stall_s1(sf_pipe_stall_s1),
       .pipe_sf_hold_s2(pipe_sf_hold_s2),
       .pipe_sf_pin_s3(pipe_sf_pin_s3),
+      .pipe_sf_recall_s3(pipe_sf_recall_s3),
+      .sf_pipe_occupied_s3(sf_pipe_occupied_s3),
       .sf_pipe_hit_s3(sf_pipe_hit_s3),
       .sf_pipe_hit_way_s3(sf_pipe_hit_way_s3),
       .sf_pipe_hit_entry_s3(sf_pipe_hit_entry_s3),
@@ -566,6 +567,8 @@ module sch_top (
       .sf_pipe_stall_s1(sf_pipe_stall_s1),
       .pipe_sf_hold_s2(pipe_sf_hold_s2),
       .pipe_sf_pin_s3(pipe_sf_pin_s3),
+      .pipe_sf_recall_s3(pipe_sf_recall_s3),
+      .sf_pipe_occupied_s3(sf_pipe_occupied_s3),
       .sf_pipe_hit_s3(sf_pipe_hit_s3),
       .sf_pipe_hit_way_s3(sf_pipe_hit_way_s3),
       .sf_pipe_hit_entry_s3(sf_pipe_hit_entry_s3),
@@ -693,6 +696,8 @@ module sch_top (
       .pipe_snp_mirrored_s4(pipe_snp_mirrored_s4),
       .pipe_evict_mirrored_s4(pipe_evict_mirrored_s4),
       .pipe_evict_rec_s4(pipe_evict_rec_s4),
+      .mout_fo_draining(mout_fo_draining),
+      .fo_recall_done(fo_recall_done),
       .pipe_ras_err_valid(pipe_ras_err_valid),
       .pipe_ras_err_event(pipe_ras_err_event)
   );

@@ -13,6 +13,7 @@ rtl/hn/sch_pipe_look.v
 rtl/hn/sch_pipe_park.v
 rtl/hn/sch_pipe_pick.v
 rtl/hn/sch_pipe_rec.v
+rtl/hn/sch_pipe_recall.v
 rtl/hn/sch_pipe.v
 dv/checkers/sch_sf_chk.sv
 dv/checkers/sch_pipe_chk.sv

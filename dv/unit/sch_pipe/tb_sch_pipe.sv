@@ -71,6 +71,10 @@ module tb_sch_pipe;
   logic sf_pipe_stall_s1;
   logic pipe_sf_hold_s2;
   logic [SF_WAYS-1:0] pipe_sf_pin_s3;
+  logic pipe_sf_recall_s3;
+  logic sf_pipe_occupied_s3;
+  logic mout_fo_draining = 1'b0;
+  logic fo_recall_done;
   logic sf_pipe_hit_s3;
   logic [WAY_W-1:0] sf_pipe_hit_way_s3;
   logic [ENTRY_W-1:0] sf_pipe_hit_entry_s3;
@@ -217,6 +221,8 @@ module tb_sch_pipe;
       .sf_pipe_stall_s1(sf_pipe_stall_s1),
       .pipe_sf_hold_s2(pipe_sf_hold_s2),
       .pipe_sf_pin_s3(pipe_sf_pin_s3),
+      .pipe_sf_recall_s3(pipe_sf_recall_s3),
+      .sf_pipe_occupied_s3(sf_pipe_occupied_s3),
       .sf_pipe_hit_s3(sf_pipe_hit_s3),
       .sf_pipe_hit_way_s3(sf_pipe_hit_way_s3),
       .sf_pipe_hit_entry_s3(sf_pipe_hit_entry_s3),
@@ -267,6 +273,8 @@ module tb_sch_pipe;
       .sf_pipe_stall_s1(sf_pipe_stall_s1),
       .pipe_sf_hold_s2(pipe_sf_hold_s2),
       .pipe_sf_pin_s3(pipe_sf_pin_s3),
+      .pipe_sf_recall_s3(pipe_sf_recall_s3),
+      .sf_pipe_occupied_s3(sf_pipe_occupied_s3),
       .sf_pipe_hit_s3(sf_pipe_hit_s3),
       .sf_pipe_hit_way_s3(sf_pipe_hit_way_s3),
       .sf_pipe_hit_entry_s3(sf_pipe_hit_entry_s3),
@@ -394,6 +402,8 @@ module tb_sch_pipe;
       .pipe_snp_mirrored_s4(snp_mirrored_s4),
       .pipe_evict_mirrored_s4(evict_mirrored_s4),
       .pipe_evict_rec_s4(evict_rec_s4),
+      .mout_fo_draining(mout_fo_draining),
+      .fo_recall_done(fo_recall_done),
       .pipe_ras_err_valid(pipe_ras_err_valid),
       .pipe_ras_err_event(pipe_ras_err_event)
   );
@@ -438,6 +448,7 @@ module tb_sch_pipe;
   int txn_line[MAX_AGENTS][TXNS];
   logic [REQ_OPC_W-1:0] txn_opcode[MAX_AGENTS][TXNS];
   logic [SF_STATE_W-1:0] ghost_state[MAX_LINES];
+  logic [WAY_W-1:0] ghost_way[MAX_LINES];
   logic [AGENTS-1:0] ghost_sharers[MAX_LINES];
   int arrival[MAX_LINES][$];
 
@@ -961,6 +972,7 @@ module tb_sch_pipe;
     if (!written) return;
     state   = pipe_sf_entry_s4[SF_STATE_LSB+:SF_STATE_W];
     sharers = pipe_sf_entry_s4[SF_SHARERS_LSB+:AGENTS];
+    if (state != SF_INVALID) ghost_way[line] = pipe_sf_way_s4;
     if (state != ghost_state[line] || (state != SF_INVALID && sharers != ghost_sharers[line]) ||
         (state != SF_INVALID && pipe_sf_entry_s4[SF_TAG_LSB+:TAG_W] != pool_line[line][LINE_ADDR_W-1:SET_W])) begin
       fail($sformatf(
@@ -987,6 +999,121 @@ module tb_sch_pipe;
   endfunction
 
   // ---------------------------------------------------------------------------------------------
+  // Recall ops of the failover walk
+
+  int count_recall_ops;
+  int count_recalled;
+  int count_recall_owned;
+  int count_recall_snoops;
+  int count_recall_empty;
+  int count_recall_full;
+  int count_recall_room;
+  int count_recall_pinned;
+  longint evict_done_cycle[SF_SETS];
+
+  task automatic observe_recall();
+    int set;
+    int valid_count;
+    int unpinned;
+    int victim_line;
+    bit [SF_WAYS-1:0] pinned;
+    bit [SF_WAYS-1:0] held;
+    int unheld;
+    bit owned;
+    logic [SNP_W-1:0] snoop;
+    set = int'(u_pipe.line_s4[SET_W-1:0]);
+    count_recall_ops++;
+    if (!mout_fo_draining) fail("recall op outside the failover drain");
+    if (u_pipe.line_s4[LINE_ADDR_W-1:SET_W] != '0) fail("recall op carries a tag");
+    if (pipe_trk_alloc_s4 || u_pipe.u_dispatch.outcome_park || u_pipe.u_dispatch.outcome_retry || pipe_ing_retry_valid ||
+        pipe_trk_vic_s4 || pipe_evict_vic_s4 || pipe_trk_vwr_s4 || pipe_snp_valid_s4 || pipe_mem_rd_s4 ||
+        pipe_dbuf_alloc_s4 || pipe_trk_rsv_release_s4 || pipe_evict_clean_s4 || pipe_sf_touch_s4)
+      fail($sformatf("recall op of set %0d dispatched more than an eviction", set));
+    for (int t = 0; t < TRACKERS; t++) begin
+      if (trk_live(t)) fail($sformatf("recall op of set %0d with tracker %0d open", set, t));
+    end
+
+    // Ways held now by eviction entries of the set, and its valid lines
+    // (held also counts an entry that ends in this cycle, whose pin the op took in S2)
+    pinned = '0;
+    held = '0;
+    for (int e = 0; e < EVICT_ENTRIES; e++) begin
+      if (ev_active[e] && int'(ev_line[e][SET_W-1:0]) == set) begin
+        held[ev_way[e]] = 1'b1;
+        if (!ev_done_now[e]) pinned[ev_way[e]] = 1'b1;
+      end
+    end
+    valid_count = 0;
+    unpinned = 0;
+    unheld = 0;
+    for (int l = 0; l < lines_used; l++) begin
+      if (int'(pool_line[l][SET_W-1:0]) == set && ghost_state[l] != SF_INVALID) begin
+        valid_count++;
+        if (!pinned[ghost_way[l]]) unpinned++;
+        if (!held[ghost_way[l]]) unheld++;
+      end
+    end
+    if (u_pipe.occupied_s4 != (valid_count != 0))
+      fail($sformatf("recall of set %0d: occupied %0d with %0d valid lines", set, u_pipe.occupied_s4, valid_count));
+
+    if (pipe_evict_alloc_s4) begin
+      victim_line = line_index(pipe_evict_line_s4);
+      if (victim_line < 0 || int'(pipe_evict_line_s4[SET_W-1:0]) != set) begin
+        fail($sformatf("recall of set %0d evicted line %h", set, pipe_evict_line_s4));
+        return;
+      end
+      owned = ghost_state[victim_line] == SF_EXCL;
+      if (ghost_state[victim_line] == SF_INVALID || pipe_evict_state_s4 != ghost_state[victim_line] ||
+          pipe_evict_sharers_s4 != ghost_sharers[victim_line] || pipe_evict_way_s4 != ghost_way[victim_line])
+        fail($sformatf("recall of line %0d: state %0d sharers %h way %0d, ghost %0d %h way %0d",
+                       victim_line, pipe_evict_state_s4, pipe_evict_sharers_s4, pipe_evict_way_s4,
+                       ghost_state[victim_line], ghost_sharers[victim_line], ghost_way[victim_line]));
+      if (pinned[pipe_evict_way_s4]) fail($sformatf("recall of set %0d took pinned way %0d", set, pipe_evict_way_s4));
+      if (line_busy_model(victim_line)) fail($sformatf("recalled line %0d is busy", victim_line));
+      if (!pipe_sf_write_s4 || pipe_sf_scrub_s4 || pipe_sf_way_s4 != pipe_evict_way_s4 ||
+          pipe_sf_entry_s4[SF_STATE_LSB+:SF_STATE_W] != SF_INVALID)
+        fail($sformatf("recall of line %0d did not write its way invalid", victim_line));
+      // An owned line sends its OwnerSnoop, as any victim does
+      snoop = expect_record(REC_OWNER_SNOOP, pipe_evict_line_s4, pipe_evict_way_s4,
+                            low_agent(pipe_evict_sharers_s4), EVICT_XID_BASE + ev_next);
+      if (rec_valid_s4 != {1'b0, mout_mirrored && owned} ||
+          (mout_mirrored && owned && rec_s4[SNP_W-1:0] != snoop))
+        fail($sformatf("recall of line %0d: record slots %b", victim_line, rec_valid_s4));
+      if (mout_mirrored && owned && !mout_room) fail("recall record written without room");
+      if (evict_mirrored_s4 != mout_mirrored || evict_rec_s4 != (mout_mirrored && owned))
+        fail("recall eviction mirror fields wrong");
+      if (ev_active[ev_next]) fail("eviction entry taken while busy");
+      ev_active[ev_next] = 1'b1;
+      ev_timer[ev_next] = $urandom_range(evict_delay_max / 2 + 1, evict_delay_max);
+      ev_lineidx[ev_next] = victim_line;
+      ev_line[ev_next] = pipe_evict_line_s4;
+      ev_way[ev_next] = pipe_evict_way_s4;
+      ev_sharers[ev_next] = pipe_evict_sharers_s4;
+      ghost_state[victim_line] = SF_INVALID;
+      ghost_sharers[victim_line] = '0;
+      count_recalled++;
+      if (owned) count_recall_owned++;
+      if (rec_valid_s4[0]) count_recall_snoops++;
+      return;
+    end
+
+    if (pipe_sf_write_s4 && !pipe_sf_scrub_s4) fail($sformatf("recall of set %0d wrote the SF without evicting", set));
+    if (rec_valid_s4 != 2'b00) fail($sformatf("recall of set %0d wrote records without evicting", set));
+    if (valid_count == 0) begin
+      count_recall_empty++;
+    end else if (!evict_pipe_avail) begin
+      count_recall_full++;
+    end else if (mout_mirrored && !mout_room) begin
+      count_recall_room++;
+    end else if (unheld == 0) begin
+      count_recall_pinned++;
+    end else if (cycle - evict_done_cycle[set] > 4) begin
+      // a way freed after the pins were taken in S2 may still count as pinned
+      fail($sformatf("recall of set %0d evicted nothing with %0d valid ways free", set, unpinned));
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
   // S4 observation
 
   task automatic observe_s4();
@@ -1008,6 +1135,10 @@ module tb_sch_pipe;
       if (pipe_trk_alloc_s4 || pipe_trk_vic_s4 || pipe_evict_vic_s4 || pipe_trk_vwr_s4 || pipe_evict_alloc_s4) begin
         fail("S4 dispatch without a header");
       end
+      return;
+    end
+    if (u_pipe.recall_s4) begin
+      observe_recall();
       return;
     end
     line  = line_index(u_pipe.line_s4);
@@ -1460,6 +1591,7 @@ module tb_sch_pipe;
       if (ev_done_now[e]) begin
         ev_done_now[e] = 1'b0;
         ev_active[e]   = 1'b0;
+        evict_done_cycle[ev_line[e][SET_W-1:0]] = cycle;
       end else if (ev_active[e]) begin
         if (ev_timer[e] > 0) ev_timer[e]--;
         waiting = 1'b0;
@@ -1479,6 +1611,8 @@ module tb_sch_pipe;
   // ---------------------------------------------------------------------------------------------
   // Random stimulus
 
+  bit drain_only;
+
   task automatic random_issue();
     int agent;
     int line;
@@ -1492,6 +1626,12 @@ module tb_sch_pipe;
     // an owner whose VictimWB is still in flight may ask for the line again
     if (victim_flight[agent][line] && state != A_I) return;
     pick = $urandom_range(0, 99);
+    // During the failover drain agents only give lines up
+    if (drain_only) begin
+      if (state == A_S && pick < 30) issue_request(agent, line, REQ_CLEAN_EVICT);
+      else if (state == A_E && pick < 30) issue_victim(agent, line, $urandom_range(0, 1));
+      return;
+    end
     case (state)
       A_I: begin
         if (pick < 40) issue_request(agent, line, REQ_RD_SHARED);
@@ -2315,6 +2455,134 @@ module tb_sch_pipe;
     wait_idle(20000);
   endtask
 
+  // The failover walk recalls every line of the SF: a set with owned and shared lines and one way
+  // held by a slow eviction entry, with the eviction buffer filling up on the way
+  task automatic wait_recall_done(input int limit);
+    int waited;
+    waited = 0;
+    while (!fo_recall_done && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!fo_recall_done) fail($sformatf("recall walk not done within %0d cycles", limit));
+  endtask
+
+  task automatic check_all_recalled(input string what);
+    for (int l = 0; l < lines_used; l++) begin
+      if (ghost_state[l] != SF_INVALID) fail($sformatf("%s: line %0d still tracked", what, l));
+      for (int a = 0; a < MAX_AGENTS; a++) begin
+        if (agent_state[a][l] != A_I) fail($sformatf("%s: agent %0d still holds line %0d", what, a, l));
+      end
+    end
+    for (int e = 0; e < EVICT_ENTRIES; e++) if (ev_active[e]) fail($sformatf("%s: eviction entry %0d open", what, e));
+  endtask
+
+  task automatic test_recall();
+    int owned;
+    int pinned_line;
+    no_resource_retry();
+    set_pool(1, 24);
+    agents_used = 6;
+    mout_mirrored = 1'b1;
+    random_stimulus = 1'b0;
+    stimulus_on = 1'b1;
+    for (int l = 0; l < 16; l++) begin
+      if (l < 6) begin
+        issue_request(l, l, REQ_RD_OWN);
+      end else begin
+        issue_request(l % 6, l, REQ_RD_SHARED);
+        if (l % 2 == 0) issue_request((l + 1) % 6, l, REQ_RD_SHARED);
+      end
+    end
+    wait_idle(4000);
+
+    // One more miss in the full set: its victim's entry stays open, and the new line's way with it
+    evict_delay_max = 1500;
+    trk_delay_max = 200;
+    pinned_line = 16;
+    issue_request(0, pinned_line, REQ_RD_SHARED);
+    while (count_evicted == 0) @(posedge clk);
+    evict_delay_max = 60;
+
+    // The walk waits for the open tracker
+    mout_fo_draining = 1'b1;
+    while (agent_open[0][pinned_line]) begin
+      @(posedge clk);
+      if (count_recall_ops != 0) fail("recall op while a tracker is open");
+    end
+    owned = 0;
+    for (int l = 0; l < lines_used; l++) if (ghost_state[l] == SF_EXCL) owned++;
+    evict_avail_percent = 70;
+    wait_recall_done(30000);
+    trk_delay_max = 6;
+    check_all_recalled("recall");
+    if (count_recalled != 16) fail($sformatf("%0d lines recalled, expected 16", count_recalled));
+    if (count_recall_owned != owned || count_recall_snoops != owned)
+      fail($sformatf("%0d owned lines recalled with %0d OwnerSnoops, expected %0d", count_recall_owned,
+                     count_recall_snoops, owned));
+    if (count_recall_pinned == 0) fail("no recall op found its only valid way pinned");
+    if (count_recall_full == 0) fail("no recall op found the eviction buffer full");
+    if (count_recall_empty < SF_SETS) fail("not every set ended empty");
+
+    // The end of the drain clears the walk, and a new drain walks again
+    mout_fo_draining = 1'b0;
+    @(posedge clk);
+    @(posedge clk);
+    if (fo_recall_done) fail("walk still done after the drain ended");
+    issue_request(2, 20, REQ_RD_OWN);
+    issue_request(3, 21, REQ_RD_SHARED);
+    wait_idle(2000);
+    mout_fo_draining = 1'b1;
+    wait_recall_done(5000);
+    check_all_recalled("second walk");
+    if (count_recalled != 18) fail("second walk did not recall its two lines");
+    mout_fo_draining = 1'b0;
+    stimulus_on = 1'b0;
+    $display("%s: recall ops %0d recalled %0d owned %0d empty %0d full %0d room %0d pinned %0d",
+             report_name, count_recall_ops, count_recalled, count_recall_owned, count_recall_empty,
+             count_recall_full, count_recall_room, count_recall_pinned);
+  endtask
+
+  // Random traffic, then the failover drain: agents give lines up while the walk runs
+  task automatic test_recall_random();
+    set_pool(2, 24);
+    agents_used = 8;
+    trackers_usable = 24;
+    reserve_percent = 30;
+    mout_mirrored = 1'b1;
+    mout_fill_en = 1'b1;
+    nearby_mask = 32'h0000_00a5;
+    mirror_random = 1'b1;
+    room_percent = 85;
+    evict_avail_percent = 70;
+    random_stimulus = 1'b1;
+    stimulus_on = 1'b1;
+    run_cycles(stimulus_cycles);
+    // Ingress answers new requests Retry from here on, so only those already taken finish
+    stimulus_on = 1'b0;
+    reserve_percent = 0;
+    while (req_present || req_queue.size() || resend_queue.size() || list_queue.size()) begin
+      @(posedge clk);
+      if (list_queue.size()) begin
+        finish_txn(list_queue[0] / TXNS, list_queue[0] % TXNS);
+        void'(list_queue.pop_front());
+      end
+    end
+    mout_fo_draining = 1'b1;
+    drain_only = 1'b1;
+    stimulus_on = 1'b1;
+    wait_recall_done(50000);
+    stimulus_on = 1'b0;
+    drain_only = 1'b0;
+    wait_idle(20000);
+    check_all_recalled("random recall");
+    if (count_recalled == 0) fail("nothing recalled");
+    $display("%s: recall ops %0d recalled %0d owned %0d empty %0d full %0d room %0d pinned %0d",
+             report_name, count_recall_ops, count_recalled, count_recall_owned, count_recall_empty,
+             count_recall_full, count_recall_room, count_recall_pinned);
+    mout_fo_draining = 1'b0;
+  endtask
+
   // ---------------------------------------------------------------------------------------------
 
   initial begin
@@ -2348,6 +2616,8 @@ module tb_sch_pipe;
     watch_line = -1;
     last_alloc_id = -1;
     ev_next = 0;
+    drain_only = 1'b0;
+    for (int set = 0; set < SF_SETS; set++) evict_done_cycle[set] = 0;
     req_present = 1'b0;
     vic_present = 1'b0;
     wake_present = 1'b0;
@@ -2413,6 +2683,8 @@ module tb_sch_pipe;
           "model_pipe_victim_forward": test_victim_forward();
           "pipe_mirror_directed": test_mirror_directed();
           "pipe_vwr_read": test_vwr_read();
+          "pipe_recall": test_recall();
+          "pipe_recall_random": test_recall_random();
           "pipe_mirror": begin
             // A small pool with many agents, so lines are owned, shared and evicted
             set_pool(2, 24);

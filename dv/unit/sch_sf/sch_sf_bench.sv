@@ -121,6 +121,8 @@ module sch_sf_bench #(
       .sf_pipe_stall_s1(stall_s1),
       .pipe_sf_hold_s2(hold_s2),
       .pipe_sf_pin_s3(pin_s3),
+      .pipe_sf_recall_s3(1'b0),
+      .sf_pipe_occupied_s3(),
       .sf_pipe_hit_s3(hit_s3),
       .sf_pipe_hit_way_s3(hit_way_s3),
       .sf_pipe_hit_entry_s3(hit_entry_s3),
