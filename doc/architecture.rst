@@ -170,7 +170,8 @@ Pipeline
    * - S0
      - Choose a source: victims handed back by trackers and woken parked
        headers first, then replays and resends on a reservation, then victims
-       from ingress, then new headers
+       from ingress, then new headers, and last the recall ops of the
+       failover walk
    * - S1
      - Read the SF bank of the set. Search the tracker CAM, the eviction
        buffer, the park list and the headers in S2 to S4 for the same line.
@@ -202,6 +203,8 @@ Pipeline
        park list (``sch_pipe_park``), the next eviction entry, the table that
        routes VictimWB to its tracker, the dispatch, and the mirror records
        (``sch_pipe_rec``)
+   * - ``sch_pipe_recall``
+     - The recall walk of the failover drain (see `Failover`_)
 
 Only S4 writes the SF, and it writes the state that the transaction will leave
 behind. A RdOwn writes Exclusive for its requester in S4 while its
@@ -787,6 +790,102 @@ its own SF (with full tags) starts empty for them. The old home then grants
 every retried agent and answers each request for its former range with an error
 response naming the new home. Mirroring of the survivor's own range is turned
 off by the drain below.
+
+The failover state of the home lives in ``sch_mout`` beside the mirroring
+state, because the drain ends with a record and the handover comes with that
+record's MirrorAck. Two states are added to the four of the mirror sender.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 12 74
+
+   * - State
+     - Mirrored
+     - Meaning
+   * - OFF
+     - no
+     - Mirroring off. ``CTRL.MIRROR_ON`` turns it on unless the slice has
+       handed over or been promoted.
+   * - ON
+     - yes
+     - Mirroring runs. A failover start is taken only here.
+   * - DRAIN, STOP
+     - no
+     - The mirroring drain and its Stop (see `Turning mirroring off`_)
+   * - FAILOVER
+     - yes
+     - Failover drain, until the walk has ended and Handover is queued.
+       Clearing ``CTRL.MIRROR_ON`` has no effect here.
+   * - HANDOVER
+     - no
+     - Handover queued or sent, waiting for its MirrorAck
+
+A start in any other state, or once the slice has handed over or been
+promoted, is logged as ``FAILOVER_REFUSED`` on the sender's error port (node
+the partner) and changes nothing. A start that comes in the cycle in which
+``CTRL.MIRROR_ON`` is cleared is taken, and the clear is ignored like any clear
+during the drain.
+
+.. list-table:: Failover signals of the home
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Signal
+     - Meaning
+   * - ``mout_fo_draining``
+     - State FAILOVER or HANDOVER. Ingress retries requests, and the walk
+       runs.
+   * - ``mout_fo_handed_over``
+     - Set when Handover retires, held until reset
+   * - ``mout_ras_failover_done``
+     - One-cycle pulse at the handover, raises ``IRQ.FAILOVER_DONE``
+   * - ``mout_ras_mirror_on_clear``
+     - One-cycle pulse at the handover and at a failover abort. ``sch_ras``
+       clears ``CTRL.MIRROR_ON`` on it.
+   * - ``fo_recall_done``
+     - From the walk: every set is empty and the trackers, park list, pipe and
+       eviction buffer are idle
+
+The recall walk (``sch_pipe_recall``) starts once no tracker is open, the park
+list is empty and no request is in S0 to S4. The eviction buffer need not be
+empty, because a way that an older entry still holds is pinned like any other.
+The walk keeps a current set and offers S0 a recall op for it whenever the
+eviction buffer has a free entry. The op carries the set and no tag. It picks
+up the set's pins in S1 and S2 as a request does, and in S3 it raises
+``pipe_sf_recall_s3``, so the SF chooses its victim among the valid ways only
+and reports in ``sf_pipe_occupied_s3`` whether the set holds any valid entry.
+If S4 has a victim, a free eviction entry and, for an owned line, room in the
+record queue, the way moves into the eviction buffer exactly as the victim of a
+miss does (OwnerSnoop record, back-invalidation, owner writeback) and is
+written invalid. Otherwise the op does nothing and a later op tries the set
+again. The first op that finds the set empty moves the walk to the next set,
+and ops of the old set still in flight are ignored. Ops of one set pass S3 every
+other cycle under the same-set rule, and the S4 forward pins the way just
+taken, so a set of 16 owned lines takes at least 17 ops and the walk is paced by the
+eight eviction entries. ``fo_recall_done`` is raised when the last set is empty
+and everything is idle, and held until the drain ends, since ingress retries
+every request and nothing can open a tracker again.
+
+``sch_mout`` queues Handover by the rule it uses for Stop: once
+``fo_recall_done`` is high, no tracker owes or offers a record and S4 writes
+none in that cycle. The state moves to HANDOVER, which drops
+``mout_pipe_mirrored``, so no record can follow Handover. Handover carries no
+retirement for a tracker. When it retires, the queue and window are empty, the
+state returns to OFF, ``mout_fo_handed_over`` is set, and the two pulses above
+go out. ``sch_ras`` clears ``CTRL.MIRROR_ON`` a cycle later, so the sender
+ignores ``ras_mirror_on`` for that cycle, and from then on ``sch_ras`` ignores a
+write that sets it while ``STATUS.HANDED_OVER`` or ``STATUS.PROMOTED`` is set.
+It also clears ``CTRL.MIRROR_ON`` on the rising edge of ``min_ras_promoted``,
+which turns the promoted slice's own mirroring off by the usual drain. A CTRL
+write in the cycle of either clear is newer, so it wins.
+
+``CTRL.MIRROR_ABORT`` in FAILOVER or HANDOVER acts as the mirroring abort:
+the queue (with a queued Handover) and the window are cleared, ``mout_abort``
+turns awaited MirrorAcks into retirements and open Fills and Fetches into home
+reads, ``MIRROR_ABORT`` is logged and ``IRQ.MIRROR_OFF_DONE`` is raised. It
+also pulses ``mout_ras_mirror_on_clear``, and the walk stops as
+``mout_fo_draining`` falls. An abort in the cycle in which Handover retires is
+ignored, because the partner is home by then.
 
 Turning mirroring off
 ---------------------
