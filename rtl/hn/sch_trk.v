@@ -83,6 +83,8 @@ module sch_trk (
     ing_trk_rsv_agent,
     ing_trk_rsv_txn,
     ing_trk_rsv_replay,
+    ing_trk_rsv_release,
+    ing_trk_rsv_release_trk,
     pipe_trk_rsv_claim,
     pipe_trk_rsv_open,
     trk_ing_rsv_ready,
@@ -276,6 +278,8 @@ module sch_trk (
   input [AGENT_W-1:0] ing_trk_rsv_agent;
   input [TXN_W-1:0] ing_trk_rsv_txn;
   input ing_trk_rsv_replay;
+  input ing_trk_rsv_release;
+  input [TRK_W-1:0] ing_trk_rsv_release_trk;
   input pipe_trk_rsv_claim;
   input pipe_trk_rsv_open;
   output trk_ing_rsv_ready;
@@ -572,6 +576,7 @@ module sch_trk (
           .reserve_claimed(ing_trk_rsv_replay),
           .rsv_claim(pipe_trk_rsv_claim && (pipe_trk_rsv_id == ID)),
           .rsv_release(pipe_trk_rsv_release_s4 && (pipe_trk_rsv_release_id_s4 == ID)),
+          .rsv_drop(ing_trk_rsv_release && (ing_trk_rsv_release_trk == ID)),
           .retire(retire_valid && (retire_id == ID)),
           .mirror_abort(mirror_abort),
           .early_ok(mout_early_ok),

@@ -69,6 +69,7 @@ module sch_trk_entry (
     reserve_claimed,
     rsv_claim,
     rsv_release,
+    rsv_drop,
     retire,
     mirror_abort,
     early_ok,
@@ -200,6 +201,7 @@ module sch_trk_entry (
   input reserve_claimed;
   input rsv_claim;
   input rsv_release;
+  input rsv_drop;
   input retire;
   input mirror_abort;
   input early_ok;
@@ -283,6 +285,7 @@ module sch_trk_entry (
   reg parked;
   reg rsv_claimed;
   reg rsv_replay;
+  reg rsv_entered;
   reg [TIMER_W-1:0] timer;
 
   // Mirror state
@@ -452,6 +455,7 @@ module sch_trk_entry (
       rsv <= 1'b0;
       rsv_claimed <= 1'b0;
       rsv_replay <= 1'b0;
+      rsv_entered <= 1'b0;
       rsp_opcode <= RSP_WR_PULL;
       timeout_hit <= 1'b0;
       rsv_expired <= 1'b0;
@@ -782,17 +786,21 @@ module sch_trk_entry (
         end
 
         // Reservation for a held or retried request
-        // Once its header is in the pipe, only S4 may release it
+        // Once its header is in the pipe, only S4 may release it. Ingress gives back a
+        // reservation whose header it answered itself, which is dropped only if no header
+        // entered the pipe on it.
         if (reserve) begin
           rsv <= 1'b1;
           rsv_claimed <= reserve_claimed;
           rsv_replay <= reserve_claimed;
+          rsv_entered <= 1'b0;
           timer <= {TIMER_W{1'b0}};
         end else if (rsv) begin
           if (rsv_claim) begin
             rsv_claimed <= 1'b1;
+            rsv_entered <= 1'b1;
           end
-          if (rsv_release) begin
+          if (rsv_release || (rsv_drop && !rsv_entered && !rsv_claim)) begin
             rsv <= 1'b0;
           end else if (timer >= rsv_timeout && !rsv_claimed && !rsv_claim) begin
             rsv <= 1'b0;

@@ -398,6 +398,8 @@ module tb_sch_trk;
       .ing_trk_rsv_agent(rsv_agent),
       .ing_trk_rsv_txn(rsv_txn),
       .ing_trk_rsv_replay(rsv_replay),
+      .ing_trk_rsv_release(1'b0),
+      .ing_trk_rsv_release_trk({TRK_W{1'b0}}),
       .pipe_trk_rsv_claim(rsv_claim),
       .pipe_trk_rsv_open(rsv_open),
       .trk_ing_rsv_ready(rsv_ready),
