@@ -40,8 +40,14 @@ module sch_ingress_chk (
     input logic ing_min_snp_valid,
     input logic min_ing_snp_ready,
     input logic ing_min_dat_valid,
-    input logic min_ing_dat_ready
+    input logic min_ing_dat_ready,
+    input logic fo_draining,
+    input logic ing_egr_rsp_valid,
+    input logic [164:0] ing_egr_rsp_flit
 );
+  `include "sch_params.vh"
+  `include "sch_msg.vh"
+
   localparam int DEPTH = 8;
   localparam int AGENT_COUNT = 32;
   localparam int OPEN_LIMIT = 8;
@@ -133,6 +139,11 @@ module sch_ingress_chk (
   a_alloc_needs_line :
   assert property (@(posedge clk) disable iff (!rst_n) ing_dbuf_alloc |-> dbuf_ing_avail);
 
+  // Failover drain
+  a_no_retry_grant_in_drain :
+  assert property (@(posedge clk) disable iff (!rst_n) fo_draining && ing_egr_rsp_valid
+      |-> ing_egr_rsp_flit[RSP_OPC_LSB+:RSP_OPC_W] != RSP_RETRY_GRANT);
+
 endmodule
 
 // Request routing and open request counts
@@ -152,15 +163,42 @@ module sch_ingress_req_chk (
     input logic [5:0] req_src,
     input logic req_counted,
     input logic [127:0] open_count,
-    input logic [31:0] open_full
+    input logic [31:0] open_full,
+    input logic draining,
+    input logic req_is_evict,
+    input logic req_resend,
+    input logic req_live,
+    input logic replay_offer,
+    input logic drain_valid,
+    input logic release_valid,
+    input logic release_busy,
+    input logic req_unsure
 );
   localparam int AGENT_COUNT = 32;
   localparam int OPEN_LIMIT = 8;
 
-  // An offer stays up until taken, unless a new header is moved into the list
+  // An offer stays up until taken, unless a new header is moved into the list or the drain starts
   a_pipe_req_hold :
   assert property (@(posedge clk) disable iff (!rst_n) ing_pipe_req_valid && !pipe_ing_req_ready
-      |=> ing_pipe_req_valid || req_hold);
+      |=> ing_pipe_req_valid || req_hold || draining);
+
+  // During the drain only CleanEvicts go to S0: no replay, no resend and no new request
+  a_drain_offers_evicts_only :
+  assert property (@(posedge clk) disable iff (!rst_n) draining && ing_pipe_req_valid
+      |-> !replay_offer && req_is_evict);
+
+  a_drain_never_holds :
+  assert property (@(posedge clk) disable iff (!rst_n) draining |-> !hold_valid);
+
+  // Whether a resend's reservation is live is known only when no replay is offered and the list
+  // gives no tracker back
+  a_drain_knows_live :
+  assert property (@(posedge clk) disable iff (!rst_n) drain_valid && req_resend
+      |-> !replay_valid && !release_busy);
+
+  a_head_release_known :
+  assert property (@(posedge clk) disable iff (!rst_n) release_valid |-> req_resend && req_live
+      && !replay_valid && !release_busy);
 
   // A header that needs a tracker goes to S0 only with a credit and the list empty
   a_no_tracker_ahead_of_list :
@@ -220,12 +258,34 @@ module sch_ingress_retry_chk (
     input logic replay_taken,
     input logic [3:0] list_count[32],
     input logic [2:0] list_head[32],
-    input logic [31:0] list_full
+    input logic [31:0] list_full,
+    input logic [3:0] list_refused[32],
+    input logic [31:0] list_held,
+    input logic push_refused,
+    input logic fo_draining,
+    input logic fo_handed_over,
+    input logic min_promoted,
+    input logic stage_drain,
+    input logic stage_refused,
+    input logic stage_in_range,
+    input logic stage_convert,
+    input logic stage_reject,
+    input logic ing_trk_rsv_valid,
+    input logic reserved,
+    input logic grant_valid,
+    input logic replay_load,
+    input logic replay_cut,
+    input logic grant_cut,
+    input logic drain_take,
+    input logic release_valid,
+    input logic answer_valid,
+    input logic answer_room
 );
   localparam int AGENT_COUNT = 32;
   localparam int SLOTS = 8;
 
   logic [SLOTS-1:0] used[AGENT_COUNT];
+  logic [SLOTS-1:0] refused[AGENT_COUNT];
   logic [2:0] staged_slot;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -236,6 +296,25 @@ module sch_ingress_retry_chk (
       if (push) used[push_agent][push_slot] <= 1'b1;
     end
   end
+
+  // Kind of every slot
+  always_ff @(posedge clk) begin
+    if (push) refused[push_agent][push_slot] <= push_refused;
+    if (stage_convert) refused[stage_agent][staged_slot] <= 1'b1;
+  end
+
+  // The refused entries of an agent are the first list_refused of its ring
+  function automatic bit prefix_ok(logic [SLOTS-1:0] u, logic [SLOTS-1:0] r, logic [2:0] head,
+                                   logic [3:0] count, logic [3:0] nref);
+    for (int i = 0; i < SLOTS; i++) begin
+      logic [2:0] slot = 3'(head + 3'(i));
+      if (i < int'(count)) begin
+        if (!u[slot]) return 1'b0;
+        if (r[slot] != (i < int'(nref))) return 1'b0;
+      end
+    end
+    return nref <= count;
+  endfunction
 
   always_ff @(posedge clk) begin
     if (pick_fire) staged_slot <= pick_slot;
@@ -249,6 +328,11 @@ module sch_ingress_retry_chk (
       assert property (@(posedge clk) disable iff (!rst_n) int'(list_count[g]) == $countones(used[g]));
       a_full_flag :
       assert property (@(posedge clk) disable iff (!rst_n) list_full[g] == (list_count[g] == 4'(SLOTS)));
+      a_refused_first :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          prefix_ok(used[g], refused[g], list_head[g], list_count[g], list_refused[g]));
+      a_held_flag :
+      assert property (@(posedge clk) disable iff (!rst_n) list_held[g] == (list_count[g] != list_refused[g]));
     end
   endgenerate
 
@@ -260,18 +344,63 @@ module sch_ingress_retry_chk (
       3'(list_head[push_agent] - 3'd1) : 3'(list_head[push_agent] + list_count[push_agent][2:0])));
 
   a_pick_reads_head :
-  assert property (@(posedge clk) disable iff (!rst_n) pick_fire && !(pop && stage_agent == pick_agent)
+  assert property (@(posedge clk) disable iff (!rst_n) pick_fire && !fo_draining
+      && !(pop && stage_agent == pick_agent)
       |-> pick_slot == list_head[pick_agent] && used[pick_agent][pick_slot]);
+
+  // During the drain the pick reads the oldest held header of an agent, and the stage turns
+  // exactly that entry into a refused one
+  a_pick_reads_held :
+  assert property (@(posedge clk) disable iff (!rst_n) pick_fire && fo_draining
+      |-> pick_slot == 3'(list_head[pick_agent] + list_refused[pick_agent][2:0])
+      && used[pick_agent][pick_slot] && !refused[pick_agent][pick_slot]);
+
+  a_convert_takes_held :
+  assert property (@(posedge clk) disable iff (!rst_n) stage_convert |-> stage_valid && stage_drain
+      && fo_draining && staged_slot == 3'(list_head[stage_agent] + list_refused[stage_agent][2:0])
+      && used[stage_agent][staged_slot] && !refused[stage_agent][staged_slot]);
+
+  // Nothing is reserved during the drain, so no replay and no RetryGrant leave the list
+  a_no_reservation_in_drain :
+  assert property (@(posedge clk) disable iff (!rst_n) fo_draining |-> !ing_trk_rsv_valid
+      && !grant_valid && !replay_load);
+
+  // Only the drain takes replays and RetryGrants back, and gives trackers back for them
+  a_cut_only_in_drain :
+  assert property (@(posedge clk) disable iff (!rst_n) (replay_cut || grant_cut || drain_take)
+      |-> fo_draining);
+
+  a_release_from_cut :
+  assert property (@(posedge clk) disable iff (!rst_n) release_valid |-> replay_cut || grant_cut);
+
+  // Every replay passes the range check, and only a header out of range is turned away
+  a_replay_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n) reserved && !stage_refused |-> stage_in_range);
+
+  a_reject_out_of_range :
+  assert property (@(posedge clk) disable iff (!rst_n) stage_reject |-> !fo_draining && !stage_refused
+      && !stage_in_range && (fo_handed_over || !min_promoted));
+
+  // Answers other than the pipe's refusals leave the pipe its slack
+  a_side_answer_room :
+  assert property (@(posedge clk) disable iff (!rst_n) answer_valid && !refuse_valid |-> answer_room);
+
+  // A refused request pushed by ingress always finds a slot
+  a_drain_push_room :
+  assert property (@(posedge clk) disable iff (!rst_n) (replay_cut || grant_cut || drain_take)
+      |-> list_count[push_agent] != 4'(SLOTS));
 
   a_pop_takes_oldest :
   assert property (@(posedge clk) disable iff (!rst_n) pop |-> stage_valid && !stage_cancel
       && staged_slot == list_head[stage_agent] && used[stage_agent][staged_slot]);
 
   a_one_push_a_cycle :
-  assert property (@(posedge clk) disable iff (!rst_n) !(refuse_valid && hold_valid));
+  assert property (@(posedge clk) disable iff (!rst_n) !(refuse_valid && hold_valid)
+      && $onehot0({refuse_valid, replay_cut, grant_cut, drain_take, hold_valid}));
 
   a_replay_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) replay_valid && !replay_taken |=> replay_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) replay_valid && !replay_taken && !replay_cut
+      |=> replay_valid);
 
 endmodule
 

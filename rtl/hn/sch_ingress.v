@@ -9,6 +9,9 @@ module sch_ingress (
     strap_slice_id,
     strap_partner_id,
     sf_init_done,
+    fo_draining,
+    fo_handed_over,
+    min_promoted,
     req_in_valid,
     req_in_flit,
     req_in_credit,
@@ -33,6 +36,8 @@ module sch_ingress (
     ing_trk_rsv_txn,
     ing_trk_rsv_addr,
     ing_trk_rsv_replay,
+    ing_trk_rsv_release,
+    ing_trk_rsv_release_trk,
     trk_ing_rsv_ready,
     trk_ing_rsv_trk,
     trk_ing_rsv_live,
@@ -99,8 +104,9 @@ module sch_ingress (
   localparam CH_RSP = 2;
   localparam CH_DAT = 3;
   localparam CHANNELS = 4;
-  localparam ERR_HOLDS = 5;
+  localparam ERR_HOLDS = 6;
   localparam HOLD_OVERRUN = 4;
+  localparam HOLD_LIST = 5;
   localparam IN_DEPTH_W = 4;
 
 
@@ -110,6 +116,9 @@ module sch_ingress (
   input [SLICE_W-1:0] strap_slice_id;
   input [SLICE_W-1:0] strap_partner_id;
   input sf_init_done;
+  input fo_draining;
+  input fo_handed_over;
+  input min_promoted;
   input req_in_valid;
   input [REQ_W-1:0] req_in_flit;
   output req_in_credit;
@@ -134,6 +143,8 @@ module sch_ingress (
   output [TXN_W-1:0] ing_trk_rsv_txn;
   output [ADDR_W-1:0] ing_trk_rsv_addr;
   output ing_trk_rsv_replay;
+  output ing_trk_rsv_release;
+  output [TRK_W-1:0] ing_trk_rsv_release_trk;
   input trk_ing_rsv_ready;
   input [TRK_W-1:0] trk_ing_rsv_trk;
   input trk_ing_rsv_live;
@@ -416,13 +427,30 @@ module sch_ingress (
   wire [TXN_W-1:0] req_txn = req_head[REQ_TXN_LSB+:TXN_W];
   wire [ADDR_W-1:0] req_addr = req_head[REQ_ADDR_LSB+:ADDR_W];
 
+  wire hold_partner;
+  wire release_busy;
+  wire drain_valid;
+  wire drain_front;
+  wire drain_room;
+  wire [AGENTS-1:0] list_held;
+  wire head_release;
+  wire [TRK_W-1:0] head_release_trk;
+  wire replay_release;
+  wire [TRK_W-1:0] replay_release_trk;
+
   sch_ingress_req #(
+      .MIRROR_EN(MIRROR_EN),
       .AMO_EN(AMO_EN)
   ) u_req (
       .clk(clk),
       .rst_n(rst_n),
       .strap_slice_id(strap_slice_id),
+      .strap_partner_id(strap_partner_id),
       .own_node(own_node),
+      .partner_node(partner_node),
+      .fo_draining(fo_draining),
+      .fo_handed_over(fo_handed_over),
+      .min_promoted(min_promoted),
       .req_valid(!req_empty),
       .req_head(req_head),
       .req_pop(req_pop),
@@ -434,6 +462,14 @@ module sch_ingress (
       .list_busy(list_busy),
       .list_full(list_full),
       .hold_valid(req_hold),
+      .hold_partner(hold_partner),
+      .drain_valid(drain_valid),
+      .drain_front(drain_front),
+      .drain_room(drain_room),
+      .list_held(list_held),
+      .release_valid(head_release),
+      .release_trk(head_release_trk),
+      .release_busy(release_busy),
       .replay_valid(replay_valid),
       .replay_flit(replay_flit),
       .replay_taken(replay_taken),
@@ -462,6 +498,21 @@ module sch_ingress (
 
   wire grant_valid;
   wire grant_room;
+  wire list_answer_valid;
+  wire [RSP_ERR_W-1:0] list_answer_err;
+  wire [NODE_W-1:0] list_answer_node;
+  wire [AGENT_W-1:0] list_answer_agent;
+  wire [TXN_W-1:0] list_answer_txn;
+  wire [ADDR_W-1:0] list_answer_addr;
+  wire list_answer_room;
+  wire reject_valid;
+  wire [REQ_OPC_W-1:0] reject_opc;
+  wire grant_queued;
+  wire [AGENT_W-1:0] grant_queued_agent;
+  wire [TXN_W-1:0] grant_queued_txn;
+  wire [ADDR_W-1:0] grant_queued_addr;
+  wire [TRK_W-1:0] grant_queued_trk;
+  wire grant_cut;
   // Read only by the bound checker, which proves the refusals never find it full
   /* verilator lint_off UNUSEDSIGNAL */
   wire refuse_full;
@@ -472,8 +523,17 @@ module sch_ingress (
   ) u_retry (
       .clk(clk),
       .rst_n(rst_n),
+      .partner_node(partner_node),
+      .fo_draining(fo_draining && (MIRROR_EN != 0)),
+      .fo_handed_over(fo_handed_over && (MIRROR_EN != 0)),
+      .min_promoted(min_promoted && (MIRROR_EN != 0)),
       .hold_valid(req_hold),
       .hold_flit(req_head),
+      .hold_partner(hold_partner),
+      .drain_valid(drain_valid),
+      .drain_front(drain_front),
+      .drain_room(drain_room),
+      .list_held(list_held),
       .refuse_valid(refuse_valid),
       .refuse_agent(refuse_agent),
       .refuse_txn(refuse_txn),
@@ -484,6 +544,25 @@ module sch_ingress (
       .grant_room(grant_room),
       .park_spare(pipe_ing_park_spare),
       .grant_valid(grant_valid),
+      .grant_queued(grant_queued),
+      .grant_queued_agent(grant_queued_agent),
+      .grant_queued_txn(grant_queued_txn),
+      .grant_queued_addr(grant_queued_addr),
+      .grant_queued_trk(grant_queued_trk),
+      .grant_cut(grant_cut),
+      .answer_room(list_answer_room),
+      .answer_valid(list_answer_valid),
+      .answer_err(list_answer_err),
+      .answer_node(list_answer_node),
+      .answer_agent(list_answer_agent),
+      .answer_txn(list_answer_txn),
+      .answer_addr(list_answer_addr),
+      .reject_log_busy(hold_valid[HOLD_LIST]),
+      .reject_valid(reject_valid),
+      .reject_opc(reject_opc),
+      .release_valid(replay_release),
+      .release_trk(replay_release_trk),
+      .release_busy(release_busy),
       .ing_trk_rsv_valid(ing_trk_rsv_valid),
       .ing_trk_rsv_agent(ing_trk_rsv_agent),
       .ing_trk_rsv_txn(ing_trk_rsv_txn),
@@ -500,11 +579,13 @@ module sch_ingress (
       .clk(clk),
       .rst_n(rst_n),
       .own_node(own_node),
-      .refuse_valid(refuse_valid),
-      .refuse_overflow(refuse_overflow),
-      .refuse_agent(refuse_agent),
-      .refuse_txn(refuse_txn),
-      .refuse_addr(refuse_addr),
+      .list_answer_valid(list_answer_valid),
+      .list_answer_err(list_answer_err),
+      .list_answer_node(list_answer_node),
+      .list_answer_agent(list_answer_agent),
+      .list_answer_txn(list_answer_txn),
+      .list_answer_addr(list_answer_addr),
+      .list_answer_room(list_answer_room),
       .refuse_room(refuse_room),
       .refuse_full(refuse_full),
       .grant_valid(grant_valid),
@@ -513,6 +594,13 @@ module sch_ingress (
       .grant_addr(ing_trk_rsv_addr),
       .grant_trk(trk_ing_rsv_trk),
       .grant_room(grant_room),
+      .grant_hold(fo_draining && (MIRROR_EN != 0)),
+      .grant_queued(grant_queued),
+      .grant_queued_agent(grant_queued_agent),
+      .grant_queued_txn(grant_queued_txn),
+      .grant_queued_addr(grant_queued_addr),
+      .grant_queued_trk(grant_queued_trk),
+      .grant_cut(grant_cut),
       .check_valid(check_valid),
       .check_final(check_final),
       .check_agent(req_src[AGENT_W-1:0]),
@@ -526,6 +614,11 @@ module sch_ingress (
       .ing_egr_rsp_final(ing_egr_rsp_final),
       .egr_ing_rsp_ready(egr_ing_rsp_ready)
   );
+
+  // Reservations given back by ingress, never two in one cycle: a resend at the REQ head waits
+  // while the list gives one back
+  assign ing_trk_rsv_release = head_release || replay_release;
+  assign ing_trk_rsv_release_trk = replay_release ? replay_release_trk : head_release_trk;
 
   // ---------------------------------------------------------------------
   // SNP in: mirror records from the partner
@@ -595,6 +688,7 @@ module sch_ingress (
       .rst_n(rst_n),
       .strap_slice_id(strap_slice_id),
       .strap_partner_id(strap_partner_id),
+      .min_promoted(min_promoted),
       .own_node(own_node),
       .partner_node(partner_node),
       .dat_valid(!dat_empty),
@@ -661,6 +755,17 @@ module sch_ingress (
     hold_load[CH_DAT] = dat_drop;
     hold_new[CH_DAT] = err_event(ERR_DAT_UNEXPECTED, dat_addr, dat_src,
                                  {{(ERR_ID_W - DAT_OPC_W) {1'b0}}, dat_opc});
+    hold_load[HOLD_LIST] = reject_valid;
+    hold_new[HOLD_LIST] = err_event(
+      ERR_REQ_WRONG_SLICE,
+      list_answer_addr,
+      {
+        1'b0, list_answer_agent
+      },
+      {
+        {(ERR_ID_W - REQ_OPC_W) {1'b0}}, reject_opc
+      }
+    );
 
     // A flit without a credit is dropped, and logged when the overrun holding
     // register is free.

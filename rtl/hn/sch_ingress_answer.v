@@ -1,16 +1,19 @@
-// Answers that ingress sends on RSP: Retry for requests refused in S4, RetryGrant for their
-// reservations, and error responses from the request checks. Each kind has its own queue and a
-// round-robin picks among them.
+// Answers that ingress sends on RSP: Retry for refused requests, RetryGrant for their
+// reservations, and error responses from the request checks. The retry list's answers (Retry, and
+// the few error responses it gives) share one queue, the grants and the checks have one each, and
+// a round-robin picks among them.
 
 module sch_ingress_answer (
     clk,
     rst_n,
     own_node,
-    refuse_valid,
-    refuse_overflow,
-    refuse_agent,
-    refuse_txn,
-    refuse_addr,
+    list_answer_valid,
+    list_answer_err,
+    list_answer_node,
+    list_answer_agent,
+    list_answer_txn,
+    list_answer_addr,
+    list_answer_room,
     refuse_room,
     refuse_full,
     grant_valid,
@@ -19,6 +22,13 @@ module sch_ingress_answer (
     grant_addr,
     grant_trk,
     grant_room,
+    grant_hold,
+    grant_queued,
+    grant_queued_agent,
+    grant_queued_txn,
+    grant_queued_addr,
+    grant_queued_trk,
+    grant_cut,
     check_valid,
     check_final,
     check_agent,
@@ -45,15 +55,21 @@ module sch_ingress_answer (
   // Packed answer: {final, opcode, agent, txn, xid, addr, err, node}
   localparam ANS_FIELDS_W = RSP_OPC_W + AGENT_W + TXN_W + XID_W + ADDR_W + RSP_ERR_W + NODE_W;
   localparam ANS_W = 1 + ANS_FIELDS_W;
+  localparam ANS_ADDR_LSB = NODE_W + RSP_ERR_W;
+  localparam ANS_XID_LSB = ANS_ADDR_LSB + ADDR_W;
+  localparam ANS_TXN_LSB = ANS_XID_LSB + XID_W;
+  localparam ANS_AGENT_LSB = ANS_TXN_LSB + TXN_W;
 
   input clk;
   input rst_n;
   input [NODE_W-1:0] own_node;
-  input refuse_valid;
-  input refuse_overflow;
-  input [AGENT_W-1:0] refuse_agent;
-  input [TXN_W-1:0] refuse_txn;
-  input [ADDR_W-1:0] refuse_addr;
+  input list_answer_valid;
+  input [RSP_ERR_W-1:0] list_answer_err;
+  input [NODE_W-1:0] list_answer_node;
+  input [AGENT_W-1:0] list_answer_agent;
+  input [TXN_W-1:0] list_answer_txn;
+  input [ADDR_W-1:0] list_answer_addr;
+  output list_answer_room;
   output refuse_room;
   output refuse_full;
   input grant_valid;
@@ -62,6 +78,13 @@ module sch_ingress_answer (
   input [ADDR_W-1:0] grant_addr;
   input [TRK_W-1:0] grant_trk;
   output grant_room;
+  input grant_hold;
+  output grant_queued;
+  output [AGENT_W-1:0] grant_queued_agent;
+  output [TXN_W-1:0] grant_queued_txn;
+  output [ADDR_W-1:0] grant_queued_addr;
+  output [TRK_W-1:0] grant_queued_trk;
+  input grant_cut;
   input check_valid;
   input check_final;
   input [AGENT_W-1:0] check_agent;
@@ -101,16 +124,17 @@ module sch_ingress_answer (
     end
   endfunction
 
-  // A refusal that finds its agent's slots full is answered with an error instead
+  // An error response from the list closes its request
+  wire list_answer_error = (list_answer_err != RSP_ERR_NONE);
   wire [ANS_W-1:0] retry_answer = {
-    refuse_overflow,
-    refuse_overflow ? RSP_ERR_RESP : RSP_RETRY,
-    refuse_agent,
-    refuse_txn,
+    list_answer_error,
+    list_answer_error ? RSP_ERR_RESP : RSP_RETRY,
+    list_answer_agent,
+    list_answer_txn,
     {XID_W{1'b0}},
-    refuse_addr,
-    refuse_overflow ? RSP_ERR_TOO_MANY : RSP_ERR_NONE,
-    {NODE_W{1'b0}}
+    list_answer_addr,
+    list_answer_err,
+    list_answer_node
   };
   wire [ANS_W-1:0] grant_answer = {
     1'b0,
@@ -140,8 +164,11 @@ module sch_ingress_answer (
   wire [4:0] retry_answer_count;
   wire grant_answer_full;
 
+  // Answers that can wait are queued one short of the limit for new headers, so they never eat
+  // into the slack either
   assign refuse_room = (retry_answer_count <= (RETRY_ANSWER_DEPTH - PIPE_REPORT_SLACK));
-  assign grant_room  = !grant_answer_full;
+  assign list_answer_room = (retry_answer_count < (RETRY_ANSWER_DEPTH - PIPE_REPORT_SLACK));
+  assign grant_room = !grant_answer_full;
 
   sch_fifo #(
       .WIDTH(ANS_W),
@@ -149,7 +176,7 @@ module sch_ingress_answer (
   ) u_retry_answers (
       .clk(clk),
       .rst_n(rst_n),
-      .push(refuse_valid),
+      .push(list_answer_valid),
       .push_data(retry_answer),
       .pop(answer_pop[0]),
       .pop_data(answer_head[0]),
@@ -167,7 +194,7 @@ module sch_ingress_answer (
       .rst_n(rst_n),
       .push(grant_valid),
       .push_data(grant_answer),
-      .pop(answer_pop[1]),
+      .pop(answer_pop[1] || grant_cut),
       .pop_data(answer_head[1]),
       .empty(answer_empty[1]),
       .full(grant_answer_full),
@@ -191,10 +218,18 @@ module sch_ingress_answer (
   /* verilator lint_on PINCONNECTEMPTY */
 
   // A RetryGrant waits while any Retry is queued. A request refused again is granted at once from
-  // the head of its list, and its agent must see the new Retry before that RetryGrant.
+  // the head of its list, and its agent must see the new Retry before that RetryGrant. No
+  // RetryGrant leaves during a failover drain.
   wire [ANSWER_QUEUES-1:0] answer_request = {
-    !answer_empty[2], !answer_empty[1] && answer_empty[0], !answer_empty[0]
+    !answer_empty[2], !answer_empty[1] && answer_empty[0] && !grant_hold, !answer_empty[0]
   };
+
+  // The queued RetryGrant, which the drain takes back
+  assign grant_queued = !answer_empty[1];
+  assign grant_queued_agent = answer_head[1][ANS_AGENT_LSB+:AGENT_W];
+  assign grant_queued_txn = answer_head[1][ANS_TXN_LSB+:TXN_W];
+  assign grant_queued_addr = answer_head[1][ANS_ADDR_LSB+:ADDR_W];
+  assign grant_queued_trk = answer_head[1][ANS_XID_LSB+:TRK_W];
 
   sch_rr_arb #(
       .N(ANSWER_QUEUES)
@@ -208,7 +243,7 @@ module sch_ingress_answer (
 
   wire [ANS_W-1:0] answer_selected = answer_grant[0] ? answer_head[0] :
       (answer_grant[1] ? answer_head[1] : answer_head[2]);
-  assign ing_egr_rsp_valid = !(&answer_empty);
+  assign ing_egr_rsp_valid = |answer_request;
   assign ing_egr_rsp_flit  = answer_flit(answer_selected[ANS_FIELDS_W-1:0], own_node);
   assign ing_egr_rsp_final = answer_selected[ANS_W-1];
   generate

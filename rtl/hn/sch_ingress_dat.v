@@ -8,6 +8,7 @@ module sch_ingress_dat (
     rst_n,
     strap_slice_id,
     strap_partner_id,
+    min_promoted,
     own_node,
     partner_node,
     dat_valid,
@@ -51,6 +52,7 @@ module sch_ingress_dat (
   input rst_n;
   input [SLICE_W-1:0] strap_slice_id;
   input [SLICE_W-1:0] strap_partner_id;
+  input min_promoted;
   input [NODE_W-1:0] own_node;
   input [NODE_W-1:0] partner_node;
   input dat_valid;
@@ -92,8 +94,10 @@ module sch_ingress_dat (
   wire dat_beat = dat_head[DAT_BEAT_LSB];
   wire dat_hdr_only = dat_head[DAT_HDR_ONLY_LSB];
   wire [SLICE_W-1:0] dat_slice = slice_of_line(dat_line);
-  wire dat_home = (dat_slice == strap_slice_id);
-  wire dat_mirror = (MIRROR_EN != 0) && !dat_home && (dat_slice == strap_partner_id);
+  // After promotion the partner's lines are home lines here
+  wire dat_partner = (MIRROR_EN != 0) && (dat_slice == strap_partner_id);
+  wire dat_home = (dat_slice == strap_slice_id) || (dat_partner && min_promoted);
+  wire dat_mirror = !dat_home && dat_partner;
   wire dat_tgt_ok = (dat_tgt == own_node);
   wire dat_from_agent = (dat_src < AGENTS[NODE_W-1:0]);
   wire dat_from_partner = (MIRROR_EN != 0) && (dat_src == partner_node);

@@ -1,14 +1,20 @@
 // REQ in: checks the request at the head of the receive FIFO and routes it. A bad request is
 // logged and answered. A good one goes to S0 when it needs no tracker, when it resends on a live
 // reservation, or when a tracker credit is free and the retry list is empty; any other is written
-// into the retry list. A replay from the list goes to S0 ahead of the FIFO. The per-agent counts
-// of open requests are kept here.
+// into the retry list. A replay from the list goes to S0 ahead of the FIFO. During a failover
+// drain every good request but CleanEvict is answered Retry and joins the list as refused. The
+// per-agent counts of open requests are kept here.
 
 module sch_ingress_req (
     clk,
     rst_n,
     strap_slice_id,
+    strap_partner_id,
     own_node,
+    partner_node,
+    fo_draining,
+    fo_handed_over,
+    min_promoted,
     req_valid,
     req_head,
     req_pop,
@@ -20,6 +26,14 @@ module sch_ingress_req (
     list_busy,
     list_full,
     hold_valid,
+    hold_partner,
+    drain_valid,
+    drain_front,
+    drain_room,
+    list_held,
+    release_valid,
+    release_trk,
+    release_busy,
     replay_valid,
     replay_flit,
     replay_taken,
@@ -47,12 +61,18 @@ module sch_ingress_req (
   `include "sch_regs.vh"
   `include "sch_hash.vh"
 
+  parameter MIRROR_EN = 1;
   parameter AMO_EN = 1;
 
   input clk;
   input rst_n;
   input [SLICE_W-1:0] strap_slice_id;
+  input [SLICE_W-1:0] strap_partner_id;
   input [NODE_W-1:0] own_node;
+  input [NODE_W-1:0] partner_node;
+  input fo_draining;
+  input fo_handed_over;
+  input min_promoted;
   input req_valid;
   input [REQ_W-1:0] req_head;
   output req_pop;
@@ -64,6 +84,14 @@ module sch_ingress_req (
   input list_busy;
   input [AGENTS-1:0] list_full;
   output hold_valid;
+  output hold_partner;
+  output drain_valid;
+  output drain_front;
+  input drain_room;
+  input [AGENTS-1:0] list_held;
+  output release_valid;
+  output [TRK_W-1:0] release_trk;
+  input release_busy;
   input replay_valid;
   input [REQ_W-1:0] replay_flit;
   output replay_taken;
@@ -137,8 +165,15 @@ module sch_ingress_req (
   wire req_align_bad = req_is_amo ? ((req_addr[WORD_IDX_W-1:0] != {WORD_IDX_W{1'b0}}) ||
       (req_amo_op > AMO_UMAX)) : ((req_addr[LINE_OFS_W-1:0] != {LINE_OFS_W{1'b0}}) ||
       (req_is_wrio && !req_has_mask));
+  // After a handover the own range is the partner's, and after promotion the partner's range is
+  // ours as well
   wire [SLICE_W-1:0] req_home = slice_of_line(req_addr[ADDR_W-1:LINE_OFS_W]);
-  wire req_hash_bad = (req_home != strap_slice_id);
+  wire req_own = (req_home == strap_slice_id);
+  wire req_partner = (MIRROR_EN != 0) && (req_home == strap_partner_id);
+  wire req_given = (MIRROR_EN != 0) && fo_handed_over;
+  wire req_taken_over = req_partner && min_promoted;
+  wire req_hash_bad = req_own ? req_given : !req_taken_over;
+  assign hold_partner = !req_own;
 
   // A resend continues a request that is already counted, and CleanEvict is
   // never open, so neither is held to the limit.
@@ -179,30 +214,50 @@ module sch_ingress_req (
     end
   end
 
-  assign req_drop = req_valid && req_bad && !hold_busy && !(req_answered && check_full);
+  // The reservation lookup follows the header offered to S0, so a resend waits while a replay is
+  // offered, and while the list gives a tracker back
+  wire req_unsure = (replay_valid || release_busy) && req_resend;
+  assign req_drop = req_valid && req_bad && !req_unsure && !hold_busy
+      && !(req_answered && check_full);
   assign check_valid = req_drop && req_answered;
 
   // An answer to a resend closes the request that the resend continues
   wire [NODE_W-1:0] req_home_node = SLICE_NODE_BASE[NODE_W-1:0] +
       {{(NODE_W - SLICE_W) {1'b0}}, req_home};
   assign check_final = req_resend;
-  assign check_node  = (check_err == RSP_ERR_WRONG_HOME) ? req_home_node : {NODE_W{1'b0}};
+  wire [NODE_W-1:0] wrong_home_node = req_own ? partner_node : req_home_node;
+  assign check_node = (check_err == RSP_ERR_WRONG_HOME) ? wrong_home_node : {NODE_W{1'b0}};
 
   // Route
-  // The reservation lookup follows the header offered to S0, so while a replay is offered a
-  // resend at the FIFO head waits. Nothing takes a tracker credit ahead of the list, and nothing
-  // is held in a cycle in which a refused request joins it.
+  // Nothing takes a tracker credit ahead of the list, and nothing is held in a cycle in which a
+  // refused request joins it.
   wire req_good = req_valid && !req_bad;
-  wire req_unsure = replay_valid && req_resend;
-  wire req_direct = req_is_evict || req_live;
-  wire req_hold = req_good && !req_direct && (list_busy || refuse_valid || !pipe_ing_credit_ok);
+  wire draining = (MIRROR_EN != 0) && fo_draining;
+  wire req_drained = draining && !req_is_evict;
+  wire req_direct = req_is_evict || (req_live && !draining);
+  wire req_hold = req_good && !req_direct && !req_drained
+      && (list_busy || refuse_valid || !pipe_ing_credit_ok);
   assign hold_valid = req_good && !req_unsure && req_hold && !refuse_valid;
 
-  // Once offered, a header stays offered until the pipe takes it or, for a new header, until it
-  // is held
-  reg  req_offered;
-  wire replay_offer = replay_valid && (refuse_room || req_offered);
-  wire head_offer = req_good && !replay_valid && !req_hold && (refuse_room || req_offered);
+  // Drain
+  // A resend on a live reservation goes to the head of its agent's list and frees the tracker.
+  // Any other request goes to the tail once its agent holds no header, so the refused requests
+  // of an agent stay ahead of its held ones.
+  assign drain_valid = req_good && req_drained && !req_unsure && (req_live || !list_held[req_agent]);
+  assign drain_front = req_live;
+  wire drain_taken = drain_valid && drain_room;
+
+  // A resend answered WRONG_HOME gives its reservation back with the answer
+  wire wrong_home_live = check_valid && (check_err == RSP_ERR_WRONG_HOME) && req_live;
+  assign release_valid = (drain_taken && req_live) || wrong_home_live;
+  assign release_trk   = req_rsv_trk;
+
+  // Once offered, a header stays offered until the pipe takes it, until it is held or until the
+  // drain starts
+  reg req_offered;
+  wire replay_offer = replay_valid && !draining && (refuse_room || req_offered);
+  wire head_offer = req_good && !replay_valid && !req_hold && !req_drained
+      && (refuse_room || req_offered);
   assign ing_pipe_req_valid = replay_offer || head_offer;
   assign ing_pipe_req_flit = replay_valid ? replay_flit : req_head;
   assign replay_taken = replay_offer && pipe_ing_req_ready;
@@ -216,13 +271,13 @@ module sch_ingress_req (
     end
   end
 
-  assign req_pop = head_taken || hold_valid || req_drop;
+  assign req_pop = head_taken || hold_valid || req_drop || drain_taken;
 
   // Open request counts
   // Up for a new request taken from the FIFO, whether to S0 or into the list, down for every
   // final answer that egress reports. Up to three answers (RSP, DAT and a forward on SNP) close
   // in one cycle.
-  wire open_up = (head_taken || hold_valid) && req_counted;
+  wire open_up = (head_taken || hold_valid || drain_taken) && req_counted;
 
   reg [OPEN_CNT_W-1:0] open_old;
   reg [OPEN_CNT_W:0] open_sum;

@@ -232,6 +232,8 @@ module sch_top (
 
   /* verilator lint_off UNUSEDSIGNAL */
   wire [ADDR_W-1:0] ing_trk_rsv_addr;
+  wire ing_trk_rsv_release;
+  wire [TRK_W-1:0] ing_trk_rsv_release_trk;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Mirror-role streams of ingress, unused in a build without mirroring
@@ -255,6 +257,9 @@ module sch_top (
       .strap_slice_id(strap_slice_id),
       .strap_partner_id(strap_partner_id),
       .sf_init_done(init_done),
+      .fo_draining(1'b0),
+      .fo_handed_over(1'b0),
+      .min_promoted(1'b0),
       .req_in_valid(req_in_valid),
       .req_in_flit(req_in_flit),
       .req_in_credit(req_in_credit),
@@ -279,6 +284,8 @@ module sch_top (
       .ing_trk_rsv_txn(ing_trk_rsv_txn),
       .ing_trk_rsv_addr(ing_trk_rsv_addr),
       .ing_trk_rsv_replay(ing_trk_rsv_replay),
+      .ing_trk_rsv_release(ing_trk_rsv_release),
+      .ing_trk_rsv_release_trk(ing_trk_rsv_release_trk),
       .trk_ing_rsv_ready(trk_ing_rsv_ready),
       .trk_ing_rsv_trk(trk_ing_rsv_trk),
       .trk_ing_rsv_live(trk_pipe_rsv_valid),
@@ -838,6 +845,8 @@ module sch_top (
       .ing_trk_rsv_agent(ing_trk_rsv_agent),
       .ing_trk_rsv_txn(ing_trk_rsv_txn),
       .ing_trk_rsv_replay(ing_trk_rsv_replay),
+      .ing_trk_rsv_release(ing_trk_rsv_release),
+      .ing_trk_rsv_release_trk(ing_trk_rsv_release_trk),
       .trk_ing_rsv_ready(trk_ing_rsv_ready),
       .trk_ing_rsv_trk(trk_ing_rsv_trk),
       .snp_trk_rsp_valid(snp_trk_rsp_valid),

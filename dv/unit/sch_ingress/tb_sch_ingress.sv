@@ -45,6 +45,11 @@ module tb_sch_ingress;
   logic [ ADDR_W-1:0] ing_trk_rsv_addr;
   logic [  TRK_W-1:0] trk_ing_rsv_trk;
   logic ing_trk_rsv_replay;
+  logic ing_trk_rsv_release;
+  logic [TRK_W-1:0] ing_trk_rsv_release_trk;
+  logic fo_draining = 1'b0;
+  logic fo_handed_over = 1'b0;
+  logic min_promoted = 1'b0;
   logic trk_ing_rsv_live;
   logic [AGENT_W-1:0] trk_ing_rsv_live_agent;
   logic [  TXN_W-1:0] trk_ing_rsv_live_txn;
@@ -90,6 +95,9 @@ module tb_sch_ingress;
       .strap_slice_id(SLICE[SLICE_W-1:0]),
       .strap_partner_id(PARTNER[SLICE_W-1:0]),
       .sf_init_done(sf_init_done),
+      .fo_draining(fo_draining),
+      .fo_handed_over(fo_handed_over),
+      .min_promoted(min_promoted),
       .req_in_valid(req_in_valid),
       .req_in_flit(req_in_flit),
       .req_in_credit(req_in_credit),
@@ -114,6 +122,8 @@ module tb_sch_ingress;
       .ing_trk_rsv_txn(ing_trk_rsv_txn),
       .ing_trk_rsv_addr(ing_trk_rsv_addr),
       .ing_trk_rsv_replay(ing_trk_rsv_replay),
+      .ing_trk_rsv_release(ing_trk_rsv_release),
+      .ing_trk_rsv_release_trk(ing_trk_rsv_release_trk),
       .trk_ing_rsv_ready(trk_ing_rsv_ready),
       .trk_ing_rsv_trk(trk_ing_rsv_trk),
       .trk_ing_rsv_live(trk_ing_rsv_live),
@@ -188,6 +198,9 @@ module tb_sch_ingress;
       .strap_slice_id(SLICE[SLICE_W-1:0]),
       .strap_partner_id(PARTNER[SLICE_W-1:0]),
       .sf_init_done(sf_init_done),
+      .fo_draining(1'b0),
+      .fo_handed_over(1'b0),
+      .min_promoted(1'b0),
       .req_in_valid(off_req_in_valid),
       .req_in_flit(off_req_in_flit),
       .req_in_credit(off_req_in_credit),
@@ -212,6 +225,8 @@ module tb_sch_ingress;
       .ing_trk_rsv_txn(),
       .ing_trk_rsv_addr(),
       .ing_trk_rsv_replay(),
+      .ing_trk_rsv_release(),
+      .ing_trk_rsv_release_trk(),
       .trk_ing_rsv_ready(1'b0),
       .trk_ing_rsv_trk({TRK_W{1'b0}}),
       .trk_ing_rsv_live(1'b0),
@@ -439,6 +454,8 @@ module tb_sch_ingress;
   // Consumers: random ready and captured outputs
 
   int ready_percent = 100;
+  bit pipe_stall = 1'b0;
+  bit egr_stall = 1'b0;
   logic rsv_coin = 1'b0;
   int rsv_percent = 0;
   int rsv_budget = -1;
@@ -446,8 +463,8 @@ module tb_sch_ingress;
   logic [DBUF_W-1:0] next_line = 6'd17;
 
   always @(negedge clk) begin
-    pipe_ing_req_ready <= ($urandom_range(99) < ready_percent);
-    egr_ing_rsp_ready <= ($urandom_range(99) < ready_percent);
+    pipe_ing_req_ready <= !pipe_stall && ($urandom_range(99) < ready_percent);
+    egr_ing_rsp_ready <= !egr_stall && ($urandom_range(99) < ready_percent);
     min_ing_snp_ready <= ($urandom_range(99) < ready_percent);
     min_ing_dat_ready <= ($urandom_range(99) < ready_percent);
     dbuf_ing_wr_ready <= ($urandom_range(99) < ready_percent);
@@ -522,6 +539,7 @@ module tb_sch_ingress;
     logic               replay;
   } rsv_t;
   rsv_t rsv_q[$];
+  int release_q[$];
   int alloc_count = 0;
   rsp_t off_rsp_q[$];
   err_t off_err_q[$];
@@ -571,6 +589,13 @@ module tb_sch_ingress;
           end
           next_trk <= t;
         end
+      end
+      // Ingress gives a reservation back only while it is live and no header is on it in the pipe
+      if (ing_trk_rsv_release) begin
+        if (!live_valid[ing_trk_rsv_release_trk])
+          fail($sformatf("tracker %0d given back without a live reservation", ing_trk_rsv_release_trk));
+        live_valid[ing_trk_rsv_release_trk] <= 1'b0;
+        release_q.push_back(int'(ing_trk_rsv_release_trk));
       end
       if (ing_dbuf_alloc) begin
         alloc_count++;
@@ -660,6 +685,9 @@ module tb_sch_ingress;
     off_rsp_in_valid = 1'b0;
     pipe_ing_retry_valid = 1'b0;
     pipe_ing_credit_ok = 1'b1;
+    fo_draining = 1'b0;
+    fo_handed_over = 1'b0;
+    min_promoted = 1'b0;
     pipe_ing_park_spare = 1'b1;
     pipe_ing_retry_agent = '0;
     pipe_ing_retry_txn = '0;
@@ -1789,6 +1817,544 @@ module tb_sch_ingress;
     expect_quiet("end of test");
   endtask
 
+  // ---------------------------------------------------------------------
+  // Failover
+
+  // The drain answers every held header Retry, so the model's entries all become refused in place
+  task automatic model_convert(ref entry_t held[$]);
+    for (int k = 0; k < AGENTS; k++) begin
+      for (int i = 0; i < model_list[k].size(); i++) begin
+        if (!model_list[k][i].refused) begin
+          held.push_back(model_list[k][i]);
+          model_list[k][i].refused = 1'b1;
+        end
+      end
+    end
+  endtask
+
+  // Retry answers for the given entries, each agent's in the order given and any order between
+  // agents
+  task automatic expect_retries(entry_t want[$], string what);
+    int waited = 0;
+    while (rsp_q.size() < want.size() && waited < 400) begin
+      @(negedge clk);
+      waited++;
+    end
+    wait_cycles(4);
+    if (rsp_q.size() != want.size())
+      fail($sformatf("%s: %0d answers, expected %0d", what, rsp_q.size(), want.size()));
+    for (int k = 0; k < AGENTS; k++) begin
+      int next = 0;
+      foreach (rsp_q[i]) begin
+        if (int'(rsp_q[i][RSP_TGT_LSB+:6]) == k) begin
+          while (next < want.size() && int'(want[next].flit[REQ_SRC_LSB+:6]) != k) next++;
+          if (next == want.size()) fail($sformatf("%s: extra answer to agent %0d", what, k));
+          if (rsp_q[i][RSP_OPC_LSB+:5] != RSP_RETRY || int'(rsp_q[i][RSP_TXN_LSB+:8]) != want[next].txn
+              || rsp_q[i][RSP_ADDR_LSB+:52] != want[next].addr || rsp_final_q[i])
+            fail($sformatf("%s: agent %0d got opc %0d txn %0d, expected Retry of txn %0d", what, k,
+                           rsp_q[i][RSP_OPC_LSB+:5], rsp_q[i][RSP_TXN_LSB+:8], want[next].txn));
+          next++;
+        end
+      end
+    end
+    rsp_q.delete();
+    rsp_final_q.delete();
+  endtask
+
+  // An error response found anywhere among the answers, checked in every field
+  task automatic take_error(int agent, int txn, logic [ADDR_W-1:0] addr, int err, int node,
+                            bit final_bit, string what);
+    int waited = 0;
+    int found = -1;
+    while (found < 0 && waited < 400) begin
+      foreach (rsp_q[i]) begin
+        if (found < 0 && rsp_q[i][RSP_OPC_LSB+:5] == RSP_ERR_RESP
+            && rsp_q[i][RSP_TGT_LSB+:6] == agent[5:0] && rsp_q[i][RSP_TXN_LSB+:8] == txn[7:0])
+          found = i;
+      end
+      if (found < 0) begin
+        @(negedge clk);
+        waited++;
+      end
+    end
+    if (found < 0) fail({what, ": error response missing"});
+    if (rsp_q[found][RSP_ADDR_LSB+:52] != addr || rsp_q[found][RSP_ERR_LSB+:3] != err[2:0]
+        || rsp_q[found][RSP_NODE_LSB+:6] != node[5:0] || rsp_q[found][RSP_XID_LSB+:7] != 0
+        || rsp_q[found][RSP_SRC_LSB+:6] != OWN_NODE[5:0] || rsp_final_q[found] != final_bit)
+      fail($sformatf("%s: error %0d node %0d final %0d", what, rsp_q[found][RSP_ERR_LSB+:3],
+                     rsp_q[found][RSP_NODE_LSB+:6], rsp_final_q[found]));
+    rsp_q.delete(found);
+    rsp_final_q.delete(found);
+  endtask
+
+  // Every list entry is granted in turn, each agent's oldest first
+  task automatic grant_all(string what);
+    rsv_t g;
+    while (model_size() != 0) begin
+      wait_reservations(1, what);
+      check_reservations();
+      while (expect_grant.size() != 0) begin
+        g = expect_grant.pop_front();
+        take_answer(RSP_RETRY_GRANT, g.agent, g.txn, g.trk, g.addr, what);
+      end
+    end
+    settle(10);
+    expect_list_empty(what);
+  endtask
+
+  task automatic expect_nothing_offered(int cycles, string what);
+    wait_cycles(cycles);
+    if (rsv_q.size() != 0) fail({what, ": reservation offered during the drain"});
+    if (pipe_q.size() != 0) fail({what, ": header sent to the pipe during the drain"});
+  endtask
+
+  // The held headers are answered Retry when the drain starts and become refused entries behind
+  // the refused one already there. Nothing is reserved while the drain runs, even with trackers
+  // free. New requests are answered Retry and join their lists, and CleanEvict still passes. When
+  // the drain ends without a handover every entry gets its RetryGrant.
+  task automatic test_drain_held();
+    int agents[3] = '{3, 7, 12};
+    entry_t held[$];
+    entry_t fresh[$];
+    req_t f;
+    logic [ADDR_W-1:0] a;
+    start(1'b1);
+    ready_percent = 100;
+    rsv_percent = 0;
+    pipe_ing_credit_ok = 1'b0;
+    a = line_for(SLICE);
+    report(3, 1, a);
+    model_refuse(3, 1, a);
+    expect_answer(rsp_q, RSP_RETRY, 3, 1, 0, a, 0, 0, "Retry before the drain");
+    expect_final(1'b0, "Retry before the drain");
+    foreach (agents[k]) begin
+      for (int n = 0; n < 3; n++) begin
+        f = make_req(n == 1 ? REQ_RD_OWN : REQ_RD_SHARED, agents[k], agents[k] * 10 + n,
+                     line_for(SLICE));
+        model_hold(f);
+        send_req(f);
+      end
+    end
+    wait_cycles(10);
+    if (rsp_q.size() != 0 || pipe_q.size() != 0 || rsv_q.size() != 0) fail("held header left the list");
+    rsv_percent = 100;
+    pipe_ing_credit_ok = 1'b1;
+    fo_draining = 1'b1;
+    model_convert(held);
+    expect_retries(held, "held headers at the drain");
+    expect_nothing_offered(40, "held headers");
+    // New requests during the drain
+    for (int n = 0; n < 4; n++) begin
+      entry_t e;
+      f = make_req(REQ_RD_SHARED, n < 2 ? 7 : 20, 100 + n, line_for(SLICE));
+      e.refused = 1'b1;
+      e.txn = 100 + n;
+      e.addr = f[REQ_ADDR_LSB+:ADDR_W];
+      e.flit = f;
+      model_list[n < 2 ? 7 : 20].push_back(e);
+      fresh.push_back(e);
+      send_req(f);
+    end
+    expect_retries(fresh, "new requests during the drain");
+    f = make_req(REQ_CLEAN_EVICT, 7, 0, line_for(SLICE));
+    expect_taken(f, "CleanEvict during the drain");
+    a = line_for(9);
+    send_req(make_req(REQ_RD_SHARED, 7, 110, a));
+    expect_answer(rsp_q, RSP_ERR_RESP, 7, 110, 0, a, RSP_ERR_WRONG_HOME, 32 + 9, "other slice");
+    expect_final(1'b0, "other slice");
+    expect_err(err_q, ERR_REQ_WRONG_SLICE, a, 7, REQ_RD_SHARED, "other slice");
+    expect_nothing_offered(40, "new requests");
+    // Abort: the list runs again
+    fo_draining = 1'b0;
+    grant_all("after the abort");
+    if (rsp_q.size() != 0 || err_q.size() != 0 || release_q.size() != 0) fail("extra output");
+  endtask
+
+  // Replays queued when the drain starts never entered the pipe: each is answered Retry, gives its
+  // tracker back and returns to the head of its list. A resend on a live reservation is answered
+  // Retry and gives its tracker back too, and a resend without one is refused like a new request.
+  task automatic test_drain_resend();
+    req_t h1, h2, r, late;
+    rsv_t g;
+    entry_t e;
+    logic [ADDR_W-1:0] a;
+    int replay_trk[2];
+    start(1'b1);
+    ready_percent = 100;
+    rsv_percent = 0;
+    pipe_ing_credit_ok = 1'b0;
+    a = line_for(SLICE);
+    report(6, 1, a);
+    model_refuse(6, 1, a);
+    expect_answer(rsp_q, RSP_RETRY, 6, 1, 0, a, 0, 0, "Retry");
+    expect_final(1'b0, "Retry");
+    rsv_percent = 100;
+    rsv_budget = 1;
+    wait_reservations(1, "RetryGrant before the drain");
+    check_reservations();
+    g = expect_grant.pop_front();
+    expect_answer(rsp_q, RSP_RETRY_GRANT, 6, 1, g.trk, a, 0, 0, "RetryGrant before the drain");
+    // Two replays wait in the queue while S0 takes nothing
+    pipe_stall = 1'b1;
+    h1 = make_req(REQ_RD_OWN, 9, 11, line_for(SLICE));
+    h2 = make_req(REQ_RD_SHARED, 9, 12, line_for(SLICE));
+    model_hold(h1);
+    send_req(h1);
+    model_hold(h2);
+    send_req(h2);
+    wait_cycles(4);
+    rsv_budget = 2;
+    wait_reservations(2, "replays");
+    replay_trk[0] = rsv_q[0].trk;
+    replay_trk[1] = rsv_q[1].trk;
+    check_reservations();
+    wait_cycles(6);
+    if (pipe_q.size() != 0) fail("replay taken by a stalled pipe");
+    expect_pipe.delete();
+    rsv_budget = -1;
+    fo_draining = 1'b1;
+    wait_cycles(1);
+    pipe_stall = 1'b0;
+    model_refuse(9, 11, h1[REQ_ADDR_LSB+:ADDR_W]);
+    model_refuse(9, 12, h2[REQ_ADDR_LSB+:ADDR_W]);
+    expect_answer(rsp_q, RSP_RETRY, 9, 11, 0, h1[REQ_ADDR_LSB+:ADDR_W], 0, 0, "queued replay");
+    expect_answer(rsp_q, RSP_RETRY, 9, 12, 0, h2[REQ_ADDR_LSB+:ADDR_W], 0, 0, "second queued replay");
+    rsp_final_q.delete();
+    wait_cycles(2);
+    if (release_q.size() != 2 || release_q[0] != replay_trk[0] || release_q[1] != replay_trk[1])
+      fail("queued replays did not give their trackers back");
+    release_q.delete();
+    // The resend on its live reservation
+    r = make_req(REQ_RD_SHARED, 6, 1, a);
+    r[REQ_RESEND_LSB] = 1'b1;
+    r[REQ_RSV_TRK_LSB+:TRK_W] = g.trk;
+    send_req(r);
+    model_refuse(6, 1, a);
+    expect_answer(rsp_q, RSP_RETRY, 6, 1, 0, a, 0, 0, "resend during the drain");
+    expect_final(1'b0, "resend during the drain");
+    wait_cycles(2);
+    if (release_q.size() != 1 || release_q[0] != int'(g.trk)) fail("resend kept its reservation");
+    release_q.delete();
+    // A resend whose reservation is gone goes to the tail like a new request
+    late = make_req(REQ_RD_OWN, 6, 2, line_for(SLICE));
+    late[REQ_RESEND_LSB] = 1'b1;
+    late[REQ_RSV_TRK_LSB+:TRK_W] = 6'd44;
+    send_req(late);
+    e.refused = 1'b1;
+    e.txn = 2;
+    e.addr = late[REQ_ADDR_LSB+:ADDR_W];
+    e.flit = late;
+    model_list[6].push_back(e);
+    expect_answer(rsp_q, RSP_RETRY, 6, 2, 0, e.addr, 0, 0, "resend without a reservation");
+    expect_final(1'b0, "resend without a reservation");
+    if (release_q.size() != 0) fail("tracker given back for a dead reservation");
+    expect_nothing_offered(60, "resends");
+    if (err_q.size() != 0) fail("error logged during the drain");
+    fo_draining = 1'b0;
+    grant_all("after the abort");
+    if (rsp_q.size() != 0 || err_q.size() != 0 || release_q.size() != 0) fail("extra output");
+  endtask
+
+  // After the handover the list runs again. Every retried request gets its RetryGrant and its
+  // resend is answered WRONG_HOME naming the partner, which closes it and frees the tracker.
+  // Requests for the former range get the same answer, and a CleanEvict for it is logged and
+  // dropped.
+  task automatic test_handover();
+    req_t f;
+    rsv_t g;
+    entry_t held[$];
+    logic [ADDR_W-1:0] a;
+    int granted = 0;
+    start(1'b1);
+    ready_percent = 100;
+    rsv_percent = 0;
+    pipe_ing_credit_ok = 1'b0;
+    a = line_for(SLICE);
+    report(8, 5, a);
+    model_refuse(8, 5, a);
+    expect_answer(rsp_q, RSP_RETRY, 8, 5, 0, a, 0, 0, "Retry");
+    expect_final(1'b0, "Retry");
+    for (int n = 0; n < 3; n++) begin
+      f = make_req(REQ_RD_OWN, 4, 40 + n, line_for(SLICE));
+      model_hold(f);
+      send_req(f);
+    end
+    wait_cycles(6);
+    rsv_percent = 100;
+    fo_draining = 1'b1;
+    model_convert(held);
+    expect_retries(held, "held headers");
+    expect_nothing_offered(30, "drain");
+    fo_draining = 1'b0;
+    fo_handed_over = 1'b1;
+    while (model_size() != 0) begin
+      wait_reservations(1, "grant after the handover");
+      check_reservations();
+      while (expect_grant.size() != 0) begin
+        g = expect_grant.pop_front();
+        take_answer(RSP_RETRY_GRANT, g.agent, g.txn, g.trk, g.addr, "grant after the handover");
+        f = make_req(REQ_RD_OWN, g.agent, g.txn, g.addr);
+        f[REQ_RESEND_LSB] = 1'b1;
+        f[REQ_RSV_TRK_LSB+:TRK_W] = g.trk;
+        send_req(f);
+        take_error(g.agent, g.txn, g.addr, RSP_ERR_WRONG_HOME, PARTNER_NODE, 1'b1,
+                   "resend after the handover");
+        expect_err(err_q, ERR_REQ_WRONG_SLICE, g.addr, g.agent, REQ_RD_OWN, "resend after the handover");
+        wait_cycles(2);
+        if (release_q.size() != 1 || release_q[0] != int'(g.trk))
+          fail("resend after the handover kept its reservation");
+        release_q.delete();
+        granted++;
+      end
+    end
+    if (granted != 4) fail($sformatf("%0d grants after the handover", granted));
+    settle(10);
+    expect_list_empty("after the handover");
+    if (pipe_q.size() != 0) fail("header sent to the pipe after the handover");
+    // New requests for the former range, the partner's range and a third slice
+    a = line_for(SLICE);
+    f = make_req(REQ_RD_SHARED, 2, 60, a);
+    send_req(f);
+    expect_answer(rsp_q, RSP_ERR_RESP, 2, 60, 0, a, RSP_ERR_WRONG_HOME, PARTNER_NODE, "former range");
+    expect_final(1'b0, "former range");
+    expect_err(err_q, ERR_REQ_WRONG_SLICE, a, 2, REQ_RD_SHARED, "former range");
+    a = line_for(PARTNER);
+    send_req(make_req(REQ_RD_OWN, 2, 61, a));
+    expect_answer(rsp_q, RSP_ERR_RESP, 2, 61, 0, a, RSP_ERR_WRONG_HOME, PARTNER_NODE, "partner range");
+    expect_final(1'b0, "partner range");
+    expect_err(err_q, ERR_REQ_WRONG_SLICE, a, 2, REQ_RD_OWN, "partner range");
+    a = line_for(9);
+    send_req(make_req(REQ_RD_OWN, 2, 62, a));
+    expect_answer(rsp_q, RSP_ERR_RESP, 2, 62, 0, a, RSP_ERR_WRONG_HOME, 32 + 9, "third slice");
+    expect_final(1'b0, "third slice");
+    expect_err(err_q, ERR_REQ_WRONG_SLICE, a, 2, REQ_RD_OWN, "third slice");
+    a = line_for(SLICE);
+    send_req(make_req(REQ_CLEAN_EVICT, 2, 0, a));
+    expect_err(err_q, ERR_REQ_WRONG_SLICE, a, 2, REQ_CLEAN_EVICT, "CleanEvict");
+    wait_cycles(10);
+    expect_quiet("after the handover");
+    if (release_q.size() != 0) fail("extra tracker given back");
+  endtask
+
+  // The error code and node of the resend's answer after the handover
+  task automatic test_handover_answer();
+    rsv_t g;
+    req_t f;
+    logic [ADDR_W-1:0] a;
+    start(1'b1);
+    ready_percent = 100;
+    rsv_percent = 0;
+    a = line_for(SLICE);
+    report(13, 9, a);
+    expect_answer(rsp_q, RSP_RETRY, 13, 9, 0, a, 0, 0, "Retry");
+    expect_final(1'b0, "Retry");
+    fo_draining = 1'b1;
+    rsv_percent = 100;
+    expect_nothing_offered(30, "drain");
+    if (rsp_q.size() != 0) fail("answer during the drain");
+    fo_draining = 1'b0;
+    fo_handed_over = 1'b1;
+    wait_reservations(1, "grant");
+    g = rsv_q.pop_front();
+    if (g.replay || g.agent != 13 || g.txn != 9) fail("wrong reservation");
+    expect_answer(rsp_q, RSP_RETRY_GRANT, 13, 9, g.trk, a, 0, 0, "RetryGrant");
+    rsp_final_q.delete();
+    f = make_req(REQ_RD_SHARED, 13, 9, a);
+    f[REQ_RESEND_LSB] = 1'b1;
+    f[REQ_RSV_TRK_LSB+:TRK_W] = g.trk;
+    send_req(f);
+    expect_answer(rsp_q, RSP_ERR_RESP, 13, 9, 0, a, RSP_ERR_WRONG_HOME, PARTNER_NODE, "resend");
+    expect_final(1'b1, "resend");
+    expect_err(err_q, ERR_REQ_WRONG_SLICE, a, 13, REQ_RD_SHARED, "resend");
+    wait_cycles(2);
+    if (release_q.size() != 1 || release_q[0] != int'(g.trk)) fail("reservation kept");
+    wait_cycles(10);
+    expect_quiet("end");
+  endtask
+
+  // A held header that is still in the list at the handover passes the range check before it is
+  // replayed: it is answered WRONG_HOME naming the partner, closed and logged, with no reservation.
+  task automatic test_handover_held();
+    req_t f[$];
+    start(1'b1);
+    ready_percent = 100;
+    rsv_percent = 0;
+    pipe_ing_credit_ok = 1'b0;
+    for (int n = 0; n < 3; n++) begin
+      f.push_back(make_req(n == 2 ? REQ_RD_IO : REQ_RD_OWN, 5 + n % 2, 20 + n, line_for(SLICE)));
+      send_req(f[n]);
+    end
+    wait_cycles(8);
+    rsv_percent = 100;
+    fo_handed_over = 1'b1;
+    foreach (f[n]) begin
+      take_error(int'(f[n][REQ_SRC_LSB+:6]), 20 + n, f[n][REQ_ADDR_LSB+:ADDR_W], RSP_ERR_WRONG_HOME,
+                 PARTNER_NODE, 1'b1, "held header after the handover");
+    end
+    wait_cycles(10);
+    if (rsv_q.size() != 0 || pipe_q.size() != 0) fail("held header replayed after the handover");
+    for (int n = 0; n < 3; n++) begin
+      err_t e;
+      int found = -1;
+      foreach (err_q[i])
+        if (found < 0 && err_q[i][ERR_ID_W+NODE_W+:ADDR_W] == f[n][REQ_ADDR_LSB+:ADDR_W]) found = i;
+      if (found < 0) fail("held header's answer not logged");
+      e = err_q[found];
+      if (e[ERR_EVENT_W-1-:ERR_CODE_W] != ERR_REQ_WRONG_SLICE || e[ERR_ID_W-1:0] != f[n][REQ_OPC_LSB+:4])
+        fail("held header logged wrong");
+      err_q.delete(found);
+    end
+    expect_quiet("end");
+  endtask
+
+  // A promoted slice is home for its partner's range too: such requests enter the pipe, are held
+  // and replayed like its own, and agents' writebacks of those lines are home data. Before
+  // promotion the same victim is a mirror copy.
+  task automatic test_promoted();
+    logic [ADDR_W-1:0] p, q;
+    logic [DATA_W-1:0] d0, d1;
+    req_t f;
+    vic_t v;
+    start(1'b1);
+    ready_percent = 100;
+    rsv_percent = 0;
+    p = line_for(PARTNER);
+    d0 = random_data();
+    d1 = random_data();
+    send_dat(make_dat(DAT_VICTIM_WB, 1, 0, p, 0, 1'b0, 1'b0, d0));
+    send_dat(make_dat(DAT_VICTIM_WB, 1, 0, p, 1, 1'b0, 1'b0, d1));
+    wait_cycles(10);
+    if (min_dat_q.size() != 2 || vic_q.size() != 0 || alloc_count != 0)
+      fail("victim of a partner line not sent to the mirror before promotion");
+    min_dat_q.delete();
+    send_req(make_req(REQ_RD_SHARED, 2, 1, p));
+    expect_answer(rsp_q, RSP_ERR_RESP, 2, 1, 0, p, RSP_ERR_WRONG_HOME, PARTNER_NODE, "before promotion");
+    expect_final(1'b0, "before promotion");
+    expect_err(err_q, ERR_REQ_WRONG_SLICE, p, 2, REQ_RD_SHARED, "before promotion");
+    min_promoted = 1'b1;
+    wait_cycles(2);
+    expect_taken(make_req(REQ_RD_SHARED, 2, 2, p), "partner line");
+    expect_taken(make_req(REQ_RD_OWN, 2, 3, line_for(SLICE)), "own line");
+    expect_taken(make_req(REQ_CLEAN_EVICT, 2, 0, line_for(PARTNER)), "partner CleanEvict");
+    q = line_for(9);
+    send_req(make_req(REQ_RD_SHARED, 2, 4, q));
+    expect_answer(rsp_q, RSP_ERR_RESP, 2, 4, 0, q, RSP_ERR_WRONG_HOME, 32 + 9, "third slice");
+    expect_final(1'b0, "third slice");
+    expect_err(err_q, ERR_REQ_WRONG_SLICE, q, 2, REQ_RD_SHARED, "third slice");
+    // Held and replayed on a reservation
+    pipe_ing_credit_ok = 1'b0;
+    f = make_req(REQ_RD_OWN, 3, 5, line_for(PARTNER));
+    model_hold(f);
+    send_req(f);
+    wait_cycles(6);
+    if (pipe_q.size() != 0 || rsp_q.size() != 0) fail("partner line not held");
+    rsv_percent = 100;
+    wait_reservations(1, "partner line replay");
+    settle(6);
+    expect_list_empty("partner line replay");
+    // Writebacks of partner lines are home data now
+    send_dat(make_dat(DAT_VICTIM_WB, 1, 0, p, 0, 1'b0, 1'b0, d0));
+    send_dat(make_dat(DAT_VICTIM_WB, 1, 0, p, 1, 1'b0, 1'b1, d1));
+    wait_cycles(20);
+    if (min_dat_q.size() != 0) fail("victim of a partner line sent to the mirror after promotion");
+    if (alloc_count != 1 || wr_q.size() != 2 || vic_q.size() != 1) fail("victim of a partner line not taken");
+    check_write(wr_q[0], 17, 0, d0, '1, 1'b0, 1'b0, "partner victim beat 0");
+    check_write(wr_q[1], 17, 1, d1, '1, 1'b0, 1'b1, "partner victim beat 1");
+    v = vic_q.pop_front();
+    if (v.buf_line != 17 || !v.has_data || v.flit[DAT_ADDR_LSB+:52] != p) fail("partner victim presented wrong");
+    // An owner writeback to a tracker
+    trk_buf_table[12] = 6'd30;
+    trk_ok_table[12] = 1'b1;
+    send_dat(make_dat(DAT_INV_WB, 4, 12, p, 0, 1'b1, 1'b0, '0));
+    wait_cycles(10);
+    if (trk_dat_q.size() != 1 || trk_dat_q[0][DAT_XID_LSB+:7] != 12 || min_dat_q.size() != 0)
+      fail("owner writeback of a partner line not given to its tracker");
+    wait_cycles(4);
+    if (err_q.size() != 0 || rsp_q.size() != 0) fail("extra output");
+  endtask
+
+  // A reset during the drain clears the list, and the slice comes out of it with nothing to
+  // answer or replay. A drain that is still running after the reset refuses new requests again.
+  task automatic test_drain_reset();
+    req_t f;
+    entry_t fresh[$];
+    entry_t e;
+    start(1'b1);
+    ready_percent = 100;
+    rsv_percent = 0;
+    pipe_ing_credit_ok = 1'b0;
+    for (int n = 0; n < 12; n++) send_req(make_req(REQ_RD_SHARED, 2 + n % 3, 30 + n, line_for(SLICE)));
+    wait_cycles(6);
+    egr_stall = 1'b1;
+    fo_draining = 1'b1;
+    wait_cycles(5);
+    start(1'b1);
+    egr_stall = 1'b0;
+    rsp_q.delete();
+    rsp_final_q.delete();
+    err_q.delete();
+    rsv_percent = 100;
+    pipe_ing_credit_ok = 1'b0;
+    wait_cycles(50);
+    if (pipe_q.size() != 0 || rsp_q.size() != 0 || rsv_q.size() != 0 || err_q.size() != 0
+        || release_q.size() != 0)
+      fail("the list survived the reset");
+    pipe_ing_credit_ok = 1'b1;
+    f = make_req(REQ_RD_SHARED, 2, 30, line_for(SLICE));
+    expect_taken(f, "after the reset");
+    fo_draining = 1'b1;
+    f = make_req(REQ_RD_OWN, 3, 31, line_for(SLICE));
+    e.refused = 1'b1;
+    e.txn = 31;
+    e.addr = f[REQ_ADDR_LSB+:ADDR_W];
+    e.flit = f;
+    model_list[3].push_back(e);
+    fresh.push_back(e);
+    send_req(f);
+    expect_retries(fresh, "drain after the reset");
+    expect_nothing_offered(20, "drain after the reset");
+    fo_draining = 1'b0;
+    grant_all("after the drain");
+    if (rsp_q.size() != 0 || err_q.size() != 0 || release_q.size() != 0) fail("extra output");
+  endtask
+
+  // A RetryGrant that is still queued when the drain starts is never sent. The request goes back
+  // to the head of its list and its tracker is given back, and it is granted again after the drain.
+  task automatic test_drain_grant();
+    rsv_t g;
+    logic [ADDR_W-1:0] a;
+    start(1'b1);
+    ready_percent = 100;
+    rsv_percent = 0;
+    a = line_for(SLICE);
+    report(17, 3, a);
+    model_refuse(17, 3, a);
+    expect_answer(rsp_q, RSP_RETRY, 17, 3, 0, a, 0, 0, "Retry");
+    expect_final(1'b0, "Retry");
+    egr_stall = 1'b1;
+    wait_cycles(2);
+    rsv_percent = 100;
+    rsv_budget = 1;
+    wait_reservations(1, "RetryGrant queued");
+    g = rsv_q[0];
+    check_reservations();
+    expect_grant.delete();
+    wait_cycles(4);
+    fo_draining = 1'b1;
+    model_refuse(17, 3, a);
+    wait_cycles(4);
+    egr_stall = 1'b0;
+    rsv_budget = -1;
+    wait_cycles(40);
+    if (rsp_q.size() != 0) fail("RetryGrant sent during the drain");
+    if (release_q.size() != 1 || release_q[0] != int'(g.trk)) fail("queued RetryGrant kept its tracker");
+    release_q.delete();
+    expect_nothing_offered(20, "queued RetryGrant");
+    fo_draining = 1'b0;
+    grant_all("after the abort");
+    if (rsp_q.size() != 0 || err_q.size() != 0 || release_q.size() != 0) fail("extra output");
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "credits";
     case (test_name)
@@ -1808,6 +2374,14 @@ module tb_sch_ingress;
       "owner_wb": test_owner_wb();
       "rsp_snp": test_rsp_snp();
       "open_limit": test_open_limit();
+      "drain_held": test_drain_held();
+      "drain_resend": test_drain_resend();
+      "drain_grant": test_drain_grant();
+      "handover": test_handover();
+      "handover_answer": test_handover_answer();
+      "handover_held": test_handover_held();
+      "promoted": test_promoted();
+      "drain_reset": test_drain_reset();
       default: fail("unknown test");
     endcase
     $display("TEST PASSED %s", test_name);
