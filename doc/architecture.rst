@@ -147,14 +147,29 @@ two apart. If replays held entries too, a park list filled by two hot lines
 would stop every replay, and with new headers held behind the list, the whole
 slice would wait for those lines. For the same reason the list passes over an
 agent whose head is a refused request while no park entry is spare, and serves
-the other agents. Each slot has a flop that marks a refused request, so the
-pick knows the kind of every head without reading the RAM.
+the other agents. The refused requests of an agent always come first in its
+ring, because a refusal goes to the head and a held header to the tail, so the
+list keeps a count of refused entries per agent and the pick knows the kind of
+every head without reading the RAM.
 
-Failover is not built. When it is, the drain must answer every held header
-Retry and stop replays and RetryGrants until the handover is done (see
-`Failover`_). The list's stage register is the one place that issues both, so
-that is where the drain will act, by answering the staged entry Retry instead of
-offering it for a reservation.
+During a failover drain (see `Failover`_) the stage works differently. The pick
+reads the oldest held header of an agent, which sits right behind its refused
+entries, and the stage answers it Retry and adds one to the agent's refused
+count. Nothing is offered to the tracker pool, so no replay and no RetryGrant
+leaves the list. An entry staged before the drain started, or during a drain
+that has ended, is dropped and read again. Answers that ingress makes itself
+share the Retry queue with the refusals from S4, and they are queued only while
+the queue is below the limit at which new headers stop entering S0, so the
+pipe's refusals always find room.
+
+A header held in the list passes the range check again before it is replayed.
+The slot keeps one bit saying whether the line hashes to the partner, and when
+the stage finds a held header whose line is no longer homed here (the own range
+after the handover), it answers ERR_RESP ``WRONG_HOME`` naming the partner,
+logs ``REQ_WRONG_SLICE`` and drops the entry without a reservation. The answer
+closes the request, which was counted open when it was held. Normally the drain
+has turned every held header into a refused one long before the handover, so
+this is a safety net for the rest.
 
 Pipeline
 --------
@@ -787,6 +802,52 @@ its own SF (with full tags) starts empty for them. The old home then grants
 every retried agent and answers each request for its former range with an error
 response naming the new home. Mirroring of the survivor's own range is turned
 off by the drain below.
+
+Ingress takes three levels from the failover state. They are tied low in a build
+without ``MIRROR_EN``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 20 56
+
+   * - Input
+     - From
+     - Effect in ingress
+   * - ``fo_draining``
+     - mirror sender
+     - Requests other than CleanEvict are answered Retry, the list's stage
+       turns held headers into refused ones, and nothing is reserved
+   * - ``fo_handed_over``
+     - mirror sender
+     - The own range fails the range check, and ``WRONG_HOME`` names the
+       partner
+   * - ``min_promoted``
+     - mirror receiver
+     - The partner's range passes the range check, and agents' writebacks of
+       its lines are home data
+
+While the drain runs, a request that passes the checks is answered Retry and
+kept in its agent's list as a refused entry, so it gets its RetryGrant once the
+list runs again. A new request goes to the tail of the list and waits at the
+REQ head until the stage has turned every held header of its agent, which keeps
+the refused entries first. A resend on a live reservation goes to the head, and
+ingress gives its tracker back on the release input of ``sch_trk``. Two more
+kinds of request are taken back when the drain starts, because they were
+reserved but have not entered S0: a replay waiting in the replay queue (it is
+answered Retry) and a RetryGrant still waiting in its answer queue (it is not
+sent, and its agent already holds its Retry). Both return to the head of their
+list and give their tracker back. A tracker is given back only while no header
+on its reservation has entered S0, so a reservation is never released while
+its header is in S0 to S4. Headers already offered to S0 are withdrawn, because
+only CleanEvicts are offered during the drain. CleanEvicts, victims and other
+DAT are taken as usual.
+
+When the drain ends with the handover, the list runs again and grants every
+refused request in turn. Its resend fails the range check and gets ERR_RESP
+``WRONG_HOME`` naming the partner, and its tracker is given back with the
+answer. A CleanEvict for the former range is logged and dropped like any
+CleanEvict that fails a check. When the drain ends with an abort, the same
+grants are served here as usual.
 
 Turning mirroring off
 ---------------------
