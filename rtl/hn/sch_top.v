@@ -232,6 +232,8 @@ module sch_top (
 
   /* verilator lint_off UNUSEDSIGNAL */
   wire [ADDR_W-1:0] ing_trk_rsv_addr;
+  wire ing_trk_rsv_release;
+  wire [TRK_W-1:0] ing_trk_rsv_release_trk;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Failover state: the drain and handover of the home role, and the promotion of the mirror role
@@ -263,6 +265,9 @@ module sch_top (
       .strap_slice_id(strap_slice_id),
       .strap_partner_id(strap_partner_id),
       .sf_init_done(init_done),
+      .fo_draining(mout_fo_draining),
+      .fo_handed_over(mout_fo_handed_over),
+      .min_promoted(min_ras_promoted),
       .req_in_valid(req_in_valid),
       .req_in_flit(req_in_flit),
       .req_in_credit(req_in_credit),
@@ -287,6 +292,8 @@ module sch_top (
       .ing_trk_rsv_txn(ing_trk_rsv_txn),
       .ing_trk_rsv_addr(ing_trk_rsv_addr),
       .ing_trk_rsv_replay(ing_trk_rsv_replay),
+      .ing_trk_rsv_release(ing_trk_rsv_release),
+      .ing_trk_rsv_release_trk(ing_trk_rsv_release_trk),
       .trk_ing_rsv_ready(trk_ing_rsv_ready),
       .trk_ing_rsv_trk(trk_ing_rsv_trk),
       .trk_ing_rsv_live(trk_pipe_rsv_valid),
@@ -854,6 +861,8 @@ module sch_top (
       .ing_trk_rsv_agent(ing_trk_rsv_agent),
       .ing_trk_rsv_txn(ing_trk_rsv_txn),
       .ing_trk_rsv_replay(ing_trk_rsv_replay),
+      .ing_trk_rsv_release(ing_trk_rsv_release),
+      .ing_trk_rsv_release_trk(ing_trk_rsv_release_trk),
       .trk_ing_rsv_ready(trk_ing_rsv_ready),
       .trk_ing_rsv_trk(trk_ing_rsv_trk),
       .snp_trk_rsp_valid(snp_trk_rsp_valid),
