@@ -34,7 +34,11 @@ module sch_min_chk (
     credit_q,
     state_q,
     wr_hold,
-    unproc_count
+    unproc_count,
+    hand_retire,
+    hand_acted_q,
+    writes_idle,
+    shd_hit_vec
 );
   `include "sch_params.vh"
   `include "sch_dir.vh"
@@ -75,6 +79,10 @@ module sch_min_chk (
   input [1:0] state_q;
   input wr_hold;
   input [5:0] unproc_count;
+  input hand_retire;
+  input hand_acted_q;
+  input writes_idle;
+  input [SF_WAYS-1:0] shd_hit_vec;
 
   // Handshakes hold their payload
   a_rsp_hold :
@@ -157,11 +165,30 @@ module sch_min_chk (
   a_unprocessed :
   assert property (@(posedge clk) disable iff (!rst_n) unproc_count <= stream_count);
 
-  // Events carry a code, and failover is not built
+  // Events carry a code
   a_event_code :
   assert property (@(posedge clk) disable iff (!rst_n)
       min_ras_err_valid |-> min_ras_err_event[ERR_EVENT_W-1-:ERR_CODE_W] != '0);
-  a_not_promoted : assert property (@(posedge clk) disable iff (!rst_n) !min_ras_promoted);
+
+  // A shadow row holds a line in one way at most
+  a_hit_onehot : assert property (@(posedge clk) disable iff (!rst_n) $onehot0(shd_hit_vec));
+
+  // Promotion: only when Handover retires with every write done, then held until reset
+  a_promote_on_handover :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !min_ras_promoted && !hand_retire |=> !min_ras_promoted);
+  a_promote_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      min_ras_promoted || hand_retire |=> min_ras_promoted);
+  a_handover_writes_done :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hand_retire |-> writes_idle && !min_mem_wr_valid && !min_mem_rd_valid && hand_acted_q);
+
+  // After promotion the mirror role takes no record and touches no mirror line
+  a_promoted_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      min_ras_promoted |-> !snp_push && !min_mem_wr_valid && !min_mem_rd_valid &&
+      !min_egr_dat_valid && state_q == 2'd0);
 
 endmodule
 
@@ -198,7 +225,8 @@ module sch_min_pool_chk (
     mem_min_pool_rd_line,
     ing_min_dat_valid,
     ing_min_dat_flit,
-    dat_sink
+    dat_sink,
+    eng_pool_promoted
 );
   `include "sch_params.vh"
   `include "sch_msg.vh"
@@ -237,6 +265,7 @@ module sch_min_pool_chk (
   input ing_min_dat_valid;
   input [DAT_W-1:0] ing_min_dat_flit;
   input dat_sink;
+  input eng_pool_promoted;
 
   wire [MIN_DESC-1:0] list_vec = fill_q | held_q | waitq_q | writing_q;
 
@@ -315,10 +344,12 @@ module sch_min_pool_chk (
   a_beat_to_read :
   assert property (@(posedge clk) disable iff (!rst_n)
       mem_min_pool_wr_valid |-> reading_q[mem_min_pool_wr_line]);
-  // HomeData is never dropped unlogged, even before the first record
+  // HomeData is never dropped unlogged, even before the first record. After promotion its first
+  // beat is logged and the second dropped.
   a_home_data_kept :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ing_min_dat_valid && ing_min_dat_flit[DAT_OPC_LSB+:DAT_OPC_W] == DAT_HOME_DATA |-> !dat_sink);
+      ing_min_dat_valid && ing_min_dat_flit[DAT_OPC_LSB+:DAT_OPC_W] == DAT_HOME_DATA |->
+      !dat_sink || (eng_pool_promoted && ing_min_dat_flit[DAT_BEAT_LSB]));
   a_data_of_write :
   assert property (@(posedge clk) disable iff (!rst_n)
       mem_min_pool_rd_valid |-> writing_q[mem_min_pool_rd_line]);

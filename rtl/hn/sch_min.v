@@ -2,7 +2,8 @@
 // stream queue and taken in order by the ordering engine, which also checks arriving victims
 // against the shadow directory. Each job reads its shadow row, corrects and compares it, searches
 // the descriptor pool and then acts: it writes the row, takes a copy for its memory write, or hands
-// a Fill or Fetch to a read slot. Records retire in order and go back as MirrorAck credits.
+// a Fill or Fetch to a read slot. Records retire in order and go back as MirrorAck credits. Once
+// Handover retires the receiver is promoted: it starts no more jobs and drops records and copies.
 
 module sch_min (
     clk,
@@ -165,9 +166,6 @@ module sch_min (
   wire [NODE_W-1:0] partner_node = SLICE_NODE_BASE[NODE_W-1:0] +
       {{(NODE_W - SLICE_W) {1'b0}}, strap_partner_id};
 
-  // Failover is not built, so the mirror never promotes
-  assign min_ras_promoted = 1'b0;
-
   reg [ST_W-1:0] state_q;
   wire retire;
   wire eng_err_go;
@@ -198,6 +196,9 @@ module sch_min (
   reg walk_pend_q;
   reg stopped_q;
   reg [ACK_W-1:0] credit_q;
+  reg hand_in_q;
+  reg hand_acted_q;
+  reg promoted_q;
   reg [STREAM_CNT_W-1:0] stream_count;
   reg [STREAM_CNT_W-1:0] unproc_count;
   wire stream_full = (stream_count == MIN_STREAM_QUEUE[STREAM_CNT_W-1:0]);
@@ -205,7 +206,8 @@ module sch_min (
   // While Stop waits to retire and the walk after it runs, no record is taken
   wire snp_open = shd_init_done && !shd_walking && !walk_pend_q && !stop_pend_q &&
       !credit_q[ACK_W-1];
-  wire seq_ok = (snp_seq == expect_q);
+  // Nothing is taken after Handover, so later records are logged and dropped
+  wire seq_ok = (snp_seq == expect_q) && !hand_in_q;
   wire snp_err_req = ing_min_snp_valid && snp_open && !seq_ok;
   wire snp_err_go = snp_err_req && !eng_err_go;
   wire snp_push = ing_min_snp_valid && snp_open && seq_ok && !stream_full;
@@ -271,6 +273,7 @@ module sch_min (
   wire [LINE_ADDR_W-1:0] head_line = head[REC_LINE_LSB+:LINE_ADDR_W];
   wire [SET_W-1:0] head_set = head[REC_SET_LSB+:SET_W];
   wire stop_retire = retire && (oldest[REC_OPC_LSB+:SNP_OPC_W] == REC_STOP);
+  wire hand_retire = retire && (oldest[REC_OPC_LSB+:SNP_OPC_W] == REC_HANDOVER);
 
   // Stop can retire while the engine still checks a victim, so the walk starts once it is idle
   wire walk_go = walk_pend_q && (state_q == ST_IDLE);
@@ -301,6 +304,23 @@ module sch_min (
     end
   end
 
+  // Promotion, held until reset
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hand_in_q  <= 1'b0;
+      promoted_q <= 1'b0;
+    end else begin
+      if (snp_push && (snp_opc == REC_HANDOVER)) begin
+        hand_in_q <= 1'b1;
+      end
+      if (hand_retire) begin
+        promoted_q <= 1'b1;
+      end
+    end
+  end
+
+  assign min_ras_promoted = promoted_q;
+
   // ---------------------------------------------------------------------
   // Shadow directory and descriptor pool
 
@@ -320,7 +340,7 @@ module sch_min (
   wire start_chk;
   wire [SF_WAYS*ENTRY_W-1:0] shd_entries;
   wire shd_hit;
-  wire [WAY_W-1:0] shd_hit_way;
+  wire [SF_WAYS-1:0] shd_hit_vec;
   wire [ENTRY_W-1:0] found;
   wire [ENTRY_W-1:0] named;
   wire shd_lost;
@@ -355,7 +375,7 @@ module sch_min (
       .eng_shd_rd_way(head[REC_WAY_LSB+:WAY_W]),
       .shd_eng_entries(shd_entries),
       .shd_eng_hit(shd_hit),
-      .shd_eng_hit_way(shd_hit_way),
+      .shd_eng_hit_vec(shd_hit_vec),
       .shd_eng_found(found),
       .shd_eng_named(named),
       .shd_eng_lost(shd_lost),
@@ -407,8 +427,9 @@ module sch_min (
       .ing_min_dat_valid(ing_min_dat_valid),
       .ing_min_dat_flit(ing_min_dat_flit),
       .min_ing_dat_ready(min_ing_dat_ready),
-      .eng_pool_stopped(stopped_q),
-      .eng_pool_flush(stop_retire),
+      .eng_pool_stopped(stopped_q || promoted_q),
+      .eng_pool_promoted(promoted_q),
+      .eng_pool_flush(stop_retire || promoted_q),
       .eng_pool_retire(retire),
       .eng_pool_idle(state_q == ST_IDLE),
       .pool_err_valid(pool_err_valid),
@@ -471,10 +492,11 @@ module sch_min (
   // Job start: records and victim checks take turns
 
   reg rec_wait_q;
-  reg event_seen_q;
   reg last_rec_q;
+
+  // Once Handover is done no job starts, so no copy is written after it
   wire can_start = (state_q == ST_IDLE) && shd_init_done && !shd_walking && !walk_pend_q &&
-      !ecc_pend_q;
+      !ecc_pend_q && !hand_acted_q;
   wire rec_ok = (unproc_count != {STREAM_CNT_W{1'b0}}) && !rec_wait_q;
   assign start_rec = can_start && rec_ok && (!pool_chk_valid || !last_rec_q);
   assign start_chk = can_start && pool_chk_valid && !start_rec;
@@ -513,11 +535,9 @@ module sch_min (
   wire [LINE_ADDR_W-1:0] named_line = {named[SHD_TAG_LSB+:TAG_W], job_set_q};
   wire hit_owned = shd_hit && found[SHD_OWNED_BIT];
   wire [AGENT_W-1:0] hit_owner = found[SHD_OWNER_LSB+:AGENT_W];
-  wire hit_other = shd_hit && (shd_hit_way != job_way_q);
-  wire [SF_WAYS-1:0] hit_vec = shd_hit ? ({{(SF_WAYS - 1) {1'b0}}, 1'b1} << shd_hit_way) :
-      {SF_WAYS{1'b0}};
+  wire [SF_WAYS-1:0] hit_vec = shd_hit_vec;
   wire [SF_WAYS-1:0] named_vec = {{(SF_WAYS - 1) {1'b0}}, 1'b1} << job_way_q;
-  wire [SF_WAYS-1:0] other_vec = hit_other ? hit_vec : {SF_WAYS{1'b0}};
+  wire [SF_WAYS-1:0] other_vec = hit_vec & ~named_vec;
 
   // Rule 3: a record that changes or reads an entry naming an owner first takes its victim
   wire claim_named = is_place && named_owned;
@@ -700,8 +720,8 @@ module sch_min (
     if (!rst_n) begin
       state_q <= ST_IDLE;
       rec_wait_q <= 1'b0;
-      event_seen_q <= 1'b0;
       last_rec_q <= 1'b0;
+      hand_acted_q <= 1'b0;
     end else begin
       case (state_q)
         ST_IDLE: begin
@@ -715,16 +735,16 @@ module sch_min (
         default:   state_q <= ST_IDLE;
       endcase
 
-      // A waiting record is tried again once the pool has changed
-      if (start_rec || start_chk) begin
-        event_seen_q <= pool_event;
-      end else if (pool_event) begin
-        event_seen_q <= 1'b1;
-      end
+      // A waiting record is tried again once the pool has changed. The search of PICK saw every
+      // change up to the cycle before, so only an event in ACT or later wakes it.
       if (act && act_wait) begin
-        rec_wait_q <= !(event_seen_q || pool_event);
+        rec_wait_q <= !pool_event;
       end else if (pool_event) begin
         rec_wait_q <= 1'b0;
+      end
+
+      if (act && is_hand && act_retire) begin
+        hand_acted_q <= 1'b1;
       end
     end
   end

@@ -10,6 +10,7 @@ module sch_min_pool (
     ing_min_dat_flit,
     min_ing_dat_ready,
     eng_pool_stopped,
+    eng_pool_promoted,
     eng_pool_flush,
     eng_pool_retire,
     eng_pool_idle,
@@ -86,6 +87,7 @@ module sch_min_pool (
 
   // Engine state
   input eng_pool_stopped;
+  input eng_pool_promoted;
   input eng_pool_flush;
   input eng_pool_retire;
   input eng_pool_idle;
@@ -251,25 +253,27 @@ module sch_min_pool (
   wire dat_room = (dat_beat || two_free) && (dat_hdr || !mem_min_pool_wr_valid);
 
   // Copies are dropped unlogged while mirroring is stopped, and so is the second beat of a copy
-  // whose first beat was. HomeData is kept, because its HomeWrite can still be on the way.
+  // whose first beat was. HomeData is kept, because its HomeWrite can still be on the way. Once
+  // promoted no HomeWrite can come, so HomeData is logged and dropped, one event a line.
   reg [MIN_SOURCES-1:0] sink_q;
   wire dat_sink = (eng_pool_stopped && (dat_opc != DAT_HOME_DATA)) ||
       (dat_beat && |(sink_q & dat_list));
-  wire dat_err_req = ing_min_dat_valid && !dat_sink && !dat_order_ok;
-  wire dat_take = ing_min_dat_valid && !dat_sink && dat_order_ok && dat_room;
+  wire dat_late = eng_pool_promoted && !dat_sink;
+  wire dat_err_req = ing_min_dat_valid && !dat_sink && (!dat_order_ok || dat_late);
+  wire dat_take = ing_min_dat_valid && !dat_sink && !dat_late && dat_order_ok && dat_room;
   wire dat_alloc = dat_take && !dat_beat;
   wire dat_complete = dat_take && (dat_hdr || dat_beat);
   wire [MIN_DESC_W-1:0] dat_idx = dat_beat ? dat_pend_idx : low_free;
   wire dat_victim = (dat_opc == DAT_VICTIM_WB);
 
-  assign min_ing_dat_ready = dat_sink || (dat_order_ok ? dat_room : pool_err_ready);
+  assign min_ing_dat_ready = dat_sink || ((dat_order_ok && !dat_late) ? dat_room : pool_err_ready);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sink_q <= {MIN_SOURCES{1'b0}};
     end else if (ing_min_dat_valid && min_ing_dat_ready) begin
       sink_q <= (sink_q & ~dat_list) |
-          ((dat_sink && !dat_hdr && !dat_beat) ? dat_list : {MIN_SOURCES{1'b0}});
+          (((dat_sink || dat_late) && !dat_hdr && !dat_beat) ? dat_list : {MIN_SOURCES{1'b0}});
     end
   end
 
@@ -339,21 +343,21 @@ module sch_min_pool (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pool_eng_own_found   <= 1'b0;
-      pool_eng_home_found  <= 1'b0;
-      pool_eng_line_queued <= 1'b0;
+      pool_eng_own_found  <= 1'b0;
+      pool_eng_home_found <= 1'b0;
     end else if (eng_pool_find) begin
-      pool_eng_own_found   <= |own_cand;
-      pool_eng_home_found  <= |home_cand;
-      pool_eng_line_queued <= |(waitq_q & line_eq);
+      pool_eng_own_found  <= |own_cand;
+      pool_eng_home_found <= |home_cand;
     end
   end
 
+  // The engine reads the queued flag only in the cycle after its search, never after reset
   always @(posedge clk) begin
     if (eng_pool_find) begin
-      pool_eng_own_idx  <= own_pick;
-      pool_eng_own_opc  <= opc_q[own_pick];
+      pool_eng_own_idx <= own_pick;
+      pool_eng_own_opc <= opc_q[own_pick];
       pool_eng_home_idx <= home_pick;
+      pool_eng_line_queued <= |(waitq_q & line_eq);
     end
   end
 

@@ -17,7 +17,7 @@ module sch_min_shadow (
     eng_shd_rd_way,
     shd_eng_entries,
     shd_eng_hit,
-    shd_eng_hit_way,
+    shd_eng_hit_vec,
     shd_eng_found,
     shd_eng_named,
     shd_eng_lost,
@@ -69,7 +69,7 @@ module sch_min_shadow (
   input [WAY_W-1:0] eng_shd_rd_way;
   output reg [SF_WAYS*ENTRY_W-1:0] shd_eng_entries;
   output reg shd_eng_hit;
-  output reg [WAY_W-1:0] shd_eng_hit_way;
+  output reg [SF_WAYS-1:0] shd_eng_hit_vec;
   output reg [ENTRY_W-1:0] shd_eng_found;
   output reg [ENTRY_W-1:0] shd_eng_named;
 
@@ -194,13 +194,11 @@ module sch_min_shadow (
   // The entry of the hit and the entry of the job's way are kept apart for the search that follows
   reg [SF_WAYS*ENTRY_W-1:0] entries_s2;
   reg [SF_WAYS-1:0] hit_s2;
-  reg [WAY_W-1:0] hit_way_s2;
   reg [ENTRY_W-1:0] found_s2;
   reg [ENTRY_W-1:0] named_s2;
   reg lost_s2;
   always @(*) begin
-    lost_s2 = |double_s2;
-    hit_way_s2 = {WAY_W{1'b0}};
+    lost_s2  = |double_s2;
     found_s2 = {ENTRY_W{1'b0}};
     named_s2 = {ENTRY_W{1'b0}};
     for (way = 0; way < SF_WAYS; way = way + 1) begin
@@ -209,8 +207,7 @@ module sch_min_shadow (
       hit_s2[way] = entries_s2[way*ENTRY_W+SHD_VALID_BIT] &&
           (entries_s2[way*ENTRY_W+SHD_TAG_LSB+:TAG_W] == tag_s2);
       if (hit_s2[way]) begin
-        hit_way_s2 = hit_way_s2 | way[WAY_W-1:0];
-        found_s2   = found_s2 | entries_s2[way*ENTRY_W+:ENTRY_W];
+        found_s2 = found_s2 | entries_s2[way*ENTRY_W+:ENTRY_W];
       end
       if (way_s2 == way[WAY_W-1:0]) begin
         named_s2 = entries_s2[way*ENTRY_W+:ENTRY_W];
@@ -238,11 +235,13 @@ module sch_min_shadow (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       shd_eng_hit <= 1'b0;
+      shd_eng_hit_vec <= {SF_WAYS{1'b0}};
       shd_eng_lost <= 1'b0;
       shd_eng_err_single <= 1'b0;
       shd_eng_err_double <= 1'b0;
     end else if (read_s2) begin
       shd_eng_hit <= |hit_s2;
+      shd_eng_hit_vec <= hit_s2;
       shd_eng_lost <= lost_s2;
       shd_eng_err_single <= |single_s2;
       shd_eng_err_double <= |double_s2;
@@ -252,7 +251,6 @@ module sch_min_shadow (
   always @(posedge clk) begin
     if (read_s2) begin
       shd_eng_entries <= entries_s2;
-      shd_eng_hit_way <= hit_way_s2;
       shd_eng_found <= found_s2;
       shd_eng_named <= named_s2;
       shd_eng_err_double_vec <= double_s2;

@@ -479,7 +479,8 @@ module tb_sch_min;
   // Partner home: record queue, sequence numbers and the window
 
   logic [SNP_W-1:0] home_q[$];
-  bit home_bad_q[$];
+  // 0: a good record, 1: a wrong sequence number, 2: the right one, but the mirror must drop it
+  int home_bad_q[$];
   bit rec_hold;
   int rec_gap_pct = 20;
   int seq_next;
@@ -501,9 +502,11 @@ module tb_sch_min;
       if (!snp_busy && home_q.size() > 0 && !rec_hold && ($urandom_range(99) >= rec_gap_pct) &&
           (home_bad_q[0] || rec_taken - acked < MIRROR_WINDOW)) begin
         logic [SNP_W-1:0] f;
+        int kind;
         f = home_q.pop_front();
-        snp_bad = home_bad_q.pop_front();
-        f[SNP_SEQ_LSB+:SEQ_W] = snp_bad ? SEQ_W'(seq_next + 9) : SEQ_W'(seq_next);
+        kind = home_bad_q.pop_front();
+        snp_bad = (kind != 0);
+        f[SNP_SEQ_LSB+:SEQ_W] = (kind == 1) ? SEQ_W'(seq_next + 9) : SEQ_W'(seq_next);
         if (!snp_bad) seq_next = (f[SNP_OPC_LSB+:SNP_OPC_W] == REC_STOP) ? 0 : seq_next + 1;
         snp_flit <= f;
         snp_busy = 1'b1;
@@ -605,7 +608,7 @@ module tb_sch_min;
   endfunction
 
   task automatic rec(logic [SNP_OPC_W-1:0] opc, line_t line, int who = 0, int xid = 0,
-                     int node = 0, int txn = 0, bit bad = 1'b0);
+                     int node = 0, int txn = 0, int bad = 0);
     logic [SNP_W-1:0] f;
     f = '0;
     f[SNP_OPC_LSB+:SNP_OPC_W] = opc;
@@ -622,7 +625,7 @@ module tb_sch_min;
     end
     home_q.push_back(f);
     home_bad_q.push_back(bad);
-    if (!bad) rec_gen++;
+    if (bad == 0) rec_gen++;
   endtask
 
   task automatic copy(int src, logic [DAT_OPC_W-1:0] opc, line_t line, data_t data, bit hdr,
@@ -1211,7 +1214,7 @@ module tb_sch_min;
     for (int n = 0; n < 40 && !failed; n++) begin
       home_room(3);
       if (n % 9 == 4) begin
-        rec(REC_INV, line_c, 0, 0, 0, 0, 1'b1);
+        rec(REC_INV, line_c, 0, 0, 0, 0, 1);
         exp_ev[ERR_SNP_UNEXPECTED]++;
       end
       op_grant(line_a + line_t'(n % 5), n % 4);
@@ -1398,30 +1401,148 @@ module tb_sch_min;
     quiesce();
   endtask
 
+  // Handover as the last record of the home, and the promotion it brings
+  int hand_index;
+
+  task automatic send_handover();
+    rec(REC_HANDOVER, line_a);
+    hand_index = rec_gen;
+  endtask
+
+  // Handover must not retire within hold cycles, and promotion waits for it
+  task automatic handover_held(int hold, string why);
+    int start;
+    start = cyc;
+    while (cyc - start < hold && !failed) begin
+      step();
+      if (acked >= hand_index) fail($sformatf("Handover retired while %s", why));
+      if (promoted) fail($sformatf("promoted while %s", why));
+    end
+  endtask
+
+  // Once Handover retires the mirror is promoted, with no memory access left open
+  task automatic handover_done(int limit = 100000);
+    int start;
+    start = cyc;
+    while (!promoted && !failed) begin
+      step();
+      if (acked >= hand_index && !promoted) fail("Handover retired without promotion");
+      if (cyc - start > limit) fail("watchdog: Handover never retired");
+    end
+    if (!axi_idle()) fail("promoted with memory accesses open");
+    if (exp_q.size() != 0) fail("promoted with a Fill or Fetch unanswered");
+    wait_acked(hand_index);
+  endtask
+
   task automatic t_handover();
-    int index;
     // Agent 7's victim of an owned line is still in the fabric when Handover arrives
     op_grant(line_c, 7);
     quiesce();
     src_hold[7] = 1'b1;
     op_evict(line_c);
-    b_lat = 300;
     for (int n = 0; n < 12; n++) begin
       op_grant(line_a + line_t'(n), n % 5);
       op_evict(line_a + line_t'(n));
     end
-    rec(REC_HANDOVER, line_a);
-    index = rec_gen;
-    wait_acked(index - 1);
-    step(400);
-    if (acked >= index) fail("Handover retired while a shadow entry waits for its victim");
+    send_handover();
+    wait_acked(hand_index - 1);
+    handover_held(400, "a shadow entry waits for its victim");
     src_hold[7] = 1'b0;
-    while (acked < index && !failed) begin
-      step();
-      if (acked >= index && !axi_idle()) fail("Handover retired with memory writes open");
-      if (cyc > max_cycles) fail("watchdog: Handover never retired");
-    end
-    if (promoted) fail("promoted, but failover is not built");
+    handover_done();
+    if (axi_get(line_c) !== exp_get(line_c)) fail("the awaited victim was not written before promotion");
+  endtask
+
+  task automatic t_handover_write();
+    // The last victims are written with a slow write response, and Handover waits for every B
+    op_grant(line_a, 3);
+    op_grant(line_b, 4);
+    quiesce();
+    b_lat = 400;
+    op_evict(line_a);
+    op_evict(line_b);
+    while (!dat_empty() && !failed) step();
+    send_handover();
+    wait_taken();
+    step(20);
+    if (u_min.u_pool.pool_eng_writes_idle) fail("no memory write open at Handover");
+    handover_held(300, "a memory write is open");
+    handover_done();
+  endtask
+
+  task automatic t_handover_order();
+    // A slow Fill and a HomeWrite whose HomeData is held come before Handover
+    op_grant(line_c, 5);
+    op_evict(line_c);
+    quiesce();
+    rd_lat_min = 400;
+    rd_lat_max = 400;
+    op_read(line_c, 1'b1);
+    src_hold[HOME_SRC] = 1'b1;
+    op_home_write(line_b);
+    send_handover();
+    wait_taken();
+    handover_held(300, "earlier records are not applied");
+    if (answers != 0) fail("Fill answered before its read returned");
+    src_hold[HOME_SRC] = 1'b0;
+    handover_done();
+    if (answers != 1) fail("promoted before the Fill was answered");
+    if (axi_get(line_b) !== exp_get(line_b)) fail("promoted before the HomeData was written");
+  endtask
+
+  task automatic t_promoted_late();
+    int acked_then;
+    int index;
+    // Records and copies that come after promotion are dropped, records with an event
+    op_grant(line_a, 2);
+    op_evict(line_a);
+    send_handover();
+    handover_done();
+    quiesce();
+    acked_then = acked;
+    rec(REC_INV, line_b, 0, 0, 0, 0, 2);
+    rec(REC_GRANT, line_b, 6, 0, 0, 0, 2);
+    rec(REC_FILL, line_a, 0, 3, 4, 5, 2);
+    exp_ev[ERR_SNP_UNEXPECTED] += 3;
+    // A copy is dropped as after Stop, and HomeData with one event
+    copy(6, DAT_VICTIM_WB, line_b, rand_line(), 1'b0, 1'b0);
+    copy(HOME_SRC, DAT_HOME_DATA, line_c, rand_line(), 1'b0, 1'b0, 9);
+    exp_ev[ERR_DAT_UNEXPECTED]++;
+    wait_taken();
+    while (!dat_empty() && !failed) step();
+    step(200);
+    if (acked != acked_then || rsp_valid) fail("a record after promotion was acknowledged");
+    if (held_count() != 0) fail("a copy after promotion was kept");
+    if (axi_img.exists(line_b) || axi_img.exists(line_c)) fail("a copy after promotion was written");
+    if (!promoted) fail("promotion did not hold");
+    index = rec_gen;
+    if (index != hand_index) fail("record count moved after promotion");
+  endtask
+
+  task automatic t_promoted_reset();
+    // Reset ends the promotion, and the mirror takes records from SEQ 0 again
+    op_grant(line_a, 2);
+    op_evict(line_a);
+    send_handover();
+    handover_done();
+    quiesce();
+    @(negedge clk);
+    rst_n = 1'b0;
+    step(3);
+    if (promoted) fail("promotion survived reset");
+    seq_next = 0;
+    rec_gen = 0;
+    rec_taken = 0;
+    acked = 0;
+    @(negedge clk);
+    rst_n = 1'b1;
+    step(2);
+    if (promoted) fail("promoted after reset");
+    rec(REC_OWNER_SNOOP, line_t'(46'h3f_0000_0000), 0);
+    wait_acked(1, 4 * SF_SETS);
+    random_traffic(120, 16, 8, line_b);
+    quiesce();
+    if (promoted) fail("promoted without Handover");
+    op_read(line_b, 1'b1);
     quiesce();
   endtask
 
@@ -1450,7 +1571,6 @@ module tb_sch_min;
   task automatic t_shadow_ecc();
     line_t same_set;
     data_t stale;
-    int index;
     // A single flipped bit in an owned entry and in an invalid one of the same row is corrected
     // on read and logged once, so the Fill still waits for the owner's victim
     op_grant(line_a, 5);
@@ -1491,10 +1611,6 @@ module tb_sch_min;
     op_evict(line_c);
     op_read(line_c, 1'b1);
     quiesce();
-    // Handover does not wait for the owner of the lost entry
-    rec(REC_HANDOVER, line_a);
-    index = rec_gen;
-    wait_acked(index, 2000);
     // The held victim matches no record and is dropped after 48 more
     for (int n = 0; n < 30 && !failed; n++) begin
       home_room(3);
@@ -1516,6 +1632,37 @@ module tb_sch_min;
     op_read(same_set, 1'b1);
     op_read(line_b, 1'b0);
     quiesce();
+  endtask
+
+  task automatic t_handover_lost();
+    data_t stale;
+    // The entry naming agent 7 as owner of line b is lost. Handover does not wait for that victim,
+    // which is held and dropped with an event at promotion, but it does wait for agent 8's.
+    op_grant(line_b, 7);
+    op_grant(line_c, 8);
+    quiesce();
+    flip_entry(line_b, way(line_b), 3, 11);
+    exp_ev[ERR_SF_UNCORRECTABLE]++;
+    stale = exp_get(line_b);
+    op_evict(line_b);
+    exp_img[line_b] = stale;
+    exp_psn[line_b] = 1'b0;
+    exp_ev[ERR_DAT_UNEXPECTED]++;
+    while (!dat_empty() && !failed) step();
+    // A record of the set reads the row and finds the error
+    op_read_lost(line_b + line_t'(SF_SETS), 1'b0);
+    quiesce();
+    if (held_count() != 1) fail("victim of a lost entry not held");
+    src_hold[8] = 1'b1;
+    op_evict(line_c);
+    send_handover();
+    wait_acked(hand_index - 1);
+    handover_held(300, "agent 8's victim is still awaited");
+    src_hold[8] = 1'b0;
+    handover_done(2000);
+    quiesce();
+    if (held_count() != 0) fail("victim of a lost entry still held after promotion");
+    if (axi_get(line_b) !== stale) fail("victim of a lost entry written");
   endtask
 
   task automatic t_read_overlap();
@@ -1657,6 +1804,11 @@ module tb_sch_min;
       "reset_mid": t_reset_mid();
       "way_reuse": t_way_reuse();
       "handover": t_handover();
+      "handover_write": t_handover_write();
+      "handover_order": t_handover_order();
+      "handover_lost": t_handover_lost();
+      "promoted_late": t_promoted_late();
+      "promoted_reset": t_promoted_reset();
       "turn_on_race": t_turn_on_race();
       "shadow_ecc": t_shadow_ecc();
       "read_overlap": t_read_overlap();
