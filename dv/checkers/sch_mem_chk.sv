@@ -3,6 +3,8 @@
 module sch_mem_chk (
     clk,
     rst_n,
+    min_promoted,
+    strap_partner_id,
     mem_pipe_rd_ok,
     pipe_mem_rd_s4,
     trk_mem_rd_valid,
@@ -65,11 +67,14 @@ module sch_mem_chk (
 );
   `include "sch_params.vh"
   `include "sch_dir.vh"
+  `include "sch_hash.vh"
 
   localparam LINE_W = LINE_ADDR_W + 1;
 
   input clk;
   input rst_n;
+  input min_promoted;
+  input [SLICE_W-1:0] strap_partner_id;
   input mem_pipe_rd_ok;
   input pipe_mem_rd_s4;
   input trk_mem_rd_valid;
@@ -301,9 +306,10 @@ module sch_mem_chk (
         if (lines_wr_open.exists(b_line)) lines_wr_open[b_line] = lines_wr_open[b_line] - 1;
       end
 
-      // Writes taken on the request ports
+      // Writes taken on the request ports, at the address they will have on AXI
       if (trk_mem_wr_valid && mem_trk_wr_ready) begin
-        taken_line = {trk_mem_wr_mirror, trk_mem_wr_line_addr};
+        taken_line = {trk_mem_wr_mirror || (min_promoted &&
+            slice_of_line(trk_mem_wr_line_addr) == strap_partner_id), trk_mem_wr_line_addr};
         lines_wr_open[taken_line] = lines_wr_open.exists(taken_line) ?
             lines_wr_open[taken_line] + 1 : 1;
       end
@@ -320,6 +326,8 @@ endmodule
 bind sch_mem sch_mem_chk u_mem_chk (
     .clk(clk),
     .rst_n(rst_n),
+    .min_promoted(min_promoted),
+    .strap_partner_id(strap_partner_id),
     .mem_pipe_rd_ok(mem_pipe_rd_ok),
     .pipe_mem_rd_s4(pipe_mem_rd_s4),
     .trk_mem_rd_valid(trk_mem_rd_valid),

@@ -1,12 +1,16 @@
 // AXI4 memory master of the slice, with 32 reads and 16 writes open.
 // The read side (sch_mem_rd) and write side (sch_mem_wr) share the cycle stamp used for the
 // mirror starvation bound, and the read side checks its lines against the open writes. Their
-// error events are merged into the one event port here, R events first.
+// error events are merged into the one event port here, R events first. Once the mirror role has
+// been promoted, home reads and writes of lines whose slice hash names the partner go to the
+// mirror region, where the mirror copies are.
 
 module sch_mem (
     clk,
     rst_n,
     ras_mem_starve_bound,
+    min_promoted,
+    strap_partner_id,
     mem_pipe_rd_ok,
     pipe_mem_rd_s4,
     pipe_mem_rd_line_addr_s4,
@@ -121,6 +125,10 @@ module sch_mem (
   input clk;
   input rst_n;
   input [TIMER_W-1:0] ras_mem_starve_bound;
+
+  // After promotion, home lines whose slice hash names the partner are in the mirror region
+  input min_promoted;
+  input [SLICE_W-1:0] strap_partner_id;
 
   // Read port P
   output mem_pipe_rd_ok;
@@ -276,6 +284,8 @@ module sch_mem (
       .rst_n(rst_n),
       .mem_now(mem_now),
       .ras_mem_starve_bound(ras_mem_starve_bound),
+      .mem_promoted(min_promoted),
+      .strap_partner_id(strap_partner_id),
       .mem_pipe_rd_ok(mem_pipe_rd_ok),
       .pipe_mem_rd_s4(pipe_mem_rd_s4),
       .pipe_mem_rd_line_addr_s4(pipe_mem_rd_line_addr_s4),
@@ -337,6 +347,8 @@ module sch_mem (
       .rst_n(rst_n),
       .mem_now(mem_now),
       .ras_mem_starve_bound(ras_mem_starve_bound),
+      .mem_promoted(min_promoted),
+      .strap_partner_id(strap_partner_id),
       .trk_mem_wr_valid(trk_mem_wr_valid),
       .mem_trk_wr_ready(mem_trk_wr_ready),
       .trk_mem_wr_line_addr(trk_mem_wr_line_addr),

@@ -1,7 +1,7 @@
 // Read side of the memory master: 32 read slots, class queues, the AR register and the R path.
 // A request takes a slot when it is accepted and keeps it until its last beat, and the slot
 // index is the ARID, so bursts of different slots may interleave. The pipe's S4 read loads the
-// AR register directly when it is free and no home read waits. Each R beat is registered and
+// AR register directly when it is free, no home read waits and the slice is not promoted. Each R beat is registered and
 // then presented to the data buffer together with the slot's buffer line and tag.
 
 module sch_mem_rd (
@@ -9,6 +9,8 @@ module sch_mem_rd (
     rst_n,
     mem_now,
     ras_mem_starve_bound,
+    mem_promoted,
+    strap_partner_id,
     mem_pipe_rd_ok,
     pipe_mem_rd_s4,
     pipe_mem_rd_line_addr_s4,
@@ -67,6 +69,7 @@ module sch_mem_rd (
   `include "sch_params.vh"
   `include "sch_dir.vh"
   `include "sch_regs.vh"
+  `include "sch_hash.vh"
 
   localparam SLOT_W = 5;
   localparam LINE_W = LINE_ADDR_W + 1;
@@ -77,6 +80,10 @@ module sch_mem_rd (
   input rst_n;
   input [STAMP_W-1:0] mem_now;
   input [TIMER_W-1:0] ras_mem_starve_bound;
+
+  // Promoted: home lines of the partner's range are in the mirror region
+  input mem_promoted;
+  input [SLICE_W-1:0] strap_partner_id;
 
   // Port P, pipe S4
   output reg mem_pipe_rd_ok;
@@ -156,6 +163,7 @@ module sch_mem_rd (
   reg [MEM_READS-1:0] rd_beat_q;
   reg [MEM_READS-1:0] rd_poison_q;
   reg [LINE_W-1:0] rd_line_q[0:MEM_READS-1];
+  reg [MEM_READS-1:0] rd_high_q;
   reg [DBUF_W-1:0] rd_buf_q[0:MEM_READS-1];
   reg [MEM_TAG_W-1:0] rd_tag_q[0:MEM_READS-1];
   reg [COUNT_W-1:0] rd_free_count_q;
@@ -203,6 +211,13 @@ module sch_mem_rd (
 
   wire [LINE_W-1:0] rd_p_line = {pipe_mem_rd_mirror_s4, pipe_mem_rd_line_addr_s4};
   wire rd_p_mirror_class = (pipe_mem_rd_class_s4 == MEM_CLASS_MIRROR);
+
+  // Address bit 52 of each read, kept per slot. Slots keep the line as the port gave it, and the
+  // open-write check compares those, because one line address is only ever used in one region.
+  wire [SLICE_W-1:0] rd_p_slice = slice_of_line(pipe_mem_rd_line_addr_s4);
+  wire [SLICE_W-1:0] rd_q_slice = slice_of_line(rd_q_line[LINE_ADDR_W-1:0]);
+  wire rd_p_high = pipe_mem_rd_mirror_s4 || (mem_promoted && (rd_p_slice == strap_partner_id));
+  wire rd_q_high = rd_q_line[LINE_W-1] || (mem_promoted && (rd_q_slice == strap_partner_id));
 
   // Class queues
   wire rd_home_empty;
@@ -276,7 +291,9 @@ module sch_mem_rd (
   wire rd_ar_free = !m_axi_arvalid || m_axi_arready;
   wire rd_home_ok = !rd_home_empty && !rd_home_blocked;
   wire rd_mirror_ok = !rd_mirror_empty && !rd_mirror_blocked;
-  wire rd_p_ok = pipe_mem_rd_s4 && !rd_p_mirror_class && rd_home_empty && !rd_p_blocked;
+  // Once promoted, S4 reads go through the home queue, so that the slice hash stays off the AR path
+  wire rd_p_ok = pipe_mem_rd_s4 && !rd_p_mirror_class && rd_home_empty && !rd_p_blocked &&
+      !mem_promoted;
   wire rd_pick_starved = rd_ar_free && rd_starved && rd_mirror_ok;
   assign rd_home_pop = rd_ar_free && !rd_pick_starved && rd_home_ok;
   assign rd_p_direct = rd_ar_free && !rd_pick_starved && !rd_home_ok && rd_p_ok;
@@ -285,8 +302,10 @@ module sch_mem_rd (
   wire rd_ar_load = rd_home_pop || rd_p_direct || rd_mirror_pop;
   wire [SLOT_W-1:0] rd_ar_slot = rd_p_direct ? rd_p_slot : rd_home_pop ? rd_home_head :
       rd_mirror_slot;
-  wire [LINE_W-1:0] rd_ar_line = rd_p_direct ? rd_p_line : rd_home_pop ? rd_home_line :
-      rd_mirror_line;
+  wire [LINE_ADDR_W-1:0] rd_ar_line = rd_p_direct ? pipe_mem_rd_line_addr_s4 :
+      rd_home_pop ? rd_home_line[LINE_ADDR_W-1:0] : rd_mirror_line[LINE_ADDR_W-1:0];
+  wire rd_ar_high = rd_p_direct ? pipe_mem_rd_mirror_s4 : rd_home_pop ? rd_high_q[rd_home_head] :
+      rd_high_q[rd_mirror_slot];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -301,7 +320,7 @@ module sch_mem_rd (
   always @(posedge clk) begin
     if (rd_ar_load) begin
       m_axi_arid   <= {{(AXI_ID_W - SLOT_W) {1'b0}}, rd_ar_slot};
-      m_axi_araddr <= {rd_ar_line, {LINE_OFS_W{1'b0}}};
+      m_axi_araddr <= {rd_ar_high, rd_ar_line, {LINE_OFS_W{1'b0}}};
     end
   end
 
@@ -422,6 +441,7 @@ module sch_mem_rd (
     end
     if (rd_p_take) begin
       rd_line_q[rd_p_slot] <= rd_p_line;
+      rd_high_q[rd_p_slot] <= rd_p_high;
       rd_buf_q[rd_p_slot] <= pipe_mem_rd_buf_s4;
       rd_tag_q[rd_p_slot] <= pipe_mem_rd_tag_s4;
       rd_beat_q[rd_p_slot] <= 1'b0;
@@ -429,6 +449,7 @@ module sch_mem_rd (
     end
     if (rd_q_take) begin
       rd_line_q[rd_q_slot] <= rd_q_line;
+      rd_high_q[rd_q_slot] <= rd_q_high;
       rd_buf_q[rd_q_slot] <= rd_q_buf;
       rd_tag_q[rd_q_slot] <= rd_q_tag;
       rd_beat_q[rd_q_slot] <= 1'b0;

@@ -10,6 +10,8 @@ module sch_mem_wr (
     rst_n,
     mem_now,
     ras_mem_starve_bound,
+    mem_promoted,
+    strap_partner_id,
     trk_mem_wr_valid,
     mem_trk_wr_ready,
     trk_mem_wr_line_addr,
@@ -71,6 +73,7 @@ module sch_mem_wr (
   `include "sch_params.vh"
   `include "sch_dir.vh"
   `include "sch_regs.vh"
+  `include "sch_hash.vh"
 
   localparam SLOT_W = 4;
   localparam LINE_W = LINE_ADDR_W + 1;
@@ -84,6 +87,10 @@ module sch_mem_wr (
   input rst_n;
   input [STAMP_W-1:0] mem_now;
   input [TIMER_W-1:0] ras_mem_starve_bound;
+
+  // Promoted: home lines of the partner's range are in the mirror region
+  input mem_promoted;
+  input [SLICE_W-1:0] strap_partner_id;
 
   // Write requests
   input trk_mem_wr_valid;
@@ -164,6 +171,7 @@ module sch_mem_wr (
   reg [MEM_WRITES-1:0] wr_report_q;
   reg [MEM_WRITES-1:0] wr_dep_q[0:MEM_WRITES-1];
   reg [LINE_W-1:0] wr_line_q[0:MEM_WRITES-1];
+  reg [MEM_WRITES-1:0] wr_high_q;
   reg [DBUF_W-1:0] wr_buf_q[0:MEM_WRITES-1];
   reg [MEM_TAG_W-1:0] wr_tag_q[0:MEM_WRITES-1];
   reg [MASK_W-1:0] wr_strb_q[0:MEM_WRITES-1];
@@ -204,6 +212,10 @@ module sch_mem_wr (
   wire wr_req_poison = wr_grant[1] ? min_mem_wr_poison : trk_mem_wr_poison;
   wire wr_req_free = wr_grant[1] ? min_mem_wr_free : trk_mem_wr_free;
   wire wr_req_mirror_class = (wr_req_class == MEM_CLASS_MIRROR);
+
+  // Address bit 52, kept per slot beside the line as the port gave it, which the line order uses
+  wire [SLICE_W-1:0] wr_req_slice = slice_of_line(wr_req_line[LINE_ADDR_W-1:0]);
+  wire wr_req_high = wr_req_line[LINE_W-1] || (mem_promoted && (wr_req_slice == strap_partner_id));
 
   // The write taken this cycle, so that a read of its line waits from this cycle on
   assign mem_wr_new = wr_take;
@@ -315,8 +327,10 @@ module sch_mem_wr (
 
   always @(posedge clk) begin
     if (wr_aw_load) begin
-      m_axi_awid   <= {{(AXI_ID_W - SLOT_W) {1'b0}}, wr_aw_slot};
-      m_axi_awaddr <= {wr_line_q[wr_aw_slot], {LINE_OFS_W{1'b0}}};
+      m_axi_awid <= {{(AXI_ID_W - SLOT_W) {1'b0}}, wr_aw_slot};
+      m_axi_awaddr <= {
+        wr_high_q[wr_aw_slot], wr_line_q[wr_aw_slot][LINE_ADDR_W-1:0], {LINE_OFS_W{1'b0}}
+      };
     end
   end
 
@@ -515,6 +529,7 @@ module sch_mem_wr (
   always @(posedge clk) begin
     if (wr_take) begin
       wr_line_q[wr_new_slot] <= wr_req_line;
+      wr_high_q[wr_new_slot] <= wr_req_high;
       wr_buf_q[wr_new_slot] <= wr_req_buf;
       wr_tag_q[wr_new_slot] <= wr_req_tag;
       wr_strb_q[wr_new_slot] <= wr_req_strb;

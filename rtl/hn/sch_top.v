@@ -1242,11 +1242,14 @@ module sch_top (
   wire mem_min_wr_error;
   wire [DBUF_LINES-1:0] mem_min_free;
   /* verilator lint_on UNUSEDSIGNAL */
+  wire [SLICE_W-1:0] mem_partner_id;
 
   sch_mem u_mem (
       .clk(clk),
       .rst_n(core_rst_n),
       .ras_mem_starve_bound(ras_starve_bound),
+      .min_promoted(min_ras_promoted),
+      .strap_partner_id(mem_partner_id),
       .mem_pipe_rd_ok(mem_pipe_rd_ok),
       .pipe_mem_rd_s4(pipe_mem_rd_s4),
       .pipe_mem_rd_line_addr_s4(pipe_mem_rd_line_addr_s4),
@@ -1586,6 +1589,7 @@ module sch_top (
           .min_ras_err_event(min_ras_err_event),
           .min_ras_promoted(min_ras_promoted)
       );
+      assign mem_partner_id = strap_partner_id;
     end else begin : g_no_mirror
       assign dbuf_mem_rd_ready = dbuf_home_rd_ready;
       assign dbuf_mem_rd_data = dbuf_home_rd_data;
@@ -1640,6 +1644,7 @@ module sch_top (
       assign min_ras_err_valid = 1'b0;
       assign min_ras_err_event = {ERR_EVENT_W{1'b0}};
       assign min_ras_promoted = 1'b0;
+      assign mem_partner_id = {SLICE_W{1'b0}};
     end
   endgenerate
 

@@ -4,6 +4,7 @@ module tb_sch_mem;
   `include "sch_params.vh"
   `include "sch_dir.vh"
   `include "sch_regs.vh"
+  `include "sch_hash.vh"
 
   localparam KEY_W = LINE_ADDR_W + 1;
   localparam LINE_BITS = LINE_BYTES * 8;
@@ -32,6 +33,8 @@ module tb_sch_mem;
   // ---------------------------------------------------------------------------------------------
   // DUT signals
   logic [TIMER_W-1:0] starve_bound;
+  logic promoted;
+  localparam [SLICE_W-1:0] PARTNER = 4'd9;
   wire mem_pipe_rd_ok;
   wire pipe_mem_rd_s4;
   logic [LINE_ADDR_W-1:0] p_line;
@@ -213,6 +216,8 @@ module tb_sch_mem;
       .clk(clk),
       .rst_n(rst_n),
       .ras_mem_starve_bound(starve_bound),
+      .min_promoted(promoted),
+      .strap_partner_id(PARTNER),
       .mem_pipe_rd_ok(mem_pipe_rd_ok),
       .pipe_mem_rd_s4(pipe_mem_rd_s4),
       .pipe_mem_rd_line_addr_s4(p_line),
@@ -565,6 +570,15 @@ module tb_sch_mem;
   int free_tags_mirror[$];
   int active_ops;
   int ops_started;
+
+  // Promotion test: ops per kind of line, before and after the change
+  int promote_at;
+  int partner_before;
+  int partner_after;
+  int own_after;
+  int mirror_after;
+  int mirror_copy_reads;
+  bit mirror_written[logic [KEY_W-1:0]];
   int ops_done;
 
   // Pending work queues
@@ -1359,6 +1373,18 @@ module tb_sch_mem;
 
   // ---------------------------------------------------------------------------------------------
   // New ops
+  // Keys are where a line sits in memory. A home op of a partner line after promotion sits in the
+  // mirror region, but its port gives the line with the mirror bit clear.
+  function automatic logic [KEY_W-1:0] port_key(int t);
+    logic [KEY_W-1:0] k = op_key[t];
+    if (op_kind[t] == K_HRD || op_kind[t] == K_HWR || op_kind[t] == K_HAM) k[LINE_ADDR_W] = 1'b0;
+    return k;
+  endfunction
+
+  function automatic bit partner_line(logic [KEY_W-1:0] k);
+    return slice_of_line(k[LINE_ADDR_W-1:0]) == PARTNER;
+  endfunction
+
   function automatic logic [KEY_W-1:0] pick_key(bit mirror);
     logic [KEY_W-1:0] k = keys[rnd()%keys.size()];
     k[LINE_ADDR_W] = mirror;
@@ -1392,14 +1418,25 @@ module tb_sch_mem;
         (r < w_hrd + w_hwr + w_mrd) ? K_MRD : (r < w_hrd + w_hwr + w_mrd + w_mwr) ? K_MWR : K_HAM;
     // The full test starts with dat_wait writes only, until the cap is reached
     if (dw_hold != 0) kind = K_HWR;
+    // The promotion test changes over with nothing open
+    if (promote_at > 0 && ops_started >= promote_at && !promoted) begin
+      if (active_ops == 0) begin
+        promoted = 1'b1;
+        $display("[%0d] promoted after %0d ops", cyc, ops_started);
+      end
+      return;
+    end
     if (kind == K_MRD || kind == K_MWR) begin
       if (free_tags_mirror.size() == 0) return;
       pl = free_pool_line();
       if (pl < 0) return;
       k = pick_key(1'b1);
+      // Only the home side uses partner lines once promoted
+      if (promoted && partner_line(k)) return;
     end else begin
       if (free_tags_home.size() == 0) return;
       k = pick_key(1'b0);
+      if (promoted && partner_line(k)) k[LINE_ADDR_W] = 1'b1;
     end
     if ((kind == K_HRD || kind == K_MRD) ? !key_readable(k) : !key_writable(k)) return;
     void'(launch_op(kind, k, pl, -1, 1'b0));
@@ -1419,6 +1456,19 @@ module tb_sch_mem;
     end
     op_kind[t] = kind;
     op_key[t] = k;
+    if (promote_at > 0) begin
+      if (kind == K_MRD || kind == K_MWR) begin
+        if (promoted) mirror_after++;
+        else if (kind == K_MWR) mirror_written[k] = 1'b1;
+      end else if (!promoted) begin
+        if (partner_line(k)) partner_before++;
+      end else if (k[LINE_ADDR_W]) begin
+        partner_after++;
+        if (kind == K_HRD && mirror_written.exists(k)) mirror_copy_reads++;
+      end else begin
+        own_after++;
+      end
+    end
     op_pending[t] = 0;
     op_post[t] = chance(post_pct);
     op_amo[t] = 1'b0;
@@ -1584,7 +1634,7 @@ module tb_sch_mem;
       p_want <= 1'b1;
       a_want <= 1'b0;
       p_line <= op_key[t][LINE_ADDR_W-1:0];
-      p_mirror <= op_key[t][LINE_ADDR_W];
+      p_mirror <= port_key(t)[LINE_ADDR_W];
       p_tag <= t[MEM_TAG_W-1:0];
       p_class <= op_class[t];
     end else if (q_alloc_a.size() > 0) begin
@@ -1624,7 +1674,7 @@ module tb_sch_mem;
       if (q_trk_rd.size() > 0 && !chance(ing_gap_pct)) begin
         int t = q_trk_rd[0];
         trk_rd_valid <= 1'b1;
-        trk_rd_key   <= op_key[t];
+        trk_rd_key   <= port_key(t);
         trk_rd_buf   <= op_buf[t][DBUF_W-1:0];
         trk_rd_tag   <= t[MEM_TAG_W-1:0];
         trk_rd_class <= op_class[t];
@@ -1644,7 +1694,7 @@ module tb_sch_mem;
       if (q_trk_wr.size() > 0 && !(dir_gate && q_trk_wr[0] == dir_wr) && !chance(ing_gap_pct)) begin
         int t = q_trk_wr[0];
         trk_wr_valid <= 1'b1;
-        trk_wr_key <= op_key[t];
+        trk_wr_key <= port_key(t);
         trk_wr_buf <= op_buf[t][DBUF_W-1:0];
         trk_wr_tag <= t[MEM_TAG_W-1:0];
         trk_wr_class <= op_class[t];
@@ -1797,6 +1847,7 @@ module tb_sch_mem;
     dir_rounds = 0;
     starve_bound = STARVE_BOUND_RESET;
     first_beat_mode = 1'b0;
+    promote_at = 0;
     case (test_name)
       "mem_basic": begin
         n_ops = 40;
@@ -1821,6 +1872,11 @@ module tb_sch_mem;
       end
       "mem_random": begin
         n_ops = 2000;
+      end
+      "mem_promoted": begin
+        n_ops = 2400;
+        promote_at = 1200;
+        nkeys = 24;
       end
       "mem_same_line_order": begin
         n_ops = 1200;
@@ -1995,6 +2051,8 @@ module tb_sch_mem;
       int unsigned hi;
       hi = rnd();
       k  = {1'b0, hi[13:0], rnd()};
+      // Half the lines of the promotion test hash to the partner
+      if (promote_at > 0 && i % 2 == 0) k[3:0] = k[3:0] ^ slice_of_line(k[LINE_ADDR_W-1:0]) ^ PARTNER;
       keys.push_back(k);
     end
     for (int t = 0; t < MIRROR_TAG_BASE; t++) free_tags_home.push_back(t);
@@ -2053,6 +2111,7 @@ module tb_sch_mem;
     bvalid = 1'b0;
     pool_ready = 1'b0;
     wread_pool_q = 1'b0;
+    promoted = 1'b0;
     p_line = '0;
     p_mirror = 1'b0;
     p_tag = '0;
@@ -2126,6 +2185,14 @@ module tb_sch_mem;
       if (dir_round != dir_rounds) fail($sformatf("%0d of %0d rounds ran", dir_round, dir_rounds));
       if (dir_same_cycle * 2 < dir_rounds / 4)
         fail($sformatf("write and S4 read met in one cycle in only %0d rounds", dir_same_cycle));
+    end
+    if (!failed && promote_at > 0) begin
+      $display("stats: partner lines before %0d after %0d, own lines after %0d, mirror after %0d, home reads of mirror copies %0d",
+               partner_before, partner_after, own_after, mirror_after, mirror_copy_reads);
+      if (!promoted) fail("the test never promoted");
+      if (partner_before < 100 || partner_after < 100 || own_after < 100 || mirror_after < 50 ||
+          mirror_copy_reads < 20)
+        fail("too few ops of some kind around the promotion");
     end
     if (!failed && check_merge && rmw_writes < 200)
       fail($sformatf("only %0d merging writes", rmw_writes));

@@ -206,6 +206,8 @@ module tb_sch_min;
       .clk(clk),
       .rst_n(rst_n),
       .ras_mem_starve_bound(TIMER_W'(64)),
+      .min_promoted(promoted),
+      .strap_partner_id(PARTNER_SLICE),
       .mem_pipe_rd_ok(pipe_rd_ok),
       .pipe_mem_rd_s4(1'b0),
       .pipe_mem_rd_line_addr_s4({LINE_ADDR_W{1'b0}}),
