@@ -218,9 +218,13 @@ module sch_pipe_chk #(
   else $error("sch_pipe: recall op allocated, parked, was retried or released a reservation");
 
   a_recall_done_quiet :
-  assert property (fo_recall_done |-> mout_fo_draining && trk_pipe_active == '0 &&
+  assert property (fo_recall_done && mout_fo_draining |-> trk_pipe_active == '0 &&
       evict_pipe_active == '0 && park_count == '0)
   else $error("sch_pipe: recall walk reported done with work still open");
+
+  a_recall_done_cleared :
+  assert property (!mout_fo_draining |=> !fo_recall_done)
+  else $error("sch_pipe: recall walk done outside the failover drain");
 
   a_recall_done_held :
   assert property (fo_recall_done && mout_fo_draining |=> fo_recall_done || !mout_fo_draining)

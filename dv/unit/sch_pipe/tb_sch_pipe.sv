@@ -2505,7 +2505,7 @@ module tb_sch_pipe;
     evict_delay_max = 60;
 
     // The walk waits for the open tracker
-    mout_fo_draining = 1'b1;
+    mout_fo_draining <= 1'b1;
     while (agent_open[0][pinned_line]) begin
       @(posedge clk);
       if (count_recall_ops != 0) fail("recall op while a tracker is open");
@@ -2525,18 +2525,18 @@ module tb_sch_pipe;
     if (count_recall_empty < SF_SETS) fail("not every set ended empty");
 
     // The end of the drain clears the walk, and a new drain walks again
-    mout_fo_draining = 1'b0;
+    mout_fo_draining <= 1'b0;
     @(posedge clk);
     @(posedge clk);
     if (fo_recall_done) fail("walk still done after the drain ended");
     issue_request(2, 20, REQ_RD_OWN);
     issue_request(3, 21, REQ_RD_SHARED);
     wait_idle(2000);
-    mout_fo_draining = 1'b1;
+    mout_fo_draining <= 1'b1;
     wait_recall_done(5000);
     check_all_recalled("second walk");
     if (count_recalled != 18) fail("second walk did not recall its two lines");
-    mout_fo_draining = 1'b0;
+    mout_fo_draining <= 1'b0;
     stimulus_on = 1'b0;
     $display("%s: recall ops %0d recalled %0d owned %0d empty %0d full %0d room %0d pinned %0d",
              report_name, count_recall_ops, count_recalled, count_recall_owned, count_recall_empty,
@@ -2568,7 +2568,7 @@ module tb_sch_pipe;
         void'(list_queue.pop_front());
       end
     end
-    mout_fo_draining = 1'b1;
+    mout_fo_draining <= 1'b1;
     drain_only = 1'b1;
     stimulus_on = 1'b1;
     wait_recall_done(50000);
@@ -2580,7 +2580,7 @@ module tb_sch_pipe;
     $display("%s: recall ops %0d recalled %0d owned %0d empty %0d full %0d room %0d pinned %0d",
              report_name, count_recall_ops, count_recalled, count_recall_owned, count_recall_empty,
              count_recall_full, count_recall_room, count_recall_pinned);
-    mout_fo_draining = 1'b0;
+    mout_fo_draining <= 1'b0;
   endtask
 
   // ---------------------------------------------------------------------------------------------
