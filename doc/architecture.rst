@@ -900,7 +900,13 @@ turns awaited MirrorAcks into retirements and open Fills and Fetches into home
 reads, ``MIRROR_ABORT`` is logged and ``IRQ.MIRROR_OFF_DONE`` is raised. It
 also pulses ``mout_ras_mirror_on_clear``, and the walk stops as
 ``mout_fo_draining`` falls. An abort in the cycle in which Handover retires is
-ignored, because the partner is home by then.
+ignored, because the partner is home by then. Recall ops already past S0 when
+the drain ends still finish, so up to four more lines may be moved into the
+eviction buffer. That costs their holders a reload and nothing else.
+
+Two failovers started at both slices of a pair before either has handed over
+are not refused, because each start sees its own slice mirroring. The
+specification does not cover that case, and no test runs it.
 
 Ingress takes three levels from the failover state. They are tied low in a build
 without ``MIRROR_EN``.
