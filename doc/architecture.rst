@@ -894,13 +894,18 @@ It also clears ``CTRL.MIRROR_ON`` on the rising edge of ``min_ras_promoted``,
 which turns the promoted slice's own mirroring off by the usual drain. A CTRL
 write in the cycle of either clear is newer, so it wins.
 
-``CTRL.MIRROR_ABORT`` in FAILOVER or HANDOVER acts as the mirroring abort:
-the queue (with a queued Handover) and the window are cleared, ``mout_abort``
-turns awaited MirrorAcks into retirements and open Fills and Fetches into home
-reads, ``MIRROR_ABORT`` is logged and ``IRQ.MIRROR_OFF_DONE`` is raised. It
-also pulses ``mout_ras_mirror_on_clear``, and the walk stops as
-``mout_fo_draining`` falls. An abort in the cycle in which Handover retires is
-ignored, because the partner is home by then. Recall ops already past S0 when
+``CTRL.MIRROR_ABORT`` in FAILOVER, or in HANDOVER while Handover has not yet
+left for egress, acts as the mirroring abort: the queue (with a queued
+Handover) and the window are cleared, ``mout_abort`` turns awaited MirrorAcks
+into retirements and open Fills and Fetches into home reads, ``MIRROR_ABORT`` is
+logged and ``IRQ.MIRROR_OFF_DONE`` is raised. It also pulses
+``mout_ras_mirror_on_clear``, and the walk stops as ``mout_fo_draining`` falls.
+Once Handover has left, the partner may promote at any moment, so an abort
+from then on is ignored without a log entry and the home waits for the
+MirrorAck of Handover. Otherwise the model finds two homes for the range: the
+abort ends the failover here while the record already on its way promotes the
+partner. An abort that comes while Handover is at the head of the queue holds
+the offer to egress back for that cycle, so the two can not cross. Recall ops already past S0 when
 the drain ends still finish, so up to four more lines may be moved into the
 eviction buffer. That costs their holders a reload and nothing else.
 

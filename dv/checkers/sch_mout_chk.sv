@@ -44,7 +44,8 @@ module sch_mout_chk (
     input logic mout_ras_err_valid,
     input logic [71:0] mout_ras_err_event,
     input logic rsp_unexpected,
-    input logic abort_log
+    input logic abort_log,
+    input logic handover_out
 );
   `include "sch_params.vh"
   `include "sch_msg.vh"
@@ -108,8 +109,8 @@ module sch_mout_chk (
   // A queued record offered to egress stays until taken, unless an abort clears it
   a_egr_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      mout_egr_snp_valid && !trk_turn && !send && !abort_take |=> mout_egr_snp_valid
-      && $stable(mout_egr_snp_flit));
+      mout_egr_snp_valid && !trk_turn && !send && !abort_take |=> (mout_egr_snp_valid
+      && $stable(mout_egr_snp_flit)) || abort_take);
   a_egr_record :
   assert property (@(posedge clk) disable iff (!rst_n)
       mout_egr_snp_valid |-> mout_egr_snp_flit[SNP_OPC_LSB+:SNP_OPC_W] >= REC_INV
@@ -203,6 +204,16 @@ module sch_mout_chk (
   a_handed_over_by_done :
   assert property (@(posedge clk) disable iff (!rst_n)
       !$past(mout_fo_handed_over) && mout_fo_handed_over |-> mout_ras_failover_done);
+
+  // Once Handover has left, an abort is ignored, and an abort never lets it leave
+  a_no_abort_after_handover :
+  assert property (@(posedge clk) disable iff (!rst_n) handover_out |-> !abort_take);
+  a_handover_not_crossed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      abort_take && state == ST_HANDOVER |-> !send && !handover_out);
+  a_handover_out_set :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      send && mout_egr_snp_flit[SNP_OPC_LSB+:SNP_OPC_W] == REC_HANDOVER |=> handover_out);
 
   // MIRROR_ON is cleared only at the handover or at an abort of the failover drain
   a_mirror_on_clear_cause :

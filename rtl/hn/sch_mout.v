@@ -207,7 +207,13 @@ module sch_mout (
   wire [SNP_OPC_W-1:0] head_opc = q_head_entry[E_OPC_LSB+:SNP_OPC_W];
   wire head_notifies = (head_opc != REC_STOP) && (head_opc != REC_HANDOVER);
 
-  assign mout_egr_snp_valid = running && window_open && (!q_empty || trk_turn);
+  // Once Handover has left, the partner may promote at any time, so the failover can no longer
+  // be aborted. An abort that comes while Handover still waits holds the offer back for that
+  // cycle, so it can never cross Handover on its way out.
+  reg handover_out;
+  wire handover_abort = ras_mirror_abort && (state == ST_HANDOVER) && !handover_out;
+
+  assign mout_egr_snp_valid = running && window_open && (!q_empty || trk_turn) && !handover_abort;
   wire send = mout_egr_snp_valid && egr_mout_snp_ready;
   wire q_pop = send && !trk_turn;
 
@@ -268,9 +274,8 @@ module sch_mout (
   wire handover_done = (state == ST_HANDOVER) && (q_count == {QCNT_W{1'b0}})
       && (w_count == {WCNT_W{1'b0}});
 
-  // An abort during the failover drain also ends the failover. Once Handover
-  // has retired the partner is home, so an abort in that cycle is ignored.
-  wire abort_take = ras_mirror_abort && (draining || (fo_draining && !handover_done)
+  // An abort during the failover drain also ends the failover, until Handover has left
+  wire abort_take = ras_mirror_abort && (draining || (state == ST_FAILOVER) || handover_abort
       || ((state == ST_ON) && !ras_mirror_on));
 
   // A start is taken only while mirroring runs undisturbed. A write that clears
@@ -293,7 +298,10 @@ module sch_mout (
       mout_fo_handed_over <= 1'b0;
       mout_ras_failover_done <= 1'b0;
       mout_ras_mirror_on_clear <= 1'b0;
+      handover_out <= 1'b0;
     end else begin
+      handover_out <= (state == ST_HANDOVER) && !abort_take
+          && (handover_out || (send && (head_opc == REC_HANDOVER)));
       mout_abort <= abort_take;
       mout_ras_mirror_off_done <= abort_take || drain_done;
       mout_ras_failover_done <= handover_done;

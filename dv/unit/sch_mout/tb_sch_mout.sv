@@ -764,9 +764,11 @@ module tb_sch_mout;
     if (failover_done_count != 0) fail("failover done without a handover");
   endtask
 
-  // An abort during the failover drain ends it without a handover, both
-  // before and after Handover is queued
+  // An abort during the failover drain ends it without a handover, before
+  // Handover is queued and while it waits behind a full window. Once Handover
+  // has left, the abort is ignored and the handover follows its MirrorAck.
   task automatic test_failover_abort();
+    int sent_before;
     int retired_at_abort;
     start();
     turn_on();
@@ -791,7 +793,34 @@ module tb_sch_mout;
     expect_q.delete();
     sent_q.delete();
     acked_q.delete();
-    // Mirroring and failover can be started again
+    // Handover queued behind a full window: the abort is taken, and Handover never leaves
+    turn_on();
+    start_failover();
+    for (int k = 0; k < 17; k++) s4_dispatch(2'b11);
+    wait_cycles(20);
+    if (sent_q.size() != MIRROR_WINDOW) fail("window not full");
+    fo_recall_done = 1'b1;
+    wait_cycles(10);
+    if (mout_pipe_mirrored || !mout_fo_draining) fail("Handover not queued");
+    sent_before = sent_total;
+    pulse_abort();
+    wait_cycles(3);
+    if (abort_count != 2 || off_done_count != 2 || on_clear_count != 2) fail("second abort pulses");
+    if (mout_fo_draining || mout_fo_handed_over || mout_ras_mirror_active || failover_done_count != 0)
+      fail("state after the abort of a queued Handover");
+    expect_error(ERR_MIRROR_ABORT, "abort with Handover queued");
+    send_rsp(RSP_MIRROR_ACK, 32, '0);
+    wait_cycles(20);
+    expect_error(ERR_RSP_UNEXPECTED, "MirrorAck after the abort");
+    if (sent_total != sent_before || handover_total != 0) fail("record sent after the abort");
+    if (mout_fo_handed_over || failover_done_count != 0) fail("late MirrorAck handed over");
+    fo_recall_done = 1'b0;
+    expect_no_error("abort with Handover queued");
+    expect_q.delete();
+    sent_q.delete();
+    acked_q.delete();
+
+    // Handover sent: the abort is ignored and logs nothing, and the MirrorAck hands over
     turn_on();
     start_failover();
     s4_dispatch(2'b11);
@@ -801,22 +830,25 @@ module tb_sch_mout;
     if (mout_ras_mirror_active != 1 || !mout_fo_draining) fail("state with Handover unretired");
     pulse_abort();
     wait_cycles(3);
+    if (abort_count != 2 || off_done_count != 2 || on_clear_count != 2) fail("abort taken after Handover left");
+    if (!mout_fo_draining || !mout_ras_mirror_active) fail("abort after Handover left ended the drain");
+    expect_no_error("abort after Handover left");
+    ack(3);
+    wait_for(failover_done_count, 1, 100, "the handover after the ignored abort");
+    wait_cycles(2);
     fo_recall_done = 1'b0;
-    if (abort_count != 2 || off_done_count != 2 || on_clear_count != 2) fail("second abort pulses");
-    if (mout_fo_draining || mout_fo_handed_over || mout_ras_mirror_active || failover_done_count != 0)
-      fail("state after the abort of an unretired Handover");
-    expect_error(ERR_MIRROR_ABORT, "abort with Handover out");
-    send_rsp(RSP_MIRROR_ACK, 3, '0);
-    wait_cycles(3);
-    expect_error(ERR_RSP_UNEXPECTED, "MirrorAck after the abort");
-    if (mout_fo_handed_over || failover_done_count != 0) fail("late MirrorAck handed over");
+    if (!mout_fo_handed_over || mout_fo_draining || off_done_count != 2 || on_clear_count != 3)
+      fail("state after the handover");
     expect_no_error("failover abort");
   endtask
 
   // Random traffic, a failover, and the handover or an abort
   task automatic test_failover_random();
-    start();
+    int handovers;
+    int aborts_taken = 0, aborts_ignored = 0;
     for (int r = 0; r < 3; r++) begin
+      start();
+      handovers = failover_done_count;
       expect_q.delete();
       sent_q.delete();
       acked_q.delete();
@@ -830,6 +862,9 @@ module tb_sch_mout;
       ack_max = $urandom_range(1, 32);
       wait_cycles($urandom_range(100, 1000));
       start_failover();
+      // In the first round the partner falls silent at the start, so Handover
+      // waits behind a full window when the abort comes
+      if (r == 0) ack_rate = 0;
       wait_cycles($urandom_range(100, 1000));
       s4_rate = 0;
       trk_mout_rec_owed = 1'b1;
@@ -839,15 +874,28 @@ module tb_sch_mout;
       trk_mout_rec_owed = 1'b0;
       fo_recall_done = 1'b1;
       if (r < 2) begin
-        // Partner stops answering, software aborts
+        // Partner stops answering, software aborts. The abort is taken only if
+        // Handover has not left by then, else the handover follows.
         ack_rate = 0;
         wait_cycles($urandom_range(1, 60));
-        pulse_abort();
-        wait_cycles(3);
-        if (mout_fo_draining || mout_ras_mirror_active || mout_fo_handed_over) fail("state after the abort");
-        expect_error(ERR_MIRROR_ABORT, "random abort");
+        if (handover_sent == 0) begin
+          pulse_abort();
+          wait_cycles(3);
+          if (mout_fo_draining || mout_ras_mirror_active || mout_fo_handed_over) fail("state after the abort");
+          expect_error(ERR_MIRROR_ABORT, "random abort");
+          aborts_taken++;
+        end else begin
+          pulse_abort();
+          wait_cycles(3);
+          if (!mout_fo_draining) fail("abort taken after Handover left");
+          ack_rate = 30;
+          wait_for(failover_done_count, handovers + 1, 50000, "the handover after the ignored abort");
+          wait_cycles(2);
+          if (!mout_fo_handed_over) fail("not handed over");
+          aborts_ignored++;
+        end
       end else begin
-        wait_for(failover_done_count, 1, 50000, "the handover");
+        wait_for(failover_done_count, handovers + 1, 50000, "the handover");
         wait_cycles(2);
         if (!mout_fo_handed_over || handover_sent != 0) fail("state after the handover");
         if (expect_q.size() != 0 || sent_q.size() != 0 || acked_q.size() != 0) fail("records left");
@@ -856,7 +904,8 @@ module tb_sch_mout;
       // A late MirrorAck after an abort would log RSP_UNEXPECTED; none is sent here
       expect_no_error("random failover");
     end
-    $display("failover_random: %0d records, %0d retirements", sent_total, retired_total);
+    $display("failover_random: %0d records, %0d retirements, %0d aborts taken, %0d ignored after Handover",
+             sent_total, retired_total, aborts_taken, aborts_ignored);
   endtask
 
   task automatic turn_on_again_after_drain();
