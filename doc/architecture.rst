@@ -147,14 +147,29 @@ two apart. If replays held entries too, a park list filled by two hot lines
 would stop every replay, and with new headers held behind the list, the whole
 slice would wait for those lines. For the same reason the list passes over an
 agent whose head is a refused request while no park entry is spare, and serves
-the other agents. Each slot has a flop that marks a refused request, so the
-pick knows the kind of every head without reading the RAM.
+the other agents. The refused requests of an agent always come first in its
+ring, because a refusal goes to the head and a held header to the tail, so the
+list keeps a count of refused entries per agent and the pick knows the kind of
+every head without reading the RAM.
 
-Failover is not built. When it is, the drain must answer every held header
-Retry and stop replays and RetryGrants until the handover is done (see
-`Failover`_). The list's stage register is the one place that issues both, so
-that is where the drain will act, by answering the staged entry Retry instead of
-offering it for a reservation.
+During a failover drain (see `Failover`_) the stage works differently. The pick
+reads the oldest held header of an agent, which sits right behind its refused
+entries, and the stage answers it Retry and adds one to the agent's refused
+count. Nothing is offered to the tracker pool, so no replay and no RetryGrant
+leaves the list. An entry staged before the drain started, or during a drain
+that has ended, is dropped and read again. Answers that ingress makes itself
+share the Retry queue with the refusals from S4, and they are queued only while
+the queue is below the limit at which new headers stop entering S0, so the
+pipe's refusals always find room.
+
+A header held in the list passes the range check again before it is replayed.
+The slot keeps one bit saying whether the line hashes to the partner, and when
+the stage finds a held header whose line is no longer homed here (the own range
+after the handover), it answers ERR_RESP ``WRONG_HOME`` naming the partner,
+logs ``REQ_WRONG_SLICE`` and drops the entry without a reservation. The answer
+closes the request, which was counted open when it was held. Normally the drain
+has turned every held header into a refused one long before the handover, so
+this is a safety net for the rest.
 
 Pipeline
 --------
@@ -170,7 +185,8 @@ Pipeline
    * - S0
      - Choose a source: victims handed back by trackers and woken parked
        headers first, then replays and resends on a reservation, then victims
-       from ingress, then new headers
+       from ingress, then new headers, and last the recall ops of the
+       failover walk
    * - S1
      - Read the SF bank of the set. Search the tracker CAM, the eviction
        buffer, the park list and the headers in S2 to S4 for the same line.
@@ -202,6 +218,8 @@ Pipeline
        park list (``sch_pipe_park``), the next eviction entry, the table that
        routes VictimWB to its tracker, the dispatch, and the mirror records
        (``sch_pipe_rec``)
+   * - ``sch_pipe_recall``
+     - The recall walk of the failover drain (see `Failover`_)
 
 Only S4 writes the SF, and it writes the state that the transaction will leave
 behind. A RdOwn writes Exclusive for its requester in S4 while its
@@ -814,6 +832,159 @@ its own SF (with full tags) starts empty for them. The old home then grants
 every retried agent and answers each request for its former range with an error
 response naming the new home. Mirroring of the survivor's own range is turned
 off by the drain below.
+
+The failover state of the home lives in ``sch_mout`` beside the mirroring
+state, because the drain ends with a record and the handover comes with that
+record's MirrorAck. Two states are added to the four of the mirror sender.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 12 74
+
+   * - State
+     - Mirrored
+     - Meaning
+   * - OFF
+     - no
+     - Mirroring off. ``CTRL.MIRROR_ON`` turns it on unless the slice has
+       handed over or been promoted.
+   * - ON
+     - yes
+     - Mirroring runs. A failover start is taken only here.
+   * - DRAIN, STOP
+     - no
+     - The mirroring drain and its Stop (see `Turning mirroring off`_)
+   * - FAILOVER
+     - yes
+     - Failover drain, until the walk has ended and Handover is queued.
+       Clearing ``CTRL.MIRROR_ON`` has no effect here.
+   * - HANDOVER
+     - no
+     - Handover queued or sent, waiting for its MirrorAck
+
+A start in any other state, or once the slice has handed over or been
+promoted, is logged as ``FAILOVER_REFUSED`` on the sender's error port (node
+the partner) and changes nothing. A start that comes in the cycle in which
+``CTRL.MIRROR_ON`` is cleared is taken, and the clear is ignored like any clear
+during the drain.
+
+.. list-table:: Failover signals of the home
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Signal
+     - Meaning
+   * - ``mout_fo_draining``
+     - State FAILOVER or HANDOVER. Ingress retries requests, and the walk
+       runs.
+   * - ``mout_fo_handed_over``
+     - Set when Handover retires, held until reset
+   * - ``mout_ras_failover_done``
+     - One-cycle pulse at the handover, raises ``IRQ.FAILOVER_DONE``
+   * - ``mout_ras_mirror_on_clear``
+     - One-cycle pulse at the handover and at a failover abort. ``sch_ras``
+       clears ``CTRL.MIRROR_ON`` on it.
+   * - ``fo_recall_done``
+     - From the walk: every set is empty and the trackers, park list, pipe and
+       eviction buffer are idle
+
+The recall walk (``sch_pipe_recall``) starts once no tracker is open, the park
+list is empty and no request is in S0 to S4. The eviction buffer need not be
+empty, because a way that an older entry still holds is pinned like any other.
+The walk keeps a current set and offers S0 a recall op for it whenever the
+eviction buffer has a free entry. The op carries the set and no tag. It picks
+up the set's pins in S1 and S2 as a request does, and in S3 it raises
+``pipe_sf_recall_s3``, so the SF chooses its victim among the valid ways only
+and reports in ``sf_pipe_occupied_s3`` whether the set holds any valid entry.
+If S4 has a victim, a free eviction entry and, for an owned line, room in the
+record queue, the way moves into the eviction buffer exactly as the victim of a
+miss does (OwnerSnoop record, back-invalidation, owner writeback) and is
+written invalid. Otherwise the op does nothing and a later op tries the set
+again. The first op that finds the set empty moves the walk to the next set,
+and ops of the old set still in flight are ignored. Ops of one set pass S3 every
+other cycle under the same-set rule, and the S4 forward pins the way just
+taken, so a set of 16 owned lines takes at least 17 ops and the walk is paced by the
+eight eviction entries. ``fo_recall_done`` is raised when the last set is empty
+and everything is idle, and held until the drain ends, since ingress retries
+every request and nothing can open a tracker again.
+
+``sch_mout`` queues Handover by the rule it uses for Stop: once
+``fo_recall_done`` is high, no tracker owes or offers a record and S4 writes
+none in that cycle. The state moves to HANDOVER, which drops
+``mout_pipe_mirrored``, so no record can follow Handover. Handover carries no
+retirement for a tracker. When it retires, the queue and window are empty, the
+state returns to OFF, ``mout_fo_handed_over`` is set, and the two pulses above
+go out. ``sch_ras`` clears ``CTRL.MIRROR_ON`` a cycle later, so the sender
+ignores ``ras_mirror_on`` for that cycle, and from then on ``sch_ras`` ignores a
+write that sets it while ``STATUS.HANDED_OVER`` or ``STATUS.PROMOTED`` is set.
+It also clears ``CTRL.MIRROR_ON`` on the rising edge of ``min_ras_promoted``,
+which turns the promoted slice's own mirroring off by the usual drain. A CTRL
+write in the cycle of either clear is newer, so it wins.
+
+``CTRL.MIRROR_ABORT`` in FAILOVER, or in HANDOVER while Handover has not yet
+left for egress, acts as the mirroring abort: the queue (with a queued
+Handover) and the window are cleared, ``mout_abort`` turns awaited MirrorAcks
+into retirements and open Fills and Fetches into home reads, ``MIRROR_ABORT`` is
+logged and ``IRQ.MIRROR_OFF_DONE`` is raised. It also pulses
+``mout_ras_mirror_on_clear``, and the walk stops as ``mout_fo_draining`` falls.
+Once Handover has left, the partner may promote at any moment, so an abort
+from then on is ignored without a log entry and the home waits for the
+MirrorAck of Handover. Otherwise the model finds two homes for the range: the
+abort ends the failover here while the record already on its way promotes the
+partner. An abort that comes while Handover is at the head of the queue holds
+the offer to egress back for that cycle, so the two can not cross. Recall ops already past S0 when
+the drain ends still finish, so up to four more lines may be moved into the
+eviction buffer. That costs their holders a reload and nothing else.
+
+Two failovers started at both slices of a pair before either has handed over
+are not refused, because each start sees its own slice mirroring. The
+specification does not cover that case, and no test runs it.
+
+Ingress takes three levels from the failover state. They are tied low in a build
+without ``MIRROR_EN``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 20 56
+
+   * - Input
+     - From
+     - Effect in ingress
+   * - ``fo_draining``
+     - mirror sender
+     - Requests other than CleanEvict are answered Retry, the list's stage
+       turns held headers into refused ones, and nothing is reserved
+   * - ``fo_handed_over``
+     - mirror sender
+     - The own range fails the range check, and ``WRONG_HOME`` names the
+       partner
+   * - ``min_promoted``
+     - mirror receiver
+     - The partner's range passes the range check, and agents' writebacks of
+       its lines are home data
+
+While the drain runs, a request that passes the checks is answered Retry and
+kept in its agent's list as a refused entry, so it gets its RetryGrant once the
+list runs again. A new request goes to the tail of the list and waits at the
+REQ head until the stage has turned every held header of its agent, which keeps
+the refused entries first. A resend on a live reservation goes to the head, and
+ingress gives its tracker back on the release input of ``sch_trk``. Two more
+kinds of request are taken back when the drain starts, because they were
+reserved but have not entered S0: a replay waiting in the replay queue (it is
+answered Retry) and a RetryGrant still waiting in its answer queue (it is not
+sent, and its agent already holds its Retry). Both return to the head of their
+list and give their tracker back. A tracker is given back only while no header
+on its reservation has entered S0, so a reservation is never released while
+its header is in S0 to S4. Headers already offered to S0 are withdrawn, because
+only CleanEvicts are offered during the drain. CleanEvicts, victims and other
+DAT are taken as usual.
+
+When the drain ends with the handover, the list runs again and grants every
+refused request in turn. Its resend fails the range check and gets ERR_RESP
+``WRONG_HOME`` naming the partner, and its tracker is given back with the
+answer. A CleanEvict for the former range is logged and dropped like any
+CleanEvict that fails a check. When the drain ends with an abort, the same
+grants are served here as usual.
 
 Turning mirroring off
 ---------------------

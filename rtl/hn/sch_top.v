@@ -232,6 +232,16 @@ module sch_top (
 
   /* verilator lint_off UNUSEDSIGNAL */
   wire [ADDR_W-1:0] ing_trk_rsv_addr;
+  wire ing_trk_rsv_release;
+  wire [TRK_W-1:0] ing_trk_rsv_release_trk;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Failover state: the drain and handover of the home role, and the promotion of the mirror role
+  wire mout_fo_draining;
+  wire mout_fo_handed_over;
+  wire min_ras_promoted;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire fo_recall_done;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Mirror-role streams of ingress, unused in a build without mirroring
@@ -255,6 +265,9 @@ module sch_top (
       .strap_slice_id(strap_slice_id),
       .strap_partner_id(strap_partner_id),
       .sf_init_done(init_done),
+      .fo_draining(mout_fo_draining),
+      .fo_handed_over(mout_fo_handed_over),
+      .min_promoted(min_ras_promoted),
       .req_in_valid(req_in_valid),
       .req_in_flit(req_in_flit),
       .req_in_credit(req_in_credit),
@@ -279,6 +292,8 @@ module sch_top (
       .ing_trk_rsv_txn(ing_trk_rsv_txn),
       .ing_trk_rsv_addr(ing_trk_rsv_addr),
       .ing_trk_rsv_replay(ing_trk_rsv_replay),
+      .ing_trk_rsv_release(ing_trk_rsv_release),
+      .ing_trk_rsv_release_trk(ing_trk_rsv_release_trk),
       .trk_ing_rsv_ready(trk_ing_rsv_ready),
       .trk_ing_rsv_trk(trk_ing_rsv_trk),
       .trk_ing_rsv_live(trk_pipe_rsv_valid),
@@ -339,6 +354,8 @@ module sch_top (
   wire sf_pipe_stall_s1;
   wire pipe_sf_hold_s2;
   wire [SF_WAYS-1:0] pipe_sf_pin_s3;
+  wire pipe_sf_recall_s3;
+  wire sf_pipe_occupied_s3;
   wire sf_pipe_hit_s3;
   wire [WAY_W-1:0] sf_pipe_hit_way_s3;
   wire [ENTRY_W-1:0] sf_pipe_hit_entry_s3;
@@ -372,6 +389,8 @@ module sch_top (
       .sf_pipe_stall_s1(sf_pipe_stall_s1),
       .pipe_sf_hold_s2(pipe_sf_hold_s2),
       .pipe_sf_pin_s3(pipe_sf_pin_s3),
+      .pipe_sf_recall_s3(pipe_sf_recall_s3),
+      .sf_pipe_occupied_s3(sf_pipe_occupied_s3),
       .sf_pipe_hit_s3(sf_pipe_hit_s3),
       .sf_pipe_hit_way_s3(sf_pipe_hit_way_s3),
       .sf_pipe_hit_entry_s3(sf_pipe_hit_entry_s3),
@@ -555,6 +574,8 @@ module sch_top (
       .sf_pipe_stall_s1(sf_pipe_stall_s1),
       .pipe_sf_hold_s2(pipe_sf_hold_s2),
       .pipe_sf_pin_s3(pipe_sf_pin_s3),
+      .pipe_sf_recall_s3(pipe_sf_recall_s3),
+      .sf_pipe_occupied_s3(sf_pipe_occupied_s3),
       .sf_pipe_hit_s3(sf_pipe_hit_s3),
       .sf_pipe_hit_way_s3(sf_pipe_hit_way_s3),
       .sf_pipe_hit_entry_s3(sf_pipe_hit_entry_s3),
@@ -682,6 +703,8 @@ module sch_top (
       .pipe_snp_mirrored_s4(pipe_snp_mirrored_s4),
       .pipe_evict_mirrored_s4(pipe_evict_mirrored_s4),
       .pipe_evict_rec_s4(pipe_evict_rec_s4),
+      .mout_fo_draining(mout_fo_draining),
+      .fo_recall_done(fo_recall_done),
       .pipe_ras_err_valid(pipe_ras_err_valid),
       .pipe_ras_err_event(pipe_ras_err_event)
   );
@@ -838,6 +861,8 @@ module sch_top (
       .ing_trk_rsv_agent(ing_trk_rsv_agent),
       .ing_trk_rsv_txn(ing_trk_rsv_txn),
       .ing_trk_rsv_replay(ing_trk_rsv_replay),
+      .ing_trk_rsv_release(ing_trk_rsv_release),
+      .ing_trk_rsv_release_trk(ing_trk_rsv_release_trk),
       .trk_ing_rsv_ready(trk_ing_rsv_ready),
       .trk_ing_rsv_trk(trk_ing_rsv_trk),
       .snp_trk_rsp_valid(snp_trk_rsp_valid),
@@ -1231,11 +1256,14 @@ module sch_top (
   wire mem_min_wr_error;
   wire [DBUF_LINES-1:0] mem_min_free;
   /* verilator lint_on UNUSEDSIGNAL */
+  wire [SLICE_W-1:0] mem_partner_id;
 
   sch_mem u_mem (
       .clk(clk),
       .rst_n(core_rst_n),
       .ras_mem_starve_bound(ras_starve_bound),
+      .min_promoted(min_ras_promoted),
+      .strap_partner_id(mem_partner_id),
       .mem_pipe_rd_ok(mem_pipe_rd_ok),
       .pipe_mem_rd_s4(pipe_mem_rd_s4),
       .pipe_mem_rd_line_addr_s4(pipe_mem_rd_line_addr_s4),
@@ -1439,9 +1467,9 @@ module sch_top (
   wire [ERR_EVENT_W-1:0] mout_ras_err_event;
   wire min_ras_err_valid;
   wire [ERR_EVENT_W-1:0] min_ras_err_event;
-  wire min_ras_promoted;
+  wire mout_ras_failover_done;
+  wire mout_ras_mirror_on_clear;
 
-  // Failover is not built, so its start has no client
   /* verilator lint_off UNUSEDSIGNAL */
   wire ras_failover_start;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -1480,10 +1508,17 @@ module sch_top (
           .ras_fill_en(ras_fill_en),
           .ras_mirror_abort(ras_mirror_abort),
           .ras_mirror_timeout(ras_mirror_timeout),
+          .ras_failover_start(ras_failover_start),
+          .min_promoted(min_ras_promoted),
+          .fo_recall_done(fo_recall_done),
           .mout_ras_mirror_active(mout_ras_mirror_active),
           .mout_ras_mirror_draining(mout_ras_mirror_draining),
           .mout_ras_mirror_timeout(mout_ras_mirror_timeout),
           .mout_ras_mirror_off_done(mout_ras_mirror_off_done),
+          .mout_fo_draining(mout_fo_draining),
+          .mout_fo_handed_over(mout_fo_handed_over),
+          .mout_ras_failover_done(mout_ras_failover_done),
+          .mout_ras_mirror_on_clear(mout_ras_mirror_on_clear),
           .pipe_mout_rec_valid_s4(pipe_mout_rec_valid_s4),
           .pipe_mout_rec_s4(pipe_mout_rec_s4),
           .mout_pipe_room(mout_pipe_room),
@@ -1568,6 +1603,7 @@ module sch_top (
           .min_ras_err_event(min_ras_err_event),
           .min_ras_promoted(min_ras_promoted)
       );
+      assign mem_partner_id = strap_partner_id;
     end else begin : g_no_mirror
       assign dbuf_mem_rd_ready = dbuf_home_rd_ready;
       assign dbuf_mem_rd_data = dbuf_home_rd_data;
@@ -1576,6 +1612,10 @@ module sch_top (
       assign mout_ras_mirror_draining = 1'b0;
       assign mout_ras_mirror_timeout = 1'b0;
       assign mout_ras_mirror_off_done = 1'b0;
+      assign mout_fo_draining = 1'b0;
+      assign mout_fo_handed_over = 1'b0;
+      assign mout_ras_failover_done = 1'b0;
+      assign mout_ras_mirror_on_clear = 1'b0;
       assign mout_pipe_room = 1'b0;
       assign mout_pipe_mirrored = 1'b0;
       assign mout_pipe_fill_en = 1'b0;
@@ -1618,6 +1658,7 @@ module sch_top (
       assign min_ras_err_valid = 1'b0;
       assign min_ras_err_event = {ERR_EVENT_W{1'b0}};
       assign min_ras_promoted = 1'b0;
+      assign mem_partner_id = {SLICE_W{1'b0}};
     end
   endgenerate
 
@@ -1670,13 +1711,14 @@ module sch_top (
       .sf_ras_init_done(init_done),
       .mout_ras_mirror_active(mout_ras_mirror_active),
       .mout_ras_mirror_draining(mout_ras_mirror_draining),
-      .mout_ras_failover_draining(1'b0),
-      .mout_ras_handed_over(1'b0),
+      .mout_ras_failover_draining(mout_fo_draining),
+      .mout_ras_handed_over(mout_fo_handed_over),
       .min_ras_promoted(min_ras_promoted),
       .trk_ras_open_trackers(trk_ras_open_trackers),
       .mout_ras_mirror_timeout(mout_ras_mirror_timeout),
-      .mout_ras_failover_done(1'b0),
+      .mout_ras_failover_done(mout_ras_failover_done),
       .mout_ras_mirror_off_done(mout_ras_mirror_off_done),
+      .mout_ras_mirror_on_clear(mout_ras_mirror_on_clear),
       .sf_ras_inject_done(sf_ras_inject_done),
       .ras_mirror_on(ras_mirror_on),
       .ras_fill_en(ras_fill_en),
