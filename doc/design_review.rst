@@ -312,5 +312,8 @@ from the last ``make test`` run of the build as it stands.
        and RetryGrants stop until the handover is done, and every replay
        passes the range check.
      - ``failover_retry_list`` (failover in mid-traffic with requests held in
-       the retry list)
-     - not written (failover is not built)
+       the retry list); unit tests ``sch_ingress/drain_held``,
+       ``sch_ingress/drain_resend``, ``sch_ingress/drain_grant`` and
+       ``sch_ingress/handover_held``
+     - unit tests pass. ``failover_retry_list`` runs the drain but never
+       reaches the handover, because the recall walk is not built yet
