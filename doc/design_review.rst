@@ -315,5 +315,6 @@ from the last ``make test`` run of the build as it stands.
        the retry list); unit tests ``sch_ingress/drain_held``,
        ``sch_ingress/drain_resend``, ``sch_ingress/drain_grant`` and
        ``sch_ingress/handover_held``
-     - unit tests pass. ``failover_retry_list`` runs the drain but never
-       reaches the handover, because the recall walk is not built yet
+     - unit tests pass. ``failover_retry_list`` passes: the held RdOwn gets
+       Retry, RetryGrant and ``WRONG_HOME`` from the old home and its OwnAck
+       from the new one
