@@ -1667,6 +1667,25 @@ module tb_sch_min;
     if (axi_get(line_b) !== stale) fail("victim of a lost entry written");
   endtask
 
+  task automatic t_handover_lost_invalid();
+    // Two flipped bits in an invalid way lose a set in which no entry names an owner. Handover must
+    // still wait for agent 8's victim of line c, whose entry is good.
+    op_grant(line_c, 8);
+    quiesce();
+    flip_entry(line_b, SF_WAYS - 1, 3, 11);
+    exp_ev[ERR_SF_UNCORRECTABLE]++;
+    op_read_lost(line_b, 1'b0);
+    quiesce();
+    src_hold[8] = 1'b1;
+    op_evict(line_c);
+    send_handover();
+    wait_acked(hand_index - 1);
+    handover_held(300, "agent 8's victim is still awaited");
+    src_hold[8] = 1'b0;
+    handover_done(2000);
+    if (axi_get(line_c) !== exp_get(line_c)) fail("promoted before agent 8's victim was written");
+  endtask
+
   task automatic t_read_overlap();
     int start;
     // Fills and Fetches of eight lines with slow memory overlap, and a write of a line whose read
@@ -1809,6 +1828,7 @@ module tb_sch_min;
       "handover_write": t_handover_write();
       "handover_order": t_handover_order();
       "handover_lost": t_handover_lost();
+      "handover_lost_invalid": t_handover_lost_invalid();
       "promoted_late": t_promoted_late();
       "promoted_reset": t_promoted_reset();
       "turn_on_race": t_turn_on_race();
