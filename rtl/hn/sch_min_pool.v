@@ -287,7 +287,9 @@ module sch_min_pool (
     end
   end
 
-  wire [  MIN_DESC-1:0] drop_vec = (fill_q | held_q) & (stale_vec | flush_q);
+  // A copy ages from its last beat. A half-received one is never stale, because its second beat
+  // can be held behind a flit that waits for room in this pool.
+  wire [  MIN_DESC-1:0] drop_vec = (held_q & stale_vec) | ((fill_q | held_q) & flush_q);
   reg  [MIN_DESC_W-1:0] drop_idx;
   always @(*) begin
     drop_idx = {MIN_DESC_W{1'b0}};
@@ -562,7 +564,7 @@ module sch_min_pool (
         poison_q[i] <= (mem_min_pool_wr_beat == 1'b0) ? mem_min_pool_wr_poison :
             (poison_q[i] || mem_min_pool_wr_poison);
       end
-      if (dat_alloc_vec[i]) begin
+      if (dat_alloc_vec[i] || dat_done_vec[i]) begin
         age_q[i] <= {MIN_AGE_W{1'b0}};
       end else if (eng_pool_retire && !stale_vec[i]) begin
         age_q[i] <= age_q[i] + 1'b1;
