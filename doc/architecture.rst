@@ -472,6 +472,16 @@ request port, because all 16 slots are in use, orders nothing, so a client
 that posts writes must itself hold reads of a line until that line's write has
 been taken.
 
+After the mirror role has been promoted (``min_promoted``), a home read or
+write of a line whose slice hash names the partner goes to the mirror region,
+where the mirror copy is. Address bit 52 is worked out from the slice hash
+when the request takes its slot and is kept beside the line, and the same-line
+checks still compare lines as the ports give them, because one line address
+is only ever used in one region. While promoted, the S4 read no longer loads
+AR directly and goes through the home queue, so the hash (twelve 4-bit groups
+folded by XOR) stays off the AR path. This costs a promoted slice one cycle
+of AR latency.
+
 Mirroring
 =========
 
@@ -698,6 +708,14 @@ compared in the next cycle. A row with an error is written back in the job's
 last cycle, corrected, and the error is logged. An uncorrectable entry reads
 as empty and sets the lost bit in every entry of its set, which then fails
 every Fill and Fetch of the set until the next clear walk.
+
+Handover is done once the shadow directory counts no owned entry beyond the
+ways lost to uncorrectable errors and every mirror write has had its B. From
+then on the engine starts no job, so nothing more is written to the mirror
+region, and the receiver promotes (``min_ras_promoted``) when Handover
+retires behind every earlier record. A promoted receiver logs and drops
+every record, drops held copies with an event and later copies without one,
+and logs HomeData once per line.
 
 Ordering engine
 ---------------

@@ -37,37 +37,42 @@ wall time. The target fails if any run failed. The runs are outside CI.
    * - ``msg_core``
      - message model, core features, 2 requests
      - 40,910
-     - 11 s
+     - 17 s
      - pass
    * - ``msg_chain``
      - message model, RdOwn only, 3 requests
      - 398,650
-     - 90 s
+     - 136 s
      - pass
    * - ``msg_one_line``
      - message model, core features on one line, 3 requests
      - 20,880
-     - 4 s
+     - 5 s
      - pass
    * - ``msg_amo``
      - message model, AMO and one poisoned read, 2 requests
      - 200,256
-     - 61 s
+     - 84 s
      - pass
    * - ``msg_modes``
-     - message model, Stop and failover, 2 requests
-     - 189,979
-     - 54 s
+     - message model, Stop and failover with its abort and promotion, 2 requests
+     - 408,391
+     - 147 s
      - pass
    * - ``msg_dct``
      - message model, direct transfer, 2 requests
-     - 43,094
-     - 12 s
+     - 43,166
+     - 17 s
      - pass
    * - ``msg_dct_poison``
      - message model, direct transfer and one poisoned read, 2 requests
-     - 184,203
-     - 55 s
+     - 184,491
+     - 73 s
+     - pass
+   * - ``msg_dct_chain``
+     - message model, direct transfer, RdOwn only, 3 requests
+     - 505,882
+     - 145 s
      - pass
    * - ``pipe_core``
      - pipeline model, 2 lines in one set
@@ -77,12 +82,17 @@ wall time. The target fails if any run failed. The runs are outside CI.
    * - ``pipe_sets``
      - pipeline model, 3 lines in two sets of one bank
      - 997,747
-     - 45 s
+     - 47 s
      - pass
 
 The times are wall times of the verifier alone, on this machine with other
-jobs running beside it. Compiling each verifier takes between 20 s and a few
-minutes more, and the whole of ``make model`` took about 15 minutes. The
+jobs running beside it (a load of about 14 on 8 cores in the last run).
+Compiling each verifier takes between 20 s and a few minutes more, and the
+whole of ``make model`` took about 40 minutes under that load. Adding the
+failover drain, abort and promotion took ``msg_modes`` from 189,979 to
+408,391 states. ``msg_dct`` and ``msg_dct_poison`` moved slightly with the
+same change (from 43,094 and 184,203 states), although no new rule fires with
+failover off. We have not traced why. The
 message runs spend most of their time in the liveness pass that follows the
 exploration.
 
@@ -153,6 +163,22 @@ The model contains:
   geometry (one entry).
 * Turning mirroring off with Stop, and failover with the snoop filter walk and
   Handover.
+* The failover drain as the "Scilla-HN interface" gives it. A request that
+  reaches the home during the drain is answered Retry and kept in the home's
+  retry list, and the agent keeps it open until its RetryGrant, which the
+  home sends once the drain has ended. A failover start is taken only while
+  mirroring is on and no drain runs.
+* Promotion. When the mirror retires Handover it answers MirrorAck, and from
+  then on the home rules act for the promoted mirror, with the mirror copy as
+  its memory and no mirroring. The old home, on that MirrorAck, answers every
+  request for its range, resends included, with ``WRONG_HOME``, and drops
+  CleanEvicts. An agent answered ``WRONG_HOME`` sends that request and its
+  later ones to the promoted mirror.
+* The failover abort, for a partner that has stopped answering. Every record
+  not yet retired is lost with the partner, awaited MirrorAcks count as
+  received, an open Fetch becomes a home read, and the home stays home for
+  its range with mirroring off. Late MirrorAcks and recovery data are
+  dropped, and the retried agents are granted and served by the old home.
 * AMO as a home read-modify-write that recalls every copy, the requester's own
   copy included, and sends HomeWrite to the mirror.
 
@@ -171,11 +197,13 @@ Properties checked:
   last written value of every line that is poisoned at home and that no
   agent holds Modified, so a later read of it can still be repaired.
 * The promoted mirror holds the last written value of every line.
+* The mirror promotes only while the old home waits for the MirrorAck of
+  Handover and tracks no line, so the range never has two homes.
 * Progress. From every reachable state a state with every channel empty, no
   tracker, eviction entry or parked request, and no request open at any agent
   can be reached (a rumur ``liveness`` property). A deadlock fails this too.
 
-The model also has seven rumur ``cover`` properties, and a run in which one is
+The model also has ten rumur ``cover`` properties, and a run in which one is
 never reached fails. Three cover the changed mirroring rules in every run: a
 Grant record at the head of the stream with no shadow entry (it follows an
 OwnerSnoop), an InvWB or DgdWB copy in the mirror's list while its OwnerSnoop
@@ -188,10 +216,15 @@ in ``msg_dct`` and ``msg_dct_poison``. Each verifier log lists how many
 states reached each cover. In ``msg_dct`` the three direct transfer covers
 were reached in 158, 114 and 76 states. The seventh covers decision 16, an
 OwnAck with ``DAT_POISON`` on its way to the requester. It counts only in
-``msg_dct_poison`` and was reached there in 14 states.
+``msg_dct_poison`` and was reached there in 14 states. The last three cover
+the failover and count only in ``msg_modes``: a request retried in the drain
+granted after an abort (4,426 states), the old home's ``WRONG_HOME`` on its
+way (948 states), and a grant from the promoted mirror to an agent that was
+sent there by ``WRONG_HOME`` (860 states).
 
-Three deliberate test bugs (not part of the project) were run on copies of
-the message model in ``build/model_bugs``. Each was caught:
+Five deliberate test bugs (not part of the project) were run on copies of
+the message model in ``build/model_bugs`` and ``build/model_bugs_fo``. Each
+was caught:
 
 .. list-table::
    :header-rows: 1
@@ -209,9 +242,16 @@ the message model in ``build/model_bugs``. Each was caught:
    * - An agent may store into a line that arrived poisoned
      - ``msg_dct_poison``
      - caught, "a poisoned copy is clean", after 63,891 states
+   * - A failover start is taken during the Stop drain
+     - ``msg_modes``
+     - caught, "promoted mirror holds stale data", after 52,446 states
+   * - A failover start is taken again after an abort
+     - ``msg_modes``
+     - caught, "record after Stop or Handover", after 2,521 states
 
-Each copy was built without compiler optimization and run on one thread,
-and the state count is the number explored when the check failed.
+Each copy was built without compiler optimization and the state count is the
+number explored when the check failed. The first three ran on one thread and
+the two failover copies on two.
 
 Bounds of the runs
 ~~~~~~~~~~~~~~~~~~
@@ -271,7 +311,9 @@ hand. Only those named by a cover property are counted by rumur.
    * - ``msg_modes``
      - ``REQUEST_BUDGET=2``, AMO and poison off
      - Stop and its drain, failover with the walk and Handover, Handover
-       taking a victim its shadow entry still waits for
+       taking a victim its shadow entry still waits for, a request retried in
+       the drain and granted after an abort, the old home answering
+       ``WRONG_HOME`` and the promoted mirror serving the line
      - Stop or failover during a chain of three owners, so the worked
        timeline is not checked across a failover
    * - ``msg_dct``
@@ -301,8 +343,9 @@ Left out of every message run
   copies until the record with sequence number 0.
 * Tainted sets and their broadcast Inv.
 * RdIO and WrIO. AMO stands in for the recall and home write they share.
-* Retry lists, RetryGrant and reservations. A Retry ends the request and the
-  agent may send it again. The pipeline model covers the retry causes.
+* Retry lists, RetryGrant and reservations outside the failover drain. Any
+  other Retry ends the request and the agent may send it again. The pipeline
+  model covers the retry causes.
 * Credits, the home's record queue of 16, the window of 32 records and the
   data pool bound. Channels are unbounded in effect (an overflow of the
   model's FIFO is an error), and a decision never waits for room in the
@@ -314,8 +357,14 @@ Left out of every message run
   not counted.
 * The data buffer. The rule that a poisoned read frees its buffer line before
   Fetch is not represented.
-* After Handover the promoted mirror is checked, but it does not serve
-  requests.
+* An abort while a Fill record waits for its MirrorAck, and an abort once
+  Handover has left the home (see the counterexamples below). The model does
+  not take the abort in either state.
+* A partner that is slow rather than gone. After the abort the mirror in the
+  model takes no more records, so a record that has left the home is never
+  applied late.
+* The promoted slice as home of its own range, so neither its own drain nor a
+  failover start refused there is modelled.
 
 Pipeline model
 --------------
@@ -570,6 +619,12 @@ Messages
     Grant record went with the InvFwd. The rule covers every tracker that
     queues its Grant record before it reads memory.
     This came from the counterexample below.
+17. A failover abort is taken only while Handover has not left the home. Once
+    it has, the home keeps draining until the MirrorAck of Handover. The
+    "Scilla-HN interface" asks software to read the partner's
+    ``STATUS.PROMOTED`` before it aborts, which does not close the window in
+    which Handover is on its way (see the counterexample below). This rule
+    is a proposal. The interface has not taken it yet.
 
 Counterexamples
 ---------------
@@ -633,6 +688,44 @@ usual, and a forward from agent 2 passes the poison on. With the rule
 is reached. The deliberate test bug that leaves ``DAT_POISON`` clear on this
 grant is caught (see Message model). The RTL does not send InvFwd or DgdFwd
 yet, so no directed case is written.
+
+Failover abort while Handover is on its way (message model)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+We first gave the model the abort as the "Scilla-HN interface" words it:
+software may abort while the drain runs, and reads the partner's
+``STATUS.PROMOTED`` first. A copy of ``msg_modes`` with that rule fails after
+357 states with "promoted while the old home still serves the range":
+
+1. The home starts the failover with nothing tracked, walks an empty snoop
+   filter and sends Handover.
+2. Software reads the partner's ``STATUS``, finds ``PROMOTED`` clear and
+   aborts. The home stays home for its range.
+3. The mirror retires Handover and promotes. Both slices are now home for
+   the range.
+
+The abort cannot call back a record that has left the home, so reading
+``PROMOTED`` first does not help. The rule change we propose is decision 17:
+the home ignores the abort once Handover has left it and waits for the
+MirrorAck of Handover, and a partner that dies in that window is dealt with
+by resetting both slices. The shipped model takes the abort only before
+Handover is sent.
+
+Failover abort with a Fill open (message model)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The first run with the abort also turned an open Fill into a home read, as
+the interface says for the mirroring abort. It failed after 36,957 states
+with "DataAck not awaited": the mirror had taken the Fill record and sent
+FillData and the MirrorAck, the abort came before that MirrorAck reached the
+home, and the home then sent its own DataAck. The agent got two grants for
+one RdShared. The same holds for the abort of a mirroring drain, because the
+home cannot tell whether a Fill record that has left was applied. The
+interface does not say what an agent does with a second grant. We have not
+settled a rule. One option is that the requester keeps the first grant and
+drops the second without CompAck, which needs the home to hold the line Busy
+until both could have arrived. The shipped model takes no abort while a
+Fill record waits for its MirrorAck.
 
 The other message runs have reported no protocol counterexample. The only
 other traces seen were model artefacts: a deadlock report in a state where

@@ -38,7 +38,7 @@ type
     M_INV, M_DGD, M_INV_FWD, M_DGD_FWD,
     -- RSP
     M_INV_ACK, M_DGD_ACK, M_COMP_ACK, M_UPGRADE_ACK, M_RETRY, M_AMO_RESP,
-    M_MIRROR_ACK, M_STOP_ACK,
+    M_MIRROR_ACK, M_STOP_ACK, M_HANDOVER_ACK, M_WRONG_HOME, M_RETRY_GRANT,
     -- DAT
     M_DATA_ACK, M_OWN_ACK, M_VICTIM_WB, M_INV_WB, M_DGD_WB, M_FILL_DATA,
     M_RECOVERY_DATA, M_FWD_DATA,
@@ -79,6 +79,8 @@ type
     pend: ReqKind;
     mirrored: boolean;
     poison: boolean;
+    held: boolean;       -- retried into the retry list, waits for RetryGrant
+    resent: boolean;     -- the open request is a resend after RetryGrant
   end;
 
   SfEntry: record
@@ -105,6 +107,7 @@ type
     fetch: boolean;
     hold: boolean;
     records: 0..3;
+    fill: boolean;
     fwd: boolean;
     grant_recorded: boolean;
     granted: boolean;
@@ -136,8 +139,9 @@ type
     owner: Agent;
   end;
 
-  HomeMode: enum {HM_ON, HM_STOPPING, HM_STOP_WAIT, HM_OFF, HM_FAILOVER, HM_HANDED};
-  MirrorMode: enum {MM_ON, MM_OFF, MM_PROMOTED};
+  HomeMode: enum {HM_ON, HM_STOPPING, HM_STOP_WAIT, HM_OFF, HM_FAILOVER, HM_HANDOVER_WAIT, HM_HANDED};
+  -- MM_GONE: the partner stopped answering and the failover was aborted
+  MirrorMode: enum {MM_ON, MM_OFF, MM_PROMOTED, MM_GONE};
 
 var
   agents: array [Agent] of array [Line] of AgentLine;
@@ -146,12 +150,20 @@ var
   a2h: array [Agent] of array [Chan] of Fifo;
   h2a: array [Agent] of array [Chan] of Fifo;
   a2m: array [Agent] of List;
+  a2p: array [Agent] of Fifo;
   m2a: array [Agent] of Fifo;
   fwd: array [Agent] of Fifo;
   h2m: Stream;
   m2h: array [Chan] of Fifo;
 
   home_mode: HomeMode;
+  -- After promotion the home rules act for the promoted mirror, whose memory
+  -- is the mirror copy. The old home only answers Retry, RetryGrant and
+  -- WRONG_HOME, and agents it has answered WRONG_HOME send there instead.
+  promoted_home: boolean;
+  redirected: array [Agent] of boolean;
+  retry_list: array [Agent] of boolean;
+  fo_aborted: boolean;
   home_mem: array [Line] of MemLine;
   poison_left: 0..1;
   requests_left: 0..REQUEST_BUDGET;
@@ -328,6 +340,47 @@ begin
   ListAppend(a2m[a], m);
 end;
 
+-- a request goes to the home named by the hash, or to the promoted mirror
+-- once the old home has answered WRONG_HOME
+function ReqRoom(a: Agent): boolean;
+begin
+  if redirected[a] then
+    return a2p[a].count < CHAN_DEPTH;
+  endif;
+  return a2h[a][C_REQ].count < CHAN_DEPTH;
+end;
+
+procedure SendRequest(a: Agent; mtype: MsgType; l: Line);
+var m: Message;
+begin
+  undefine m;
+  m.mtype := mtype;
+  m.line := l;
+  m.flag := false;
+  if redirected[a] then
+    Send(a2p[a], m);
+  else
+    Send(a2h[a][C_REQ], m);
+  endif;
+end;
+
+function RequestType(kind: ReqKind): MsgType;
+begin
+  if kind = RK_RD_SHARED then return M_RD_SHARED;
+  elsif kind = RK_RD_OWN then return M_RD_OWN;
+  elsif kind = RK_UPGRADE then return M_UPGRADE;
+  else return M_AMO;
+  endif;
+end;
+
+-- the request of a line ends at the agent
+procedure Finish(a: Agent; l: Line);
+begin
+  agents[a][l].pend := RK_NONE;
+  agents[a][l].held := false;
+  agents[a][l].resent := false;
+end;
+
 -- home
 
 function CanRequest(a: Agent): boolean;
@@ -343,6 +396,12 @@ end;
 function RecordsOn(): boolean;
 begin
   return home_mode = HM_ON | home_mode = HM_FAILOVER;
+end;
+
+-- from the accepted failover start until the MirrorAck of Handover
+function Draining(): boolean;
+begin
+  return home_mode = HM_FAILOVER | home_mode = HM_HANDOVER_WAIT;
 end;
 
 function LineHeld(l: Line): boolean;
@@ -371,6 +430,7 @@ begin
   t.fetch := false;
   t.hold := false;
   t.records := 0;
+  t.fill := false;
   t.fwd := false;
   t.grant_recorded := false;
   t.granted := false;
@@ -454,8 +514,28 @@ begin
 end;
 
 procedure Retry(r: Agent; l: Line);
+var m: Message;
 begin
-  SendHomeToAgent(r, C_RSP, M_RETRY, l, 0, false, false);
+  undefine m;
+  m.mtype := M_RETRY;
+  m.line := l;
+  m.flag := false;
+  m.mirrored := false;
+  Send(h2a[r][C_RSP], m);
+end;
+
+-- during the failover drain a request waits in the retry list for its
+-- RetryGrant (the flag of the Retry)
+procedure RetryHeld(r: Agent; l: Line);
+var m: Message;
+begin
+  undefine m;
+  m.mtype := M_RETRY;
+  m.line := l;
+  m.flag := true;
+  m.mirrored := false;
+  Send(h2a[r][C_RSP], m);
+  retry_list[r] := true;
 end;
 
 function AcksDone(t: Tracker): boolean;
@@ -511,8 +591,8 @@ var hit: boolean;
     sharer: boolean;
     mirrored: boolean;
 begin
-  if home_mode = HM_FAILOVER | home_mode = HM_HANDED then
-    Retry(r, l);
+  if Draining() then
+    RetryHeld(r, l);
     return false;
   endif;
 
@@ -566,6 +646,7 @@ begin
       if mirrored & hit & use_fill then
         -- nearby requester, the mirror sends the data
         RecordAgent(trk[l], R_FILL, r);
+        trk[l].fill := true;
         trk[l].granted := true;
         trk[l].comp_ack := true;
       else
@@ -639,8 +720,8 @@ end;
 procedure Arrive(r: Agent; l: Line; kind: ReqKind; use_fill: boolean);
 var allocated: boolean;
 begin
-  if home_mode = HM_FAILOVER | home_mode = HM_HANDED then
-    Retry(r, l);
+  if Draining() then
+    RetryHeld(r, l);
   elsif LineHeld(l) then
     park[l].slot[park[l].count].agent := r;
     park[l].slot[park[l].count].kind := kind;
@@ -724,7 +805,13 @@ begin
       undefine agents[a][l];
       agents[a][l].st := CI;
       agents[a][l].pend := RK_NONE;
+      agents[a][l].held := false;
+      agents[a][l].resent := false;
     endfor;
+    redirected[a] := false;
+    retry_list[a] := false;
+    undefine a2p[a];
+    a2p[a].count := 0;
     for c: Chan do
       undefine a2h[a][c];
       a2h[a][c].count := 0;
@@ -757,6 +844,8 @@ begin
   undefine sf;
   sf.valid := false;
   home_mode := HM_ON;
+  promoted_home := false;
+  fo_aborted := false;
   poison_left := POISON_BUDGET;
   requests_left := REQUEST_BUDGET;
   mirror_mode := MM_ON;
@@ -770,37 +859,37 @@ end;
 ruleset a: Agent; l: Line do
 
   rule "agent issues RdShared"
-    RD_SHARED_ON & CanRequest(a) & agents[a][l].st = CI & agents[a][l].pend = RK_NONE & a2h[a][C_REQ].count < CHAN_DEPTH
+    RD_SHARED_ON & CanRequest(a) & agents[a][l].st = CI & agents[a][l].pend = RK_NONE & ReqRoom(a)
   ==>
   begin
-    SendAgentToHome(a, C_REQ, M_RD_SHARED, l, 0, false, false);
+    SendRequest(a, M_RD_SHARED, l);
     requests_left := requests_left - 1;
     agents[a][l].pend := RK_RD_SHARED;
   end;
 
   rule "agent issues RdOwn"
-    CanRequest(a) & agents[a][l].st = CI & agents[a][l].pend = RK_NONE & a2h[a][C_REQ].count < CHAN_DEPTH
+    CanRequest(a) & agents[a][l].st = CI & agents[a][l].pend = RK_NONE & ReqRoom(a)
   ==>
   begin
-    SendAgentToHome(a, C_REQ, M_RD_OWN, l, 0, false, false);
+    SendRequest(a, M_RD_OWN, l);
     requests_left := requests_left - 1;
     agents[a][l].pend := RK_RD_OWN;
   end;
 
   rule "agent issues Upgrade"
-    CanRequest(a) & agents[a][l].st = CS & agents[a][l].pend = RK_NONE & a2h[a][C_REQ].count < CHAN_DEPTH
+    CanRequest(a) & agents[a][l].st = CS & agents[a][l].pend = RK_NONE & ReqRoom(a)
   ==>
   begin
-    SendAgentToHome(a, C_REQ, M_UPGRADE, l, 0, false, false);
+    SendRequest(a, M_UPGRADE, l);
     requests_left := requests_left - 1;
     agents[a][l].pend := RK_UPGRADE;
   end;
 
   rule "agent issues AMO"
-    AMO_ON & CanRequest(a) & agents[a][l].pend = RK_NONE & a2h[a][C_REQ].count < CHAN_DEPTH
+    AMO_ON & CanRequest(a) & agents[a][l].pend = RK_NONE & ReqRoom(a)
   ==>
   begin
-    SendAgentToHome(a, C_REQ, M_AMO, l, 0, false, false);
+    SendRequest(a, M_AMO, l);
     requests_left := requests_left - 1;
     agents[a][l].pend := RK_AMO;
   end;
@@ -817,12 +906,12 @@ ruleset a: Agent; l: Line do
 
   rule "agent evicts"
     agents[a][l].st != CI & agents[a][l].pend = RK_NONE
-    & a2h[a][C_REQ].count < CHAN_DEPTH & a2h[a][C_DAT].count < CHAN_DEPTH
+    & ReqRoom(a) & a2h[a][C_DAT].count < CHAN_DEPTH
     & a2m[a].count < LIST_DEPTH
   ==>
   begin
     if agents[a][l].st = CS then
-      SendAgentToHome(a, C_REQ, M_CLEAN_EVICT, l, 0, false, false);
+      SendRequest(a, M_CLEAN_EVICT, l);
     else
       SendAgentToHome(a, C_DAT, M_VICTIM_WB, l, agents[a][l].value, agents[a][l].st = CM, agents[a][l].st = CE);
       if agents[a][l].mirrored then
@@ -922,14 +1011,33 @@ ruleset a: Agent do
     if m.mtype = M_UPGRADE_ACK then
       assert agents[a][m.line].pend = RK_UPGRADE & agents[a][m.line].st = CS "UpgradeAck without a shared copy";
       agents[a][m.line].st := CE;
-      agents[a][m.line].pend := RK_NONE;
+      Finish(a, m.line);
       SendAgentToHome(a, C_RSP, M_COMP_ACK, m.line, 0, false, false);
+    elsif m.mtype = M_RETRY & m.flag then
+      -- the request waits in the retry list
+      assert agents[a][m.line].pend != RK_NONE & !agents[a][m.line].held "held Retry without a request";
+      agents[a][m.line].held := true;
     elsif m.mtype = M_RETRY then
       assert agents[a][m.line].pend != RK_NONE "Retry without a request";
-      agents[a][m.line].pend := RK_NONE;
+      Finish(a, m.line);
+    elsif m.mtype = M_RETRY_GRANT then
+      -- the agent holds one request at most, so the grant names it
+      assert exists l2: Line do agents[a][l2].held endexists "RetryGrant without a held request";
+      for l2: Line do
+        if agents[a][l2].held then
+          agents[a][l2].held := false;
+          agents[a][l2].resent := true;
+          SendRequest(a, RequestType(agents[a][l2].pend), l2);
+        endif;
+      endfor;
+    elsif m.mtype = M_WRONG_HOME then
+      -- the old home handed its range over, so the request goes to the partner
+      assert agents[a][m.line].pend != RK_NONE & !agents[a][m.line].held "WRONG_HOME without a request";
+      redirected[a] := true;
+      SendRequest(a, RequestType(agents[a][m.line].pend), m.line);
     elsif m.mtype = M_AMO_RESP then
       assert agents[a][m.line].pend = RK_AMO "AMO response without an AMO";
-      agents[a][m.line].pend := RK_NONE;
+      Finish(a, m.line);
     else
       error "agent got an unexpected response";
     endif;
@@ -958,7 +1066,7 @@ ruleset a: Agent do
       error "agent got unexpected data";
     endif;
     agents[a][m.line].value := m.value;
-    agents[a][m.line].pend := RK_NONE;
+    Finish(a, m.line);
     SendAgentToHome(a, C_RSP, M_COMP_ACK, m.line, 0, false, false);
   end;
 
@@ -976,7 +1084,7 @@ ruleset a: Agent do
     agents[a][m.line].mirrored := true;
     agents[a][m.line].poison := false;
     agents[a][m.line].value := m.value;
-    agents[a][m.line].pend := RK_NONE;
+    Finish(a, m.line);
     SendAgentToHome(a, C_RSP, M_COMP_ACK, m.line, 0, false, false);
   end;
 
@@ -998,7 +1106,7 @@ ruleset a: Agent do
     agents[a][m.line].mirrored := m.mirrored;
     agents[a][m.line].poison := m.poison;
     agents[a][m.line].value := m.value;
-    agents[a][m.line].pend := RK_NONE;
+    Finish(a, m.line);
     SendAgentToHome(a, C_RSP, M_COMP_ACK, m.line, 0, false, false);
   end;
 
@@ -1007,16 +1115,10 @@ endruleset;
 ----------------------------------------------------------------------------
 -- home
 
-ruleset a: Agent; use_fill: boolean do
-
-  rule "home takes a request"
-    a2h[a][C_REQ].count > 0
-  ==>
-  var m: Message;
-      l: Line;
-  begin
-    m := a2h[a][C_REQ].slot[0];
-    Pop(a2h[a][C_REQ]);
+-- one request at the home that serves the line
+procedure TakeRequest(a: Agent; m: Message; use_fill: boolean);
+var l: Line;
+begin
     l := m.line;
     if m.mtype = M_CLEAN_EVICT then
       -- never parks, clears the sender wherever the line is tracked
@@ -1038,6 +1140,37 @@ ruleset a: Agent; use_fill: boolean do
     else
       error "home got an unexpected request";
     endif;
+end;
+
+ruleset a: Agent; use_fill: boolean do
+
+  rule "home takes a request"
+    a2h[a][C_REQ].count > 0
+  ==>
+  var m: Message;
+  begin
+    m := a2h[a][C_REQ].slot[0];
+    Pop(a2h[a][C_REQ]);
+    if home_mode = HM_HANDED then
+      -- the range is the partner's now: CleanEvict is dropped, the rest is
+      -- answered WRONG_HOME
+      if m.mtype != M_CLEAN_EVICT then
+        SendHomeToAgent(a, C_RSP, M_WRONG_HOME, m.line, 0, false, false);
+      endif;
+    else
+      TakeRequest(a, m, use_fill);
+    endif;
+  end;
+
+  rule "promoted mirror takes a request"
+    a2p[a].count > 0
+  ==>
+  var m: Message;
+  begin
+    assert promoted_home "request to a mirror that is not promoted";
+    m := a2p[a].slot[0];
+    Pop(a2p[a]);
+    TakeRequest(a, m, use_fill);
   end;
 
 endruleset;
@@ -1127,7 +1260,11 @@ var m: Message;
 begin
   m := m2h[C_RSP].slot[0];
   Pop(m2h[C_RSP]);
-  if m.mtype = M_MIRROR_ACK & m.flag then
+  if fo_aborted then
+    -- after the abort every awaited MirrorAck counts as received, so a late
+    -- one is logged and dropped
+    assert m.mtype = M_MIRROR_ACK "late mirror response after the abort";
+  elsif m.mtype = M_MIRROR_ACK & m.flag then
     assert evb.active & evb.line = m.line & evb.records > 0 "MirrorAck not awaited";
     evb.records := evb.records - 1;
   elsif m.mtype = M_MIRROR_ACK then
@@ -1139,6 +1276,11 @@ begin
   elsif m.mtype = M_STOP_ACK then
     assert home_mode = HM_STOP_WAIT "Stop acknowledge not awaited";
     home_mode := HM_OFF;
+  elsif m.mtype = M_HANDOVER_ACK then
+    -- handed over: the retry list runs again and the range is answered
+    -- WRONG_HOME from now on
+    assert home_mode = HM_HANDOVER_WAIT "Handover acknowledge not awaited";
+    home_mode := HM_HANDED;
   else
     error "home got an unexpected mirror response";
   endif;
@@ -1152,12 +1294,14 @@ begin
   m := m2h[C_DAT].slot[0];
   Pop(m2h[C_DAT]);
   assert m.mtype = M_RECOVERY_DATA "home got unexpected mirror data";
-  assert trk[m.line].active & trk[m.line].fetch "recovery data not awaited";
-  trk[m.line].fetch := false;
-  trk[m.line].have_data := true;
-  trk[m.line].value := m.value;
-  WriteMemory(m.line, m.value);
-  TryGrant(trk[m.line]);
+  assert fo_aborted | (trk[m.line].active & trk[m.line].fetch) "recovery data not awaited";
+  if !fo_aborted then
+    trk[m.line].fetch := false;
+    trk[m.line].have_data := true;
+    trk[m.line].value := m.value;
+    WriteMemory(m.line, m.value);
+    TryGrant(trk[m.line]);
+  endif;
 end;
 
 ruleset l: Line do
@@ -1243,8 +1387,53 @@ rule "home sends Handover"
 ==>
 begin
   RecordMode(R_HANDOVER);
-  home_mode := HM_HANDED;
+  home_mode := HM_HANDOVER_WAIT;
 end;
+
+-- The partner stopped answering and software aborts. Every record not yet
+-- retired is lost with the partner, awaited MirrorAcks count as received,
+-- open Fetches become home reads, and the home stays home for its range with
+-- mirroring off. The abort is taken only while Handover has not left the home
+-- and no Fill record awaits its MirrorAck (see the models page).
+rule "software aborts the failover"
+  home_mode = HM_FAILOVER
+  & forall l: Line do !(trk[l].active & trk[l].fill & trk[l].records > 0) endforall
+==>
+begin
+  while h2m.count > 0 do PopStream(); endwhile;
+  mirror_mode := MM_GONE;
+  for l: Line do
+    if trk[l].active then
+      trk[l].records := 0;
+      trk[l].hold := false;
+      if trk[l].fetch then
+        -- no recovery can come, so the poisoned data goes out with its poison
+        trk[l].fetch := false;
+        trk[l].have_data := true;
+        trk[l].value := home_mem[l].value;
+        trk[l].poison := true;
+      endif;
+      trk[l].mirrored := false;
+      TryGrant(trk[l]);
+    endif;
+  endfor;
+  if evb.active then
+    evb.records := 0;
+  endif;
+  home_mode := HM_OFF;
+  fo_aborted := true;
+end;
+
+-- the retry list runs again once the drain has ended
+ruleset a: Agent do
+  rule "home sends RetryGrant"
+    retry_list[a] & !Draining() & h2a[a][C_RSP].count < CHAN_DEPTH
+  ==>
+  begin
+    retry_list[a] := false;
+    SendHomeToAgent(a, C_RSP, M_RETRY_GRANT, 0, 0, false, false);
+  end;
+endruleset;
 
 ----------------------------------------------------------------------------
 -- mirror
@@ -1338,8 +1527,18 @@ begin
     if AbsorbShadowVictim(l, true) then
       for l2: Line do
         assert mirror_mem[l2] = ghost[l2] "promoted mirror holds stale data";
+        -- from here on the home rules act for the promoted mirror
+        home_mem[l2].value := mirror_mem[l2];
+        home_mem[l2].poison := false;
       endfor;
+      assert home_mode = HM_HANDOVER_WAIT & !sf.valid & !evb.active
+             & forall l2: Line do !trk[l2].active endforall
+             "promoted while the old home still serves the range";
       mirror_mode := MM_PROMOTED;
+      promoted_home := true;
+      out.mtype := M_HANDOVER_ACK;
+      out.line := 0;
+      Send(m2h[C_RSP], out);
       PopStream();
     endif;
 
@@ -1398,6 +1597,7 @@ begin
         & forall c: Chan do a2h[a][c].count = 0 & h2a[a][c].count = 0 endforall
       endforall
     & forall l: Line do !trk[l].active & park[l].count = 0 endforall
+    & forall a: Agent do a2p[a].count = 0 & !retry_list[a] endforall
     & !evb.active;
 end;
 
@@ -1493,6 +1693,23 @@ cover "a mirrored forward carries dirty data to the mirror"
       & trk[a2m[a].slot[i].line].active & trk[a2m[a].slot[i].line].fwd
     endexists
   endexists;
+
+cover "a request retried in the failover drain is granted after the abort"
+  !FAILOVER_ON | (fo_aborted & exists a: Agent do
+    h2a[a][C_DAT].count > 0 & (h2a[a][C_DAT].slot[0].mtype = M_DATA_ACK | h2a[a][C_DAT].slot[0].mtype = M_OWN_ACK)
+    & agents[a][h2a[a][C_DAT].slot[0].line].resent
+  endexists);
+
+cover "the old home answers WRONG_HOME after the handover"
+  !FAILOVER_ON | exists a: Agent do
+    h2a[a][C_RSP].count > 0 & h2a[a][C_RSP].slot[0].mtype = M_WRONG_HOME
+  endexists;
+
+cover "the promoted mirror grants a line it was asked for after WRONG_HOME"
+  !FAILOVER_ON | (promoted_home & exists a: Agent do
+    redirected[a] & h2a[a][C_DAT].count > 0
+    & (h2a[a][C_DAT].slot[0].mtype = M_DATA_ACK | h2a[a][C_DAT].slot[0].mtype = M_OWN_ACK)
+  endexists);
 
 cover "a poisoned home read is granted with its poison"
   !DCT_ON | POISON_BUDGET = 0 | exists a: Agent do
