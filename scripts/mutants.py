@@ -427,6 +427,8 @@ def baseline(chosen, hook, out, timeout):
 
 PORT_RE = re.compile(r"^\s*(input|output)\s+(?:reg\s+)?(?:\[[^\]]+\]\s*)?(\w+)\s*;")
 REG_RE = re.compile(r"^\s*(?:output\s+)?reg\s+(?:\[[^\]]+\]\s*)?(\w+)\s*;")
+MEM_RE = re.compile(r"^\s*reg\s+(?:\[[^\]]+\]\s*)?(\w+)\s*\[([^\]:]+):([^\]]+)\]\s*;")
+INCLUDE_RE = re.compile(r"^\s*`include\s+\"[^\"]+\"")
 PROOF_DIR = os.path.join("dv", "mutants", "proofs")
 
 
@@ -449,10 +451,37 @@ def read_proof(path):
     return module, relax
 
 
+def module_scope(lines):
+    """The lines of a module outside its functions and tasks, whose inputs and regs are their own."""
+    kept, inside = [], None
+    for line in lines:
+        code, _ = split_comment(line.strip())
+        if inside:
+            if re.match(rf"end{inside}\b", code):
+                inside = None
+            continue
+        match = re.match(r"(?:automatic\s+)?(function|task)\b", code)
+        if match:
+            inside = match.group(1)
+            continue
+        kept.append(line)
+    return kept
+
+
+def memory_check(kind, name, left, right):
+    """Every word of a memory equal in both copies. Memories have no reset, and an induction step
+    that left them free would start from copies that differ in a word not yet read."""
+    low, high = f"(({left}) < ({right}) ? ({left}) : ({right}))", f"(({left}) < ({right}) ? ({right}) : ({left}))"
+    return (f"      for (int word = {low}; word <= {high}; word++) "
+            f"{kind} (gold.{name}[word] == mutant.{name}[word]);")
+
+
 def proof_miter(module, lines, relax, mutated):
     """A miter that drives the unit and its mutant alike and asserts every output and register equal."""
-    ports = [m.groups() for m in map(PORT_RE.match, lines) if m]
-    regs = [m.group(1) for m in map(REG_RE.match, lines) if m]
+    scope = module_scope(lines)
+    ports = [m.groups() for m in map(PORT_RE.match, scope) if m]
+    regs = [m.group(1) for m in map(REG_RE.match, scope) if m]
+    memories = [m.groups() for m in map(MEM_RE.match, scope) if m]
     missing = sorted(set(relax) - set(regs))
     if missing:
         raise ValueError(f"relaxed names that are not registers of {module}: {' '.join(missing)}")
@@ -462,6 +491,8 @@ def proof_miter(module, lines, relax, mutated):
     text += [f"    input [{wide - 1}:0] in_{name}," for name in inputs]
     text[-1] = text[-1].rstrip(",")
     text.append(");")
+    # Memory bounds are written with the unit's own include constants
+    text += ["  " + line.strip() for line in scope if INCLUDE_RE.match(line)]
     outputs = [name for kind, name in ports if kind == "output"]
     for side in ("gold", "mutant"):
         text += [f"  wire [{wide - 1}:0] {side}_{name};" for name in outputs]
@@ -476,6 +507,7 @@ def proof_miter(module, lines, relax, mutated):
     text += ["  reg first = 1'b1;", "  always @(posedge clk) first <= 1'b0;", "  always @(*) begin",
              "    if (first) begin", "      assume (!rst_n);"]
     text += [f"      assume (gold.{reg} == mutant.{reg});" for reg in regs if reg not in relax and reg != mutated]
+    text += [memory_check("assume", *memory) for memory in memories if memory[0] != mutated]
     text += ["    end else begin"]
     text += [f"      assert (gold_{n} == mutant_{n});" for n in outputs]
     for reg in regs:
@@ -483,6 +515,7 @@ def proof_miter(module, lines, relax, mutated):
             text.append(f"      assert (({relax[reg]}) || (gold.{reg} == mutant.{reg}));")
         else:
             text.append(f"      assert (gold.{reg} == mutant.{reg});")
+    text += [memory_check("assert", *memory) for memory in memories]
     text += ["    end", "  end", "endmodule", ""]
     return "\n".join(text)
 
@@ -515,7 +548,7 @@ def run_proof(row, lines, index, out, timeout):
     include = os.path.abspath(os.path.join("rtl", "include"))
     with open(os.path.join(work, "proof.sby"), "w") as handle:
         handle.write("\n".join([
-            "[options]", "mode prove", "depth 3", "", "[engines]", "smtbmc yices", "", "[script]",
+            "[options]", "mode prove", "depth 3", "", "[engines]", "smtbmc bitwuzla", "", "[script]",
             f"read_slang -I{include} --top {module}_miter gold.v mutant.v miter.sv",
             f"prep -top {module}_miter", "async2sync", "", "[files]", f"gold.v {gold}", "mutant.v", "miter.sv", ""]))
     try:
