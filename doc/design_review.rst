@@ -99,15 +99,19 @@ from the last ``make test`` run of the build as it stands.
      - Such victims are written on arrival and drain through memory. Only
        writebacks waiting for a record (at most 48) stay, so 64 lines
        suffice.
-     - ``mirror_soak_memory_starved``, ``random_mirror_mem_slow``,
-       ``random_mirror_starve_bound``
-     - ``random_mirror_mem_slow`` and ``random_mirror_starve_bound`` pass.
-       ``mirror_soak_memory_starved`` fails on its request bound: one RdOwn is
-       retried for longer than 20000 cycles while other agents win the line,
-       and completes when the bound is raised. An earlier stale read in these
-       runs (a home read overtaking a VictimWB write still queued in the
-       trackers) is fixed. DAT in waits for a credit at most 13 cycles in a
-       row in these runs, so the pool is not filled
+     - unit test ``sch_min/pool_bound``; ``mirror_soak_memory_starved``,
+       ``random_mirror_mem_slow``, ``random_mirror_starve_bound``
+     - ``sch_min/pool_bound`` fills the pool to its bound and fails. With 48
+       copies held for their records and 14 victims waiting for memory, a
+       victim whose second beat is held back at DAT in by the full pool is
+       dropped as stale after 48 retirements, so its line's mirror copy stays
+       stale. ``random_mirror_mem_slow`` and ``random_mirror_starve_bound``
+       pass. ``mirror_soak_memory_starved`` fails on its request bound: one
+       RdOwn is retried for longer than 20000 cycles while other agents win
+       the line, and completes when the bound is raised. An earlier stale
+       read in these runs (a home read overtaking a VictimWB write still
+       queued in the trackers) is fixed. DAT in waits for a credit at most 13
+       cycles in a row in these top-level runs, so they do not fill the pool
    * - 7
      - RdOwn of a line pins way 3 in S4 while a miss of the same set in S3
        picks way 3 from the forwarded row without the new pin. The line is

@@ -861,6 +861,36 @@ that they are written with it.
        also when the owner's VictimWB crosses the invalidation
      - written, runs in ``def64``
 
+Unit tests for review rows
+==========================
+
+Some review rows need a state that the top-level traffic does not reach. The
+mirror receiver's unit testbench (``dv/unit/sch_min``) plays the partner home,
+the agents and the memory, and drives that state directly.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 50 10 20
+
+   * - Test
+     - Stimulus and check
+     - Review row
+     - Result
+   * - ``sch_min/pool_bound``
+     - Fills the data pool to its bound (``MIN_POOL_LINES``, 64). 48
+       OwnerSnoop records, as many as the home can have ahead of a copy, are
+       held at the home while their owners' DgdWB copies arrive, and memory
+       takes no writes while victims of lines granted long ago fill the pool
+       to two free lines. One more victim stops between its beats, and the
+       next victim's first beat then holds DAT in. With the pool at its bound
+       every early copy must be held, DAT in must wait and nothing may be
+       logged. The records are then released with memory still stalled, and
+       no copy may be dropped, because each one is either early for one of
+       these records or a victim to be written. Memory then resumes, and the
+       mirror image, two Fills and the error log are checked.
+     - 6
+     - fails, a victim is dropped (row 6 of "Design review")
+
 Open points
 ===========
 

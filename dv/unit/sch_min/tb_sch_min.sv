@@ -1607,6 +1607,92 @@ module tb_sch_min;
     quiesce();
   endtask
 
+  // Pool lines in use, the engine's read lines included
+  function automatic int pool_used();
+    return MIN_DESC - int'(u_min.u_pool.free_count_q);
+  endfunction
+
+  task automatic no_events(string when);
+    foreach (got_ev[c]) begin
+      if (got_ev[c] != exp_ev[c]) fail($sformatf("%0d events of code %0d %s", got_ev[c] - exp_ev[c], c, when));
+    end
+  endtask
+
+  task automatic t_pool_bound();
+    int start;
+    int taken_then;
+    int fillers;
+    int split_src;
+    int blocked_src;
+    line_t split_line;
+    line_t blocked_line;
+    logic [DAT_W-1:0] beat1;
+    // Lines owned long ago: 48 for early copies, the rest for victims that are written on arrival
+    cross_pct = 0;
+    for (int n = 0; n < HOME_AHEAD + 16 && !failed; n++) begin
+      home_room(3);
+      op_grant(line_c + line_t'(n), n % AGENTS);
+    end
+    quiesce();
+
+    // 48 OwnerSnoops held at the home, each copy sent behind all of them
+    rec_hold = 1'b1;
+    taken_then = rec_taken;
+    for (int n = 0; n < HOME_AHEAD; n++) op_downgrade(line_c + line_t'(n));
+    while (!dat_empty() && !failed) step();
+    step(50);
+    if (held_count() != HOME_AHEAD)
+      fail($sformatf("%0d early copies held, expected %0d", held_count(), HOME_AHEAD));
+
+    // Victims of owned lines wait for memory in the pool until two lines are left
+    aw_pct = 0;
+    fillers = MIN_POOL_LINES - 2 - pool_used();
+    for (int n = 0; n < fillers; n++) op_evict(line_c + line_t'(HOME_AHEAD + n));
+    while (!dat_empty() && !failed) step();
+    step(50);
+    if (pool_used() != MIN_POOL_LINES - 2) fail($sformatf("%0d pool lines in use", pool_used()));
+
+    // One more victim whose agent stops between its beats, then another whose first beat finds
+    // the pool at its bound and holds DAT in, with the first victim's second beat behind it
+    split_line = line_c + line_t'(HOME_AHEAD + fillers);
+    split_src = owner_of(split_line);
+    op_evict(split_line);
+    beat1 = src_q[split_src].pop_back();
+    while (!dat_empty() && !failed) step();
+    blocked_line = split_line + 1;
+    blocked_src = owner_of(blocked_line);
+    if (blocked_src == split_src) fail("the two victims have one owner");
+    op_evict(blocked_line);
+    start = cyc;
+    while (!(dat_valid && !dat_ready) && !failed) begin
+      step();
+      if (cyc - start > 1000) fail($sformatf("DAT in never waited, %0d pool lines in use", pool_used()));
+    end
+    src_q[split_src].push_back(beat1);
+    step(500);
+    if (pool_used() != MIN_POOL_LINES - 1) fail($sformatf("%0d pool lines in use at the bound", pool_used()));
+    if (!(dat_valid && !dat_ready)) fail("DAT in moved with the pool at its bound");
+    if (held_count() != HOME_AHEAD + 1) fail("a copy left the pool before its record");
+    if (rec_taken != taken_then) fail("the held stream moved");
+    no_events("with the pool at its bound");
+
+    // The records take their copies with memory still stalled. The split victim is written on
+    // arrival and waits for no record, so it must not be dropped as stale.
+    rec_hold = 1'b0;
+    wait_taken();
+    step(1000);
+    $display("[%0d] stream released with writes stalled: %0d of %0d records retired, pool %0d lines",
+             cyc, acked, rec_gen, pool_used());
+    no_events("after the stream was released");
+
+    // Writes resume and everything drains; Fills read the new copies
+    aw_pct = 100;
+    quiesce();
+    op_read(line_c + line_t'(HOME_AHEAD - 1), 1'b1);
+    op_read(split_line, 1'b0);
+    quiesce();
+  endtask
+
   // ---------------------------------------------------------------------------------------------
   // Run
 
@@ -1654,6 +1740,7 @@ module tb_sch_min;
       "stop_late": t_stop_late();
       "stop_during_read": t_stop_during_read();
       "memory_starved": t_memory_starved();
+      "pool_bound": t_pool_bound();
       "reset_mid": t_reset_mid();
       "way_reuse": t_way_reuse();
       "handover": t_handover();
