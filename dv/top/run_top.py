@@ -23,12 +23,18 @@ def read_tests(path):
     return tests
 
 
-def run_one(name, args, options):
+def test_build(args):
     build = "min64"
-    seed = "1"
     for arg in args:
         if arg.startswith("+build="):
             build = arg.split("=", 1)[1]
+    return build
+
+
+def run_one(name, args, options):
+    build = test_build(args)
+    seed = "1"
+    for arg in args:
         if arg.startswith("+seed="):
             seed = arg.split("=", 1)[1]
     binary_dir = options.binary_dir or os.path.join(options.out, build)
@@ -70,6 +76,7 @@ def main():
     parser.add_argument("--timeout", type=int, default=120)
     parser.add_argument("--binary-dir")
     parser.add_argument("--coverage", action="store_true")
+    parser.add_argument("--build", default="min64", help="the build that --binary-dir holds")
     parser.add_argument("--only", nargs="*")
     parser.add_argument("--strict", action="store_true", help="exit non-zero when a test fails")
     options = parser.parse_args()
@@ -78,8 +85,8 @@ def main():
         os.makedirs(os.path.join(options.out, "covdata"), exist_ok=True)
     tests = [t for t in read_tests(options.tests) if not options.only or t[0] in options.only]
     if options.binary_dir:
-        # One binary serves only the tests of the default build
-        other = [t for t in tests if any(a.startswith("+build=") and a != "+build=min64" for a in t[1])]
+        # One binary serves only the tests of its own build
+        other = [t for t in tests if test_build(t[1]) != options.build]
         for name, _ in other:
             print("not run with %s: %s needs another build" % (options.binary_dir, name))
         tests = [t for t in tests if t not in other]

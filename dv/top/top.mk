@@ -52,10 +52,21 @@ top-build: $(TOP_OUT)/gen/sch_defs.h
 top-test:
 	python3 $(TOP_TB_DIR)/run_top.py --tests $(TOP_TB_DIR)/tests.txt --out $(TOP_OUT) --jobs $(TOP_TEST_JOBS)
 
-# Line and branch coverage of the minimal build, Verilator only
+# Line and branch coverage of one testbench build, Verilator only. TOP_COV_BUILD picks the build
+# and only that build's tests run, for example make top-cov TOP_COV_BUILD=def64.
+TOP_COV_BUILD ?= min64
+TOP_COV_OUT := $(TOP_OUT)/cov-$(TOP_COV_BUILD)
+TOP_COV_DUT := $(if $(filter min%,$(TOP_COV_BUILD)),$(TOP_DUT_minimal),$(TOP_DUT_default))
+
 top-cov: $(TOP_OUT)/gen/sch_defs.h
-	verilator $(TOP_VFLAGS) --coverage-line --coverage-user $(TOP_PARAMS_min64) -Mdir $(TOP_OUT)/cov -o Vtb_pair \
-	  $(TOP_DUT_minimal) $(TOP_CHECKERS) $(TOP_SV) $(TOP_CXX_PATHS) > $(TOP_OUT)/cov.log 2>&1 || { tail -40 $(TOP_OUT)/cov.log; exit 1; }
-	python3 $(TOP_TB_DIR)/run_top.py --tests $(TOP_TB_DIR)/tests.txt --out $(TOP_OUT) --jobs $(TOP_TEST_JOBS) \
-	  --binary-dir $(TOP_OUT)/cov --coverage
-	verilator_coverage --write $(TOP_OUT)/top_coverage.dat --write-info $(TOP_OUT)/top_coverage.info $(TOP_OUT)/covdata/*.dat
+	@test -n "$(TOP_PARAMS_$(TOP_COV_BUILD))" || { echo "unknown testbench build $(TOP_COV_BUILD)" >&2; exit 1; }
+	@mkdir -p $(TOP_COV_OUT)
+	verilator $(TOP_VFLAGS) --coverage-line --coverage-user $(TOP_TB_DIR)/coverage.vlt \
+	  $(TOP_PARAMS_$(TOP_COV_BUILD)) -Mdir $(TOP_COV_OUT)/obj \
+	  -o Vtb_pair $(TOP_COV_DUT) $(TOP_CHECKERS) $(TOP_SV) $(TOP_CXX_PATHS) > $(TOP_COV_OUT)/build.log 2>&1 \
+	  || { tail -40 $(TOP_COV_OUT)/build.log; exit 1; }
+	python3 $(TOP_TB_DIR)/run_top.py --tests $(TOP_TB_DIR)/tests.txt --out $(TOP_COV_OUT) --jobs $(TOP_TEST_JOBS) \
+	  --binary-dir $(TOP_COV_OUT)/obj --build $(TOP_COV_BUILD) --coverage
+	verilator_coverage --write $(TOP_COV_OUT)/coverage.dat --write-info $(TOP_COV_OUT)/coverage.info \
+	  $(TOP_COV_OUT)/covdata/*.dat
+	verilator_coverage --report summary $(TOP_COV_OUT)/coverage.dat

@@ -68,6 +68,7 @@ Figures from the top-level tests at the harness fabric's nominal latency of 20 c
 | First data beat leaves within 3 cycles of the last memory beat | 3 cycles | `make test` (`top/mirror_latency`, `top/latency`) |
 | Mirror-on upgrade from the sole sharer at most 2 cycles slower | 9 cycles with mirroring on and 9 with it off, after the first MirrorAck that follows turn-on | `make test` (`top/mirror_upgrade_delta`) |
 | Poisoned read of a mirrored line corrected within 150 cycles, home copy rewritten | 116 cycles from the poisoned beat to beat 1 of the corrected grant, home copy rewritten | `make test` (`top/mirror_poison_time`) |
+| 90% of the RTL's lines and branches | default build: 94.6% of lines (635 of 671) and 96.7% of branches (1,446 of 1,496), as Verilator counts them over the RTL only, from the 57 tests of the `def64` testbench build (two of them fail, see below). The `def256` tests are not in this figure | `make top-cov TOP_COV_BUILD=def64` (outside CI) |
 | 400 MHz at the slow corner on ASAP7 | met by the synthesis tool's layout estimate: +27.5 ps worst slack, 530,529 cells and 93 macros, default build at 2,048 sets | `make synth` |
 
 The slow-corner figure is a synthesis estimate with buffering assumed. No layout has been run. The minimal build was not synthesized again after the retry list landed (+52 ps then).
@@ -76,6 +77,7 @@ The slow-corner figure is a synthesis estimate with buffering assumed. No layout
 
 - Failover and promotion to home are not built. The drain must answer every request held in the retry list with Retry and stop replays and RetryGrants until the handover, and the list's stage register is where that goes. A replay does not repeat the range check, which only failover can change.
 - `top/dbuf_poison_recovery_burst` hangs. With 55 or more poisoned reads of mirrored lines at once and dirty victims arriving, 56 Fetches hold the data buffer lines that count toward the DAT-in cap, the other eight hold the first beats of victims whose second beats are still behind in DAT in, and the next victim finds no line. The architecture's rule that reads and victims can always drain does not hold for agents that stop between the two beats of a victim. A fix needs a rule change (holding a victim's first beat outside the data buffer, or reserving lines for every victim part-way through).
+- `sch_min/pool_bound` fails. With the mirror's data pool at its bound, a victim whose second beat is held back at DAT in by the full pool is dropped as stale once 48 records have retired, so the mirror copy of its line stays stale. The interface drops only copies that can match no record.
 - `top/mirror_soak_memory_starved` fails its request bound: with every mirror-region write held 64 cycles at AW and a few hot lines, one RdOwn is retried and resent for more than 20,000 cycles while other agents win the line. It completes when the bound is raised, so it is starvation, not deadlock. The specification gives no bound on how often one request can be retried.
 - Under load dominated by a few hot lines, their requests fill the 32-entry park list, each further one is refused, granted and resent, and up to 28 trackers sit reserved for RetryGrants in flight. An agent whose oldest request is such a refused one keeps its held misses behind it until a park entry is spare.
 - Direct transfer: an RdOwn whose owner answers InvFwd with "victim already sent" and whose home read is then poisoned is granted with its poison, not repaired from the mirror (the rule is in "Scilla-HN interface", "Poison recovery"). No top-level test reaches this case yet. An AMO or WrIO miss in a tainted set does not broadcast an Inv.
@@ -83,4 +85,4 @@ The slow-corner figure is a synthesis estimate with buffering assumed. No layout
 - `sch_pipe` and `sch_trk` are past 600 lines of logic and are not split yet, and the four copies of the lowest-set-bit encoder in `sch_pipe` are not yet one library cell.
 - The message model's runs are cut to fit five minutes, and both models leave features out (listed in "Scilla-HN protocol models"). Tainted sets and turn-on are not model-checked.
 - Verilator runs no `sch_sf` unit test, because its bench takes minutes to build there. The team simulator runs all of them.
-- Line coverage was last measured on the minimal build before mirroring (`make top-cov`, 95.2%). Branch coverage, the exclusion list, the test plan's cover points in the coverage report, formal proofs of the protocol properties, `make pnr` (256 sets, all 64 trackers) and equivalence checking are not set up yet.
+- Coverage runs outside CI, one testbench build at a time (`make top-cov TOP_COV_BUILD=<build>`, `min64` unless named). The minimal build was last measured before mirroring (95.2% of lines). The exclusion list, the test plan's cover points in the coverage report, formal proofs of the protocol properties, `make pnr` (256 sets, all 64 trackers) and equivalence checking are not set up yet.
