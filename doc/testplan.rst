@@ -15,8 +15,9 @@ the harness takes the most natural reading and the choice is listed under
 ``make top-build`` builds the harness into ``build/top`` and ``make top-test``
 runs every test of ``dv/top/tests.txt``. Each test prints exactly one line,
 ``TEST PASSED <name>`` or ``TEST FAILED <name>: <reason>``, and a failing test
-exits non-zero. ``make top-cov`` builds the same harness with Verilator's line
-and user coverage and runs the list again.
+exits non-zero. ``make top-cov`` builds one testbench build (``TOP_COV_BUILD``, ``min64``
+unless named) with Verilator's line and user coverage over the RTL only, runs
+that build's tests again and prints the line and branch figures.
 
 Harness
 =======
