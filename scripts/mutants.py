@@ -5,6 +5,7 @@ import argparse
 import concurrent.futures
 import csv
 import glob
+import json
 import os
 import re
 import shutil
@@ -425,11 +426,9 @@ def baseline(chosen, hook, out, timeout):
 
 # Equivalence proofs for rows that no test can kill
 
-PORT_RE = re.compile(r"^\s*(input|output)\s+(?:reg\s+)?(?:\[[^\]]+\]\s*)?(\w+)\s*;")
-REG_RE = re.compile(r"^\s*(?:output\s+)?reg\s+(?:\[[^\]]+\]\s*)?(\w+)\s*;")
-MEM_RE = re.compile(r"^\s*reg\s+(?:\[[^\]]+\]\s*)?(\w+)\s*\[([^\]:]+):([^\]]+)\]\s*;")
-INCLUDE_RE = re.compile(r"^\s*`include\s+\"[^\"]+\"")
 PROOF_DIR = os.path.join("dv", "mutants", "proofs")
+FF_TYPES = {"$dff", "$dffe", "$adff", "$adffe", "$aldff", "$aldffe", "$sdff", "$sdffe", "$sdffce", "$dffsr",
+            "$dffsre"}
 
 
 def read_proof(path):
@@ -451,117 +450,228 @@ def read_proof(path):
     return module, relax
 
 
-def module_scope(lines):
-    """The lines of a module outside its functions and tasks, whose inputs and regs are their own."""
-    kept, inside = [], None
+def declared_module(lines):
     for line in lines:
-        code, _ = split_comment(line.strip())
-        if inside:
-            if re.match(rf"end{inside}\b", code):
-                inside = None
-            continue
-        match = re.match(r"(?:automatic\s+)?(function|task)\b", code)
-        if match:
-            inside = match.group(1)
-            continue
-        kept.append(line)
-    return kept
+        found = re.match(r"\s*module\s+(\w+)", line)
+        if found:
+            return found.group(1)
+    return None
 
 
-def memory_check(kind, name, left, right):
-    """Every word of a memory equal in both copies. Memories have no reset, and an induction step
-    that left them free would start from copies that differ in a word not yet read."""
-    low, high = f"(({left}) < ({right}) ? ({left}) : ({right}))", f"(({left}) < ({right}) ? ({right}) : ({left}))"
-    return (f"      for (int word = {low}; word <= {high}; word++) "
-            f"{kind} (gold.{name}[word] == mutant.{name}[word]);")
+def unit_state(module, sources, mutated_file, work, timeout):
+    """Ports, registers and memories of a module and of every instance below it, as elaborated,
+    and the instance paths of the mutated file's module. Registers come from the flip-flops, so
+    the children's state is held equal too, which induction needs."""
+    include = os.path.abspath(os.path.join("rtl", "include"))
+    files = " ".join(os.path.abspath(path) for path in sources)
+    script = (f"read_slang --keep-hierarchy -I{include} --top {module} {files}; hierarchy -top {module}; proc; "
+              f"write_json hier.json; flatten; memory_collect; write_json flat.json")
+    code, _ = run_tests.run_command(["yosys", "-q", "-p", script], os.path.join(work, "state.log"), timeout, work)
+    if code == "timeout":
+        raise ValueError("wall-clock time-out while elaborating the unit")
+    if code != 0:
+        raise ValueError(f"{module} does not elaborate, see {os.path.join(work, 'state.log')}")
+    with open(os.path.join(work, "hier.json")) as handle:
+        hier = json.load(handle)["modules"]
+    with open(os.path.join(work, "flat.json")) as handle:
+        flat = json.load(handle)["modules"][module]
+
+    # Instance paths below the module, and those of the mutated file
+    instances, mutated_paths = set(), []
+    target = os.path.abspath(mutated_file)
+
+    def walk(name, prefix):
+        src = hier[name].get("attributes", {}).get("src", "")
+        if src and os.path.abspath(os.path.join(work, src.split(":")[0])) == target:
+            mutated_paths.append(prefix)
+        for cell, body in hier[name]["cells"].items():
+            if body["type"] in hier:
+                path = prefix + cell
+                instances.add(path)
+                walk(body["type"], path + ".")
+    walk(module, "")
+
+    def reachable(name):
+        # Locals of functions and generate scopes are left out, which only weakens the induction
+        return "." not in name or name.rsplit(".", 1)[0] in instances
+
+    ports = [(name, body["direction"], len(body["bits"])) for name, body in flat["ports"].items()]
+    bit_names = {}
+    for name, body in flat["netnames"].items():
+        if not body.get("hide_name"):
+            for bit in body["bits"]:
+                bit_names.setdefault(str(bit), []).append(name)
+    regs = set()
+    memories = []
+    for body in flat["cells"].values():
+        if body["type"] in FF_TYPES:
+            for bit in body["connections"]["Q"]:
+                regs.update(name for name in bit_names.get(str(bit), []) if reachable(name))
+        elif body["type"].startswith("$mem"):
+            name = body["parameters"]["MEMID"].lstrip("\\")
+            if reachable(name):
+                memories.append((name, int(body["parameters"]["OFFSET"], 2), int(body["parameters"]["SIZE"], 2)))
+    return ports, sorted(regs), sorted(memories), mutated_paths
 
 
-def proof_miter(module, lines, relax, mutated):
+def proof_miter(module, ports, regs, memories, relax, skip):
     """A miter that drives the unit and its mutant alike and asserts every output and register equal."""
-    scope = module_scope(lines)
-    ports = [m.groups() for m in map(PORT_RE.match, scope) if m]
-    regs = [m.group(1) for m in map(REG_RE.match, scope) if m]
-    memories = [m.groups() for m in map(MEM_RE.match, scope) if m]
     missing = sorted(set(relax) - set(regs))
     if missing:
         raise ValueError(f"relaxed names that are not registers of {module}: {' '.join(missing)}")
-    wide = 1024
     text = [f"module {module}_miter (", "    input clk,", "    input rst_n,"]
-    inputs = [name for kind, name in ports if kind == "input" and name not in ("clk", "rst_n")]
-    text += [f"    input [{wide - 1}:0] in_{name}," for name in inputs]
+    inputs = [(name, width) for name, kind, width in ports if kind == "input" and name not in ("clk", "rst_n")]
+    text += [f"    input [{width - 1}:0] in_{name}," for name, width in inputs]
     text[-1] = text[-1].rstrip(",")
     text.append(");")
-    # Memory bounds are written with the unit's own include constants
-    text += ["  " + line.strip() for line in scope if INCLUDE_RE.match(line)]
-    outputs = [name for kind, name in ports if kind == "output"]
+    outputs = [(name, width) for name, kind, width in ports if kind == "output"]
     for side in ("gold", "mutant"):
-        text += [f"  wire [{wide - 1}:0] {side}_{name};" for name in outputs]
+        text += [f"  wire [{width - 1}:0] {side}_{name};" for name, width in outputs]
     for side, name in (("gold", module), ("mutant", module + "_mutant")):
-        connections = [".clk(clk)", ".rst_n(rst_n)"] + [f".{n}(in_{n})" for n in inputs]
-        connections += [f".{n}({side}_{n})" for n in outputs]
+        connections = [".clk(clk)", ".rst_n(rst_n)"] + [f".{n}(in_{n})" for n, _ in inputs]
+        connections += [f".{n}({side}_{n})" for n, _ in outputs]
         text.append(f"  {name} {side} (")
         text.append(",\n".join(f"      {c}" for c in connections))
         text.append("  );")
+
     # Both copies start from one state, in reset, because flops without reset start unknown. The
-    # mutated register is left out, because its reset value may be the fault.
+    # mutated register is left out, because its reset value may be the fault. Memories have no
+    # reset, and an induction step that left them free would start from copies that differ in a
+    # word not yet read, so every word is held equal.
+    def words(kind, name, offset, size):
+        return (f"      for (int word = {offset}; word < {offset + size}; word++) "
+                f"{kind} (gold.{name}[word] == mutant.{name}[word]);")
+
     text += ["  reg first = 1'b1;", "  always @(posedge clk) first <= 1'b0;", "  always @(*) begin",
              "    if (first) begin", "      assume (!rst_n);"]
-    text += [f"      assume (gold.{reg} == mutant.{reg});" for reg in regs if reg not in relax and reg != mutated]
-    text += [memory_check("assume", *memory) for memory in memories if memory[0] != mutated]
+    text += [f"      assume (gold.{reg} == mutant.{reg});" for reg in regs if reg not in relax and reg not in skip]
+    text += [words("assume", *memory) for memory in memories if memory[0] not in skip]
     text += ["    end else begin"]
-    text += [f"      assert (gold_{n} == mutant_{n});" for n in outputs]
+    text += [f"      assert (gold_{n} == mutant_{n});" for n, _ in outputs]
     for reg in regs:
         if reg in relax:
             text.append(f"      assert (({relax[reg]}) || (gold.{reg} == mutant.{reg}));")
         else:
             text.append(f"      assert (gold.{reg} == mutant.{reg});")
-    text += [memory_check("assert", *memory) for memory in memories]
+    text += [words("assert", *memory) for memory in memories]
     text += ["    end", "  end", "endmodule", ""]
     return "\n".join(text)
 
 
+def session_members(session):
+    members = []
+    for entry in os.listdir("/proc"):
+        if entry.isdigit():
+            try:
+                with open(f"/proc/{entry}/stat") as handle:
+                    fields = handle.read().rsplit(")", 1)[1].split()
+            except OSError:
+                continue
+            if int(fields[3]) == session:
+                members.append(int(entry))
+    return members
+
+
+def stop_sessions(signum, frame):
+    """End every process of the sessions started here, then what the test runner started."""
+    for proc in list(run_tests.RUNNING):
+        for pid in session_members(proc.pid):
+            try:
+                os.kill(pid, signal.SIGKILL)
+            except OSError:
+                pass
+    run_tests.stop_children(signum, frame)
+
+
+def run_session(command, log_path, timeout, cwd):
+    """Run a command in a session of its own; exit code, None when it cannot start, or "timeout".
+    The proof tool starts its solvers in process groups of their own, so a time-out ends every
+    process of the session, not only the tool's group."""
+    with open(log_path, "w") as log:
+        try:
+            proc = subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT, cwd=cwd, start_new_session=True)
+        except OSError:
+            return None
+        run_tests.RUNNING.add(proc)
+        try:
+            return proc.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            for pid in session_members(proc.pid):
+                try:
+                    os.kill(pid, signal.SIGKILL)
+                except OSError:
+                    pass
+            proc.wait()
+            return "timeout"
+        finally:
+            run_tests.RUNNING.discard(proc)
+
+
 def run_proof(row, lines, index, out, timeout):
-    """Prove the mutant equal to the unit by induction; only a proof counts as equivalent."""
+    """Prove the mutant equal to the unit by induction; only a proof counts as equivalent. The proof
+    file names the row's own module or the module that instantiates it."""
     name = row["test"].partition("/")[2]
     spec = os.path.join(PROOF_DIR, name)
     if not os.path.isfile(spec):
         return "NO-TEST", f"no proof file {spec}"
-    try:
-        module, relax = read_proof(spec)
-        target = re.match(r"\s*(\w+)", row["old"])
-        miter = proof_miter(module, lines, relax, target.group(1) if target else None)
-    except ValueError as error:
-        return "NO-VERDICT", str(error)
     work = os.path.abspath(os.path.join(out, row["id"], "proof"))
     if os.path.isdir(work):
         shutil.rmtree(work)
     os.makedirs(work)
+    sources = sorted(set(p for pattern in SOURCES for p in glob.glob(pattern)))
+    child = declared_module(lines)
+    try:
+        module, relax = read_proof(spec)
+        if not child:
+            raise ValueError(f"{row['file']} declares no module")
+        ports, regs, memories, paths = unit_state(module, sources, row["file"], work, timeout)
+        if not paths:
+            raise ValueError(f"{module} does not contain {child}")
+        target = re.match(r"\s*(\w+)", row["old"])
+        skip = {path + target.group(1) for path in paths} if target else set()
+        miter = proof_miter(module, ports, regs, memories, relax, skip)
+    except ValueError as error:
+        return "NO-VERDICT", str(error)
+
+    # The mutated module, and its parent when the proof is made there, under new names
+    mutant_files = []
     changed = mutated(lines, index, row["new"])
-    renamed = [re.sub(rf"^(\s*module\s+){module}\b", rf"\g<1>{module}_mutant", line) for line in changed]
-    if renamed == changed:
-        return "NO-VERDICT", f"{row['file']} does not declare module {module}"
-    with open(os.path.join(work, "mutant.v"), "w") as handle:
-        handle.write("\n".join(renamed) + "\n")
+    mutant_files.append([re.sub(rf"^(\s*module\s+){child}\b", rf"\g<1>{child}_mutant", line) for line in changed])
+    if module != child:
+        parent = [path for path in sources if declared_module(open(path).read().splitlines()) == module]
+        if len(parent) != 1:
+            return "NO-VERDICT", f"no single file declares {module}"
+        with open(parent[0]) as handle:
+            text = handle.read().splitlines()
+        renamed = [re.sub(rf"^(\s*module\s+){module}\b", rf"\g<1>{module}_mutant", line) for line in text]
+        renamed = [re.sub(rf"^(\s*){child}(\s)", rf"\g<1>{child}_mutant\g<2>", line) for line in renamed]
+        if sum(line.strip().startswith(child + "_mutant") for line in renamed) == 0:
+            return "NO-VERDICT", f"{module} does not instantiate {child} directly"
+        mutant_files.append(renamed)
+    names = []
+    for number, text in enumerate(mutant_files):
+        names.append(f"mutant{number}.v")
+        with open(os.path.join(work, names[-1]), "w") as handle:
+            handle.write("\n".join(text) + "\n")
     with open(os.path.join(work, "miter.sv"), "w") as handle:
         handle.write(miter)
-    gold = os.path.abspath(row["file"])
+    gold = [os.path.abspath(path) for path in sources]
     include = os.path.abspath(os.path.join("rtl", "include"))
     with open(os.path.join(work, "proof.sby"), "w") as handle:
         handle.write("\n".join([
             "[options]", "mode prove", "depth 3", "", "[engines]", "smtbmc bitwuzla", "", "[script]",
-            f"read_slang -I{include} --top {module}_miter gold.v mutant.v miter.sv",
-            f"prep -top {module}_miter", "async2sync", "", "[files]", f"gold.v {gold}", "mutant.v", "miter.sv", ""]))
-    try:
-        proc = subprocess.run(["sby", "-f", "proof.sby"], cwd=work, stdout=subprocess.PIPE,
-                              stderr=subprocess.STDOUT, text=True, timeout=timeout)
-    except FileNotFoundError:
+            f"read_slang -I{include} --top {module}_miter "
+            + " ".join(os.path.basename(path) for path in gold) + " " + " ".join(names) + " miter.sv",
+            f"prep -top {module}_miter", "async2sync", "", "[files]"] + gold + names + ["miter.sv", ""]))
+    log = os.path.join(work, "proof.log")
+    code = run_session(["sby", "-f", "proof.sby"], log, timeout, work)
+    if code is None:
         return "NO-VERDICT", "the proof tool could not be started"
-    except subprocess.TimeoutExpired:
+    if code == "timeout":
         return "NO-VERDICT", "proof wall-clock time-out"
-    with open(os.path.join(work, "proof.log"), "w") as handle:
-        handle.write(proc.stdout)
-    done = [line for line in proc.stdout.splitlines() if " DONE (" in line]
-    if proc.returncode == 0 and done and "DONE (PASS" in done[-1]:
+    with open(log, errors="replace") as handle:
+        done = [line for line in handle if " DONE (" in line]
+    if code == 0 and done and "DONE (PASS" in done[-1]:
         return "EQUIVALENT", f"proved equal by induction ({spec})"
     if done and "DONE (FAIL" in done[-1]:
         return "SURVIVED", f"the proof found a difference, see {os.path.join(work, 'proof.log')}"
@@ -674,8 +784,8 @@ def main():
     run.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     run.add_argument("--timeout", type=int, default=300, help="wall-clock seconds per build or test")
     args = parser.parse_args()
-    signal.signal(signal.SIGTERM, run_tests.stop_children)
-    signal.signal(signal.SIGINT, run_tests.stop_children)
+    signal.signal(signal.SIGTERM, stop_sessions)
+    signal.signal(signal.SIGINT, stop_sessions)
     return {"draw": command_draw, "enable": command_enable, "prune": command_prune, "run": command_run}[
         args.command](args)
 
