@@ -432,22 +432,28 @@ FF_TYPES = {"$dff", "$dffe", "$adff", "$adffe", "$aldff", "$aldffe", "$sdff", "$
 
 
 def read_proof(path):
-    """Module name and {register: condition under which it may differ} from a proof file."""
-    module, relax = None, {}
+    """A proof file: the module the proof is made at, the registers that may differ with the condition
+    under which they may, and optionally inputs that are idle while reset settles, which must then
+    be proved of the named parent, once with the unit and once with its mutant inside."""
+    proof = {"module": None, "relax": {}, "idle": [], "context": None}
     with open(path) as handle:
         for raw in handle:
             words = raw.split("#")[0].split(None, 2)
             if not words:
                 continue
-            if words[0] == "module" and len(words) == 2:
-                module = words[1]
+            if words[0] in ("module", "context") and len(words) == 2:
+                proof[words[0]] = words[1]
             elif words[0] == "relax" and len(words) == 3:
-                relax[words[1]] = words[2].strip()
+                proof["relax"][words[1]] = words[2].strip()
+            elif words[0] == "idle" and len(words) >= 2:
+                proof["idle"] += " ".join(words[1:]).split()
             else:
                 raise ValueError(f"{path}: cannot read '{raw.strip()}'")
-    if not module:
+    if not proof["module"]:
         raise ValueError(f"{path}: no module line")
-    return module, relax
+    if bool(proof["idle"]) != bool(proof["context"]):
+        raise ValueError(f"{path}: idle inputs need a context module, and a context needs idle inputs")
+    return proof
 
 
 def declared_module(lines):
@@ -514,11 +520,25 @@ def unit_state(module, sources, mutated_file, work, timeout):
     return ports, sorted(regs), sorted(memories), mutated_paths
 
 
-def proof_miter(module, ports, regs, memories, relax, skip):
+# Reset settles over the reset cycles and the first cycle after them
+SETTLING = ["  reg past_reset = 1'b1;", "  always @(posedge clk) past_reset <= !rst_n;",
+            "  wire settling = !rst_n || past_reset;"]
+
+
+def port_list(ports):
+    inputs = [(name, width) for name, kind, width in ports if kind == "input" and name not in ("clk", "rst_n")]
+    outputs = [(name, width) for name, kind, width in ports if kind == "output"]
+    return inputs, outputs
+
+
+def proof_miter(module, ports, regs, memories, relax, skip, idle):
     """A miter that drives the unit and its mutant alike and asserts every output and register equal."""
     missing = sorted(set(relax) - set(regs))
     if missing:
         raise ValueError(f"relaxed names that are not registers of {module}: {' '.join(missing)}")
+    unknown = sorted(set(idle) - {name for name, kind, _ in ports if kind == "input"})
+    if unknown:
+        raise ValueError(f"idle names that are not inputs of {module}: {' '.join(unknown)}")
     text = [f"module {module}_miter (", "    input clk,", "    input rst_n,"]
     inputs = [(name, width) for name, kind, width in ports if kind == "input" and name not in ("clk", "rst_n")]
     text += [f"    input [{width - 1}:0] in_{name}," for name, width in inputs]
@@ -542,8 +562,12 @@ def proof_miter(module, ports, regs, memories, relax, skip):
         return (f"      for (int word = {offset}; word < {offset + size}; word++) "
                 f"{kind} (gold.{name}[word] == mutant.{name}[word]);")
 
-    text += ["  reg first = 1'b1;", "  always @(posedge clk) first <= 1'b0;", "  always @(*) begin",
-             "    if (first) begin", "      assume (!rst_n);"]
+    text += ["  reg first = 1'b1;", "  always @(posedge clk) first <= 1'b0;"] + SETTLING
+    if idle:
+        text += ["  always @(*) begin", "    if (settling) begin"]
+        text += [f"      assume (in_{name} == 0);" for name in idle]
+        text += ["    end", "  end"]
+    text += ["  always @(*) begin", "    if (first) begin", "      assume (!rst_n);"]
     text += [f"      assume (gold.{reg} == mutant.{reg});" for reg in regs if reg not in relax and reg not in skip]
     text += [words("assume", *memory) for memory in memories if memory[0] not in skip]
     text += ["    end else begin"]
@@ -607,6 +631,72 @@ def run_session(command, log_path, timeout, cwd):
             run_tests.RUNNING.discard(proc)
 
 
+def context_check(top, ports, paths, idle):
+    """The parent with free inputs, asserting that the child's idle inputs are zero while reset settles."""
+    inputs, outputs = port_list(ports)
+    text = ["module context_check (", "    input clk,", "    input rst_n,"]
+    text += [f"    input [{width - 1}:0] in_{name}," for name, width in inputs]
+    text[-1] = text[-1].rstrip(",")
+    text.append(");")
+    text += [f"  wire [{width - 1}:0] out_{name};" for name, width in outputs]
+    connections = [".clk(clk)", ".rst_n(rst_n)"] + [f".{n}(in_{n})" for n, _ in inputs]
+    connections += [f".{n}(out_{n})" for n, _ in outputs]
+    text += [f"  {top} dut (", ",\n".join(f"      {c}" for c in connections), "  );"]
+    text += ["  reg first = 1'b1;", "  always @(posedge clk) first <= 1'b0;"] + SETTLING
+    text += ["  always @(*) begin", "    if (first) begin", "      assume (!rst_n);", "    end else if (settling) begin"]
+    text += [f"      assert (dut.{path}{name} == 0);" for path in paths for name in idle]
+    text += ["    end", "  end", "endmodule", ""]
+    return "\n".join(text)
+
+
+def prove(work, top, text, extra, sources, timeout):
+    """Run one induction proof of the wrapper text over the sources and the extra files; a status
+    and a detail as for a mutant row."""
+    os.makedirs(work, exist_ok=True)
+    names = []
+    for name, lines in extra:
+        names.append(name)
+        with open(os.path.join(work, name), "w") as handle:
+            handle.write("\n".join(lines) + "\n")
+    with open(os.path.join(work, "top.sv"), "w") as handle:
+        handle.write(text)
+    gold = [os.path.abspath(path) for path in sources]
+    include = os.path.abspath(os.path.join("rtl", "include"))
+    with open(os.path.join(work, "proof.sby"), "w") as handle:
+        handle.write("\n".join([
+            "[options]", "mode prove", "depth 3", "", "[engines]", "smtbmc bitwuzla", "", "[script]",
+            f"read_slang -I{include} --top {top} "
+            + " ".join(os.path.basename(path) for path in gold) + " " + " ".join(names) + " top.sv",
+            f"prep -top {top}", "async2sync", "", "[files]"] + gold + names + ["top.sv", ""]))
+    log = os.path.join(work, "proof.log")
+    code = run_session(["sby", "-f", "proof.sby"], log, timeout, work)
+    if code is None:
+        return "NO-VERDICT", "the proof tool could not be started"
+    if code == "timeout":
+        return "NO-VERDICT", f"proof wall-clock time-out ({work})"
+    with open(log, errors="replace") as handle:
+        done = [line for line in handle if " DONE (" in line]
+    if code == 0 and done and "DONE (PASS" in done[-1]:
+        return "PASS", None
+    if done and "DONE (FAIL" in done[-1]:
+        return "SURVIVED", f"the proof found a difference, see {log}"
+    return "NO-VERDICT", f"the proof gave no verdict, see {log}"
+
+
+def renamed_parent(parent, child, sources):
+    """The parent's source with itself and its instances of the child renamed to their mutant names."""
+    files = [path for path in sources if declared_module(open(path).read().splitlines()) == parent]
+    if len(files) != 1:
+        raise ValueError(f"no single file declares {parent}")
+    with open(files[0]) as handle:
+        text = handle.read().splitlines()
+    renamed = [re.sub(rf"^(\s*module\s+){parent}\b", rf"\g<1>{parent}_mutant", line) for line in text]
+    renamed = [re.sub(rf"^(\s*){child}(\s)", rf"\g<1>{child}_mutant\g<2>", line) for line in renamed]
+    if not any(line.strip().startswith(child + "_mutant") for line in renamed):
+        raise ValueError(f"{parent} does not instantiate {child} directly")
+    return renamed
+
+
 def run_proof(row, lines, index, out, timeout):
     """Prove the mutant equal to the unit by induction; only a proof counts as equivalent. The proof
     file names the row's own module or the module that instantiates it."""
@@ -620,62 +710,46 @@ def run_proof(row, lines, index, out, timeout):
     os.makedirs(work)
     sources = sorted(set(p for pattern in SOURCES for p in glob.glob(pattern)))
     child = declared_module(lines)
+    changed = mutated(lines, index, row["new"])
+    mutant_child = ("mutant_child.v",
+                    [re.sub(rf"^(\s*module\s+){child}\b", rf"\g<1>{child}_mutant", line) for line in changed])
+    checks = []
     try:
-        module, relax = read_proof(spec)
+        proof = read_proof(spec)
+        module = proof["module"]
         if not child:
             raise ValueError(f"{row['file']} declares no module")
-        ports, regs, memories, paths = unit_state(module, sources, row["file"], work, timeout)
+        ports, regs, memories, paths = unit_state(module, sources, row["file"], os.path.join(work, "unit"), timeout)
         if not paths:
             raise ValueError(f"{module} does not contain {child}")
         target = re.match(r"\s*(\w+)", row["old"])
         skip = {path + target.group(1) for path in paths} if target else set()
-        miter = proof_miter(module, ports, regs, memories, relax, skip)
+        extra = [mutant_child]
+        if module != child:
+            extra.append(("mutant_parent.v", renamed_parent(module, child, sources)))
+        checks.append(("miter", module + "_miter",
+                       proof_miter(module, ports, regs, memories, proof["relax"], skip, proof["idle"]), extra))
+
+        # Idle inputs hold in the parent, whether it holds the unit or its mutant
+        if proof["context"]:
+            parent = proof["context"]
+            parent_ports, _, _, parent_paths = unit_state(parent, sources, row["file"],
+                                                          os.path.join(work, "context"), timeout)
+            if not parent_paths:
+                raise ValueError(f"{parent} does not contain {child}")
+            text = context_check(parent, parent_ports, parent_paths, proof["idle"])
+            checks.append(("context_unit", "context_check", text, []))
+            mutant_parent = ("mutant_parent.v", renamed_parent(parent, child, sources))
+            checks.append(("context_mutant", "context_check", text.replace(f"  {parent} dut (", f"  {parent}_mutant dut ("),
+                           [mutant_child, mutant_parent]))
     except ValueError as error:
         return "NO-VERDICT", str(error)
 
-    # The mutated module, and its parent when the proof is made there, under new names
-    mutant_files = []
-    changed = mutated(lines, index, row["new"])
-    mutant_files.append([re.sub(rf"^(\s*module\s+){child}\b", rf"\g<1>{child}_mutant", line) for line in changed])
-    if module != child:
-        parent = [path for path in sources if declared_module(open(path).read().splitlines()) == module]
-        if len(parent) != 1:
-            return "NO-VERDICT", f"no single file declares {module}"
-        with open(parent[0]) as handle:
-            text = handle.read().splitlines()
-        renamed = [re.sub(rf"^(\s*module\s+){module}\b", rf"\g<1>{module}_mutant", line) for line in text]
-        renamed = [re.sub(rf"^(\s*){child}(\s)", rf"\g<1>{child}_mutant\g<2>", line) for line in renamed]
-        if sum(line.strip().startswith(child + "_mutant") for line in renamed) == 0:
-            return "NO-VERDICT", f"{module} does not instantiate {child} directly"
-        mutant_files.append(renamed)
-    names = []
-    for number, text in enumerate(mutant_files):
-        names.append(f"mutant{number}.v")
-        with open(os.path.join(work, names[-1]), "w") as handle:
-            handle.write("\n".join(text) + "\n")
-    with open(os.path.join(work, "miter.sv"), "w") as handle:
-        handle.write(miter)
-    gold = [os.path.abspath(path) for path in sources]
-    include = os.path.abspath(os.path.join("rtl", "include"))
-    with open(os.path.join(work, "proof.sby"), "w") as handle:
-        handle.write("\n".join([
-            "[options]", "mode prove", "depth 3", "", "[engines]", "smtbmc bitwuzla", "", "[script]",
-            f"read_slang -I{include} --top {module}_miter "
-            + " ".join(os.path.basename(path) for path in gold) + " " + " ".join(names) + " miter.sv",
-            f"prep -top {module}_miter", "async2sync", "", "[files]"] + gold + names + ["miter.sv", ""]))
-    log = os.path.join(work, "proof.log")
-    code = run_session(["sby", "-f", "proof.sby"], log, timeout, work)
-    if code is None:
-        return "NO-VERDICT", "the proof tool could not be started"
-    if code == "timeout":
-        return "NO-VERDICT", "proof wall-clock time-out"
-    with open(log, errors="replace") as handle:
-        done = [line for line in handle if " DONE (" in line]
-    if code == 0 and done and "DONE (PASS" in done[-1]:
-        return "EQUIVALENT", f"proved equal by induction ({spec})"
-    if done and "DONE (FAIL" in done[-1]:
-        return "SURVIVED", f"the proof found a difference, see {os.path.join(work, 'proof.log')}"
-    return "NO-VERDICT", f"the proof gave no verdict, see {os.path.join(work, 'proof.log')}"
+    for label, top, text, extra in checks:
+        status, detail = prove(os.path.join(work, label), top, text, extra, sources, timeout)
+        if status != "PASS":
+            return status, f"{label}: {detail}"
+    return "EQUIVALENT", f"proved equal by induction ({spec})"
 
 
 def run_mutant(row, hook, out, timeout):

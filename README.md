@@ -49,7 +49,7 @@ make -k lint elab mutants test
 | `make lint` | Every RTL file as the formatter leaves it, then Verilator `-Wall` and slang on `sch_top` in each shipped build. Any warning fails. |
 | `make elab` | The synthesis tool's elaboration check on each shipped build, which fails on a latch, a combinational loop, or an undriven or multiply driven net. |
 | `make test` | Every unit test in `dv/unit/*/tests.txt` on the team simulator and the subset in `dv/verilator_tests.txt` on Verilator, then the top-level tests (`dv/top`) and the register header check. Prints `N passed, N failed`. |
-| `make mutants` | The enabled rows of the mutant table `dv/mutants/table.tsv`. A row that names `proof/<name>` is proved equal by induction instead of being run against a test. The proof file `dv/mutants/proofs/<name>` names the module the proof is made at (the mutated module or its parent) and the registers that may differ, each with its condition. |
+| `make mutants` | The enabled rows of the mutant table `dv/mutants/table.tsv`. A row that names `proof/<name>` is proved equal by induction instead of being run against a test. The proof file `dv/mutants/proofs/<name>` names the module the proof is made at (the mutated module or its parent) and the registers that may differ, each with its condition. It may also name inputs that are idle during reset and the cycle after it, which are then proved of the parent, once with the module and once with its mutant inside. |
 | `make synth` | Synthesis of the whole slice at 2,048 sets at the slow corner (`make synth-units` does each unit). See `syn/README.rst`. Outside CI. |
 | `make model` | The protocol models with rumur. Outside CI. |
 
@@ -81,7 +81,7 @@ The slow-corner figure is a synthesis estimate with buffering assumed. No layout
 - `top/mirror_soak_memory_starved` fails its request bound: with every mirror-region write held 64 cycles at AW and a few hot lines, one RdOwn is retried and resent for more than 20,000 cycles while other agents win the line. It completes when the bound is raised, so it is starvation, not deadlock. The specification gives no bound on how often one request can be retried.
 - Under load dominated by a few hot lines, their requests fill the 32-entry park list, each further one is refused, granted and resent, and up to 28 trackers sit reserved for RetryGrants in flight. An agent whose oldest request is such a refused one keeps its held misses behind it until a park entry is spare.
 - Direct transfer: an RdOwn whose owner answers InvFwd with "victim already sent" and whose home read is then poisoned is granted with its poison, not repaired from the mirror (the rule is in "Scilla-HN interface", "Poison recovery"). No top-level test reaches this case yet. An AMO or WrIO miss in a tainted set does not broadcast an Inv.
-- Two mutant rows survive and are waived in `dv/known_issues.txt`: m005 (a reset value argued, not proved, to be unobservable) and m007 (not equivalent at the data buffer port, explained there). Rows m037, m040 and m041 of `sch_min` survive their tests, are not enabled and have neither a killing test nor a proof. Rows m031 and m047 are proved equivalent by their induction proofs in `dv/mutants/proofs`.
+- One mutant row survives and is waived in `dv/known_issues.txt`: m007 (not equivalent at the data buffer port, explained there). Rows m037, m040 and m041 of `sch_min` survive their tests, are not enabled and have neither a killing test nor a proof. Rows m005, m031 and m047 are proved equivalent by their induction proofs in `dv/mutants/proofs`.
 - `sch_pipe` and `sch_trk` are past 600 lines of logic and are not split yet, and the four copies of the lowest-set-bit encoder in `sch_pipe` are not yet one library cell.
 - The message model's runs are cut to fit five minutes, and both models leave features out (listed in "Scilla-HN protocol models"). Tainted sets and turn-on are not model-checked.
 - Verilator runs no `sch_sf` unit test, because its bench takes minutes to build there. The team simulator runs all of them.
