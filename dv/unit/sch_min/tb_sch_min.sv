@@ -1672,7 +1672,8 @@ module tb_sch_min;
     step(500);
     if (pool_used() != MIN_POOL_LINES - 1) fail($sformatf("%0d pool lines in use at the bound", pool_used()));
     if (!(dat_valid && !dat_ready)) fail("DAT in moved with the pool at its bound");
-    if (held_count() != HOME_AHEAD + 1) fail("a copy left the pool before its record");
+    if (held_count() != HOME_AHEAD + 1)
+      fail($sformatf("%0d copies held at the bound, expected %0d", held_count(), HOME_AHEAD + 1));
     if (rec_taken != taken_then) fail("the held stream moved");
     no_events("with the pool at its bound");
 
