@@ -345,21 +345,21 @@ module sch_min_pool (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pool_eng_own_found  <= 1'b0;
-      pool_eng_home_found <= 1'b0;
+      pool_eng_own_found   <= 1'b0;
+      pool_eng_home_found  <= 1'b0;
+      pool_eng_line_queued <= 1'b0;
     end else if (eng_pool_find) begin
-      pool_eng_own_found  <= |own_cand;
-      pool_eng_home_found <= |home_cand;
+      pool_eng_own_found   <= |own_cand;
+      pool_eng_home_found  <= |home_cand;
+      pool_eng_line_queued <= |(waitq_q & line_eq);
     end
   end
 
-  // The engine reads the queued flag only in the cycle after its search, never after reset
   always @(posedge clk) begin
     if (eng_pool_find) begin
-      pool_eng_own_idx <= own_pick;
-      pool_eng_own_opc <= opc_q[own_pick];
+      pool_eng_own_idx  <= own_pick;
+      pool_eng_own_opc  <= opc_q[own_pick];
       pool_eng_home_idx <= home_pick;
-      pool_eng_line_queued <= |(waitq_q & line_eq);
     end
   end
 
