@@ -329,32 +329,37 @@ module sch_dbuf (
     end
   end
 
-  // Poison and mask follow W0; allocation clears them last
+  // Poison and mask follow W0. A pipe allocation clears them last. Ingress writes beat 1 of a
+  // victim in the cycle it takes the line, so its clear goes ahead of W0 and a W0 mark on that
+  // line starts from an empty mask.
   reg dbuf_rd_poison_q;
   wire [DBUF_W-1:0] dbuf_rd_line = dbuf_rd_addr[BEAT_ADDR_W-1:BEAT_W];
   wire [DBUF_W-1:0] dbuf_w0_line = dbuf_w0_addr[BEAT_ADDR_W-1:BEAT_W];
   wire dbuf_rd_poison_now = dbuf_poison_q[dbuf_rd_line] ||
       (dbuf_w0_valid && dbuf_w0_poison && (dbuf_w0_line == dbuf_rd_line));
+  wire dbuf_w0_fresh = dbuf_alloc_b && (dbuf_w0_line == dbuf_ing_line);
+  wire [BEAT_BYTES-1:0] dbuf_w0_old_mask = dbuf_w0_fresh ? {BEAT_BYTES{1'b0}} :
+      dbuf_mask_q[dbuf_w0_addr];
 
   always @(posedge clk) begin
     if (dbuf_rd_take) begin
       dbuf_rd_poison_q <= dbuf_rd_poison_now;
     end
+    if (dbuf_alloc_b) begin
+      dbuf_poison_q[dbuf_ing_line] <= 1'b0;
+      dbuf_mask_q[{dbuf_ing_line, 1'b0}] <= {BEAT_BYTES{1'b0}};
+      dbuf_mask_q[{dbuf_ing_line, 1'b1}] <= {BEAT_BYTES{1'b0}};
+    end
     if (dbuf_w0_valid && dbuf_w0_poison) begin
       dbuf_poison_q[dbuf_w0_line] <= 1'b1;
     end
     if (dbuf_w0_line_mark) begin
-      dbuf_mask_q[dbuf_w0_addr] <= dbuf_mask_q[dbuf_w0_addr] | dbuf_w0_offered;
+      dbuf_mask_q[dbuf_w0_addr] <= dbuf_w0_old_mask | dbuf_w0_offered;
     end
     if (dbuf_alloc_a) begin
       dbuf_poison_q[dbuf_pipe_line] <= 1'b0;
       dbuf_mask_q[{dbuf_pipe_line, 1'b0}] <= {BEAT_BYTES{1'b0}};
       dbuf_mask_q[{dbuf_pipe_line, 1'b1}] <= {BEAT_BYTES{1'b0}};
-    end
-    if (dbuf_alloc_b) begin
-      dbuf_poison_q[dbuf_ing_line] <= 1'b0;
-      dbuf_mask_q[{dbuf_ing_line, 1'b0}] <= {BEAT_BYTES{1'b0}};
-      dbuf_mask_q[{dbuf_ing_line, 1'b1}] <= {BEAT_BYTES{1'b0}};
     end
   end
 

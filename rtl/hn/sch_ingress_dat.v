@@ -1,7 +1,9 @@
 // DAT in: owner writebacks, IO write data and recovery data go into the data buffer line of
-// their tracker, victims take a line of their own and are handed to the pipe once both beats are
-// in, and copies for the partner's mirror go to the mirror role. Beats of one message arrive in
-// order per source, and anything else is dropped for logging.
+// their tracker, and copies for the partner's mirror go to the mirror role. Beat 0 of a victim
+// waits in a per-agent staging RAM, and the victim takes a data buffer line only when its beat 1
+// reaches the head. That beat is written at once, the staged beat follows the next cycle, and the
+// line then goes to the pipe. Beats of one message arrive in order per source, and anything else
+// is dropped for logging.
 
 module sch_ingress_dat (
     clk,
@@ -99,14 +101,22 @@ module sch_ingress_dat (
   wire dat_from_partner = (MIRROR_EN != 0) && (dat_src == partner_node);
   wire [AGENT_W-1:0] dat_agent = dat_src[AGENT_W-1:0];
 
-  // Per source: beat 0 taken and beat 1 awaited, and the victim's line
+  // Per source: beat 0 taken and beat 1 awaited
   reg [AGENTS-1:0] dat_mid;
   reg dat_mid_partner;
-  reg [AGENTS-1:0] vic_alloc;
-  reg [DBUF_W-1:0] vic_line[0:AGENTS-1];
 
   wire dat_in_msg = dat_from_agent ? dat_mid[dat_agent] : dat_mid_partner;
   wire dat_order_ok = dat_hdr_only ? (!dat_beat && !dat_in_msg) : (dat_beat == dat_in_msg);
+
+  // Victim staging state: beat 0 held per agent, the line taken for the victim at the head, and
+  // the staged beat still to be written
+  reg [AGENTS-1:0] vic_staged;
+  reg vic_line_held;
+  reg [DBUF_W-1:0] vic_line_q;
+  reg vic_fill_valid;
+  reg [DBUF_W-1:0] vic_fill_line;
+  reg [DAT_W-1:0] vic_fill_header;
+  wire [DATA_W:0] stage_rdata;
 
   wire dat_owner_wb = ((dat_opc == DAT_INV_WB) || (dat_opc == DAT_DGD_WB)) && dat_from_agent
       && (dat_xid < XIDS[XID_W-1:0]);
@@ -121,58 +131,90 @@ module sch_ingress_dat (
   wire dat_copy = dat_mirror && dat_tgt_ok && ((dat_from_agent && ((dat_opc == DAT_VICTIM_WB)
       || (dat_opc == DAT_INV_WB) || (dat_opc == DAT_DGD_WB))) || (dat_from_partner
       && (dat_opc == DAT_HOME_DATA)));
-  wire dat_bad = !dat_to_trk && !dat_victim && !dat_copy;
+  wire vic_staged_ok = !dat_beat || vic_staged[dat_agent];
+  wire dat_bad = !dat_to_trk && !(dat_victim && vic_staged_ok) && !dat_copy;
 
   wire vic_out_free = !ing_pipe_vic_valid;
-  wire vic_has_line = vic_alloc[dat_agent];
   wire vic_data = dat_victim && !dat_hdr_only;
+  wire vic_open = dat_valid && vic_data && !dat_beat;
+  wire vic_close = dat_valid && vic_data && dat_beat && vic_staged[dat_agent] && !vic_fill_valid;
+
+  // Victim close: beat 1 goes to a new line while the staged beat is read
+  wire vic_close_ok = vic_close && vic_out_free && (vic_line_held || dbuf_ing_avail);
+  wire dat_trk_write = dat_valid && dat_to_trk && !dat_hdr_only && !vic_fill_valid;
+  wire dat_wr_valid = dat_trk_write || vic_close_ok;
+  wire dat_written = dat_wr_valid && dbuf_ing_wr_ready;
+  wire vic_closed = vic_close_ok && dbuf_ing_wr_ready;
+  wire vic_filled = vic_fill_valid && dbuf_ing_wr_ready;
 
   assign ing_trk_xid = dat_xid;
-  assign ing_dbuf_alloc = dat_valid && vic_data && !dat_beat && !vic_has_line && dbuf_ing_avail;
-  assign ing_dbuf_wr_valid = dat_valid && ((dat_to_trk && !dat_hdr_only) || (vic_data && vic_has_line
-      && (!dat_beat || vic_out_free)));
-  assign ing_dbuf_wr_line = dat_victim ? vic_line[dat_agent] : trk_ing_buf;
-  assign ing_dbuf_wr_beat = dat_beat;
-  assign ing_dbuf_wr_data = dat_head[DAT_DATA_LSB+:DATA_W];
-  assign ing_dbuf_wr_be = (dat_io_wr && dat_to_trk) ? trk_ing_mask[dat_beat*BEAT_BYTES+:BEAT_BYTES] :
-      {BEAT_BYTES{1'b1}};
-  assign ing_dbuf_wr_merge = dat_owner_wb;
-  assign ing_dbuf_wr_poison = dat_head[DAT_POISON_LSB];
+  assign ing_dbuf_alloc = vic_close && vic_out_free && !vic_line_held && dbuf_ing_avail;
+  assign ing_dbuf_wr_valid = vic_fill_valid || dat_wr_valid;
+  assign ing_dbuf_wr_line = vic_fill_valid ? vic_fill_line : vic_close ?
+      (vic_line_held ? vic_line_q : dbuf_ing_line) : trk_ing_buf;
+  assign ing_dbuf_wr_beat = !vic_fill_valid && dat_beat;
+  assign ing_dbuf_wr_data = vic_fill_valid ? stage_rdata[DATA_W-1:0] : dat_head[DAT_DATA_LSB+:DATA_W];
+  assign ing_dbuf_wr_be = (!vic_fill_valid && dat_io_wr && dat_to_trk) ?
+      trk_ing_mask[dat_beat*BEAT_BYTES+:BEAT_BYTES] : {BEAT_BYTES{1'b1}};
+  assign ing_dbuf_wr_merge = !vic_fill_valid && dat_owner_wb;
+  assign ing_dbuf_wr_poison = vic_fill_valid ? stage_rdata[DATA_W] : dat_head[DAT_POISON_LSB];
 
   assign ing_min_dat_valid = dat_valid && dat_copy;
   assign ing_min_dat_flit = dat_head;
 
-  wire dat_written = ing_dbuf_wr_valid && dbuf_ing_wr_ready;
   wire dat_trk_header = dat_valid && dat_to_trk && dat_hdr_only;
-  wire dat_vic_header = dat_valid && dat_victim && dat_hdr_only && vic_out_free;
+  wire dat_vic_header = dat_valid && dat_victim && dat_hdr_only && vic_out_free && !vic_fill_valid;
   assign dat_drop = dat_valid && dat_bad && !hold_busy;
-  assign dat_pop = dat_written || dat_trk_header || dat_vic_header || dat_drop
+  assign dat_pop = dat_written || vic_open || dat_trk_header || dat_vic_header || dat_drop
       || (ing_min_dat_valid && min_ing_dat_ready);
 
   wire dat_last = dat_trk_header || (dat_written && dat_to_trk && dat_beat);
-  wire vic_present = dat_vic_header || (dat_written && dat_victim && dat_beat);
+  wire dat_beat_taken = dat_written || vic_open;
+  wire vic_present = dat_vic_header || vic_filled;
 
   wire [DAT_W-1:0] dat_header = {{DATA_W{1'b0}}, dat_head[DAT_DATA_LSB-1:0]};
+
+  // Staging, one beat per agent
+  sch_ram_1r1w #(
+      .WIDTH(DATA_W + 1),
+      .DEPTH(AGENTS)
+  ) u_stage (
+      .clk  (clk),
+      .re   (vic_close),
+      .raddr(dat_agent),
+      .rdata(stage_rdata),
+      .we   (vic_open),
+      .waddr(dat_agent),
+      .wdata({dat_head[DAT_POISON_LSB], dat_head[DAT_DATA_LSB+:DATA_W]})
+  );
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dat_mid <= {AGENTS{1'b0}};
       dat_mid_partner <= 1'b0;
-      vic_alloc <= {AGENTS{1'b0}};
+      vic_staged <= {AGENTS{1'b0}};
+      vic_line_held <= 1'b0;
+      vic_fill_valid <= 1'b0;
       ing_trk_dat_valid <= 1'b0;
       ing_pipe_vic_valid <= 1'b0;
     end else begin
-      if (dat_written) begin
+      if (dat_beat_taken) begin
         if (dat_from_agent) begin
           dat_mid[dat_agent] <= !dat_beat;
+          vic_staged[dat_agent] <= vic_open;
         end else begin
           dat_mid_partner <= !dat_beat;
         end
       end
-      if (ing_dbuf_alloc) begin
-        vic_alloc[dat_agent] <= 1'b1;
-      end else if (dat_written && dat_victim && dat_beat) begin
-        vic_alloc[dat_agent] <= 1'b0;
+      if (ing_dbuf_alloc && !dbuf_ing_wr_ready) begin
+        vic_line_held <= 1'b1;
+      end else if (vic_closed) begin
+        vic_line_held <= 1'b0;
+      end
+      if (vic_closed) begin
+        vic_fill_valid <= 1'b1;
+      end else if (vic_filled) begin
+        vic_fill_valid <= 1'b0;
       end
       ing_trk_dat_valid <= dat_last;
       if (vic_present) begin
@@ -185,15 +227,19 @@ module sch_ingress_dat (
 
   always @(posedge clk) begin
     if (ing_dbuf_alloc) begin
-      vic_line[dat_agent] <= dbuf_ing_line;
+      vic_line_q <= dbuf_ing_line;
+    end
+    if (vic_closed) begin
+      vic_fill_line   <= ing_dbuf_wr_line;
+      vic_fill_header <= dat_header;
     end
     if (dat_last) begin
       ing_trk_dat_flit <= dat_header;
     end
     if (vic_present) begin
-      ing_pipe_vic_flit <= dat_header;
-      ing_pipe_vic_buf <= dat_hdr_only ? {DBUF_W{1'b0}} : vic_line[dat_agent];
-      ing_pipe_vic_has_data <= !dat_hdr_only;
+      ing_pipe_vic_flit <= vic_filled ? vic_fill_header : dat_header;
+      ing_pipe_vic_buf <= vic_filled ? vic_fill_line : {DBUF_W{1'b0}};
+      ing_pipe_vic_has_data <= vic_filled;
     end
   end
 
