@@ -14,6 +14,7 @@ module sch_dbuf (
     pipe_dbuf_alloc_dat_wait_s4,
     dbuf_ing_avail,
     dbuf_ing_line,
+    ing_dbuf_want,
     ing_dbuf_alloc,
     trk_dbuf_free,
     mem_dbuf_free,
@@ -74,6 +75,7 @@ module sch_dbuf (
   input pipe_dbuf_alloc_dat_wait_s4;
   output reg dbuf_ing_avail;
   output reg [DBUF_W-1:0] dbuf_ing_line;
+  input ing_dbuf_want;
   input ing_dbuf_alloc;
 
   // Release
@@ -190,7 +192,11 @@ module sch_dbuf (
       (dbuf_dat_wait_kept_count < DBUF_DAT_WAIT_MAX - 1) :
       (dbuf_dat_wait_kept_count < DBUF_DAT_WAIT_MAX);
 
-  // Port A takes the lowest free line and port B the highest, so B needs two free lines
+  // Port A takes the lowest free line and port B the highest, so B needs two free lines. While
+  // ingress waits for a line with beat 1 of a victim at the head of DAT in, a last free line is
+  // kept for port B, because the pipe could otherwise take every line as it frees and stall DAT in.
+  wire dbuf_one_free = dbuf_any_free && (dbuf_low_free == dbuf_high_free);
+  wire dbuf_ing_first = ing_dbuf_want && dbuf_one_free;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dbuf_free_q <= {DBUF_LINES{1'b1}};
@@ -203,10 +209,10 @@ module sch_dbuf (
     end else begin
       dbuf_free_q <= dbuf_free_next;
       dbuf_dat_wait_q <= dbuf_dat_wait_next;
-      dbuf_pipe_avail <= dbuf_any_free;
-      dbuf_pipe_avail_dat_wait <= dbuf_any_free && dbuf_cap_left;
+      dbuf_pipe_avail <= dbuf_any_free && !dbuf_ing_first;
+      dbuf_pipe_avail_dat_wait <= dbuf_any_free && !dbuf_ing_first && dbuf_cap_left;
       dbuf_pipe_line <= dbuf_low_free;
-      dbuf_ing_avail <= dbuf_any_free && (dbuf_low_free != dbuf_high_free);
+      dbuf_ing_avail <= dbuf_any_free && (!dbuf_one_free || ing_dbuf_want);
       dbuf_ing_line <= dbuf_high_free;
     end
   end

@@ -72,6 +72,7 @@ module sch_ingress (
     ing_trk_dat_valid,
     ing_trk_dat_flit,
     dbuf_ing_avail,
+    ing_dbuf_want,
     ing_dbuf_alloc,
     dbuf_ing_line,
     ing_pipe_vic_valid,
@@ -173,6 +174,7 @@ module sch_ingress (
   output ing_trk_dat_valid;
   output [DAT_W-1:0] ing_trk_dat_flit;
   input dbuf_ing_avail;
+  output ing_dbuf_want;
   output ing_dbuf_alloc;
   input [DBUF_W-1:0] dbuf_ing_line;
   output ing_pipe_vic_valid;
@@ -617,6 +619,7 @@ module sch_ingress (
       .ing_trk_dat_valid(ing_trk_dat_valid),
       .ing_trk_dat_flit(ing_trk_dat_flit),
       .dbuf_ing_avail(dbuf_ing_avail),
+      .ing_dbuf_want(ing_dbuf_want),
       .ing_dbuf_alloc(ing_dbuf_alloc),
       .dbuf_ing_line(dbuf_ing_line),
       .ing_pipe_vic_valid(ing_pipe_vic_valid),

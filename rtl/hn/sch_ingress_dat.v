@@ -32,6 +32,7 @@ module sch_ingress_dat (
     ing_trk_dat_valid,
     ing_trk_dat_flit,
     dbuf_ing_avail,
+    ing_dbuf_want,
     ing_dbuf_alloc,
     dbuf_ing_line,
     ing_pipe_vic_valid,
@@ -75,6 +76,7 @@ module sch_ingress_dat (
   output reg ing_trk_dat_valid;
   output reg [DAT_W-1:0] ing_trk_dat_flit;
   input dbuf_ing_avail;
+  output ing_dbuf_want;
   output ing_dbuf_alloc;
   input [DBUF_W-1:0] dbuf_ing_line;
   output reg ing_pipe_vic_valid;
@@ -148,7 +150,8 @@ module sch_ingress_dat (
   wire vic_filled = vic_fill_valid && dbuf_ing_wr_ready;
 
   assign ing_trk_xid = dat_xid;
-  assign ing_dbuf_alloc = vic_close && vic_out_free && !vic_line_held && dbuf_ing_avail;
+  assign ing_dbuf_want = vic_close && vic_out_free && !vic_line_held;
+  assign ing_dbuf_alloc = ing_dbuf_want && dbuf_ing_avail;
   assign ing_dbuf_wr_valid = vic_fill_valid || dat_wr_valid;
   assign ing_dbuf_wr_line = vic_fill_valid ? vic_fill_line : vic_close ?
       (vic_line_held ? vic_line_q : dbuf_ing_line) : trk_ing_buf;

@@ -220,6 +220,7 @@ module sch_top (
   wire ing_trk_dat_valid;
   wire [DAT_W-1:0] ing_trk_dat_flit;
   wire dbuf_ing_avail;
+  wire ing_dbuf_want;
   wire ing_dbuf_alloc;
   wire [DBUF_W-1:0] dbuf_ing_line;
   wire ing_pipe_vic_valid;
@@ -318,6 +319,7 @@ module sch_top (
       .ing_trk_dat_valid(ing_trk_dat_valid),
       .ing_trk_dat_flit(ing_trk_dat_flit),
       .dbuf_ing_avail(dbuf_ing_avail),
+      .ing_dbuf_want(ing_dbuf_want),
       .ing_dbuf_alloc(ing_dbuf_alloc),
       .dbuf_ing_line(dbuf_ing_line),
       .ing_pipe_vic_valid(ing_pipe_vic_valid),
@@ -1151,6 +1153,7 @@ module sch_top (
       .pipe_dbuf_alloc_dat_wait_s4(dbuf_alloc_a_dat_wait),
       .dbuf_ing_avail(dbuf_ing_avail),
       .dbuf_ing_line(dbuf_ing_line),
+      .ing_dbuf_want(ing_dbuf_want),
       .ing_dbuf_alloc(ing_dbuf_alloc),
       .trk_dbuf_free(trk_dbuf_free),
       .mem_dbuf_free(mem_dbuf_free),
