@@ -10,8 +10,10 @@ module sch_dbuf_chk (
     pipe_dbuf_alloc_dat_wait_s4,
     dbuf_ing_avail,
     dbuf_ing_line,
+    ing_dbuf_want,
     ing_dbuf_alloc,
     dbuf_free_q,
+    dbuf_free_next,
     dbuf_dat_wait_q,
     dbuf_release,
     trk_dbuf_dat_wait_done,
@@ -61,8 +63,10 @@ module sch_dbuf_chk (
   input pipe_dbuf_alloc_dat_wait_s4;
   input dbuf_ing_avail;
   input [DBUF_W-1:0] dbuf_ing_line;
+  input ing_dbuf_want;
   input ing_dbuf_alloc;
   input [DBUF_LINES-1:0] dbuf_free_q;
+  input [DBUF_LINES-1:0] dbuf_free_next;
   input [DBUF_LINES-1:0] dbuf_dat_wait_q;
   input [DBUF_LINES-1:0] dbuf_release;
   input [DBUF_LINES-1:0] trk_dbuf_dat_wait_done;
@@ -113,6 +117,15 @@ module sch_dbuf_chk (
   a_avail_line_free :
   assert property (@(posedge clk) disable iff (!rst_n)
       dbuf_pipe_avail |-> dbuf_free_q[dbuf_pipe_line]);
+
+  // A last free line goes to ingress while it waits, and ingress is offered a line whenever two
+  // are free
+  a_last_line_to_ingress :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ing_dbuf_want && $countones(dbuf_free_next) == 1 |=> dbuf_ing_avail && !dbuf_pipe_avail);
+  a_ingress_offered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $countones(dbuf_free_next) >= 2 |=> dbuf_ing_avail);
 
   // Release
   a_free_of_free :
@@ -216,8 +229,10 @@ bind sch_dbuf sch_dbuf_chk u_dbuf_chk (
     .pipe_dbuf_alloc_dat_wait_s4(pipe_dbuf_alloc_dat_wait_s4),
     .dbuf_ing_avail(dbuf_ing_avail),
     .dbuf_ing_line(dbuf_ing_line),
+    .ing_dbuf_want(ing_dbuf_want),
     .ing_dbuf_alloc(ing_dbuf_alloc),
     .dbuf_free_q(dbuf_free_q),
+    .dbuf_free_next(dbuf_free_next),
     .dbuf_dat_wait_q(dbuf_dat_wait_q),
     .dbuf_release(dbuf_release),
     .trk_dbuf_dat_wait_done(trk_dbuf_dat_wait_done),

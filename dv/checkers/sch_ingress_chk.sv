@@ -275,6 +275,93 @@ module sch_ingress_retry_chk (
 
 endmodule
 
+// Victim staging. Beat 0 of a victim is always taken into its agent's staging entry, a line is
+// taken only for a victim whose beat 1 is at the head, and ingress never holds more than one line
+// that is still being written. A shadow of the entries checks the beat that comes back.
+module sch_ingress_dat_chk (
+    clk,
+    rst_n,
+    dat_pop,
+    dat_agent,
+    dat_head,
+    vic_open,
+    vic_close,
+    vic_closed,
+    vic_staged,
+    dat_mid,
+    vic_line_held,
+    vic_fill_valid,
+    ing_dbuf_alloc,
+    ing_dbuf_wr_valid,
+    ing_dbuf_wr_beat,
+    ing_dbuf_wr_data,
+    ing_dbuf_wr_poison,
+    ing_pipe_vic_valid
+);
+  `include "sch_params.vh"
+  `include "sch_msg.vh"
+
+  input clk;
+  input rst_n;
+  input dat_pop;
+  input [AGENT_W-1:0] dat_agent;
+  input [DAT_W-1:0] dat_head;
+  input vic_open;
+  input vic_close;
+  input vic_closed;
+  input [AGENTS-1:0] vic_staged;
+  input [AGENTS-1:0] dat_mid;
+  input vic_line_held;
+  input vic_fill_valid;
+  input ing_dbuf_alloc;
+  input ing_dbuf_wr_valid;
+  input ing_dbuf_wr_beat;
+  input [DATA_W-1:0] ing_dbuf_wr_data;
+  input ing_dbuf_wr_poison;
+  input ing_pipe_vic_valid;
+
+  logic [DATA_W:0] shadow[AGENTS];
+  logic [DATA_W:0] fill_expected;
+
+  // The agent's next beat 0 may be staged while its last one is still being written
+  always_ff @(posedge clk) begin
+    if (vic_open) shadow[dat_agent] <= {dat_head[DAT_POISON_LSB], dat_head[DAT_DATA_LSB+:DATA_W]};
+    if (vic_closed) fill_expected <= shadow[dat_agent];
+  end
+
+  // Beat 0 never waits for a line
+  a_open_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) vic_open |-> dat_pop);
+  a_open_slot_free :
+  assert property (@(posedge clk) disable iff (!rst_n) vic_open |-> !vic_staged[dat_agent]);
+  a_staged_in_msg :
+  assert property (@(posedge clk) disable iff (!rst_n) (vic_staged & ~dat_mid) == '0);
+
+  // A line only for a whole victim, written from the cycle it is taken
+  a_alloc_at_close :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ing_dbuf_alloc |-> vic_close && ing_dbuf_wr_valid && ing_dbuf_wr_beat);
+  a_held_line_written :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      vic_line_held |-> vic_close && ing_dbuf_wr_valid && !ing_dbuf_alloc);
+  a_one_line_open :
+  assert property (@(posedge clk) disable iff (!rst_n) !(vic_line_held && vic_fill_valid));
+
+  // The staged beat follows, and the pipe register is free for the victim
+  a_fill_follows :
+  assert property (@(posedge clk) disable iff (!rst_n) vic_closed |=> vic_fill_valid);
+  a_fill_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      vic_fill_valid |-> ing_dbuf_wr_valid && !ing_dbuf_wr_beat && !ing_pipe_vic_valid);
+  a_fill_data :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      vic_fill_valid |-> {ing_dbuf_wr_poison, ing_dbuf_wr_data} == fill_expected);
+  a_no_close_in_fill :
+  assert property (@(posedge clk) disable iff (!rst_n) vic_fill_valid |-> !vic_close);
+
+endmodule
+
 bind sch_ingress sch_ingress_chk u_ingress_chk (.*);
 bind sch_ingress_req sch_ingress_req_chk u_req_chk (.*);
 bind sch_ingress_retry sch_ingress_retry_chk u_retry_chk (.*);
+bind sch_ingress_dat sch_ingress_dat_chk u_dat_chk (.*);
