@@ -145,6 +145,7 @@ module tb_sch_amo;
       .pipe_dbuf_alloc_dat_wait_s4(1'b0),
       .dbuf_ing_avail(dbuf_ing_avail),
       .dbuf_ing_line(dbuf_ing_line),
+      .ing_dbuf_want(1'b0),
       .ing_dbuf_alloc(1'b0),
       .trk_dbuf_free(trk_dbuf_free),
       .mem_dbuf_free({DBUF_LINES{1'b0}}),

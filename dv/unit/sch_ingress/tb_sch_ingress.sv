@@ -71,7 +71,7 @@ module tb_sch_ingress;
   logic dbuf_ing_wr_ready;
   logic ing_trk_dat_valid;
   dat_t ing_trk_dat_flit;
-  logic dbuf_ing_avail, ing_dbuf_alloc;
+  logic dbuf_ing_avail, ing_dbuf_want, ing_dbuf_alloc;
   logic [DBUF_W-1:0] dbuf_ing_line;
   logic ing_pipe_vic_valid, ing_pipe_vic_has_data, pipe_ing_vic_ready;
   dat_t ing_pipe_vic_flit;
@@ -153,6 +153,7 @@ module tb_sch_ingress;
       .ing_trk_dat_valid(ing_trk_dat_valid),
       .ing_trk_dat_flit(ing_trk_dat_flit),
       .dbuf_ing_avail(dbuf_ing_avail),
+      .ing_dbuf_want(ing_dbuf_want),
       .ing_dbuf_alloc(ing_dbuf_alloc),
       .dbuf_ing_line(dbuf_ing_line),
       .ing_pipe_vic_valid(ing_pipe_vic_valid),
@@ -251,6 +252,7 @@ module tb_sch_ingress;
       .ing_trk_dat_valid(),
       .ing_trk_dat_flit(),
       .dbuf_ing_avail(1'b0),
+      .ing_dbuf_want(),
       .ing_dbuf_alloc(),
       .dbuf_ing_line({DBUF_W{1'b0}}),
       .ing_pipe_vic_valid(),
@@ -514,6 +516,7 @@ module tb_sch_ingress;
     logic has_data;
   } vic_t;
   vic_t vic_q[$];
+  int vic_cycle_q[$];
   typedef struct packed {
     logic [AGENT_W-1:0] agent;
     logic [TXN_W-1:0]   txn;
@@ -554,8 +557,10 @@ module tb_sch_ingress;
                        ing_dbuf_wr_merge, ing_dbuf_wr_poison});
         wr_cycle_q.push_back(cycle);
       end
-      if (ing_pipe_vic_valid && pipe_ing_vic_ready)
+      if (ing_pipe_vic_valid && pipe_ing_vic_ready) begin
         vic_q.push_back('{ing_pipe_vic_flit, ing_pipe_vic_buf, ing_pipe_vic_has_data});
+        vic_cycle_q.push_back(cycle);
+      end
       if (ing_trk_rsv_valid && trk_ing_rsv_ready) begin
         rsv_q.push_back('{ing_trk_rsv_agent, ing_trk_rsv_txn, ing_trk_rsv_addr, trk_ing_rsv_trk,
                           ing_trk_rsv_replay});
@@ -1463,6 +1468,7 @@ module tb_sch_ingress;
   task automatic test_victim();
     logic [ADDR_W-1:0] a, b;
     logic [DATA_W-1:0] d0, d1, e0, e1;
+    int pulses;
     dat_t f;
     vic_t v;
     start(1'b1);
@@ -1473,24 +1479,32 @@ module tb_sch_ingress;
     d1 = random_data();
     e0 = random_data();
     e1 = random_data();
-    // No free line: the victim waits and nothing is dropped
+    // No free line: beat 0 is staged and its credit comes back, but nothing is written
     dbuf_ing_avail = 1'b0;
+    pulses = dat_credit_pulses;
     send_dat(make_dat(DAT_VICTIM_WB, 4, 0, a, 0, 1'b0, 1'b0, d0));
     wait_cycles(20);
+    if (dat_credit_pulses != pulses + 1) fail("beat 0 not taken without a line");
     if (wr_q.size() != 0 || alloc_count != 0) fail("victim written without a line");
-    dbuf_ing_avail = 1'b1;
-    // Two victims interleave their beats
-    send_dat(make_dat(DAT_VICTIM_WB, 9, 0, b, 0, 1'b0, 1'b0, e0));
+    // Beat 1 waits for a line
     send_dat(make_dat(DAT_VICTIM_WB, 4, 0, a, 1, 1'b0, 1'b1, d1));
+    wait_cycles(20);
+    if (wr_q.size() != 0 || alloc_count != 0 || dat_credit_pulses != pulses + 1)
+      fail("beat 1 taken without a line");
+    dbuf_ing_avail = 1'b1;
+    wait_cycles(20);
+    // Two victims interleave their beats, and the second has a poisoned beat 0
+    send_dat(make_dat(DAT_VICTIM_WB, 9, 0, b, 0, 1'b0, 1'b1, e0));
+    if (alloc_count != 1) fail("line taken for a victim at beat 0");
     f = make_dat(DAT_VICTIM_WB, 9, 0, b, 1, 1'b0, 1'b0, e1);
     send_dat(f);
     wait_cycles(40);
     if (alloc_count != 2) fail($sformatf("%0d lines allocated", alloc_count));
     if (wr_q.size() != 4) fail($sformatf("%0d beats written", wr_q.size()));
-    check_write(wr_q[0], 17, 0, d0, '1, 1'b0, 1'b0, "victim beat 0");
-    check_write(wr_q[1], 18, 0, e0, '1, 1'b0, 1'b0, "second victim beat 0");
-    check_write(wr_q[2], 17, 1, d1, '1, 1'b0, 1'b1, "victim beat 1");
-    check_write(wr_q[3], 18, 1, e1, '1, 1'b0, 1'b0, "second victim beat 1");
+    check_write(wr_q[0], 17, 1, d1, '1, 1'b0, 1'b1, "victim beat 1");
+    check_write(wr_q[1], 17, 0, d0, '1, 1'b0, 1'b0, "victim staged beat 0");
+    check_write(wr_q[2], 18, 1, e1, '1, 1'b0, 1'b0, "second victim beat 1");
+    check_write(wr_q[3], 18, 0, e0, '1, 1'b0, 1'b1, "second victim staged beat 0");
     if (vic_q.size() != 2) fail("victims not presented to the pipe");
     v = vic_q.pop_front();
     if (v.buf_line != 17 || !v.has_data || v.flit[DAT_ADDR_LSB+:52] != a
@@ -1506,8 +1520,145 @@ module tb_sch_ingress;
     if (vic_q.size() != 1 || alloc_count != 2) fail("clean victim");
     v = vic_q.pop_front();
     if (v.has_data || v.flit !== header_of(f)) fail("clean victim presented wrong");
+    // With every ready up, the staged beat is written the cycle after beat 1 and the pipe sees
+    // the victim the cycle after that
+    ready_percent = 100;
+    wait_cycles(2);
+    wr_q.delete();
+    wr_cycle_q.delete();
+    vic_cycle_q.delete();
+    send_dat(make_dat(DAT_VICTIM_WB, 12, 0, b, 0, 1'b0, 1'b0, e0));
+    send_dat(make_dat(DAT_VICTIM_WB, 12, 0, b, 1, 1'b0, 1'b0, e1));
+    wait_cycles(10);
+    if (wr_q.size() != 2 || vic_q.size() != 1) fail("victim with every ready up");
+    check_write(wr_q[0], 19, 1, e1, '1, 1'b0, 1'b0, "beat 1 with every ready up");
+    check_write(wr_q[1], 19, 0, e0, '1, 1'b0, 1'b0, "beat 0 with every ready up");
+    if (wr_cycle_q[1] != wr_cycle_q[0] + 1) fail("staged beat not written the cycle after beat 1");
+    if (vic_cycle_q[0] != wr_cycle_q[1] + 1) fail("victim not presented the cycle after its last write");
+    void'(vic_q.pop_front());
     if (err_q.size() != 0) fail("victim logged as an error");
     if (trk_dat_q.size() != 0) fail("victim sent to the trackers");
+  endtask
+
+  // Every agent stops between the beats of its victim while no line is free. DAT in must keep
+  // taking flits, so recovery data for a tracker still lands. Then the beats 1 come in a random
+  // order with lines offered on and off.
+  task automatic test_victim_many();
+    logic [ADDR_W-1:0] addr[AGENTS];
+    logic [DATA_W-1:0] data0[AGENTS];
+    logic [DATA_W-1:0] data1[AGENTS];
+    bit poison0[AGENTS];
+    int order[AGENTS];
+    int line_of[AGENTS];
+    bit line_used[DBUF_LINES];
+    logic [ADDR_W-1:0] r;
+    logic [DATA_W-1:0] r0, r1;
+    int pulses;
+    int waited = 0;
+    vic_t v;
+    start(1'b1);
+    ready_percent = 70;
+    dbuf_ing_avail = 1'b0;
+    trk_buf_table[5] = 6'd40;
+    trk_ok_table[5] = 1'b1;
+    pulses = dat_credit_pulses;
+    for (int g = 0; g < AGENTS; g++) begin
+      addr[g] = line_for(SLICE);
+      data0[g] = random_data();
+      data1[g] = random_data();
+      poison0[g] = ($urandom_range(3) == 0);
+      order[g] = g;
+      send_dat(make_dat(DAT_VICTIM_WB, g, 0, addr[g], 0, 1'b0, poison0[g], data0[g]));
+    end
+    wait_cycles(20);
+    if (dat_credit_pulses != pulses + AGENTS) fail("beats 0 not all taken without a line");
+    if (wr_q.size() != 0 || alloc_count != 0) fail("line taken with every agent between beats");
+
+    // A second beat 0 from a staged agent is dropped and leaves its staged beat alone
+    send_dat(make_dat(DAT_VICTIM_WB, 6, 0, addr[6], 0, 1'b0, 1'b0, random_data()));
+    expect_err(err_q, ERR_DAT_UNEXPECTED, addr[6], 6, DAT_VICTIM_WB, "beat 0 while staged");
+
+    // Recovery data passes every staged victim
+    r = line_for(SLICE);
+    r0 = random_data();
+    r1 = random_data();
+    send_dat(make_dat(DAT_RECOVERY_DATA, PARTNER_NODE, 5, r, 0, 1'b0, 1'b0, r0));
+    send_dat(make_dat(DAT_RECOVERY_DATA, PARTNER_NODE, 5, r, 1, 1'b0, 1'b0, r1));
+    wait_cycles(30);
+    if (wr_q.size() != 2 || trk_dat_q.size() != 1) fail("recovery data held behind staged victims");
+    check_write(wr_q[0], 40, 0, r0, '1, 1'b0, 1'b0, "recovery beat 0");
+    check_write(wr_q[1], 40, 1, r1, '1, 1'b0, 1'b0, "recovery beat 1");
+    wr_q.delete();
+    void'(trk_dat_q.pop_front());
+
+    // Beats 1 in a random order, with lines coming and going
+    order.shuffle();
+    fork
+      begin
+        for (int k = 0; k < AGENTS; k++)
+          send_dat(make_dat(DAT_VICTIM_WB, order[k], 0, addr[order[k]], 1, 1'b0, 1'b0,
+                            data1[order[k]]));
+      end
+      begin
+        while (vic_q.size() < AGENTS && waited < 4000) begin
+          dbuf_ing_avail = ($urandom_range(99) < 60);
+          @(negedge clk);
+          waited++;
+        end
+        dbuf_ing_avail = 1'b1;
+      end
+    join
+    wait_cycles(40);
+    if (alloc_count != AGENTS) fail($sformatf("%0d lines for %0d victims", alloc_count, AGENTS));
+    if (vic_q.size() != AGENTS) fail($sformatf("%0d victims presented", vic_q.size()));
+    if (wr_q.size() != 2 * AGENTS) fail($sformatf("%0d beats written", wr_q.size()));
+    for (int k = 0; k < AGENTS; k++) begin
+      int g = order[k];
+      v = vic_q.pop_front();
+      if (v.flit[DAT_SRC_LSB+:6] != g[5:0] || v.flit[DAT_ADDR_LSB+:52] != addr[g] || !v.has_data)
+        fail($sformatf("victim %0d presented out of order or wrong", k));
+      if (line_used[v.buf_line]) fail($sformatf("line %0d given to two victims", v.buf_line));
+      line_used[v.buf_line] = 1'b1;
+      line_of[g] = v.buf_line;
+      check_write(wr_q[2*k], line_of[g], 1, data1[g], '1, 1'b0, 1'b0, "beat 1 after the stop");
+      check_write(wr_q[2*k+1], line_of[g], 0, data0[g], '1, 1'b0, poison0[g],
+                  "staged beat 0 after the stop");
+    end
+    if (err_q.size() != 0) fail("victim logged as an error");
+  endtask
+
+  // Reset drops a staged beat: its beat 1 alone is logged, and the agent's next victim uses only
+  // its own data
+  task automatic test_victim_reset();
+    logic [ADDR_W-1:0] a, b;
+    logic [DATA_W-1:0] d1, e0, e1;
+    start(1'b1);
+    ready_percent = 80;
+    a = line_for(SLICE);
+    b = line_for(SLICE);
+    send_dat(make_dat(DAT_VICTIM_WB, 3, 0, a, 0, 1'b0, 1'b1, random_data()));
+    send_dat(make_dat(DAT_VICTIM_WB, 7, 0, b, 0, 1'b0, 1'b1, random_data()));
+    wait_cycles(10);
+    if (wr_q.size() != 0 || alloc_count != 0) fail("staged beats written");
+    start(1'b1);
+    wr_q.delete();
+    vic_q.delete();
+    err_q.delete();
+    alloc_count = 0;
+    d1 = random_data();
+    send_dat(make_dat(DAT_VICTIM_WB, 3, 0, a, 1, 1'b0, 1'b0, d1));
+    expect_err(err_q, ERR_DAT_UNEXPECTED, a, 3, DAT_VICTIM_WB, "beat 1 staged before reset");
+    wait_cycles(10);
+    if (wr_q.size() != 0 || alloc_count != 0 || vic_q.size() != 0) fail("beat 1 after reset used");
+    e0 = random_data();
+    e1 = random_data();
+    send_dat(make_dat(DAT_VICTIM_WB, 7, 0, b, 0, 1'b0, 1'b0, e0));
+    send_dat(make_dat(DAT_VICTIM_WB, 7, 0, b, 1, 1'b0, 1'b0, e1));
+    wait_cycles(30);
+    if (wr_q.size() != 2 || alloc_count != 1 || vic_q.size() != 1) fail("victim after reset");
+    check_write(wr_q[0], vic_q[0].buf_line, 1, e1, '1, 1'b0, 1'b0, "beat 1 after reset");
+    check_write(wr_q[1], vic_q[0].buf_line, 0, e0, '1, 1'b0, 1'b0, "beat 0 after reset");
+    if (err_q.size() != 0) fail("extra error after reset");
   endtask
 
   task automatic test_owner_wb();
@@ -1805,6 +1956,8 @@ module tb_sch_ingress;
       "refused_yield": test_refused_yield();
       "ninth": test_ninth();
       "victim": test_victim();
+      "victim_many": test_victim_many();
+      "victim_reset": test_victim_reset();
       "owner_wb": test_owner_wb();
       "rsp_snp": test_rsp_snp();
       "open_limit": test_open_limit();

@@ -328,6 +328,7 @@ module tb_sch_mem;
       .pipe_dbuf_alloc_dat_wait_s4(pipe_dbuf_alloc_dat_wait_s4),
       .dbuf_ing_avail(dbuf_ing_avail),
       .dbuf_ing_line(dbuf_ing_line),
+      .ing_dbuf_want(b_want),
       .ing_dbuf_alloc(ing_dbuf_alloc),
       .trk_dbuf_free(trk_free_vec),
       .mem_dbuf_free(mem_free_vec),
@@ -681,6 +682,7 @@ module tb_sch_mem;
   logic [KEY_W-1:0] p_check_key;
   int last_r_cycle[logic [KEY_W-1:0]];
   int dw_peak;
+  int b_first_seen = 0;
   int dw_cap_cycle = -1;
 
   // ---------------------------------------------------------------------------------------------
@@ -1007,17 +1009,24 @@ module tb_sch_mem;
 
   // ---------------------------------------------------------------------------------------------
   // Allocation checks and line release
+  // Port B's request of the cycle before, which keeps a last free line for it
+  logic b_want_before = 1'b0;
+
   task automatic observe_alloc_free();
     int nfree = dm_free_count();
     int ndw = dm_dw_count();
+    bit b_first;
     // The registered offers are still at their reset value in the first cycle
     if (cyc == 1) nfree = 0;
-    if (dbuf_pipe_avail !== (nfree >= 1))
+    b_first = b_want_before && nfree == 1;
+    b_want_before = b_want;
+    if (dbuf_pipe_avail !== (nfree >= 1 && !b_first))
       fail($sformatf("avail %0d with %0d free lines", dbuf_pipe_avail, nfree));
-    if (dbuf_pipe_avail_dat_wait !== (nfree >= 1 && ndw < DBUF_DAT_WAIT_MAX))
+    if (dbuf_pipe_avail_dat_wait !== (nfree >= 1 && !b_first && ndw < DBUF_DAT_WAIT_MAX))
       fail($sformatf(
            "avail_dat_wait %0d with %0d free, %0d waiting", dbuf_pipe_avail_dat_wait, nfree, ndw));
-    if (dbuf_ing_avail !== (nfree >= 2)) fail("ingress avail wrong");
+    if (dbuf_ing_avail !== (nfree >= 2 || b_first)) fail("ingress avail wrong");
+    if (b_first) b_first_seen++;
     if (dbuf_pipe_avail && dm_busy[dbuf_pipe_line]) fail("port A offers a busy line");
     if (dbuf_ing_avail && dm_busy[dbuf_ing_line]) fail("port B offers a busy line");
     if (ndw > dw_peak) dw_peak = ndw;
@@ -2106,6 +2115,7 @@ module tb_sch_mem;
       if (max_rd_open != MEM_READS) fail($sformatf("only %0d reads open at most", max_rd_open));
       if (max_wr_open != MEM_WRITES) fail($sformatf("only %0d writes open at most", max_wr_open));
       if (dw_peak != DBUF_DAT_WAIT_MAX) fail($sformatf("dat_wait lines peaked at %0d", dw_peak));
+      if (b_first_seen == 0) fail("a last free line was never kept for port B");
     end
     if (!failed && check_starve) begin
       if (mirror_waits < 50) fail("too few mirror reads measured");
