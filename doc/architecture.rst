@@ -438,6 +438,61 @@ eight can always be taken by memory reads and victims, which drain without DAT
 in. A victim that parks behind an open tracker holds its line until that
 tracker completes, and completion needs only RSP in.
 
+A victim takes its line only once both of its beats are in. An agent may stop
+between the two beats of its victim for as long as it likes, and every agent may
+do so at once, so a victim that took a line at beat 0 could leave the lines
+outside the cap waiting on DAT in as well. Ingress therefore keeps beat 0 of each
+agent's victim in a staging RAM with one entry per agent (32 entries of one beat
+and its poison bit). An agent never interleaves two of its own lines on DAT, so
+its entry is always empty when its next beat 0 arrives, and beat 0 leaves the
+head of DAT in in the cycle it gets there. When beat 1 reaches the head, ingress
+takes a line and writes beat 1 in that cycle, writes the staged beat in the next
+cycle, and the pipe sees the victim in the cycle after that. Reads do not pass
+through this path.
+
+The pipe takes the lowest free line and ingress the highest, so ingress is
+normally offered a line only when two are free. While beat 1 of a victim waits
+at the head for a line, ingress raises ``ing_dbuf_want``, and a single free line
+is then offered to ingress and not to the pipe. Without this rule the pipe could
+take every line as it frees and hold DAT in for as long as reads keep coming.
+
+The lines are held as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 15 35
+
+   * - Holder
+     - Lines
+     - Released after
+   * - Trackers waiting for a snoop writeback, IO data or recovery data
+     - at most 56
+     - DAT in
+   * - Memory reads, and victims in the pipe or parked behind a tracker
+     - the rest
+     - memory, RSP in and egress
+   * - Ingress, for the victim whose beat 1 is being written
+     - at most 1
+     - two writes on the buffer's write port
+
+Only the first row waits on DAT in, so at least eight lines drain without it,
+and the head of DAT in can always be taken:
+
+* Beat 0 of a victim goes into its agent's staging entry at once.
+* Beat 1 of a victim needs a line. The lines outside the cap keep freeing, and
+  the first one that frees while the victim waits goes to it.
+* Snoop writebacks, IO data and recovery data go into the line that their
+  tracker already holds and need only the write port.
+* Copies for the mirror go to the mirror role, whose data pool never blocks DAT
+  in for good.
+* Anything else is dropped and logged.
+
+For example, 56 poisoned reads wait for their recovery data while ten agents
+have each sent beat 0 of a dirty victim and stopped. The ten beats sit in
+staging and hold no line, so the recovery data behind them is taken as it
+arrives. How long a beat 1 then waits for its line depends on how long reads
+hold the other lines, which is set by memory latency.
+
 A read whose memory data comes back poisoned frees its buffer line, and sends
 the Fetch only after taking a new line that counts toward the 56-line cap. The
 recovery data arrives on DAT in, and a Fetch sent without such a line could
@@ -824,6 +879,9 @@ shipped builds are all three on and all three off. ``SF_SETS`` is 2,048 for
    * - Data buffer
      - 64 lines
      - at most 56 waiting on DAT in
+   * - Victim staging
+     - 32 beats
+     - one per agent
    * - AXI reads, writes open
      - 32, 16
      -

@@ -248,15 +248,11 @@ from the last ``make test`` run of the build as it stands.
        and DAT in stalls behind lines that need DAT in to drain.
      - deadlock
      - The poisoned read frees its line and sends the Fetch only after
-       taking a line that counts toward the 56-line cap.
+       taking a line that counts toward the 56-line cap. Beat 0 of a victim
+       waits in a per-agent staging entry, and the victim takes a line only
+       at beat 1, with a last free line kept for it while it waits.
      - ``dbuf_poison_recovery_burst``
-     - fails: with 55 or more poisoned reads at once and dirty victims
-       arriving, 56 Fetches hold the lines that count toward the DAT-in cap,
-       seven of the other eight hold beat 0 of victims whose beat 1 is still
-       behind in DAT in, and the next victim at the head of DAT in finds no
-       line, so the reads hang. The rule that reads and victims can always
-       drain does not hold for victims whose agents stop between their two
-       beats
+     - passes
    * - 21
      - An agent issues WrIO (or AMO or RdIO) to a line it holds M. The home
        sees a request from the recorded owner and waits for a VictimWB that
