@@ -118,7 +118,9 @@ module sch_ingress_dat (
   reg vic_fill_valid;
   reg [DBUF_W-1:0] vic_fill_line;
   reg [DAT_W-1:0] vic_fill_header;
-  wire [DATA_W:0] stage_rdata;
+  reg vic_fill_poison;
+  reg [AGENTS-1:0] stage_poison;
+  wire [DATA_W-1:0] stage_rdata;
 
   wire dat_owner_wb = ((dat_opc == DAT_INV_WB) || (dat_opc == DAT_DGD_WB)) && dat_from_agent
       && (dat_xid < XIDS[XID_W-1:0]);
@@ -156,11 +158,11 @@ module sch_ingress_dat (
   assign ing_dbuf_wr_line = vic_fill_valid ? vic_fill_line : vic_close ?
       (vic_line_held ? vic_line_q : dbuf_ing_line) : trk_ing_buf;
   assign ing_dbuf_wr_beat = !vic_fill_valid && dat_beat;
-  assign ing_dbuf_wr_data = vic_fill_valid ? stage_rdata[DATA_W-1:0] : dat_head[DAT_DATA_LSB+:DATA_W];
+  assign ing_dbuf_wr_data = vic_fill_valid ? stage_rdata : dat_head[DAT_DATA_LSB+:DATA_W];
   assign ing_dbuf_wr_be = (!vic_fill_valid && dat_io_wr && dat_to_trk) ?
       trk_ing_mask[dat_beat*BEAT_BYTES+:BEAT_BYTES] : {BEAT_BYTES{1'b1}};
   assign ing_dbuf_wr_merge = !vic_fill_valid && dat_owner_wb;
-  assign ing_dbuf_wr_poison = vic_fill_valid ? stage_rdata[DATA_W] : dat_head[DAT_POISON_LSB];
+  assign ing_dbuf_wr_poison = vic_fill_valid ? vic_fill_poison : dat_head[DAT_POISON_LSB];
 
   assign ing_min_dat_valid = dat_valid && dat_copy;
   assign ing_min_dat_flit = dat_head;
@@ -177,9 +179,9 @@ module sch_ingress_dat (
 
   wire [DAT_W-1:0] dat_header = {{DATA_W{1'b0}}, dat_head[DAT_DATA_LSB-1:0]};
 
-  // Staging, one beat per agent
+  // Staging, one beat per agent, with its poison bit in flops
   sch_ram_1r1w #(
-      .WIDTH(DATA_W + 1),
+      .WIDTH(DATA_W),
       .DEPTH(AGENTS)
   ) u_stage (
       .clk  (clk),
@@ -188,7 +190,7 @@ module sch_ingress_dat (
       .rdata(stage_rdata),
       .we   (vic_open),
       .waddr(dat_agent),
-      .wdata({dat_head[DAT_POISON_LSB], dat_head[DAT_DATA_LSB+:DATA_W]})
+      .wdata(dat_head[DAT_DATA_LSB+:DATA_W])
   );
 
   always @(posedge clk or negedge rst_n) begin
@@ -232,9 +234,13 @@ module sch_ingress_dat (
     if (ing_dbuf_alloc) begin
       vic_line_q <= dbuf_ing_line;
     end
+    if (vic_open) begin
+      stage_poison[dat_agent] <= dat_head[DAT_POISON_LSB];
+    end
     if (vic_closed) begin
       vic_fill_line   <= ing_dbuf_wr_line;
       vic_fill_header <= dat_header;
+      vic_fill_poison <= stage_poison[dat_agent];
     end
     if (dat_last) begin
       ing_trk_dat_flit <= dat_header;
