@@ -1486,11 +1486,13 @@ module tb_sch_ingress;
     wait_cycles(20);
     if (dat_credit_pulses != pulses + 1) fail("beat 0 not taken without a line");
     if (wr_q.size() != 0 || alloc_count != 0) fail("victim written without a line");
+    if (ing_dbuf_want) fail("line requested for a staged beat 0");
     // Beat 1 waits for a line
     send_dat(make_dat(DAT_VICTIM_WB, 4, 0, a, 1, 1'b0, 1'b1, d1));
     wait_cycles(20);
     if (wr_q.size() != 0 || alloc_count != 0 || dat_credit_pulses != pulses + 1)
       fail("beat 1 taken without a line");
+    if (!ing_dbuf_want) fail("no line requested while beat 1 waits");
     dbuf_ing_avail = 1'b1;
     wait_cycles(20);
     // Two victims interleave their beats, and the second has a poisoned beat 0
