@@ -442,10 +442,10 @@ A victim takes its line only once both of its beats are in. An agent may stop
 between the two beats of its victim for as long as it likes, and every agent may
 do so at once, so a victim that took a line at beat 0 could leave the lines
 outside the cap waiting on DAT in as well. Ingress therefore keeps beat 0 of each
-agent's victim in a staging RAM with one entry per agent (32 entries of one beat
-and its poison bit). An agent never interleaves two of its own lines on DAT, so
-its entry is always empty when its next beat 0 arrives, and beat 0 leaves the
-head of DAT in in the cycle it gets there. When beat 1 reaches the head, ingress
+agent's victim in a staging RAM of 32 beats, one per agent, with the poison bits
+in flops. An agent never interleaves two of its own lines on DAT, so its entry
+is always empty when its next beat 0 arrives, and beat 0 never waits at the head
+of DAT in. When beat 1 reaches the head, ingress
 takes a line and writes beat 1 in that cycle, writes the staged beat in the next
 cycle, and the pipe sees the victim in the cycle after that. Reads do not pass
 through this path.
