@@ -14,6 +14,7 @@ module sch_dbuf (
     pipe_dbuf_alloc_dat_wait_s4,
     dbuf_ing_avail,
     dbuf_ing_line,
+    ing_dbuf_want,
     ing_dbuf_alloc,
     trk_dbuf_free,
     mem_dbuf_free,
@@ -74,6 +75,7 @@ module sch_dbuf (
   input pipe_dbuf_alloc_dat_wait_s4;
   output reg dbuf_ing_avail;
   output reg [DBUF_W-1:0] dbuf_ing_line;
+  input ing_dbuf_want;
   input ing_dbuf_alloc;
 
   // Release
@@ -190,7 +192,11 @@ module sch_dbuf (
       (dbuf_dat_wait_kept_count < DBUF_DAT_WAIT_MAX - 1) :
       (dbuf_dat_wait_kept_count < DBUF_DAT_WAIT_MAX);
 
-  // Port A takes the lowest free line and port B the highest, so B needs two free lines
+  // Port A takes the lowest free line and port B the highest, so B needs two free lines. While
+  // ingress waits for a line with beat 1 of a victim at the head of DAT in, a last free line is
+  // kept for port B, because the pipe could otherwise take every line as it frees and stall DAT in.
+  wire dbuf_one_free = dbuf_any_free && (dbuf_low_free == dbuf_high_free);
+  wire dbuf_ing_first = ing_dbuf_want && dbuf_one_free;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dbuf_free_q <= {DBUF_LINES{1'b1}};
@@ -203,10 +209,10 @@ module sch_dbuf (
     end else begin
       dbuf_free_q <= dbuf_free_next;
       dbuf_dat_wait_q <= dbuf_dat_wait_next;
-      dbuf_pipe_avail <= dbuf_any_free;
-      dbuf_pipe_avail_dat_wait <= dbuf_any_free && dbuf_cap_left;
+      dbuf_pipe_avail <= dbuf_any_free && !dbuf_ing_first;
+      dbuf_pipe_avail_dat_wait <= dbuf_any_free && !dbuf_ing_first && dbuf_cap_left;
       dbuf_pipe_line <= dbuf_low_free;
-      dbuf_ing_avail <= dbuf_any_free && (dbuf_low_free != dbuf_high_free);
+      dbuf_ing_avail <= dbuf_any_free && (!dbuf_one_free || ing_dbuf_want);
       dbuf_ing_line <= dbuf_high_free;
     end
   end
@@ -329,32 +335,37 @@ module sch_dbuf (
     end
   end
 
-  // Poison and mask follow W0; allocation clears them last
+  // Poison and mask follow W0. A pipe allocation clears them last. Ingress writes beat 1 of a
+  // victim in the cycle it takes the line, so its clear goes ahead of W0 and a W0 mark on that
+  // line starts from an empty mask.
   reg dbuf_rd_poison_q;
   wire [DBUF_W-1:0] dbuf_rd_line = dbuf_rd_addr[BEAT_ADDR_W-1:BEAT_W];
   wire [DBUF_W-1:0] dbuf_w0_line = dbuf_w0_addr[BEAT_ADDR_W-1:BEAT_W];
   wire dbuf_rd_poison_now = dbuf_poison_q[dbuf_rd_line] ||
       (dbuf_w0_valid && dbuf_w0_poison && (dbuf_w0_line == dbuf_rd_line));
+  wire dbuf_w0_fresh = dbuf_alloc_b && (dbuf_w0_line == dbuf_ing_line);
+  wire [BEAT_BYTES-1:0] dbuf_w0_old_mask = dbuf_w0_fresh ? {BEAT_BYTES{1'b0}} :
+      dbuf_mask_q[dbuf_w0_addr];
 
   always @(posedge clk) begin
     if (dbuf_rd_take) begin
       dbuf_rd_poison_q <= dbuf_rd_poison_now;
     end
+    if (dbuf_alloc_b) begin
+      dbuf_poison_q[dbuf_ing_line] <= 1'b0;
+      dbuf_mask_q[{dbuf_ing_line, 1'b0}] <= {BEAT_BYTES{1'b0}};
+      dbuf_mask_q[{dbuf_ing_line, 1'b1}] <= {BEAT_BYTES{1'b0}};
+    end
     if (dbuf_w0_valid && dbuf_w0_poison) begin
       dbuf_poison_q[dbuf_w0_line] <= 1'b1;
     end
     if (dbuf_w0_line_mark) begin
-      dbuf_mask_q[dbuf_w0_addr] <= dbuf_mask_q[dbuf_w0_addr] | dbuf_w0_offered;
+      dbuf_mask_q[dbuf_w0_addr] <= dbuf_w0_old_mask | dbuf_w0_offered;
     end
     if (dbuf_alloc_a) begin
       dbuf_poison_q[dbuf_pipe_line] <= 1'b0;
       dbuf_mask_q[{dbuf_pipe_line, 1'b0}] <= {BEAT_BYTES{1'b0}};
       dbuf_mask_q[{dbuf_pipe_line, 1'b1}] <= {BEAT_BYTES{1'b0}};
-    end
-    if (dbuf_alloc_b) begin
-      dbuf_poison_q[dbuf_ing_line] <= 1'b0;
-      dbuf_mask_q[{dbuf_ing_line, 1'b0}] <= {BEAT_BYTES{1'b0}};
-      dbuf_mask_q[{dbuf_ing_line, 1'b1}] <= {BEAT_BYTES{1'b0}};
     end
   end
 
