@@ -399,7 +399,10 @@ sends Inv (never Dgd) to all 32 agents, collects every answer and any owner's
 data, and only then grants. The new entry therefore lists every holder that
 remains, which is the requester alone. For a RdShared this means we invalidate
 all copies and grant Shared to the requester. A Dgd would leave sharers that no
-entry lists. The taint lasts until reset.
+entry lists. A WrIO or AMO miss in a tainted set takes no entry, but it must
+still recall a copy that the lost entry may have named, so it sends the same
+broadcast Inv and marks its tracker to take dirty data from any agent. The
+taint lasts until reset.
 
 Victim choice and the eviction buffer
 -------------------------------------

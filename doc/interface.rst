@@ -1045,7 +1045,10 @@ tainted set) can not know who holds the line. Such a miss, when it allocates an
 entry, sends Inv (never Dgd) to all 32 agents, the requester included, collects
 every answer and any owner's data, and then grants. The new entry lists the
 requester alone. For RdShared this means every holder is invalidated and the
-requester is granted Shared. The set stays tainted until reset.
+requester is granted Shared. A WrIO or AMO that misses in a tainted set takes
+no entry but recalls the line in the same way: Inv to all 32 agents, and
+memory is read only when no owner answered with dirty data. The set stays
+tainted until reset.
 
 Direct transfer
 ---------------

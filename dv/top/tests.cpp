@@ -401,6 +401,31 @@ void test_tainted_rdshared(Env& env) {
   env.run(500);
 }
 
+// A WrIO that misses in a tainted set invalidates every agent before it writes, and its
+// masked-off bytes come from the old owner's dirty data
+void test_tainted_wrio(Env& env) {
+  u64 line = env.random_line(0);
+  u32 inject = (1u << ECC_INJECT_ARM_BIT) | (1u << ECC_INJECT_DOUBLE_BIT) | (3u << ECC_INJECT_BIT_A_LSB) |
+               (9u << ECC_INJECT_BIT_B_LSB);
+  env.write_reg(0, REG_ECC_INJECT, inject);
+  issue(env, 0, OP_STORE, line, 8, value_of(0, 24));
+  settle(env);
+  env.ref.expect_error(0, ERR_SF_UNCORRECTABLE, 1, 4);
+  std::vector<int> seen(AGENTS);
+  for (int a = 0; a < AGENTS; ++a) seen[(size_t)a] = env.agents[(size_t)a]->snoops_seen;
+  issue(env, 1, OP_WRIO, line, 0, 0, 0xff000000000000ffULL);
+  settle(env);
+  for (int a = 0; a < AGENTS; ++a)
+    expect(env.agents[(size_t)a]->snoops_seen > seen[(size_t)a],
+           "agent " + std::to_string(a) + " got no Inv from a WrIO miss in a tainted set");
+  expect_state(env, 0, line, ST_I);
+  issue(env, 2, OP_LOAD, line, 8);
+  issue(env, 3, OP_LOAD, line, 0);
+  settle(env);
+  env.cov.require("snoop.inv.M");
+  env.cov.require("snoop.inv.I");
+}
+
 // RdIO and WrIO from the line's owner snoop the owner instead of waiting for a victim
 void test_io_from_owner(Env& env) {
   u64 line = env.random_line(0);
@@ -569,6 +594,7 @@ const std::map<std::string, std::function<void(Env&)>>& test_table() {
       {"ecc_double_excl", [](Env& env) { test_ecc(env, true); }},
       {"ecc_single", [](Env& env) { test_ecc(env, false); }},
       {"tainted_rdshared", test_tainted_rdshared},
+      {"tainted_wrio", test_tainted_wrio},
       {"io_from_owner", test_io_from_owner},
       {"amo_disabled", test_amo_disabled},
       {"bad_requests", test_bad_requests},

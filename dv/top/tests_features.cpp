@@ -665,6 +665,32 @@ void test_amo_from_owner(Env& env) {
   env.cov.require("snoop.victim_sent_answer");
 }
 
+// An AMO that misses in a tainted set recalls the line from every agent, so it works on the
+// old owner's dirty word, not on memory
+void test_tainted_amo(Env& env) {
+  u64 line = env.random_line(0);
+  u32 inject = (1u << ECC_INJECT_ARM_BIT) | (1u << ECC_INJECT_DOUBLE_BIT) | (3u << ECC_INJECT_BIT_A_LSB) |
+               (9u << ECC_INJECT_BIT_B_LSB);
+  env.write_reg(0, REG_ECC_INJECT, inject);
+  issue(env, 0, OP_STORE, line, 8, 0x0102030405060708ULL);
+  settle(env);
+  env.ref.expect_error(0, ERR_SF_UNCORRECTABLE, 1, 4);
+  std::vector<int> seen(AGENTS);
+  for (int a = 0; a < AGENTS; ++a) seen[(size_t)a] = agent_of(env, a).snoops_seen;
+  issue_amo(env, 1, line, 8, AMO_ADD, 0x10);
+  settle(env);
+  for (int a = 0; a < AGENTS; ++a)
+    expect(agent_of(env, a).snoops_seen > seen[(size_t)a],
+           "agent " + std::to_string(a) + " got no Inv from an AMO miss in a tainted set");
+  expect(agent_of(env, 1).last_amo_value == 0x0102030405060708ULL, "AMO in a tainted set did not see the owner's store");
+  expect_state(env, 0, line, ST_I);
+  expect_memory_current(env, line, "after an AMO in a tainted set");
+  issue(env, 2, OP_LOAD, line, 8);
+  settle(env);
+  env.cov.require("snoop.inv.M");
+  env.cov.require("snoop.inv.I");
+}
+
 // ---------------------------------------------------------------- direct transfer
 
 // Owner Z (agent 1) holds the line clean or dirty, requester R (agent 0) reads or takes it
@@ -854,6 +880,7 @@ void add_feature_tests(std::map<std::string, std::function<void(Env&)>>& table) 
   table["amo_mirrored"] = test_amo_mirrored;
   table["amo_errors"] = test_amo_errors;
   table["amo_from_owner"] = test_amo_from_owner;
+  table["tainted_amo"] = test_tainted_amo;
   table["dct_rdshared_clean"] = [](Env& env) { test_dct_basic(env, false, false); };
   table["dct_rdshared_dirty"] = [](Env& env) { test_dct_basic(env, false, true); };
   table["dct_rdown_clean"] = [](Env& env) { test_dct_basic(env, true, false); };

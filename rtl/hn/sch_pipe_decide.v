@@ -275,32 +275,28 @@ module sch_pipe_decide (
       end else begin
         need_mem = 1'b1;
       end
-    end else if (is_request && op_wr_io) begin
-      grant = GRANT_IO_WRITE;
-      buf_need = 1'b1;
-      buf_dat_wait = 1'b1;
-      snp_kind = (hit && |hit_sharers) ? SNP_KIND_INV : SNP_KIND_NONE;
-      snp_vec = hit ? hit_sharers : {AGENTS{1'b0}};
-      sf_change = hit;
-      if (hit_excl) begin
-        owner_wait = 1'b1;
-        read_after = 1'b1;
-      end else begin
-        need_mem = 1'b1;
-      end
-    end else if (is_request && op_amo) begin
+    end else if (is_request && (op_wr_io || op_amo)) begin
       // Every copy is recalled, the requester's own included, and the line ends Unowned
-      grant = GRANT_AMO;
+      grant = op_amo ? GRANT_AMO : GRANT_IO_WRITE;
       buf_need = 1'b1;
       buf_dat_wait = 1'b1;
-      snp_kind = (hit && |hit_sharers) ? SNP_KIND_INV : SNP_KIND_NONE;
-      snp_vec = hit ? hit_sharers : {AGENTS{1'b0}};
       sf_change = hit;
-      if (hit_excl) begin
-        owner_wait = 1'b1;
+      if (!hit && tainted) begin
+        // the lost entry may have named an owner, so we ask everyone and read memory only
+        // when no dirty data came back
+        snp_kind = SNP_KIND_INV;
+        snp_vec = {AGENTS{1'b1}};
+        any_owner = 1'b1;
         read_after = 1'b1;
       end else begin
-        need_mem = 1'b1;
+        snp_kind = (hit && |hit_sharers) ? SNP_KIND_INV : SNP_KIND_NONE;
+        snp_vec  = hit ? hit_sharers : {AGENTS{1'b0}};
+        if (hit_excl) begin
+          owner_wait = 1'b1;
+          read_after = 1'b1;
+        end else begin
+          need_mem = 1'b1;
+        end
       end
     end
 

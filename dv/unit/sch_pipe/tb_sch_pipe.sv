@@ -485,6 +485,7 @@ module tb_sch_pipe;
   int count_injected;
   int count_sf_lines;
   bit inject_expected;
+  int count_broadcast;
   int count_fwd;
   int count_amo;
   int count_amo_woken;
@@ -933,7 +934,13 @@ module tb_sch_pipe;
           p.kind = KIND_INV;
           p.vec  = sharers;
         end
-        if (excl) begin
+        if (tainted && state == SF_INVALID) begin
+          // a miss in a tainted set recalls the line from every agent
+          p.kind = KIND_INV;
+          p.vec = '1;
+          p.any_owner = 1'b1;
+          p.read_after = 1'b1;
+        end else if (excl) begin
           p.owner_wait = 1'b1;
           p.read_after = 1'b1;
         end else begin
@@ -1215,6 +1222,7 @@ module tb_sch_pipe;
                                                   pipe_snp_fwd_txn_s4 != TXN_W'(txn))))
         fail($sformatf("agent %0d line %0d: forward fields do not name the requester", agent, line));
       if (p.fwd) count_fwd++;
+      if (p.kind == KIND_INV && p.vec == '1) count_broadcast++;
       if (opcode == REQ_AMO) begin
         if (pipe_trk_amo_op_s4 != amo_op(agent, txn) || pipe_trk_amo_opa_s4 != amo_opa(agent, txn, line) ||
             pipe_trk_amo_opb_s4 != ~amo_opa(agent, txn, line) ||
@@ -2182,7 +2190,7 @@ module tb_sch_pipe;
 
   task automatic test_tainted();
     no_resource_retry();
-    set_pool(1, 4);
+    set_pool(1, 6);
     agents_used = 8;
     random_stimulus = 1'b0;
     stimulus_on = 1'b1;
@@ -2200,6 +2208,12 @@ module tb_sch_pipe;
     wait_idle(500);
     issue_request(6, 3, REQ_RD_SHARED);
     wait_idle(500);
+    // WrIO and AMO misses broadcast too
+    issue_request(7, 4, REQ_WR_IO);
+    wait_idle(500);
+    issue_request(7, 5, REQ_AMO);
+    wait_idle(500);
+    if (count_broadcast != 4) fail($sformatf("%0d broadcast snoops, expected 4", count_broadcast));
     // a hit in the tainted set is served as usual
     issue_request(3, 1, REQ_RD_SHARED);
     wait_idle(500);
