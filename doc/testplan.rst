@@ -450,6 +450,13 @@ of "Design review" that the test covers.
        poisoned in both memories is granted with poison and logged as
        ``POISON_FORWARDED``.
      - none
+   * - ``dct_fallback_poison``
+     - With direct transfer, agent 1 holds a mirrored line clean and its
+       VictimWB is held in the fabric while agent 0's RdOwn sends the InvFwd.
+       Agent 1 answers victim-sent, the home reads memory and the read is
+       poisoned. The OwnAck carries ``DAT_POISON``, no Fetch record is sent,
+       and ``POISON_FORWARDED`` is logged.
+     - none
    * - ``mirror_tainted_owner``
      - A double-bit error loses the SF entry of a mirrored line that agent 0
        holds Modified. Agent 1's RdOwn misses in the tainted set, invalidates
@@ -834,6 +841,15 @@ that they are written with it.
        tainted set invalidates every holder, the old owner ends Invalid, a
        later RdOwn invalidates the reader, and every load sees the last store
      - runs
+   * - ``tainted_wrio``, ``tainted_wrio_mirrored``
+     - After a double-bit error on a Modified entry, a partial WrIO that
+       misses in the tainted set sends Inv to all 32 agents, the old owner
+       ends Invalid, and later loads see its bytes merged with the IO bytes
+     - runs in ``min64``, and in ``def64`` with mirroring on
+   * - ``tainted_amo``, ``tainted_amo_unmirrored``
+     - The same with an AMO: every agent is snooped, the AMO works on the old
+       owner's dirty word, and memory holds the result
+     - runs in ``def64``
    * - ``io_from_owner``
      - RdIO and WrIO from the agent that holds the line Modified snoop that
        agent, complete, and merge its data

@@ -544,6 +544,43 @@ void test_poison_both(Env& env) {
   env.cov.require("errlog.code" + std::to_string(ERR_POISON_FORWARDED));
 }
 
+// With direct transfer, a RdOwn whose owner answers the InvFwd with victim-sent falls back to a
+// home read. Its Grant record has already gone out with the InvFwd, so a poisoned read is granted
+// with its poison and no Fetch is sent.
+void test_dct_fallback_poison(Env& env) {
+  StreamLog log;
+  log.attach(env);
+  int home = slice_node(HOME);
+  u64 line = env.random_line(HOME);
+  issue(env, 1, OP_RDOWN, line);
+  settle(env);
+  expect_state(env, 1, line, ST_E);
+
+  // The clean victim is held in the fabric, so the InvFwd finds the line already gone
+  env.fabric.hold(1, home, CH_DAT, true);
+  issue(env, 1, OP_EVICT, line);
+  env.run(50);
+  u64 reads = env.mem[HOME]->reads;
+  u64 forwarded = env.cov.get("errlog.code" + std::to_string(ERR_POISON_FORWARDED));
+  u64 fwd_seen = env.cov.get("snoop.inv_fwd.I");
+  env.mem[HOME]->poison_next_read(line, 2);
+  issue(env, 0, OP_RDOWN, line);
+  env.run(300);
+  expect(!agent(env, 0).idle(), "RdOwn completed without the crossing victim");
+  env.fabric.hold(1, home, CH_DAT, false);
+  settle(env);
+  env.run(500);
+
+  expect(env.cov.get("snoop.inv_fwd.I") > fwd_seen, "the owner got no InvFwd after its victim left");
+  expect(env.mem[HOME]->reads == reads + 1, "the fallback did not read home memory exactly once");
+  expect(agent(env, 0).last_grant_opcode == DAT_OWN_ACK, "the fallback was not granted by OwnAck");
+  expect(poisoned(env, 0, line), "the poisoned fallback read was granted without poison");
+  expect(log.count_sent(REC_FETCH, line) == 0, "the fallback read sent a Fetch");
+  expect(log.count_sent(REC_GRANT, line) == 2, "the forward did not send its Grant record");
+  expect(env.cov.get("errlog.code" + std::to_string(ERR_POISON_FORWARDED)) > forwarded,
+         "the poisoned fallback grant was not logged as POISON_FORWARDED");
+}
+
 // Poisoned read of a mirrored line, corrected within 150 cycles of the poisoned beat
 void test_poison_time(Env& env) {
   StreamLog log;
@@ -971,6 +1008,7 @@ const std::map<std::string, std::function<void(Env&)>>& mirror_test_table() {
       {"mirror_poison_rdown_recovery", [](Env& env) { test_poison_recovery(env, true); }},
       {"mirror_poison_time", test_poison_time},
       {"mirror_poison_both", test_poison_both},
+      {"dct_fallback_poison", test_dct_fallback_poison},
       {"mirror_io_owned", test_io_owned},
       {"mirror_tainted_owner", test_tainted_owner},
       {"mirror_fill", test_fill},

@@ -78,7 +78,7 @@ The slow-corner figure is a synthesis estimate with buffering assumed. No layout
 - `top/dbuf_poison_recovery_burst` hangs. With 55 or more poisoned reads of mirrored lines at once and dirty victims arriving, 56 Fetches hold the data buffer lines that count toward the DAT-in cap, the other eight hold the first beats of victims whose second beats are still behind in DAT in, and the next victim finds no line. The architecture's rule that reads and victims can always drain does not hold for agents that stop between the two beats of a victim. A fix needs a rule change (holding a victim's first beat outside the data buffer, or reserving lines for every victim part-way through).
 - `top/mirror_soak_memory_starved` fails its request bound: with every mirror-region write held 64 cycles at AW and a few hot lines, one RdOwn is retried and resent for more than 20,000 cycles while other agents win the line. It completes when the bound is raised, so it is starvation, not deadlock. The specification gives no bound on how often one request can be retried.
 - Under load dominated by a few hot lines, their requests fill the 32-entry park list, each further one is refused, granted and resent, and up to 28 trackers sit reserved for RetryGrants in flight. An agent whose oldest request is such a refused one keeps its held misses behind it until a park entry is spare.
-- Direct transfer: an RdOwn whose owner answers InvFwd with "victim already sent" and whose home read is then poisoned is granted with its poison, not repaired from the mirror (the rule is in "Scilla-HN interface", "Poison recovery"). No top-level test reaches this case yet. An AMO or WrIO miss in a tainted set does not broadcast an Inv.
+- Direct transfer: an RdOwn whose owner answers InvFwd with "victim already sent" and whose home read is then poisoned is granted with its poison, not repaired from the mirror (the rule is in "Scilla-HN interface", "Poison recovery"). `top/dct_fallback_poison` checks it.
 - Three mutant rows survive and are waived in `dv/known_issues.txt`, one more than the two allowed: m005 and m047 (reset values argued, not proved, to be unobservable) and m007 (not equivalent at the data buffer port, explained there). Rows m037, m040 and m041 of `sch_min` survive their tests, are not enabled and have neither a killing test nor a proof. Row m031 is proved equivalent by its induction proof in `dv/mutants/proofs/m031`.
 - `sch_pipe` and `sch_trk` are past 600 lines of logic and are not split yet, and the four copies of the lowest-set-bit encoder in `sch_pipe` are not yet one library cell.
 - The message model's runs are cut to fit five minutes, and both models leave features out (listed in "Scilla-HN protocol models"). Tainted sets and turn-on are not model-checked.
