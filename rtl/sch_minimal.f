@@ -1,5 +1,6 @@
 +incdir+rtl/include
 rtl/lib/sch_fifo.v
+rtl/lib/sch_lowest_set.v
 rtl/lib/sch_ram_1r1w.v
 rtl/lib/sch_ram_sp.v
 rtl/lib/sch_rr_arb.v
@@ -20,7 +21,10 @@ rtl/hn/sch_mem_rd.v
 rtl/hn/sch_mem_wr.v
 rtl/hn/sch_pipe.v
 rtl/hn/sch_pipe_decide.v
+rtl/hn/sch_pipe_dispatch.v
+rtl/hn/sch_pipe_look.v
 rtl/hn/sch_pipe_park.v
+rtl/hn/sch_pipe_pick.v
 rtl/hn/sch_pipe_rec.v
 rtl/hn/sch_ras.v
 rtl/hn/sch_sf.v
@@ -33,6 +37,10 @@ rtl/hn/sch_snp.v
 rtl/hn/sch_trk.v
 rtl/hn/sch_trk_amo.v
 rtl/hn/sch_trk_arb.v
+rtl/hn/sch_trk_credit.v
+rtl/hn/sch_trk_egr.v
+rtl/hn/sch_trk_err.v
+rtl/hn/sch_trk_mem.v
 rtl/hn/sch_trk_vwr.v
 rtl/hn/sch_trk_entry.v
 rtl/hn/sch_top.v
