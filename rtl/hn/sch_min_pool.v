@@ -558,9 +558,11 @@ module sch_min_pool (
         poison_q[i] <= (mem_min_pool_wr_beat == 1'b0) ? mem_min_pool_wr_poison :
             (poison_q[i] || mem_min_pool_wr_poison);
       end
+      // A copy ages only once its last beat is in, because the engine can not check it before
+      // then, and its second beat may wait long for a DAT credit
       if (dat_alloc_vec[i]) begin
         age_q[i] <= {MIN_AGE_W{1'b0}};
-      end else if (eng_pool_retire && !stale_vec[i]) begin
+      end else if (eng_pool_retire && !stale_vec[i] && !fill_q[i]) begin
         age_q[i] <= age_q[i] + 1'b1;
       end
     end
