@@ -120,7 +120,8 @@ tracker is left over for a woken head, and offers ingress a credit on the same
 terms, so only trackers freed with nothing waiting for their line feed the list.
 
 Retry and RetryGrant remain for refusals in S4: a full park list, a set with
-every way pinned, a full eviction buffer, or no data buffer line. A miss that
+every way pinned, a full eviction buffer, no data buffer line, or no room in
+the record queue. A miss that
 finds every memory read slot taken is not refused. It allocates, and its
 tracker issues the read through the read arbiter once a slot frees. A refused header, held or new, is answered
 Retry and its transaction joins the head of its agent's ring, marked as refused.
@@ -141,6 +142,31 @@ while two are spare. A resend on its reservation parks whenever its line is
 Busy. The count is taken from registers a cycle late, so a grant is added back
 for the following cycle. It can run high for a cycle after a release or a
 time-out, which only delays a grant or a park by that cycle.
+
+A header that already holds a park entry (a resend on its reservation, or a
+woken head) is never answered Retry for a missing resource. It waits in its
+entry instead, with a mark and the resources it was short of (data buffer line,
+a line under the DAT-in cap, eviction entry, free way, record room). One waiting
+entry at a time holds the claim. The park list hands the claim round-robin over
+the waiting entries, so an entry gets it after at most 31 others, and offers the
+claim holder to S0 only when the resources it lacked are free. While the claim
+is held, S4 treats those resources as taken for every other header (a free way
+only for misses in the claim's set), so whatever frees is kept for the claim
+holder. It normally allocates in its next pass through the pipeline. Another
+pass is needed only when a resource it was not short of ran out meanwhile,
+which is added to its marks, or when a victim took the last data buffer line,
+since victims are not held back. A new request for the line of a waiting entry
+finds the entry in the S1 search and parks behind it, so it can not overtake
+on the line either.
+
+Without the claim a resend could lose this race on every visit. In a soak
+with slow mirror-region writes, requests of other agents took each data buffer
+line or record slot as it freed during the Retry round trip, and one RdOwn was
+retried for more than 20,000 cycles. For the same reason the list is held:
+while a claim is held, or the data buffer or record queue is full, the pipe
+opens no reservation for the list. A replay in that state could only be
+refused, and a refused replay leaves the fair order of the list for the Retry
+round trip. Held requests keep their place and go once the resources are back.
 
 A replay holds no park entry, and S4 looks up the reserved tracker to tell the
 two apart. If replays held entries too, a park list filled by two hot lines

@@ -1128,10 +1128,11 @@ trackers that free with nothing waiting for their line serve the list.
 
 A request is answered Retry on RSP (``RSP_TXN`` the request's id) only when it
 is refused in the pipeline: it finds no park entry left for it, a set whose 16
-ways are all pinned by open transactions, the eviction buffer full, or, while
-mirroring is active, no room in the home's record queue for the records its
-transaction sends. This
-applies to new, replayed and resent requests alike. A retried request goes back
+ways are all pinned by open transactions, the eviction buffer full, no free
+data buffer line, or, while mirroring is active, no room in the home's record
+queue for the records its transaction sends. This applies to new and replayed
+requests. A resend on a live reservation is refused only for a full park list,
+which its held entry rules out (see below). A retried request goes back
 to the head of its agent's list. When its turn comes, the slice reserves a
 tracker for it and sends RetryGrant with ``RSP_XID`` the reserved tracker and
 ``RSP_TXN`` the request's id. The agent resends the request unchanged except
@@ -1155,6 +1156,26 @@ list waits for a spare entry, the other agents' requests are replayed.
 The held park entry is given back when the resend leaves the pipeline, whatever
 its outcome (a resend that parks moves into the entry), or when the
 reservation times out.
+
+A resend on a live reservation that is short of a resource (a way, an eviction
+entry, a data buffer line or record room) is not answered Retry. It moves into
+its held park entry and waits there without a message, and so does a parked
+request that is woken and finds a resource short. Waiting requests take turns
+at a claim, one at a time and round-robin over the 32 entries. While a request
+holds the claim, every other request is refused the resources that the claim
+holder was short of (a way only in its set), and the claim holder is served as
+soon as they are free. A new request for the line of a waiting request parks
+behind it. The bound that follows is:
+
+* A request is answered Retry at most once, provided the agent resends within
+  ``RSV_TIMEOUT`` of the RetryGrant.
+* A waiting request gets the claim after at most 31 other claims, and a claim
+  ends when the open transactions have freed what it lacked.
+
+While a claim is held, or no data buffer line or (with mirroring active) no
+record room is free, the slice reserves no tracker for the retry list. Held
+requests then stay in the list in their order rather than being replayed into
+a refusal.
 
 The reservation is released and the tracker becomes free again when:
 
@@ -1213,9 +1234,15 @@ different lines are independent and their order is free.
    * - Park list full (32 entries), or fewer than two spare entries for a
        request without a reservation
      - Retry. A resend after RetryGrant always parks in its held entry.
+   * - A resend after RetryGrant, or a woken parked request, finds a resource
+       of the rows below short
+     - Waits in its park entry for the claim (see `Retry`_), no message
    * - All 16 ways of the set pinned by open transactions or eviction entries
      - Retry
    * - Eviction buffer full (8 entries) when the request needs an eviction
+     - Retry
+   * - No free data buffer line, or none under the DAT-in cap when the data
+       comes over DAT in
      - Retry
    * - No room in the home's record queue for the records of a mirrored
        transaction
@@ -1965,7 +1992,9 @@ on again once the drain has ended.
 A writeback copy waits at the mirror only for a record that the home queued
 before the copy was sent. The home queues at most 16 records and sends at most
 32 ahead of the mirror, so a copy that is still held after 48 records have
-retired since its arrival can match no record. The mirror logs it as
+retired since its last beat arrived can match no record. The count starts at
+the last beat because the mirror can not match a copy before it is whole, and
+the second beat may wait long for a DAT credit. The mirror logs it as
 ``DAT_UNEXPECTED`` (node the sender, ID its opcode) and drops it, and HomeData
 held that long is treated the same way. When Stop retires, every copy still
 held is logged and dropped in the same way and the shadow directory is

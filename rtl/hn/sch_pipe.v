@@ -377,6 +377,7 @@ module sch_pipe (
 
   // Park list
   wire park_pick_valid;
+  wire list_hold;
   wire [PARK_W-1:0] park_pick_index;
   wire [PARK_PAYLOAD_W-1:0] park_pick_payload;
   wire [LINE_ADDR_W-1:0] park_pick_line;
@@ -423,6 +424,7 @@ module sch_pipe (
       .pipe_trk_rsv_id(pipe_trk_rsv_id),
       .pipe_trk_rsv_claim(pipe_trk_rsv_claim),
       .pipe_trk_rsv_open(pipe_trk_rsv_open),
+      .list_hold(list_hold),
       .trk_pipe_rsv_valid(trk_pipe_rsv_valid),
       .trk_pipe_rsv_agent(trk_pipe_rsv_agent),
       .trk_pipe_rsv_txn(trk_pipe_rsv_txn),
@@ -680,6 +682,7 @@ module sch_pipe (
       .pipe_ras_err_event(pipe_ras_err_event),
       .take_woken(take_woken),
       .park_pick_valid(park_pick_valid),
+      .list_hold(list_hold),
       .park_pick_index(park_pick_index),
       .park_pick_payload(park_pick_payload),
       .park_pick_line(park_pick_line),

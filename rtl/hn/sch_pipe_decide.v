@@ -33,9 +33,13 @@ module sch_pipe_decide (
     fill_ok,
     early_ok,
     rec_room,
+    wait_ok,
+    blocked,
     outcome_alloc,
     outcome_park,
     outcome_retry,
+    outcome_wait,
+    short,
     sf_change,
     sf_way,
     sf_state,
@@ -116,9 +120,13 @@ module sch_pipe_decide (
   input fill_ok;
   input early_ok;
   input rec_room;
+  input wait_ok;
+  input [SHORT_W-1:0] blocked;
   output reg outcome_alloc;
   output reg outcome_park;
   output reg outcome_retry;
+  output reg outcome_wait;
+  output reg [SHORT_W-1:0] short;
   output reg sf_change;
   output reg [WAY_W-1:0] sf_way;
   output reg [SF_STATE_W-1:0] sf_state;
@@ -177,6 +185,8 @@ module sch_pipe_decide (
     outcome_alloc = 1'b0;
     outcome_park = 1'b0;
     outcome_retry = 1'b0;
+    outcome_wait = 1'b0;
+    short = {SHORT_W{1'b0}};
     sf_change = 1'b0;
     sf_way = hit_way;
     sf_state = SF_INVALID;
@@ -330,12 +340,22 @@ module sch_pipe_decide (
       drop_sender = 1'b1;
     end else if (is_request) begin
       // A read that finds every memory read slot taken is issued later by its tracker, so a
-      // full memory master never turns a miss away
-      resources_ok = tracker_ok && (!need_way || hit || victim_ok) && (!need_evict || evict_avail) &&
-          (!buf_need || (buf_dat_wait ? dbuf_avail_dat_wait : dbuf_avail)) && (!rec_need || rec_room);
+      // full memory master never turns a miss away. A resource that a waiting request has
+      // claimed counts as taken for every other header.
+      short[SHORT_WAY] = need_way && !hit && !(victim_ok && !blocked[SHORT_WAY]);
+      short[SHORT_EVICT] = need_evict && !(evict_avail && !blocked[SHORT_EVICT]);
+      short[SHORT_BUF] = buf_need && !(dbuf_avail && !blocked[SHORT_BUF]);
+      short[SHORT_BUF_CAP] = buf_need && buf_dat_wait &&
+          !(dbuf_avail_dat_wait && !blocked[SHORT_BUF] && !blocked[SHORT_BUF_CAP]);
+      short[SHORT_REC] = rec_need && !(rec_room && !blocked[SHORT_REC]);
+      resources_ok = tracker_ok && !(|short);
       if (hold_any) begin
         outcome_park  = woken || park_room;
         outcome_retry = !outcome_park;
+      end else if (!resources_ok && wait_ok) begin
+        // a header that holds a park entry is never retried for resources, it waits there
+        outcome_park = 1'b1;
+        outcome_wait = 1'b1;
       end else if (resources_ok) begin
         outcome_alloc = 1'b1;
         mem_read = need_mem && mem_rd_ok;

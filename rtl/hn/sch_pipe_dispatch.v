@@ -136,6 +136,7 @@ module sch_pipe_dispatch (
     pipe_ras_err_event,
     take_woken,
     park_pick_valid,
+    list_hold,
     park_pick_index,
     park_pick_payload,
     park_pick_line,
@@ -305,6 +306,7 @@ module sch_pipe_dispatch (
   output reg [ERR_EVENT_W-1:0] pipe_ras_err_event;
   input take_woken;
   output park_pick_valid;
+  output list_hold;
   output [PARK_W-1:0] park_pick_index;
   output [PARK_PAYLOAD_W-1:0] park_pick_payload;
   output [LINE_ADDR_W-1:0] park_pick_line;
@@ -407,6 +409,8 @@ module sch_pipe_dispatch (
   wire outcome_alloc;
   wire outcome_park;
   wire outcome_retry;
+  wire outcome_wait;
+  wire [SHORT_W-1:0] short_s4;
   wire sf_change;
   wire [WAY_W-1:0] sf_way;
   wire [SF_STATE_W-1:0] sf_state;
@@ -452,6 +456,34 @@ module sch_pipe_dispatch (
   wire park_held_s4 = reserved_s4 && trk_pipe_rsv_park[rsv_id_s4];
   wire park_room_s4 = park_held_s4 ? park_free_valid : park_open;
 
+  // Resources claimed by a waiting request
+  // A header that holds a park entry waits there when it is short of a resource. While one
+  // waiting entry holds the claim, what it was short of is refused to every other header, and a
+  // free way only in the claim's own set.
+  wire park_claim_valid;
+  wire [PARK_W-1:0] park_claim_index;
+  wire [SHORT_W-1:0] park_claim_short;
+  wire wait_ok_s4 = woken_s4 || (park_held_s4 && park_free_valid);
+  wire claim_own_s4 = woken_s4 && park_index_s4 == park_claim_index;
+  wire [SET_W-1:0] claim_set = park_entry_lines[park_claim_index*LINE_ADDR_W+:SET_W];
+  reg [SHORT_W-1:0] claim_block_s4;
+  reg [SHORT_W-1:0] resource_free;
+
+  // The retry list gets no reservation while a claim is held or the data buffer or record queue
+  // is full. A replay then would only be refused and turned into a Retry round trip, and it keeps
+  // its place in its agent's list instead.
+  assign list_hold = park_claim_valid || !dbuf_pipe_avail || (mirrored_s4 && !mout_pipe_room);
+
+  always @(*) begin
+    claim_block_s4 = (park_claim_valid && !claim_own_s4) ? park_claim_short : {SHORT_W{1'b0}};
+    claim_block_s4[SHORT_WAY] = claim_block_s4[SHORT_WAY] && claim_set == line_s4[SET_W-1:0];
+    resource_free = {SHORT_W{1'b1}};
+    resource_free[SHORT_REC] = mout_pipe_room;
+    resource_free[SHORT_BUF] = dbuf_pipe_avail;
+    resource_free[SHORT_BUF_CAP] = dbuf_pipe_avail_dat_wait;
+    resource_free[SHORT_EVICT] = evict_pipe_avail;
+  end
+
   // A victim write of this line still queued in the trackers orders nothing in the memory master,
   // so the read is left to the tracker, which waits for the write to be taken
   wire mem_rd_ok_s4 = mem_pipe_rd_ok && !trk_pipe_vwr_hit_s4;
@@ -489,9 +521,13 @@ module sch_pipe_dispatch (
       .fill_ok(fill_ok_s4),
       .early_ok(mout_early_ok),
       .rec_room(mout_pipe_room),
+      .wait_ok(wait_ok_s4),
+      .blocked(claim_block_s4),
       .outcome_alloc(outcome_alloc),
       .outcome_park(outcome_park),
       .outcome_retry(outcome_retry),
+      .outcome_wait(outcome_wait),
+      .short(short_s4),
       .sf_change(sf_change),
       .sf_way(sf_way),
       .sf_state(sf_state),
@@ -580,12 +616,16 @@ module sch_pipe_dispatch (
       .park_line(line_s4),
       .park_has_prev(|park_hold_s4),
       .park_prev(park_prev),
-      .park_hold(!(|park_hold_s4)),
+      .park_hold(!outcome_wait && !(|park_hold_s4)),
       .park_holder(hold_xid),
       .park_index(park_free_index),
       .repark_valid(outcome_park && woken_s4),
       .repark_index(park_index_s4),
       .repark_holder(hold_xid),
+      .park_wait(outcome_wait),
+      .repark_wait(outcome_wait),
+      .wait_short(short_s4),
+      .resource_free(resource_free),
       .release_valid(s4_release),
       .release_index(s4_release_index),
       .release_next_hold(s4_release && outcome_alloc),
@@ -601,7 +641,10 @@ module sch_pipe_dispatch (
       .entry_lines(park_entry_lines),
       .free_valid(park_free_valid),
       .free_index(park_free_index),
-      .entry_count(park_count)
+      .entry_count(park_count),
+      .claim_valid(park_claim_valid),
+      .claim_index(park_claim_index),
+      .claim_short(park_claim_short)
   );
 
   // The eviction buffer gives a new victim its lowest free entry, chosen a cycle ahead. We follow

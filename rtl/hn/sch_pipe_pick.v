@@ -25,6 +25,7 @@ module sch_pipe_pick (
     pipe_trk_rsv_id,
     pipe_trk_rsv_claim,
     pipe_trk_rsv_open,
+    list_hold,
     trk_pipe_rsv_valid,
     trk_pipe_rsv_agent,
     trk_pipe_rsv_txn,
@@ -89,6 +90,7 @@ module sch_pipe_pick (
   output [TRK_W-1:0] pipe_trk_rsv_id;
   output pipe_trk_rsv_claim;
   output pipe_trk_rsv_open;
+  input list_hold;
   input trk_pipe_rsv_valid;
   input [AGENT_W-1:0] trk_pipe_rsv_agent;
   input [TXN_W-1:0] trk_pipe_rsv_txn;
@@ -167,7 +169,7 @@ module sch_pipe_pick (
   wire [HELD_W-1:0] credits_woken = credits_held + {2'b0, park_pick_valid};
   wire credit_spare = trk_pipe_free_count > {{(TRK_W + 1 - HELD_W) {1'b0}}, credits_woken};
   assign pipe_ing_credit_ok = credit_spare;
-  assign pipe_trk_rsv_open  = credit_spare;
+  assign pipe_trk_rsv_open  = credit_spare && !list_hold;
   assign pipe_trk_rsv_claim = take_req && ing_reserved;
 
   // Woken header rebuilt from its park entry

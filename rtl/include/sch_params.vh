@@ -39,6 +39,13 @@ localparam XIDS = TRACKERS + EVICT_ENTRIES;
 // Request pipeline
 localparam PARK_ENTRIES = 32;
 localparam PARK_W = 5;
+// Resources that a request waiting in its park entry was short of
+localparam SHORT_W = 5;
+localparam SHORT_REC = 0;
+localparam SHORT_BUF = 1;
+localparam SHORT_BUF_CAP = 2;
+localparam SHORT_EVICT = 3;
+localparam SHORT_WAY = 4;
 localparam RETRY_ENTRIES = AGENTS * MAX_OPEN_PER_AGENT;
 localparam RETRY_W = 8;
 

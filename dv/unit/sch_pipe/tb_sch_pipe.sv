@@ -472,6 +472,8 @@ module tb_sch_pipe;
   end
   int count_retry_s4;
   int count_rsv_park;
+  int count_wait;
+  int count_claim_alloc;
   int count_park_kept;
   int count_clean;
   int count_victims;
@@ -1140,6 +1142,17 @@ module tb_sch_pipe;
 
     if (line == watch_line && u_pipe.u_dispatch.outcome_park) watch_parks++;
 
+    // While a claim is held, what it lacks goes to no other header
+    if (pipe_trk_alloc_s4 && u_pipe.u_dispatch.park_claim_valid) begin
+      if (u_pipe.u_dispatch.claim_own_s4) count_claim_alloc++;
+      else if (pipe_dbuf_alloc_s4 && u_pipe.u_dispatch.park_claim_short[SHORT_BUF])
+        fail($sformatf("agent %0d took a data buffer line that the claim waits for", agent));
+      else if (pipe_evict_alloc_s4 && u_pipe.u_dispatch.park_claim_short[SHORT_EVICT])
+        fail($sformatf("agent %0d took an eviction entry that the claim waits for", agent));
+      else if (rec_valid_s4 != 2'b00 && u_pipe.u_dispatch.park_claim_short[SHORT_REC])
+        fail($sformatf("agent %0d took record room that the claim waits for", agent));
+    end
+
     if (pipe_trk_alloc_s4) begin
       p = plan(
           opcode,
@@ -1319,6 +1332,7 @@ module tb_sch_pipe;
     end else if (u_pipe.u_dispatch.outcome_park) begin
       count_park++;
       if (u_pipe.reserved_s4) count_rsv_park++;
+      if (u_pipe.u_dispatch.outcome_wait) count_wait++;
       check_sf_write("park", line, 1'b0);
     end else if (u_pipe.u_dispatch.outcome_retry) begin
       m = mirror_plan(opcode, agent, ghost_state[line], ghost_sharers[line],
@@ -1326,6 +1340,8 @@ module tb_sch_pipe;
                       mout_fill_en && nearby_mask[agent], mout_early_ok);
       if (!mout_room && !u_pipe.u_dispatch.hold_any && (m.first != R_NONE || u_pipe.u_dispatch.rec_evict)) count_room_retry++;
       if (rec_valid_s4 != 2'b00) fail("records written for a retried header");
+      if (u_pipe.woken_s4 || u_pipe.u_dispatch.park_held_s4)
+        fail($sformatf("agent %0d txn %0d held a park entry and was answered Retry", agent, txn));
       if (!(pipe_ing_retry_valid && pipe_ing_retry_agent == agent && pipe_ing_retry_txn == txn)) begin
         fail($sformatf("S4 retry of agent %0d txn %0d not reported", agent, txn));
       end
@@ -2329,6 +2345,27 @@ module tb_sch_pipe;
     wait_idle(20000);
   endtask
 
+  // A resend that finds no data buffer line waits in its park entry, takes the claim and is
+  // served ahead of every later header, and no header that holds an entry is answered Retry
+  task automatic test_claim();
+    set_pool(2, 6);
+    agents_used = 16;
+    reserve_percent = 100;
+    dbuf_percent = 40;
+    evict_avail_percent = 60;
+    random_stimulus = 1'b1;
+    stimulus_on = 1'b1;
+    run_cycles(stimulus_cycles);
+    stimulus_on = 1'b0;
+    dbuf_percent = 100;
+    evict_avail_percent = 100;
+    wait_idle(20000);
+    if (count_wait == 0) fail("no resend waited in its park entry");
+    if (count_claim_alloc == 0) fail("no claim holder allocated");
+    $display("%s: %0d waits, %0d claim allocations, %0d Retry answers", report_name, count_wait,
+             count_claim_alloc, count_retry_s4);
+  endtask
+
   // ---------------------------------------------------------------------------------------------
 
   initial begin
@@ -2422,6 +2459,7 @@ module tb_sch_pipe;
           "pipe_retry": test_retry();
           "pipe_park_full": test_park_full();
           "pipe_park_reserved": test_park_reserved();
+          "pipe_claim": test_claim();
           "pipe_tainted": test_tainted();
           "pipe_ecc_scrub": test_ecc_scrub();
           "model_pipe_victim_forward": test_victim_forward();
