@@ -648,6 +648,15 @@ entry or its bound. The others run in the default build.
        writebacks. Neither role may stall for good, and every mirror copy is
        checked.
      - none
+   * - ``mirror_retry_once``
+     - The traffic of ``mirror_soak_memory_starved`` with 60 operations per
+       agent, so that the data buffer and the record queue run short and many
+       requests are refused. Every Retry on RSP is counted per request, and a
+       second Retry for one request fails the test. A resend that finds a
+       resource short must wait in its park entry, as the retry rules of
+       "Scilla-HN interface" give it. The request bound is 60,000 cycles,
+       because the memory takes one mirror-region write per 64 cycles.
+     - none
    * - ``random_mirror_starve_bound``
      - As ``mirror_soak_memory_starved`` without the held mirror region, with
        ``STARVE_BOUND`` at 1,000 cycles and slow, uneven read and write

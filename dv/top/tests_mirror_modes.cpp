@@ -1,5 +1,7 @@
 // Mirroring turned off, aborted and reset under traffic, errors at the mirror, random mirror traffic
 #include <algorithm>
+#include <map>
+#include <tuple>
 
 #include "tests.h"
 
@@ -774,6 +776,41 @@ void test_mirror_random(Env& env) {
            (unsigned long long)env.fabric.credit_wait_longest[s][CH_DAT]);
 }
 
+// The random soak with every Retry counted: a request may be refused once, but its resend
+// on the reservation must wait in its park entry rather than be refused again
+void test_mirror_retry_once(Env& env) {
+  std::map<std::tuple<int, int, int>, int> refusals;
+  u64 retries = 0;
+  u64 resends = 0;
+  int worst = 0;
+  env.on_slice_in = [&](int slice, int channel, const Flit& flit) {
+    if (channel != CH_REQ) return;
+    int source = (int)flit.get(REQ_SRC_LSB, NODE_W);
+    if (!is_agent(source)) return;
+    auto key = std::make_tuple(slice, source, (int)flit.get(REQ_TXN_LSB, TXN_W));
+    if (flit.bit(REQ_RESEND_LSB))
+      resends++;
+    else
+      refusals[key] = 0;
+  };
+  env.on_slice_out = [&](int slice, int channel, const Flit& flit) {
+    if (channel != CH_RSP || flit.get(RSP_OPC_LSB, RSP_OPC_W) != (u64)RSP_RETRY) return;
+    retries++;
+    auto key = std::make_tuple(slice, (int)flit.get(RSP_TGT_LSB, NODE_W), (int)flit.get(RSP_TXN_LSB, TXN_W));
+    int count = ++refusals[key];
+    worst = std::max(worst, count);
+    if (count == 2)
+      tb_fail("slice " + std::to_string(slice) + " answered agent " + std::to_string(std::get<1>(key)) + " txn " +
+              std::to_string(std::get<2>(key)) + " Retry a second time");
+  };
+  test_mirror_random(env);
+  env.on_slice_in = nullptr;
+  env.on_slice_out = nullptr;
+  printf("measured: %llu Retry answers, %llu resends, at most %d Retry for one request\n",
+         (unsigned long long)retries, (unsigned long long)resends, worst);
+  expect(retries > 0 && resends > 0, "the soak refused no request, so the resend rule was not reached");
+}
+
 }  // namespace
 
 const std::map<std::string, std::function<void(Env&)>>& mirror_mode_tests() {
@@ -787,6 +824,7 @@ const std::map<std::string, std::function<void(Env&)>>& mirror_mode_tests() {
       {"mirror_errors", test_mirror_errors},
       {"mirror_on_during_drain", test_mirror_on_during_drain},
       {"mirror_random", test_mirror_random},
+      {"mirror_retry_once", test_mirror_retry_once},
   };
   return table;
 }
