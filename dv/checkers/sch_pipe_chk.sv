@@ -12,7 +12,10 @@ module sch_pipe_chk #(
     parameter int PARK_W = 5,
     parameter int XID_W = 7,
     parameter int EVICT_XID_BASE = 64,
-    parameter int SNP_FLIT_W = 166
+    parameter int SNP_FLIT_W = 166,
+    parameter int SHORT_W = 5,
+    parameter int SHORT_REC = 0,
+    parameter int SHORT_BUF = 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -60,7 +63,14 @@ module sch_pipe_chk #(
     input logic pipe_trk_alloc_s4_any,
     input logic reserved_s4,
     input logic park_pick_valid,
-    input logic pipe_ing_credit_ok
+    input logic pipe_ing_credit_ok,
+    input logic woken_s4,
+    input logic park_held_s4,
+    input logic claim_valid,
+    input logic claim_own_s4,
+    input logic [SHORT_W-1:0] claim_short,
+    input logic dbuf_alloc_s4,
+    input logic [PARK_ENTRIES-1:0] park_wait
 );
   localparam int SET_W = $clog2(SF_SETS);
 
@@ -193,6 +203,31 @@ module sch_pipe_chk #(
       trk_pipe_free_count > {4'b0, credits_held} + 7'd1))
   else $error("sch_pipe: new header offered the credit of a woken head");
 
+  // A header that holds a park entry waits there for resources, it is never retried
+  a_held_not_retried :
+  assert property (outcome_retry |-> !woken_s4 && !park_held_s4)
+  else $error("sch_pipe: a header holding a park entry was answered Retry");
+
+  // What the claim waits for goes to no other header
+  a_claim_buf :
+  assert property (pipe_trk_alloc_s4_any && claim_valid && !claim_own_s4 && claim_short[SHORT_BUF] |->
+                   !dbuf_alloc_s4)
+  else $error("sch_pipe: a data buffer line the claim waits for went to another header");
+
+  a_claim_rec :
+  assert property (pipe_trk_alloc_s4_any && claim_valid && !claim_own_s4 && claim_short[SHORT_REC] |->
+                   rec_valid == 2'b00)
+  else $error("sch_pipe: record room the claim waits for went to another header");
+
+  // A waiting entry is the head of its line and waits on no holder
+  generate
+    for (genvar w = 0; w < PARK_ENTRIES; w++) begin : g_wait
+      a_wait_head :
+      assert property (park_valid[w] && park_wait[w] |-> !park_has_prev[w] && !park_hold[w])
+      else $error("sch_pipe: waiting park entry %0d is not a free-standing head", w);
+    end
+  endgenerate
+
   // Every parked header waits on a live holder, on an older entry of its line, or is woken
   localparam int XIDS = TRACKERS + EVICT_ENTRIES;
   logic [XIDS-1:0] live;
@@ -272,5 +307,12 @@ bind sch_pipe sch_pipe_chk #(
     .pipe_trk_alloc_s4_any(pipe_trk_alloc_s4),
     .reserved_s4(reserved_s4),
     .park_pick_valid(park_pick_valid),
-    .pipe_ing_credit_ok(pipe_ing_credit_ok)
+    .pipe_ing_credit_ok(pipe_ing_credit_ok),
+    .woken_s4(woken_s4),
+    .park_held_s4(u_dispatch.park_held_s4),
+    .claim_valid(u_dispatch.park_claim_valid),
+    .claim_own_s4(u_dispatch.claim_own_s4),
+    .claim_short(u_dispatch.park_claim_short),
+    .dbuf_alloc_s4(pipe_dbuf_alloc_s4),
+    .park_wait(u_dispatch.u_park.wait_q)
 );
