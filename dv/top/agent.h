@@ -67,6 +67,7 @@ class Agent {
   bool cache_empty() const { return cache.empty(); }
   void drop_slice(int slice);  // the slice was reset, so its lines are gone
   int open_count() const { return (int)open.size(); }
+  int open_at_slice(int slice) const { return open_at[slice]; }
   bool tx_empty() const {
     for (auto& channel : txq)
       if (!channel.empty()) return false;

@@ -463,6 +463,14 @@ void test_mirror_abort_answers_held(Env& env) {
   wait_agent(env, filler);
   std::vector<u64> quiet = quiet_lines(env, 0, 8);
   pool_to_slice(env, 1);
+  // Requests that slice 0 still holds in its retry list would otherwise be served during the hold
+  env.wait_until(
+      [&] {
+        for (auto& agent : env.agents)
+          if (agent->open_at_slice(0) > 0) return false;
+        return true;
+      },
+      20000, "slice 0 requests to finish");
   env.wait_until([&] { return env.stream[0].unretired == 0 && watch.unretired[0] == 0; }, 5000,
                  "slice 0 records to retire");
 
