@@ -76,7 +76,7 @@ The slow-corner figure is a synthesis estimate with buffering assumed. No layout
 
 - Failover and promotion to home are not built. The drain must answer every request held in the retry list with Retry and stop replays and RetryGrants until the handover, and the list's stage register is where that goes. A replay does not repeat the range check, which only failover can change.
 - `top/dbuf_poison_recovery_burst` hangs. With 55 or more poisoned reads of mirrored lines at once and dirty victims arriving, 56 Fetches hold the data buffer lines that count toward the DAT-in cap, the other eight hold the first beats of victims whose second beats are still behind in DAT in, and the next victim finds no line. The architecture's rule that reads and victims can always drain does not hold for agents that stop between the two beats of a victim. A fix needs a rule change (holding a victim's first beat outside the data buffer, or reserving lines for every victim part-way through).
-- `top/mirror_soak_memory_starved` fails its request bound: with every mirror-region write held 64 cycles at AW and a few hot lines, one RdOwn is retried and resent for more than 20,000 cycles while other agents win the line. It completes when the bound is raised, so it is starvation, not deadlock. The specification gives no bound on how often one request can be retried.
+- `top/mirror_soak_memory_starved` fails its request bound of 20,000 cycles. With every mirror-region write held 64 cycles at AW, each slice completes about one request per 50 cycles while up to 256 can be open at it, so the median request takes about 11,000 cycles and about 2% take longer than 20,000, most of that time held in the retry list, which serves agents in turn rather than oldest first. A refused resend now waits in its park entry under a resource claim, so no request is answered Retry twice and none starves.
 - Under load dominated by a few hot lines, their requests fill the 32-entry park list, each further one is refused, granted and resent, and up to 28 trackers sit reserved for RetryGrants in flight. An agent whose oldest request is such a refused one keeps its held misses behind it until a park entry is spare.
 - Direct transfer: an RdOwn whose owner answers InvFwd with "victim already sent" and whose home read is then poisoned is granted with its poison, not repaired from the mirror (the rule is in "Scilla-HN interface", "Poison recovery"). `top/dct_fallback_poison` checks it.
 - Three mutant rows survive and are waived in `dv/known_issues.txt`, one more than the two allowed: m005 and m047 (reset values argued, not proved, to be unobservable) and m007 (not equivalent at the data buffer port, explained there). Rows m037, m040 and m041 of `sch_min` survive their tests, are not enabled and have neither a killing test nor a proof. Row m031 is proved equivalent by its induction proof in `dv/mutants/proofs/m031`.
