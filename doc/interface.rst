@@ -1131,8 +1131,9 @@ is refused in the pipeline: it finds no park entry left for it, a set whose 16
 ways are all pinned by open transactions, the eviction buffer full, no free
 data buffer line, or, while mirroring is active, no room in the home's record
 queue for the records its transaction sends. This applies to new and replayed
-requests. A resend on a live reservation is refused only for a full park list,
-which its held entry rules out (see below). A retried request goes back
+requests. A resend on a live reservation is not refused outside a failover
+drain, because its held park entry lets it park or wait (see below). A retried
+request goes back
 to the head of its agent's list. When its turn comes, the slice reserves a
 tracker for it and sends RetryGrant with ``RSP_XID`` the reserved tracker and
 ``RSP_TXN`` the request's id. The agent resends the request unchanged except
@@ -1167,8 +1168,8 @@ holder was short of (a way only in its set), and the claim holder is served as
 soon as they are free. A new request for the line of a waiting request parks
 behind it. The bound that follows is:
 
-* A request is answered Retry at most once, provided the agent resends within
-  ``RSV_TIMEOUT`` of the RetryGrant.
+* Outside a failover drain, a request is answered Retry at most once,
+  provided the agent resends within ``RSV_TIMEOUT`` of the RetryGrant.
 * A waiting request gets the claim after at most 31 other claims, and a claim
   ends when the open transactions have freed what it lacked.
 
