@@ -1045,7 +1045,10 @@ tainted set) can not know who holds the line. Such a miss, when it allocates an
 entry, sends Inv (never Dgd) to all 32 agents, the requester included, collects
 every answer and any owner's data, and then grants. The new entry lists the
 requester alone. For RdShared this means every holder is invalidated and the
-requester is granted Shared. The set stays tainted until reset.
+requester is granted Shared. A WrIO or AMO that misses in a tainted set takes
+no entry but recalls the line in the same way: Inv to all 32 agents, and
+memory is read only when no owner answered with dirty data. The set stays
+tainted until reset.
 
 Direct transfer
 ---------------
@@ -1125,10 +1128,12 @@ trackers that free with nothing waiting for their line serve the list.
 
 A request is answered Retry on RSP (``RSP_TXN`` the request's id) only when it
 is refused in the pipeline: it finds no park entry left for it, a set whose 16
-ways are all pinned by open transactions, the eviction buffer full, or, while
-mirroring is active, no room in the home's record queue for the records its
-transaction sends. This
-applies to new, replayed and resent requests alike. A retried request goes back
+ways are all pinned by open transactions, the eviction buffer full, no free
+data buffer line, or, while mirroring is active, no room in the home's record
+queue for the records its transaction sends. This applies to new and replayed
+requests. A resend on a live reservation is not refused outside a failover
+drain, because its held park entry lets it park or wait (see below). A retried
+request goes back
 to the head of its agent's list. When its turn comes, the slice reserves a
 tracker for it and sends RetryGrant with ``RSP_XID`` the reserved tracker and
 ``RSP_TXN`` the request's id. The agent resends the request unchanged except
@@ -1152,6 +1157,26 @@ list waits for a spare entry, the other agents' requests are replayed.
 The held park entry is given back when the resend leaves the pipeline, whatever
 its outcome (a resend that parks moves into the entry), or when the
 reservation times out.
+
+A resend on a live reservation that is short of a resource (a way, an eviction
+entry, a data buffer line or record room) is not answered Retry. It moves into
+its held park entry and waits there without a message, and so does a parked
+request that is woken and finds a resource short. Waiting requests take turns
+at a claim, one at a time and round-robin over the 32 entries. While a request
+holds the claim, every other request is refused the resources that the claim
+holder was short of (a way only in its set), and the claim holder is served as
+soon as they are free. A new request for the line of a waiting request parks
+behind it. The bound that follows is:
+
+* Outside a failover drain, a request is answered Retry at most once,
+  provided the agent resends within ``RSV_TIMEOUT`` of the RetryGrant.
+* A waiting request gets the claim after at most 31 other claims, and a claim
+  ends when the open transactions have freed what it lacked.
+
+While a claim is held, or no data buffer line or (with mirroring active) no
+record room is free, the slice reserves no tracker for the retry list. Held
+requests then stay in the list in their order rather than being replayed into
+a refusal.
 
 The reservation is released and the tracker becomes free again when:
 
@@ -1210,9 +1235,15 @@ different lines are independent and their order is free.
    * - Park list full (32 entries), or fewer than two spare entries for a
        request without a reservation
      - Retry. A resend after RetryGrant always parks in its held entry.
+   * - A resend after RetryGrant, or a woken parked request, finds a resource
+       of the rows below short
+     - Waits in its park entry for the claim (see `Retry`_), no message
    * - All 16 ways of the set pinned by open transactions or eviction entries
      - Retry
    * - Eviction buffer full (8 entries) when the request needs an eviction
+     - Retry
+   * - No free data buffer line, or none under the DAT-in cap when the data
+       comes over DAT in
      - Retry
    * - No room in the home's record queue for the records of a mirrored
        transaction

@@ -35,9 +35,13 @@ module sch_pipe_decide (
     fill_ok,
     early_ok,
     rec_room,
+    wait_ok,
+    blocked,
     outcome_alloc,
     outcome_park,
     outcome_retry,
+    outcome_wait,
+    short,
     sf_change,
     sf_way,
     sf_state,
@@ -119,9 +123,13 @@ module sch_pipe_decide (
   input fill_ok;
   input early_ok;
   input rec_room;
+  input wait_ok;
+  input [SHORT_W-1:0] blocked;
   output reg outcome_alloc;
   output reg outcome_park;
   output reg outcome_retry;
+  output reg outcome_wait;
+  output reg [SHORT_W-1:0] short;
   output reg sf_change;
   output reg [WAY_W-1:0] sf_way;
   output reg [SF_STATE_W-1:0] sf_state;
@@ -180,6 +188,8 @@ module sch_pipe_decide (
     outcome_alloc = 1'b0;
     outcome_park = 1'b0;
     outcome_retry = 1'b0;
+    outcome_wait = 1'b0;
+    short = {SHORT_W{1'b0}};
     sf_change = 1'b0;
     sf_way = hit_way;
     sf_state = SF_INVALID;
@@ -278,32 +288,28 @@ module sch_pipe_decide (
       end else begin
         need_mem = 1'b1;
       end
-    end else if (is_request && op_wr_io) begin
-      grant = GRANT_IO_WRITE;
-      buf_need = 1'b1;
-      buf_dat_wait = 1'b1;
-      snp_kind = (hit && |hit_sharers) ? SNP_KIND_INV : SNP_KIND_NONE;
-      snp_vec = hit ? hit_sharers : {AGENTS{1'b0}};
-      sf_change = hit;
-      if (hit_excl) begin
-        owner_wait = 1'b1;
-        read_after = 1'b1;
-      end else begin
-        need_mem = 1'b1;
-      end
-    end else if (is_request && op_amo) begin
+    end else if (is_request && (op_wr_io || op_amo)) begin
       // Every copy is recalled, the requester's own included, and the line ends Unowned
-      grant = GRANT_AMO;
+      grant = op_amo ? GRANT_AMO : GRANT_IO_WRITE;
       buf_need = 1'b1;
       buf_dat_wait = 1'b1;
-      snp_kind = (hit && |hit_sharers) ? SNP_KIND_INV : SNP_KIND_NONE;
-      snp_vec = hit ? hit_sharers : {AGENTS{1'b0}};
       sf_change = hit;
-      if (hit_excl) begin
-        owner_wait = 1'b1;
+      if (!hit && tainted) begin
+        // the lost entry may have named an owner, so we ask everyone and read memory only
+        // when no dirty data came back
+        snp_kind = SNP_KIND_INV;
+        snp_vec = {AGENTS{1'b1}};
+        any_owner = 1'b1;
         read_after = 1'b1;
       end else begin
-        need_mem = 1'b1;
+        snp_kind = (hit && |hit_sharers) ? SNP_KIND_INV : SNP_KIND_NONE;
+        snp_vec  = hit ? hit_sharers : {AGENTS{1'b0}};
+        if (hit_excl) begin
+          owner_wait = 1'b1;
+          read_after = 1'b1;
+        end else begin
+          need_mem = 1'b1;
+        end
       end
     end
 
@@ -342,12 +348,22 @@ module sch_pipe_decide (
       drop_sender = 1'b1;
     end else if (is_request) begin
       // A read that finds every memory read slot taken is issued later by its tracker, so a
-      // full memory master never turns a miss away
-      resources_ok = tracker_ok && (!need_way || hit || victim_ok) && (!need_evict || evict_avail) &&
-          (!buf_need || (buf_dat_wait ? dbuf_avail_dat_wait : dbuf_avail)) && (!rec_need || rec_room);
+      // full memory master never turns a miss away. A resource that a waiting request has
+      // claimed counts as taken for every other header.
+      short[SHORT_WAY] = need_way && !hit && !(victim_ok && !blocked[SHORT_WAY]);
+      short[SHORT_EVICT] = need_evict && !(evict_avail && !blocked[SHORT_EVICT]);
+      short[SHORT_BUF] = buf_need && !(dbuf_avail && !blocked[SHORT_BUF]);
+      short[SHORT_BUF_CAP] = buf_need && buf_dat_wait &&
+          !(dbuf_avail_dat_wait && !blocked[SHORT_BUF] && !blocked[SHORT_BUF_CAP]);
+      short[SHORT_REC] = rec_need && !(rec_room && !blocked[SHORT_REC]);
+      resources_ok = tracker_ok && !(|short);
       if (hold_any) begin
         outcome_park  = woken || park_room;
         outcome_retry = !outcome_park;
+      end else if (!resources_ok && wait_ok) begin
+        // a header that holds a park entry is never retried for resources, it waits there
+        outcome_park = 1'b1;
+        outcome_wait = 1'b1;
       end else if (resources_ok) begin
         outcome_alloc = 1'b1;
         mem_read = need_mem && mem_rd_ok;
