@@ -2411,8 +2411,9 @@ module tb_sch_ingress;
     wait_cycles(20);
     if (min_dat_q.size() != 0) fail("victim of a partner line sent to the mirror after promotion");
     if (alloc_count != 1 || wr_q.size() != 2 || vic_q.size() != 1) fail("victim of a partner line not taken");
-    check_write(wr_q[0], 17, 0, d0, '1, 1'b0, 1'b0, "partner victim beat 0");
-    check_write(wr_q[1], 17, 1, d1, '1, 1'b0, 1'b1, "partner victim beat 1");
+    // Beat 1 is written as the line is taken, and the staged beat 0 follows it
+    check_write(wr_q[0], 17, 1, d1, '1, 1'b0, 1'b1, "partner victim beat 1");
+    check_write(wr_q[1], 17, 0, d0, '1, 1'b0, 1'b0, "partner victim staged beat 0");
     v = vic_q.pop_front();
     if (v.buf_line != 17 || !v.has_data || v.flit[DAT_ADDR_LSB+:52] != p) fail("partner victim presented wrong");
     // An owner writeback to a tracker
