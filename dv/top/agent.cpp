@@ -15,7 +15,14 @@ int Agent::state(u64 line) const {
 int Agent::resends_pending() const {
   int count = 0;
   for (auto& entry : open)
-    if (entry.second.resend_due) count++;
+    if (entry.second.resend_due || entry.second.redirect_due) count++;
+  return count;
+}
+
+int Agent::redirects_waiting(int home) const {
+  int count = 0;
+  for (auto& entry : open)
+    if (entry.second.redirect_due && entry.second.home == home) count++;
   return count;
 }
 
@@ -88,7 +95,7 @@ void Agent::evict(u64 line) {
   auto found = cache.find(line);
   if (found == cache.end() || found->second.state == ST_I) return;
   CacheLine entry = found->second;
-  int home = home_slice_of(line);
+  int home = home_for(line);
   if (entry.state == ST_S) {
     Flit flit;
     flit.set(REQ_OPC_LSB, REQ_OPC_W, REQ_CLEAN_EVICT);
@@ -133,7 +140,7 @@ void Agent::send_request(Request& request) {
 
 bool Agent::start(int op, u64 line, int offset, u64 value, u64 mask) {
   if (busy_lines.count(line)) return false;
-  int home = home_slice_of(line);
+  int home = home_for(line);
   int current = state(line);
   if (op == OP_LOAD && current != ST_I) {
     do_load(line, offset);
@@ -148,7 +155,7 @@ bool Agent::start(int op, u64 line, int offset, u64 value, u64 mask) {
     evict(line);
     return true;
   }
-  if (open_at[home] >= cfg.max_open) return false;
+  if (open_at[home] + redirects_waiting(home) >= cfg.max_open) return false;
   int txn = free_txn();
   if (txn < 0) return false;
 
@@ -231,8 +238,8 @@ bool Agent::start_faulty(int opcode, u64 line, int target_slice, int expect_erro
 }
 
 bool Agent::start_amo(u64 line, int byte_offset, int amo_op, u64 opa, u64 opb, int expect_error, bool force_opb) {
-  int home = home_slice_of(line);
-  if (busy_lines.count(line) || open_at[home] >= cfg.max_open) return false;
+  int home = home_for(line);
+  if (busy_lines.count(line) || open_at[home] + redirects_waiting(home) >= cfg.max_open) return false;
   int txn = free_txn();
   if (txn < 0) return false;
   Request request;
@@ -312,8 +319,8 @@ void Agent::snoop(const Flit& flit) {
   u64 line = flit.get(SNP_ADDR_LSB, ADDR_W) >> LINE_OFS_W;
   bool mirrored = flit.bit(SNP_MIRRORED_LSB);
   if (!((flit.get(SNP_VEC_LSB, AGENTS) >> id) & 1)) tb_fail("snoop delivered to an agent outside its vector");
-  if (src != slice_node(home_slice_of(line))) tb_fail("snoop from a slice that is not home of its line");
-  int home = home_slice_of(line);
+  int home = home_for(line);
+  if (src != slice_node(home)) tb_fail("agent " + std::to_string(id) + ": snoop from a slice that is not home of its line");
   int current = state(line);
   snoops_seen++;
   if (xid >= EVICT_XID_BASE) {
@@ -597,12 +604,27 @@ void Agent::response(const Flit& flit) {
       return;
     case RSP_ERR_RESP: {
       int code = (int)flit.get(RSP_ERR_LSB, RSP_ERR_W);
+      if (code == RSP_ERR_WRONG_HOME && !request.expect_error) {
+        int sender = (int)flit.get(RSP_SRC_LSB, NODE_W) - SLICE_NODE_BASE;
+        int named = (int)flit.get(RSP_NODE_LSB, NODE_W) - SLICE_NODE_BASE;
+        int home = current_home(line);
+        char text[240];
+        if (sender != request.home || home == request.home || named != home) {
+          snprintf(text, sizeof text,
+                   "agent %d txn %d line 0x%llx: WRONG_HOME from slice %d naming node %d, while slice %d is home",
+                   id, txn, (unsigned long long)line, sender, named + SLICE_NODE_BASE, home);
+          tb_fail(text);
+          return;
+        }
+        redirect(request, named);
+        return;
+      }
       if (code != request.expect_error) {
         tb_fail("agent " + std::to_string(id) + " got ERR_RESP code " + std::to_string(code) + " for opcode " +
                 std::to_string(request.opcode));
         return;
       }
-      if (code == RSP_ERR_WRONG_HOME && flit.get(RSP_NODE_LSB, NODE_W) != (u64)slice_node(home_slice_of(line)))
+      if (code == RSP_ERR_WRONG_HOME && flit.get(RSP_NODE_LSB, NODE_W) != (u64)slice_node(current_home(line)))
         tb_fail("WRONG_HOME error response names node " + std::to_string(flit.get(RSP_NODE_LSB, NODE_W)));
       cov.hit("port.err_resp_expected");
       finish(request, true);
@@ -611,6 +633,29 @@ void Agent::response(const Flit& flit) {
     default:
       tb_fail("agent got RSP opcode " + std::to_string(opcode));
   }
+}
+
+// The old home has handed its range over: the request goes again, as new, to the
+// slice that WRONG_HOME names, and later requests of the range go there too
+void Agent::redirect(Request& request, int new_home) {
+  int old_home = request.home;
+  redirects_seen++;
+  if (++request.redirects > 1)
+    tb_fail("agent " + std::to_string(id) + " txn " + std::to_string(request.txn) + " answered WRONG_HOME twice");
+  cov.hit(request.retried ? "agent.redirect_after_retry" : "agent.redirect");
+  open_at[old_home]--;
+  home_map[home_slice_of(request.line)] = new_home;
+  request.home = new_home;
+  request.rsv = -1;
+  request.retried = false;
+  request.waiting_grant = false;
+  request.early_grant = false;
+  request.resend_due = false;
+  request.beats = 0;
+  request.redirect_due = true;
+  tb_trace("agent %d txn %d line 0x%llx redirected from slice %d to slice %d", id, request.txn,
+           (unsigned long long)request.line, old_home, new_home);
+  if (on_redirect) on_redirect(id, request.txn, request.line, old_home, new_home);
 }
 
 bool Agent::receive(int channel, const Flit& flit) {
@@ -663,6 +708,11 @@ void Agent::tick() {
       request.resend_due = false;
       send_request(request);
     }
+    if (request.redirect_due && open_at[request.home] < cfg.max_open) {
+      request.redirect_due = false;
+      open_at[request.home]++;
+      send_request(request);
+    }
   }
   if (generating && ops_left > 0 && rng.percent(cfg.issue_rate)) random_op();
 
@@ -695,10 +745,19 @@ void Agent::flush_step() {
   }
 }
 
+bool Agent::evict_home_step(int slice) {
+  for (auto& entry : cache) {
+    if (entry.second.state == ST_I || home_for(entry.first) != slice || busy_lines.count(entry.first)) continue;
+    evict(entry.first);
+    return true;
+  }
+  return false;
+}
+
 void Agent::drop_slice(int slice) {
   std::vector<u64> gone;
   for (auto& entry : cache)
-    if (home_slice_of(entry.first) == slice) gone.push_back(entry.first);
+    if (home_for(entry.first) == slice) gone.push_back(entry.first);
   for (u64 line : gone) {
     ref.on_state(id, line, ST_I);
     cache.erase(line);
@@ -716,7 +775,7 @@ void Agent::drop_slice(int slice) {
     std::deque<std::pair<int, Flit>> kept;
     for (auto& item : txq[channel]) {
       bool forward = channel == CH_DAT && is_agent(item.first) &&
-                     home_slice_of(item.second.get(DAT_ADDR_LSB, ADDR_W) >> LINE_OFS_W) == slice;
+                     home_for(item.second.get(DAT_ADDR_LSB, ADDR_W) >> LINE_OFS_W) == slice;
       if (item.first != slice_node(slice) && !forward) kept.push_back(item);
     }
     txq[channel] = kept;

@@ -47,6 +47,9 @@ class Agent {
     bool early_grant = false;
     bool waiting_grant = false;
     bool force_opb = false;
+    // Answered WRONG_HOME, to be sent again as new once the new home has room
+    bool redirect_due = false;
+    int redirects = 0;
   };
 
   Agent(int id, const Config& config, Fabric& fabric, RefModel& ref, Coverage& cov, u64 seed);
@@ -67,6 +70,18 @@ class Agent {
   bool cache_empty() const { return cache.empty(); }
   void drop_slice(int slice);  // the slice was reset, so its lines are gone
   int open_count() const { return (int)open.size(); }
+  int open_at_slice(int slice) const { return open_at[slice] + redirects_waiting(slice); }
+  // Drops one line whose home is the slice, when the agent has nothing open for it
+  bool evict_home_step(int slice);
+  bool holds_home(int slice) const {
+    for (auto& entry : cache)
+      if (entry.second.state != ST_I && home_for(entry.first) == slice) return true;
+    return false;
+  }
+  bool expects_error(int txn) const {
+    auto found = open.find(txn);
+    return found != open.end() && found->second.expect_error != 0;
+  }
   bool tx_empty() const {
     for (auto& channel : txq)
       if (!channel.empty()) return false;
@@ -78,6 +93,15 @@ class Agent {
     return found != cache.end() && found->second.poison[beat];
   }
   void set_no_resend(bool on) { suppress_resend = on; }
+  // Home of a line as this agent knows it: the hashed slice until a WRONG_HOME moves its range
+  int home_for(u64 line) const { return home_map[home_slice_of(line)]; }
+  int mapped_home(int range) const { return home_map[range]; }
+  void reset_home_map() {
+    for (int s = 0; s < SLICES_IN_TB; ++s) home_map[s] = s;
+  }
+  int redirects_seen = 0;
+  // Called for every ERR_RESP WRONG_HOME that moves a request to a new home
+  std::function<void(int agent, int txn, u64 line, int old_home, int new_home)> on_redirect;
 
   // Random traffic
   std::vector<u64>* pool = nullptr;
@@ -97,6 +121,8 @@ class Agent {
 
  private:
   int resends_pending() const;
+  int redirects_waiting(int home) const;
+  void redirect(Request& request, int new_home);
   int free_txn();
   int set_of(u64 line) const { return (int)(line % (u64)cfg.agent_sets); }
   bool make_room(u64 line);
@@ -126,6 +152,7 @@ class Agent {
   std::set<u64> victim_sent;
   std::set<u64> busy_lines;
   int open_at[SLICES_IN_TB] = {0, 0};
+  int home_map[SLICES_IN_TB] = {0, 1};
   std::deque<std::pair<int, Flit>> txq[CHANNELS];
   int next_txn = 0;
   bool suppress_resend = false;

@@ -170,7 +170,8 @@ void AxiMem::commit(const Sample& in, const Drive& driven) {
         else if (read.resp == AXI_RESP_DECERR) ref.expect_error(slice, ERR_MEM_DECERR, 1, 0);
         else ref.expect_error(slice, ERR_MEM_POISON, 1, 0);
         // A poisoned mirror read (Fill or Fetch) is answered FillFail, logged where sent and received
-        if ((read.line >> LINE_ADDR_W) & 1) {
+        // After a promotion the mirror region also holds home lines, whose reads are not Fills or Fetches
+        if (((read.line >> LINE_ADDR_W) & 1) && !tb_promoted(slice)) {
           ref.expect_error(slice, ERR_MIRROR_FILL_FAIL, 1, 1);
           ref.expect_error(1 - slice, ERR_MIRROR_FILL_FAIL, 0, 1);
         }

@@ -4,6 +4,7 @@
 #include <cstdlib>
 
 u64 tb_cycle = 0;
+int tb_range_home[SLICES_IN_TB] = {0, 1};
 
 static bool failed = false;
 static std::string failure;

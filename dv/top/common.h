@@ -151,6 +151,15 @@ LineData initial_line(u64 line);
 
 int home_slice_of(u64 line);
 
+// Slice that is home of each hashed range, as the testbench last saw it. A
+// handover moves a range to the partner, whose memory keeps it at addr[52] set.
+extern int tb_range_home[SLICES_IN_TB];
+inline int current_home(u64 line) { return tb_range_home[home_slice_of(line)]; }
+inline u64 current_home_axi_line(u64 line) {
+  return current_home(line) == home_slice_of(line) ? line : mirror_line(line);
+}
+inline bool tb_promoted(int slice) { return tb_range_home[1 - slice] == slice; }
+
 // Failure and trace reporting
 void tb_fail(const std::string& reason);
 bool tb_failed();

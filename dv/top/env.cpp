@@ -25,8 +25,12 @@ Env::Env(const Config& config, VerilatedContext* context)
   for (int s = 0; s < SLICES_IN_TB; ++s) mem[s].reset(new AxiMem(s, cfg, ref, cov, cfg.seed * 31ULL + (u64)s));
   fabric.on_deliver_slice = [this](int src, int dst, int channel, const Flit& flit) {
     if (channel == CH_REQ) count_request(dst - SLICE_NODE_BASE, flit);
-    if (channel == CH_RSP && flit.get(RSP_OPC_LSB, RSP_OPC_W) == (u64)RSP_MIRROR_ACK)
-      stream[dst - SLICE_NODE_BASE].unretired_at_home -= (int)flit.get(RSP_CREDITS_LSB, CREDIT_W);
+    if (channel == CH_RSP && flit.get(RSP_OPC_LSB, RSP_OPC_W) == (u64)RSP_MIRROR_ACK) {
+      int home = dst - SLICE_NODE_BASE;
+      stream[home].unretired_at_home -= (int)flit.get(RSP_CREDITS_LSB, CREDIT_W);
+      // Handover is the last record, so the MirrorAck that empties the window retires it
+      if (handover_sent[home] && stream[home].unretired_at_home <= 0 && tb_range_home[home] == home) handover(home);
+    }
     int txn = channel == CH_REQ ? (int)flit.get(REQ_TXN_LSB, TXN_W)
               : channel == CH_RSP   ? (int)flit.get(RSP_TXN_LSB, TXN_W)
                                     : (int)flit.get(DAT_TXN_LSB, TXN_W);
@@ -276,6 +280,12 @@ void Env::observe_out(int s, int channel, const Flit& flit) {
     int txn = (int)flit.get(RSP_TXN_LSB, TXN_W);
     u64 line = flit.get(RSP_ADDR_LSB, ADDR_W) >> LINE_OFS_W;
     if (opcode == RSP_WR_DONE) ref.io_write_done(agent, txn, line);
+    // A request refused by the range check is logged, and the agents' own faulty requests say so beforehand
+    if (opcode == RSP_ERR_RESP && flit.get(RSP_ERR_LSB, RSP_ERR_W) == (u64)RSP_ERR_WRONG_HOME && is_agent(agent) &&
+        !agents[(size_t)agent]->expects_error(txn)) {
+      ref.expect_error(s, ERR_REQ_WRONG_SLICE, 1, 1);
+      cov.hit("port.wrong_home_after_handover");
+    }
     if (opcode == RSP_AMO_RESP)
       ref.amo_done(agent, txn, line, flit.get(RSP_VALUE_LSB, WORD_W), flit.bit(RSP_POISON_LSB));
   }
@@ -303,8 +313,8 @@ void Env::observe_mirror(int s, int channel, const Flit& flit) {
     int opcode = (int)flit.get(SNP_OPC_LSB, SNP_OPC_W);
     u64 line = flit.get(SNP_ADDR_LSB, ADDR_W) >> LINE_OFS_W;
     if (opcode < REC_INV) {
-      if (check_mirrored_bits && flit.bit(SNP_MIRRORED_LSB) != mirror_active[home_slice_of(line)])
-        fail(mirror_active[home_slice_of(line)] ? "snoop of a mirrored line without SNP_MIRRORED"
+      if (check_mirrored_bits && flit.bit(SNP_MIRRORED_LSB) != mirror_active[s])
+        fail(mirror_active[s] ? "snoop of a mirrored line without SNP_MIRRORED"
                                                 : "snoop with SNP_MIRRORED while mirroring is off",
              line);
       // The owner that a Grant record named is snooped only after an OwnerSnoop naming it,
@@ -351,6 +361,13 @@ void Env::observe_mirror(int s, int channel, const Flit& flit) {
     records_out.next_seq = (seq + 1) % (1 << SEQ_W);
     if (++records_out.unretired > MIRROR_WINDOW) fail("more than 32 records unretired", line);
     records_out.unretired_at_home++;
+    if (opcode == REC_HANDOVER) {
+      if (handover_sent[s]) fail("a second Handover record", 0);
+      handover_sent[s] = true;
+      handover_cycle[s] = tb_cycle;
+      tb_trace("slice %d sends Handover", s);
+    }
+    if (handover_sent[s] && opcode != REC_HANDOVER) fail("record sent after Handover", line);
     if (opcode == REC_STOP || opcode == REC_HANDOVER) return;
     if (home_slice_of(line) != s) fail("record for a line homed elsewhere", line);
     int named = (int)flit.get(SNP_REC_OWNER_LSB, NODE_W);
@@ -696,6 +713,10 @@ void Env::reset_slice(int s, int cycles, bool apb_in_first_cycle) {
   irq_busy[s] = false;
   for (auto& agent : agents) agent->drop_slice(s);
   stream[s] = RecordStream();
+  handover_sent[s] = false;
+  // A slice out of reset is home for its own range only
+  tb_range_home[s] = s;
+  if (tb_range_home[1 - s] == s) tb_range_home[1 - s] = 1 - s;
   ref.slice_reset(s, [this, s](u64 line) { return mem[s]->line_or_initial(line); });
   ref.reset_errors(s);
   run((u64)cycles);
@@ -755,7 +776,7 @@ void Env::finish_checks() {
     ref.check_counts(s, counts);
   }
   ref.final_check([this](u64 line, LineData& data, bool poison[2]) {
-    return mem[home_slice_of(line)]->read_line(line, data, poison);
+    return mem[current_home(line)]->read_line(current_home_axi_line(line), data, poison);
   });
   // Every grant and owner snoop that left ahead of its record has seen that record by now
   // An abort discards the records not yet sent, so a slice whose mirroring was turned off is left out
@@ -791,6 +812,45 @@ void Env::finish_checks() {
       return;
     }
   }
+}
+
+// The MirrorAck of Handover has reached the old home. Every line of its range is
+// now in the partner's mirror region, and no agent may hold one of them.
+void Env::handover(int old_home) {
+  int new_home = 1 - old_home;
+  tb_trace("handover of slice %d's range to slice %d", old_home, new_home);
+  cov.hit("failover.handover");
+  tb_range_home[old_home] = new_home;
+  mirror_active[old_home] = false;
+  for (auto& agent : agents) {
+    for (u64 line : ref.touched) {
+      if (home_slice_of(line) != old_home || agent->state(line) == ST_I) continue;
+      char text[200];
+      snprintf(text, sizeof text, "agent holds line 0x%llx of slice %d's range in %s at the handover",
+               (unsigned long long)line, old_home, state_name(agent->state(line)));
+      tb_fail(text);
+      return;
+    }
+  }
+  int checked = 0;
+  for (u64 line : ref.touched) {
+    if (home_slice_of(line) != old_home || ref.writes_pending(line)) continue;
+    LineData copy;
+    bool poison[2];
+    mem[new_home]->read_line(mirror_line(line), copy, poison);
+    const LineData& expected = ref.golden(line);
+    checked++;
+    for (int i = 0; i < LINE_BYTES; ++i) {
+      if (poison[i / BEAT_BYTES_TB] || copy.b[i] == expected.b[i]) continue;
+      char text[400];
+      snprintf(text, sizeof text, "line 0x%llx in the new home's memory at the handover: expected %s, seen %s",
+               (unsigned long long)line, hex_line(expected).c_str(), hex_line(copy).c_str());
+      tb_fail(text);
+      return;
+    }
+  }
+  tb_trace("handover: %d lines of the old range checked in the new home's memory", checked);
+  if (on_handover) on_handover(old_home);
 }
 
 u64 Env::random_line(int slice, int set) {

@@ -94,6 +94,10 @@ class Env {
     std::set<std::pair<u64, int>> snoop_early;
   };
   bool mirror_active[SLICES_IN_TB] = {};
+  // Failover as seen at the ports: the Handover record sent, and the MirrorAck that retired it
+  bool handover_sent[SLICES_IN_TB] = {};
+  u64 handover_cycle[SLICES_IN_TB] = {};
+  std::function<void(int old_home)> on_handover;
   bool check_mirrored_bits = true;
   bool check_record_order = true;
   RecordStream stream[SLICES_IN_TB];
@@ -121,4 +125,5 @@ class Env {
   std::map<u64, int> open_at_home;
   void count_request(int slice, const Flit& flit);
   void count_answer(int channel, const Flit& flit);
+  void handover(int old_home);
 };

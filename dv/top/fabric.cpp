@@ -61,6 +61,13 @@ size_t Fabric::in_flight() const {
   return total;
 }
 
+size_t Fabric::in_flight_to(int node) const {
+  size_t total = 0;
+  for (auto& entry : queues)
+    if (entry.second.dst == node) total += entry.second.messages.size();
+  return total;
+}
+
 Fabric::SliceDrive Fabric::drive_slice(int slice, bool in_reset, u64 cycles_out_of_reset) {
   SliceDrive out;
   if (in_reset) return out;

@@ -33,6 +33,7 @@ class Fabric {
   void hold_credits(int slice, int channel, bool on);
   bool empty() const;
   size_t in_flight() const;
+  size_t in_flight_to(int node) const;
 
   // Per cycle, before the clock edge
   SliceDrive drive_slice(int slice, bool in_reset, u64 cycles_out_of_reset);

@@ -49,6 +49,7 @@ class RefModel {
   void amo_done(int agent, int txn, u64 line, u64 old_value, bool poisoned);
   LineData io_write_pattern(u64 line);
   const LineData& golden(u64 line) { return record(line).golden; }
+  bool writes_pending(u64 line) { return !record(line).pending.empty(); }
 
   // Single writer or many readers, on every state change
   void on_state(int agent, u64 line, int state);

@@ -1,0 +1,1028 @@
+// Failover of a home to its partner: drain, recall walk, handover, refusals, abort and reset
+#include <algorithm>
+
+#include "tests.h"
+
+namespace {
+
+void expect(bool condition, const std::string& what) {
+  if (!condition) tb_fail(what);
+}
+
+void issue(Env& env, int agent, int op, u64 line, int offset = 0, u64 value = 0, u64 mask = 0) {
+  env.wait_until([&] { return env.agents[(size_t)agent]->start(op, line, offset, value, mask); }, 20000,
+                 "agent " + std::to_string(agent) + " to take an operation");
+}
+
+void wait_agent(Env& env, int agent, u64 limit = 40000) {
+  env.wait_until([&] { return env.agents[(size_t)agent]->idle() && env.agents[(size_t)agent]->tx_empty(); }, limit,
+                 "agent " + std::to_string(agent) + " to finish");
+}
+
+bool bit_of(u32 word, int bit) { return (word >> bit) & 1; }
+int node_of(int slice) { return slice_node(slice); }
+std::string slice_name(int slice) { return "slice " + std::to_string(slice); }
+
+u32 err_count(Env& env, int slice, int code) {
+  return env.read_reg(slice, (u32)(REG_ERR_COUNT_BASE + 4 * code)) & 0xffff;
+}
+
+u64 open_trackers(Env& env, int slice) { return (env.read_reg(slice, REG_STATUS) >> STATUS_OPEN_TRACKERS_LSB) & 0x7f; }
+
+// A line of a slice's range that no test or pool has used
+u64 fresh_line(Env& env, int slice) {
+  for (;;) {
+    u64 line = env.random_line(slice);
+    bool used = env.ref.touched.count(line) != 0;
+    for (u64 pooled : env.pool) used = used || pooled == line;
+    if (!used) return line;
+  }
+}
+
+void start_random(Env& env, int ops, int first_agent = 0, int last_agent = AGENTS - 1) {
+  for (int a = first_agent; a <= last_agent && a < env.cfg.active_agents; ++a) {
+    Agent& agent = *env.agents[(size_t)a];
+    agent.pool = &env.pool;
+    agent.ops_left = ops;
+    agent.generating = true;
+  }
+}
+
+void random_pool(Env& env, int slice) {
+  env.pool.clear();
+  for (int i = 0; i < env.cfg.lines; ++i) env.pool.push_back(env.random_line(slice));
+}
+
+// The pool is shared by pointer, so this moves every later random operation
+void pool_to_slice(Env& env, int slice) {
+  std::vector<u64> kept;
+  for (u64 line : env.pool)
+    if (home_slice_of(line) == slice) kept.push_back(line);
+  while ((int)kept.size() < env.cfg.lines) kept.push_back(env.random_line(slice));
+  env.pool = kept;
+}
+
+void wait_random(Env& env) {
+  env.wait_until(
+      [&] {
+        for (auto& agent : env.agents)
+          if (agent->generating && agent->ops_left > 0) return false;
+        return true;
+      },
+      env.cfg.max_cycles, "random operations to finish");
+}
+
+void require_mirror_build(Env& env) {
+  if (!env.cfg.mirror_en || !env.cfg.mirror_on || env.cfg.mirror_slices != 3)
+    tb_fail("test needs the default build with mirroring on at both slices");
+}
+
+// The environment's mirrored-bit and record-order checks assume a steady mode
+void steady_checks(Env& env, bool on) {
+  env.check_mirrored_bits = on && env.cfg.get_int("check_mirrored", 1) != 0;
+  env.check_record_order = on && env.cfg.get_int("check_record_order", 1) != 0;
+}
+
+// What the ports show of a failover of slice `home` to `partner`: the rules of
+// the drain on every request at the old home, the record streams, the
+// interrupts, and the writeback copies that a mirror may log when a stream stops
+struct FailoverWatch {
+  struct Request {
+    u64 arrived = 0;
+    bool in_drain = false;
+    bool answered = false;
+    int opcode = 0;
+    u64 line = 0;
+  };
+
+  // Requests that reach the port this many cycles after the CTRL write completed are new to the drain
+  static const u64 START_SLACK = 3;
+
+  Env& env;
+  int home;
+  int partner;
+  int irq_count[SLICES_IN_TB][IRQ_W] = {};
+  bool timeout_allowed[SLICES_IN_TB] = {};
+  bool started = false;
+  u64 start_cycle = 0;
+  bool aborted = false;
+  bool promoted = false;
+  bool handed_over = false;
+  u64 handover_cycle = 0;
+  int stops[SLICES_IN_TB] = {};
+  int handovers = 0;
+  bool off_pending[SLICES_IN_TB] = {};
+  // Per mirror slice: arriving writeback copies may be logged DAT_UNEXPECTED
+  bool copies_may_log[SLICES_IN_TB] = {};
+  int copies_budget[SLICES_IN_TB] = {};
+  std::map<std::pair<int, int>, Request> open;
+  std::set<std::pair<int, int>> retried_in_drain;
+  int retry_new = 0;
+  int retry_held = 0;
+  int ran_to_end = 0;
+  int records_in_drain = 0;
+  int wrong_home = 0;
+  int served_after_abort = 0;
+  int back_invalidations[SLICES_IN_TB] = {};
+  int recalls = 0;
+  std::function<void(int, int, const Flit&)> extra_out;
+
+  FailoverWatch(Env& environment, int failing) : env(environment), home(failing), partner(1 - failing) {
+    env.on_slice_out = [this](int s, int channel, const Flit& flit) {
+      out(s, channel, flit);
+      if (extra_out) extra_out(s, channel, flit);
+    };
+    env.on_slice_in = [this](int s, int channel, const Flit& flit) { in(s, channel, flit); };
+    env.on_irq_status = [this](int s, u32 status) { irq(s, status); };
+    env.on_handover = [this](int old_home) {
+      if (old_home != home) tb_fail("handover of " + slice_name(old_home) + ", which was not failing");
+      if (aborted) tb_fail("handover after the failover was aborted");
+      handed_over = true;
+      handover_cycle = tb_cycle;
+    };
+  }
+  ~FailoverWatch() {
+    env.on_slice_out = nullptr;
+    env.on_slice_in = nullptr;
+    env.on_irq_status = nullptr;
+    env.on_handover = nullptr;
+  }
+
+  bool draining() const { return started && !aborted && !handed_over; }
+
+  void in(int s, int channel, const Flit& flit) {
+    if (channel == CH_REQ && s == home) {
+      int opcode = (int)flit.get(REQ_OPC_LSB, REQ_OPC_W);
+      if (opcode == REQ_CLEAN_EVICT) return;
+      Request request;
+      request.arrived = tb_cycle;
+      request.in_drain = draining() && tb_cycle >= start_cycle + START_SLACK;
+      request.opcode = opcode;
+      request.line = flit.get(REQ_ADDR_LSB, ADDR_W) >> LINE_OFS_W;
+      open[{(int)flit.get(REQ_SRC_LSB, NODE_W), (int)flit.get(REQ_TXN_LSB, TXN_W)}] = request;
+      return;
+    }
+    if (channel == CH_SNP) {
+      int opcode = (int)flit.get(SNP_OPC_LSB, SNP_OPC_W);
+      int src = (int)flit.get(SNP_SRC_LSB, NODE_W);
+      if (opcode == REC_HANDOVER && s == partner && src == node_of(home)) {
+        // The partner turns its own mirroring off from here, so the steady checks pause
+        promoted = true;
+        steady_checks(env, false);
+        off_pending[partner] = true;
+        copies_may_log[home] = true;
+        env.cov.hit("failover.handover_at_partner");
+      }
+      if (opcode == REC_STOP && src == node_of(1 - s)) copies_may_log[s] = false;
+      return;
+    }
+    if (channel != CH_DAT) return;
+    int opcode = (int)flit.get(DAT_OPC_LSB, DAT_OPC_W);
+    u64 line = flit.get(DAT_ADDR_LSB, ADDR_W) >> LINE_OFS_W;
+    bool writeback = opcode == DAT_VICTIM_WB || opcode == DAT_INV_WB || opcode == DAT_DGD_WB;
+    if (!writeback || !is_agent((int)flit.get(DAT_SRC_LSB, NODE_W)) || home_slice_of(line) == s) return;
+    // After the promotion the partner's copies of the old range are home data
+    if (tb_promoted(s)) return;
+    if (copies_may_log[s]) {
+      copies_budget[s]++;
+      env.ref.expect_error(s, ERR_DAT_UNEXPECTED, 0, 1);
+    }
+  }
+
+  void served(int s, int agent, int txn, const char* what) {
+    if (s != home) return;
+    if (handed_over) {
+      tb_fail(std::string("old home sent ") + what + " to agent " + std::to_string(agent) + " txn " +
+              std::to_string(txn) + " after the handover");
+      return;
+    }
+    auto found = open.find({agent, txn});
+    if (found == open.end()) return;
+    Request& request = found->second;
+    if (!request.answered && request.in_drain) {
+      char text[200];
+      snprintf(text, sizeof text, "agent %d txn %d (opcode %d, line 0x%llx) arrived during the failover drain and got %s",
+               agent, txn, request.opcode, (unsigned long long)request.line, what);
+      tb_fail(text);
+    }
+    if (draining() && request.arrived < start_cycle) ran_to_end++;
+    if (aborted && retried_in_drain.count({agent, txn})) served_after_abort++;
+    request.answered = true;
+  }
+
+  void out(int s, int channel, const Flit& flit) {
+    if (channel == CH_SNP) {
+      int opcode = (int)flit.get(SNP_OPC_LSB, SNP_OPC_W);
+      if (opcode < REC_INV) {
+        if ((int)flit.get(SNP_XID_LSB, XID_W) >= EVICT_XID_BASE) {
+          back_invalidations[s]++;
+          if (s == home && draining()) recalls++;
+        }
+        if (opcode == SNP_INV_FWD || opcode == SNP_DGD_FWD)
+          served(s, (int)flit.get(SNP_FWD_NODE_LSB, NODE_W), (int)flit.get(SNP_FWD_TXN_LSB, TXN_W), "a forward");
+        return;
+      }
+      if (s == home && draining()) records_in_drain++;
+      if (opcode == REC_FILL)
+        served(s, (int)flit.get(SNP_REC_NODE_LSB, NODE_W), (int)flit.get(SNP_REC_TXN_LSB, TXN_W), "a Fill");
+      if (opcode == REC_HANDOVER) {
+        handovers++;
+        if (s != home || !draining()) tb_fail(slice_name(s) + " sent Handover outside a failover drain");
+      }
+      if (opcode == REC_STOP) {
+        stops[s]++;
+        // Records after Stop fail in the environment's stream check
+        if (off_pending[s]) env.mirror_active[s] = false;
+      }
+      return;
+    }
+    if (channel == CH_DAT) {
+      int opcode = (int)flit.get(DAT_OPC_LSB, DAT_OPC_W);
+      if (flit.bit(DAT_BEAT_LSB)) return;
+      if (opcode == DAT_DATA_ACK || opcode == DAT_OWN_ACK || opcode == DAT_IO_RD_DATA)
+        served(s, (int)flit.get(DAT_TGT_LSB, NODE_W), (int)flit.get(DAT_TXN_LSB, TXN_W), "a grant");
+      return;
+    }
+    if (channel != CH_RSP) return;
+    int opcode = (int)flit.get(RSP_OPC_LSB, RSP_OPC_W);
+    int agent = (int)flit.get(RSP_TGT_LSB, NODE_W);
+    int txn = (int)flit.get(RSP_TXN_LSB, TXN_W);
+    if (!is_agent(agent) || s != home) return;
+    switch (opcode) {
+      case RSP_RETRY: {
+        if (handed_over && tb_cycle > handover_cycle + 10)
+          tb_fail("old home answered Retry to agent " + std::to_string(agent) + " after the handover");
+        auto found = open.find({agent, txn});
+        if (!draining() || found == open.end()) return;
+        if (!found->second.answered) {
+          if (found->second.arrived + START_SLACK <= start_cycle) {
+            retry_held++;
+            env.cov.hit("failover.retry_to_earlier_request");
+          } else {
+            retry_new++;
+            env.cov.hit("failover.retry_to_new_request");
+          }
+        }
+        found->second.answered = true;
+        retried_in_drain.insert({agent, txn});
+        return;
+      }
+      case RSP_RETRY_GRANT:
+        if (draining()) tb_fail("RetryGrant to agent " + std::to_string(agent) + " during the failover drain");
+        if (handed_over) env.cov.hit("failover.retry_grant_after_handover");
+        return;
+      case RSP_ERR_RESP:
+        if (flit.get(RSP_ERR_LSB, RSP_ERR_W) == (u64)RSP_ERR_WRONG_HOME) {
+          wrong_home++;
+          if (!handed_over) tb_fail("WRONG_HOME from the failing home before the handover");
+        }
+        open.erase({agent, txn});
+        return;
+      case RSP_UPGRADE_ACK:
+        served(s, agent, txn, "UpgradeAck");
+        return;
+      case RSP_WR_PULL:
+        served(s, agent, txn, "WrPull");
+        return;
+      case RSP_AMO_RESP:
+        served(s, agent, txn, "AMO_RESP");
+        return;
+      default:
+        return;
+    }
+  }
+
+  void irq(int s, u32 status) {
+    for (int bit = 0; bit < IRQ_W; ++bit)
+      if (bit_of(status, bit)) irq_count[s][bit]++;
+    if (bit_of(status, IRQ_MIRROR_TIMEOUT) && !timeout_allowed[s])
+      tb_fail(slice_name(s) + " raised IRQ.MIRROR_TIMEOUT while its partner answered");
+    if (bit_of(status, IRQ_FAILOVER_DONE) && (s != home || !handed_over))
+      tb_fail(slice_name(s) + " raised IRQ.FAILOVER_DONE without a handover of its range");
+  }
+};
+
+void expect_bit(Env& env, int s, u32 status, int bit, bool wanted, const char* name, const std::string& when) {
+  if (bit_of(status, bit) != wanted)
+    tb_fail(slice_name(s) + " STATUS." + name + " is " + (wanted ? "clear" : "set") + " " + when);
+  (void)env;
+}
+
+// CTRL.FAILOVER_START with the other CTRL fields kept
+void start_failover(Env& env, FailoverWatch& watch) {
+  int s = watch.home;
+  u32 before = env.read_reg(s, REG_STATUS);
+  expect_bit(env, s, before, STATUS_MIRROR_ACTIVE_BIT, true, "MIRROR_ACTIVE", "before the failover start");
+  expect_bit(env, s, before, STATUS_FAILOVER_DRAINING_BIT, false, "FAILOVER_DRAINING", "before the failover start");
+  u32 ctrl = env.read_reg(s, REG_CTRL);
+  tb_trace("test: %s writes CTRL.FAILOVER_START", slice_name(s).c_str());
+  env.write_reg(s, REG_CTRL, ctrl | (1u << CTRL_FAILOVER_START_BIT));
+  watch.started = true;
+  watch.start_cycle = tb_cycle;
+  u32 status = env.read_reg(s, REG_STATUS);
+  expect_bit(env, s, status, STATUS_FAILOVER_DRAINING_BIT, true, "FAILOVER_DRAINING", "after CTRL.FAILOVER_START");
+  expect_bit(env, s, status, STATUS_MIRROR_ACTIVE_BIT, true, "MIRROR_ACTIVE", "during the failover drain");
+  expect_bit(env, s, status, STATUS_MIRROR_DRAINING_BIT, false, "MIRROR_DRAINING", "during the failover drain");
+  expect_bit(env, s, status, STATUS_HANDED_OVER_BIT, false, "HANDED_OVER", "during the failover drain");
+  expect(env.read_reg(s, REG_CTRL) == ctrl, "CTRL changed by the failover start, or FAILOVER_START reads as one");
+}
+
+// The handover at the old home, then the promoted partner's own mirroring drain
+void wait_handover(Env& env, FailoverWatch& watch, u64 limit) {
+  int home = watch.home, partner = watch.partner;
+  int done_before = watch.irq_count[home][IRQ_FAILOVER_DONE];
+  int off_before = watch.irq_count[partner][IRQ_MIRROR_OFF_DONE];
+  u64 began = tb_cycle;
+  if (!env.wait_until([&] { return watch.handed_over; }, limit, "the handover of " + slice_name(home))) return;
+  printf("handover of slice %d: %llu cycles after the start, %d records and %d back-invalidations during the drain\n",
+         home, (unsigned long long)(watch.handover_cycle - watch.start_cycle), watch.records_in_drain, watch.recalls);
+  if (!env.wait_until([&] { return watch.irq_count[home][IRQ_FAILOVER_DONE] > done_before; }, 3000,
+                      "IRQ.FAILOVER_DONE of " + slice_name(home)))
+    return;
+  u32 status = env.read_reg(home, REG_STATUS);
+  std::string when = "after the handover";
+  expect_bit(env, home, status, STATUS_HANDED_OVER_BIT, true, "HANDED_OVER", when);
+  expect_bit(env, home, status, STATUS_FAILOVER_DRAINING_BIT, false, "FAILOVER_DRAINING", when);
+  expect_bit(env, home, status, STATUS_MIRROR_ACTIVE_BIT, false, "MIRROR_ACTIVE", when);
+  expect_bit(env, home, status, STATUS_MIRROR_DRAINING_BIT, false, "MIRROR_DRAINING", when);
+  expect_bit(env, home, status, STATUS_PROMOTED_BIT, false, "PROMOTED", when);
+  expect((env.read_reg(home, REG_CTRL) & (1u << CTRL_MIRROR_ON_BIT)) == 0, "CTRL.MIRROR_ON of the old home set after the handover");
+  status = env.read_reg(partner, REG_STATUS);
+  expect_bit(env, partner, status, STATUS_PROMOTED_BIT, true, "PROMOTED", when);
+  expect_bit(env, partner, status, STATUS_HANDED_OVER_BIT, false, "HANDED_OVER", when);
+  expect_bit(env, partner, status, STATUS_FAILOVER_DRAINING_BIT, false, "FAILOVER_DRAINING", when);
+  expect((env.read_reg(partner, REG_CTRL) & (1u << CTRL_MIRROR_ON_BIT)) == 0, "CTRL.MIRROR_ON of the promoted slice set");
+  expect(watch.handovers == 1, std::to_string(watch.handovers) + " Handover records for one failover");
+
+  // The promoted slice turns its own mirroring off as if software had cleared CTRL.MIRROR_ON
+  if (!env.wait_until([&] { return watch.irq_count[partner][IRQ_MIRROR_OFF_DONE] > off_before; }, limit,
+                      "IRQ.MIRROR_OFF_DONE of the promoted " + slice_name(partner)))
+    return;
+  status = env.read_reg(partner, REG_STATUS);
+  when = "after the promoted slice's drain";
+  expect_bit(env, partner, status, STATUS_MIRROR_ACTIVE_BIT, false, "MIRROR_ACTIVE", when);
+  expect_bit(env, partner, status, STATUS_MIRROR_DRAINING_BIT, false, "MIRROR_DRAINING", when);
+  expect_bit(env, partner, status, STATUS_PROMOTED_BIT, true, "PROMOTED", when);
+  expect(watch.stops[partner] >= 1, "the promoted " + slice_name(partner) + " sent no Stop");
+  expect(watch.irq_count[partner][IRQ_FAILOVER_DONE] == 0, "the promoted slice raised IRQ.FAILOVER_DONE");
+  expect(watch.irq_count[home][IRQ_FAILOVER_DONE] == done_before + 1, "IRQ.FAILOVER_DONE raised more than once");
+  watch.off_pending[partner] = false;
+  env.mirror_active[partner] = false;
+  steady_checks(env, true);
+  printf("promoted slice %d: mirroring off %llu cycles after the start of the wait; IRQ.MIRROR_OFF_DONE at the old home %d\n",
+         partner, (unsigned long long)(tb_cycle - began), watch.irq_count[home][IRQ_MIRROR_OFF_DONE]);
+  env.cov.hit("failover.done");
+}
+
+// Mirroring of a range turned off by software, as in the mirroring tests
+void begin_mirror_drain(Env& env, FailoverWatch& watch, int s) {
+  steady_checks(env, false);
+  watch.off_pending[s] = true;
+  watch.copies_may_log[1 - s] = true;
+  tb_trace("test: %s clears CTRL.MIRROR_ON", slice_name(s).c_str());
+  u32 ctrl = env.read_reg(s, REG_CTRL);
+  env.write_reg(s, REG_CTRL, ctrl & ~(1u << CTRL_MIRROR_ON_BIT));
+}
+
+void wait_mirror_off(Env& env, FailoverWatch& watch, int s, int done_before, u64 limit) {
+  if (!env.wait_until([&] { return watch.irq_count[s][IRQ_MIRROR_OFF_DONE] > done_before; }, limit,
+                      "IRQ.MIRROR_OFF_DONE of " + slice_name(s)))
+    return;
+  u32 status = env.read_reg(s, REG_STATUS);
+  expect_bit(env, s, status, STATUS_MIRROR_ACTIVE_BIT, false, "MIRROR_ACTIVE", "after IRQ.MIRROR_OFF_DONE");
+  expect_bit(env, s, status, STATUS_MIRROR_DRAINING_BIT, false, "MIRROR_DRAINING", "after IRQ.MIRROR_OFF_DONE");
+  watch.off_pending[s] = false;
+  env.mirror_active[s] = false;
+  if (!watch.off_pending[1 - s]) steady_checks(env, true);
+}
+
+// Every agent drops its copies of a slice's lines, and the slice goes idle
+void flush_home(Env& env, int slice) {
+  env.wait_until(
+      [&] {
+        bool done = true;
+        for (auto& agent : env.agents) {
+          if (agent->open_at_slice(slice) > 0 || agent->holds_home(slice)) done = false;
+          agent->evict_home_step(slice);
+        }
+        return done;
+      },
+      60000, "agents to flush the lines of " + slice_name(slice));
+  env.run(50);
+  env.wait_until([&] { return env.fabric.in_flight_to(node_of(slice)) == 0 && env.mem[slice]->idle(); }, 20000,
+                 "writebacks to reach memory");
+  env.wait_until([&] { return open_trackers(env, slice) == 0 && env.mem[slice]->idle(); }, 20000,
+                 "trackers of " + slice_name(slice) + " to close");
+}
+
+// Requests of the old range that were retried in the drain end at the new home
+void check_redirects(Env& env, FailoverWatch& watch, int at_least) {
+  int redirects = 0;
+  for (auto& agent : env.agents) redirects += agent->redirects_seen;
+  printf("drain: %d Retries to new requests, %d to earlier ones, %d earlier requests ran to their end; "
+         "%d WRONG_HOME answers, %d redirects\n",
+         watch.retry_new, watch.retry_held, watch.ran_to_end, watch.wrong_home, redirects);
+  expect(redirects >= at_least, "only " + std::to_string(redirects) + " requests were sent again to the new home");
+}
+
+// ------------------------------------------------------------------ tests
+
+// Random traffic on both ranges with hot lines, set conflicts and victims; the
+// home's memory slows down so that trackers fill and requests wait in the retry
+// list, and the failover starts in the middle of it
+void test_failover_mid_traffic(Env& env) {
+  require_mirror_build(env);
+  int home = env.cfg.get_int("failover_slice", 0);
+  FailoverWatch watch(env, home);
+  if (tb_failed()) return;
+  int partner = 1 - home;
+  int ops = env.cfg.ops;
+
+  random_pool(env, -1);
+  for (int i = 0; i < 24; ++i) env.pool.push_back(env.line_in_set(home, 5, i));
+  for (int i = 0; i < 4; ++i) {
+    u64 hot = env.random_line(home);
+    for (int copy = 0; copy < 8; ++copy) env.pool.push_back(hot);
+  }
+  start_random(env, ops, 0, AGENTS - 2);
+  env.run(3000);
+
+  // Agent 31 keeps four dirty lines of the home to drop during the drain
+  const int holder = AGENTS - 1;
+  std::vector<u64> held;
+  for (int i = 0; i < 4; ++i) held.push_back(fresh_line(env, home));
+  for (size_t i = 0; i < held.size(); ++i) issue(env, holder, OP_STORE, held[i], 8 * (int)i, 0x3131 * (i + 1));
+  wait_agent(env, holder);
+
+  // Slow memory until every tracker is taken and requests wait without a message
+  int slow = env.cfg.get_int("slow_latency", 1500);
+  env.mem[home]->latency = slow;
+  u64 most = 0;
+  env.wait_until(
+      [&] {
+        most = std::max(most, open_trackers(env, home));
+        return most >= (u64)TRACKERS;
+      },
+      8000, "every tracker of the home to be taken");
+  if (tb_failed()) return;
+  int evictions_before = watch.back_invalidations[home];
+  env.run(200);
+  start_failover(env, watch);
+  expect(evictions_before > 0, "no SF eviction before the failover start");
+  for (u64 line : held) issue(env, holder, OP_EVICT, line);
+  env.run(400);
+  env.mem[home]->latency = env.cfg.mem_latency;
+  u32 status = env.read_reg(home, REG_STATUS);
+  expect_bit(env, home, status, STATUS_MIRROR_ACTIVE_BIT, true, "MIRROR_ACTIVE", "in the middle of the failover drain");
+
+  wait_handover(env, watch, 200000);
+  if (tb_failed()) return;
+  // The pool keeps lines of the old range, so traffic goes on at the new home
+  wait_random(env);
+  check_redirects(env, watch, 1);
+  expect(watch.records_in_drain > 0, "no record sent during the failover drain");
+  expect(watch.recalls > 0, "the recall walk sent no back-invalidation");
+  expect(watch.retry_held > 0, "no request held before the start was answered Retry");
+  expect(watch.ran_to_end > 0, "no open transaction ran to its end in the drain");
+  env.cov.require("failover.retry_to_new_request");
+  env.cov.require("failover.retry_grant_after_handover");
+  env.cov.require("agent.redirect_after_retry");
+  env.cov.require("agent.redirect");
+  env.cov.require("park.same_line_arrival");
+  env.cov.require("agent.victim_dirty");
+  env.cov.require("failover.done");
+  (void)partner;
+}
+
+// An RdOwn waits in the retry list when the drain starts. It must be answered
+// Retry at once, never replayed after the handover into the emptied SF, and
+// after its RetryGrant its resend must be answered WRONG_HOME and be served by
+// the new home with the line's last value.
+void test_failover_retry_list(Env& env) {
+  require_mirror_build(env);
+  int home = env.cfg.get_int("failover_slice", 0);
+  FailoverWatch watch(env, home);
+  if (tb_failed()) return;
+  int partner = 1 - home;
+  const int owner = AGENTS - 1, writer = AGENTS - 2, later = AGENTS - 3;
+
+  // The line's last value reaches memory and the mirror copy through a mirrored victim
+  u64 target = fresh_line(env, home);
+  const u64 value = 0x1818181818181818ULL;
+  issue(env, writer, OP_STORE, target, 16, value);
+  wait_agent(env, writer);
+  issue(env, writer, OP_EVICT, target);
+  wait_agent(env, writer);
+  env.run(300);
+
+  // Messages to the owner's request, in order, from either slice
+  std::vector<std::string> seen;
+  int txn = -1;
+  watch.extra_out = [&](int s, int channel, const Flit& flit) {
+    if (channel == CH_RSP && (int)flit.get(RSP_TGT_LSB, NODE_W) == owner &&
+        (int)flit.get(RSP_TXN_LSB, TXN_W) == txn) {
+      int opcode = (int)flit.get(RSP_OPC_LSB, RSP_OPC_W);
+      std::string name = opcode == RSP_RETRY         ? "Retry"
+                         : opcode == RSP_RETRY_GRANT ? "RetryGrant"
+                         : opcode == RSP_ERR_RESP    ? "ERR_RESP" + std::to_string(flit.get(RSP_ERR_LSB, RSP_ERR_W))
+                                                     : "RSP" + std::to_string(opcode);
+      seen.push_back(name + "@" + std::to_string(s));
+    }
+    if (channel == CH_DAT && (int)flit.get(DAT_TGT_LSB, NODE_W) == owner && !flit.bit(DAT_BEAT_LSB) &&
+        (flit.get(DAT_ADDR_LSB, ADDR_W) >> LINE_OFS_W) == target) {
+      int opcode = (int)flit.get(DAT_OPC_LSB, DAT_OPC_W);
+      seen.push_back((opcode == DAT_OWN_ACK ? std::string("OwnAck") : "DAT" + std::to_string(opcode)) + "@" +
+                     std::to_string(s));
+    }
+  };
+  bool started = false;
+  env.mem[home]->on_ar = [&](u64 line, u64) {
+    if (started && line == target) tb_fail("old home read the held RdOwn's line after the failover start");
+  };
+  auto resend_seen = std::make_shared<int>(0);
+  auto new_at_partner = std::make_shared<int>(0);
+  env.on_slice_in = [&, resend_seen, new_at_partner](int s, int channel, const Flit& flit) {
+    watch.in(s, channel, flit);
+    if (channel != CH_REQ || (int)flit.get(REQ_SRC_LSB, NODE_W) != owner ||
+        (flit.get(REQ_ADDR_LSB, ADDR_W) >> LINE_OFS_W) != target)
+      return;
+    if (s == home && flit.bit(REQ_RESEND_LSB)) (*resend_seen)++;
+    if (s == partner && !flit.bit(REQ_RESEND_LSB)) (*new_at_partner)++;
+  };
+
+  // Slow misses from 28 agents take every tracker
+  int slow = env.cfg.get_int("slow_latency", 3000);
+  env.mem[home]->latency = slow;
+  for (int round = 0; round < 3; ++round)
+    for (int a = 0; a < later; ++a) issue(env, a, OP_LOAD, fresh_line(env, home), 8 * round);
+  env.wait_until([&] { return open_trackers(env, home) == (u64)TRACKERS; }, 4000, "every tracker of the home to be taken");
+  if (tb_failed()) return;
+
+  issue(env, owner, OP_RDOWN, target);
+  env.run(60);
+  txn = -1;
+  for (auto& entry : watch.open)
+    if (entry.first.first == owner && entry.second.line == target) txn = entry.first.second;
+  expect(txn >= 0, "the owner's RdOwn did not reach the home");
+  env.run(300);
+  expect(seen.empty(), "the RdOwn was answered while every tracker was taken (" +
+                           (seen.empty() ? std::string() : seen.front()) + ")");
+  expect(open_trackers(env, home) == (u64)TRACKERS, "a tracker came free before the failover start");
+  if (tb_failed()) return;
+
+  start_failover(env, watch);
+  started = true;
+  env.wait_until([&] { return !seen.empty(); }, 2000, "an answer to the held RdOwn after the failover start");
+  expect(!seen.empty() && seen.front() == "Retry@" + std::to_string(home),
+         "the held RdOwn's first answer is " + (seen.empty() ? std::string("none") : seen.front()) + ", not Retry");
+  expect(open_trackers(env, home) + 8 >= (u64)TRACKERS, "the held RdOwn was answered only after the trackers had drained");
+  env.mem[home]->latency = env.cfg.mem_latency;
+
+  wait_handover(env, watch, 100000);
+  wait_agent(env, owner, 60000);
+  if (tb_failed()) return;
+  std::string order;
+  for (auto& name : seen) order += " " + name;
+  printf("held RdOwn:%s\n", order.c_str());
+  std::vector<std::string> wanted = {"Retry@" + std::to_string(home), "RetryGrant@" + std::to_string(home),
+                                     "ERR_RESP" + std::to_string(RSP_ERR_WRONG_HOME) + "@" + std::to_string(home),
+                                     "OwnAck@" + std::to_string(partner)};
+  expect(seen == wanted, "the held RdOwn saw" + order + ", expected Retry, RetryGrant and WRONG_HOME from the old home and "
+                         "OwnAck from the new one");
+  expect(*resend_seen == 1, "the owner resent the RdOwn " + std::to_string(*resend_seen) + " times to the old home");
+  expect(*new_at_partner == 1, "the RdOwn did not go to the new home as a new request");
+  expect(env.agents[(size_t)owner]->state(target) == ST_E, "the owner does not hold the line Exclusive");
+
+  // The new home is the only home: a second writer takes the line from the owner
+  issue(env, owner, OP_STORE, target, 24, 0x2424242424242424ULL);
+  issue(env, later, OP_STORE, target, 32, 0x2525252525252525ULL);
+  wait_agent(env, later);
+  expect(env.agents[(size_t)owner]->state(target) == ST_I, "the first owner kept the line after the second RdOwn");
+  issue(env, later, OP_LOAD, target, 16);
+  issue(env, later, OP_LOAD, target, 24);
+  wait_agent(env, later);
+  for (int a = 0; a < later; ++a) wait_agent(env, a, 60000);
+  check_redirects(env, watch, 1);
+  env.mem[home]->on_ar = nullptr;
+  watch.extra_out = nullptr;
+  env.cov.require("failover.retry_to_earlier_request");
+}
+
+// Poisoned home reads open when the drain starts are repaired by Fetch from the
+// partner's mirror copy, and the lines then move to the new home intact
+void test_failover_poison(Env& env) {
+  require_mirror_build(env);
+  int home = env.cfg.get_int("failover_slice", 0);
+  FailoverWatch watch(env, home);
+  if (tb_failed()) return;
+  int partner = 1 - home;
+  const int writer = 20;
+
+  std::vector<u64> lines;
+  for (int i = 0; i < 6; ++i) lines.push_back(fresh_line(env, home));
+  for (size_t i = 0; i < lines.size(); ++i) issue(env, writer, OP_STORE, lines[i], 8 * (int)i, 0x0a0a0a0a0a0a0a0aULL + i);
+  wait_agent(env, writer);
+  for (u64 line : lines) issue(env, writer, OP_EVICT, line);
+  wait_agent(env, writer);
+  env.run(400);
+
+  int fetches = 0, recoveries = 0;
+  watch.extra_out = [&](int s, int channel, const Flit& flit) {
+    if (channel == CH_SNP && s == home && flit.get(SNP_OPC_LSB, SNP_OPC_W) == (u64)REC_FETCH && watch.draining())
+      fetches++;
+    if (channel == CH_DAT && s == partner && flit.get(DAT_OPC_LSB, DAT_OPC_W) == (u64)DAT_RECOVERY_DATA &&
+        flit.bit(DAT_BEAT_LSB))
+      recoveries++;
+  };
+  u32 forwarded_before = err_count(env, home, ERR_POISON_FORWARDED);
+
+  // Reads and one RdOwn in flight at the start, each coming back poisoned
+  env.mem[home]->latency = env.cfg.get_int("slow_latency", 800);
+  for (size_t i = 0; i < lines.size(); ++i) {
+    env.mem[home]->poison_next_read(lines[i], 1 + (int)(i % 3));
+    int agent = 10 + (int)i;
+    if (i + 1 == lines.size())
+      issue(env, agent, OP_STORE, lines[i], 40, 0x4040404040404040ULL);
+    else
+      issue(env, agent, OP_LOAD, lines[i], 8 * (int)i);
+  }
+  env.run(100);
+  start_failover(env, watch);
+  env.mem[home]->latency = env.cfg.mem_latency;
+  for (size_t i = 0; i < lines.size(); ++i) wait_agent(env, 10 + (int)i);
+  if (tb_failed()) return;
+  for (size_t i = 0; i < lines.size(); ++i) {
+    int agent = 10 + (int)i;
+    expect(!env.agents[(size_t)agent]->line_poison(lines[i], 0) && !env.agents[(size_t)agent]->line_poison(lines[i], 1),
+           "agent " + std::to_string(agent) + " got a poisoned line during the drain");
+  }
+  wait_handover(env, watch, 100000);
+  if (tb_failed()) return;
+  printf("poison in the drain: %d Fetch records, %d lines of RecoveryData\n", fetches, recoveries);
+  expect(fetches >= (int)lines.size(), "only " + std::to_string(fetches) + " Fetch records for " +
+                                           std::to_string(lines.size()) + " poisoned reads");
+  expect(recoveries >= (int)lines.size(), "only " + std::to_string(recoveries) + " recoveries");
+  expect(err_count(env, home, ERR_POISON_FORWARDED) == forwarded_before, "poison forwarded during the drain");
+
+  // Read again at the new home
+  for (size_t i = 0; i < lines.size(); ++i) issue(env, writer, OP_LOAD, lines[i], 8 * (int)i);
+  wait_agent(env, writer);
+  for (u64 line : lines)
+    expect(!env.agents[(size_t)writer]->line_poison(line, 0) && !env.agents[(size_t)writer]->line_poison(line, 1),
+           "a repaired line reads poisoned at the new home");
+  check_redirects(env, watch, 0);
+  watch.extra_out = nullptr;
+  env.cov.require("mirror.recovery_data");
+}
+
+// ERR_THRESHOLD starts the failover when one memory error counter reaches it
+void test_failover_threshold(Env& env) {
+  require_mirror_build(env);
+  int home = env.cfg.get_int("failover_slice", 0);
+  FailoverWatch watch(env, home);
+  if (tb_failed()) return;
+  const int threshold = 3;
+  env.write_reg(home, REG_ERR_THRESHOLD, threshold);
+  expect(env.read_reg(home, REG_ERR_THRESHOLD) == (u32)threshold, "ERR_THRESHOLD does not read back");
+  random_pool(env, 1 - home);
+  start_random(env, env.cfg.ops, 0, 23);
+  env.run(1000);
+
+  auto load = [&](int agent, u64 line) {
+    issue(env, agent, OP_LOAD, line, 0);
+    wait_agent(env, agent);
+  };
+  auto quiet = [&](const std::string& when) {
+    env.run(200);
+    u32 status = env.read_reg(home, REG_STATUS);
+    expect_bit(env, home, status, STATUS_FAILOVER_DRAINING_BIT, false, "FAILOVER_DRAINING", when);
+    expect(watch.handovers == 0 && !watch.handed_over, "failover ran " + when);
+  };
+
+  // Two poisoned beats, then SLVERR and DECERR reads: no counter reaches three
+  u64 first = fresh_line(env, home);
+  env.mem[home]->poison_next_read(first, 3);
+  load(28, first);
+  expect(err_count(env, home, ERR_MEM_POISON) == 2, "a line with both beats poisoned did not count two MEM_POISON");
+  quiet("with MEM_POISON at 2");
+  u64 second = fresh_line(env, home);
+  env.mem[home]->error_next_read(second, AXI_RESP_SLVERR);
+  load(29, second);
+  u64 third = fresh_line(env, home);
+  env.mem[home]->error_next_read(third, AXI_RESP_DECERR);
+  load(30, third);
+  u32 slverr = err_count(env, home, ERR_MEM_SLVERR);
+  u32 decerr = err_count(env, home, ERR_MEM_DECERR);
+  printf("threshold %d: MEM_POISON 2, MEM_SLVERR %u, MEM_DECERR %u\n", threshold, slverr, decerr);
+  expect(slverr >= 1 && slverr < (u32)threshold && decerr >= 1 && decerr < (u32)threshold,
+         "SLVERR or DECERR counted outside 1 to 2 events for one line");
+  quiet("with no counter at the threshold");
+
+  // The third poisoned beat reaches it
+  u64 last = fresh_line(env, home);
+  u64 beat_cycle = 0;
+  env.mem[home]->on_r_beat = [&](u64 line, int, bool poisoned, u64 cycle) {
+    if (line == last && poisoned && !beat_cycle) beat_cycle = cycle;
+  };
+  env.mem[home]->poison_next_read(last, 2);
+  int done_before = watch.irq_count[home][IRQ_FAILOVER_DONE];
+  issue(env, 31, OP_LOAD, last, 8);
+  env.wait_until([&] { return beat_cycle != 0; }, 5000, "the third poisoned beat");
+  watch.started = true;
+  watch.start_cycle = tb_cycle;
+  env.wait_until([&] { return bit_of(env.read_reg(home, REG_STATUS), STATUS_FAILOVER_DRAINING_BIT) || watch.handed_over; },
+                 400, "STATUS.FAILOVER_DRAINING after the error count reached ERR_THRESHOLD");
+  printf("failover started %llu cycles after the poisoned beat\n", (unsigned long long)(tb_cycle - beat_cycle));
+  env.mem[home]->on_r_beat = nullptr;
+  wait_agent(env, 31);
+  expect(!env.agents[31]->line_poison(last, 0) && !env.agents[31]->line_poison(last, 1),
+         "the read that reached the threshold was not repaired");
+  wait_handover(env, watch, 100000);
+  expect(watch.irq_count[home][IRQ_FAILOVER_DONE] == done_before + 1, "no IRQ.FAILOVER_DONE after the threshold start");
+
+  // Traffic on both ranges afterwards, the old range at the new home
+  random_pool(env, -1);
+  for (u64 line : {first, second, third, last}) env.pool.push_back(line);
+  start_random(env, env.cfg.ops / 2);
+  wait_random(env);
+  check_redirects(env, watch, 1);
+}
+
+// The partner stops taking records during the drain. Software sees
+// IRQ.MIRROR_TIMEOUT and aborts, the old home stays home with mirroring off and
+// serves the agents it retried, and the partner is reset afterwards.
+void test_failover_abort_partner_reset(Env& env) {
+  require_mirror_build(env);
+  int home = env.cfg.get_int("failover_slice", 0);
+  FailoverWatch watch(env, home);
+  if (tb_failed()) return;
+  int partner = 1 - home;
+  int timeout = env.cfg.get_int("mirror_timeout", 1500);
+  for (int s = 0; s < SLICES_IN_TB; ++s) env.write_reg(s, REG_MIRROR_TIMEOUT, (u32)timeout);
+  random_pool(env, -1);
+  start_random(env, env.cfg.ops);
+  env.run(1500);
+
+  tb_trace("test: records from slice %d to slice %d held", home, partner);
+  env.fabric.hold(node_of(home), node_of(partner), CH_SNP, true);
+  watch.timeout_allowed[home] = true;
+  watch.copies_may_log[partner] = true;
+  start_failover(env, watch);
+  env.wait_until([&] { return watch.irq_count[home][IRQ_MIRROR_TIMEOUT] > 0; }, (u64)timeout + 5000,
+                 "IRQ.MIRROR_TIMEOUT of " + slice_name(home));
+  if (tb_failed()) return;
+  expect(bit_of(env.read_reg(home, REG_STATUS), STATUS_FAILOVER_DRAINING_BIT), "the drain ended without MirrorAcks");
+  expect(!bit_of(env.read_reg(partner, REG_STATUS), STATUS_PROMOTED_BIT), "the partner was promoted without records");
+  expect(watch.retry_new > 0, "no request was answered Retry before the abort");
+
+  int off_before = watch.irq_count[home][IRQ_MIRROR_OFF_DONE];
+  env.ref.expect_error(home, ERR_MIRROR_ABORT, 1, 1);
+  steady_checks(env, false);
+  watch.off_pending[home] = true;
+  tb_trace("test: %s writes CTRL.MIRROR_ABORT", slice_name(home).c_str());
+  env.write_reg(home, REG_CTRL, env.read_reg(home, REG_CTRL) | (1u << CTRL_MIRROR_ABORT_BIT));
+  watch.aborted = true;
+  u32 status = env.read_reg(home, REG_STATUS);
+  std::string when = "after the failover abort";
+  expect_bit(env, home, status, STATUS_FAILOVER_DRAINING_BIT, false, "FAILOVER_DRAINING", when);
+  expect_bit(env, home, status, STATUS_HANDED_OVER_BIT, false, "HANDED_OVER", when);
+  expect((env.read_reg(home, REG_CTRL) & (1u << CTRL_MIRROR_ON_BIT)) == 0, "CTRL.MIRROR_ON set " + when);
+  wait_mirror_off(env, watch, home, off_before, 2000);
+  env.run(200);
+  expect(watch.irq_count[home][IRQ_FAILOVER_DONE] == 0, "IRQ.FAILOVER_DONE raised by an abort");
+  expect(!bit_of(env.read_reg(partner, REG_STATUS), STATUS_PROMOTED_BIT), "the partner was promoted after the abort");
+
+  // The partner turns its own mirroring off and is reset in mid-traffic
+  int partner_off_before = watch.irq_count[partner][IRQ_MIRROR_OFF_DONE];
+  begin_mirror_drain(env, watch, partner);
+  wait_mirror_off(env, watch, partner, partner_off_before, 20000);
+  int open = 0;
+  for (auto& agent : env.agents) open += agent->open_count();
+  expect(open > 0, "no request open when the partner was reset");
+  env.reset_slice(partner, 20, true);
+  env.fabric.hold(node_of(home), node_of(partner), CH_SNP, false);
+  watch.timeout_allowed[home] = false;
+  watch.copies_may_log[partner] = false;
+  status = env.read_reg(partner, REG_STATUS);
+  expect(!bit_of(status, STATUS_PROMOTED_BIT) && !bit_of(status, STATUS_MIRROR_ACTIVE_BIT),
+         "the partner's failover or mirroring state survived its reset");
+
+  wait_random(env);
+  for (int a = 0; a < AGENTS; ++a) wait_agent(env, a, 60000);
+  printf("abort: %d requests retried in the drain were served by the old home afterwards\n", watch.served_after_abort);
+  expect(watch.served_after_abort > 0, "no request retried in the drain was served by the old home after the abort");
+  expect(watch.wrong_home == 0, "WRONG_HOME answered although the failover was aborted");
+  check_redirects(env, watch, 0);
+  env.cov.require("reset.apb_first_cycle");
+  env.cov.require("reset.mid_traffic");
+  env.cov.require("errlog.code" + std::to_string(ERR_MIRROR_ABORT));
+}
+
+// Abort, then the old home is reset with its lines flushed from every agent,
+// and traffic runs again from the first cycle after the reset
+void test_failover_home_reset(Env& env) {
+  require_mirror_build(env);
+  int home = env.cfg.get_int("failover_slice", 0);
+  FailoverWatch watch(env, home);
+  if (tb_failed()) return;
+  int partner = 1 - home;
+  int timeout = env.cfg.get_int("mirror_timeout", 1500);
+  for (int s = 0; s < SLICES_IN_TB; ++s) env.write_reg(s, REG_MIRROR_TIMEOUT, (u32)timeout);
+  random_pool(env, -1);
+  start_random(env, env.cfg.ops);
+  env.run(1500);
+
+  env.fabric.hold(node_of(home), node_of(partner), CH_SNP, true);
+  watch.timeout_allowed[home] = true;
+  watch.copies_may_log[partner] = true;
+  start_failover(env, watch);
+  env.wait_until([&] { return watch.irq_count[home][IRQ_MIRROR_TIMEOUT] > 0; }, (u64)timeout + 5000,
+                 "IRQ.MIRROR_TIMEOUT of " + slice_name(home));
+  if (tb_failed()) return;
+  env.ref.expect_error(home, ERR_MIRROR_ABORT, 1, 1);
+  steady_checks(env, false);
+  watch.off_pending[home] = true;
+  env.write_reg(home, REG_CTRL, env.read_reg(home, REG_CTRL) | (1u << CTRL_MIRROR_ABORT_BIT));
+  watch.aborted = true;
+  wait_mirror_off(env, watch, home, 0, 2000);
+
+  // The partner mirrors into the home, so it turns that off before the reset
+  begin_mirror_drain(env, watch, partner);
+  wait_mirror_off(env, watch, partner, 0, 20000);
+
+  // Only the partner's range from here, and the home's lines flushed to memory
+  pool_to_slice(env, partner);
+  flush_home(env, home);
+  if (tb_failed()) return;
+  int checked = 0;
+  for (u64 line : env.ref.touched) {
+    if (home_slice_of(line) != home || env.ref.writes_pending(line)) continue;
+    LineData data;
+    bool poison[2];
+    env.mem[home]->read_line(line, data, poison);
+    checked++;
+    if (data != env.ref.golden(line)) {
+      char text[300];
+      snprintf(text, sizeof text, "line 0x%llx in the old home's memory before its reset: expected %s, seen %s",
+               (unsigned long long)line, hex_line(env.ref.golden(line)).c_str(), hex_line(data).c_str());
+      tb_fail(text);
+      return;
+    }
+  }
+  printf("before the reset of slice %d: %d lines in its memory checked\n", home, checked);
+  expect(checked > 0, "no line of the old home to check before its reset");
+
+  env.reset_slice(home, 20, true);
+  env.fabric.hold(node_of(home), node_of(partner), CH_SNP, false);
+  watch.timeout_allowed[home] = false;
+  watch.copies_may_log[partner] = false;
+  u32 status = env.read_reg(home, REG_STATUS);
+  std::string when = "after the reset of the old home";
+  expect_bit(env, home, status, STATUS_HANDED_OVER_BIT, false, "HANDED_OVER", when);
+  expect_bit(env, home, status, STATUS_PROMOTED_BIT, false, "PROMOTED", when);
+  expect_bit(env, home, status, STATUS_FAILOVER_DRAINING_BIT, false, "FAILOVER_DRAINING", when);
+  expect_bit(env, home, status, STATUS_MIRROR_ACTIVE_BIT, false, "MIRROR_ACTIVE", when);
+  expect(env.read_reg(home, REG_CTRL) == 0, "CTRL not zero " + when);
+  env.wait_until([&] { return bit_of(env.read_reg(home, REG_STATUS), STATUS_INIT_DONE_BIT); }, 5000,
+                 "STATUS.INIT_DONE after the reset");
+
+  // Both ranges again, with mirroring off
+  u32 grants_before = (u32)env.dat_grants_out[home];
+  random_pool(env, -1);
+  start_random(env, env.cfg.ops / 2);
+  wait_random(env);
+  expect(env.dat_grants_out[home] > grants_before, "the reset home granted nothing afterwards");
+  expect(watch.wrong_home == 0, "WRONG_HOME answered although the failover was aborted");
+  env.cov.require("reset.apb_first_cycle");
+}
+
+// Starts that must be refused: while mirroring drains, while it is off, a
+// second start in the drain, and a start in either slice after the handover
+void test_failover_refused(Env& env) {
+  require_mirror_build(env);
+  int home = env.cfg.get_int("failover_slice", 0);
+  FailoverWatch watch(env, home);
+  if (tb_failed()) return;
+  int partner = 1 - home;
+  int node_home = node_of(home), node_partner = node_of(partner);
+
+  auto refused = [&](int s, u32 write, const std::string& when) {
+    u32 before = err_count(env, s, ERR_FAILOVER_REFUSED);
+    u32 status_before = env.read_reg(s, REG_STATUS);
+    u64 grants = env.dat_grants_out[s];
+    env.ref.expect_error(s, ERR_FAILOVER_REFUSED, 1, 1);
+    tb_trace("test: %s refused start %s", slice_name(s).c_str(), when.c_str());
+    env.write_reg(s, REG_CTRL, write | (1u << CTRL_FAILOVER_START_BIT));
+    env.run(20);
+    expect(err_count(env, s, ERR_FAILOVER_REFUSED) == before + 1,
+           slice_name(s) + ": a failover start " + when + " was not logged FAILOVER_REFUSED");
+    u32 status = env.read_reg(s, REG_STATUS);
+    expect(bit_of(status, STATUS_FAILOVER_DRAINING_BIT) == bit_of(status_before, STATUS_FAILOVER_DRAINING_BIT) &&
+               bit_of(status, STATUS_HANDED_OVER_BIT) == bit_of(status_before, STATUS_HANDED_OVER_BIT),
+           slice_name(s) + ": a refused failover start " + when + " changed STATUS");
+    env.run(400);
+    expect(!bit_of(env.read_reg(s, REG_STATUS), STATUS_HANDED_OVER_BIT) || bit_of(status_before, STATUS_HANDED_OVER_BIT),
+           slice_name(s) + " handed over after a refused start");
+    // A slice in the failover drain or handed over grants no new request anyway
+    bool serving = !bit_of(status_before, STATUS_FAILOVER_DRAINING_BIT) && !bit_of(status_before, STATUS_HANDED_OVER_BIT);
+    expect(!serving || env.dat_grants_out[s] > grants, slice_name(s) + " granted nothing after a refused start " + when);
+    env.cov.hit("failover.refused");
+  };
+  auto mirror_on_ignored = [&](int s) {
+    env.write_reg(s, REG_CTRL, 1u << CTRL_MIRROR_ON_BIT);
+    env.run(10);
+    expect((env.read_reg(s, REG_CTRL) & (1u << CTRL_MIRROR_ON_BIT)) == 0,
+           slice_name(s) + " took CTRL.MIRROR_ON after the failover");
+    expect(!bit_of(env.read_reg(s, REG_STATUS), STATUS_MIRROR_ACTIVE_BIT),
+           slice_name(s) + " turned mirroring on after the failover");
+  };
+
+  random_pool(env, -1);
+  start_random(env, env.cfg.ops);
+  env.run(1500);
+
+  // While mirroring drains: MirrorAcks held so that Stop cannot retire
+  env.fabric.hold(node_partner, node_home, CH_RSP, true);
+  begin_mirror_drain(env, watch, home);
+  env.run(50);
+  expect(bit_of(env.read_reg(home, REG_STATUS), STATUS_MIRROR_DRAINING_BIT), "mirroring drain ended without MirrorAcks");
+  refused(home, 0, "while mirroring drains");
+  env.fabric.hold(node_partner, node_home, CH_RSP, false);
+  wait_mirror_off(env, watch, home, 0, 20000);
+
+  // While mirroring is off
+  refused(home, 0, "while mirroring is off");
+  if (tb_failed()) return;
+
+  // Mirroring on again once software has made the copies identical
+  if (!env.drain()) return;
+  env.copy_to_mirror(home);
+  env.mirror_on(home);
+  watch.stops[home] = 0;
+  steady_checks(env, true);
+  watch.copies_may_log[partner] = false;
+  start_random(env, env.cfg.ops);
+  env.run(1000);
+
+  // A second start during the drain, and CTRL.MIRROR_ON cleared in it, change nothing
+  env.fabric.hold(node_partner, node_home, CH_RSP, true);
+  start_failover(env, watch);
+  u32 ctrl = env.read_reg(home, REG_CTRL);
+  refused(home, ctrl, "during the failover drain");
+  env.write_reg(home, REG_CTRL, ctrl & ~(1u << CTRL_MIRROR_ON_BIT));
+  env.run(20);
+  u32 status = env.read_reg(home, REG_STATUS);
+  expect_bit(env, home, status, STATUS_FAILOVER_DRAINING_BIT, true, "FAILOVER_DRAINING",
+             "after CTRL.MIRROR_ON was cleared in the failover drain");
+  expect_bit(env, home, status, STATUS_MIRROR_DRAINING_BIT, false, "MIRROR_DRAINING",
+             "after CTRL.MIRROR_ON was cleared in the failover drain");
+  env.fabric.hold(node_partner, node_home, CH_RSP, false);
+  wait_handover(env, watch, 200000);
+  if (tb_failed()) return;
+
+  // After the handover, in either slice
+  refused(home, 0, "after the handover");
+  refused(partner, 0, "in the promoted slice");
+  mirror_on_ignored(home);
+  mirror_on_ignored(partner);
+  wait_random(env);
+  check_redirects(env, watch, 1);
+  u32 count = err_count(env, home, ERR_FAILOVER_REFUSED) + err_count(env, partner, ERR_FAILOVER_REFUSED);
+  expect(count == 5, std::to_string(count) + " FAILOVER_REFUSED events for five refused starts");
+}
+
+// Random traffic with credit backpressure and fabric jitter, failover of a
+// random slice at a random time
+void test_failover_random(Env& env) {
+  require_mirror_build(env);
+  Rng pick(env.cfg.seed * 7 + 3);
+  int home = env.cfg.get_int("failover_slice", pick.range(0, 1));
+  FailoverWatch watch(env, home);
+  if (tb_failed()) return;
+  random_pool(env, -1);
+  start_random(env, env.cfg.ops);
+  u64 at = (u64)pick.range(1000, env.cfg.get_int("latest_start", 8000));
+  printf("failover of slice %d at cycle %llu of the traffic\n", home, (unsigned long long)at);
+  env.run(at);
+  start_failover(env, watch);
+  wait_handover(env, watch, 300000);
+  wait_random(env);
+  check_redirects(env, watch, 1);
+  env.cov.require("failover.done");
+}
+
+}  // namespace
+
+const std::map<std::string, std::function<void(Env&)>>& failover_tests() {
+  static const std::map<std::string, std::function<void(Env&)>> table = {
+      {"failover_mid_traffic", test_failover_mid_traffic},
+      {"failover_retry_list", test_failover_retry_list},
+      {"failover_poison", test_failover_poison},
+      {"failover_threshold", test_failover_threshold},
+      {"failover_abort_partner_reset", test_failover_abort_partner_reset},
+      {"failover_home_reset", test_failover_home_reset},
+      {"failover_refused", test_failover_refused},
+      {"failover_random", test_failover_random},
+  };
+  return table;
+}
