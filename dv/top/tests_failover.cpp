@@ -456,14 +456,23 @@ void test_failover_mid_traffic(Env& env) {
 
   // Slow memory until every tracker is taken and requests wait without a message
   int slow = env.cfg.get_int("slow_latency", 1500);
+  // Random traffic pauses while misses of distinct lines take the trackers, because
+  // requests parked on hot lines hold none
+  for (auto& agent : env.agents) agent->generating = false;
   env.mem[home]->latency = slow;
+  for (int round = 0; round < 3; ++round)
+    for (int a = 0; a < holder; ++a) issue(env, a, OP_LOAD, fresh_line(env, home), 8 * round);
+  for (int a = 0; a < holder; ++a) env.agents[(size_t)a]->generating = true;
   u64 most = 0;
-  env.wait_until(
-      [&] {
-        most = std::max(most, open_trackers(env, home));
-        return most >= (u64)TRACKERS;
-      },
-      8000, "every tracker of the home to be taken");
+  for (u64 until = tb_cycle + 8000; most < (u64)TRACKERS && tb_cycle < until && !tb_failed();)
+    most = std::max(most, open_trackers(env, home));
+  if (most < (u64)TRACKERS) {
+    std::string counts;
+    for (auto& agent : env.agents) counts += " " + std::to_string(agent->open_at_slice(home));
+    printf("open at the home per agent:%s; %zu flits in flight to it; %llu reads\n", counts.c_str(),
+           env.fabric.in_flight_to(node_of(home)), (unsigned long long)env.mem[home]->reads);
+  }
+  expect(most >= (u64)TRACKERS, "at most " + std::to_string(most) + " trackers of the home were taken");
   if (tb_failed()) return;
   int evictions_before = watch.back_invalidations[home];
   env.run(200);
