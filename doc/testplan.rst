@@ -109,6 +109,15 @@ data has it set, with a per-line tag in the low bits, so that an IO write can
 always be told apart from any other value of the same bytes. An agent never
 stores into a line that arrived poisoned, it only drops it.
 
+Each agent keeps its own map from a hashed range to the slice that is its home,
+which starts as the hashed slice. An ERR_RESP ``WRONG_HOME`` to a request that
+the agent did not send on purpose must come from the slice the request went to,
+after that slice has handed its range over, and must name the partner. The agent
+then moves the range in its map and sends the request again to the named slice,
+as a new request without ``REQ_RESEND``, once it has fewer than 8 requests open
+there. Later requests, writebacks and CompAcks of the range go to the new home,
+and a snoop must come from the slice that the map names.
+
 Fabric
 ------
 
@@ -216,6 +225,15 @@ No line is held at all after the drain, so when mirroring of its home is on,
 every touched line must also hold the model value in its partner's mirror
 region (``addr[52]`` set), except beats stored there as poisoned.
 
+The harness sees a handover when the MirrorAck that retires the Handover record
+enters the old home. From then on the home of the old range is the partner,
+and the home image of those lines is the partner's mirror region. In that cycle
+no agent may hold any line of the old range, and every touched line of the range
+without an open IO write or AMO must hold the model value in the partner's mirror
+region. The check after the drain reads the same place. The mirror copy check
+applies only to a pair that is still mirroring, which after a failover is
+neither slice.
+
 Errors are checked by count. The model keeps, per slice and code, a lower and an
 upper bound on the events the slice must log, and fails a test on a log entry
 beyond the upper bound and on an ``ERR_COUNT`` outside the bounds at the end.
@@ -236,7 +254,10 @@ beyond the upper bound and on an ``ERR_COUNT`` outside the bounds at the end.
      - One to four after an ``ECC_INJECT`` of one or two bits
    * - ``REQ_MALFORMED``, ``REQ_WRONG_SLICE``, ``REQ_TOO_MANY``
      - Exactly one per request that a test sends against that check (an AMO to
-       a build without atomics counts as malformed)
+       a build without atomics counts as malformed), and one ``REQ_WRONG_SLICE``
+       for every ``WRONG_HOME`` that a handed-over slice sends
+   * - ``FAILOVER_REFUSED``
+     - Exactly one per failover start that a test expects to be refused
    * - ``MIRROR_FILL_FAIL``
      - Exactly one at the mirror for every mirror read with a poisoned beat
        (a Fill or Fetch answered with FillFail), and at most one at the home
@@ -760,6 +781,131 @@ for DgdFwd and E for InvFwd, a forward's FwdData matches the grant rules, no
 grant of a mirrored line is in M, and FwdData appears only in a build with
 direct transfer.
 
+Failover
+========
+
+These tests live in ``dv/top/tests_failover.cpp`` and run in ``def64`` with
+mirroring on at both slices. The failing home is slice 0 unless a test says
+otherwise, and its partner is the new home. A watch on both slices' ports
+applies the rules of the failover drain to every request that enters the old
+home:
+
+* A request (other than CleanEvict) that arrives 3 or more cycles after the
+  ``CTRL.FAILOVER_START`` write completes must get Retry as its first answer.
+  The 3 cycles cover the register write and the ingress stage.
+* No RetryGrant leaves the old home from the start until the handover, or
+  until an abort.
+* ``WRONG_HOME`` leaves only after the handover. After the handover the old
+  home sends no grant, UpgradeAck, WrPull, AMO_RESP, forward or Fill record,
+  and no Retry later than 10 cycles after the MirrorAck of Handover.
+* Exactly one Handover record leaves, only from the failing home and only in
+  its drain, and no record follows it. ``IRQ.FAILOVER_DONE`` is raised only by
+  the old home, once, after the handover.
+
+When the Handover reaches the partner, the mirrored-bit and record-order checks
+pause until the partner's own mirroring drain has raised
+``IRQ.MIRROR_OFF_DONE``, because the promoted slice turns mirroring off as if
+software had cleared ``CTRL.MIRROR_ON``. Until the partner's Stop reaches the
+old home's mirror, one ``DAT_UNEXPECTED`` per beat of a writeback copy there is
+allowed, as in the mirroring drain tests.
+
+After the handover the tests read ``HANDED_OVER`` set on the old home, with
+``FAILOVER_DRAINING``, ``MIRROR_ACTIVE``, ``MIRROR_DRAINING``, ``PROMOTED`` and
+``CTRL.MIRROR_ON`` clear. On the partner they read ``PROMOTED`` set, with
+``HANDED_OVER``, ``FAILOVER_DRAINING`` and ``CTRL.MIRROR_ON`` clear. Once the
+partner's drain has ended, its ``MIRROR_ACTIVE`` and ``MIRROR_DRAINING`` must be
+clear and ``PROMOTED`` still set.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 54 24
+
+   * - Test
+     - Stimulus and check
+     - Cover points required
+   * - ``failover_mid_traffic``
+     - Random traffic on both ranges, with four hot lines and 24 lines of one
+       SF set of the home, so requests park and the SF evicts. Random traffic
+       pauses while misses of distinct lines from 31 agents, with the home's
+       memory at 1,500 cycles, take all 64 trackers. It then resumes, and the
+       failover starts 200 cycles later with requests held in the retry list.
+       Agent 31 evicts four dirty lines of the home right after the start.
+       An SF eviction must have been sent before the start, records must
+       leave during the drain and the walk must back-invalidate. At least one
+       request that arrived before the start must be answered Retry, and at
+       least one must run to its end. Every request completes, the retried
+       ones at the new home after ``WRONG_HOME``.
+     - ``failover.retry_to_new_request``,
+       ``failover.retry_grant_after_handover``, ``agent.redirect``,
+       ``agent.redirect_after_retry``, ``park.same_line_arrival``,
+       ``agent.victim_dirty``, ``failover.done``
+   * - ``failover_retry_list``
+     - Design review row 24. With the home's memory at 3,000 cycles, 84
+       misses from 28 agents take every tracker, and an RdOwn of a line whose
+       last value another agent wrote back waits in the retry list (no answer
+       for 300 cycles, 64 trackers open). After the start it must be answered
+       Retry while the trackers are still busy, and the old home must not read
+       that line again. Its answers must be, in order, Retry, RetryGrant and
+       ``WRONG_HOME`` from the old home and OwnAck from the new one, with one
+       resend to the old home and one new request to the new home. The owner
+       then stores, a second agent's RdOwn must take the line from it at the
+       new home, and reads must see both stores.
+     - ``failover.retry_to_earlier_request``
+   * - ``failover_poison``
+     - Five reads and one RdOwn of lines with written-back values are in
+       flight (home memory at 800 cycles) when the failover starts, and each
+       read returns a poisoned beat (``+garble_poison=1``). Each must be
+       repaired by a Fetch of the partner's mirror copy during the drain. At
+       least six Fetch records and six RecoveryData lines must leave, no agent
+       may get a poisoned line and no ``POISON_FORWARDED`` may be logged. The
+       lines are read again at the new home after the handover.
+     - ``mirror.recovery_data``
+   * - ``failover_threshold``
+     - ``ERR_THRESHOLD`` is 3 at the home. A read with both beats poisoned
+       must count ``MEM_POISON`` 2, and a SLVERR read and a DECERR read one or
+       two events each. With no single counter at 3 no failover may start.
+       The next poisoned beat brings ``MEM_POISON`` to 3, and
+       ``FAILOVER_DRAINING`` must be read set within 400 cycles. The read that
+       reached the threshold is repaired, the handover follows, and traffic on
+       both ranges runs afterwards.
+     - none
+   * - ``failover_abort_partner_reset``
+     - The records from the home to its partner are held in the fabric and the
+       failover starts in mid-traffic. After ``IRQ.MIRROR_TIMEOUT`` the
+       partner must not be promoted, and software writes
+       ``CTRL.MIRROR_ABORT``. ``MIRROR_ABORT`` is logged once,
+       ``FAILOVER_DRAINING``, ``HANDED_OVER`` and ``CTRL.MIRROR_ON`` read
+       clear, ``IRQ.MIRROR_OFF_DONE`` is raised and ``IRQ.FAILOVER_DONE`` is
+       not. The partner turns its own mirroring off and is reset in
+       mid-traffic. Requests retried in the drain must be served by the old
+       home afterwards, and no ``WRONG_HOME`` may appear.
+     - ``reset.apb_first_cycle``, ``reset.mid_traffic``, ``errlog.code15``
+   * - ``failover_home_reset``
+     - As above up to the abort. The partner then turns its mirroring off,
+       traffic moves to the partner's range, every agent flushes the old
+       home's lines, and each touched line of the old home must hold the model
+       value in its memory. The old home is reset with an APB access in the
+       first cycle after reset. It must read ``HANDED_OVER``, ``PROMOTED``,
+       ``FAILOVER_DRAINING`` and ``MIRROR_ACTIVE`` clear and ``CTRL`` zero, and
+       must grant again when traffic on both ranges resumes.
+     - ``reset.apb_first_cycle``
+   * - ``failover_refused``
+     - Starts that must each log one ``FAILOVER_REFUSED`` and change no
+       status: while mirroring drains (MirrorAcks held, so Stop waits), while
+       mirroring is off, a second start in the failover drain, and a start in
+       the old home and in the promoted slice after the handover. Clearing
+       ``CTRL.MIRROR_ON`` in the failover drain must not start a mirroring
+       drain, and after the handover neither slice may take
+       ``CTRL.MIRROR_ON``. A slice that still serves must keep granting after
+       a refused start. Five refusals in all.
+     - none
+   * - ``failover_random_s1`` to ``_s3``
+     - Random traffic on both ranges and a failover of a slice picked by the
+       seed at a random cycle, with heavy backpressure (``_s1``), a jittery
+       fabric with fills (``_s2``) and a 16-line hot pool with IO and AMOs
+       (``_s3``).
+     - ``failover.done``
+
 Cover points
 ============
 
@@ -808,6 +954,15 @@ test fails. A directed test fails when one of its required points was not hit.
    * - ``amo.from_<holding>``, ``poison.amo_response``
      - A directed AMO completed with that holding of the line, an AMO_RESP
        arrived with ``RSP_POISON``
+   * - ``failover.retry_to_new_request``, ``failover.retry_to_earlier_request``
+     - The failing home's first answer to a request in its drain is Retry, for
+       a request that arrived after the start or one that arrived before it
+   * - ``failover.retry_grant_after_handover``, ``failover.done``
+     - A RetryGrant leaves the old home after the handover, and a failover
+       ended with both slices' status and interrupts checked
+   * - ``agent.redirect``, ``agent.redirect_after_retry``
+     - An agent sends a request again to the new home after ``WRONG_HOME``,
+       for a new request or for a resend after Retry
    * - ``retry.trackers_all_busy``, ``retry.resend_while_trackers_busy``
      - ``STATUS.OPEN_TRACKERS`` read within 8 of 64, and the same at one of
        the resends after the hot lines of ``retry_mix`` are released. From a
@@ -929,3 +1084,15 @@ that the specification can settle them.
   already, so no new ``POISON_FORWARDED`` event is expected for it. The
   interface does not say whether the home logs a grant of owner data that
   arrived poisoned.
+* The failover section lists what the old home does on the MirrorAck of
+  Handover and names ``IRQ.FAILOVER_DONE`` only, while ``IRQ.MIRROR_OFF_DONE``
+  is "turning mirroring off ended". The failover tests print whether the old
+  home raised ``MIRROR_OFF_DONE`` at the handover and do not check it.
+* A reset clears ``HANDED_OVER`` and ``PROMOTED`` and leaves a slice home for
+  its own range only. The interface does not say who is home for the old
+  range when only the old home is reset after a handover. No test does that,
+  and the harness takes the range back to the reset slice.
+* A failover start in the same ``CTRL`` write that clears ``MIRROR_ON`` is
+  taken by the tests as a start while mirroring drains, because the write
+  starts the drain. The tests write ``FAILOVER_START`` with ``MIRROR_ON`` as
+  it reads, except in the refused cases.
