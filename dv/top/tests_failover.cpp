@@ -1,5 +1,6 @@
 // Failover of a home to its partner: drain, recall walk, handover, refusals, abort and reset
 #include <algorithm>
+#include <chrono>
 
 #include "tests.h"
 
@@ -22,6 +23,14 @@ void wait_agent(Env& env, int agent, u64 limit = 40000) {
 bool bit_of(u32 word, int bit) { return (word >> bit) & 1; }
 int node_of(int slice) { return slice_node(slice); }
 std::string slice_name(int slice) { return "slice " + std::to_string(slice); }
+
+// Progress lines, so that a run stopped by the wall clock still shows how far it got
+void phase(const std::string& what) {
+  static const auto began = std::chrono::steady_clock::now();
+  double seconds = std::chrono::duration<double>(std::chrono::steady_clock::now() - began).count();
+  printf("cycle %llu (%.0f s): %s\n", (unsigned long long)tb_cycle, seconds, what.c_str());
+  fflush(stdout);
+}
 
 u32 err_count(Env& env, int slice, int code) {
   return env.read_reg(slice, (u32)(REG_ERR_COUNT_BASE + 4 * code)) & 0xffff;
@@ -316,6 +325,7 @@ void start_failover(Env& env, FailoverWatch& watch) {
   expect_bit(env, s, before, STATUS_FAILOVER_DRAINING_BIT, false, "FAILOVER_DRAINING", "before the failover start");
   u32 ctrl = env.read_reg(s, REG_CTRL);
   tb_trace("test: %s writes CTRL.FAILOVER_START", slice_name(s).c_str());
+  phase("failover start at " + slice_name(s));
   env.write_reg(s, REG_CTRL, ctrl | (1u << CTRL_FAILOVER_START_BIT));
   watch.started = true;
   watch.start_cycle = tb_cycle;
@@ -334,6 +344,7 @@ void wait_handover(Env& env, FailoverWatch& watch, u64 limit) {
   int off_before = watch.irq_count[partner][IRQ_MIRROR_OFF_DONE];
   u64 began = tb_cycle;
   if (!env.wait_until([&] { return watch.handed_over; }, limit, "the handover of " + slice_name(home))) return;
+  phase("handover of " + slice_name(home));
   printf("handover of slice %d: %llu cycles after the start, %d records and %d back-invalidations during the drain\n",
          home, (unsigned long long)(watch.handover_cycle - watch.start_cycle), watch.records_in_drain, watch.recalls);
   if (!env.wait_until([&] { return watch.irq_count[home][IRQ_FAILOVER_DONE] > done_before; }, 3000,
@@ -484,7 +495,7 @@ void test_failover_mid_traffic(Env& env) {
   u32 status = env.read_reg(home, REG_STATUS);
   expect_bit(env, home, status, STATUS_MIRROR_ACTIVE_BIT, true, "MIRROR_ACTIVE", "in the middle of the failover drain");
 
-  wait_handover(env, watch, 200000);
+  wait_handover(env, watch, 50000);
   if (tb_failed()) return;
   // The pool keeps lines of the old range, so traffic goes on at the new home
   wait_random(env);
@@ -587,7 +598,7 @@ void test_failover_retry_list(Env& env) {
   expect(open_trackers(env, home) + 8 >= (u64)TRACKERS, "the held RdOwn was answered only after the trackers had drained");
   env.mem[home]->latency = env.cfg.mem_latency;
 
-  wait_handover(env, watch, 100000);
+  wait_handover(env, watch, 40000);
   wait_agent(env, owner, 60000);
   if (tb_failed()) return;
   std::string order;
@@ -665,7 +676,7 @@ void test_failover_poison(Env& env) {
     expect(!env.agents[(size_t)agent]->line_poison(lines[i], 0) && !env.agents[(size_t)agent]->line_poison(lines[i], 1),
            "agent " + std::to_string(agent) + " got a poisoned line during the drain");
   }
-  wait_handover(env, watch, 100000);
+  wait_handover(env, watch, 40000);
   if (tb_failed()) return;
   printf("poison in the drain: %d Fetch records, %d lines of RecoveryData\n", fetches, recoveries);
   expect(fetches >= (int)lines.size(), "only " + std::to_string(fetches) + " Fetch records for " +
@@ -746,7 +757,7 @@ void test_failover_threshold(Env& env) {
   wait_agent(env, 31);
   expect(!env.agents[31]->line_poison(last, 0) && !env.agents[31]->line_poison(last, 1),
          "the read that reached the threshold was not repaired");
-  wait_handover(env, watch, 100000);
+  wait_handover(env, watch, 40000);
   expect(watch.irq_count[home][IRQ_FAILOVER_DONE] == done_before + 1, "no IRQ.FAILOVER_DONE after the threshold start");
 
   // Traffic on both ranges afterwards, the old range at the new home
@@ -789,8 +800,10 @@ void test_failover_abort_partner_reset(Env& env) {
   steady_checks(env, false);
   watch.off_pending[home] = true;
   tb_trace("test: %s writes CTRL.MIRROR_ABORT", slice_name(home).c_str());
-  env.write_reg(home, REG_CTRL, env.read_reg(home, REG_CTRL) | (1u << CTRL_MIRROR_ABORT_BIT));
+  // Marked first, because a RetryGrant may leave in the cycle after the write
+  u32 ctrl_now = env.read_reg(home, REG_CTRL);
   watch.aborted = true;
+  env.write_reg(home, REG_CTRL, ctrl_now | (1u << CTRL_MIRROR_ABORT_BIT));
   u32 status = env.read_reg(home, REG_STATUS);
   std::string when = "after the failover abort";
   expect_bit(env, home, status, STATUS_FAILOVER_DRAINING_BIT, false, "FAILOVER_DRAINING", when);
@@ -851,8 +864,10 @@ void test_failover_home_reset(Env& env) {
   env.ref.expect_error(home, ERR_MIRROR_ABORT, 1, 1);
   steady_checks(env, false);
   watch.off_pending[home] = true;
-  env.write_reg(home, REG_CTRL, env.read_reg(home, REG_CTRL) | (1u << CTRL_MIRROR_ABORT_BIT));
+  // Marked first, because a RetryGrant may leave in the cycle after the write
+  u32 ctrl_now = env.read_reg(home, REG_CTRL);
   watch.aborted = true;
+  env.write_reg(home, REG_CTRL, ctrl_now | (1u << CTRL_MIRROR_ABORT_BIT));
   wait_mirror_off(env, watch, home, 0, 2000);
 
   // The partner mirrors into the home, so it turns that off before the reset
@@ -959,12 +974,13 @@ void test_failover_refused(Env& env) {
   env.fabric.hold(node_partner, node_home, CH_RSP, false);
   wait_mirror_off(env, watch, home, 0, 20000);
 
-  // While mirroring is off
+  phase("mirroring of the home is off");
   refused(home, 0, "while mirroring is off");
   if (tb_failed()) return;
 
   // Mirroring on again once software has made the copies identical
   if (!env.drain()) return;
+  phase("traffic drained");
   env.copy_to_mirror(home);
   env.mirror_on(home);
   watch.stops[home] = 0;
@@ -986,7 +1002,8 @@ void test_failover_refused(Env& env) {
   expect_bit(env, home, status, STATUS_MIRROR_DRAINING_BIT, false, "MIRROR_DRAINING",
              "after CTRL.MIRROR_ON was cleared in the failover drain");
   env.fabric.hold(node_partner, node_home, CH_RSP, false);
-  wait_handover(env, watch, 200000);
+  phase("MirrorAcks released in the failover drain");
+  wait_handover(env, watch, 50000);
   if (tb_failed()) return;
 
   // After the handover, in either slice
@@ -1014,7 +1031,7 @@ void test_failover_random(Env& env) {
   printf("failover of slice %d at cycle %llu of the traffic\n", home, (unsigned long long)at);
   env.run(at);
   start_failover(env, watch);
-  wait_handover(env, watch, 300000);
+  wait_handover(env, watch, 50000);
   wait_random(env);
   check_redirects(env, watch, 1);
   env.cov.require("failover.done");
