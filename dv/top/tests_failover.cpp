@@ -106,6 +106,8 @@ struct FailoverWatch {
 
   // Requests that reach the port this many cycles after the CTRL write completed are new to the drain
   static const u64 START_SLACK = 3;
+  // A RetryGrant decided before the start may still wait for an RSP credit in egress
+  static const u64 GRANT_SLACK = 64;
 
   Env& env;
   int home;
@@ -277,7 +279,9 @@ struct FailoverWatch {
         return;
       }
       case RSP_RETRY_GRANT:
-        if (draining()) tb_fail("RetryGrant to agent " + std::to_string(agent) + " during the failover drain");
+        if (draining() && tb_cycle > start_cycle + GRANT_SLACK)
+          tb_fail("RetryGrant to agent " + std::to_string(agent) + " during the failover drain");
+        if (draining()) env.cov.hit("failover.retry_grant_right_after_start");
         if (handed_over) env.cov.hit("failover.retry_grant_after_handover");
         return;
       case RSP_ERR_RESP:
@@ -497,6 +501,11 @@ void test_failover_mid_traffic(Env& env) {
 
   wait_handover(env, watch, 50000);
   if (tb_failed()) return;
+  // Agent 31 has not heard of the handover, so its next request goes to the old home
+  u64 after = fresh_line(env, home);
+  issue(env, holder, OP_LOAD, after, 8);
+  wait_agent(env, holder);
+  expect(env.agents[(size_t)holder]->mapped_home(home) == partner, "agent 31 did not move the old range to the new home");
   // The pool keeps lines of the old range, so traffic goes on at the new home
   wait_random(env);
   check_redirects(env, watch, 1);
@@ -511,7 +520,6 @@ void test_failover_mid_traffic(Env& env) {
   env.cov.require("park.same_line_arrival");
   env.cov.require("agent.victim_dirty");
   env.cov.require("failover.done");
-  (void)partner;
 }
 
 // An RdOwn waits in the retry list when the drain starts. It must be answered
