@@ -460,7 +460,7 @@ void test_failover_mid_traffic(Env& env) {
     for (int copy = 0; copy < 8; ++copy) env.pool.push_back(hot);
   }
   start_random(env, ops, 0, AGENTS - 2);
-  env.run(3000);
+  env.run(2000);
 
   // Agent 31 keeps four dirty lines of the home to drop during the drain
   const int holder = AGENTS - 1;
@@ -506,8 +506,9 @@ void test_failover_mid_traffic(Env& env) {
   issue(env, holder, OP_LOAD, after, 8);
   wait_agent(env, holder);
   expect(env.agents[(size_t)holder]->mapped_home(home) == partner, "agent 31 did not move the old range to the new home");
-  // The pool keeps lines of the old range, so traffic goes on at the new home
-  wait_random(env);
+  // The pool keeps lines of the old range, so traffic goes on at the new home for a while
+  env.run((u64)env.cfg.get_int("run_after", 3000));
+  for (auto& agent : env.agents) agent->ops_left = 0;
   check_redirects(env, watch, 1);
   expect(watch.records_in_drain > 0, "no record sent during the failover drain");
   expect(watch.recalls > 0, "the recall walk sent no back-invalidation");
@@ -1033,14 +1034,16 @@ void test_failover_random(Env& env) {
   int home = env.cfg.get_int("failover_slice", pick.range(0, 1));
   FailoverWatch watch(env, home);
   if (tb_failed()) return;
+  // Traffic runs by time, from before the start until well after the handover
   random_pool(env, -1);
-  start_random(env, env.cfg.ops);
+  start_random(env, 1 << 30);
   u64 at = (u64)pick.range(1000, env.cfg.get_int("latest_start", 8000));
   printf("failover of slice %d at cycle %llu of the traffic\n", home, (unsigned long long)at);
   env.run(at);
   start_failover(env, watch);
   wait_handover(env, watch, 50000);
-  wait_random(env);
+  env.run((u64)env.cfg.get_int("run_after", 4000));
+  for (auto& agent : env.agents) agent->ops_left = 0;
   check_redirects(env, watch, 1);
   env.cov.require("failover.done");
 }
