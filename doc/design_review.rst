@@ -127,8 +127,13 @@ from the last ``make test`` run of the build as it stands.
        turns Fills and Fetches into home reads.
      - ``mirror_off_mid_traffic``, ``mirror_abort_answers_held``,
        ``mirror_partner_reset``, ``mirror_partner_reset_s0``,
-       ``mirror_reset_s0``, ``mirror_reset_s1``
-     - all six pass
+       ``mirror_reset_s0``, ``mirror_reset_s1``; for failover
+       ``failover_mid_traffic``, ``failover_abort_partner_reset`` and
+       ``failover_home_reset``
+     - all nine pass. In ``failover_abort_partner_reset`` the records to the
+       partner are held, the abort ends the failover drain without a
+       handover, and 173 requests retried in the drain are then served by the
+       old home
    * - 9
      - A double-bit error in an SF entry loses an Exclusive owner. A later
        RdOwn misses and grants the line to a second writer.
@@ -315,5 +320,10 @@ from the last ``make test`` run of the build as it stands.
        the retry list); unit tests ``sch_ingress/drain_held``,
        ``sch_ingress/drain_resend``, ``sch_ingress/drain_grant`` and
        ``sch_ingress/handover_held``
-     - unit tests pass. ``failover_retry_list`` runs the drain but never
-       reaches the handover, because the recall walk is not built yet
+     - unit tests pass. ``failover_retry_list`` passes: with 64 trackers
+       busy the held RdOwn gets Retry, with the other 23 held requests,
+       within 30 cycles of the start (seed 602). The old home does not read
+       its line again, and the RdOwn then sees RetryGrant and ``WRONG_HOME``
+       from the old home and OwnAck with the last value from the new home.
+       ``failover_mid_traffic`` and ``failover_random_s1`` to ``_s3`` pass
+       with 117 to 135 earlier requests answered Retry in the drain

@@ -793,8 +793,10 @@ home:
 * A request (other than CleanEvict) that arrives 3 or more cycles after the
   ``CTRL.FAILOVER_START`` write completes must get Retry as its first answer.
   The 3 cycles cover the register write and the ingress stage.
-* No RetryGrant leaves the old home from the start until the handover, or
-  until an abort.
+* No RetryGrant leaves the old home later than 64 cycles after the start and
+  before the handover or an abort. A RetryGrant decided before the start may
+  still wait in egress for an RSP credit, and its resend is then answered
+  Retry.
 * ``WRONG_HOME`` leaves only after the handover. After the handover the old
   home sends no grant, UpgradeAck, WrPull, AMO_RESP, forward or Fill record,
   and no Retry later than 10 cycles after the MirrorAck of Handover.
@@ -833,8 +835,10 @@ clear and ``PROMOTED`` still set.
        An SF eviction must have been sent before the start, records must
        leave during the drain and the walk must back-invalidate. At least one
        request that arrived before the start must be answered Retry, and at
-       least one must run to its end. Every request completes, the retried
-       ones at the new home after ``WRONG_HOME``.
+       least one must run to its end. After the handover agent 31, which has
+       not heard of it, reads a new line of the old range and must be sent to
+       the new home by ``WRONG_HOME``. Traffic runs 3,000 cycles more, and
+       every request completes, the retried ones at the new home.
      - ``failover.retry_to_new_request``,
        ``failover.retry_grant_after_handover``, ``agent.redirect``,
        ``agent.redirect_after_retry``, ``park.same_line_arrival``,
@@ -901,9 +905,10 @@ clear and ``PROMOTED`` still set.
      - none
    * - ``failover_random_s1`` to ``_s3``
      - Random traffic on both ranges and a failover of a slice picked by the
-       seed at a random cycle, with heavy backpressure (``_s1``), a jittery
-       fabric with fills (``_s2``) and a 16-line hot pool with IO and AMOs
-       (``_s3``).
+       seed at a random cycle between 1,000 and 8,000. Traffic runs by time
+       until 4,000 cycles after the handover. The runs use heavy backpressure
+       (``_s1``), a jittery fabric with fills (``_s2``) and a 16-line hot pool
+       with IO and AMOs (``_s3``).
      - ``failover.done``
 
 Cover points
@@ -1092,6 +1097,11 @@ that the specification can settle them.
   its own range only. The interface does not say who is home for the old
   range when only the old home is reset after a handover. No test does that,
   and the harness takes the range back to the reset slice.
+* The interface says the failing home sends no RetryGrant from the start of
+  the drain, and also that a resend arriving in the drain is answered Retry,
+  which can only happen after a RetryGrant that left before the start or
+  with it. The tests allow a RetryGrant up to 64 cycles after the
+  ``CTRL.FAILOVER_START`` write completes.
 * A failover start in the same ``CTRL`` write that clears ``MIRROR_ON`` is
   taken by the tests as a start while mirroring drains, because the write
   starts the drain. The tests write ``FAILOVER_START`` with ``MIRROR_ON`` as
