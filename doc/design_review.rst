@@ -326,4 +326,4 @@ from the last ``make test`` run of the build as it stands.
        its line again, and the RdOwn then sees RetryGrant and ``WRONG_HOME``
        from the old home and OwnAck with the last value from the new home.
        ``failover_mid_traffic`` and ``failover_random_s1`` to ``_s3`` pass
-       with 117 to 135 earlier requests answered Retry in the drain
+       with 115 to 135 earlier requests answered Retry in the drain
