@@ -25,7 +25,9 @@ because its feature is not built yet.
 
 The mirroring, atomics and direct-transfer tests run in the default build
 (``def64`` and ``def256`` testbench builds) with every check on. The status is
-from the last ``make test`` run of the build as it stands.
+from the last ``make test`` run of the build as it stands. The failover results
+in rows 8 and 24 are from runs of the top-level list with ``dv/top/run_top.py``
+on the default build with the failover units in, not from a full ``make test``.
 
 .. list-table::
    :header-rows: 1

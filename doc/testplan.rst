@@ -843,11 +843,12 @@ clear and ``PROMOTED`` still set.
        ``failover.retry_grant_after_handover``, ``agent.redirect``,
        ``agent.redirect_after_retry``, ``park.same_line_arrival``,
        ``agent.victim_dirty``, ``failover.done``
-   * - ``failover_retry_list``
-     - Design review row 24. With the home's memory at 3,000 cycles, 84
-       misses from 28 agents take every tracker, and an RdOwn of a line whose
-       last value another agent wrote back waits in the retry list (no answer
-       for 300 cycles, 64 trackers open). After the start it must be answered
+   * - ``failover_retry_list``, ``_s1``
+     - Design review row 24, with slice 0 or slice 1 failing. With the
+       home's memory at 3,000 cycles, 87 misses from 29 agents take every
+       tracker, and an RdOwn of a line whose last value another agent wrote
+       back waits in the retry list (no answer for 300 cycles, 64 trackers
+       open). After the start it must be answered
        Retry while the trackers are still busy, and the old home must not read
        that line again. Its answers must be, in order, Retry, RetryGrant and
        ``WRONG_HOME`` from the old home and OwnAck from the new one, with one
@@ -904,8 +905,9 @@ clear and ``PROMOTED`` still set.
        a refused start. Five refusals in all.
      - none
    * - ``failover_random_s1`` to ``_s3``
-     - Random traffic on both ranges and a failover of a slice picked by the
-       seed at a random cycle between 1,000 and 8,000. Traffic runs by time
+     - Random traffic on both ranges and a failover at a random cycle between
+       1,000 and 8,000, of slice 1 (picked by the seed in ``_s1`` and ``_s3``)
+       or slice 0 (``_s2``). Traffic runs by time
        until 4,000 cycles after the handover. The runs use heavy backpressure
        (``_s1``), a jittery fabric with fills (``_s2``) and a 16-line hot pool
        with IO and AMOs (``_s3``).

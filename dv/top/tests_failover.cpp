@@ -315,18 +315,17 @@ struct FailoverWatch {
   }
 };
 
-void expect_bit(Env& env, int s, u32 status, int bit, bool wanted, const char* name, const std::string& when) {
+void expect_bit(int s, u32 status, int bit, bool wanted, const char* name, const std::string& when) {
   if (bit_of(status, bit) != wanted)
     tb_fail(slice_name(s) + " STATUS." + name + " is " + (wanted ? "clear" : "set") + " " + when);
-  (void)env;
 }
 
 // CTRL.FAILOVER_START with the other CTRL fields kept
 void start_failover(Env& env, FailoverWatch& watch) {
   int s = watch.home;
   u32 before = env.read_reg(s, REG_STATUS);
-  expect_bit(env, s, before, STATUS_MIRROR_ACTIVE_BIT, true, "MIRROR_ACTIVE", "before the failover start");
-  expect_bit(env, s, before, STATUS_FAILOVER_DRAINING_BIT, false, "FAILOVER_DRAINING", "before the failover start");
+  expect_bit(s, before, STATUS_MIRROR_ACTIVE_BIT, true, "MIRROR_ACTIVE", "before the failover start");
+  expect_bit(s, before, STATUS_FAILOVER_DRAINING_BIT, false, "FAILOVER_DRAINING", "before the failover start");
   u32 ctrl = env.read_reg(s, REG_CTRL);
   tb_trace("test: %s writes CTRL.FAILOVER_START", slice_name(s).c_str());
   phase("failover start at " + slice_name(s));
@@ -334,10 +333,10 @@ void start_failover(Env& env, FailoverWatch& watch) {
   watch.started = true;
   watch.start_cycle = tb_cycle;
   u32 status = env.read_reg(s, REG_STATUS);
-  expect_bit(env, s, status, STATUS_FAILOVER_DRAINING_BIT, true, "FAILOVER_DRAINING", "after CTRL.FAILOVER_START");
-  expect_bit(env, s, status, STATUS_MIRROR_ACTIVE_BIT, true, "MIRROR_ACTIVE", "during the failover drain");
-  expect_bit(env, s, status, STATUS_MIRROR_DRAINING_BIT, false, "MIRROR_DRAINING", "during the failover drain");
-  expect_bit(env, s, status, STATUS_HANDED_OVER_BIT, false, "HANDED_OVER", "during the failover drain");
+  expect_bit(s, status, STATUS_FAILOVER_DRAINING_BIT, true, "FAILOVER_DRAINING", "after CTRL.FAILOVER_START");
+  expect_bit(s, status, STATUS_MIRROR_ACTIVE_BIT, true, "MIRROR_ACTIVE", "during the failover drain");
+  expect_bit(s, status, STATUS_MIRROR_DRAINING_BIT, false, "MIRROR_DRAINING", "during the failover drain");
+  expect_bit(s, status, STATUS_HANDED_OVER_BIT, false, "HANDED_OVER", "during the failover drain");
   expect(env.read_reg(s, REG_CTRL) == ctrl, "CTRL changed by the failover start, or FAILOVER_START reads as one");
 }
 
@@ -356,16 +355,16 @@ void wait_handover(Env& env, FailoverWatch& watch, u64 limit) {
     return;
   u32 status = env.read_reg(home, REG_STATUS);
   std::string when = "after the handover";
-  expect_bit(env, home, status, STATUS_HANDED_OVER_BIT, true, "HANDED_OVER", when);
-  expect_bit(env, home, status, STATUS_FAILOVER_DRAINING_BIT, false, "FAILOVER_DRAINING", when);
-  expect_bit(env, home, status, STATUS_MIRROR_ACTIVE_BIT, false, "MIRROR_ACTIVE", when);
-  expect_bit(env, home, status, STATUS_MIRROR_DRAINING_BIT, false, "MIRROR_DRAINING", when);
-  expect_bit(env, home, status, STATUS_PROMOTED_BIT, false, "PROMOTED", when);
+  expect_bit(home, status, STATUS_HANDED_OVER_BIT, true, "HANDED_OVER", when);
+  expect_bit(home, status, STATUS_FAILOVER_DRAINING_BIT, false, "FAILOVER_DRAINING", when);
+  expect_bit(home, status, STATUS_MIRROR_ACTIVE_BIT, false, "MIRROR_ACTIVE", when);
+  expect_bit(home, status, STATUS_MIRROR_DRAINING_BIT, false, "MIRROR_DRAINING", when);
+  expect_bit(home, status, STATUS_PROMOTED_BIT, false, "PROMOTED", when);
   expect((env.read_reg(home, REG_CTRL) & (1u << CTRL_MIRROR_ON_BIT)) == 0, "CTRL.MIRROR_ON of the old home set after the handover");
   status = env.read_reg(partner, REG_STATUS);
-  expect_bit(env, partner, status, STATUS_PROMOTED_BIT, true, "PROMOTED", when);
-  expect_bit(env, partner, status, STATUS_HANDED_OVER_BIT, false, "HANDED_OVER", when);
-  expect_bit(env, partner, status, STATUS_FAILOVER_DRAINING_BIT, false, "FAILOVER_DRAINING", when);
+  expect_bit(partner, status, STATUS_PROMOTED_BIT, true, "PROMOTED", when);
+  expect_bit(partner, status, STATUS_HANDED_OVER_BIT, false, "HANDED_OVER", when);
+  expect_bit(partner, status, STATUS_FAILOVER_DRAINING_BIT, false, "FAILOVER_DRAINING", when);
   expect((env.read_reg(partner, REG_CTRL) & (1u << CTRL_MIRROR_ON_BIT)) == 0, "CTRL.MIRROR_ON of the promoted slice set");
   expect(watch.handovers == 1, std::to_string(watch.handovers) + " Handover records for one failover");
 
@@ -375,9 +374,9 @@ void wait_handover(Env& env, FailoverWatch& watch, u64 limit) {
     return;
   status = env.read_reg(partner, REG_STATUS);
   when = "after the promoted slice's drain";
-  expect_bit(env, partner, status, STATUS_MIRROR_ACTIVE_BIT, false, "MIRROR_ACTIVE", when);
-  expect_bit(env, partner, status, STATUS_MIRROR_DRAINING_BIT, false, "MIRROR_DRAINING", when);
-  expect_bit(env, partner, status, STATUS_PROMOTED_BIT, true, "PROMOTED", when);
+  expect_bit(partner, status, STATUS_MIRROR_ACTIVE_BIT, false, "MIRROR_ACTIVE", when);
+  expect_bit(partner, status, STATUS_MIRROR_DRAINING_BIT, false, "MIRROR_DRAINING", when);
+  expect_bit(partner, status, STATUS_PROMOTED_BIT, true, "PROMOTED", when);
   expect(watch.stops[partner] >= 1, "the promoted " + slice_name(partner) + " sent no Stop");
   expect(watch.irq_count[partner][IRQ_FAILOVER_DONE] == 0, "the promoted slice raised IRQ.FAILOVER_DONE");
   expect(watch.irq_count[home][IRQ_FAILOVER_DONE] == done_before + 1, "IRQ.FAILOVER_DONE raised more than once");
@@ -387,6 +386,13 @@ void wait_handover(Env& env, FailoverWatch& watch, u64 limit) {
   printf("promoted slice %d: mirroring off %llu cycles after the start of the wait; IRQ.MIRROR_OFF_DONE at the old home %d\n",
          partner, (unsigned long long)(tb_cycle - began), watch.irq_count[home][IRQ_MIRROR_OFF_DONE]);
   env.cov.hit("failover.done");
+}
+
+// HANDED_OVER and PROMOTED stay set until reset, whatever ran since
+void expect_still_failed_over(Env& env, const FailoverWatch& watch) {
+  std::string when = "at the end of the traffic after the failover";
+  expect_bit(watch.home, env.read_reg(watch.home, REG_STATUS), STATUS_HANDED_OVER_BIT, true, "HANDED_OVER", when);
+  expect_bit(watch.partner, env.read_reg(watch.partner, REG_STATUS), STATUS_PROMOTED_BIT, true, "PROMOTED", when);
 }
 
 // Mirroring of a range turned off by software, as in the mirroring tests
@@ -404,8 +410,8 @@ void wait_mirror_off(Env& env, FailoverWatch& watch, int s, int done_before, u64
                       "IRQ.MIRROR_OFF_DONE of " + slice_name(s)))
     return;
   u32 status = env.read_reg(s, REG_STATUS);
-  expect_bit(env, s, status, STATUS_MIRROR_ACTIVE_BIT, false, "MIRROR_ACTIVE", "after IRQ.MIRROR_OFF_DONE");
-  expect_bit(env, s, status, STATUS_MIRROR_DRAINING_BIT, false, "MIRROR_DRAINING", "after IRQ.MIRROR_OFF_DONE");
+  expect_bit(s, status, STATUS_MIRROR_ACTIVE_BIT, false, "MIRROR_ACTIVE", "after IRQ.MIRROR_OFF_DONE");
+  expect_bit(s, status, STATUS_MIRROR_DRAINING_BIT, false, "MIRROR_DRAINING", "after IRQ.MIRROR_OFF_DONE");
   watch.off_pending[s] = false;
   env.mirror_active[s] = false;
   if (!watch.off_pending[1 - s]) steady_checks(env, true);
@@ -497,7 +503,7 @@ void test_failover_mid_traffic(Env& env) {
   env.run(400);
   env.mem[home]->latency = env.cfg.mem_latency;
   u32 status = env.read_reg(home, REG_STATUS);
-  expect_bit(env, home, status, STATUS_MIRROR_ACTIVE_BIT, true, "MIRROR_ACTIVE", "in the middle of the failover drain");
+  expect_bit(home, status, STATUS_MIRROR_ACTIVE_BIT, true, "MIRROR_ACTIVE", "in the middle of the failover drain");
 
   wait_handover(env, watch, 50000);
   if (tb_failed()) return;
@@ -509,6 +515,7 @@ void test_failover_mid_traffic(Env& env) {
   // The pool keeps lines of the old range, so traffic goes on at the new home for a while
   env.run((u64)env.cfg.get_int("run_after", 3000));
   for (auto& agent : env.agents) agent->ops_left = 0;
+  expect_still_failed_over(env, watch);
   check_redirects(env, watch, 1);
   expect(watch.records_in_drain > 0, "no record sent during the failover drain");
   expect(watch.recalls > 0, "the recall walk sent no back-invalidation");
@@ -724,7 +731,7 @@ void test_failover_threshold(Env& env) {
   auto quiet = [&](const std::string& when) {
     env.run(200);
     u32 status = env.read_reg(home, REG_STATUS);
-    expect_bit(env, home, status, STATUS_FAILOVER_DRAINING_BIT, false, "FAILOVER_DRAINING", when);
+    expect_bit(home, status, STATUS_FAILOVER_DRAINING_BIT, false, "FAILOVER_DRAINING", when);
     expect(watch.handovers == 0 && !watch.handed_over, "failover ran " + when);
   };
 
@@ -815,8 +822,8 @@ void test_failover_abort_partner_reset(Env& env) {
   env.write_reg(home, REG_CTRL, ctrl_now | (1u << CTRL_MIRROR_ABORT_BIT));
   u32 status = env.read_reg(home, REG_STATUS);
   std::string when = "after the failover abort";
-  expect_bit(env, home, status, STATUS_FAILOVER_DRAINING_BIT, false, "FAILOVER_DRAINING", when);
-  expect_bit(env, home, status, STATUS_HANDED_OVER_BIT, false, "HANDED_OVER", when);
+  expect_bit(home, status, STATUS_FAILOVER_DRAINING_BIT, false, "FAILOVER_DRAINING", when);
+  expect_bit(home, status, STATUS_HANDED_OVER_BIT, false, "HANDED_OVER", when);
   expect((env.read_reg(home, REG_CTRL) & (1u << CTRL_MIRROR_ON_BIT)) == 0, "CTRL.MIRROR_ON set " + when);
   wait_mirror_off(env, watch, home, off_before, 2000);
   env.run(200);
@@ -911,10 +918,10 @@ void test_failover_home_reset(Env& env) {
   watch.copies_may_log[partner] = false;
   u32 status = env.read_reg(home, REG_STATUS);
   std::string when = "after the reset of the old home";
-  expect_bit(env, home, status, STATUS_HANDED_OVER_BIT, false, "HANDED_OVER", when);
-  expect_bit(env, home, status, STATUS_PROMOTED_BIT, false, "PROMOTED", when);
-  expect_bit(env, home, status, STATUS_FAILOVER_DRAINING_BIT, false, "FAILOVER_DRAINING", when);
-  expect_bit(env, home, status, STATUS_MIRROR_ACTIVE_BIT, false, "MIRROR_ACTIVE", when);
+  expect_bit(home, status, STATUS_HANDED_OVER_BIT, false, "HANDED_OVER", when);
+  expect_bit(home, status, STATUS_PROMOTED_BIT, false, "PROMOTED", when);
+  expect_bit(home, status, STATUS_FAILOVER_DRAINING_BIT, false, "FAILOVER_DRAINING", when);
+  expect_bit(home, status, STATUS_MIRROR_ACTIVE_BIT, false, "MIRROR_ACTIVE", when);
   expect(env.read_reg(home, REG_CTRL) == 0, "CTRL not zero " + when);
   env.wait_until([&] { return bit_of(env.read_reg(home, REG_STATUS), STATUS_INIT_DONE_BIT); }, 5000,
                  "STATUS.INIT_DONE after the reset");
@@ -1006,9 +1013,9 @@ void test_failover_refused(Env& env) {
   env.write_reg(home, REG_CTRL, ctrl & ~(1u << CTRL_MIRROR_ON_BIT));
   env.run(20);
   u32 status = env.read_reg(home, REG_STATUS);
-  expect_bit(env, home, status, STATUS_FAILOVER_DRAINING_BIT, true, "FAILOVER_DRAINING",
+  expect_bit(home, status, STATUS_FAILOVER_DRAINING_BIT, true, "FAILOVER_DRAINING",
              "after CTRL.MIRROR_ON was cleared in the failover drain");
-  expect_bit(env, home, status, STATUS_MIRROR_DRAINING_BIT, false, "MIRROR_DRAINING",
+  expect_bit(home, status, STATUS_MIRROR_DRAINING_BIT, false, "MIRROR_DRAINING",
              "after CTRL.MIRROR_ON was cleared in the failover drain");
   env.fabric.hold(node_partner, node_home, CH_RSP, false);
   phase("MirrorAcks released in the failover drain");
@@ -1044,6 +1051,7 @@ void test_failover_random(Env& env) {
   wait_handover(env, watch, 50000);
   env.run((u64)env.cfg.get_int("run_after", 4000));
   for (auto& agent : env.agents) agent->ops_left = 0;
+  expect_still_failed_over(env, watch);
   check_redirects(env, watch, 1);
   env.cov.require("failover.done");
 }
