@@ -327,5 +327,6 @@ on the default build with the failover units in, not from a full ``make test``.
        within 30 cycles of the start (seed 602). The old home does not read
        its line again, and the RdOwn then sees RetryGrant and ``WRONG_HOME``
        from the old home and OwnAck with the last value from the new home.
-       ``failover_mid_traffic`` and ``failover_random_s1`` to ``_s3`` pass
-       with 115 to 135 earlier requests answered Retry in the drain
+       ``failover_retry_list_s1``, ``failover_mid_traffic``, its ``_s1`` and
+       ``failover_random_s1`` to ``_s3`` pass, with 105 to 160 requests that
+       arrived before the start answered Retry in the drain

@@ -825,11 +825,11 @@ clear and ``PROMOTED`` still set.
    * - Test
      - Stimulus and check
      - Cover points required
-   * - ``failover_mid_traffic``
-     - Random traffic on both ranges, with four hot lines and 24 lines of one
+   * - ``failover_mid_traffic``, ``_s1``
+     - Slice 0 fails, or slice 1 in ``_s1``. Random traffic on both ranges, with four hot lines and 24 lines of one
        SF set of the home, so requests park and the SF evicts. Random traffic
-       pauses while misses of distinct lines from 31 agents, with the home's
-       memory at 1,500 cycles, take all 64 trackers. It then resumes, and the
+       pauses while 124 misses of distinct lines from 31 agents, with the
+       home's memory at 3,000 cycles, take all 64 trackers. It then resumes, and the
        failover starts 200 cycles later with requests held in the retry list.
        Agent 31 evicts four dirty lines of the home right after the start.
        An SF eviction must have been sent before the start, records must

@@ -476,12 +476,12 @@ void test_failover_mid_traffic(Env& env) {
   wait_agent(env, holder);
 
   // Slow memory until every tracker is taken and requests wait without a message
-  int slow = env.cfg.get_int("slow_latency", 1500);
+  int slow = env.cfg.get_int("slow_latency", 3000);
   // Random traffic pauses while misses of distinct lines take the trackers, because
   // requests parked on hot lines hold none
   for (auto& agent : env.agents) agent->generating = false;
   env.mem[home]->latency = slow;
-  for (int round = 0; round < 3; ++round)
+  for (int round = 0; round < 4; ++round)
     for (int a = 0; a < holder; ++a) issue(env, a, OP_LOAD, fresh_line(env, home), 8 * round);
   for (int a = 0; a < holder; ++a) env.agents[(size_t)a]->generating = true;
   u64 most = 0;
