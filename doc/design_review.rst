@@ -25,7 +25,9 @@ because its feature is not built yet.
 
 The mirroring, atomics and direct-transfer tests run in the default build
 (``def64`` and ``def256`` testbench builds) with every check on. The status is
-from the last ``make test`` run of the build as it stands.
+from the last ``make test`` run of the build as it stands. The failover results
+in rows 8 and 24 are from runs of the top-level list with ``dv/top/run_top.py``
+on the default build with the failover units in, not from a full ``make test``.
 
 .. list-table::
    :header-rows: 1
@@ -131,8 +133,13 @@ from the last ``make test`` run of the build as it stands.
        turns Fills and Fetches into home reads.
      - ``mirror_off_mid_traffic``, ``mirror_abort_answers_held``,
        ``mirror_partner_reset``, ``mirror_partner_reset_s0``,
-       ``mirror_reset_s0``, ``mirror_reset_s1``
-     - all six pass
+       ``mirror_reset_s0``, ``mirror_reset_s1``; for failover
+       ``failover_mid_traffic``, ``failover_abort_partner_reset`` and
+       ``failover_home_reset``
+     - all nine pass. In ``failover_abort_partner_reset`` the records to the
+       partner are held, the abort ends the failover drain without a
+       handover, and 173 requests retried in the drain are then served by the
+       old home
    * - 9
      - A double-bit error in an SF entry loses an Exclusive owner. A later
        RdOwn misses and grants the line to a second writer.
@@ -315,6 +322,11 @@ from the last ``make test`` run of the build as it stands.
        the retry list); unit tests ``sch_ingress/drain_held``,
        ``sch_ingress/drain_resend``, ``sch_ingress/drain_grant`` and
        ``sch_ingress/handover_held``
-     - unit tests pass. ``failover_retry_list`` passes: the held RdOwn gets
-       Retry, RetryGrant and ``WRONG_HOME`` from the old home and its OwnAck
-       from the new one
+     - unit tests pass. ``failover_retry_list`` passes: with 64 trackers
+       busy the held RdOwn gets Retry, with the other 23 held requests,
+       within 30 cycles of the start (seed 602). The old home does not read
+       its line again, and the RdOwn then sees RetryGrant and ``WRONG_HOME``
+       from the old home and OwnAck with the last value from the new home.
+       ``failover_retry_list_s1``, ``failover_mid_traffic``, its ``_s1`` and
+       ``failover_random_s1`` to ``_s3`` pass, with 105 to 160 requests that
+       arrived before the start answered Retry in the drain
