@@ -2029,7 +2029,9 @@ arrives during the drain is answered Retry as well, and its reservation is
 released. CleanEvicts and writebacks are taken as usual, and parked requests
 and open transactions run to their end. Mirroring stays active during the
 drain, so every decision still sends its records, and a poisoned home read uses
-Fetch.
+Fetch. The drain takes effect in the cycle in which ``FAILOVER_DRAINING`` is
+set, a few cycles after the start, so a request or RetryGrant that the slice
+handled before that cycle is served as usual.
 
 Once its trackers are idle, the home recalls every line it tracks. It walks the
 SF set by set and moves every valid entry into the eviction buffer, which
@@ -2090,7 +2092,9 @@ A reset of either slice during the drain follows the rule for mirroring: the
 drain is aborted at the old home first, and then either slice may be reset
 (with the agents' copies of its lines, as for any reset). A reset clears
 ``HANDED_OVER`` and ``PROMOTED``, and a slice that comes out of reset is home
-for its own range only.
+for its own range only. A slice that has handed over must therefore not be
+reset while its partner is promoted, because it would then be home for its old
+range again beside the partner.
 
 Build options
 =============
