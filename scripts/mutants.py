@@ -466,8 +466,9 @@ def declared_module(lines):
 
 def unit_state(module, sources, mutated_file, work, timeout):
     """Ports, registers and memories of a module and of every instance below it, as elaborated,
-    and the instance paths of the mutated file's module. Registers come from the flip-flops, so
-    the children's state is held equal too, which induction needs."""
+    the instance paths of the mutated file's module, and for each register the registers that
+    share a bit with it. Registers come from the flip-flops, so the children's state is held
+    equal too, which induction needs."""
     include = os.path.abspath(os.path.join("rtl", "include"))
     files = " ".join(os.path.abspath(path) for path in sources)
     script = (f"read_slang --keep-hierarchy -I{include} --top {module} {files}; hierarchy -top {module}; proc; "
@@ -509,15 +510,19 @@ def unit_state(module, sources, mutated_file, work, timeout):
                 bit_names.setdefault(str(bit), []).append(name)
     regs = set()
     memories = []
+    aliases = {}
     for body in flat["cells"].values():
         if body["type"] in FF_TYPES:
             for bit in body["connections"]["Q"]:
-                regs.update(name for name in bit_names.get(str(bit), []) if reachable(name))
+                names = {name for name in bit_names.get(str(bit), []) if reachable(name)}
+                regs.update(names)
+                for name in names:
+                    aliases.setdefault(name, set()).update(names)
         elif body["type"].startswith("$mem"):
             name = body["parameters"]["MEMID"].lstrip("\\")
             if reachable(name):
                 memories.append((name, int(body["parameters"]["OFFSET"], 2), int(body["parameters"]["SIZE"], 2)))
-    return ports, sorted(regs), sorted(memories), mutated_paths
+    return ports, sorted(regs), sorted(memories), mutated_paths, aliases
 
 
 # Reset settles over the reset cycles and the first cycle after them
@@ -719,22 +724,33 @@ def run_proof(row, lines, index, out, timeout):
         module = proof["module"]
         if not child:
             raise ValueError(f"{row['file']} declares no module")
-        ports, regs, memories, paths = unit_state(module, sources, row["file"], os.path.join(work, "unit"), timeout)
+        ports, regs, memories, paths, aliases = unit_state(module, sources, row["file"], os.path.join(work, "unit"),
+                                                           timeout)
         if not paths:
             raise ValueError(f"{module} does not contain {child}")
+
+        # A register seen under other names, such as the parent's wire on a child's output, is
+        # skipped and relaxed under every name. Holding an alias of the mutated register equal in
+        # reset would contradict its reset values and leave the proof vacuous.
         target = re.match(r"\s*(\w+)", row["old"])
-        skip = {path + target.group(1) for path in paths} if target else set()
+        skip = set()
+        for name in ({path + target.group(1) for path in paths} if target else set()):
+            skip |= aliases.get(name, {name})
+        relax = dict(proof["relax"])
+        for name, condition in proof["relax"].items():
+            for alias in sorted(aliases.get(name, ())):
+                relax.setdefault(alias, condition)
         extra = [mutant_child]
         if module != child:
             extra.append(("mutant_parent.v", renamed_parent(module, child, sources)))
         checks.append(("miter", module + "_miter",
-                       proof_miter(module, ports, regs, memories, proof["relax"], skip, proof["idle"]), extra))
+                       proof_miter(module, ports, regs, memories, relax, skip, proof["idle"]), extra))
 
         # Idle inputs hold in the parent, whether it holds the unit or its mutant
         if proof["context"]:
             parent = proof["context"]
-            parent_ports, _, _, parent_paths = unit_state(parent, sources, row["file"],
-                                                          os.path.join(work, "context"), timeout)
+            parent_ports, _, _, parent_paths, _ = unit_state(parent, sources, row["file"],
+                                                             os.path.join(work, "context"), timeout)
             if not parent_paths:
                 raise ValueError(f"{parent} does not contain {child}")
             text = context_check(parent, parent_ports, parent_paths, proof["idle"])
