@@ -572,17 +572,6 @@ stream must start at ``SNP_SEQ`` 0.
 .. list-table::
    :header-rows: 1
    :widths: 22 52 26
-Retry list, atomics and direct transfer
-=======================================
-
-These tests live in ``dv/top/tests_features.cpp``. The retry-list tests run in
-the minimal build and arm the progress timeout below the request bound, so that
-a request stuck at the home fails the test through its ``TRK_TIMEOUT`` log
-entry or its bound. The others run in the default build.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 22 54 24
 
    * - Test
      - Stimulus and check
@@ -692,6 +681,22 @@ which receives the FillFail. Late MirrorAcks and FillFails are expected as
 ``RSP_UNEXPECTED`` one for one, as they enter the home. A forged FillFail may
 also log ``MIRROR_FILL_FAIL`` once at the home, because the interface counts a
 FillFail received as an event of that code.
+
+Retry list, atomics and direct transfer
+=======================================
+
+These tests live in ``dv/top/tests_features.cpp``. The retry-list tests run in
+the minimal build and arm the progress timeout below the request bound, so that
+a request stuck at the home fails the test through its ``TRK_TIMEOUT`` log
+entry or its bound. The others run in the default build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 54 24
+
+   * - Test
+     - Stimulus and check
+     - Cover points required
    * - ``retry_mix``, ``_s302``, ``_s303``
      - Two hot lines are kept Busy by an owner whose answers wait in the
        fabric. Thirty agents store to both, so 30 requests park and the rest
