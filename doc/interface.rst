@@ -2072,7 +2072,10 @@ ignored and logged as ``FAILOVER_REFUSED`` unless ``STATUS.MIRROR_ACTIVE`` is
 set, ``MIRROR_DRAINING`` and ``FAILOVER_DRAINING`` are clear, and the slice has
 neither handed over nor been promoted. A second failover, one started while
 mirroring is off or being turned off, and one started in either slice of a
-pair that has already failed over are therefore all refused. ``CTRL.MIRROR_ON``
+pair that has already failed over are therefore all refused. Failover is
+started at one slice of a pair at a time. A start at each slice of a pair
+before either has handed over is not detected, because neither slice sees the
+other's drain, and its outcome is not defined. ``CTRL.MIRROR_ON``
 cleared during the failover drain has no effect, because the handover turns
 mirroring off.
 
