@@ -34,7 +34,7 @@ Built and tested in the default build besides (`MIRROR_EN=1 AMO_EN=1 DCT_EN=1`):
 - Far atomics in the slice: the ten 64-bit operations in `sch_amo`, fed by the trackers through `sch_trk_amo` after every copy of the line is recalled, written back with the word's strobes, answered with AMO_RESP, and sent to the mirror as a HomeWrite on a mirrored line
 - Direct transfer: RdShared and RdOwn that find another owner send it DgdFwd or InvFwd, and the owner sends the line to the requester
 
-Specified and not built yet: failover and promotion to home. The Handover record is retired by the mirror but promotes nothing, and `CTRL.FAILOVER_START` has no effect.
+- Failover, started by `CTRL.FAILOVER_START` or by the memory error threshold. The home answers its range with Retry, drains its trackers, recalls every line through the eviction buffer with a walk of the SF and sends Handover. The mirror promotes once every earlier record and its memory writes are done, serves the old range from its mirror region and turns its own mirroring off, and the old home answers its former range with WRONG_HOME naming the new home. Refused starts, the abort of a failover whose partner stops answering, and reset after an abort are built as "Scilla-HN interface" gives them.
 
 ## Build and test
 
