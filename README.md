@@ -68,20 +68,19 @@ Figures from the top-level tests at the harness fabric's nominal latency of 20 c
 | First data beat leaves within 3 cycles of the last memory beat | 3 cycles | `make test` (`top/mirror_latency`, `top/latency`) |
 | Mirror-on upgrade from the sole sharer at most 2 cycles slower | 9 cycles with mirroring on and 9 with it off, after the first MirrorAck that follows turn-on | `make test` (`top/mirror_upgrade_delta`) |
 | Poisoned read of a mirrored line corrected within 150 cycles, home copy rewritten | 116 cycles from the poisoned beat to beat 1 of the corrected grant, home copy rewritten | `make test` (`top/mirror_poison_time`) |
-| 400 MHz at the slow corner on ASAP7 | met by the synthesis tool's layout estimate: +114.7 ps worst slack, 530,175 cells and 97 macros, default build at 2,048 sets | `make synth` |
+| 400 MHz at the slow corner on ASAP7 | met by the synthesis tool's layout estimate: +27.2 ps worst slack, 534,697 cells and 97 macros, default build at 2,048 sets with failover | `make synth` |
 
 The slow-corner figure is a synthesis estimate with buffering assumed. No layout has been run. The minimal build was not synthesized again after the retry list landed (+52 ps then).
 
 ## Known issues
 
-- Failover and promotion to home are not built. The drain must answer every request held in the retry list with Retry and stop replays and RetryGrants until the handover, and the list's stage register is where that goes. A replay does not repeat the range check, which only failover can change.
-- `top/dbuf_poison_recovery_burst` hangs. With 55 or more poisoned reads of mirrored lines at once and dirty victims arriving, 56 Fetches hold the data buffer lines that count toward the DAT-in cap, the other eight hold the first beats of victims whose second beats are still behind in DAT in, and the next victim finds no line. The architecture's rule that reads and victims can always drain does not hold for agents that stop between the two beats of a victim. A fix needs a rule change (holding a victim's first beat outside the data buffer, or reserving lines for every victim part-way through).
-- `top/mirror_soak_memory_starved` fails its request bound of 20,000 cycles. With every mirror-region write held 64 cycles at AW, each slice completes about one request per 50 cycles while up to 256 can be open at it, so the median request takes about 11,000 cycles and about 2% take longer than 20,000, most of that time held in the retry list, which serves agents in turn rather than oldest first. A refused resend now waits in its park entry under a resource claim, so no request is answered Retry twice and none starves.
+- `top/mirror_soak_memory_starved` fails its request bound of 20,000 cycles. With every mirror-region write held 64 cycles at AW, each slice completes about one request per 50 cycles while up to 256 can be open at it, so the median request takes about 11,000 cycles and about 2% take longer than 20,000, most of that time held in the retry list, which serves agents in turn rather than oldest first. A refused resend waits in its park entry under a resource claim, so no request is answered Retry twice outside a failover drain (`top/mirror_retry_once`).
+- `sch_min/handover_lost_invalid` fails. The mirror lets Handover retire once it counts no more owned shadow entries than ways lost to uncorrectable errors, and a lost way that held no owner counts too, so with a shadow ECC error Handover can retire before a good entry's victim is written and the promoted slice can serve a stale line. An exact count needs to know whether the lost entry was owned.
+- The message model found that an abort while a Fill waits for its MirrorAck can give the requester two grants, FillData from the mirror and the home's DataAck, because the abort turns the open Fill into a home read. This holds for the mirroring abort as well as the failover abort. No rule is settled and no top-level test reaches it ("Scilla-HN protocol models").
+- A failover started at both slices of a pair before either hands over is not detected and its outcome is not defined ("Scilla-HN interface", "Failover"). No test runs it.
 - Under load dominated by a few hot lines, their requests fill the 32-entry park list, each further one is refused, granted and resent, and up to 28 trackers sit reserved for RetryGrants in flight. An agent whose oldest request is such a refused one keeps its held misses behind it until a park entry is spare.
-- Direct transfer: an RdOwn whose owner answers InvFwd with "victim already sent" and whose home read is then poisoned is granted with its poison, not repaired from the mirror (the rule is in "Scilla-HN interface", "Poison recovery"). `top/dct_fallback_poison` checks it.
-- An RdIO that misses in a tainted set reads memory without a snoop, as "Scilla-HN interface" gives it, so it can return stale data when the lost SF entry named an owner with dirty data. WrIO and AMO misses in a tainted set do snoop every agent. No test covers the RdIO case.
-- Three mutant rows survive and are waived in `dv/known_issues.txt`, one more than the two allowed: m005 and m047 (reset values argued, not proved, to be unobservable) and m007 (not equivalent at the data buffer port, explained there). Rows m037, m040 and m041 of `sch_min` survive their tests, are not enabled and have neither a killing test nor a proof. Row m031 is proved equivalent by its induction proof in `dv/mutants/proofs/m031`.
-- `sch_min` is past about 600 lines of logic and is not split yet.
-- The message model's runs are cut to fit five minutes, and both models leave features out (listed in "Scilla-HN protocol models"). Tainted sets and turn-on are not model-checked.
+- Direct transfer: an RdOwn whose owner answers InvFwd with "victim already sent" and whose home read is then poisoned is granted with its poison, not repaired from the mirror, as "Scilla-HN interface" ("Poison recovery") gives it. `top/dct_fallback_poison` checks it.
+- Two mutant rows survive and are waived in `dv/known_issues.txt`, the most allowed: m007 (not equivalent at the data buffer port, explained there) and m037 (the reset value of the pool's queued-line flag is never read, but the induction proof at `sch_min` did not finish within the runner's limit). m005, m031 and m047 are proved equivalent by induction proofs in `dv/mutants/proofs`. Rows m040 and m041 left the table because their lines are gone: the receiver's event flag was redundant and the shadow's hit-way encoder became a hit vector.
+- The message model's runs are cut to fit five minutes, and both models leave features out (listed in "Scilla-HN protocol models"). Tainted sets, turn-on and the resource claim of waiting park entries are not model-checked.
 - Verilator runs no `sch_sf` unit test, because its bench takes minutes to build there. The team simulator runs all of them.
-- Coverage runs outside CI, one testbench build at a time (`make top-cov TOP_COV_BUILD=<build>`, `min64` unless named). The minimal build was last measured before mirroring (95.2% of lines). The exclusion list, the test plan's cover points in the coverage report, formal proofs of the protocol properties, `make pnr` (256 sets, all 64 trackers) and equivalence checking are not set up yet.
+- Coverage runs outside CI, one testbench build at a time. The default build has 94.6% of lines and 96.7% of branches (`make top-cov TOP_COV_BUILD=def64`, before failover landed), and the minimal build was last measured before mirroring (95.2% of lines). The exclusion list, the test plan's cover points in the coverage report, formal proofs of the protocol properties, `make pnr` (256 sets, all 64 trackers) and equivalence checking are not set up yet.
