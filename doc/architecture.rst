@@ -493,8 +493,14 @@ remains, which is the requester alone. For a RdShared this means we invalidate
 all copies and grant Shared to the requester. A Dgd would leave sharers that no
 entry lists. A WrIO or AMO miss in a tainted set takes no entry, but it must
 still recall a copy that the lost entry may have named, so it sends the same
-broadcast Inv and marks its tracker to take dirty data from any agent. The
-taint lasts until reset.
+broadcast Inv and marks its tracker to take dirty data from any agent. A RdIO
+miss there does the same. We use Inv and not Dgd for it because a downgraded
+owner would keep a Shared copy that no entry lists, and the failover walk
+recalls only what the SF lists. The tracker writes any dirty data to memory and
+returns it in the IoRdData. On a mirrored slice it then sends a HomeWrite with
+the same line. Nothing else would take the old owner's InvWB copy at the
+mirror, so without it the mirror copy would stay stale and the copy would wait
+in its list until it aged out. The taint lasts until reset.
 
 Victim choice and the eviction buffer
 -------------------------------------

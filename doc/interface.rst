@@ -943,6 +943,11 @@ RdIO
    * - Exclusive (Z may be R)
      - Dgd to Z. Z's dirty data is written to memory. IoRdData from Z's data.
      - Shared {Z}, or Unowned when Z answered victim-sent
+   * - Miss in a tainted set
+     - Inv to all 32 agents, R included. Dirty data from any of them is
+       written to memory and returned in IoRdData. Memory is read only when
+       none came back.
+     - Unowned, no entry
 
 RdIO needs no CompAck. The line stays Busy until the IoRdData has left.
 
@@ -1047,8 +1052,11 @@ every answer and any owner's data, and then grants. The new entry lists the
 requester alone. For RdShared this means every holder is invalidated and the
 requester is granted Shared. A WrIO or AMO that misses in a tainted set takes
 no entry but recalls the line in the same way: Inv to all 32 agents, and
-memory is read only when no owner answered with dirty data. The set stays
-tainted until reset.
+memory is read only when no owner answered with dirty data. A RdIO that misses
+in a tainted set is served the same way, and the owner's dirty data is written
+to memory and returned in IoRdData. It sends Inv rather than Dgd because a
+downgraded owner would keep a copy that no entry lists. The set stays tainted
+until reset.
 
 Direct transfer
 ---------------
@@ -1823,8 +1831,9 @@ logged as ``RSP_UNEXPECTED``, and only the count is retired. For example, with
      - Read the mirror copy at home priority and send RecoveryData to the
        home, or FillFail
    * - HomeWrite
-     - An AMO or WrIO changed the line. ADDR, SET, WAY, XID. HomeData
-       follows on DAT, matched by XID.
+     - An AMO or WrIO changed the line, or a RdIO that missed in a tainted
+       set read it. ADDR, SET, WAY, XID. HomeData follows on DAT, matched by
+       XID.
      - Write the HomeData into the mirror copy
    * - Stop
      - Mirroring is being turned off
@@ -1869,6 +1878,8 @@ Records per transaction
      - OwnerSnoop Z
    * - WrIO or AMO
      - OwnerSnoop Z when owned, then HomeWrite
+   * - RdIO missing in a tainted set
+     - HomeWrite
    * - SF eviction of an owned line
      - OwnerSnoop of the owner, queued in the same dispatch as the eviction
        and ahead of any record of the line that takes the way
@@ -1883,8 +1894,12 @@ A line Exclusive to the requester (its VictimWB is in flight) counts as
 Exclusive to Z with Z = R, so the OwnerSnoop names R and takes R's VictimWB
 copy. A miss in a tainted set counts as a line Shared by other agents: an
 ownership grant sends Inv and then Grant and waits for the MirrorAck, and a
-RdShared sends no record. In an SF eviction's OwnerSnoop, ``SNP_XID`` is the
-eviction entry.
+RdShared sends no record. A RdIO that misses there sends HomeWrite with the
+line it returned. The owner that the lost entry named copies its InvWB to the
+mirror, and no OwnerSnoop takes that copy. The HomeWrite takes it, as every
+record of a line whose shadow entry names an owner does (see `Record
+stream`_), and then writes the HomeData, which holds the same data. In an SF
+eviction's OwnerSnoop, ``SNP_XID`` is the eviction entry.
 
 An ownership grant waits for the MirrorAck that retires the Inv or OwnerSnoop
 before it, as for any other invalidation, except when the mirror is the only
@@ -1901,9 +1916,9 @@ Only ownership grants wait for a MirrorAck. DataAck and IoRdData after an
 OwnerSnoop leave as soon as the home has the data. The Grant record of an OwnAck
 is sent once the grant's data is good, whether it came from memory, from a
 recovery or from the old owner, so the OwnerSnoop or Inv always comes first.
-The HomeWrite of a WrIO is sent when the merged line is complete, and its
-HomeData (two beats, ``DAT_TGT`` the partner) follows the record. WrDone does
-not wait for the MirrorAck.
+The HomeWrite of a WrIO is sent when the merged line is complete, that of a
+RdIO once its IoRdData has left, and the HomeData (two beats, ``DAT_TGT`` the
+partner) follows the record. WrDone does not wait for the MirrorAck.
 
 Mirror fills
 ------------

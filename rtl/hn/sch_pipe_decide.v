@@ -276,7 +276,15 @@ module sch_pipe_decide (
       grant = GRANT_IO_READ;
       buf_need = 1'b1;
       pinned = hit;
-      if (hit_excl) begin
+      if (!hit && tainted) begin
+        // Recalled as for WrIO. A Dgd would leave the lost owner a copy that no entry lists,
+        // and the failover walk could not recall it.
+        snp_kind = SNP_KIND_INV;
+        snp_vec = {AGENTS{1'b1}};
+        any_owner = 1'b1;
+        read_after = 1'b1;
+        buf_dat_wait = 1'b1;
+      end else if (hit_excl) begin
         owner_wait = 1'b1;
         read_after = 1'b1;
         buf_dat_wait = 1'b1;

@@ -926,7 +926,13 @@ module tb_sch_pipe;
         p.grant = 3'd4;
         p.pinned = state != SF_INVALID;
         p.buf_valid = 1'b1;
-        if (excl) begin
+        if (tainted && state == SF_INVALID) begin
+          // a miss in a tainted set recalls the line from every agent, as for WrIO
+          p.kind = KIND_INV;
+          p.vec = '1;
+          p.any_owner = 1'b1;
+          p.read_after = 1'b1;
+        end else if (excl) begin
           p.owner_wait = 1'b1;
           p.read_after = 1'b1;
           p.kind = KIND_DGD;
@@ -2346,7 +2352,7 @@ module tb_sch_pipe;
 
   task automatic test_tainted();
     no_resource_retry();
-    set_pool(1, 6);
+    set_pool(1, 7);
     agents_used = 8;
     random_stimulus = 1'b0;
     stimulus_on = 1'b1;
@@ -2370,6 +2376,10 @@ module tb_sch_pipe;
     issue_request(7, 5, REQ_AMO);
     wait_idle(500);
     if (count_broadcast != 4) fail($sformatf("%0d broadcast snoops, expected 4", count_broadcast));
+    // and so does a RdIO miss
+    issue_request(0, 6, REQ_RD_IO);
+    wait_idle(500);
+    if (count_broadcast != 5) fail($sformatf("%0d broadcast snoops after a RdIO miss, expected 5", count_broadcast));
     // a hit in the tainted set is served as usual
     issue_request(3, 1, REQ_RD_SHARED);
     wait_idle(500);

@@ -2723,6 +2723,57 @@ module tb_sch_trk;
     end
   endtask
 
+  // RdIO miss in a tainted set of a mirrored line: Inv to every agent, the dirty line to memory
+  // and the requester, then HomeWrite and HomeData once the IoRdData has left
+  task automatic case_mirror_tainted_rdio;
+    logic [ADDR_W-1:0] a;
+    int rec_at;
+    dat_msg_t msg;
+    begin
+      a = line_addr(56);
+      snp_mirrored_expect = 1'b1;
+      next_any_owner = 1'b1;
+      mirror_next(2'd0, 0, 0);
+      start(6'd37, G_IO_READ, 6'd5, 8'h9c, a, K_INV, '1, 0, 0, 1, 6'd22, 0, 1, '1);
+      next_any_owner = 1'b0;
+      mirror_clear();
+      expect_snp(SNP_INV, '1, 7'd37, a);
+      snp_mirrored_expect = 1'b0;
+      for (int b = 0; b < AGENTS; b++) begin
+        if (b == 12) send_dat(DAT_INV_WB, 6'd12, 7'd37, 0, 6'd22);
+        else send_rsp(RSP_INV_ACK, NODE_W'(b), 7'd37, 0);
+        if (rec_log.size() != 0) fail("HomeWrite before every answer was in");
+      end
+      expect_dat(DAT_IO_RD_DATA, GRANT_I, 6'd5, 8'h9c, 7'd0, a, 6'd22);
+      expect_rec(REC_HOME_WRITE, 7'd37, a, 4'd0, 6'd0, rec_at);
+      wait_dat();
+      msg = dat_log.pop_front();
+      if (msg.cycle <= rec_at) fail("HomeData ahead of its HomeWrite record");
+      if (msg.hdr[DAT_OPC_LSB+:DAT_OPC_W] != DAT_HOME_DATA || msg.hdr[DAT_TGT_LSB+:NODE_W] != PARTNER_NODE ||
+          msg.hdr[DAT_XID_LSB+:XID_W] != 7'd37 || msg.hdr[DAT_ADDR_LSB+:ADDR_W] != a || msg.buf_line != 6'd22)
+        fail("HomeData header or line mismatch");
+      expect_write(a, 6'd22, 8'd37, 0);
+      expect_not_done(6'd37, 0, 10);
+      if (free_count_line[22] != 0) fail("line freed before the HomeData left");
+      retire(7'd37);
+      expect_done(6'd37, 1);
+      expect_freed(6'd22, 1);
+
+      // the same read without mirroring sends no record
+      next_any_owner = 1'b1;
+      start(6'd37, G_IO_READ, 6'd5, 8'h9d, a, K_INV, '1, 0, 0, 1, 6'd23, 0, 1, '1);
+      next_any_owner = 1'b0;
+      expect_snp(SNP_INV, '1, 7'd37, a);
+      for (int b = 0; b < AGENTS; b++) send_rsp(RSP_INV_ACK, NODE_W'(b), 7'd37, 0);
+      expect_dat(DAT_IO_RD_DATA, GRANT_I, 6'd5, 8'h9d, 7'd0, a, 6'd23);
+      if (rd_q_log.size() != 1 || rd_q_log[0] != 8'd37) fail("no single memory read without dirty data");
+      void'(rd_q_log.pop_front());
+      expect_no_rec(20);
+      expect_done(6'd37, 2);
+      expect_freed(6'd23, 1);
+    end
+  endtask
+
   // A poisoned AMO on a mirrored line writes nothing, so it owes no HomeWrite
   task automatic case_mirror_amo_poison;
     logic [ADDR_W-1:0] a;
@@ -3259,6 +3310,7 @@ module tb_sch_trk;
         case_mirror_fetch_fail();
       end
       "mirror_wrio": case_mirror_wrio();
+      "mirror_tainted_rdio": case_mirror_tainted_rdio();
       "mirror_amo": begin
         case_mirror_amo();
         case_mirror_amo_poison();
