@@ -1022,6 +1022,12 @@ that they are written with it.
      - The same with an AMO: every agent is snooped, the AMO works on the old
        owner's dirty word, and memory holds the result
      - runs in ``def64``
+   * - ``tainted_rdio``, ``tainted_rdio_mirrored``, ``tainted_rdio_unmirrored``
+     - After a double-bit error on a Modified entry, a RdIO that misses in the
+       tainted set sends Inv to all 32 agents and returns the old owner's
+       dirty data. Memory holds that data afterwards, and so does the mirror
+       copy when mirroring is on.
+     - runs in ``min64``, and in ``def64`` with mirroring on and off
    * - ``io_from_owner``
      - RdIO and WrIO from the agent that holds the line Modified snoop that
        agent, complete, and merge its data

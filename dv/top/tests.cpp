@@ -426,6 +426,54 @@ void test_tainted_wrio(Env& env) {
   env.cov.require("snoop.inv.I");
 }
 
+// A RdIO that misses in a tainted set recalls the line from every agent, so it returns the old
+// owner's dirty data, and memory and the mirror copy end with that data too
+void test_tainted_rdio(Env& env) {
+  u64 line = env.random_line(0);
+  int home = home_slice_of(line);
+  u32 inject = (1u << ECC_INJECT_ARM_BIT) | (1u << ECC_INJECT_DOUBLE_BIT) | (3u << ECC_INJECT_BIT_A_LSB) |
+               (9u << ECC_INJECT_BIT_B_LSB);
+  env.write_reg(home, REG_ECC_INJECT, inject);
+  issue(env, 0, OP_STORE, line, 8, value_of(0, 25));
+  settle(env);
+  env.ref.expect_error(home, ERR_SF_UNCORRECTABLE, 1, 4);
+  expect_state(env, 0, line, ST_M);
+
+  std::vector<int> seen(AGENTS);
+  for (int a = 0; a < AGENTS; ++a) seen[(size_t)a] = env.agents[(size_t)a]->snoops_seen;
+  u64 reads = env.ref.io_reads_checked;
+  issue(env, 1, OP_RDIO, line);
+  settle(env);
+  expect(env.ref.io_reads_checked == reads + 1, "the RdIO in a tainted set returned no checked IoRdData");
+  for (int a = 0; a < AGENTS; ++a)
+    expect(env.agents[(size_t)a]->snoops_seen > seen[(size_t)a],
+           "agent " + std::to_string(a) + " got no snoop from a RdIO miss in a tainted set");
+  expect_state(env, 0, line, ST_I);
+
+  // memory, and the mirror copy when mirrored, hold the old owner's data
+  env.run(300);
+  const LineData& expected = env.ref.golden(line);
+  LineData copy;
+  bool poison[2];
+  env.mem[home]->read_line(line, copy, poison);
+  expect(!poison[0] && !poison[1] && copy == expected, "memory after a RdIO in a tainted set: expected " +
+                                                           hex_line(expected) + ", seen " + hex_line(copy));
+  if (env.mirror_active[home]) {
+    env.mem[1 - home]->read_line(mirror_line(line), copy, poison);
+    expect(!poison[0] && !poison[1] && copy == expected, "mirror copy after a RdIO in a tainted set: expected " +
+                                                             hex_line(expected) + ", seen " + hex_line(copy));
+  }
+
+  // the next owner gets an entry again, so its line is read with a Dgd of that owner alone
+  issue(env, 2, OP_STORE, line, 0, value_of(2, 25));
+  settle(env);
+  issue(env, 3, OP_RDIO, line);
+  settle(env);
+  expect_state(env, 2, line, ST_S);
+  env.cov.require("snoop.inv.M");
+  env.cov.require("snoop.inv.I");
+}
+
 // RdIO and WrIO from the line's owner snoop the owner instead of waiting for a victim
 void test_io_from_owner(Env& env) {
   u64 line = env.random_line(0);
@@ -595,6 +643,7 @@ const std::map<std::string, std::function<void(Env&)>>& test_table() {
       {"ecc_single", [](Env& env) { test_ecc(env, false); }},
       {"tainted_rdshared", test_tainted_rdshared},
       {"tainted_wrio", test_tainted_wrio},
+      {"tainted_rdio", test_tainted_rdio},
       {"io_from_owner", test_io_from_owner},
       {"amo_disabled", test_amo_disabled},
       {"bad_requests", test_bad_requests},
