@@ -79,6 +79,7 @@ The slow-corner figure is a synthesis estimate with buffering assumed. No layout
 - `top/mirror_soak_memory_starved` fails its request bound of 20,000 cycles. With every mirror-region write held 64 cycles at AW, each slice completes about one request per 50 cycles while up to 256 can be open at it, so the median request takes about 11,000 cycles and about 2% take longer than 20,000, most of that time held in the retry list, which serves agents in turn rather than oldest first. A refused resend now waits in its park entry under a resource claim, so no request is answered Retry twice and none starves.
 - Under load dominated by a few hot lines, their requests fill the 32-entry park list, each further one is refused, granted and resent, and up to 28 trackers sit reserved for RetryGrants in flight. An agent whose oldest request is such a refused one keeps its held misses behind it until a park entry is spare.
 - Direct transfer: an RdOwn whose owner answers InvFwd with "victim already sent" and whose home read is then poisoned is granted with its poison, not repaired from the mirror (the rule is in "Scilla-HN interface", "Poison recovery"). `top/dct_fallback_poison` checks it.
+- Found by reading, not by a test: a RdShared that misses in a tainted set of a mirrored line sends no record, so the InvWB copy of an owner that the lost SF entry named waits at the mirror with nothing to take it, and the shadow entry keeps naming that owner. After 48 records the copy is dropped, and a later Fill, Fetch, Inv or Grant record of the line then waits for it for good, which stalls the record stream until the mirror timeout and a software abort. WrIO, AMO and RdIO misses in a tainted set send a HomeWrite that takes the copy, and ownership grants send an Inv record that does.
 - Three mutant rows survive and are waived in `dv/known_issues.txt`, one more than the two allowed: m005 and m047 (reset values argued, not proved, to be unobservable) and m007 (not equivalent at the data buffer port, explained there). Rows m037, m040 and m041 of `sch_min` survive their tests, are not enabled and have neither a killing test nor a proof. Row m031 is proved equivalent by its induction proof in `dv/mutants/proofs/m031`.
 - `sch_min` is past about 600 lines of logic and is not split yet.
 - The message model's runs are cut to fit five minutes, and both models leave features out (listed in "Scilla-HN protocol models"). Tainted sets and turn-on are not model-checked.
