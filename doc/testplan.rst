@@ -485,6 +485,14 @@ of "Design review" that the test covers.
        every agent and gets agent 0's data. The RdOwn must complete, the
        stream keep moving and the mirror copy end current.
      - 9, 19
+   * - ``mirror_tainted_rdshared``
+     - The same lost entry, but agent 1 reads the line with RdShared, which
+       snoops every agent and takes agent 0's InvWB. Then 32 stores to lines
+       of other sets send at least 48 records, the mirror copy of the line
+       must be current, and a nearby RdShared (a Fill record), a RdOwn and a
+       RdShared of the line must complete. The mirror copy then equals the
+       home copy, and the mirror logs no ``DAT_UNEXPECTED``.
+     - 9, 19
    * - ``mirror_io_owned``
      - RdIO and WrIO of lines that another agent owns, served at once and
        from the park list behind the owner's own RdOwn while the record stream

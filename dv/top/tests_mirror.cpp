@@ -665,6 +665,80 @@ void test_tainted_owner(Env& env) {
   env.run(500);
 }
 
+// The same lost entry, but the tainted miss is a RdShared. The old owner's InvWB copy must be
+// taken at the mirror before 48 more records retire, or a later Fill or Inv record of the line
+// waits for it for good.
+void test_tainted_rdshared(Env& env) {
+  u64 line = env.random_line(HOME);
+  u64 set_mask = (u64)(env.sf_sets - 1);
+  int nearby = 4;
+  expect((env.cfg.nearby_mask >> nearby) & 1, "test needs agent 4 in NEARBY_MASK");
+  u32 inject = (1u << ECC_INJECT_ARM_BIT) | (1u << ECC_INJECT_DOUBLE_BIT) | (3u << ECC_INJECT_BIT_A_LSB) |
+               (9u << ECC_INJECT_BIT_B_LSB);
+  env.write_reg(HOME, REG_ECC_INJECT, inject);
+  issue(env, 0, OP_STORE, line, 8, value_of(0, 71));
+  settle(env);
+  env.ref.expect_error(HOME, ERR_SF_UNCORRECTABLE, 1, 4);
+  expect_state(env, 0, line, ST_M);
+
+  StreamLog log;
+  log.attach(env);
+  std::vector<int> seen(AGENTS);
+  for (int a = 0; a < AGENTS; ++a) seen[(size_t)a] = agent(env, a).snoops_seen;
+  u64 loads = env.ref.loads_checked;
+  issue(env, 1, OP_LOAD, line, 8);
+  finish(env, 1, "the RdShared that misses in the tainted set");
+  settle(env);
+  expect(env.ref.loads_checked == loads + 1, "the RdShared in a tainted set returned no checked load");
+  for (int a = 0; a < AGENTS; ++a)
+    expect(agent(env, a).snoops_seen > seen[(size_t)a],
+           "agent " + std::to_string(a) + " got no snoop from a RdShared miss in a tainted set");
+  expect_state(env, 0, line, ST_I);
+  expect_state(env, 1, line, ST_S);
+  expect(log.copies.size() == 1 && log.copies[0].src == 0 && log.copies[0].opcode == DAT_INV_WB &&
+             log.copies[0].line == line,
+         "expected one InvWB copy of the line from agent 0 at the mirror");
+
+  // At least 48 records of lines outside the tainted set, so an untaken copy would be dropped
+  size_t before = log.received.size();
+  int filler = 0;
+  while (filler < 32) {
+    u64 other = env.random_line(HOME);
+    if ((other & set_mask) == (line & set_mask)) continue;
+    int id = 8 + filler % 16;
+    issue(env, id, OP_STORE, other, 0, value_of(id, 72 + filler));
+    filler++;
+  }
+  settle(env, 40000);
+  env.run(300);
+  expect(log.received.size() >= before + 48, "fewer than 48 records after the tainted RdShared");
+  check_mirror_copies(env, "after the records that follow the tainted RdShared");
+
+  // The line is asked for again: a Fill record, then an ownership grant and a Dgd of the new owner
+  issue(env, nearby, OP_LOAD, line, 8);
+  finish(env, nearby, "the nearby RdShared of the line after the tainted miss");
+  issue(env, 2, OP_STORE, line, 16, value_of(2, 71));
+  finish(env, 2, "the RdOwn of the line after the tainted miss");
+  issue(env, 3, OP_LOAD, line, 16);
+  finish(env, 3, "the RdShared of the new owner's line");
+  settle(env);
+  expect_state(env, 2, line, ST_S);
+  expect(log.count_sent(REC_FILL, line) == 1, "no Fill record for the nearby read of the Shared line");
+  expect(env.ref.loads_checked == loads + 3, "a load of the line after the tainted miss was not checked");
+
+  // Home and mirror copy agree once traffic is quiet
+  check_mirror_copies(env, "after the line was asked for again");
+  LineData home_copy, mirror_copy;
+  bool home_poison[2], mirror_poison[2];
+  env.mem[HOME]->read_line(line, home_copy, home_poison);
+  env.mem[MIRROR]->read_line(mirror_line(line), mirror_copy, mirror_poison);
+  expect(!home_poison[0] && !home_poison[1] && home_copy == env.ref.golden(line),
+         "home copy: expected " + hex_line(env.ref.golden(line)) + ", seen " + hex_line(home_copy));
+  expect(!mirror_poison[0] && !mirror_poison[1] && mirror_copy == home_copy,
+         "mirror copy " + hex_line(mirror_copy) + " differs from the home copy " + hex_line(home_copy));
+  env.run(500);
+}
+
 // Mirror fills: nearby RdShared of a Shared line, a reader that is not nearby,
 // a nearby miss and a nearby read with fills turned off
 void test_fill(Env& env) {
@@ -1011,6 +1085,7 @@ const std::map<std::string, std::function<void(Env&)>>& mirror_test_table() {
       {"dct_fallback_poison", test_dct_fallback_poison},
       {"mirror_io_owned", test_io_owned},
       {"mirror_tainted_owner", test_tainted_owner},
+      {"mirror_tainted_rdshared", test_tainted_rdshared},
       {"mirror_fill", test_fill},
       {"mirror_fill_fail", test_fill_fail},
       {"mirror_evict_owned_way_reuse", test_evict_owned_way_reuse},
