@@ -497,10 +497,13 @@ broadcast Inv and marks its tracker to take dirty data from any agent. A RdIO
 miss there does the same. We use Inv and not Dgd for it because a downgraded
 owner would keep a Shared copy that no entry lists, and the failover walk
 recalls only what the SF lists. The tracker writes any dirty data to memory and
-returns it in the IoRdData. On a mirrored slice it then sends a HomeWrite with
-the same line. Nothing else would take the old owner's InvWB copy at the
-mirror, so without it the mirror copy would stay stale and the copy would wait
-in its list until it aged out. The taint lasts until reset.
+returns it in the IoRdData. On a mirrored slice the trackers of a RdShared and
+a RdIO miss then send a HomeWrite with the line they returned. Nothing else
+would take the old owner's InvWB copy at the mirror. Without the HomeWrite the
+mirror copy would stay stale, the copy would age out after 48 records, and the
+shadow entry would keep naming the old owner, so the next record of the line
+would wait at the mirror for a copy that is gone. An ownership grant needs no
+HomeWrite, because its Inv record takes the copy. The taint lasts until reset.
 
 Victim choice and the eviction buffer
 -------------------------------------

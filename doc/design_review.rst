@@ -146,12 +146,16 @@ on the default build with the failover units in, not from a full ``make test``.
      - data corruption
      - The way is pinned out of use and its set tainted. A miss in a tainted
        set snoops all agents before it is granted.
-     - unit test ``sch_sf/sf_ecc_double_excl``; top-level ``ecc_double_excl``, ``mirror_tainted_owner``
+     - unit test ``sch_sf/sf_ecc_double_excl``; top-level ``ecc_double_excl``, ``mirror_tainted_owner``, ``mirror_tainted_rdshared``
      - both pass in the minimal build; ``mirror_tainted_owner`` passes with
        mirroring on. It first hung, because the Inv record of the tainted miss
        waited at the mirror for a VictimWB of the lost owner, which answers
        with an InvWB; ordering rule 3 now takes any writeback copy of the
-       named owner
+       named owner. ``mirror_tainted_rdshared`` passes with mirroring on. It
+       first failed, because a tainted RdShared sent no record, so the lost
+       owner's InvWB copy aged out at the mirror and the next Fill record of
+       the line waited for it. That read now sends a HomeWrite, as a tainted
+       RdIO does
    * - 10
      - A slice reset in mid-traffic empties the SF while agents still hold M
        lines of its range.

@@ -860,6 +860,11 @@ RdShared
      - R's VictimWB is in flight. The home waits for it, writes it to memory
        when dirty and grants DataAck (S) from it.
      - Shared {R}
+   * - Miss in a tainted set
+     - Inv to all 32 agents, R included. Dirty data from any of them is
+       written to memory and returned in DataAck (S). Memory is read only
+       when none came back.
+     - Shared {R}
 
 RdShared is always granted Shared, never Exclusive, even when no other agent
 holds the line.
@@ -1055,8 +1060,9 @@ no entry but recalls the line in the same way: Inv to all 32 agents, and
 memory is read only when no owner answered with dirty data. A RdIO that misses
 in a tainted set is served the same way, and the owner's dirty data is written
 to memory and returned in IoRdData. It sends Inv rather than Dgd because a
-downgraded owner would keep a copy that no entry lists. The set stays tainted
-until reset.
+downgraded owner would keep a copy that no entry lists. On a mirrored line a
+RdShared or RdIO miss in a tainted set also sends a HomeWrite record (see
+`Records per transaction`_). The set stays tainted until reset.
 
 Direct transfer
 ---------------
@@ -1831,9 +1837,9 @@ logged as ``RSP_UNEXPECTED``, and only the count is retired. For example, with
      - Read the mirror copy at home priority and send RecoveryData to the
        home, or FillFail
    * - HomeWrite
-     - An AMO or WrIO changed the line, or a RdIO that missed in a tainted
-       set read it. ADDR, SET, WAY, XID. HomeData follows on DAT, matched by
-       XID.
+     - An AMO or WrIO changed the line, or a RdShared or RdIO that missed
+       in a tainted set read it. ADDR, SET, WAY, XID. HomeData follows on
+       DAT, matched by XID.
      - Write the HomeData into the mirror copy
    * - Stop
      - Mirroring is being turned off
@@ -1878,7 +1884,7 @@ Records per transaction
      - OwnerSnoop Z
    * - WrIO or AMO
      - OwnerSnoop Z when owned, then HomeWrite
-   * - RdIO missing in a tainted set
+   * - RdShared or RdIO missing in a tainted set
      - HomeWrite
    * - SF eviction of an owned line
      - OwnerSnoop of the owner, queued in the same dispatch as the eviction
@@ -1892,13 +1898,15 @@ Records per transaction
 
 A line Exclusive to the requester (its VictimWB is in flight) counts as
 Exclusive to Z with Z = R, so the OwnerSnoop names R and takes R's VictimWB
-copy. A miss in a tainted set counts as a line Shared by other agents: an
-ownership grant sends Inv and then Grant and waits for the MirrorAck, and a
-RdShared sends no record. A RdIO that misses there sends HomeWrite with the
-line it returned. The owner that the lost entry named copies its InvWB to the
-mirror, and no OwnerSnoop takes that copy. The HomeWrite takes it, as every
-record of a line whose shadow entry names an owner does (see `Record
-stream`_), and then writes the HomeData, which holds the same data. In an SF
+copy. A miss in a tainted set counts as a line Shared by other agents, so an
+ownership grant sends Inv and then Grant and waits for the MirrorAck. A
+RdShared or RdIO that misses there sends HomeWrite with the line it returned.
+The owner that the lost entry named copies its InvWB to the mirror, and no
+OwnerSnoop takes that copy. The HomeWrite takes it, as every record of a line
+whose shadow entry names an owner does (see `Record stream`_), and then writes
+the HomeData, which holds the same data. Without it the copy would be dropped
+after 48 records while the shadow entry still named that owner, and the next
+Fill, Fetch, Inv or Grant record of the line would wait for it for good. In an SF
 eviction's OwnerSnoop, ``SNP_XID`` is the eviction entry.
 
 An ownership grant waits for the MirrorAck that retires the Inv or OwnerSnoop
@@ -1917,7 +1925,7 @@ OwnerSnoop leave as soon as the home has the data. The Grant record of an OwnAck
 is sent once the grant's data is good, whether it came from memory, from a
 recovery or from the old owner, so the OwnerSnoop or Inv always comes first.
 The HomeWrite of a WrIO is sent when the merged line is complete, that of a
-RdIO once its IoRdData has left, and the HomeData (two beats, ``DAT_TGT`` the
+RdShared or RdIO once its DataAck or IoRdData has left, and the HomeData (two beats, ``DAT_TGT`` the
 partner) follows the record. WrDone does not wait for the MirrorAck.
 
 Mirror fills

@@ -371,15 +371,15 @@ module sch_trk_entry (
       (!grant_rec_need || grant_rec_done);
   // A HomeWrite is queued when the line's new contents are final, and its HomeData leaves from
   // the tracker's line once the record is taken. The IO write starts it at its memory write.
-  // A RdIO that snooped every agent for a lost SF entry rewrites the mirror copy too, because the
-  // owner's copy waits at the mirror for a record that takes it
-  wire hw_io_read = (grant == GRANT_IO_READ) && any_owner;
-  wire hw_need = mirrored && ((grant == GRANT_IO_WRITE) || (grant == GRANT_AMO) || hw_io_read);
+  // A RdShared or RdIO that snooped every agent for a lost SF entry rewrites the mirror copy too,
+  // because the owner's copy waits at the mirror for a record that takes it
+  wire hw_read = any_owner && ((grant == GRANT_IO_READ) || (grant == GRANT_DATA_ACK));
+  wire hw_need = mirrored && ((grant == GRANT_IO_WRITE) || (grant == GRANT_AMO) || hw_read);
   wire poison_now = rd_poison || (rd_done && rd_poisoned);
 
   assign rec_req = fetch_rec || grant_rec_req || hw_rec;
   assign rec_opcode = fetch_rec ? REC_FETCH : (hw_rec ? REC_HOME_WRITE : REC_GRANT);
-  assign rec_owed = active && mirrored && (rec_req || !launched || (hw_io_read && !dat_done));
+  assign rec_owed = active && mirrored && (rec_req || !launched || (hw_read && !dat_done));
   assign buf_req = fetch_buf;
 
   // The poison gate is taken here, ahead of the tracker mux, because the fast grant path has
@@ -390,8 +390,8 @@ module sch_trk_entry (
 
   assign dat_opcode = hw_dat ? DAT_HOME_DATA : ((grant == GRANT_DATA_ACK) ? DAT_DATA_ACK :
       ((grant == GRANT_OWN_ACK) ? DAT_OWN_ACK : DAT_IO_RD_DATA));
-  assign dat_state = (grant == GRANT_DATA_ACK) ? GRANT_S : ((grant == GRANT_OWN_ACK) ?
-      ((owner_dirty && !mirrored) ? GRANT_M : GRANT_E) : GRANT_I);
+  assign dat_state = hw_dat ? GRANT_I : ((grant == GRANT_DATA_ACK) ? GRANT_S :
+      ((grant == GRANT_OWN_ACK) ? ((owner_dirty && !mirrored) ? GRANT_M : GRANT_E) : GRANT_I));
 
   assign wr_buf = vic_wr_req ? vic_line : data_line;
   assign forwarded = fwd || fill_closed;
@@ -623,8 +623,8 @@ module sch_trk_entry (
           dat_done <= 1'b1;
           hw_dat   <= 1'b0;
         end
-        // the HomeWrite of a RdIO waits until the IoRdData has left, since both use our DAT port
-        if (dat_sent && !hw_dat && hw_io_read) begin
+        // a read's HomeWrite waits until its DataAck or IoRdData has left, as both use our DAT port
+        if (dat_sent && !hw_dat && hw_read) begin
           hw_rec <= mirrored;
         end
 

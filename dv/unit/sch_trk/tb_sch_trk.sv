@@ -2774,6 +2774,67 @@ module tb_sch_trk;
     end
   endtask
 
+  // RdShared miss in a tainted set of a mirrored line: the same recall, DataAck from the old
+  // owner's line, then HomeWrite and HomeData. The record is owed from allocation.
+  task automatic case_mirror_tainted_rdshared;
+    logic [ADDR_W-1:0] a;
+    int rec_at;
+    begin
+      a = line_addr(57);
+      snp_mirrored_expect = 1'b1;
+      next_any_owner = 1'b1;
+      mirror_next(2'd0, 0, 0);
+      start(6'd38, G_DATA, 6'd6, 8'h9e, a, K_INV, '1, 0, 0, 1, 6'd24, 0, 1, '1);
+      next_any_owner = 1'b0;
+      mirror_clear();
+      expect_snp(SNP_INV, '1, 7'd38, a);
+      snp_mirrored_expect = 1'b0;
+      for (int b = 0; b < AGENTS; b++) begin
+        if (!rec_owed) fail("HomeWrite of a tainted RdShared not reported owed");
+        if (b == 3) send_dat(DAT_INV_WB, 6'd3, 7'd38, 0, 6'd24);
+        else send_rsp(RSP_INV_ACK, NODE_W'(b), 7'd38, 0);
+        if (rec_log.size() != 0) fail("HomeWrite before every answer was in");
+      end
+      dat_mirrored_expect = 1'b1;
+      expect_dat(DAT_DATA_ACK, GRANT_S, 6'd6, 8'h9e, 7'd38, a, 6'd24);
+      dat_mirrored_expect = 1'b0;
+      expect_rec(REC_HOME_WRITE, 7'd38, a, 4'd2, 6'd0, rec_at);
+      wait_dat();
+      if (dat_log[0].cycle <= rec_at) fail("HomeData ahead of its HomeWrite record");
+      expect_dat(DAT_HOME_DATA, GRANT_I, PARTNER_NODE, 8'h00, 7'd38, a, 6'd24);
+      expect_write(a, 6'd24, 8'd38, 0);
+      send_rsp(RSP_COMP_ACK, 6'd6, 7'd38, 0);
+      expect_not_done(6'd38, 0, 10);
+      if (free_count_line[24] != 0) fail("line freed before the HomeWrite retired");
+      retire(7'd38);
+      expect_done(6'd38, 1);
+      expect_freed(6'd24, 1);
+      if (rec_owed) fail("records reported owed after the HomeWrite retired");
+
+      // without dirty data the HomeData is the memory read
+      next_any_owner = 1'b1;
+      mirror_next(2'd0, 0, 0);
+      start(6'd38, G_DATA, 6'd6, 8'h9f, a, K_INV, '1, 0, 0, 1, 6'd25, 0, 1, '1);
+      next_any_owner = 1'b0;
+      mirror_clear();
+      snp_mirrored_expect = 1'b1;
+      expect_snp(SNP_INV, '1, 7'd38, a);
+      snp_mirrored_expect = 1'b0;
+      for (int b = 0; b < AGENTS; b++) send_rsp(RSP_INV_ACK, NODE_W'(b), 7'd38, 0);
+      dat_mirrored_expect = 1'b1;
+      expect_dat(DAT_DATA_ACK, GRANT_S, 6'd6, 8'h9f, 7'd38, a, 6'd25);
+      dat_mirrored_expect = 1'b0;
+      if (rd_q_log.size() != 1 || rd_q_log[0] != 8'd38) fail("no single memory read without dirty data");
+      void'(rd_q_log.pop_front());
+      expect_rec(REC_HOME_WRITE, 7'd38, a, 4'd2, 6'd0, rec_at);
+      expect_dat(DAT_HOME_DATA, GRANT_I, PARTNER_NODE, 8'h00, 7'd38, a, 6'd25);
+      send_rsp(RSP_COMP_ACK, 6'd6, 7'd38, 0);
+      retire(7'd38);
+      expect_done(6'd38, 2);
+      expect_freed(6'd25, 1);
+    end
+  endtask
+
   // A poisoned AMO on a mirrored line writes nothing, so it owes no HomeWrite
   task automatic case_mirror_amo_poison;
     logic [ADDR_W-1:0] a;
@@ -3311,6 +3372,7 @@ module tb_sch_trk;
       end
       "mirror_wrio": case_mirror_wrio();
       "mirror_tainted_rdio": case_mirror_tainted_rdio();
+      "mirror_tainted_rdshared": case_mirror_tainted_rdshared();
       "mirror_amo": begin
         case_mirror_amo();
         case_mirror_amo_poison();

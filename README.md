@@ -80,7 +80,6 @@ The slow-corner figure is a synthesis estimate with buffering assumed. No layout
 - A failover started at both slices of a pair before either hands over is not detected and its outcome is not defined ("Scilla-HN interface", "Failover"). No test runs it.
 - Under load dominated by a few hot lines, their requests fill the 32-entry park list, each further one is refused, granted and resent, and up to 28 trackers sit reserved for RetryGrants in flight. An agent whose oldest request is such a refused one keeps its held misses behind it until a park entry is spare.
 - Direct transfer: an RdOwn whose owner answers InvFwd with "victim already sent" and whose home read is then poisoned is granted with its poison, not repaired from the mirror, as "Scilla-HN interface" ("Poison recovery") gives it. `top/dct_fallback_poison` checks it.
-- Shown by the top-level test `mirror_tainted_rdshared`: a RdShared that misses in a tainted set of a mirrored line sends no record, so the InvWB copy of an owner that the lost SF entry named waits at the mirror with nothing to take it, and the shadow entry keeps naming that owner. After 48 records the copy is dropped, and a later Fill, Fetch, Inv or Grant record of the line then waits for it for good, which stalls the record stream until the mirror timeout and a software abort. WrIO, AMO and RdIO misses in a tainted set send a HomeWrite that takes the copy, and ownership grants send an Inv record that does.
 - Two mutant rows survive and are waived in `dv/known_issues.txt`, the most allowed: m007 (not equivalent at the data buffer port, explained there) and m037 (the reset value of the pool's queued-line flag is never read, but the induction proof at `sch_min` did not finish within the runner's limit). m005, m031 and m047 are proved equivalent by induction proofs in `dv/mutants/proofs`. Rows m040 and m041 left the table because their lines are gone: the receiver's event flag was redundant and the shadow's hit-way encoder became a hit vector.
 - The message model's runs are cut to fit five minutes, and both models leave features out (listed in "Scilla-HN protocol models"). Tainted sets, turn-on and the resource claim of waiting park entries are not model-checked.
 - Verilator runs no `sch_sf` unit test, because its bench takes minutes to build there. The team simulator runs all of them.
