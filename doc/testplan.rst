@@ -1021,11 +1021,11 @@ that they are written with it.
    * - Test
      - What it checks
      - State
-   * - ``tainted_rdshared``
+   * - ``tainted_rdshared``, ``tainted_rdshared_mirrored``
      - After a double-bit error on an Exclusive entry, a RdShared miss in the
        tainted set invalidates every holder, the old owner ends Invalid, a
        later RdOwn invalidates the reader, and every load sees the last store
-     - runs
+     - runs in ``min64``, and in ``def64`` with mirroring on
    * - ``tainted_wrio``, ``tainted_wrio_mirrored``
      - After a double-bit error on a Modified entry, a partial WrIO that
        misses in the tainted set sends Inv to all 32 agents, the old owner
