@@ -500,9 +500,9 @@ recalls only what the SF lists. The tracker writes any dirty data to memory and
 returns it in the IoRdData. On a mirrored slice the trackers of a RdShared and
 a RdIO miss then send a HomeWrite with the line they returned. Nothing else
 would take the old owner's InvWB copy at the mirror. Without the HomeWrite the
-mirror copy would stay stale, the copy would age out after 48 records, and the
-shadow entry would keep naming the old owner, so the next record of the line
-would wait at the mirror for a copy that is gone. An ownership grant needs no
+mirror copy would stay stale, the copy would age out, and the shadow entry
+would keep naming the old owner, so the next record of the line would wait at
+the mirror for a copy that is gone. An ownership grant needs no
 HomeWrite, because its Inv record takes the copy. The taint lasts until reset.
 
 Victim choice and the eviction buffer

@@ -1904,10 +1904,10 @@ RdShared or RdIO that misses there sends HomeWrite with the line it returned.
 The owner that the lost entry named copies its InvWB to the mirror, and no
 OwnerSnoop takes that copy. The HomeWrite takes it, as every record of a line
 whose shadow entry names an owner does (see `Record stream`_), and then writes
-the HomeData, which holds the same data. Without it the copy would be dropped
-after 48 records while the shadow entry still named that owner, and the next
-Fill, Fetch, Inv or Grant record of the line would wait for it for good. In an SF
-eviction's OwnerSnoop, ``SNP_XID`` is the eviction entry.
+the HomeData, which holds the same data. Without it the copy would age out
+while the shadow entry still named that owner, and the next Fill, Fetch, Inv or
+Grant record of the line would wait for it for good. In an SF eviction's
+OwnerSnoop, ``SNP_XID`` is the eviction entry.
 
 An ownership grant waits for the MirrorAck that retires the Inv or OwnerSnoop
 before it, as for any other invalidation, except when the mirror is the only
@@ -1925,8 +1925,9 @@ OwnerSnoop leave as soon as the home has the data. The Grant record of an OwnAck
 is sent once the grant's data is good, whether it came from memory, from a
 recovery or from the old owner, so the OwnerSnoop or Inv always comes first.
 The HomeWrite of a WrIO is sent when the merged line is complete, that of a
-RdShared or RdIO once its DataAck or IoRdData has left, and the HomeData (two beats, ``DAT_TGT`` the
-partner) follows the record. WrDone does not wait for the MirrorAck.
+RdShared or RdIO once its DataAck or IoRdData has left, and the HomeData (two
+beats, ``DAT_TGT`` the partner) follows the record. WrDone does not wait for
+the MirrorAck.
 
 Mirror fills
 ------------
