@@ -2037,10 +2037,40 @@ after a MirrorAck, or after the window has been empty. If the partner does not
 answer, software may write ``CTRL.MIRROR_ABORT``. The write takes effect while
 the drain runs, or when the same write clears ``CTRL.MIRROR_ON``, and is ignored
 otherwise. The home then treats every awaited MirrorAck as received, turns open
-Fills and Fetches into home reads, clears the window and the records not yet
-sent, logs ``MIRROR_ABORT`` and ends the drain as above. MirrorAcks or
-FillFails that arrive after an abort, or at any time while mirroring is off,
-are logged as ``RSP_UNEXPECTED`` and dropped.
+Fetches into home reads, clears the window and the records not yet sent, logs
+``MIRROR_ABORT`` and ends the drain as above. Open Fills are ended as described
+in `Fills at an abort`_. MirrorAcks that arrive after an abort, or at any time
+while mirroring is off, are logged as ``RSP_UNEXPECTED`` and dropped, and so
+are FillFails that no Fill waits for.
+
+Fills at an abort
+-----------------
+
+A Fill record closes R's request at the home, so R expects its answer from the
+mirror. At an abort the home cannot tell whether a partner that has stopped
+answering will still send FillData for a Fill record that has left, and R must
+get exactly one answer. An open Fill is therefore ended by where its record is:
+
+* A Fill record that had not left the home is dropped with the other unsent
+  records. The home reads its own memory and sends DataAck at once, and that
+  DataAck closes R's request, because the Fill never did.
+* A Fill record that had left stays with the mirror. Its tracker waits for R's
+  CompAck, for a FillFail naming it, or for the end of the fill wait,
+  ``MIRROR_TIMEOUT`` cycles after the abort, whichever comes first. A CompAck
+  ends the transaction as for any fill. A FillFail (taken without logging, as
+  before the abort) or the end of the wait makes the home read its own memory
+  and send DataAck. That DataAck closes nothing, and R's CompAck for it ends
+  the transaction.
+
+The line stays Busy until the transaction ends. The drain itself ends at the
+abort as above, and a second abort during the wait starts the wait again.
+Software must make sure that a partner it aborts sends no FillData later than
+``MIRROR_TIMEOUT`` cycles after the abort, for example by resetting it within
+that time. A FillData that reaches R after the wait has ended gives R two
+answers for one request, and the outcome is not defined. For example, with
+``MIRROR_TIMEOUT`` at 4,096 a partner that serves a sent Fill 300 cycles after
+the abort gives R its FillData and the home sends nothing, while a partner
+held in reset gives R the home's DataAck 4,096 cycles after the abort.
 
 Failover
 --------
@@ -2105,8 +2135,8 @@ mirroring off.
 
 If the partner stops answering during the drain (``IRQ.MIRROR_TIMEOUT``),
 software can write ``CTRL.MIRROR_ABORT``. The abort acts as for the mirroring
-drain (awaited MirrorAcks count as received, open Fills and Fetches become home
-reads, and ``MIRROR_ABORT`` is logged), and it also ends the failover without a
+drain (awaited MirrorAcks count as received, open Fetches become home reads,
+open Fills end as in `Fills at an abort`_, and ``MIRROR_ABORT`` is logged), and it also ends the failover without a
 handover. ``FAILOVER_DRAINING``, ``MIRROR_ACTIVE`` and ``CTRL.MIRROR_ON`` clear,
 ``IRQ.MIRROR_OFF_DONE`` is raised and ``FAILOVER_DONE`` is not, the SF walk
 stops, and the slice stays home for its range with mirroring off. Its retry
