@@ -38,12 +38,20 @@ module sch_min_chk (
     hand_retire,
     hand_acted_q,
     writes_idle,
-    shd_hit_vec
+    shd_hit_vec,
+    act,
+    walk_go,
+    shd_err_double,
+    shd_owned_err,
+    owned_q,
+    lost_q
 );
   `include "sch_params.vh"
   `include "sch_dir.vh"
   `include "sch_regs.vh"
   `include "sch_msg.vh"
+  parameter SF_SETS = 2048;
+  localparam OWNED_W = $clog2(SF_SETS) + WAY_W + 1;
 
   input clk;
   input rst_n;
@@ -83,6 +91,12 @@ module sch_min_chk (
   input hand_acted_q;
   input writes_idle;
   input [SF_WAYS-1:0] shd_hit_vec;
+  input act;
+  input walk_go;
+  input shd_err_double;
+  input shd_owned_err;
+  input [OWNED_W-1:0] owned_q;
+  input [OWNED_W-1:0] lost_q;
 
   // Handshakes hold their payload
   a_rsp_hold :
@@ -172,6 +186,22 @@ module sch_min_chk (
 
   // A shadow row holds a line in one way at most
   a_hit_onehot : assert property (@(posedge clk) disable iff (!rst_n) $onehot0(shd_hit_vec));
+
+  // Every lost way counted for Handover was owned, so it is still in the count of owned entries.
+  // This cannot hold once a row has shown a lost way and a bad owned bit in one read, because
+  // such a way is counted whether it was owned or not.
+  reg owned_unsure;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      owned_unsure <= 1'b0;
+    end else if (walk_go) begin
+      owned_unsure <= 1'b0;
+    end else if (act && shd_err_double && shd_owned_err) begin
+      owned_unsure <= 1'b1;
+    end
+  end
+  a_lost_owned :
+  assert property (@(posedge clk) disable iff (!rst_n) !owned_unsure |-> lost_q <= owned_q);
 
   // Promotion: only when Handover retires with every write done, then held until reset
   a_promote_on_handover :
@@ -356,5 +386,32 @@ module sch_min_pool_chk (
 
 endmodule
 
-bind sch_min sch_min_chk u_min_chk (.*);
+// Owned bits agree with their entries where both are good
+module sch_min_shadow_chk (
+    clk,
+    rst_n,
+    read_s2,
+    double_s2,
+    owned_bad_s2,
+    owned_s2,
+    entry_owned_s2
+);
+  `include "sch_params.vh"
+
+  input clk;
+  input rst_n;
+  input read_s2;
+  input [SF_WAYS-1:0] double_s2;
+  input owned_bad_s2;
+  input [SF_WAYS-1:0] owned_s2;
+  input [SF_WAYS-1:0] entry_owned_s2;
+
+  a_owned_agree :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_s2 && !owned_bad_s2 |-> ((owned_s2 ^ entry_owned_s2) & ~double_s2) == '0);
+
+endmodule
+
+bind sch_min sch_min_chk #(.SF_SETS(SF_SETS)) u_min_chk (.*);
+bind sch_min_shadow sch_min_shadow_chk u_min_shadow_chk (.*);
 bind sch_min_pool sch_min_pool_chk u_min_pool_chk (.*);

@@ -346,7 +346,8 @@ module sch_min (
   wire shd_lost;
   wire shd_err_single;
   wire shd_err_double;
-  wire [SF_WAYS-1:0] shd_err_double_vec;
+  wire [SF_WAYS-1:0] shd_lost_owned;
+  wire shd_owned_err;
   wire [WAY_W-1:0] shd_err_way;
   wire shd_err_several;
   wire [TAG_W-1:0] shd_err_tag;
@@ -381,7 +382,8 @@ module sch_min (
       .shd_eng_lost(shd_lost),
       .shd_eng_err_single(shd_err_single),
       .shd_eng_err_double(shd_err_double),
-      .shd_eng_err_double_vec(shd_err_double_vec),
+      .shd_eng_lost_owned(shd_lost_owned),
+      .shd_eng_owned_err(shd_owned_err),
       .shd_eng_err_way(shd_err_way),
       .shd_eng_err_several(shd_err_several),
       .shd_eng_err_tag(shd_err_tag),
@@ -643,8 +645,9 @@ module sch_min (
         act_retire = 1'b1;
       end
 
-      // A row read with an error is written back, corrected and with its set marked lost
-      if (shd_err_single || shd_err_double) begin
+      // A row read with an error is written back, corrected and with its set marked lost. A bad
+      // owned bit is rewritten from the entries without an event.
+      if (shd_err_single || shd_err_double || shd_owned_err) begin
         shd_wr_valid = 1'b1;
       end
     end
@@ -679,15 +682,15 @@ module sch_min (
     end
   end
 
-  // Ways lost to uncorrectable errors. The count of owned entries keeps one for a lost entry that
-  // named an owner, so Handover waits only until no more are counted than ways were lost.
+  // Owned ways lost to uncorrectable errors. The count of owned entries keeps one for each, since
+  // a lost entry reads as empty, so Handover waits only until no more are counted than these.
   // The ways are counted first and added once, saturating, because a chain of sixteen
   // increments does not fit the cycle
   reg [WAY_W:0] lost_ways;
   always @(*) begin
     lost_ways = {(WAY_W + 1) {1'b0}};
     for (way = 0; way < SF_WAYS; way = way + 1) begin
-      lost_ways = lost_ways + {{WAY_W{1'b0}}, shd_err_double_vec[way]};
+      lost_ways = lost_ways + {{WAY_W{1'b0}}, shd_lost_owned[way]};
     end
   end
 

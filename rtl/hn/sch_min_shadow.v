@@ -3,7 +3,8 @@
 // one cycle and corrected and compared in the next, where the decoded row is kept for the write
 // that follows. An entry with an uncorrectable error reads as empty and marks its set lost, and
 // every entry of that set is written with the lost bit until the next clear walk. The walk runs
-// after reset and again when asked, one set per cycle.
+// after reset and again when asked, one set per cycle. Each row also keeps one owned bit per way
+// under a parity bit, so that a lost way can still be told owned or not.
 
 module sch_min_shadow (
     clk,
@@ -23,7 +24,8 @@ module sch_min_shadow (
     shd_eng_lost,
     shd_eng_err_single,
     shd_eng_err_double,
-    shd_eng_err_double_vec,
+    shd_eng_lost_owned,
+    shd_eng_owned_err,
     shd_eng_err_way,
     shd_eng_err_several,
     shd_eng_err_tag,
@@ -56,6 +58,9 @@ module sch_min_shadow (
   localparam ENTRY_W = SHD_TAG_LSB + TAG_W;
   localparam CODE_W = ENTRY_W + entry_check_bits(ENTRY_W) + 1;
   localparam ROW_BITS = SF_WAYS * CODE_W;
+  localparam OWNED_LSB = ROW_BITS;
+  localparam PARITY_BIT = OWNED_LSB + SF_WAYS;
+  localparam RAM_W = PARITY_BIT + 1;
   localparam [SET_W-1:0] LAST_SET = {SET_W{1'b1}};
 
   input clk;
@@ -77,7 +82,8 @@ module sch_min_shadow (
   output reg shd_eng_lost;
   output reg shd_eng_err_single;
   output reg shd_eng_err_double;
-  output reg [SF_WAYS-1:0] shd_eng_err_double_vec;
+  output reg [SF_WAYS-1:0] shd_eng_lost_owned;
+  output reg shd_eng_owned_err;
   output reg [WAY_W-1:0] shd_eng_err_way;
   output reg shd_eng_err_several;
   output reg [TAG_W-1:0] shd_eng_err_tag;
@@ -113,7 +119,8 @@ module sch_min_shadow (
   end
 
   // Row write: each way keeps its corrected entry, is cleared, or takes the new one
-  wire [ROW_BITS-1:0] write_row;
+  wire [  RAM_W-1:0] write_row;
+  wire [SF_WAYS-1:0] write_owned;
   generate
     for (g = 0; g < SF_WAYS; g = g + 1) begin : g_enc
       localparam [WAY_W-1:0] WAY = g;
@@ -127,8 +134,12 @@ module sch_min_shadow (
           .data(marked),
           .code(write_row[g*CODE_W+:CODE_W])
       );
+      assign write_owned[g] = next[SHD_VALID_BIT] && next[SHD_OWNED_BIT];
     end
   endgenerate
+
+  assign write_row[OWNED_LSB+:SF_WAYS] = write_owned;
+  assign write_row[PARITY_BIT] = ^write_owned;
 
   // The walk writes the code of an all-zero entry, which is invalid
   wire [CODE_W-1:0] invalid_code;
@@ -139,18 +150,18 @@ module sch_min_shadow (
       .code(invalid_code)
   );
 
-  wire [ROW_BITS-1:0] read_row;
+  wire [RAM_W-1:0] read_row;
   wire ram_write = shd_walking || eng_shd_wr_valid;
 
   sch_ram_sp #(
-      .WIDTH(ROW_BITS),
+      .WIDTH(RAM_W),
       .DEPTH(SF_SETS)
   ) u_ram (
       .clk(clk),
       .en(ram_write || eng_shd_rd_valid),
       .we(ram_write),
       .addr(shd_walking ? walk_set : (eng_shd_wr_valid ? eng_shd_wr_set : eng_shd_rd_set)),
-      .wdata(shd_walking ? {SF_WAYS{invalid_code}} : write_row),
+      .wdata(shd_walking ? {1'b0, {SF_WAYS{1'b0}}, {SF_WAYS{invalid_code}}} : write_row),
       .rdata(read_row)
   );
 
@@ -216,15 +227,31 @@ module sch_min_shadow (
     end
   end
 
+  // Owned bits of the lost ways. After a parity error, an owned bit that disagrees with its good
+  // entry is the bad one, and the rest can be trusted. Otherwise the bad bit may be a lost way's,
+  // so every lost way is taken as owned and Handover does not wait for it.
+  wire [SF_WAYS-1:0] owned_s2 = read_row[OWNED_LSB+:SF_WAYS];
+  wire owned_bad_s2 = ^read_row[PARITY_BIT:OWNED_LSB];
+  wire [SF_WAYS-1:0] entry_owned_s2;
+  generate
+    for (g = 0; g < SF_WAYS; g = g + 1) begin : g_owned
+      assign entry_owned_s2[g] = entries_s2[g*ENTRY_W+SHD_VALID_BIT] &&
+          entries_s2[g*ENTRY_W+SHD_OWNED_BIT];
+    end
+  endgenerate
+  wire owned_located_s2 = |(~double_s2 & (owned_s2 ^ entry_owned_s2));
+  wire [SF_WAYS-1:0] lost_owned_s2 = double_s2 &
+      (owned_s2 | {SF_WAYS{owned_bad_s2 && !owned_located_s2}});
+
   // Error report: the lowest way with the worst error
   wire [SF_WAYS-1:0] errors_s2 = single_s2 | double_s2;
   wire [SF_WAYS-1:0] report_s2 = (|double_s2) ? double_s2 : single_s2;
-  wire [  WAY_W-1:0] report_way_s2;
+  wire [WAY_W-1:0] report_way_s2;
   // Only the tag of the reported entry is used
   // verilator lint_off UNUSEDSIGNAL
   wire [ENTRY_W-1:0] report_entry_s2;
   // verilator lint_on UNUSEDSIGNAL
-  wire [  TAG_W-1:0] report_tag_s2 = report_entry_s2[SHD_TAG_LSB+:TAG_W];
+  wire [TAG_W-1:0] report_tag_s2 = report_entry_s2[SHD_TAG_LSB+:TAG_W];
 
   // verilator lint_off PINCONNECTEMPTY
   sch_lowest_set #(
@@ -247,12 +274,14 @@ module sch_min_shadow (
       shd_eng_lost <= 1'b0;
       shd_eng_err_single <= 1'b0;
       shd_eng_err_double <= 1'b0;
+      shd_eng_owned_err <= 1'b0;
     end else if (read_s2) begin
       shd_eng_hit <= |hit_s2;
       shd_eng_hit_vec <= hit_s2;
       shd_eng_lost <= lost_s2;
       shd_eng_err_single <= |single_s2;
       shd_eng_err_double <= |double_s2;
+      shd_eng_owned_err <= owned_bad_s2;
     end
   end
 
@@ -261,7 +290,7 @@ module sch_min_shadow (
       shd_eng_entries <= entries_s2;
       shd_eng_found <= found_s2;
       shd_eng_named <= named_s2;
-      shd_eng_err_double_vec <= double_s2;
+      shd_eng_lost_owned <= lost_owned_s2;
       shd_eng_err_way <= report_way_s2;
       shd_eng_err_several <= |(errors_s2 & (errors_s2 - 1'b1));
       shd_eng_err_tag <= report_tag_s2;

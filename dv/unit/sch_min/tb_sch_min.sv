@@ -1548,18 +1548,34 @@ module tb_sch_min;
     quiesce();
   endtask
 
+  // A shadow row holds the entries' code words, then one owned bit per way and their parity
+  localparam SHD_ROW_W = $bits(u_min.u_shadow.u_ram.mem[0]);
+  localparam SHD_OWNED_LSB = SHD_ROW_W - SF_WAYS - 1;
+
   // Flip bits of one entry's code word in the RAM model, as a failing cell would
   task automatic flip_entry(line_t line, int way_index, int bit_a, int bit_b = -1);
     int set;
     int code_w;
     set = line[SET_W-1:0];
-    code_w = $bits(u_min.u_shadow.u_ram.mem[0]) / SF_WAYS;
+    code_w = SHD_OWNED_LSB / SF_WAYS;
     u_min.u_shadow.u_ram.mem[set][way_index*code_w+bit_a] =
         !u_min.u_shadow.u_ram.mem[set][way_index*code_w+bit_a];
     if (bit_b >= 0)
       u_min.u_shadow.u_ram.mem[set][way_index*code_w+bit_b] =
           !u_min.u_shadow.u_ram.mem[set][way_index*code_w+bit_b];
   endtask
+
+  // Flip the owned bit of a way, or with SF_WAYS the parity bit, of a line's shadow row
+  task automatic flip_owned(line_t line, int bit_index);
+    int set;
+    set = line[SET_W-1:0];
+    u_min.u_shadow.u_ram.mem[set][SHD_OWNED_LSB+bit_index] =
+        !u_min.u_shadow.u_ram.mem[set][SHD_OWNED_LSB+bit_index];
+  endtask
+
+  function automatic logic [SF_WAYS:0] owned_bits(line_t line);
+    return u_min.u_shadow.u_ram.mem[line[SET_W-1:0]][SHD_OWNED_LSB+:SF_WAYS+1];
+  endfunction
 
   // A Fill or Fetch the mirror must fail, because the shadow set of its line is lost
   task automatic op_read_lost(line_t line, bit fill);
@@ -1684,6 +1700,98 @@ module tb_sch_min;
     src_hold[8] = 1'b0;
     handover_done(2000);
     if (axi_get(line_c) !== exp_get(line_c)) fail("promoted before agent 8's victim was written");
+  endtask
+
+  task automatic t_handover_lost_owned_bit();
+    data_t stale;
+    // The entry naming agent 7 as owner of line b is lost and so is its owned bit. The parity of
+    // the owned bits fails and no good entry disagrees with its bit, so the lost way is taken as
+    // owned. Handover goes without agent 7's victim rather than wait for it for good.
+    op_grant(line_b, 7);
+    op_grant(line_c, 8);
+    quiesce();
+    flip_entry(line_b, way(line_b), 3, 11);
+    flip_owned(line_b, way(line_b));
+    exp_ev[ERR_SF_UNCORRECTABLE]++;
+    stale = exp_get(line_b);
+    op_evict(line_b);
+    exp_img[line_b] = stale;
+    exp_psn[line_b] = 1'b0;
+    exp_ev[ERR_DAT_UNEXPECTED]++;
+    while (!dat_empty() && !failed) step();
+    op_read_lost(line_b + line_t'(SF_SETS), 1'b0);
+    quiesce();
+    src_hold[8] = 1'b1;
+    op_evict(line_c);
+    send_handover();
+    wait_acked(hand_index - 1);
+    handover_held(300, "agent 8's victim is still awaited");
+    src_hold[8] = 1'b0;
+    handover_done(2000);
+    quiesce();
+    if (held_count() != 0) fail("victim of a lost entry still held after promotion");
+    if (axi_get(line_b) !== stale) fail("victim of a lost entry written");
+    if (axi_get(line_c) !== exp_get(line_c)) fail("promoted before agent 8's victim was written");
+  endtask
+
+  // Lose an invalid way of line c's row, so Handover must still wait for agent 8's victim
+  task automatic lose_invalid_way(line_t line);
+    exp_ev[ERR_SF_UNCORRECTABLE]++;
+    flip_entry(line_c, SF_WAYS - 1, 3, 11);
+    op_read_lost(line, 1'b0);
+    quiesce();
+  endtask
+
+  task automatic handover_after_agent8();
+    src_hold[8] = 1'b1;
+    op_evict(line_c);
+    send_handover();
+    wait_acked(hand_index - 1);
+    handover_held(300, "agent 8's victim is still awaited");
+    src_hold[8] = 1'b0;
+    handover_done(2000);
+    if (axi_get(line_c) !== exp_get(line_c)) fail("promoted before agent 8's victim was written");
+  endtask
+
+  task automatic t_owned_bit_scrub();
+    line_t other;
+    logic [SF_WAYS:0] expect_bits;
+    // A flipped owned bit is rewritten from the entries when a Fill reads its row, with no event,
+    // and a later loss of an invalid way of that row is then told from an owned one
+    other = line_c + (line_t'(1) << SET_W);
+    op_grant(line_c, 8);
+    quiesce();
+    expect_bits = owned_bits(line_c);
+    if (expect_bits != ((1 << way(line_c)) | (1 << SF_WAYS)))
+      fail($sformatf("owned bits %b after one grant", expect_bits));
+    flip_owned(line_c, way(line_c));
+    op_read(other, 1'b1);
+    quiesce();
+    if (owned_bits(line_c) != expect_bits)
+      fail($sformatf("owned bits %b not rewritten, expected %b", owned_bits(line_c), expect_bits));
+    lose_invalid_way(other + (line_t'(1) << SET_W));
+    handover_after_agent8();
+  endtask
+
+  task automatic t_owned_bit_located();
+    // The owned bit of an invalid way is flipped, and the row is next read with another invalid
+    // way lost. The parity fails, but the bad bit disagrees with its good entry, so the lost way
+    // is still known not to be owned.
+    op_grant(line_c, 8);
+    quiesce();
+    flip_owned(line_c, SF_WAYS - 2);
+    lose_invalid_way(line_c + (line_t'(1) << SET_W));
+    handover_after_agent8();
+  endtask
+
+  task automatic t_owned_bit_double();
+    // The lost invalid way's own owned bit is flipped as well. Nothing tells this from a lost
+    // owned way, which is taken as owned so that Handover never waits for good.
+    op_grant(line_c, 8);
+    quiesce();
+    flip_owned(line_c, SF_WAYS - 1);
+    lose_invalid_way(line_c + (line_t'(1) << SET_W));
+    handover_after_agent8();
   endtask
 
   task automatic t_read_overlap();
@@ -1917,6 +2025,10 @@ module tb_sch_min;
       "handover_order": t_handover_order();
       "handover_lost": t_handover_lost();
       "handover_lost_invalid": t_handover_lost_invalid();
+      "handover_lost_owned_bit": t_handover_lost_owned_bit();
+      "owned_bit_scrub": t_owned_bit_scrub();
+      "owned_bit_located": t_owned_bit_located();
+      "owned_bit_double": t_owned_bit_double();
       "promoted_late": t_promoted_late();
       "promoted_reset": t_promoted_reset();
       "turn_on_race": t_turn_on_race();
