@@ -868,11 +868,28 @@ last cycle, corrected, and the error is logged. An uncorrectable entry reads
 as empty and sets the lost bit in every entry of its set, which then fails
 every Fill and Fetch of the set until the next clear walk.
 
-Handover is done once the shadow directory counts no owned entry beyond the
-ways lost to uncorrectable errors and every mirror write has had its B. From
-then on the engine starts no job, so nothing more is written to the mirror
-region, and the receiver promotes (``min_ras_promoted``) when Handover
-retires behind every earlier record. A promoted receiver logs and drops
+Each row also holds one owned bit per way (valid and owned) under a parity
+bit, 17 bits beside the entries, so that we can still tell whether a lost
+entry was owned. The bits are rewritten from the entries with every row write,
+and a row whose parity fails is written back when it is read, without an
+event. If the parity fails in a row that has also lost an entry, an owned bit
+that disagrees with its good entry must be the bad one, and the other bits are
+taken as read. If none disagrees, the bad bit may be the lost way's own, and
+every lost way of the row is taken as owned. Handover then does not wait for
+it, as for any lost entry that may have named an owner. The price is that a
+lost invalid way whose own owned bit (or the parity bit) has failed as well
+lets one owned entry elsewhere go unwaited.
+
+The receiver counts the owned entries it writes and the owned ways it loses.
+A lost entry reads as empty, so it is never taken off the first count, and
+Handover is done once the first count is no larger than the second and every
+mirror write has had its B. For example, if agent 7 owns line B and agent 8
+owns line C, and the entry of B is lost, the counts are 2 and 1, and Handover
+waits for agent 8's VictimWB of C but not for agent 7's of B. Had an invalid
+way of that set been lost instead, the counts would be 2 and 0, and Handover
+would wait for both. From then on the engine starts no job, so nothing more is
+written to the mirror region, and the receiver promotes (``min_ras_promoted``)
+when Handover retires behind every earlier record. A promoted receiver logs and drops
 every record, drops held copies with an event and later copies without one,
 and logs HomeData once per line.
 

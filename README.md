@@ -75,7 +75,7 @@ The slow-corner figure is a synthesis estimate with buffering assumed. No layout
 ## Known issues
 
 - `top/mirror_soak_memory_starved` fails its request bound of 20,000 cycles. With every mirror-region write held 64 cycles at AW, each slice completes about one request per 50 cycles while up to 256 can be open at it, so the median request takes about 11,000 cycles and about 2% take longer than 20,000, most of that time held in the retry list, which serves agents in turn rather than oldest first. A refused resend waits in its park entry under a resource claim, so no request is answered Retry twice outside a failover drain (`top/mirror_retry_once`).
-- `sch_min/handover_lost_invalid` fails. The mirror lets Handover retire once it counts no more owned shadow entries than ways lost to uncorrectable errors, and a lost way that held no owner counts too, so with a shadow ECC error Handover can retire before a good entry's victim is written and the promoted slice can serve a stale line. An exact count needs to know whether the lost entry was owned.
+- `sch_min/owned_bit_double` fails. Each shadow row keeps its ways' owned bits under one parity bit, so that Handover waits for every good owned entry and only for those. When an invalid way is lost to an uncorrectable error and its own owned bit (or the parity bit) fails as well, the receiver cannot tell it from a lost owned way and counts it as owned, so Handover can retire before one good entry's victim is written and the promoted slice can serve a stale line. A single fault in either the entries or the owned bits is handled.
 - The message model found that an abort while a Fill waits for its MirrorAck can give the requester two grants, FillData from the mirror and the home's DataAck, because the abort turns the open Fill into a home read. This holds for the mirroring abort as well as the failover abort. No rule is settled and no top-level test reaches it ("Scilla-HN protocol models").
 - A failover started at both slices of a pair before either hands over is not detected and its outcome is not defined ("Scilla-HN interface", "Failover"). No test runs it.
 - Under load dominated by a few hot lines, their requests fill the 32-entry park list, each further one is refused, granted and resent, and up to 28 trackers sit reserved for RetryGrants in flight. An agent whose oldest request is such a refused one keeps its held misses behind it until a park entry is spare.
