@@ -235,8 +235,8 @@ module sch_min_shadow (
   wire [SF_WAYS-1:0] entry_owned_s2;
   generate
     for (g = 0; g < SF_WAYS; g = g + 1) begin : g_owned
-      assign entry_owned_s2[g] = entries_s2[g*ENTRY_W+SHD_VALID_BIT] &&
-          entries_s2[g*ENTRY_W+SHD_OWNED_BIT];
+      assign entry_owned_s2[g] = fixed_s2[g*ENTRY_W+SHD_VALID_BIT] &&
+          fixed_s2[g*ENTRY_W+SHD_OWNED_BIT];
     end
   endgenerate
   wire owned_located_s2 = |(~double_s2 & (owned_s2 ^ entry_owned_s2));
