@@ -1735,10 +1735,10 @@ module tb_sch_min;
   endtask
 
   // Lose an invalid way of line c's row, so Handover must still wait for agent 8's victim
-  task automatic lose_invalid_way(line_t line);
+  task automatic lose_invalid_way(line_t read_line);
     exp_ev[ERR_SF_UNCORRECTABLE]++;
     flip_entry(line_c, SF_WAYS - 1, 3, 11);
-    op_read_lost(line, 1'b0);
+    op_read_lost(read_line, 1'b0);
     quiesce();
   endtask
 
@@ -1785,8 +1785,9 @@ module tb_sch_min;
   endtask
 
   task automatic t_owned_bit_double();
-    // The lost invalid way's own owned bit is flipped as well. Nothing tells this from a lost
-    // owned way, which is taken as owned so that Handover never waits for good.
+    // The lost invalid way's own owned bit is flipped as well. Handover should still wait for
+    // agent 8's victim, but nothing tells this row from one with a lost owned way, and the
+    // receiver takes the way as owned so that Handover never waits for good.
     op_grant(line_c, 8);
     quiesce();
     flip_owned(line_c, SF_WAYS - 1);
