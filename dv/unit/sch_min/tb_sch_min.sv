@@ -1548,16 +1548,19 @@ module tb_sch_min;
     quiesce();
   endtask
 
-  // A shadow row holds the entries' code words, then one owned bit per way and their parity
-  localparam SHD_ROW_W = $bits(u_min.u_shadow.u_ram.mem[0]);
-  localparam SHD_OWNED_LSB = SHD_ROW_W - SF_WAYS - 1;
+  // A shadow row holds the entries' code words, then one owned bit per way and their parity.
+  // The width is read inside a function, because Verilator sizes the RAM wrapper wrongly when a
+  // parameter of the bench refers to it.
+  function automatic int owned_lsb();
+    return $bits(u_min.u_shadow.u_ram.mem[0]) - SF_WAYS - 1;
+  endfunction
 
   // Flip bits of one entry's code word in the RAM model, as a failing cell would
   task automatic flip_entry(line_t line, int way_index, int bit_a, int bit_b = -1);
     int set;
     int code_w;
     set = line[SET_W-1:0];
-    code_w = SHD_OWNED_LSB / SF_WAYS;
+    code_w = owned_lsb() / SF_WAYS;
     u_min.u_shadow.u_ram.mem[set][way_index*code_w+bit_a] =
         !u_min.u_shadow.u_ram.mem[set][way_index*code_w+bit_a];
     if (bit_b >= 0)
@@ -1569,12 +1572,12 @@ module tb_sch_min;
   task automatic flip_owned(line_t line, int bit_index);
     int set;
     set = line[SET_W-1:0];
-    u_min.u_shadow.u_ram.mem[set][SHD_OWNED_LSB+bit_index] =
-        !u_min.u_shadow.u_ram.mem[set][SHD_OWNED_LSB+bit_index];
+    u_min.u_shadow.u_ram.mem[set][owned_lsb()+bit_index] =
+        !u_min.u_shadow.u_ram.mem[set][owned_lsb()+bit_index];
   endtask
 
   function automatic logic [SF_WAYS:0] owned_bits(line_t line);
-    return u_min.u_shadow.u_ram.mem[line[SET_W-1:0]][SHD_OWNED_LSB+:SF_WAYS+1];
+    return u_min.u_shadow.u_ram.mem[line[SET_W-1:0]][owned_lsb()+:SF_WAYS+1];
   endfunction
 
   // A Fill or Fetch the mirror must fail, because the shadow set of its line is lost
