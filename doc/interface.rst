@@ -2043,6 +2043,12 @@ in `Fills at an abort`_. MirrorAcks that arrive after an abort, or at any time
 while mirroring is off, are logged as ``RSP_UNEXPECTED`` and dropped, and so
 are FillFails that no Fill waits for.
 
+An abort also drops a Stop that has not left, and a partner that is still
+running then keeps expecting the next ``SNP_SEQ`` of the old stream. It would
+log and drop the first record of a new turn-on, whose ``SNP_SEQ`` is 0. The
+partner must therefore be reset after an abort before mirroring is turned on
+again, unless Stop had already left the home when the abort took effect.
+
 Fills at an abort
 -----------------
 
