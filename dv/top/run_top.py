@@ -40,7 +40,7 @@ def run_one(name, args, options):
     binary_dir = options.binary_dir or os.path.join(options.out, build)
     binary = os.path.join(binary_dir, "Vtb_pair")
     log_path = os.path.join(options.out, "logs", name + ".log")
-    command = [binary, "+name=" + name, "+verilator+rand+reset+2", "+verilator+seed+" + seed] + args
+    command = [binary, "+name=" + name, "+verilator+rand+reset+2", "+verilator+seed+" + seed] + args + options.plusarg
     if options.coverage:
         command.append("+verilator+coverage+file+" + os.path.join(options.out, "covdata", name + ".dat"))
     with open(log_path, "w") as log:
@@ -76,6 +76,7 @@ def main():
     parser.add_argument("--timeout", type=int, default=120)
     parser.add_argument("--binary-dir")
     parser.add_argument("--coverage", action="store_true")
+    parser.add_argument("--plusarg", action="append", default=[], help="added to every run")
     parser.add_argument("--build", default="min64", help="the build that --binary-dir holds")
     parser.add_argument("--only", nargs="*")
     parser.add_argument("--strict", action="store_true", help="exit non-zero when a test fails")

@@ -27,7 +27,7 @@ TOP_VFLAGS := --cc --exe --build -j $(TOP_JOBS) --top-module tb_pair \
   --assert --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
   -Irtl/include -CFLAGS "-std=c++17 -O1 -DVL_USER_STOP -I$(abspath $(TOP_OUT)/gen) -I$(abspath $(TOP_TB_DIR))"
 
-.PHONY: top-build top-test top-cov
+.PHONY: top-build top-test
 
 $(TOP_OUT)/gen/sch_defs.h: $(TOP_TB_DIR)/gen_defs.py $(TOP_INCLUDES)
 	@mkdir -p $(@D)
@@ -52,21 +52,40 @@ top-build: $(TOP_OUT)/gen/sch_defs.h
 top-test:
 	python3 $(TOP_TB_DIR)/run_top.py --tests $(TOP_TB_DIR)/tests.txt --out $(TOP_OUT) --jobs $(TOP_TEST_JOBS)
 
-# Line and branch coverage of one testbench build, Verilator only. TOP_COV_BUILD picks the build
-# and only that build's tests run, for example make top-cov TOP_COV_BUILD=def64.
-TOP_COV_BUILD ?= min64
-TOP_COV_OUT := $(TOP_OUT)/cov-$(TOP_COV_BUILD)
-TOP_COV_DUT := $(if $(filter min%,$(TOP_COV_BUILD)),$(TOP_DUT_minimal),$(TOP_DUT_default))
+# Line and branch coverage of the RTL in the shipped builds, counted by Verilator over each build's
+# top-level tests. COV_BUILDS narrows the run, for example make coverage COV_BUILDS=min64.
+COV_BUILDS ?= def64 min64
+COV_OUT := $(BUILD)/coverage
+COV_MIN := 90
+COV_WAIVERS := dv/coverage_waivers.txt
+COV_FILELIST_min := rtl/sch_minimal.f
+COV_FILELIST_def := rtl/sch_default.f
+COV_LCOV := lcov --rc branch_coverage=1
 
-top-cov: $(TOP_OUT)/gen/sch_defs.h
-	@test -n "$(TOP_PARAMS_$(TOP_COV_BUILD))" || { echo "unknown testbench build $(TOP_COV_BUILD)" >&2; exit 1; }
-	@mkdir -p $(TOP_COV_OUT)
-	verilator $(TOP_VFLAGS) --coverage-line --coverage-user $(TOP_TB_DIR)/coverage.vlt \
-	  $(TOP_PARAMS_$(TOP_COV_BUILD)) -Mdir $(TOP_COV_OUT)/obj \
-	  -o Vtb_pair $(TOP_COV_DUT) $(TOP_CHECKERS) $(TOP_SV) $(TOP_CXX_PATHS) > $(TOP_COV_OUT)/build.log 2>&1 \
-	  || { tail -40 $(TOP_COV_OUT)/build.log; exit 1; }
-	python3 $(TOP_TB_DIR)/run_top.py --tests $(TOP_TB_DIR)/tests.txt --out $(TOP_COV_OUT) --jobs $(TOP_TEST_JOBS) \
-	  --binary-dir $(TOP_COV_OUT)/obj --build $(TOP_COV_BUILD) --coverage
-	verilator_coverage --write $(TOP_COV_OUT)/coverage.dat --write-info $(TOP_COV_OUT)/coverage.info \
-	  $(TOP_COV_OUT)/covdata/*.dat
-	verilator_coverage --report summary $(TOP_COV_OUT)/coverage.dat
+COV_TARGETS := $(addprefix coverage-,min64 min256 def64 def256)
+
+.PHONY: coverage $(COV_TARGETS)
+
+coverage: $(addprefix coverage-,$(COV_BUILDS))
+	python3 scripts/coverage_check.py points --testplan doc/testplan.rst $(addprefix $(COV_OUT)/,$(COV_BUILDS))
+
+# A checker is bound only where its unit is part of the build
+$(COV_TARGETS): coverage-%: $(TOP_OUT)/gen/sch_defs.h
+	@test -n "$(TOP_PARAMS_$*)" || { echo "unknown testbench build $*" >&2; exit 1; }
+	@command -v lcov >/dev/null || { echo "lcov is not installed" >&2; exit 1; }
+	@rm -rf $(COV_OUT)/$* && mkdir -p $(COV_OUT)/$*
+	python3 scripts/coverage_check.py waivers --list $(COV_WAIVERS) --out $(COV_OUT)/$*/waivers.vlt
+	@filelist=$(COV_FILELIST_$(findstring min,$*)$(findstring def,$*)); \
+	checkers=$$(for checker in $(TOP_CHECKERS); do \
+	  grep -q "/$$(basename $$checker _chk.sv)\.v$$" $$filelist && echo $$checker; done); \
+	echo "building the coverage testbench ($*)"; \
+	verilator $(TOP_VFLAGS) --coverage-line $(COV_OUT)/$*/waivers.vlt $(TOP_PARAMS_$*) -Mdir $(COV_OUT)/$*/obj -o Vtb_pair \
+	  -f $$filelist $$checkers $(TOP_SV) $(TOP_CXX_PATHS) > $(COV_OUT)/$*/build.log 2>&1 \
+	  || { tail -40 $(COV_OUT)/$*/build.log; exit 1; }
+	python3 $(TOP_TB_DIR)/run_top.py --tests $(TOP_TB_DIR)/tests.txt --out $(COV_OUT)/$* --jobs $(TOP_TEST_JOBS) \
+	  --binary-dir $(COV_OUT)/$*/obj --build $* --coverage --plusarg +cov=1 --timeout 900 | tee $(COV_OUT)/$*/tests.log
+	python3 scripts/coverage_check.py run --tests $(TOP_TB_DIR)/tests.txt --build $* --out $(COV_OUT)/$*
+	verilator_coverage --write $(COV_OUT)/$*/coverage.dat --write-info $(COV_OUT)/$*/coverage.info \
+	  $(COV_OUT)/$*/covdata/*.dat
+	verilator_coverage --annotate $(COV_OUT)/$*/annotated --annotate-min 1 $(COV_OUT)/$*/coverage.dat
+	$(COV_LCOV) --summary $(COV_OUT)/$*/coverage.info --fail-under-lines $(COV_MIN) --fail-under-branches $(COV_MIN)
