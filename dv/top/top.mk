@@ -23,7 +23,7 @@ TOP_PARAMS_min256 := -GMIRROR_EN=0 -GAMO_EN=0 -GDCT_EN=0 -GSF_SETS=256
 TOP_PARAMS_def64 := -GMIRROR_EN=1 -GAMO_EN=1 -GDCT_EN=1 -GSF_SETS=64
 TOP_PARAMS_def256 := -GMIRROR_EN=1 -GAMO_EN=1 -GDCT_EN=1 -GSF_SETS=256
 
-TOP_VFLAGS := --cc --exe --build -j $(TOP_JOBS) --top-module tb_pair \
+TOP_VFLAGS = --cc --exe --build -j $(TOP_JOBS) --top-module tb_pair \
   --assert --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
   -Irtl/include -CFLAGS "-std=c++17 -O1 -DVL_USER_STOP -I$(abspath $(TOP_OUT)/gen) -I$(abspath $(TOP_TB_DIR))"
 
@@ -53,8 +53,10 @@ top-test:
 	python3 $(TOP_TB_DIR)/run_top.py --tests $(TOP_TB_DIR)/tests.txt --out $(TOP_OUT) --jobs $(TOP_TEST_JOBS)
 
 # Line and branch coverage of the RTL in the shipped builds, counted by Verilator over each build's
-# top-level tests. COV_BUILDS narrows the run, for example make coverage COV_BUILDS=min64.
+# top-level tests. COV_BUILDS narrows the run, for example make coverage COV_BUILDS=min64, and
+# COV_JOBS sets the compile and test jobs.
 COV_BUILDS ?= def64 min64
+COV_JOBS ?= $(JOBS)
 COV_OUT := $(BUILD)/coverage
 COV_MIN := 90
 COV_WAIVERS := dv/coverage_waivers.txt
@@ -69,6 +71,8 @@ COV_TARGETS := $(addprefix coverage-,min64 min256 def64 def256)
 coverage: $(addprefix coverage-,$(COV_BUILDS))
 	python3 scripts/coverage_check.py points --testplan doc/testplan.rst $(addprefix $(COV_OUT)/,$(COV_BUILDS))
 
+$(COV_TARGETS): TOP_JOBS = $(COV_JOBS)
+
 # A checker is bound only where its unit is part of the build
 $(COV_TARGETS): coverage-%: $(TOP_OUT)/gen/sch_defs.h
 	@test -n "$(TOP_PARAMS_$*)" || { echo "unknown testbench build $*" >&2; exit 1; }
@@ -82,7 +86,7 @@ $(COV_TARGETS): coverage-%: $(TOP_OUT)/gen/sch_defs.h
 	verilator $(TOP_VFLAGS) --coverage-line $(COV_OUT)/$*/waivers.vlt $(TOP_PARAMS_$*) -Mdir $(COV_OUT)/$*/obj -o Vtb_pair \
 	  -f $$filelist $$checkers $(TOP_SV) $(TOP_CXX_PATHS) > $(COV_OUT)/$*/build.log 2>&1 \
 	  || { tail -40 $(COV_OUT)/$*/build.log; exit 1; }
-	python3 $(TOP_TB_DIR)/run_top.py --tests $(TOP_TB_DIR)/tests.txt --out $(COV_OUT)/$* --jobs $(TOP_TEST_JOBS) \
+	python3 $(TOP_TB_DIR)/run_top.py --tests $(TOP_TB_DIR)/tests.txt --out $(COV_OUT)/$* --jobs $(COV_JOBS) \
 	  --binary-dir $(COV_OUT)/$*/obj --build $* --coverage --plusarg +cov=1 --timeout 900 | tee $(COV_OUT)/$*/tests.log
 	python3 scripts/coverage_check.py run --tests $(TOP_TB_DIR)/tests.txt --build $* --out $(COV_OUT)/$*
 	verilator_coverage --write $(COV_OUT)/$*/coverage.dat --write-info $(COV_OUT)/$*/coverage.info \
