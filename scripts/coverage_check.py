@@ -106,10 +106,15 @@ def write_waivers(options):
             continue
         fields = raw.split("\t")
         where = f"{options.list}:{number}"
-        if len(fields) != 4 or not fields[3].strip():
-            problems.append(f"{where}: expected <file> <first line> <last line> <reason> separated by tabs")
+        if len(fields) != 5 or not fields[4].strip():
+            problems.append(f"{where}: expected <builds> <file> <first line> <last line> <reason> separated by tabs")
             continue
-        path, first, last, _ = (field.strip() for field in fields)
+        builds, path, first, last, _ = (field.strip() for field in fields)
+        if builds not in ("all", "min", "def"):
+            problems.append(f"{where}: builds must be all, min or def, not {builds}")
+            continue
+        if builds != "all" and not options.build.startswith(builds):
+            continue
         if first == "-":
             out += [f'coverage_off -file "{path}"', f'coverage_off -file "*/{path}"']
             continue
@@ -118,7 +123,10 @@ def write_waivers(options):
             continue
         with open(path, errors="replace") as source:
             lines = [squeeze(line) for line in source]
-        starts = [index for index, line in enumerate(lines) if line == squeeze(first)]
+        # A first line that is not unique is given together with the lines after it, split by " | "
+        anchor = [squeeze(part) for part in first.split(" | ")]
+        starts = [index for index in range(len(lines))
+                  if lines[index:index + len(anchor)] == anchor]
         if len(starts) != 1:
             problems.append(f"{where}: '{first}' occurs {len(starts)} times in {path}")
             continue
@@ -136,6 +144,7 @@ def write_waivers(options):
         return 1
     with open(options.out, "w") as handle:
         handle.write("\n".join(out) + "\n")
+    print(f"{len(out) - 1} coverage exclusions for {options.build} in {options.out}")
     return 0
 
 
@@ -249,6 +258,7 @@ def main():
     points.add_argument("runs", nargs="+", help="output folders of the coverage runs")
     waivers = commands.add_parser("waivers", help="write the exclusion list as a simulator config file")
     waivers.add_argument("--list", required=True)
+    waivers.add_argument("--build", required=True)
     waivers.add_argument("--out", required=True)
     options = parser.parse_args()
     commands = {"run": check_run, "points": check_points, "waivers": write_waivers}

@@ -78,7 +78,7 @@ $(COV_TARGETS): coverage-%: $(TOP_OUT)/gen/sch_defs.h
 	@test -n "$(TOP_PARAMS_$*)" || { echo "unknown testbench build $*" >&2; exit 1; }
 	@command -v lcov >/dev/null || { echo "lcov is not installed" >&2; exit 1; }
 	@rm -rf $(COV_OUT)/$* && mkdir -p $(COV_OUT)/$*
-	python3 scripts/coverage_check.py waivers --list $(COV_WAIVERS) --out $(COV_OUT)/$*/waivers.vlt
+	python3 scripts/coverage_check.py waivers --list $(COV_WAIVERS) --build $* --out $(COV_OUT)/$*/waivers.vlt
 	@filelist=$(COV_FILELIST_$(findstring min,$*)$(findstring def,$*)); \
 	checkers=$$(for checker in $(TOP_CHECKERS); do \
 	  grep -q "/$$(basename $$checker _chk.sv)\.v$$" $$filelist && echo $$checker; done); \
