@@ -15,9 +15,8 @@ the harness takes the most natural reading and the choice is listed under
 ``make top-build`` builds the harness into ``build/top`` and ``make top-test``
 runs every test of ``dv/top/tests.txt``. Each test prints exactly one line,
 ``TEST PASSED <name>`` or ``TEST FAILED <name>: <reason>``, and a failing test
-exits non-zero. ``make top-cov`` builds one testbench build (``TOP_COV_BUILD``, ``min64``
-unless named) with Verilator's line and user coverage over the RTL only, runs
-that build's tests again and prints the line and branch figures.
+exits non-zero. ``make coverage`` measures the RTL's line and branch coverage
+with these tests (see `Coverage`_).
 
 Harness
 =======
@@ -1006,6 +1005,65 @@ test fails. A directed test fails when one of its required points was not hit.
        tracker's completion to the allocation of the header replayed on it,
        the reservation, the list read and S0 to S4 take up to 8 cycles, so a
        reading within 8 of all counts as every tracker busy.
+
+Coverage
+========
+
+``make coverage`` builds the harness with Verilator's line coverage for each
+shipped build, ``def64`` for the default build and ``min64`` for the minimal
+one, runs every top-level test of that build with ``+cov=1`` and merges the
+data of the runs. It compiles and runs with ``JOBS`` jobs, as ``make test``
+does, and ``COV_JOBS`` overrides that. Only the RTL of ``rtl/hn``, ``rtl/lib``
+and the functions included from ``rtl/include`` is counted. Verilator counts a
+line when a block that holds it runs, and a branch for each arm of an ``if`` or
+``?:``. Case arms are counted as lines. The merged data goes to lcov, whose
+line and branch figures must each reach 90% for both builds.
+
+The target fails when a build is under either figure, when a test of the build
+ends without its own verdict or without its data file, when a test fails that
+is not listed in ``dv/known_issues.txt`` (a listed one still counts), or when a
+cover point named in a "Cover points required" column of this plan was not hit
+in any run of either build. The throughput tests run in ``min256`` and
+``def256`` only and are not part of the figures. The unit tests are not counted
+either.
+
+Excluded lines are listed in ``dv/coverage_waivers.txt`` with the reason for
+each. An entry names its build (``all``, ``min`` or ``def``) and its block by
+the text of the first and last line, so that it follows its lines when the RTL
+changes. A waiver whose text is not found, or not found once, fails the target.
+The list holds the testbench and checkers, constant functions that only size a
+localparam, the default arms of two state machines whose spare codes are never
+loaded, and in one build the logic whose inputs the other build's options tie
+off at the instance (mirroring and atomics in the minimal build, for example
+the recall walk and the tracker's abort arms, and the ``DISABLED`` answer in the
+default build). Logic that a test could reach is not excluded.
+
+Each run leaves ``build/coverage/<build>/annotated`` with the count of every
+point beside its source line (``%000000`` marks a line never run), and the
+lcov data in ``coverage.info``.
+
+The figures below are lcov's. Verilator's own summary, printed beside them,
+counts coverage points rather than source lines and gives a little less (91.6%
+of the minimal build's branch points, for example). On the build machine, shared
+with other work, the whole target took 19 minutes with ``COV_JOBS=2``, 12 of
+them compiling the two harnesses.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 18 18 48
+
+   * - Build
+     - Lines
+     - Branches
+     - Measured by
+   * - ``def64``
+     - 98.9% (3,373 of 3,412)
+     - 97.9% (2,188 of 2,236)
+     - ``make coverage``
+   * - ``min64``
+     - 95.5% (2,388 of 2,500)
+     - 92.6% (1,578 of 1,704)
+     - ``make coverage``
 
 Second-review cases
 ===================
