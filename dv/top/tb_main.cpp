@@ -26,6 +26,7 @@ int main(int argc, char** argv) {
   table.insert(mirror_test_table().begin(), mirror_test_table().end());
   table.insert(mirror_mode_tests().begin(), mirror_mode_tests().end());
   table.insert(failover_tests().begin(), failover_tests().end());
+  table.insert(soak_tests().begin(), soak_tests().end());
   auto found = table.find(cfg.test);
   if (found == table.end()) {
     printf("TEST FAILED %s: no such test %s\n", name.c_str(), cfg.test.c_str());

@@ -9,6 +9,7 @@ const std::map<std::string, std::function<void(Env&)>>& mirror_mode_tests();
 
 // Retry list, atomics and direct transfer (tests_features.cpp)
 const std::map<std::string, std::function<void(Env&)>>& failover_tests();
+const std::map<std::string, std::function<void(Env&)>>& soak_tests();
 
 // Retry list, atomics and direct transfer (tests_features.cpp)
 void add_feature_tests(std::map<std::string, std::function<void(Env&)>>& table);
