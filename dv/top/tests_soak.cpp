@@ -98,6 +98,7 @@ void lag_streams(Env& env) {
 // Stop records, interrupts, late mirror answers, writeback copies that a mirror may
 // log, and the lines whose mirror copy may lag behind the model
 struct SoakWatch {
+  static const u64 ABORT_SLACK = 4;
   Env& env;
   int irq_count[SLICES_IN_TB][IRQ_W] = {};
   bool timeout_allowed[SLICES_IN_TB] = {};
@@ -106,6 +107,7 @@ struct SoakWatch {
   // Per home
   bool stop_at_mirror[SLICES_IN_TB] = {};
   bool answers_late[SLICES_IN_TB] = {};
+  u64 abort_written[SLICES_IN_TB] = {};
   int late_answers[SLICES_IN_TB] = {};
   bool copies_before_stop[SLICES_IN_TB] = {};
   bool exempting[SLICES_IN_TB] = {};
@@ -158,8 +160,10 @@ struct SoakWatch {
       int opcode = (int)flit.get(RSP_OPC_LSB, RSP_OPC_W);
       if ((int)flit.get(RSP_SRC_LSB, NODE_W) != node_of(partner_of(s)) || !answers_late[s]) return;
       if (opcode == RSP_MIRROR_ACK) {
+        // One that enters while the CTRL write is still on APB, or just after, may still be taken
+        bool settled_abort = abort_written[s] && tb_cycle > abort_written[s] + ABORT_SLACK;
         late_answers[s]++;
-        env.ref.expect_error(s, ERR_RSP_UNEXPECTED, 1, 1);
+        env.ref.expect_error(s, ERR_RSP_UNEXPECTED, settled_abort ? 1 : 0, 1);
         env.cov.hit("soak.late_mirror_ack");
       } else if (opcode == RSP_FILL_FAIL) {
         // Taken without a log entry while a Fill whose record had left still waits for it
@@ -217,15 +221,19 @@ void begin_drain(Env& env, SoakWatch& watch, int s, bool abort) {
   if (abort) {
     env.ref.expect_error(s, ERR_MIRROR_ABORT, 1, 1);
     watch.answers_late[s] = true;
+    watch.abort_written[s] = 0;
   }
   env.write_reg(s, REG_CTRL, abort ? 1u << CTRL_MIRROR_ABORT_BIT : 0);
+  if (abort) watch.abort_written[s] = tb_cycle;
 }
 
 void abort_drain(Env& env, SoakWatch& watch, int s) {
   tb_trace("test: %s writes CTRL.MIRROR_ABORT", slice_name(s).c_str());
   env.ref.expect_error(s, ERR_MIRROR_ABORT, 1, 1);
   watch.answers_late[s] = true;
+  watch.abort_written[s] = 0;
   env.write_reg(s, REG_CTRL, 1u << CTRL_MIRROR_ABORT_BIT);
+  watch.abort_written[s] = tb_cycle;
 }
 
 bool wait_off_done(Env& env, SoakWatch& watch, int s, int done_before, u64 limit) {
@@ -275,6 +283,7 @@ void resync_and_turn_on(Env& env, SoakWatch& watch) {
   for (int s = 0; s < SLICES_IN_TB; ++s) {
     watch.exempting[s] = watch.copies_late[s] = watch.copies_before_stop[s] = false;
     watch.answers_late[s] = watch.copies_may_log[s] = false;
+    watch.abort_written[s] = 0;
     watch.stop_at_mirror[s] = false;
   }
   watch.exempt.clear();
@@ -360,8 +369,8 @@ void test_random_mirror_mixed_abort(Env& env) {
 }
 
 // Mixed traffic on both ranges, then a reset of one slice in mid-traffic. Before it,
-// the other home turns mirroring off with an abort in the same write, and the
-// slice to be reset turns its own mirroring off with a normal drain.
+// the slice to be reset turns its own mirroring off with a normal drain, and the
+// other home turns mirroring off with an abort in the same write.
 void test_random_mirror_mixed_partner_reset(Env& env) {
   require_mirror_build(env);
   SoakWatch watch(env);
@@ -375,21 +384,24 @@ void test_random_mirror_mixed_partner_reset(Env& env) {
   start_traffic(env);
   env.run((u64)pick.range(1500, 4000));
 
+  // The slice to be reset turns its own mirroring off first
+  std::vector<u64> settled = settled_lines(env, reset, 8);
+  env.run(400);
+  int done_before = watch.irq_count[reset][IRQ_MIRROR_OFF_DONE];
+  rotate_pool(env, reset);
+  begin_drain(env, watch, reset, false);
+  if (!wait_off_done(env, watch, reset, done_before, 30000)) return;
+  expect(watch.stops[reset] == 1, slice_name(reset) + " sent " + std::to_string(watch.stops[reset]) + " Stop records");
+
   // The abort drops the records not yet sent, so no copy of this home is promised
-  int done_before = watch.irq_count[home][IRQ_MIRROR_OFF_DONE];
+  done_before = watch.irq_count[home][IRQ_MIRROR_OFF_DONE];
   watch.exempt_all(home);
   watch.copies_may_log[reset] = true;
   begin_drain(env, watch, home, true);
   u64 abort_cycle = tb_cycle;
   if (!wait_off_done(env, watch, home, done_before, 2000)) return;
-
-  done_before = watch.irq_count[reset][IRQ_MIRROR_OFF_DONE];
-  std::vector<u64> settled = settled_lines(env, reset, 8);
-  env.run(400);
-  rotate_pool(env, reset);
-  begin_drain(env, watch, reset, false);
-  if (!wait_off_done(env, watch, reset, done_before, 30000)) return;
-  expect(watch.stops[reset] == 1, slice_name(reset) + " sent " + std::to_string(watch.stops[reset]) + " Stop records");
+  printf("cycle %llu: %s aborted, IRQ.MIRROR_OFF_DONE %llu cycles later\n", (unsigned long long)tb_cycle,
+         slice_name(home).c_str(), (unsigned long long)(tb_cycle - abort_cycle));
   // FillData that the partner sent for the last Fills reaches its agents first
   env.run(300);
   // A partner that is aborted must send no FillData later than MIRROR_TIMEOUT after the abort
@@ -496,7 +508,7 @@ void test_random_failover_mixed(Env& env) {
          slice_name(promoted).c_str(), exempt.size());
   expect(checked > 0, "no mirror copy of the promoted range left to check");
   env.cov.require("failover.done");
-  env.cov.require("agent.redirect");
+  env.cov.require("agent.redirect_after_retry");
   require_mixed_cover(env);
 }
 
