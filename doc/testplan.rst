@@ -341,6 +341,17 @@ Tests
      - 256 read misses against 64 trackers with memory at 1,200 cycles, then
        stores from all 32 agents to two hot lines.
      - ``port.retry``, ``port.retry_grant``
+   * - ``retry_evict_full``
+     - Design review row 2. Agents 0 to 15 each read one line of nine SF sets,
+       so every way of those sets holds a line, and their RSP to slice 0 is
+       then held for 3,000 cycles. Agents 16 to 24 each read a new line of one
+       of the sets. The first eight misses take the 8 eviction entries, whose
+       InvAcks stay held, and the ninth must be answered Retry. No tracker
+       frees while the answers are held, so the RetryGrant must come from a
+       free unreserved tracker while the eviction buffer is still full. No
+       miss may get a second Retry, and every reader holds its line Shared
+       once the answers are released.
+     - ``snoop.back_invalidate``, ``port.retry``, ``port.retry_grant``
    * - ``poison_read``
      - A read with beat 1 poisoned (the DataAck must carry poison on both
        beats, because poison is kept per line), an RdIO with both beats
@@ -690,6 +701,91 @@ which receives the FillFail. Late MirrorAcks and FillFails are expected as
 also log ``MIRROR_FILL_FAIL`` once at the home, because the interface counts a
 FillFail received as an event of that code.
 
+Soak tests
+==========
+
+These tests live in ``dv/top/tests_soak.cpp`` and run in ``def64`` with
+mirroring and fills on at both slices. All 32 agents issue random operations
+over a pool of 96 lines of both ranges: loads and stores, and 20 % split
+evenly between AMOs, RdIO and WrIO (full or partial). Direct transfer comes
+from RdShared and RdOwn of owned lines, and agents 0 to 7 and 16 to 23 are
+nearby, so RdShared of Shared lines is filled by the mirror. Outbound credits
+come back late in 40 % of cases, agents refuse a channel in 10 % of cycles,
+the fabric adds up to 40 cycles of jitter, memory adds up to 40 cycles to a
+read, and both record streams lag 150 cycles, so that a turn-off or an abort
+finds records and Fills on their way. ``MIRROR_TIMEOUT`` is 4,000. The
+reference model checks every load, grant and IO read, and the home images
+after the drain. The mirror images are checked as described in `Mirroring mode
+changes and errors`_, and by the environment once mirroring is on again.
+Before each mode change, agent 28 writes, writes back and reads again eight
+fresh lines of the home, and those mirror copies must never be left out of
+the check.
+
+The request bound follows from the retry rules of "Scilla-HN interface". A
+request is answered Retry at most once, waits for at most 31 requests parked
+ahead of it on its line, and a claim ends when open transactions free what it
+lacks. One transaction at these settings takes at most about 800 cycles (a
+snoop round trip and a grant with CompAck of 2 x 60 cycles each, a memory
+read of 80, and a record window round trip of 2 x 60 plus the 150-cycle lag,
+plus late credits). That gives 32 x 800 = 25,600 cycles, plus
+``MIRROR_TIMEOUT`` for a Fill that ends at an abort, so the bound is 40,000
+cycles. In a failover the drain comes on top: the recall walk moves up to
+64 x 16 entries through 8 eviction entries of about 200 cycles each
+(25,600 cycles), and a retried request is then sent again to the new home, so
+that bound is 60,000 cycles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 54 24
+
+   * - Test
+     - Stimulus and check
+     - Cover points required
+   * - ``random_mirror_mixed_abort``
+     - A home (picked by the seed) clears ``CTRL.MIRROR_ON`` in mid-traffic,
+       and writes ``CTRL.MIRROR_ABORT`` up to 40 cycles after its Stop has
+       left, before Stop can reach the partner. ``MIRROR_ABORT`` is logged
+       once, ``IRQ.MIRROR_OFF_DONE`` must come before Stop reaches the
+       mirror, and every MirrorAck that enters that home more than 4 cycles
+       after the ``CTRL`` write has completed must be logged as
+       ``RSP_UNEXPECTED`` (one entering earlier may be). Every record left before the abort, so the settled
+       mirror copies must match once the traffic drains. After a resync the
+       other home turns mirroring off with a normal drain in mid-traffic,
+       exactly one Stop leaves, and its settled copies are checked. Mirroring
+       then comes on again at both slices and traffic runs 3,000 cycles more.
+     - ``soak.late_mirror_ack``, ``soak.turned_on_again``, ``errlog.code15``,
+       the mixed-traffic points below
+   * - ``random_mirror_mixed_partner_reset``
+     - A slice is reset in mid-traffic after the reset rule of "Scilla-HN
+       interface" has been kept: its partner clears ``CTRL.MIRROR_ON`` and
+       aborts in the same write, which drops its unsent records, so none of
+       its mirror copies is checked, and the slice to be reset turns its own
+       mirroring off with a normal drain. The reset comes 300 cycles after
+       that drain and within ``MIRROR_TIMEOUT`` of the abort, with requests
+       open at the slice, and an APB access in the first cycle after it. Both
+       status bits must read clear. The settled copies of the reset slice's
+       range in its partner's memory are checked after the traffic drains,
+       then mirroring comes on again at both slices.
+     - ``reset.mid_traffic``, ``reset.apb_first_cycle``,
+       ``soak.turned_on_again``, ``errlog.code15``, the mixed-traffic points
+   * - ``random_failover_mixed``
+     - ``failover_random`` with the mixed traffic above and slice 0 failing,
+       with every check of `Failover`_, and traffic on both ranges at the
+       promoted slice for 6,000 cycles after the handover. The old home keeps
+       its mirror role until the promoted slice's drain has retired Stop, so
+       its mirror copies of the promoted range must match the model for every
+       line that was not Exclusive when the Handover reached the partner and
+       did not change later. The promoted range's pool lines are replaced at
+       that point, and eight lines settled before the traffic must be among
+       those checked.
+     - ``failover.done``, ``agent.redirect_after_retry``, the mixed-traffic
+       points
+
+The mixed-traffic points required in each soak are ``agent.fill_data``,
+``agent.issue.amo``, ``agent.issue.wrio_partial``, ``agent.issue.rdio``,
+``mirror.rec.home_write``, ``mirror.rec.fill``, ``mirror.rec.owner_snoop``,
+``agent.fwd_data.S``, ``agent.fwd_data.E`` and ``agent.victim_dirty``.
+
 Retry list, atomics and direct transfer
 =======================================
 
@@ -1000,6 +1096,9 @@ test fails. A directed test fails when one of its required points was not hit.
    * - ``agent.redirect``, ``agent.redirect_after_retry``
      - An agent sends a request again to the new home after ``WRONG_HOME``,
        for a new request or for a resend after Retry
+   * - ``soak.late_mirror_ack``, ``soak.turned_on_again``
+     - A MirrorAck enters a home after its abort, and mirroring is turned on
+       again after a resync in a soak test
    * - ``retry.trackers_all_busy``, ``retry.resend_while_trackers_busy``
      - ``STATUS.OPEN_TRACKERS`` read within 8 of 64, and the same at one of
        the resends after the hot lines of ``retry_mix`` are released. From a
@@ -1179,6 +1278,19 @@ that the specification can settle them.
   which can only happen after a RetryGrant that left before the start or
   with it. The tests allow a RetryGrant up to 64 cycles after the
   ``CTRL.FAILOVER_START`` write completes.
+* An abort ends the drain "as above", and the interface does not say whether
+  a Stop not yet sent is dropped with the other unsent records. If it is, a
+  partner that still answers never retires a Stop and does not expect
+  ``SNP_SEQ`` 0 when mirroring is turned on again. The soak tests therefore
+  abort either after Stop has left or just before the partner is reset.
+* The interface gives the retry rules as counts (one Retry, at most 31
+  parked requests ahead, at most 31 claims ahead) and no cycle bound for a
+  request. The soak tests derive theirs from those counts and the harness
+  settings, as given under `Soak tests`_.
+* The old home's mirror copies of the promoted slice's own range are taken as
+  current, once its drain has retired Stop, for every line not Exclusive when
+  the Handover reached the partner and not changed since, because the old
+  home keeps its mirror role until then.
 * A failover start in the same ``CTRL`` write that clears ``MIRROR_ON`` is
   taken by the tests as a start while mirroring drains, because the write
   starts the drain. The tests write ``FAILOVER_START`` with ``MIRROR_ON`` as
