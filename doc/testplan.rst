@@ -745,39 +745,40 @@ that bound is 60,000 cycles.
      - A home (picked by the seed) clears ``CTRL.MIRROR_ON`` in mid-traffic,
        and writes ``CTRL.MIRROR_ABORT`` up to 40 cycles after its Stop has
        left, before Stop can reach the partner. ``MIRROR_ABORT`` is logged
-       once, ``IRQ.MIRROR_OFF_DONE`` must come before Stop reaches the
-       mirror, and every MirrorAck that enters that home more than 4 cycles
-       after the ``CTRL`` write has completed must be logged as
-       ``RSP_UNEXPECTED`` (one entering earlier may be). Every record left before the abort, so the settled
-       mirror copies must match once the traffic drains. After a resync the
-       other home turns mirroring off with a normal drain in mid-traffic,
+       once, ``IRQ.MIRROR_OFF_DONE`` must come before Stop reaches the mirror,
+       and every MirrorAck that enters that home more than 4 cycles after the
+       ``CTRL`` write has completed must be logged as ``RSP_UNEXPECTED`` (one
+       entering earlier may be). Every record left before the abort, so the
+       settled mirror copies must match once the traffic drains. After a resync
+       the other home turns mirroring off with a normal drain in mid-traffic,
        exactly one Stop leaves, and its settled copies are checked. Mirroring
        then comes on again at both slices and traffic runs 3,000 cycles more.
      - ``soak.late_mirror_ack``, ``soak.turned_on_again``, ``errlog.code15``,
        the mixed-traffic points below
    * - ``random_mirror_mixed_partner_reset``
      - A slice is reset in mid-traffic after the reset rule of "Scilla-HN
-       interface" has been kept: its partner clears ``CTRL.MIRROR_ON`` and
-       aborts in the same write, which drops its unsent records, so none of
-       its mirror copies is checked, and the slice to be reset turns its own
-       mirroring off with a normal drain. The reset comes 300 cycles after
-       that drain and within ``MIRROR_TIMEOUT`` of the abort, with requests
-       open at the slice, and an APB access in the first cycle after it. Both
-       status bits must read clear. The settled copies of the reset slice's
-       range in its partner's memory are checked after the traffic drains,
-       then mirroring comes on again at both slices.
+       interface" has been kept. The slice to be reset first turns its own
+       mirroring off with a normal drain. Its partner then clears
+       ``CTRL.MIRROR_ON`` and aborts in the same write, which drops the
+       partner's unsent records, so none of the partner's mirror copies is
+       checked. The reset comes 300 cycles after the abort, within
+       ``MIRROR_TIMEOUT`` of it, with requests open at the slice and an APB
+       access in the first cycle after it. Both status bits must read clear.
+       The settled copies of the reset slice's range in its partner's memory
+       are checked after the traffic drains, then mirroring comes on again at
+       both slices.
      - ``reset.mid_traffic``, ``reset.apb_first_cycle``,
        ``soak.turned_on_again``, ``errlog.code15``, the mixed-traffic points
-   * - ``random_failover_mixed``
-     - ``failover_random`` with the mixed traffic above and slice 0 failing,
-       with every check of `Failover`_, and traffic on both ranges at the
-       promoted slice for 6,000 cycles after the handover. The old home keeps
-       its mirror role until the promoted slice's drain has retired Stop, so
-       its mirror copies of the promoted range must match the model for every
-       line that was not Exclusive when the Handover reached the partner and
-       did not change later. The promoted range's pool lines are replaced at
-       that point, and eight lines settled before the traffic must be among
-       those checked.
+   * - ``random_failover_mixed``, ``_s1``
+     - ``failover_random`` with the mixed traffic above and slice 0 failing
+       (slice 1 in ``_s1``), with every check of `Failover`_, and traffic on
+       both ranges at the promoted slice for 6,000 cycles after the handover.
+       The old home keeps its mirror role until the promoted slice's drain has
+       retired Stop, so its mirror copies of the promoted range must match the
+       model for every line that was not Exclusive when the Handover reached
+       the partner and did not change later. The promoted range's pool lines
+       are replaced at that point, and eight lines settled before the traffic
+       must be among those checked.
      - ``failover.done``, ``agent.redirect_after_retry``, the mixed-traffic
        points
 
@@ -1195,7 +1196,7 @@ the agents and the memory, and drives that state directly.
        these records or a victim to be written. Memory then resumes, and the
        mirror image, two Fills and the error log are checked.
      - 6
-     - fails, a victim is dropped (row 6 of "Design review")
+     - passes
 
 Open points
 ===========
