@@ -19,15 +19,13 @@ tracker reservation, with no fabric message, and Retry remains only for
 refusals in S4. One reviewer then read the requirements, the changed plan and
 the specification as built, and reported rows 22 to 24.
 
-The status column gives the result of the covering test or run from ``make
-test``, ``make model`` and ``make synth``, or says that the test is not written
-because its feature is not built yet.
-
-The mirroring, atomics and direct-transfer tests run in the default build
-(``def64`` and ``def256`` testbench builds) with every check on. The status is
-from the last ``make test`` run of the build as it stands. The failover results
-in rows 8 and 24 are from runs of the top-level list with ``dv/top/run_top.py``
-on the default build with the failover units in, not from a full ``make test``.
+The status column gives the result of each covering test, run on its own on the
+design as it stands: top-level tests with ``dv/top/run_top.py --only`` on the
+testbench build that the test names, unit tests with the unit test runner's
+simulator hook, and the named model runs with ``make -C model``. The mirroring,
+atomics, direct-transfer and failover tests run in the default build (``def64``
+and ``def256``) with every check on. A run that was not repeated for this table
+says so. Failing tests are listed in ``dv/known_issues.txt``.
 
 .. list-table::
    :header-rows: 1
@@ -49,8 +47,12 @@ on the default build with the failover units in, not from a full ``make test``.
      - Holders are checked again in S4, with completions and older S4
        outcomes forwarded to S1 to S3. A header with no holder left is
        decided as unmatched. Eviction entries wake their park lists.
-     - pipeline model (``make model``); unit tests ``sch_pipe/pipe_same_line``, ``sch_pipe/pipe_random_s1`` to ``s3``
-     - model passes at its small size; unit tests pass
+     - pipeline model (``make model``); unit tests ``sch_pipe/pipe_same_line``
+       (the retried older header and the tracker completing before S4),
+       ``sch_pipe/pipe_same_set`` (a request for a line in the eviction
+       buffer), ``sch_pipe/pipe_random_s1`` to ``s3``
+     - ``pipe_core`` and ``pipe_sets`` pass at their small sizes; the five
+       unit tests pass
    * - 2
      - A RetryGrant reserves a tracker for a resend that then parks or is
        retried again, and the reservation is never released. After 64 such
@@ -61,8 +63,13 @@ on the default build with the failover units in, not from a full ``make test``.
      - A reservation belongs to one agent and transaction and is released
        when the resend does not allocate or does not arrive in time. Grants
        are issued whenever an unreserved tracker is free.
-     - top-level ``retry_storm`` (all trackers busy, hot-line stores)
-     - passes; the full-eviction-buffer variant is not written
+     - top-level ``retry_storm`` (all trackers busy, hot-line stores) and
+       ``retry_evict_full`` (a miss refused for a full eviction buffer while
+       no tracker frees)
+     - both pass. In ``retry_evict_full`` the ninth miss is answered Retry
+       with all 8 eviction entries waiting for held InvAcks, gets its
+       RetryGrant 2 cycles later, and completes once the answers are
+       released
    * - 3
      - Z's victim of a mirrored line reaches the home and the line goes
        Unowned. A Fill or Fetch of the line, or another line taking its way,
@@ -72,7 +79,7 @@ on the default build with the failover units in, not from a full ``make test``.
      - Ordering rule 3: a record that changes or reads a line whose shadow
        entry names Z first takes Z's victim.
      - message model ``msg_core``; ``mirror_victim_held_in_fabric``
-     - model run passes; test passes
+     - ``msg_core`` passes; test passes
    * - 4
      - Z's victim crosses an Inv. The mirror writes the victim on arrival,
        then the OwnerSnoop waits for a writeback from Z that never comes.
@@ -81,7 +88,7 @@ on the default build with the failover units in, not from a full ``make test``.
      - Ordering rule 2: an OwnerSnoop finishes at once when the shadow entry
        no longer names Z.
      - message model ``msg_core``; ``mirror_victim_crosses_inv``
-     - model run passes; test passes
+     - ``msg_core`` passes; test passes
    * - 5
      - A grant on RSP overtakes an earlier snoop on SNP at an agent, so the
        agent's victim sits ahead of the snoop's writeback in its mirror
@@ -92,8 +99,8 @@ on the default build with the failover units in, not from a full ``make test``.
        descriptor pool, from which the engine takes any entry by source and
        line. The side table is gone.
      - message model ``msg_chain`` and ``msg_one_line`` (worked timeline); ``mirror_worked_timeline``, ``mirror_early_victims``, ``mirror_early_victims_s802``, ``mirror_soak_stream_delayed``
-     - model run passes; the tests pass (15 early victims wait ahead of the
-       InvWB, as many as the window allows)
+     - ``msg_chain`` and ``msg_one_line`` pass; the four tests pass (15
+       early victims wait ahead of the InvWB, as many as the window allows)
    * - 6
      - Victims of lines granted long ago were not counted in the mirror data
        pool's bound, so the pool could fill and block DAT in for both roles.
@@ -103,17 +110,15 @@ on the default build with the failover units in, not from a full ``make test``.
        suffice.
      - unit test ``sch_min/pool_bound``; ``mirror_soak_memory_starved``,
        ``random_mirror_mem_slow``, ``random_mirror_starve_bound``
-     - ``sch_min/pool_bound`` fills the pool to its bound and fails. With 48
-       copies held for their records and 14 victims waiting for memory, a
-       victim whose second beat is held back at DAT in by the full pool is
-       dropped as stale after 48 retirements, so its line's mirror copy stays
-       stale. ``random_mirror_mem_slow`` and ``random_mirror_starve_bound``
-       pass. ``mirror_soak_memory_starved`` fails on its request bound: one
-       RdOwn is retried for longer than 20000 cycles while other agents win
-       the line, and completes when the bound is raised. An earlier stale
-       read in these runs (a home read overtaking a VictimWB write still
-       queued in the trackers) is fixed. DAT in waits for a credit at most 13
-       cycles in a row in these top-level runs, so they do not fill the pool
+     - ``sch_min/pool_bound`` passes: with the pool at its bound every early
+       copy is held, DAT in waits and no copy is dropped.
+       ``random_mirror_mem_slow`` and ``random_mirror_starve_bound`` pass.
+       ``mirror_soak_memory_starved`` fails its request bound of 20,000
+       cycles by load (an AMO open past it in this run), a listed known
+       issue. DAT in waited for a credit up to 1,019 cycles in a row in that
+       run, 217 in ``random_mirror_mem_slow`` and 17 in
+       ``random_mirror_starve_bound``, and both passing runs end with every
+       mirror copy equal to the model
    * - 7
      - RdOwn of a line pins way 3 in S4 while a miss of the same set in S3
        picks way 3 from the forwarded row without the new pin. The line is
@@ -135,11 +140,18 @@ on the default build with the failover units in, not from a full ``make test``.
        ``mirror_partner_reset``, ``mirror_partner_reset_s0``,
        ``mirror_reset_s0``, ``mirror_reset_s1``; for failover
        ``failover_mid_traffic``, ``failover_abort_partner_reset`` and
-       ``failover_home_reset``
-     - all nine pass. In ``failover_abort_partner_reset`` the records to the
-       partner are held, the abort ends the failover drain without a
-       handover, and 173 requests retried in the drain are then served by the
-       old home
+       ``failover_home_reset``; soaks of mixed traffic
+       ``random_mirror_mixed_abort``, ``random_mirror_mixed_partner_reset``
+       and ``random_failover_mixed``
+     - the first nine pass. In ``failover_abort_partner_reset`` the records
+       to the partner are held, the abort ends the failover drain without a
+       handover, and 163 requests retried in the drain are then served by
+       the old home. ``random_failover_mixed`` passes.
+       ``random_mirror_mixed_abort`` and
+       ``random_mirror_mixed_partner_reset`` fail: at an abort the home
+       answers a Fill whose record had already left with its own DataAck at
+       once, and the live partner's FillData then gives the requester a
+       second answer. Both are listed known issues
    * - 9
      - A double-bit error in an SF entry loses an Exclusive owner. A later
        RdOwn misses and grants the line to a second writer.
@@ -147,15 +159,15 @@ on the default build with the failover units in, not from a full ``make test``.
      - The way is pinned out of use and its set tainted. A miss in a tainted
        set snoops all agents before it is granted.
      - unit test ``sch_sf/sf_ecc_double_excl``; top-level ``ecc_double_excl``, ``mirror_tainted_owner``, ``mirror_tainted_rdshared``
-     - both pass in the minimal build; ``mirror_tainted_owner`` passes with
-       mirroring on. It first hung, because the Inv record of the tainted miss
-       waited at the mirror for a VictimWB of the lost owner, which answers
-       with an InvWB; ordering rule 3 now takes any writeback copy of the
-       named owner. ``mirror_tainted_rdshared`` passes with mirroring on. It
-       first failed, because a tainted RdShared sent no record, so the lost
-       owner's InvWB copy aged out at the mirror and the next Fill record of
-       the line waited for it. That read now sends a HomeWrite, as a tainted
-       RdIO does
+     - the unit test and ``ecc_double_excl`` pass in the minimal build;
+       ``mirror_tainted_owner`` passes with mirroring on. It first hung,
+       because the Inv record of the tainted miss waited at the mirror for a
+       VictimWB of the lost owner, which answers with an InvWB; ordering rule 3
+       now takes any writeback copy of the named owner.
+       ``mirror_tainted_rdshared`` passes with mirroring on. It first failed,
+       because a tainted RdShared sent no record, so the lost owner's InvWB
+       copy aged out at the mirror and the next Fill record of the line waited
+       for it. That read now sends a HomeWrite, as a tainted RdIO does
    * - 10
      - A slice reset in mid-traffic empties the SF while agents still hold M
        lines of its range.
@@ -213,7 +225,8 @@ on the default build with the failover units in, not from a full ``make test``.
        priority pick. AR may launch speculatively from S3 if a stage must be
        split.
      - ``make synth``; top-level ``latency``
-     - synthesis meets 2.5 ns by the tool's layout estimate; ``latency`` passes
+     - ``latency`` passes (6 cycles to AR). ``make synth`` was not run again
+       for this table, and its last figure is in the README
    * - 16
      - With direct transfer, owner Z holds the line dirty and gets InvFwd for
        a line that is not mirrored. It answers the home header-only and
@@ -233,7 +246,7 @@ on the default build with the failover units in, not from a full ``make test``.
      - The evicted line's OwnerSnoop is queued in the same S4 dispatch, ahead
        of any record of the line taking the way.
      - message model ``msg_core`` (eviction of an owned line); ``mirror_evict_owned_way_reuse``
-     - model run passes; test passes
+     - ``msg_core`` passes; test passes
    * - 18
      - RdOwn of a mirrored line reads memory and queues the Grant record in
        S4. The read comes back poisoned and the Fetch follows the Grant. The
@@ -243,7 +256,7 @@ on the default build with the failover units in, not from a full ``make test``.
      - The Grant record is queued only when the home holds good data, so a
        Fetch comes before it. The OwnAck still follows the record.
      - message model ``msg_amo`` (one poisoned home read); ``mirror_poison_rdown_recovery``, ``mirror_poison_time``
-     - model run passes; both tests pass (recovery within 116 cycles of the
+     - ``msg_amo`` passes; both tests pass (recovery within 116 cycles of the
        poisoned beat)
    * - 19
      - A RdShared misses in a tainted set and sends Dgd to all agents. The
@@ -277,7 +290,7 @@ on the default build with the failover units in, not from a full ``make test``.
        victim. AMO, RdIO and WrIO snoop the owner, and a crossing victim is
        covered by the victim-already-sent answer.
      - top-level ``io_from_owner``, ``amo_from_owner``
-     - passes (RdIO and WrIO); ``amo_from_owner`` passes
+     - ``io_from_owner`` passes (RdIO and WrIO); ``amo_from_owner`` passes
    * - 22
      - Under full load a tracker completes and wakes a parked RdOwn of a hot
        line, but the freed tracker is reserved for the oldest held header of
@@ -296,7 +309,7 @@ on the default build with the failover units in, not from a full ``make test``.
        ``sch_pipe/pipe_retry``
      - ``sch_pipe/pipe_retry`` passes. ``hot_full_load``, ``_s304`` and
        ``_256`` pass: every request within its bound, no tracker timeout, and
-       trackers seen within 8 of all busy
+       at most 60, 62 and 64 trackers seen open
    * - 23
      - A resend after RetryGrant arrives while the list is not empty and is
        held like a new request. Its own list entry is still there, so the
@@ -309,10 +322,10 @@ on the default build with the failover units in, not from a full ``make test``.
      - unit tests ``sch_ingress/refuse_replay`` and
        ``sch_ingress/retry_random``; top-level ``retry_mix`` (full park list
        refusals and held headers for one agent at its limit of 8)
-     - unit tests pass. ``retry_mix``, ``_s302`` and ``_s303`` pass: 21 or
-       22 resends arrive after the hot lines are released, with up to 62 or 63
-       trackers open at one of them, and no ``RSV_TIMEOUT`` or ``TRK_TIMEOUT``
-       is logged
+     - unit tests pass. ``retry_mix``, ``_s302`` and ``_s303`` pass: 20 to
+       24 resends arrive after the hot lines are released, with up to 62 or
+       63 trackers open at one of them, and no ``RSV_TIMEOUT`` or
+       ``TRK_TIMEOUT`` is logged
    * - 24
      - An RdOwn held in the list when failover starts is replayed after the
        handover straight into S0, skipping the range check. The emptied SF
@@ -328,9 +341,41 @@ on the default build with the failover units in, not from a full ``make test``.
        ``sch_ingress/handover_held``
      - unit tests pass. ``failover_retry_list`` passes: with 64 trackers
        busy the held RdOwn gets Retry, with the other 23 held requests,
-       within 30 cycles of the start (seed 602). The old home does not read
-       its line again, and the RdOwn then sees RetryGrant and ``WRONG_HOME``
-       from the old home and OwnAck with the last value from the new home.
+       while at least 56 trackers are still busy (seed 602). The old home
+       does not read its line again, and the RdOwn then sees RetryGrant and
+       ``WRONG_HOME`` from the old home and OwnAck with the last value from
+       the new home.
        ``failover_retry_list_s1``, ``failover_mid_traffic``, its ``_s1`` and
-       ``failover_random_s1`` to ``_s3`` pass, with 105 to 160 requests that
+       ``failover_random_s1`` to ``_s3`` pass, with 108 to 155 requests that
        arrived before the start answered Retry in the drain
+
+Corner cases
+============
+
+The requirements name five corner cases. Each has a top-level test that fails
+on a wrong value, a hang or a broken rule at the ports, run in the same way as
+the tests above.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 36 30
+
+   * - Corner case
+     - Test
+     - Status
+   * - The worked timeline: three agents take turns writing and reading one
+       line while the mirror lags
+     - ``mirror_worked_timeline``; message model ``msg_one_line``
+     - both pass
+   * - A victim writeback crosses an invalidation
+     - ``victim_cross`` (minimal build), ``mirror_victim_crosses_inv``
+     - both pass
+   * - An SF eviction hits a line with an open tracker
+     - ``sf_evict_open``
+     - passes
+   * - All trackers are busy under a retry storm
+     - ``retry_storm``, ``hot_full_load``, ``retry_evict_full``
+     - all three pass
+   * - Poison arrives on a line with a writeback pending
+     - ``poison_wb_pending`` (minimal build), ``mirror_poison_wb_pending``
+     - both pass
