@@ -727,9 +727,10 @@ ahead of it on its line, and a claim ends when open transactions free what it
 lacks. One transaction at these settings takes at most about 800 cycles (a
 snoop round trip and a grant with CompAck of 2 x 60 cycles each, a memory
 read of 80, and a record window round trip of 2 x 60 plus the 150-cycle lag,
-plus late credits). That gives 32 x 800 = 25,600 cycles, plus
-``MIRROR_TIMEOUT`` for a Fill that ends at an abort, so the bound is 40,000
-cycles. In a failover the drain comes on top: the recall walk moves up to
+plus late credits). That gives 32 x 800 = 25,600 cycles. A request held in
+the retry list waits behind at most 255 others for 64 trackers, another
+4 x 800 = 3,200 cycles, and a Fill that ends at an abort adds
+``MIRROR_TIMEOUT``, so the bound is 40,000 cycles. In a failover the drain comes on top: the recall walk moves up to
 64 x 16 entries through 8 eviction entries of about 200 cycles each
 (25,600 cycles), and a retried request is then sent again to the new home, so
 that bound is 60,000 cycles.
