@@ -18,7 +18,7 @@ endif
 VERILATOR_LINT := verilator --lint-only -Wall -Irtl/include rtl/waivers.vlt --top-module {top} {gparams} -f {filelist}
 SLANG_LINT := slang -Wextra -Werror -Irtl/include --top {top} {gparams} -f {filelist}
 
-.PHONY: all lint lint-format elab test mutants model synth synth-units clean
+.PHONY: all lint lint-format elab test mutants formal model synth synth-units clean
 
 all: lint elab test
 
@@ -46,6 +46,10 @@ test:
 
 mutants:
 	python3 scripts/mutants.py run --enabled --sim '$(SIM_SV)' --out $(BUILD)/mutants --jobs $(JOBS)
+
+# Proofs run three at a time, whatever JOBS says
+formal:
+	python3 scripts/formal.py --out $(BUILD)/formal --jobs 3
 
 model:
 	$(MAKE) -C model
