@@ -30,6 +30,9 @@ SMALL_SIZES = [
     ("DBUF_LINES", "8"),
     ("DBUF_W", "3"),
     ("DBUF_DAT_WAIT_MAX", "6"),
+    ("MEM_READS", "4"),
+    ("MEM_WRITES", "4"),
+    ("TIMER_W", "4"),
 ]
 
 RUNNING = set()

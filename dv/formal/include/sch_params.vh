@@ -67,8 +67,8 @@ localparam DBUF_BEATS = DBUF_LINES * BEATS;
 localparam DBUF_DAT_WAIT_MAX = 6;
 
 // Memory master
-localparam MEM_READS = 32;
-localparam MEM_WRITES = 16;
+localparam MEM_READS = 4;
+localparam MEM_WRITES = 4;
 localparam AXI_ADDR_W = ADDR_W + 1;
 localparam AXI_MIRROR_BIT = ADDR_W;
 localparam AXI_ID_W = 6;
@@ -103,5 +103,5 @@ localparam APB_ADDR_W = 12;
 localparam APB_DATA_W = 32;
 
 // Programmable timers
-localparam TIMER_W = 20;
+localparam TIMER_W = 4;
 /* verilator lint_on UNUSEDPARAM */

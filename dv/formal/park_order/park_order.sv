@@ -131,7 +131,7 @@ module park_order (
         if (park_valid && free_index == PARK_W'(i)) begin
           older[i] <= '0;
           for (int j = 0; j < N; j++) begin
-            if (entry_valid[j] && line_of(j) == park_line) older[j][i] <= 1'b1;
+            older[j][i] <= entry_valid[j] && line_of(j) == park_line;
           end
         end
       end
