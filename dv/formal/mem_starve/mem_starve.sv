@@ -248,6 +248,7 @@ module mem_starve (
   // each stamped when it came, and an entry at position p has waited at most bound + slots - 1 - p.
   localparam int PTR_W = $clog2(MEM_READS);
   logic [PTR_W-1:0] position[MEM_READS];
+  logic [PTR_W-1:0] home_position[MEM_READS];
   logic [MEM_READS-1:0] queued;
   logic [SLOT_W-1:0] slot[MEM_READS];
   logic [STAMP_W-1:0] age[MEM_READS];
@@ -258,6 +259,7 @@ module mem_starve (
     busy_count = '0;
     for (int k = 0; k < MEM_READS; k++) begin
       position[k] = PTR_W'(k) - dut.u_mirror_queue.read_ptr;
+      home_position[k] = PTR_W'(k) - dut.u_home_queue.read_ptr;
       queued[k] = position[k] < dut.u_mirror_queue.count;
       slot[k] = dut.u_mirror_queue.entries[k][SLOT_W-1:0];
       age[k] = mem_now - dut.u_mirror_queue.entries[k][SLOT_W+:STAMP_W];
@@ -284,7 +286,7 @@ module mem_starve (
         assert (dut.rd_beat_last == !issued[dut.rd_beat_slot]);
       end
       for (int k = 0; k < MEM_READS; k++) begin
-        if (PTR_W'(k) - dut.u_home_queue.read_ptr < dut.u_home_queue.count) begin
+        if (home_position[k] < dut.u_home_queue.count) begin
           assert (dut.u_home_queue.entries[k] < MEM_READS);
           assert (dut.rd_busy_q[dut.u_home_queue.entries[k]] && !waiting[dut.u_home_queue.entries[k]]);
           assert (!issued[dut.u_home_queue.entries[k]]);
