@@ -132,6 +132,26 @@ module sch_dbuf_chk (
   assert property (@(posedge clk) disable iff (!rst_n) (dbuf_release & dbuf_free_q) == '0);
   a_dat_wait_allocated :
   assert property (@(posedge clk) disable iff (!rst_n) (dbuf_dat_wait_q & dbuf_free_q) == '0);
+  // Every line is free or held by one client, and the two ports are never offered the same line
+  logic [DBUF_LINES-1:0] held;
+  logic [DBUF_LINES-1:0] taken;
+  always_comb begin
+    taken = '0;
+    if (pipe_dbuf_alloc_s4) taken[dbuf_pipe_line] = 1'b1;
+    if (ing_dbuf_alloc) taken[dbuf_ing_line] = 1'b1;
+  end
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) held <= '0;
+    else held <= (held | taken) & ~dbuf_release;
+  end
+  a_line_conserved :
+  assert property (@(posedge clk) disable iff (!rst_n) dbuf_free_q == ~held);
+  a_ing_avail_line_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dbuf_ing_avail |-> dbuf_free_q[dbuf_ing_line]);
+  a_avail_lines_differ :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dbuf_pipe_avail && dbuf_ing_avail |-> dbuf_pipe_line != dbuf_ing_line);
   a_dat_wait_cap :
   assert property (@(posedge clk) disable iff (!rst_n) $countones(
       dbuf_dat_wait_q

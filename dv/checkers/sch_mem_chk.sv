@@ -388,3 +388,138 @@ bind sch_mem sch_mem_chk u_mem_chk (
     .m_axi_rid(m_axi_rid),
     .m_axi_rlast(m_axi_rlast)
 );
+
+// Class queue of the memory master: entries leave in the order they came, push A ahead of push B
+module sch_mem_queue_chk #(
+    parameter int WIDTH = 8,
+    parameter int DEPTH = 32
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic push_a,
+    input logic [WIDTH-1:0] push_a_data,
+    input logic push_b,
+    input logic [WIDTH-1:0] push_b_data,
+    input logic pop,
+    input logic [WIDTH-1:0] head,
+    input logic empty
+);
+
+  logic [WIDTH-1:0] model[$];
+  int model_size;
+  logic [WIDTH-1:0] model_head;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      model.delete();
+    end else begin
+      if (pop && model.size() != 0) void'(model.pop_front());
+      if (push_a) model.push_back(push_a_data);
+      if (push_b) model.push_back(push_b_data);
+    end
+  end
+
+  always_comb begin
+    model_size = model.size();
+    model_head = (model.size() != 0) ? model[0] : '0;
+  end
+
+  a_queue_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) model_size <= DEPTH);
+  a_queue_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) empty == (model_size == 0));
+  a_queue_order :
+  assert property (@(posedge clk) disable iff (!rst_n) !empty |-> head == model_head);
+
+endmodule
+
+bind sch_mem_queue sch_mem_queue_chk #(
+    .WIDTH(WIDTH),
+    .DEPTH(DEPTH)
+) u_queue_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .push_a(push_a),
+    .push_a_data(push_a_data),
+    .push_b(push_b),
+    .push_b_data(push_b_data),
+    .pop(pop),
+    .head(head),
+    .empty(empty)
+);
+
+// Read side: a mirror read waits at most STARVE_BOUND plus one cycle per slot, counting the cycles
+// in which the AR register is free and no write is open or taken
+module sch_mem_rd_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic [19:0] ras_mem_starve_bound,
+    input logic pipe_mem_rd_s4,
+    input logic rd_p_mirror_class,
+    input logic [4:0] rd_p_slot,
+    input logic rd_q_take,
+    input logic rd_q_mirror_class,
+    input logic [4:0] rd_q_slot,
+    input logic rd_ar_free,
+    input logic rd_ar_load,
+    input logic [4:0] rd_ar_slot,
+    input logic [15:0] mem_wr_open,
+    input logic mem_wr_new
+);
+  `include "sch_params.vh"
+
+  logic [MEM_READS-1:0] waiting;
+  int waited[MEM_READS];
+  int limit[MEM_READS];
+  logic counted;
+  assign counted = rd_ar_free && mem_wr_open == '0 && !mem_wr_new;
+
+  // The bound register may change during a wait, and the largest value seen counts
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      waiting <= '0;
+      for (int s = 0; s < MEM_READS; s++) begin
+        waited[s] <= 0;
+        limit[s] <= 0;
+      end
+    end else begin
+      for (int s = 0; s < MEM_READS; s++) begin
+        if (waiting[s] && counted) waited[s] <= waited[s] + 1;
+        if (waiting[s] && int'(ras_mem_starve_bound) > limit[s]) limit[s] <= int'(ras_mem_starve_bound);
+        if (rd_ar_load && rd_ar_slot == 5'(s)) waiting[s] <= 1'b0;
+        if ((pipe_mem_rd_s4 && rd_p_mirror_class && rd_p_slot == 5'(s)) ||
+            (rd_q_take && rd_q_mirror_class && rd_q_slot == 5'(s))) begin
+          waiting[s] <= 1'b1;
+          waited[s] <= 0;
+          limit[s] <= int'(ras_mem_starve_bound);
+        end
+      end
+    end
+  end
+
+  generate
+    for (genvar s = 0; s < MEM_READS; s++) begin : g_slot
+      a_mirror_wait_bound :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          waiting[s] |-> waited[s] <= limit[s] + MEM_READS);
+    end
+  endgenerate
+
+endmodule
+
+bind sch_mem_rd sch_mem_rd_chk u_rd_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .ras_mem_starve_bound(ras_mem_starve_bound),
+    .pipe_mem_rd_s4(pipe_mem_rd_s4),
+    .rd_p_mirror_class(rd_p_mirror_class),
+    .rd_p_slot(rd_p_slot),
+    .rd_q_take(rd_q_take),
+    .rd_q_mirror_class(rd_q_mirror_class),
+    .rd_q_slot(rd_q_slot),
+    .rd_ar_free(rd_ar_free),
+    .rd_ar_load(rd_ar_load),
+    .rd_ar_slot(rd_ar_slot),
+    .mem_wr_open(mem_wr_open),
+    .mem_wr_new(mem_wr_new)
+);

@@ -361,3 +361,148 @@ bind sch_pipe sch_pipe_chk #(
     .dbuf_alloc_s4(pipe_dbuf_alloc_s4),
     .park_wait(u_dispatch.u_park.wait_q)
 );
+
+// S4 decision: the entry it writes keeps an owner as the only holder
+module sch_pipe_decide_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic valid_s4,
+    input logic [4:0] agent_s4,
+    input logic hit_s4,
+    input logic [1:0] hit_state_s4,
+    input logic [31:0] hit_sharers_s4,
+    input logic outcome_alloc,
+    input logic sf_change,
+    input logic [1:0] sf_state,
+    input logic [31:0] sf_sharers,
+    input logic [1:0] snp_kind,
+    input logic [31:0] snp_vec
+);
+  `include "sch_params.vh"
+  `include "sch_dir.vh"
+
+  localparam logic [1:0] SNP_KIND_INV = 2'd1;
+  localparam logic [1:0] SNP_KIND_DGD = 2'd2;
+
+  function automatic logic entry_ok(input logic [SF_STATE_W-1:0] state, input logic [AGENTS-1:0] sharers);
+    case (state)
+      SF_EXCL: entry_ok = $onehot(sharers);
+      SF_SHARED: entry_ok = sharers != '0;
+      SF_INVALID: entry_ok = sharers == '0;
+      default: entry_ok = 1'b0;
+    endcase
+  endfunction
+
+  logic [AGENTS-1:0] requester_bit;
+  logic hit_ok;
+  assign requester_bit = AGENTS'(1) << agent_s4;
+  assign hit_ok = !hit_s4 || ((hit_state_s4 == SF_SHARED || hit_state_s4 == SF_EXCL) &&
+      entry_ok(hit_state_s4, hit_sharers_s4));
+
+  a_entry_rules :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      valid_s4 && hit_ok && sf_change |-> entry_ok(sf_state, sf_sharers));
+  a_owner_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      valid_s4 && hit_ok && outcome_alloc && sf_change && sf_state == SF_EXCL |->
+      sf_sharers == requester_bit &&
+      (!hit_s4 || (hit_sharers_s4 & ~requester_bit) == '0 || snp_kind == SNP_KIND_INV) &&
+      (hit_sharers_s4 & ~requester_bit & ~snp_vec & {AGENTS{hit_s4}}) == '0);
+  a_owner_downgraded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      valid_s4 && hit_ok && outcome_alloc && sf_change && sf_state == SF_SHARED && hit_s4 &&
+      hit_state_s4 == SF_EXCL && (hit_sharers_s4 & requester_bit) == '0 |->
+      snp_kind == SNP_KIND_DGD && snp_vec == hit_sharers_s4);
+
+endmodule
+
+bind sch_pipe_dispatch sch_pipe_decide_chk u_decide_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .valid_s4(valid_s4),
+    .agent_s4(agent_s4),
+    .hit_s4(hit_s4),
+    .hit_state_s4(hit_state_s4),
+    .hit_sharers_s4(hit_sharers_s4),
+    .outcome_alloc(outcome_alloc),
+    .sf_change(sf_change),
+    .sf_state(sf_state),
+    .sf_sharers(sf_sharers),
+    .snp_kind(snp_kind),
+    .snp_vec(snp_vec)
+);
+
+// Park list: a header is offered only once every older header of its line has left
+module sch_pipe_park_chk #(
+    parameter int ENTRIES = 32,
+    parameter int INDEX_W = 5,
+    parameter int LINE_W = 46
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic park_valid,
+    input logic [INDEX_W-1:0] park_index,
+    input logic [LINE_W-1:0] park_line,
+    input logic release_valid,
+    input logic [INDEX_W-1:0] release_index,
+    input logic pick_valid,
+    input logic [INDEX_W-1:0] pick_index,
+    input logic [ENTRIES-1:0] valid_q,
+    input logic [ENTRIES-1:0] has_prev_q,
+    input logic [ENTRIES*INDEX_W-1:0] prev_flat,
+    input logic [ENTRIES*LINE_W-1:0] entry_lines
+);
+
+  // older[i][j]: entry i held a header of j's line when j parked
+  logic [ENTRIES-1:0] older[ENTRIES];
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int i = 0; i < ENTRIES; i++) older[i] <= '0;
+    end else begin
+      for (int i = 0; i < ENTRIES; i++) begin
+        if (release_valid && release_index == INDEX_W'(i)) older[i] <= '0;
+        if (park_valid && park_index == INDEX_W'(i)) begin
+          older[i] <= '0;
+          for (int j = 0; j < ENTRIES; j++) begin
+            older[j][i] <= valid_q[j] && entry_lines[j*LINE_W+:LINE_W] == park_line;
+          end
+        end
+      end
+    end
+  end
+
+  generate
+    for (genvar j = 0; j < ENTRIES; j++) begin : g_order
+      logic [ENTRIES-1:0] ahead;
+      always_comb for (int i = 0; i < ENTRIES; i++) ahead[i] = older[i][j];
+      a_arrival_order :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          pick_valid && pick_index == INDEX_W'(j) |-> (valid_q & ahead) == '0);
+      a_prev_older :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          valid_q[j] && has_prev_q[j] |->
+          valid_q[prev_flat[j*INDEX_W+:INDEX_W]] && older[prev_flat[j*INDEX_W+:INDEX_W]][j]);
+    end
+  endgenerate
+
+endmodule
+
+bind sch_pipe_park sch_pipe_park_chk #(
+    .ENTRIES(PARK_ENTRIES),
+    .INDEX_W(PARK_W),
+    .LINE_W(LINE_ADDR_W)
+) u_park_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .park_valid(park_valid),
+    .park_index(park_index),
+    .park_line(park_line),
+    .release_valid(release_valid),
+    .release_index(release_index),
+    .pick_valid(pick_valid),
+    .pick_index(pick_index),
+    .valid_q(valid_q),
+    .has_prev_q(has_prev_q),
+    .prev_flat(prev_flat),
+    .entry_lines(entry_lines)
+);

@@ -8,4 +8,5 @@ rtl/hn/sch_ingress_req.v
 rtl/hn/sch_ingress_retry.v
 rtl/hn/sch_ingress.v
 dv/checkers/sch_ingress_chk.sv
+dv/checkers/sch_rr_arb_chk.sv
 dv/unit/sch_ingress/tb_sch_ingress.sv

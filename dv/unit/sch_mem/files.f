@@ -9,4 +9,5 @@ rtl/hn/sch_mem_wr.v
 rtl/hn/sch_mem.v
 dv/checkers/sch_dbuf_chk.sv
 dv/checkers/sch_mem_chk.sv
+dv/checkers/sch_rr_arb_chk.sv
 dv/unit/sch_mem/tb_sch_mem.sv
