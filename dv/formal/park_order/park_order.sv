@@ -138,9 +138,9 @@ module park_order (
     end
   end
 
-  // One header is in S4 at a time: it parks anew, leaves, or parks again in its own entry
   assign in_pipe = dut.in_pipe_q & entry_valid;
 
+  // One header is in S4 at a time: it parks anew, leaves, or parks again in its own entry
   always_comb begin
     if (!started) assume (!rst_n);
     if (rst_n) begin
