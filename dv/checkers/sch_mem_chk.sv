@@ -409,19 +409,19 @@ module sch_mem_queue_chk #(
   int model_size;
   logic [WIDTH-1:0] model_head;
 
+  // Size and head are kept as they stand after each update
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       model.delete();
+      model_size <= 0;
+      model_head <= '0;
     end else begin
       if (pop && model.size() != 0) void'(model.pop_front());
       if (push_a) model.push_back(push_a_data);
       if (push_b) model.push_back(push_b_data);
+      model_size <= model.size();
+      model_head <= (model.size() != 0) ? model[0] : '0;
     end
-  end
-
-  always_comb begin
-    model_size = model.size();
-    model_head = (model.size() != 0) ? model[0] : '0;
   end
 
   a_queue_bound :
@@ -497,13 +497,15 @@ module sch_mem_rd_chk (
     end
   end
 
-  generate
-    for (genvar s = 0; s < MEM_READS; s++) begin : g_slot
-      a_mirror_wait_bound :
-      assert property (@(posedge clk) disable iff (!rst_n)
-          waiting[s] |-> waited[s] <= limit[s] + MEM_READS);
-    end
-  endgenerate
+  // One assertion over all slots
+  logic over;
+  always_comb begin
+    over = 1'b0;
+    for (int s = 0; s < MEM_READS; s++) over |= waiting[s] && waited[s] > limit[s] + MEM_READS;
+  end
+
+  a_mirror_wait_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) !over);
 
 endmodule
 

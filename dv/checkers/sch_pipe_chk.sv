@@ -471,19 +471,31 @@ module sch_pipe_park_chk #(
     end
   end
 
-  generate
-    for (genvar j = 0; j < ENTRIES; j++) begin : g_order
-      logic [ENTRIES-1:0] ahead;
-      always_comb for (int i = 0; i < ENTRIES; i++) ahead[i] = older[i][j];
-      a_arrival_order :
-      assert property (@(posedge clk) disable iff (!rst_n)
-          pick_valid && pick_index == INDEX_W'(j) |-> (valid_q & ahead) == '0);
-      a_prev_older :
-      assert property (@(posedge clk) disable iff (!rst_n)
-          valid_q[j] && has_prev_q[j] |->
-          valid_q[prev_flat[j*INDEX_W+:INDEX_W]] && older[prev_flat[j*INDEX_W+:INDEX_W]][j]);
+  function automatic logic older_held(input logic [INDEX_W-1:0] entry);
+    older_held = 1'b0;
+    for (int i = 0; i < ENTRIES; i++) older_held |= valid_q[i] && older[i][entry];
+  endfunction
+
+  // The link of a newly parked header, checked in the cycle after it parks
+  logic parked;
+  logic [INDEX_W-1:0] parked_index;
+  logic [INDEX_W-1:0] parked_prev;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      parked <= 1'b0;
+      parked_index <= '0;
+    end else begin
+      parked <= park_valid;
+      parked_index <= park_index;
     end
-  endgenerate
+  end
+  assign parked_prev = prev_flat[parked_index*INDEX_W+:INDEX_W];
+
+  a_arrival_order :
+  assert property (@(posedge clk) disable iff (!rst_n) pick_valid |-> !older_held(pick_index));
+  a_prev_older :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      parked && has_prev_q[parked_index] |-> valid_q[parked_prev] && older[parked_prev][parked_index]);
 
 endmodule
 

@@ -10,16 +10,24 @@ module sch_rr_arb_chk #(
     input logic [N-1:0] grant
 );
 
-  // Grants to others since each requester last won or stopped asking
+  // Grants to others since each requester last won or stopped asking, and the most of them.
+  // One assertion per arbiter keeps the cost down, as there are many arbiters.
   int passed[N];
+  int most;
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int i = 0; i < N; i++) passed[i] <= 0;
-    end else begin
+      most <= 0;
+    end else begin : update
+      int top;
+      int count;
+      top = 0;
       for (int i = 0; i < N; i++) begin
-        if (!req[i] || (advance && grant[i])) passed[i] <= 0;
-        else if (advance) passed[i] <= passed[i] + 1;
+        count = (!req[i] || (advance && grant[i])) ? 0 : passed[i] + int'(advance);
+        passed[i] <= count;
+        if (count > top) top = count;
       end
+      most <= top;
     end
   end
 
@@ -28,12 +36,8 @@ module sch_rr_arb_chk #(
       $onehot0(grant) && (grant & ~req) == '0 && (|req == |grant));
 
   // A steady requester waits behind at most N-1 other grants
-  generate
-    for (genvar i = 0; i < N; i++) begin : g_bound
-      a_grant_within_n :
-      assert property (@(posedge clk) disable iff (!rst_n) passed[i] <= N - 1);
-    end
-  endgenerate
+  a_grant_within_n :
+  assert property (@(posedge clk) disable iff (!rst_n) most <= N - 1);
 
 endmodule
 
