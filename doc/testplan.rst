@@ -1098,6 +1098,115 @@ the agents and the memory, and drives that state directly.
      - 6
      - fails, a victim is dropped (row 6 of "Design review")
 
+Formal proofs
+=============
+
+``make formal`` runs the proofs below with SymbiYosys, three at a time, and
+prints one line per proof: the result, the engine, the depth and the time.
+Anything but a pass fails the target, including a time-out (240 s a proof), an
+undecided induction or a proof that gives no result. Each proof has a directory
+under ``dv/formal`` with one proof file and a wrapper. The wrapper instantiates
+the unit, assumes of its inputs only what "Scilla-HN interface" and
+"Scilla-HN architecture" require of its neighbours, and states the property as
+immediate assertions. A unit whose sizes are constants of the parameter header
+is proved at the sizes of ``dv/formal/include/sch_params.vh``, which
+``scripts/formal.py --header`` generates from the RTL header (4 trackers and 2
+eviction entries, 4 park entries, 8 data buffer lines, 4 reads and 4 writes
+open, 8-bit addresses, 4-bit timers). ``make formal`` fails when that copy is
+stale.
+
+Every property is also written as a concurrent assertion in the unit's bound
+checker under ``dv/checkers``, so it is checked in every simulation of the unit
+and of the top level. The last column names that assertion.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 12 30 12 12 20
+
+   * - Proof
+     - Unit
+     - Property
+     - Sizes
+     - Engine, depth, result
+     - Checker assertion
+   * - ``dbuf_lines``
+     - ``sch_dbuf``
+     - Every line is free or held by exactly one client, so none is lost or
+       handed out twice. The pipe and ingress are offered only free lines, and
+       never the same one. DAT-wait lines are held and number at most
+       ``DBUF_DAT_WAIT_MAX``.
+     - 8 lines, DAT-wait cap 6
+     - abc pdr, unbounded, pass (1 s)
+     - ``a_line_conserved``, ``a_avail_line_free``, ``a_ing_avail_line_free``,
+       ``a_avail_lines_differ``, ``a_dat_wait_allocated``,
+       ``a_dat_wait_cap``
+   * - ``mem_queue_order``
+     - ``sch_mem_queue``
+     - Entries leave in the order they came, push A ahead of push B of the
+       same cycle, none lost or repeated. Both class queues of each side of
+       the memory master keep their order this way.
+     - depth 4 and 8, 3-bit entries
+     - abc pdr, unbounded, pass (1 s and 12 s)
+     - ``a_queue_empty``, ``a_queue_order``
+   * - ``mem_starve``
+     - ``sch_mem_rd``
+     - With the AR channel always ready and no write open, a mirror read
+       waits at most ``STARVE_BOUND`` + ``MEM_READS`` cycles behind home reads
+       and S4 reads, for every value of the bound.
+     - 4 read slots, 4-bit ``STARVE_BOUND``
+     - smtbmc bitwuzla, k-induction with k = 6, unbounded, pass (10 s)
+     - ``a_mirror_wait_bound``, which counts only cycles in which AR is free
+       and no write is open
+   * - ``rr_arb_bound``
+     - ``sch_rr_arb``
+     - The grant is one of the requests, and a requester that keeps asking is
+       granted before N others have been.
+     - N = 4 and 8
+     - abc pdr, unbounded, pass (under 1 s and under 1 s)
+     - ``a_grant_onehot``, ``a_grant_within_n``
+   * - ``sf_owner``
+     - ``sch_pipe_decide``
+     - When the entry that S4 hits keeps the rules, so does the entry it
+       writes: an Exclusive entry has exactly one holder, a Shared entry at
+       least one, an invalid entry none. Ownership goes to the requester alone
+       and every other holder is invalidated, and a Shared grant over an owner
+       downgrades the owner.
+     - full size, no state
+     - smtbmc bitwuzla, one step covers every input, pass (under 1 s)
+     - ``a_entry_rules``, ``a_owner_alone``, ``a_owner_downgraded``
+   * - ``park_order``
+     - ``sch_pipe_park``
+     - A parked header is offered to S0 only once every older header of its
+       line has left the list, and each link points to an older header of the
+       same line. A line has one tail.
+     - 4 entries, 2-bit line addresses
+     - abc pdr, unbounded, pass (28 s)
+     - ``a_arrival_order``, ``a_prev_older``
+   * - ``egress_credits``
+     - ``sch_egress``
+     - SNP, RSP and DAT flits go only against a credit, and no credit counter
+       saturates, while the fabric returns no more than its depth.
+     - fabric depth 8 and 63
+     - abc pdr, unbounded, pass (6 s and 54 s)
+     - ``a_snp_valid_has_credit``, ``a_rsp_valid_has_credit``,
+       ``a_dat_valid_has_credit``, ``a_no_credit_overflow``
+
+The times are from one ``make formal`` run on the build machine, 54 s for all
+ten proofs. On a loaded machine the same run took 130 s.
+
+Several things are not proved. The park proof takes the pipe's linking of a new
+header behind the tail of its line as given, and ``sch_pipe_dispatch``, which
+does that linking, is not proved. The starvation proof needs the AR channel
+always ready and no write open. With a stall of 2\ :sup:`21` cycles or more on
+AR, or on the B of a write to the same line, the age of a waiting mirror read
+wraps and it loses its priority (listed in ``dv/known_issues.txt`` as
+``sch_mem/mirror_age_wrap``). No proof covers one entry per line across the
+ways of a set, so "a line never has two owners" rests on simulation. The
+trackers, the mirror sender's window, the mirror pool and the ingress retry
+list have no proof either. Data values (buffer contents, flit fields) are left to
+simulation. The data buffer proof runs at 8 lines because at 64 lines abc pdr
+gave no result within 240 s and k-induction took several minutes.
+
 Open points
 ===========
 

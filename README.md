@@ -41,7 +41,7 @@ Built and tested in the default build besides (`MIRROR_EN=1 AMO_EN=1 DCT_EN=1`):
 The CI command, which `.ci/run` calls after installing what is missing:
 
 ```
-make -k lint elab mutants test
+make -k lint elab mutants test formal
 ```
 
 | Target | What it does |
@@ -50,6 +50,7 @@ make -k lint elab mutants test
 | `make elab` | The synthesis tool's elaboration check on each shipped build, which fails on a latch, a combinational loop, or an undriven or multiply driven net. |
 | `make test` | Every unit test in `dv/unit/*/tests.txt` on the team simulator and the subset in `dv/verilator_tests.txt` on Verilator, then the top-level tests (`dv/top`) and the register header check. Prints `N passed, N failed`. |
 | `make mutants` | The enabled rows of the mutant table `dv/mutants/table.tsv`. A row that names `proof/<name>` is proved equal by induction instead of being run against a test. The proof file `dv/mutants/proofs/<name>` names the module the proof is made at (the mutated module or its parent) and the registers that may differ, each with its condition. It may also name inputs that are idle during reset and the cycle after it, which are then proved of the parent, once with the module and once with its mutant inside. |
+| `make formal` | The SymbiYosys proofs under `dv/formal`, three at a time, one line each with result, engine, depth and time. A fail, a time-out (240 s a proof) or an undecided proof fails the target. The proofs and what they leave out are listed in the test plan ("Formal proofs"). |
 | `make synth` | Synthesis of the whole slice at 2,048 sets at the slow corner (`make synth-units` does each unit). See `syn/README.rst`. Outside CI. |
 | `make model` | The protocol models with rumur. Outside CI. |
 
@@ -83,4 +84,4 @@ The slow-corner figure is a synthesis estimate with buffering assumed. No layout
 - Two mutant rows survive and are waived in `dv/known_issues.txt`, the most allowed: m007 (not equivalent at the data buffer port, explained there) and m037 (the reset value of the pool's queued-line flag is never read, but the induction proof at `sch_min` did not finish within the runner's limit). m005, m031 and m047 are proved equivalent by induction proofs in `dv/mutants/proofs`. Rows m040 and m041 left the table because their lines are gone: the receiver's event flag was redundant and the shadow's hit-way encoder became a hit vector.
 - The message model's runs are cut to fit five minutes, and both models leave features out (listed in "Scilla-HN protocol models"). Tainted sets, turn-on and the resource claim of waiting park entries are not model-checked.
 - Verilator runs no `sch_sf` unit test, because its bench takes minutes to build there. The team simulator runs all of them.
-- Coverage runs outside CI, one testbench build at a time. The default build has 94.6% of lines and 96.7% of branches (`make top-cov TOP_COV_BUILD=def64`, before failover landed), and the minimal build was last measured before mirroring (95.2% of lines). The exclusion list, the test plan's cover points in the coverage report, formal proofs of the protocol properties, `make pnr` (256 sets, all 64 trackers) and equivalence checking are not set up yet.
+- Coverage runs outside CI, one testbench build at a time. The default build has 94.6% of lines and 96.7% of branches (`make top-cov TOP_COV_BUILD=def64`, before failover landed), and the minimal build was last measured before mirroring (95.2% of lines). The exclusion list, the test plan's cover points in the coverage report, `make pnr` (256 sets, all 64 trackers) and equivalence checking are not set up yet.
