@@ -1178,7 +1178,7 @@ and of the top level. The last column names that assertion.
      - ``sch_pipe_park``
      - A parked header is offered to S0 only once every older header of its
        line has left the list, and each link points to an older header of the
-       same line. A line has one tail.
+       same line.
      - 4 entries, 2-bit line addresses
      - abc pdr, unbounded, pass (28 s)
      - ``a_arrival_order``, ``a_prev_older``
