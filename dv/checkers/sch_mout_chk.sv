@@ -29,6 +29,9 @@ module sch_mout_chk (
     input logic mout_early_ok,
     input logic mout_fill_sent_valid,
     input logic [6:0] mout_fill_sent_xid,
+    input logic [19:0] ras_mirror_timeout,
+    input logic [19:0] fill_wait,
+    input logic mout_fill_wait_end,
     input logic ras_failover_start,
     input logic min_promoted,
     input logic fo_recall_done,
@@ -64,6 +67,18 @@ module sch_mout_chk (
       mout_fill_sent_xid == $past(mout_egr_snp_flit[SNP_XID_LSB+:XID_W]));
   a_fill_sent_only :
   assert property (@(posedge clk) disable iff (!rst_n) mout_fill_sent_valid |-> $past(fill_leaves));
+
+  // Fill wait: MIRROR_TIMEOUT cycles from the abort pulse to its end, restarted by every abort
+  a_fill_wait_load :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      abort_take |=> fill_wait == $past(ras_mirror_timeout) && mout_abort
+      && mout_fill_wait_end == ($past(ras_mirror_timeout) == 0));
+  a_fill_wait_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !abort_take && fill_wait != 0 |=> fill_wait == $past(fill_wait) - 1);
+  a_fill_wait_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mout_fill_wait_end |-> $past(abort_take) ? $past(ras_mirror_timeout) == 0 : $past(fill_wait) == 1);
 
   // Early grants: closed at turn-on, opened only by a MirrorAck that retires records or an abort
   a_early_closed_at_turn_on :

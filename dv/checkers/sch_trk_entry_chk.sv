@@ -58,6 +58,12 @@ module sch_trk_entry_chk (
     input logic fetch_rec,
     input logic fetch_wait,
     input logic fill_pend,
+    input logic fill_open,
+    input logic fill_left,
+    input logic fill_held,
+    input logic fill_fail,
+    input logic fill_wait_end,
+    input logic comp_ack,
     input logic buf_req,
     input logic buf_gnt
 );
@@ -168,7 +174,24 @@ module sch_trk_entry_chk (
   assert property (@(posedge clk) disable iff (!rst_n) rec_taken |-> rec_req && active);
   a_unmirrored_quiet :
   assert property (@(posedge clk) disable iff (!rst_n)
-      active && !mirrored |-> !rec_req && !fetch_rec && !fetch_wait && !fill_pend);
+      active && !mirrored |-> !rec_req && !fetch_rec && !fetch_wait && (!fill_pend || fill_held));
+
+  // At an abort a Fill that had not left becomes a home read. One that had left keeps the
+  // mirror's grant, and we send no DataAck until its CompAck, a FillFail or the end of the wait.
+  a_abort_unsent_fill :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      active && mirror_abort && fill_open && !fill_left |=> !fill_pend && !launched);
+  a_abort_sent_fill :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      active && mirror_abort && fill_open && fill_left && !fill_fail && !fill_wait_end |=> fill_held);
+  a_held_fill_no_grant :
+  assert property (@(posedge clk) disable iff (!rst_n) fill_held |-> launched && !dat_req && !rd_req);
+  a_held_fill_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fill_held && !fill_fail && !fill_wait_end && !comp_ack |=> fill_held);
+  a_held_fill_ends :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fill_held && (fill_fail || fill_wait_end) && !comp_ack |=> !fill_held && !launched);
 
   // An OwnAck follows its Grant record, and a held grant its first retirement
   a_grant_after_record :

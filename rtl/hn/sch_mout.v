@@ -4,11 +4,11 @@
 // empty, so whatever its tracker sends after it follows it on the fabric.
 // MirrorAck credits retire records in order, and each retirement is handed back
 // to the tracker or eviction entry that queued the record. The unit also runs
-// turn-on, the drain with its Stop record, the abort of a drain and the
-// MirrorAck timeout. It also owns the failover state of the home role: the
-// failover drain, which keeps mirroring on until the recall walk has ended, the
-// Handover record behind every earlier record, and the handover on its
-// MirrorAck.
+// turn-on, the drain with its Stop record, the abort of a drain with the fill
+// wait that follows it, and the MirrorAck timeout. It also owns the failover
+// state of the home role: the failover drain, which keeps mirroring on until
+// the recall walk has ended, the Handover record behind every earlier record,
+// and the handover on its MirrorAck.
 
 module sch_mout (
     clk,
@@ -45,6 +45,7 @@ module sch_mout (
     mout_abort,
     mout_fill_sent_valid,
     mout_fill_sent_xid,
+    mout_fill_wait_end,
     ing_mout_rsp_valid,
     ing_mout_rsp_flit,
     mout_egr_snp_valid,
@@ -116,6 +117,7 @@ module sch_mout (
   output reg mout_abort;
   output reg mout_fill_sent_valid;
   output reg [XID_W-1:0] mout_fill_sent_xid;
+  output reg mout_fill_wait_end;
   input ing_mout_rsp_valid;
   // Ingress has checked the target, and a MirrorAck names no line or id
   /* verilator lint_off UNUSEDSIGNAL */
@@ -223,7 +225,7 @@ module sch_mout (
   wire trk_wait = running && trk_mout_rec_valid && !mout_trk_rec_ready;
 
   // A Fill that leaves has closed its request, so the tracker's home read after a
-  // FillFail or an abort closes nothing
+  // FillFail or the fill wait closes nothing
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mout_fill_sent_valid <= 1'b0;
@@ -451,6 +453,31 @@ module sch_mout (
           mout_ras_mirror_timeout <= 1'b1;
         end else begin
           silence <= silence + 1'b1;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Fill wait after an abort
+
+  // A Fill that had left may still be served by the partner, so its tracker waits
+  // MIRROR_TIMEOUT cycles after the abort before it reads home memory. One timer
+  // serves every tracker, and a later abort starts it again.
+  reg [TIMER_W-1:0] fill_wait;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_wait <= {TIMER_W{1'b0}};
+      mout_fill_wait_end <= 1'b0;
+    end else begin
+      if (abort_take) begin
+        fill_wait <= ras_mirror_timeout;
+        mout_fill_wait_end <= (ras_mirror_timeout == {TIMER_W{1'b0}});
+      end else begin
+        mout_fill_wait_end <= (fill_wait == {{(TIMER_W - 1) {1'b0}}, 1'b1});
+        if (fill_wait != {TIMER_W{1'b0}}) begin
+          fill_wait <= fill_wait - 1'b1;
         end
       end
     end

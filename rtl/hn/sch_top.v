@@ -545,6 +545,7 @@ module sch_top (
   wire mout_abort;
   wire mout_fill_sent_valid;
   wire [XID_W-1:0] mout_fill_sent_xid;
+  wire mout_fill_wait_end;
   wire mout_early_ok;
   wire evict_snp_mirrored;
 
@@ -944,6 +945,7 @@ module sch_top (
       .mout_abort(mout_abort),
       .mout_fill_sent_valid(mout_fill_sent_valid),
       .mout_fill_sent_xid(mout_fill_sent_xid),
+      .mout_fill_wait_end(mout_fill_wait_end),
       .mout_early_ok(mout_early_ok),
       .trk_dbuf_alloc_req(trk_dbuf_alloc_req),
       .trk_dbuf_alloc_gnt(trk_dbuf_alloc_gnt),
@@ -1537,6 +1539,7 @@ module sch_top (
           .mout_abort(mout_abort),
           .mout_fill_sent_valid(mout_fill_sent_valid),
           .mout_fill_sent_xid(mout_fill_sent_xid),
+          .mout_fill_wait_end(mout_fill_wait_end),
           .ing_mout_rsp_valid(ing_mout_rsp_valid),
           .ing_mout_rsp_flit(ing_mout_rsp_flit),
           .mout_egr_snp_valid(mout_egr_snp_valid),
@@ -1628,6 +1631,7 @@ module sch_top (
       assign mout_abort = 1'b0;
       assign mout_fill_sent_valid = 1'b0;
       assign mout_fill_sent_xid = {XID_W{1'b0}};
+      assign mout_fill_wait_end = 1'b0;
       assign mout_early_ok = 1'b0;
       assign mout_egr_snp_valid = 1'b0;
       assign mout_egr_snp_flit = {SNP_W{1'b0}};

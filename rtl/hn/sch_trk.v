@@ -164,6 +164,7 @@ module sch_trk (
     mout_fill_sent_valid,
     mout_early_ok,
     mout_fill_sent_xid,
+    mout_fill_wait_end,
     trk_dbuf_alloc_req,
     trk_dbuf_alloc_gnt,
     dbuf_trk_line
@@ -367,6 +368,7 @@ module sch_trk (
   input mout_fill_sent_valid;
   input mout_early_ok;
   input [XID_W-1:0] mout_fill_sent_xid;
+  input mout_fill_wait_end;
   output trk_dbuf_alloc_req;
   input trk_dbuf_alloc_gnt;
   input [DBUF_W-1:0] dbuf_trk_line;
@@ -492,6 +494,7 @@ module sch_trk (
   wire [TRK_W-1:0] retire_id = mout_retire_xid[TRK_W-1:0];
   wire fill_sent_valid = (MIRROR_EN != 0) && mout_fill_sent_valid && !mout_fill_sent_xid[XID_W-1];
   wire [TRK_W-1:0] fill_sent_id = mout_fill_sent_xid[TRK_W-1:0];
+  wire fill_wait_end = (MIRROR_EN != 0) && mout_fill_wait_end;
   wire alloc_mirrored = (MIRROR_EN != 0) && pipe_trk_mirrored_s4;
 
   wire [DAT_OPC_W-1:0] dat_in_opc = snp_trk_dat_flit[DAT_OPC_LSB+:DAT_OPC_W];
@@ -586,6 +589,7 @@ module sch_trk (
           .early_ok(mout_early_ok),
           .fill_fail(rsp_in_fill_fail && (rsp_in_xid == ID)),
           .fill_sent(fill_sent_valid && (fill_sent_id == ID)),
+          .fill_wait_end(fill_wait_end),
           .rec_taken(rec_taken[g]),
           .buf_gnt(buf_gnt[g]),
           .buf_gnt_line(dbuf_trk_line),

@@ -75,6 +75,7 @@ module sch_trk_entry (
     early_ok,
     fill_fail,
     fill_sent,
+    fill_wait_end,
     rec_taken,
     buf_gnt,
     buf_gnt_line,
@@ -207,6 +208,7 @@ module sch_trk_entry (
   input early_ok;
   input fill_fail;
   input fill_sent;
+  input fill_wait_end;
   input rec_taken;
   input buf_gnt;
   input [DBUF_W-1:0] buf_gnt_line;
@@ -292,6 +294,7 @@ module sch_trk_entry (
   reg hold_pend;
   reg fill_pend;
   reg fill_closed;
+  reg fill_held;
   reg early_hold;
   reg mirror_failed;
   reg fetch_buf;
@@ -353,8 +356,13 @@ module sch_trk_entry (
   wire recovery_in = dat_notice && (dat_notice_opcode == DAT_RECOVERY_DATA) && fetch_wait;
   wire fetch_fail = fetch_wait && (fill_fail || mirror_abort);
   wire fetch_drop = fetch_rec && mirror_abort;
+  // A Fill that had left when mirroring was aborted may still be served, so it waits for the
+  // CompAck, a FillFail or the end of the shared fill wait. One that had not left is a home read
+  // at once.
   wire fill_open = fill_pend && !comp_in && !comp_ack;
-  wire fill_lost = fill_open && (fill_fail || mirror_abort);
+  wire fill_left = fill_closed || fill_sent;
+  wire fill_wait_over = fill_wait_end && (fill_held || (mirror_abort && fill_left));
+  wire fill_lost = fill_open && (fill_fail || (mirror_abort && !fill_left) || fill_wait_over);
   assign fail_owed = active && (fill_open || fetch_wait);
 
   wire data_ready = resolved && !read_wanted && (!rd_pend || rd_done) && !fetch_start && !fetching;
@@ -469,6 +477,7 @@ module sch_trk_entry (
       hold_pend <= 1'b0;
       fill_pend <= 1'b0;
       fill_closed <= 1'b0;
+      fill_held <= 1'b0;
       early_hold <= 1'b0;
       mirror_failed <= 1'b0;
       fetch_buf <= 1'b0;
@@ -527,6 +536,7 @@ module sch_trk_entry (
         hold_pend <= alloc_rec_hold;
         fill_pend <= alloc_fill;
         fill_closed <= 1'b0;
+        fill_held <= 1'b0;
         early_hold <= alloc_mirrored && !early_ok;
         mirror_failed <= 1'b0;
         fetch_buf <= 1'b0;
@@ -717,12 +727,19 @@ module sch_trk_entry (
           end
         end
 
-        // Mirror fill: the grant is the mirror's, and a FillFail or an abort makes it a home read
+        // Mirror fill: the grant is the mirror's until a FillFail, an abort or the fill wait
+        // makes it a home read
         if (comp_ack) begin
           fill_pend <= 1'b0;
         end
         if (fill_sent) begin
           fill_closed <= 1'b1;
+        end
+        if (mirror_abort && fill_open && fill_left) begin
+          fill_held <= 1'b1;
+        end
+        if (comp_ack || fill_lost) begin
+          fill_held <= 1'b0;
         end
         if (early_ok) begin
           early_hold <= 1'b0;

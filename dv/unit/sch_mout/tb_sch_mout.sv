@@ -42,6 +42,7 @@ module tb_sch_mout;
   logic mout_abort;
   logic mout_fill_sent_valid;
   logic [XID_W-1:0] mout_fill_sent_xid;
+  logic mout_fill_wait_end;
   logic mout_early_ok;
   logic ing_mout_rsp_valid = 1'b0;
   rsp_t ing_mout_rsp_flit = '0;
@@ -86,6 +87,7 @@ module tb_sch_mout;
       .mout_abort(mout_abort),
       .mout_fill_sent_valid(mout_fill_sent_valid),
       .mout_fill_sent_xid(mout_fill_sent_xid),
+      .mout_fill_wait_end(mout_fill_wait_end),
       .ing_mout_rsp_valid(ing_mout_rsp_valid),
       .ing_mout_rsp_flit(ing_mout_rsp_flit),
       .mout_egr_snp_valid(mout_egr_snp_valid),
@@ -164,6 +166,25 @@ module tb_sch_mout;
           (mout_egr_snp_flit[SNP_OPC_LSB+:SNP_OPC_W] == REC_FILL);
       fill_left_xid <= mout_egr_snp_flit[SNP_XID_LSB+:XID_W];
     end
+  end
+
+  // The fill wait ends MIRROR_TIMEOUT cycles after the latest abort pulse, in the same cycle
+  // for zero
+  logic [TIMER_W-1:0] timeout_before;
+  int fill_wait_left = -1;
+  int fill_wait_ends = 0;
+  always @(posedge clk) begin
+    int left;
+    if (!rst_n) begin
+      fill_wait_left <= -1;
+    end else begin
+      left = mout_abort ? int'(timeout_before) : fill_wait_left;
+      if (mout_fill_wait_end !== (left == 0))
+        fail($sformatf("fill wait end %0d with %0d cycles left", mout_fill_wait_end, left));
+      if (mout_fill_wait_end) fill_wait_ends++;
+      fill_wait_left <= (left > 0) ? left - 1 : -1;
+    end
+    timeout_before <= ras_mirror_timeout;
   end
 
   always @(posedge clk) begin
@@ -493,6 +514,7 @@ module tb_sch_mout;
     if (!mout_ras_mirror_draining) fail("not draining");
     if (off_done_count != 0) fail("drain ended without MirrorAcks");
     retired_at_abort = retired_total;
+    ras_mirror_timeout = 20'd40;
     ras_mirror_abort = 1'b1;
     @(negedge clk);
     ras_mirror_abort = 1'b0;
@@ -511,6 +533,8 @@ module tb_sch_mout;
     tracker_records(2);
     wait_cycles(5);
     if (mout_egr_snp_valid || mout_retire_valid) fail("record after the abort");
+    wait_cycles(40);
+    if (fill_wait_ends != 1) fail("fill wait did not end once after the abort");
     expect_q.delete();
     sent_q.delete();
     acked_q.delete();
@@ -544,6 +568,31 @@ module tb_sch_mout;
     expect_error(ERR_MIRROR_ABORT, "abort with clear");
     expect_no_error("abort with clear");
     if (retired_total != 0) fail("retirement without a MirrorAck");
+    // A later abort during the fill wait starts it again, and zero ends it at the abort
+    if (fill_wait_ends != 0) fail("fill wait ended early");
+    ras_mirror_timeout = 20'd30;
+    for (int k = 0; k < 2; k++) begin
+      turn_on();
+      ras_mirror_on = 1'b0;
+      ras_mirror_abort = 1'b1;
+      @(negedge clk);
+      ras_mirror_abort = 1'b0;
+      if (k == 0) wait_cycles(15);
+    end
+    wait_cycles(20);
+    if (fill_wait_ends != 0) fail("fill wait ended although a second abort restarted it");
+    wait_cycles(15);
+    if (fill_wait_ends != 1) fail("restarted fill wait did not end");
+    ras_mirror_timeout = 20'd0;
+    turn_on();
+    ras_mirror_on = 1'b0;
+    ras_mirror_abort = 1'b1;
+    @(negedge clk);
+    ras_mirror_abort = 1'b0;
+    wait_cycles(3);
+    if (fill_wait_ends != 2) fail("fill wait of zero did not end at the abort");
+    for (int k = 0; k < 3; k++) expect_error(ERR_MIRROR_ABORT, "later abort");
+    expect_no_error("abort with clear");
   endtask
 
   task automatic test_excess_credits();

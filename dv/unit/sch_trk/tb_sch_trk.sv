@@ -112,6 +112,7 @@ module tb_sch_trk;
   logic early_ok = 1'b1;
   logic fill_sent_valid = 1'b0;
   logic [XID_W-1:0] fill_sent_xid = '0;
+  logic fill_wait_end = 1'b0;
   logic buf_gnt_ok = 1'b1;
   logic [DBUF_W-1:0] buf_gnt_line = 6'd50;
 
@@ -477,6 +478,7 @@ module tb_sch_trk;
       .mout_abort(mirror_abort),
       .mout_fill_sent_valid(fill_sent_valid),
       .mout_fill_sent_xid(fill_sent_xid),
+      .mout_fill_wait_end(fill_wait_end),
       .mout_early_ok(early_ok),
       .trk_dbuf_alloc_req(buf_req),
       .trk_dbuf_alloc_gnt(buf_gnt),
@@ -3022,6 +3024,171 @@ module tb_sch_trk;
     end
   endtask
 
+  // ---------------------------------------------------------------------------------------------
+  // Fills at an abort
+
+  task automatic fill_start(input logic [TRK_W-1:0] id, input logic [NODE_W-1:0] requester,
+                            input logic [TXN_W-1:0] txn, input logic [ADDR_W-1:0] a,
+                            input logic [DBUF_W-1:0] buf_line);
+    begin
+      mirror_next(2'd1, 0, 1);
+      start(id, G_DATA, requester, txn, a, K_NONE, '0, 0, 0, 1, buf_line, 0, 0, '1);
+      mirror_clear();
+    end
+  endtask
+
+  // The mirror sender reports a Fill leaving, optionally in the cycle of the abort pulse
+  task automatic fill_leaves(input logic [XID_W-1:0] xid, input logic with_abort);
+    begin
+      @(negedge clk);
+      fill_sent_valid = 1'b1;
+      fill_sent_xid = xid;
+      mirror_abort = with_abort;
+      @(negedge clk);
+      fill_sent_valid = 1'b0;
+      mirror_abort = 1'b0;
+    end
+  endtask
+
+  task automatic end_fill_wait;
+    begin
+      @(negedge clk);
+      fill_wait_end = 1'b1;
+      @(negedge clk);
+      fill_wait_end = 1'b0;
+    end
+  endtask
+
+  // Home read and DataAck of an aborted Fill, unmarked as it would be after the abort. A
+  // DataAck marked forwarded closes nothing at egress.
+  task automatic expect_fill_read(input logic [TRK_W-1:0] id, input logic [NODE_W-1:0] requester,
+                                  input logic [TXN_W-1:0] txn, input logic [ADDR_W-1:0] a,
+                                  input logic [DBUF_W-1:0] buf_line, input logic closes);
+    begin
+      wait_dat();
+      if (dat_log[0].fwd == closes)
+        fail(closes ? "DataAck of a Fill that never left closes nothing" :
+                      "DataAck after a Fill that had left closes the request again");
+      expect_dat(DAT_DATA_ACK, GRANT_S, requester, txn, XID_W'(id), a, buf_line);
+      if (rd_q_log.size() != 1 || rd_q_log[0] != MEM_TAG_W'(id) || rd_q_buf_log[0] != buf_line)
+        fail("aborted Fill did not read home memory once into its line");
+      void'(rd_q_log.pop_front());
+      void'(rd_q_buf_log.pop_front());
+    end
+  endtask
+
+  // A Fill that had left is served by the partner after the abort: CompAck ends it and we send
+  // nothing, even when the wait ends later
+  task automatic case_abort_fill_served;
+    logic [ADDR_W-1:0] a;
+    begin
+      a = line_addr(65);
+      fill_start(6'd35, 6'd5, 8'h60, a, 6'd22);
+      fill_leaves(7'd35, 0);
+      abort_mirror();
+      expect_quiet(40);
+      if (rd_q_log.size() != 0) fail("memory read for a Fill that had left");
+      send_rsp(RSP_COMP_ACK, 6'd5, 7'd35, 0);
+      expect_done(6'd35, 1);
+      expect_freed(6'd22, 1);
+      end_fill_wait();
+      expect_quiet(20);
+      if (rd_q_log.size() != 0) fail("memory read after the fill wait of a finished Fill");
+    end
+  endtask
+
+  // A FillFail after the abort is taken without logging: home read, DataAck closing nothing,
+  // and the CompAck ends the transaction
+  task automatic case_abort_fill_fail;
+    logic [ADDR_W-1:0] a;
+    begin
+      a = line_addr(66);
+      fill_start(6'd36, 6'd6, 8'h61, a, 6'd23);
+      fill_leaves(7'd36, 0);
+      abort_mirror();
+      expect_quiet(20);
+      send_rsp(RSP_FILL_FAIL, PARTNER_NODE, 7'd36, 0);
+      expect_fill_read(6'd36, 6'd6, 8'h61, a, 6'd23, 0);
+      expect_not_done(6'd36, 0, 10);
+      end_fill_wait();
+      expect_quiet(10);
+      send_rsp(RSP_COMP_ACK, 6'd6, 7'd36, 0);
+      expect_done(6'd36, 1);
+      expect_freed(6'd23, 1);
+      if (err_log.size() != 0) fail("FillFail of a waiting Fill logged");
+    end
+  endtask
+
+  // The end of the fill wait turns the Fill into a home read. The report of the Fill leaving
+  // may come in the cycle of the abort pulse, and a Fill allocated after the abort does not
+  // take the wait's end.
+  task automatic case_abort_fill_wait;
+    logic [ADDR_W-1:0] a;
+    logic [ADDR_W-1:0] a_later;
+    begin
+      a = line_addr(67);
+      a_later = line_addr(68);
+      fill_start(6'd37, 6'd7, 8'h62, a, 6'd24);
+      fill_leaves(7'd37, 1);
+      expect_quiet(50);
+      if (rd_q_log.size() != 0) fail("memory read before the fill wait ended");
+      fill_start(6'd38, 6'd8, 8'h63, a_later, 6'd25);
+      fill_leaves(7'd38, 0);
+      end_fill_wait();
+      expect_fill_read(6'd37, 6'd7, 8'h62, a, 6'd24, 0);
+      send_rsp(RSP_COMP_ACK, 6'd7, 7'd37, 0);
+      expect_done(6'd37, 1);
+      expect_freed(6'd24, 1);
+      expect_quiet(10);
+      if (rd_q_log.size() != 0) fail("fill wait ended a Fill allocated after the abort");
+      send_rsp(RSP_COMP_ACK, 6'd8, 7'd38, 0);
+      expect_not_done(6'd38, 0, 10);
+      retire(7'd38);
+      expect_done(6'd38, 1);
+      expect_freed(6'd25, 1);
+    end
+  endtask
+
+  // A Fill still queued at the abort is a home read at once, and its DataAck closes the request.
+  // A later FillFail naming it is unexpected.
+  task automatic case_abort_fill_unsent;
+    logic [ADDR_W-1:0] a;
+    begin
+      a = line_addr(69);
+      fill_start(6'd39, 6'd9, 8'h64, a, 6'd26);
+      expect_quiet(5);
+      abort_mirror();
+      expect_fill_read(6'd39, 6'd9, 8'h64, a, 6'd26, 1);
+      send_rsp(RSP_COMP_ACK, 6'd9, 7'd39, 0);
+      expect_done(6'd39, 1);
+      expect_freed(6'd26, 1);
+      send_rsp(RSP_FILL_FAIL, PARTNER_NODE, 7'd39, 0);
+      expect_err(ERR_RSP_UNEXPECTED, 8'd39);
+      end_fill_wait();
+      expect_quiet(10);
+    end
+  endtask
+
+  // A second abort while the Fill waits keeps it waiting, and only the wait's end reads
+  task automatic case_abort_fill_twice;
+    logic [ADDR_W-1:0] a;
+    begin
+      a = line_addr(70);
+      fill_start(6'd40, 6'd10, 8'h65, a, 6'd27);
+      fill_leaves(7'd40, 0);
+      abort_mirror();
+      expect_quiet(20);
+      abort_mirror();
+      expect_quiet(20);
+      if (rd_q_log.size() != 0) fail("second abort turned a Fill that had left into a home read");
+      end_fill_wait();
+      expect_fill_read(6'd40, 6'd10, 8'h65, a, 6'd27, 0);
+      send_rsp(RSP_COMP_ACK, 6'd10, 7'd40, 0);
+      expect_done(6'd40, 1);
+      expect_freed(6'd27, 1);
+    end
+  endtask
+
   // Eviction of an owned mirrored line: mirrored snoop, open until its OwnerSnoop retires
   task automatic case_mirror_evict;
     int waited;
@@ -3380,6 +3547,13 @@ module tb_sch_trk;
         case_mirror_fwd();
       end
       "mirror_abort": case_mirror_abort();
+      "mirror_abort_fill": begin
+        case_abort_fill_served();
+        case_abort_fill_fail();
+        case_abort_fill_wait();
+        case_abort_fill_unsent();
+        case_abort_fill_twice();
+      end
       "mirror_evict": case_mirror_evict();
       "mirror_random": case_mirror_random(8);
       default: fail({"unknown test ", test_kind});
