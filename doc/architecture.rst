@@ -746,8 +746,9 @@ until the count is zero. A held grant waits only for the first retirement of its
 transaction, which is the Inv or OwnerSnoop, because retirements come in
 stream order. The trackers also tell ``sch_mout`` whether any of them may still
 queue a record, and Stop waits until none may. An abort sets every count to
-zero, drops records not yet queued and turns an open Fill or Fetch into a home
-read, whose grant is then marked not mirrored.
+zero, drops records not yet queued and turns an open Fetch into a home read,
+whose grant is then marked not mirrored. An open Fill ends as described under
+"Mirror fills" below.
 
 Mirror sender
 -------------
@@ -793,9 +794,12 @@ tracker record is offered and three cycles have passed since the drain started,
 which covers a record decided in the cycle the drain began. The drain ends when
 Stop has been retired and the queue and window are empty. An abort clears the
 queue and the window in one cycle and pulses ``mout_abort``, and no retirement
-is handed back for a record queued before it. While mirroring is off, tracker
-records are taken and dropped, so that a tracker that sends one after an abort
-does not hang.
+is handed back for a record queued before it. The same cycle loads the fill
+wait, a single down-counter in ``sch_mout``, with ``MIRROR_TIMEOUT``. When it
+runs out, ``mout_fill_wait_end`` pulses to every tracker, exactly
+``MIRROR_TIMEOUT`` cycles after ``mout_abort`` (with zero, in the same cycle).
+A later abort loads it again. While mirroring is off, tracker records are taken
+and dropped, so that a tracker that sends one after an abort does not hang.
 
 ``mout_early_ok`` is cleared at turn-on and set by the first MirrorAck that
 retires a record, or by an abort. A stray MirrorAck with nothing unretired does
@@ -809,10 +813,10 @@ is in, the sole-sharer Upgrade leaves in its dispatch again.
 
 A Fill record that leaves for egress closes its requester's request at ingress,
 as a forward does, and ``sch_mout`` reports it to the tracker one cycle later
-(``mout_fill_sent_valid``). The tracker then marks its own DataAck, should a
-FillFail or an abort turn the fill into a home read, as one that closes
-nothing. A Fill that an abort drops before it leaves closed nothing, so the
-DataAck of that tracker closes the request.
+(``mout_fill_sent_valid``). The tracker then marks its own DataAck, should the
+fill become a home read, as one that closes nothing. A Fill that an abort drops
+before it leaves closed nothing, so the DataAck of that tracker closes the
+request.
 
 Mirror receiver
 ---------------
@@ -912,12 +916,27 @@ tracker id. A miss always reads home memory, so the AR target holds with
 mirroring on. The requester's CompAck goes to the home as usual. A poisoned
 mirror read answers FillFail and the home reads its own memory.
 
+An abort must not give the requester a second answer. A partner that has
+stopped answering MirrorAcks may still serve a Fill record that has left, so a
+tracker whose Fill had left (``mout_fill_sent_valid`` seen, or seen in the
+cycle of ``mout_abort``) keeps waiting after the abort. Its CompAck ends the
+transaction as usual. A FillFail, or the end of the fill wait in ``sch_mout``,
+makes it read home memory and send a DataAck that closes nothing, and the
+CompAck for that DataAck ends it. A second abort while it waits leaves it
+waiting and restarts the shared wait. A Fill still queued at the abort never
+reached the partner, so its tracker reads home memory at once. For example,
+with ``MIRROR_TIMEOUT`` at 4,096, a Fill that left ten cycles before the abort
+and that the partner never serves gets its DataAck a little over 4,096 cycles
+after the abort (the memory read comes on top). The line stays Busy all that
+time, and other requests for it park behind the tracker.
+
 Ingress sends a FillFail from the partner to the trackers and logs nothing for
 it, unless its id is not a tracker's. The trackers decide alone whether one was
 awaited, and log ``RSP_UNEXPECTED`` for a FillFail that names no tracker with an
-open Fill or Fetch. That covers a FillFail after an abort and while mirroring is
-off, because an abort closes every open Fill and Fetch. The mirror logs
-``MIRROR_FILL_FAIL`` when it sends one.
+open Fill or Fetch. A tracker still waiting on its Fill after an abort counts as
+open, so its FillFail is taken without a log entry. A FillFail for a Fill that
+an abort dropped, for a Fetch, or while mirroring is off with nothing waiting is
+logged. The mirror logs ``MIRROR_FILL_FAIL`` when it sends one.
 
 Poison recovery
 ---------------
@@ -1035,8 +1054,8 @@ write in the cycle of either clear is newer, so it wins.
 ``CTRL.MIRROR_ABORT`` in FAILOVER, or in HANDOVER while Handover has not yet
 left for egress, acts as the mirroring abort: the queue (with a queued
 Handover) and the window are cleared, ``mout_abort`` turns awaited MirrorAcks
-into retirements and open Fills and Fetches into home reads, ``MIRROR_ABORT`` is
-logged and ``IRQ.MIRROR_OFF_DONE`` is raised. It also pulses
+into retirements and open Fetches into home reads, open Fills end as under
+"Mirror fills", ``MIRROR_ABORT`` is logged and ``IRQ.MIRROR_OFF_DONE`` is raised. It also pulses
 ``mout_ras_mirror_on_clear``, and the walk stops as ``mout_fo_draining`` falls.
 Once Handover has left, the partner may promote at any moment, so an abort
 from then on is ignored without a log entry and the home waits for the
@@ -1105,8 +1124,11 @@ sends Stop and waits until its window is empty, so every tracker gets the
 MirrorAck it waits for. The mirror finishes every record before Stop and then
 sinks and drops late writeback copies. If the partner does not answer within
 ``MIRROR_TIMEOUT`` (it was reset, or is broken), software can abort. The home
-then counts every awaited MirrorAck as received, turns open Fills and Fetches
-into home reads, clears the window and logs the abort. Turning mirroring on
+then counts every awaited MirrorAck as received, turns open Fetches into home
+reads, clears the window and logs the abort, and the drain ends there. An open
+Fill whose record had left waits up to ``MIRROR_TIMEOUT`` more cycles for the
+partner (see "Mirror fills"), so software must make sure that the partner sends
+no FillData after that, for example by resetting it within the time. Turning mirroring on
 needs both copies initialized by software first, and is not allowed while
 traffic runs.
 
