@@ -108,6 +108,10 @@ type
     hold: boolean;
     records: 0..3;
     fill: boolean;
+    -- a Fill that had left at an abort, waiting for CompAck or the fill wait
+    fill_wait: boolean;
+    -- ghost: the mirror took the Fill record, so FillData may be on its way
+    fill_served: boolean;
     fwd: boolean;
     grant_recorded: boolean;
     granted: boolean;
@@ -140,8 +144,9 @@ type
   end;
 
   HomeMode: enum {HM_ON, HM_STOPPING, HM_STOP_WAIT, HM_OFF, HM_FAILOVER, HM_HANDOVER_WAIT, HM_HANDED};
-  -- MM_GONE: the partner stopped answering and the failover was aborted
-  MirrorMode: enum {MM_ON, MM_OFF, MM_PROMOTED, MM_GONE};
+  -- MM_ABORTED: the home aborted, and the partner may still work through the
+  -- records that had left. MM_GONE: software has reset it since.
+  MirrorMode: enum {MM_ON, MM_OFF, MM_PROMOTED, MM_ABORTED, MM_GONE};
 
 var
   agents: array [Agent] of array [Line] of AgentLine;
@@ -163,7 +168,7 @@ var
   promoted_home: boolean;
   redirected: array [Agent] of boolean;
   retry_list: array [Agent] of boolean;
-  fo_aborted: boolean;
+  aborted: boolean;
   home_mem: array [Line] of MemLine;
   poison_left: 0..1;
   requests_left: 0..REQUEST_BUDGET;
@@ -431,6 +436,8 @@ begin
   t.hold := false;
   t.records := 0;
   t.fill := false;
+  t.fill_wait := false;
+  t.fill_served := false;
   t.fwd := false;
   t.grant_recorded := false;
   t.granted := false;
@@ -845,7 +852,7 @@ begin
   sf.valid := false;
   home_mode := HM_ON;
   promoted_home := false;
-  fo_aborted := false;
+  aborted := false;
   poison_left := POISON_BUDGET;
   requests_left := REQUEST_BUDGET;
   mirror_mode := MM_ON;
@@ -1189,6 +1196,7 @@ ruleset a: Agent do
     if m.mtype = M_COMP_ACK then
       assert trk[l].active & trk[l].comp_ack & trk[l].req = a "CompAck not awaited";
       trk[l].comp_ack := false;
+      trk[l].fill_wait := false;
     elsif m.mtype = M_INV_ACK | m.mtype = M_DGD_ACK then
       if trk[l].active & trk[l].acks[a] then
         assert !(trk[l].owner_wait & trk[l].owner = a & !m.flag) "owner acked without data";
@@ -1260,10 +1268,10 @@ var m: Message;
 begin
   m := m2h[C_RSP].slot[0];
   Pop(m2h[C_RSP]);
-  if fo_aborted then
+  if aborted then
     -- after the abort every awaited MirrorAck counts as received, so a late
-    -- one is logged and dropped
-    assert m.mtype = M_MIRROR_ACK "late mirror response after the abort";
+    -- one (Stop's included) is logged and dropped
+    assert m.mtype = M_MIRROR_ACK | m.mtype = M_STOP_ACK "late mirror response after the abort";
   elsif m.mtype = M_MIRROR_ACK & m.flag then
     assert evb.active & evb.line = m.line & evb.records > 0 "MirrorAck not awaited";
     evb.records := evb.records - 1;
@@ -1294,8 +1302,8 @@ begin
   m := m2h[C_DAT].slot[0];
   Pop(m2h[C_DAT]);
   assert m.mtype = M_RECOVERY_DATA "home got unexpected mirror data";
-  assert fo_aborted | (trk[m.line].active & trk[m.line].fetch) "recovery data not awaited";
-  if !fo_aborted then
+  assert aborted | (trk[m.line].active & trk[m.line].fetch) "recovery data not awaited";
+  if !aborted then
     trk[m.line].fetch := false;
     trk[m.line].have_data := true;
     trk[m.line].value := m.value;
@@ -1390,39 +1398,127 @@ begin
   home_mode := HM_HANDOVER_WAIT;
 end;
 
--- The partner stopped answering and software aborts. Every record not yet
--- retired is lost with the partner, awaited MirrorAcks count as received,
--- open Fetches become home reads, and the home stays home for its range with
--- mirroring off. The abort is taken only while Handover has not left the home
--- and no Fill record awaits its MirrorAck (see the models page).
-rule "software aborts the failover"
-  home_mode = HM_FAILOVER
-  & forall l: Line do !(trk[l].active & trk[l].fill & trk[l].records > 0) endforall
+-- An aborted Fill is served from home memory. With no mirror left to
+-- recover it, a poisoned read goes out with its poison.
+procedure FillFromHome(var t: Tracker);
+begin
+  t.fill_wait := false;
+  t.granted := false;
+  t.comp_ack := false;
+  t.have_data := true;
+  t.value := home_mem[t.line].value;
+  t.poison := home_mem[t.line].poison;
+  TryGrant(t);
+end;
+
+function FillQueued(l: Line; first: 0..STREAM_DEPTH): boolean;
+begin
+  return exists i: 0..STREAM_DEPTH-1 do
+    i >= first & i < h2m.count & h2m.slot[i].mtype = R_FILL & h2m.slot[i].line = l
+  endexists;
+end;
+
+-- records in the stream ahead of its (fills+1)th Fill record, all when there
+-- are no more Fills
+function AheadOfFill(fills: 0..NUM_LINES): 0..STREAM_DEPTH;
+var seen: 0..STREAM_DEPTH;
+    found: 0..STREAM_DEPTH;
+begin
+  seen := 0;
+  found := h2m.count;
+  for i: 0..STREAM_DEPTH-1 do
+    if i < h2m.count & found = h2m.count & h2m.slot[i].mtype = R_FILL then
+      if seen = fills then
+        found := i;
+      else
+        seen := seen + 1;
+      endif;
+    endif;
+  endfor;
+  return found;
+end;
+
+-- The partner stopped answering and software aborts the failover drain or
+-- the Stop drain. The records in the stream ahead of its (fills+1)th Fill
+-- record had left the home, and the partner may still work through them. The
+-- rest are dropped. Where exactly the cut falls between two Fills changes
+-- only which of the other records the partner applies late, which no
+-- property reads after an abort, so the model cuts only in front of a Fill.
+-- Awaited MirrorAcks count as received, open Fetches become home reads, and
+-- the home stays home for its range with mirroring off. A Fill whose record
+-- had not left is served from home memory at once. One whose record had left
+-- waits for the CompAck or the end of the fill wait. The abort is taken only
+-- while Handover has not left the home (see the models page).
+ruleset fills: 0..NUM_LINES do
+  rule "software aborts the drain"
+    home_mode = HM_FAILOVER | home_mode = HM_STOPPING | home_mode = HM_STOP_WAIT
+  ==>
+  var left: boolean;
+      sent: 0..STREAM_DEPTH;
+  begin
+    sent := AheadOfFill(fills);
+    for l: Line do
+      if trk[l].active then
+        left := !FillQueued(l, sent);
+        trk[l].records := 0;
+        trk[l].hold := false;
+        if trk[l].fetch then
+          -- no recovery can come, so the poisoned data goes out with its poison
+          trk[l].fetch := false;
+          trk[l].have_data := true;
+          trk[l].value := home_mem[l].value;
+          trk[l].poison := true;
+        endif;
+        trk[l].mirrored := false;
+        if trk[l].fill & trk[l].comp_ack & !trk[l].fill_wait then
+          if left then
+            trk[l].fill_wait := true;
+          else
+            trk[l].fill := false;
+            FillFromHome(trk[l]);
+          endif;
+        endif;
+        TryGrant(trk[l]);
+      endif;
+    endfor;
+    while h2m.count > sent do
+      h2m.count := h2m.count - 1;
+      undefine h2m.slot[h2m.count];
+    endwhile;
+    if mirror_mode = MM_ON then
+      mirror_mode := MM_ABORTED;
+    endif;
+    if evb.active then
+      evb.records := 0;
+    endif;
+    home_mode := HM_OFF;
+    aborted := true;
+  end;
+endruleset;
+
+-- Software resets the aborted partner, which then sends nothing more
+rule "software resets the aborted partner"
+  mirror_mode = MM_ABORTED
 ==>
 begin
   while h2m.count > 0 do PopStream(); endwhile;
+  undefine shadow;
+  shadow.valid := false;
   mirror_mode := MM_GONE;
-  for l: Line do
-    if trk[l].active then
-      trk[l].records := 0;
-      trk[l].hold := false;
-      if trk[l].fetch then
-        -- no recovery can come, so the poisoned data goes out with its poison
-        trk[l].fetch := false;
-        trk[l].have_data := true;
-        trk[l].value := home_mem[l].value;
-        trk[l].poison := true;
-      endif;
-      trk[l].mirrored := false;
-      TryGrant(trk[l]);
-    endif;
-  endfor;
-  if evb.active then
-    evb.records := 0;
-  endif;
-  home_mode := HM_OFF;
-  fo_aborted := true;
 end;
+
+-- The fill wait ends MIRROR_TIMEOUT cycles after the abort. The "Scilla-HN
+-- interface" leaves it to software that the partner sends no FillData after
+-- that, so the model ends the wait only once the partner can no longer take
+-- the Fill record and has not taken it.
+ruleset l: Line do
+  rule "the fill wait ends"
+    trk[l].active & trk[l].fill_wait & !trk[l].fill_served & !FillQueued(l, 0)
+  ==>
+  begin
+    FillFromHome(trk[l]);
+  end;
+endruleset;
 
 -- the retry list runs again once the drain has ended
 ruleset a: Agent do
@@ -1450,7 +1546,7 @@ begin
   m := h2m.slot[0];
   l := m.line;
   undefine out;
-  assert mirror_mode = MM_ON "record after Stop or Handover";
+  assert mirror_mode = MM_ON | mirror_mode = MM_ABORTED "record after Stop or Handover";
   done := false;
 
   if m.mtype = R_INV then
@@ -1493,6 +1589,8 @@ begin
 
   elsif m.mtype = R_FILL then
     if AbsorbShadowVictim(l, false) then
+      assert trk[l].active & trk[l].fill & trk[l].comp_ack "Fill record of no waiting tracker";
+      trk[l].fill_served := true;
       out.mtype := M_FILL_DATA;
       out.line := l;
       out.value := mirror_mem[l];
@@ -1561,7 +1659,8 @@ ruleset z: Agent do
 
   -- rule 1: a victim is written once the shadow entry names its sender
   rule "mirror writes a granted victim"
-    mirror_mode = MM_ON & shadow.valid & shadow.has_owner & shadow.owner = z
+    (mirror_mode = MM_ON | mirror_mode = MM_ABORTED)
+    & shadow.valid & shadow.has_owner & shadow.owner = z
     & ListFind(a2m[z], shadow.line) != LIST_DEPTH
     & a2m[z].slot[ListFind(a2m[z], shadow.line)].mtype = M_VICTIM_WB
   ==>
@@ -1577,7 +1676,7 @@ ruleset z: Agent do
   end;
 
   rule "mirror drops late copies"
-    mirror_mode != MM_ON & a2m[z].count > 0
+    mirror_mode != MM_ON & mirror_mode != MM_ABORTED & a2m[z].count > 0
   ==>
   begin
     ListRemove(a2m[z], 0);
@@ -1695,9 +1794,20 @@ cover "a mirrored forward carries dirty data to the mirror"
   endexists;
 
 cover "a request retried in the failover drain is granted after the abort"
-  !FAILOVER_ON | (fo_aborted & exists a: Agent do
+  !FAILOVER_ON | (aborted & exists a: Agent do
     h2a[a][C_DAT].count > 0 & (h2a[a][C_DAT].slot[0].mtype = M_DATA_ACK | h2a[a][C_DAT].slot[0].mtype = M_OWN_ACK)
     & agents[a][h2a[a][C_DAT].slot[0].line].resent
+  endexists);
+
+cover "a Fill record that had left is served after all at an abort"
+  !FAILOVER_ON | (aborted & exists l: Line do
+    trk[l].active & trk[l].fill_wait & trk[l].fill_served
+  endexists);
+
+cover "the home answers a Fill at the end of the fill wait"
+  !FAILOVER_ON | (aborted & exists l: Line do
+    trk[l].active & trk[l].fill & !trk[l].fill_wait & !trk[l].fill_served
+    & h2a[trk[l].req][C_DAT].count > 0
   endexists);
 
 cover "the old home answers WRONG_HOME after the handover"
