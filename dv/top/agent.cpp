@@ -295,6 +295,7 @@ void Agent::finish(Request& request, bool error_answer) {
     tb_fail("agent " + std::to_string(id) + " expected ERR_RESP " + std::to_string(done.expect_error) +
             " for opcode " + std::to_string(done.opcode) + " and got another answer");
   open.erase(done.txn);
+  closed[done.txn] = {done.line, tb_cycle};
   busy_lines.erase(done.line);
   open_at[done.home]--;
   if (done.op == OP_LOAD || done.op == OP_STORE) {
@@ -310,6 +311,20 @@ void Agent::finish(Request& request, bool error_answer) {
     tb_fail("agent " + std::to_string(id) + " request txn " + std::to_string(done.txn) + " took " +
             std::to_string(latency) + " cycles");
   }
+}
+
+// Every final answer must find its request open, so a second answer to one request fails here
+std::string Agent::unmatched_answer(const char* channel, int opcode, int txn, u64 line) const {
+  char text[240];
+  auto last = closed.find(txn);
+  if (last != closed.end() && last->second.first == line)
+    snprintf(text, sizeof text,
+             "agent %d got %s opcode %d for txn %d line 0x%llx, a second answer to the request closed at cycle %llu",
+             id, channel, opcode, txn, (unsigned long long)line, (unsigned long long)last->second.second);
+  else
+    snprintf(text, sizeof text, "agent %d got %s opcode %d for no open request (txn %d line 0x%llx)", id, channel, opcode,
+             txn, (unsigned long long)line);
+  return text;
 }
 
 void Agent::snoop(const Flit& flit) {
@@ -411,8 +426,7 @@ void Agent::grant_data(const Flit& flit) {
   u64 line = flit.get(DAT_ADDR_LSB, ADDR_W) >> LINE_OFS_W;
   auto found = open.find(txn);
   if (found == open.end() || found->second.line != line) {
-    tb_fail("agent " + std::to_string(id) + " got DAT opcode " + std::to_string(opcode) + " for no open request (txn " +
-            std::to_string(txn) + ")");
+    tb_fail(unmatched_answer("DAT", opcode, txn, line));
     return;
   }
   Request& request = found->second;
@@ -501,8 +515,7 @@ void Agent::response(const Flit& flit) {
   int xid = (int)flit.get(RSP_XID_LSB, XID_W);
   auto found = open.find(txn);
   if (found == open.end()) {
-    tb_fail("agent " + std::to_string(id) + " got RSP opcode " + std::to_string(opcode) + " for no open request (txn " +
-            std::to_string(txn) + ")");
+    tb_fail(unmatched_answer("RSP", opcode, txn, flit.get(RSP_ADDR_LSB, ADDR_W) >> LINE_OFS_W));
     return;
   }
   Request& request = found->second;

@@ -140,6 +140,7 @@ class Agent {
   void write_back(int opcode, int home, u64 line, int xid, const CacheLine& entry, bool mirrored);
   void random_op();
   int partner_of(int home) const { return 1 - home; }
+  std::string unmatched_answer(const char* channel, int opcode, int txn, u64 line) const;
 
   int id;
   const Config& cfg;
@@ -149,6 +150,8 @@ class Agent {
   Rng rng;
   std::map<u64, CacheLine> cache;
   std::map<int, Request> open;
+  // Line and cycle of the last final answer of each txn, to name a second answer
+  std::map<int, std::pair<u64, u64>> closed;
   std::set<u64> victim_sent;
   std::set<u64> busy_lines;
   int open_at[SLICES_IN_TB] = {0, 0};

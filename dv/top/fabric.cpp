@@ -166,7 +166,15 @@ void Fabric::reset_slice(int slice) {
   int node = slice_node(slice);
   for (auto& entry : queues) {
     Queue& target = entry.second;
-    if (target.src == node || target.dst == node) target.messages.clear();
+    // FillData already sent answers a request of the partner's range, so it still arrives
+    if (target.src == node && is_agent(target.dst) && target.channel == CH_DAT) {
+      std::deque<Message> kept;
+      for (auto& message : target.messages)
+        if (message.flit.get(DAT_OPC_LSB, DAT_OPC_W) == (u64)DAT_FILL_DATA) kept.push_back(message);
+      target.messages = kept;
+    } else if (target.src == node || target.dst == node) {
+      target.messages.clear();
+    }
     // Forwarded data of the slice's lines goes with the agents' copies
     if (is_agent(target.src) && is_agent(target.dst) && target.channel == CH_DAT) {
       std::deque<Message> kept;
