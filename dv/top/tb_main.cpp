@@ -25,6 +25,7 @@ int main(int argc, char** argv) {
   auto table = test_table();
   table.insert(mirror_test_table().begin(), mirror_test_table().end());
   table.insert(mirror_mode_tests().begin(), mirror_mode_tests().end());
+  table.insert(fill_abort_tests().begin(), fill_abort_tests().end());
   table.insert(failover_tests().begin(), failover_tests().end());
   auto found = table.find(cfg.test);
   if (found == table.end()) {

@@ -6,6 +6,8 @@
 const std::map<std::string, std::function<void(Env&)>>& test_table();
 const std::map<std::string, std::function<void(Env&)>>& mirror_test_table();
 const std::map<std::string, std::function<void(Env&)>>& mirror_mode_tests();
+// Fills open at a mirroring abort (tests_fill_abort.cpp)
+const std::map<std::string, std::function<void(Env&)>>& fill_abort_tests();
 
 // Retry list, atomics and direct transfer (tests_features.cpp)
 const std::map<std::string, std::function<void(Env&)>>& failover_tests();
