@@ -110,6 +110,12 @@ data has it set, with a per-line tag in the low bits, so that an IO write can
 always be told apart from any other value of the same bytes. An agent never
 stores into a line that arrived poisoned, it only drops it.
 
+Every final answer (a grant, IoRdData, UpgradeAck, WrDone, AMO_RESP or
+ERR_RESP) must find its request open at the agent, for the same line. An answer
+that finds none fails the test, and when the agent has closed that transaction
+id for that line before, the message names it a second answer and gives the
+cycle of the first.
+
 Each agent keeps its own map from a hashed range to the slice that is its home,
 which starts as the hashed slice. An ERR_RESP ``WRONG_HOME`` to a request that
 the agent did not send on purpose must come from the slice the request went to,
@@ -135,7 +141,9 @@ the traffic of one source, destination and channel, which is how a victim is
 made to cross a snoop, and can add a fixed delay to every later message of one
 source, destination and channel (``Fabric::lag``). The mirroring tests use the
 delay to make the record stream from a home to its partner lag, or one agent's
-writeback copies to the mirror.
+writeback copies to the mirror. A slice reset drops every message to or from
+the slice, except FillData already sent to an agent, which answers a request
+of the other slice and still arrives.
 
 Memory and registers
 --------------------
@@ -690,6 +698,106 @@ which receives the FillFail. Late MirrorAcks and FillFails are expected as
 also log ``MIRROR_FILL_FAIL`` once at the home, because the interface counts a
 FillFail received as an event of that code.
 
+Fills at an abort
+-----------------
+
+These tests live in ``dv/top/tests_fill_abort.cpp``. They run in ``def64``
+with mirroring on at slice 0 only (``+mirror_slices=1``), fills enabled, agents
+16 to 23 and 30 nearby and ``MIRROR_TIMEOUT`` at 4,096 cycles. Agent 30 is the
+requester R of the directed tests. Software aborts with one ``CTRL`` write that
+sets ``MIRROR_ABORT`` and clears ``MIRROR_ON`` (the failover test keeps the
+other bits as they read), and the abort cycle is the cycle in which that APB
+write completes.
+
+A watch on the ports follows every RdShared that enters slice 0, with its Fill
+record, any forward, each DataAck that slice 0 sends for it and each FillData
+that slice 1 sends for it. It fails the test when:
+
+* a second DataAck or FillData leaves for one request;
+* a Fill record leaves more than 4 cycles after the abort cycle;
+* a DataAck for a Fill whose record had left by the abort is sent, without a
+  FillFail before it, earlier than ``MIRROR_TIMEOUT`` cycles after the abort
+  or later than ``MIRROR_TIMEOUT`` + 200 cycles. The 200 cycles cover the home
+  read (40 cycles here), the data path and the APB cycle;
+* a DataAck that follows a FillFail leaves later than ``MIRROR_TIMEOUT`` + 200
+  cycles after the abort.
+
+MirrorAcks that reach slice 0 after the abort are expected as
+``RSP_UNEXPECTED`` one for one, and one that entered in the 8 cycles before the
+abort may be logged. A FillFail for a Fill that still waits must not be logged.
+Each directed test runs on until 400 cycles after the end of the wait, so a
+late second answer still shows. The agents check the same rule on their own
+(see `Agents`_). The timing failures are reported at the end of the test, so
+a second answer that follows an early DataAck is named in the verdict.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 52 26
+
+   * - Test
+     - Stimulus and check
+     - Cover points required
+   * - ``mirror_abort_fill_served``
+     - Agent 2 shares a line. The fabric holds the records of slice 0 while
+       R's RdShared of the line sends a Fill, and software aborts 100 cycles
+       later. ``IRQ.MIRROR_OFF_DONE`` must be read within 1,000 cycles, with
+       ``MIRROR_ACTIVE``, ``MIRROR_DRAINING`` and ``CTRL.MIRROR_ON`` clear,
+       because the drain ends at the abort. R must have no answer 300 cycles
+       after the abort, when the records are released. The partner then
+       serves the Fill, and R must get FillData only and the home send no
+       DataAck, through the end of the wait. Agent 9 then stores to the line,
+       R must lose its copy, and loads and a second store follow. All of it
+       must complete before the wait would have ended, because R's CompAck
+       ends the transaction.
+     - ``fill_abort.sent_served``, ``fill_abort.late_mirror_ack``,
+       ``errlog.code15``
+   * - ``mirror_abort_fill_reset``
+     - As above up to the abort. Slice 1 is reset 200 cycles after the abort
+       and held in reset for 200 cycles, which drops the held record. A store
+       by agent 9 issued 500 cycles later must not complete before R's answer,
+       because the line stays Busy. R's only answer is the home's DataAck,
+       sent between ``MIRROR_TIMEOUT`` and ``MIRROR_TIMEOUT`` + 200 cycles
+       after the abort, with the model's data.
+     - ``fill_abort.wait_home_read``, ``errlog.code15``
+   * - ``mirror_abort_fill_unsent``
+     - Agents 0 to 7 share 41 lines. With slice 1's RSP held in the fabric,
+       agents 16 to 23 read 40 of them. Exactly 32 Fill records must leave,
+       and the partner serves them. R's read of the last line queues behind
+       the other 8 and its record must not leave. After the abort R and the 8
+       other readers each get one DataAck within 500 cycles, the 32 served
+       readers get nothing more, and the held MirrorAcks are logged on
+       release.
+     - ``fill_abort.unsent_home_read``, ``fill_abort.late_mirror_ack``,
+       ``errlog.code15``
+   * - ``mirror_abort_fill_fail``
+     - As ``mirror_abort_fill_served`` with the mirror copy poisoned in slice
+       1's memory. On release the partner answers FillFail, and the home's
+       DataAck must follow it before the wait ends, unpoisoned and as the only
+       answer. Exactly one FillFail reaches the home and it is not logged.
+     - ``fill_abort.fill_fail_after_abort``,
+       ``fill_abort.fill_fail_home_read``, ``mirror.fill_fail``,
+       ``errlog.code15``
+   * - ``failover_abort_fill``
+     - As ``mirror_abort_fill_served``, with a failover started at slice 0
+       after the Fill record has left. The open Fill keeps the drain from its
+       SF walk, so agent 2 keeps its copy. After the abort
+       ``FAILOVER_DRAINING`` and ``HANDED_OVER`` must read clear, and
+       ``IRQ.FAILOVER_DONE`` must not be raised.
+     - ``fill_abort.sent_served``, ``fill_abort.late_mirror_ack``,
+       ``errlog.code15``
+   * - ``random_mirror_abort_fills``
+     - Four rounds of random traffic on 32 lines of slice 0, 60 operations per
+       agent, with the record stream lagging 300 cycles. Each round aborts
+       after 1,500 to 4,000 cycles. In even rounds slice 1 is reset within the
+       first half of the wait, never between the beats of a FillData, and in
+       odd rounds it serves what it has and is reset after the wait. Every
+       read open at the abort must get exactly one answer. After the drain the
+       harness copies the home image into the mirror region and turns
+       mirroring on again. A writeback copy or HomeData that reaches slice 1
+       between an abort and its reset may log one ``DAT_UNEXPECTED`` per beat.
+     - ``fill_abort.sent_served``, ``fill_abort.wait_home_read``,
+       ``errlog.code15``
+
 Retry list, atomics and direct transfer
 =======================================
 
@@ -985,6 +1093,15 @@ test fails. A directed test fails when one of its required points was not hit.
        ``mirror.fill_fail``, ``agent.fill_data``
      - The last beat of FillData, RecoveryData or HomeData, or a FillFail,
        leaves a slice, or an agent installs FillData
+   * - ``fill_abort.sent_served``, ``fill_abort.wait_home_read``,
+       ``fill_abort.fill_fail_home_read``, ``fill_abort.unsent_home_read``
+     - A read whose Fill record had left by an abort is answered by FillData,
+       by the home's DataAck at the end of the wait, or by the home's DataAck
+       after a FillFail, and a read open at an abort without a sent record is
+       answered by DataAck
+   * - ``fill_abort.fill_fail_after_abort``, ``fill_abort.late_mirror_ack``
+     - A FillFail for a Fill sent before an abort, or a MirrorAck, reaches the
+       home after an abort
    * - ``snoop.<inv_fwd|dgd_fwd>.<state>``, ``agent.fwd_data.<state>``
      - A forward reaches the owner in that state, FwdData is received in that
        grant state
@@ -1179,6 +1296,14 @@ that the specification can settle them.
   which can only happen after a RetryGrant that left before the start or
   with it. The tests allow a RetryGrant up to 64 cycles after the
   ``CTRL.FAILOVER_START`` write completes.
+* The interface does not say in which cycle a ``CTRL.MIRROR_ABORT`` write
+  takes effect. The fill tests take a Fill record that leaves up to 4 cycles
+  after the APB write completes as one that had left before the abort, and
+  then require the home to wait for it.
+* After an abort the mirror keeps what it holds until it is reset, because no
+  Stop retires and no later record comes. ``random_mirror_abort_fills``
+  allows one ``DAT_UNEXPECTED`` per beat of a writeback copy or HomeData that
+  reaches the partner between an abort and its reset.
 * A failover start in the same ``CTRL`` write that clears ``MIRROR_ON`` is
   taken by the tests as a start while mirroring drains, because the write
   starts the drain. The tests write ``FAILOVER_START`` with ``MIRROR_ON`` as
