@@ -619,10 +619,11 @@ void test_random_fills(Env& env) {
     for (auto& read : watch.reads) waiting += read.sent_at_abort && read.abort_cycle == watch.abort_cycle ? 1 : 0;
     printf("round %d: abort with %d sent Fills open\n", round, waiting);
 
-    // Even rounds reset the partner within the wait, never between FillData beats, odd ones let it serve
+    // Even rounds reset the partner early in the wait, never between FillData beats, odd ones let it serve
     bool reset_now = round % 2 == 0;
     if (reset_now) {
-      env.run((u64)env.rng.range(50, (int)watch.timeout / 2));
+      // Soon enough that some lagging Fill records are lost with the partner's links
+      env.run((u64)env.rng.range(20, 150));
       env.wait_until([&] { return watch.fill_data_half == 0; }, 1000, "a FillData to finish");
       env.reset_slice(PARTNER, 50, false);
       resets++;
