@@ -786,11 +786,12 @@ a second answer that follows an early DataAck is named in the verdict.
      - ``fill_abort.sent_served``, ``fill_abort.late_mirror_ack``,
        ``errlog.code15``
    * - ``random_mirror_abort_fills``
-     - Four rounds of random traffic on 32 lines of slice 0, 60 operations per
+     - Six rounds of random traffic on 32 lines of slice 0, 60 operations per
        agent, with the record stream lagging 300 cycles. Each round aborts
-       after 1,500 to 4,000 cycles. In even rounds slice 1 is reset within the
-       first half of the wait, never between the beats of a FillData, and in
-       odd rounds it serves what it has and is reset after the wait. Every
+       after 1,500 to 4,000 cycles. In even rounds slice 1 is reset 20 to 150
+       cycles after the abort, never between the beats of a FillData, so that
+       lagging Fill records are lost, and in odd rounds it serves what it has
+       and is reset after the wait. Every
        read open at the abort must get exactly one answer. After the drain the
        harness copies the home image into the mirror region and turns
        mirroring on again. A writeback copy or HomeData that reaches slice 1

@@ -390,7 +390,7 @@ void fill_served(Env& env, bool failover) {
   wait_agent(env, READER);
   expect_answer(read, true, "R's RdShared served by the partner after the abort");
   expect(agent(env, READER).state(line) == ST_S, "R does not hold the line Shared after FillData");
-  printf("FillData left the partner %llu cycles after the abort\n",
+  printf("R's first answer (%s) left %llu cycles after the abort\n", read->fill_datas ? "FillData" : "DataAck",
          (unsigned long long)(read->answer_cycle - watch.abort_cycle));
 
   // The CompAck ends the transaction, so the line is free long before the wait would end
@@ -560,6 +560,7 @@ void test_fill_fail(Env& env) {
   wait_agent(env, READER);
   if (tb_failed()) return;
   expect(read->fill_failed, "no FillFail reached the home before R's answer");
+  if (tb_failed()) return;
   expect(read->fill_fail_cycle < read->answer_cycle, "DataAck left ahead of the FillFail");
   expect(read->answer_cycle < watch.abort_cycle + watch.timeout, "DataAck after FillFail waited for the end of the wait");
   printf("FillFail in %llu cycles after the abort, DataAck out %llu cycles after the FillFail\n",
