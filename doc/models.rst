@@ -37,12 +37,12 @@ wall time. The target fails if any run failed. The runs are outside CI.
    * - ``msg_core``
      - message model, core features, 2 requests
      - 40,910
-     - 17 s
+     - 16 s
      - pass
    * - ``msg_chain``
      - message model, RdOwn only, 3 requests
      - 398,650
-     - 136 s
+     - 132 s
      - pass
    * - ``msg_one_line``
      - message model, core features on one line, 3 requests
@@ -52,47 +52,53 @@ wall time. The target fails if any run failed. The runs are outside CI.
    * - ``msg_amo``
      - message model, AMO and one poisoned read, 2 requests
      - 200,256
-     - 84 s
+     - 89 s
      - pass
    * - ``msg_modes``
-     - message model, Stop and failover with its abort and promotion, 2 requests
-     - 408,391
-     - 147 s
+     - message model, Stop and failover with their aborts, Fills at an abort
+       and promotion, 2 requests
+     - 531,919
+     - 244 s
      - pass
    * - ``msg_dct``
      - message model, direct transfer, 2 requests
      - 43,166
-     - 17 s
+     - 16 s
      - pass
    * - ``msg_dct_poison``
      - message model, direct transfer and one poisoned read, 2 requests
      - 184,491
-     - 73 s
+     - 74 s
      - pass
    * - ``msg_dct_chain``
      - message model, direct transfer, RdOwn only, 3 requests
      - 505,882
-     - 145 s
+     - 155 s
      - pass
    * - ``pipe_core``
      - pipeline model, 2 lines in one set
      - 179,085
-     - 8 s
+     - 9 s
      - pass
    * - ``pipe_sets``
      - pipeline model, 3 lines in two sets of one bank
      - 997,747
-     - 47 s
+     - 55 s
      - pass
 
 The times are wall times of the verifier alone, on this machine with other
-jobs running beside it (a load of about 14 on 8 cores in the last run).
-Compiling each verifier takes between 20 s and a few minutes more, and the
-whole of ``make model`` took about 40 minutes under that load. Adding the
+jobs running beside it (a load between about 6 and 19 on 8 cores in the last
+run). Compiling each verifier takes between 20 s and ten minutes more, and the
+whole of ``make model`` took about 36 minutes under that load. Adding the
 failover drain, abort and promotion took ``msg_modes`` from 189,979 to
 408,391 states. ``msg_dct`` and ``msg_dct_poison`` moved slightly with the
 same change (from 43,094 and 184,203 states), although no new rule fires with
-failover off. We have not traced why. The
+failover off. We have not traced why. Taking the abort with Fills open, in the
+Stop drain as well, with a partner that may still work through the records
+that had left, then took ``msg_modes`` to 531,919 states. A first version of
+that change let the abort cut the stream after any record and reached 618,535
+states, and its liveness pass did not finish within the limit. ``msg_modes``
+is now the run closest to the limit, at 244 s of 300 s. The
 message runs spend most of their time in the liveness pass that follows the
 exploration.
 
@@ -174,11 +180,29 @@ The model contains:
   request for its range, resends included, with ``WRONG_HOME``, and drops
   CleanEvicts. An agent answered ``WRONG_HOME`` sends that request and its
   later ones to the promoted mirror.
-* The failover abort, for a partner that has stopped answering. Every record
-  not yet retired is lost with the partner, awaited MirrorAcks count as
-  received, an open Fetch becomes a home read, and the home stays home for
-  its range with mirroring off. Late MirrorAcks and recovery data are
-  dropped, and the retried agents are granted and served by the old home.
+* The abort of the failover drain and of the Stop drain, for a partner that
+  has stopped answering. The rule picks where the stream divides into records
+  that had left the home and records still queued, in front of one of its
+  Fill records or after its last record. Where the cut falls between two
+  Fills changes only which other records the partner applies late, which no
+  property reads after an abort. The queued records are dropped, and the
+  partner may still work through those that had left, late, until software
+  resets it (a rule of its own, which drops everything the partner still
+  holds). Awaited
+  MirrorAcks count as received, an open Fetch becomes a home read, and the
+  home stays home for its range with mirroring off. Late MirrorAcks, Stop's
+  included, and recovery data are dropped, and the retried agents are
+  granted and served by the old home.
+* Fills at an abort as the "Scilla-HN interface" gives them. A Fill whose
+  record had not left is served from home memory at once. One whose record
+  had left waits for the requester's CompAck or for the end of the fill
+  wait, which sends a DataAck from home memory. The wait's end is a rule of
+  its own, enabled only once the partner can no longer send FillData for
+  that Fill: the record has not been taken by the mirror and is no longer in
+  the stream, which in the model means that software has reset the partner.
+  This is the software obligation of the interface, which asks that the
+  partner send no FillData after the wait. Without it the model would find
+  the double answer that the interface leaves undefined.
 * AMO as a home read-modify-write that recalls every copy, the requester's own
   copy included, and sends HomeWrite to the mirror.
 
@@ -203,7 +227,7 @@ Properties checked:
   tracker, eviction entry or parked request, and no request open at any agent
   can be reached (a rumur ``liveness`` property). A deadlock fails this too.
 
-The model also has ten rumur ``cover`` properties, and a run in which one is
+The model also has twelve rumur ``cover`` properties, and a run in which one is
 never reached fails. Three cover the changed mirroring rules in every run: a
 Grant record at the head of the stream with no shadow entry (it follows an
 OwnerSnoop), an InvWB or DgdWB copy in the mirror's list while its OwnerSnoop
@@ -218,9 +242,13 @@ were reached in 158, 114 and 76 states. The seventh covers decision 16, an
 OwnAck with ``DAT_POISON`` on its way to the requester. It counts only in
 ``msg_dct_poison`` and was reached there in 14 states. The last three cover
 the failover and count only in ``msg_modes``: a request retried in the drain
-granted after an abort (4,426 states), the old home's ``WRONG_HOME`` on its
+granted after an abort (5,998 states), the old home's ``WRONG_HOME`` on its
 way (948 states), and a grant from the promoted mirror to an agent that was
-sent there by ``WRONG_HOME`` (860 states).
+sent there by ``WRONG_HOME`` (860 states). Two more cover Fills at an abort
+and also count only in ``msg_modes``: a Fill whose record had left waiting
+after the abort while the mirror has already taken that record, so FillData
+is on its way or in (96 states), and the home's DataAck at the end of the fill
+wait on its way to the requester (6 states).
 
 Five deliberate test bugs (not part of the project) were run on copies of
 the message model in ``build/model_bugs`` and ``build/model_bugs_fo``. Each
@@ -251,7 +279,8 @@ was caught:
 
 Each copy was built without compiler optimization and the state count is the
 number explored when the check failed. The first three ran on one thread and
-the two failover copies on two.
+the two failover copies on two. All five were run before the abort took Fills
+and the Stop drain, and have not been run again since.
 
 Bounds of the runs
 ~~~~~~~~~~~~~~~~~~
@@ -313,7 +342,10 @@ hand. Only those named by a cover property are counted by rumur.
      - Stop and its drain, failover with the walk and Handover, Handover
        taking a victim its shadow entry still waits for, a request retried in
        the drain and granted after an abort, the old home answering
-       ``WRONG_HOME`` and the promoted mirror serving the line
+       ``WRONG_HOME`` and the promoted mirror serving the line, an abort of
+       either drain with a Fill open whose record had or had not left, the
+       Fill served late by the partner or from home memory at the end of the
+       fill wait
      - Stop or failover during a chain of three owners, so the worked
        timeline is not checked across a failover
    * - ``msg_dct``
@@ -352,17 +384,25 @@ Left out of every message run
   record queue. MirrorAck carries one retirement and names its tracker,
   where the design returns counts that the home matches in send order.
 * The separate DAT transfer of HomeWrite data. The record carries the value.
-* A poisoned mirror copy, and so FillFail. At most one home read is poisoned.
+* A poisoned mirror copy, and so FillFail, also after an abort. At most one
+  home read is poisoned.
 * The event log. A poisoned grant stands for ``POISON_FORWARDED``, which is
   not counted.
 * The data buffer. The rule that a poisoned read frees its buffer line before
   Fetch is not represented.
-* An abort while a Fill record waits for its MirrorAck, and an abort once
-  Handover has left the home (see the counterexamples below). The model does
-  not take the abort in either state.
-* A partner that is slow rather than gone. After the abort the mirror in the
-  model takes no more records, so a record that has left the home is never
-  applied late.
+* An abort once Handover has left the home (see the counterexamples below).
+  The model does not take the abort in that state.
+* A second abort. The home stays off after an abort, because turning
+  mirroring on again is not modelled, so the restart of the fill wait is not
+  checked here.
+* Time. The model cannot tell a FillData that arrives within the fill wait
+  from one that arrives after it, so a partner that serves a Fill late is
+  always in time, and the wait never ends before the requester has answered a
+  FillData it got. Note that the interface bounds when the partner may send
+  FillData, not when the requester's CompAck for it reaches the home. A
+  FillData sent just before the wait ends, whose CompAck arrives after it,
+  would still meet the home's DataAck, so software needs a margin of one
+  round trip when it resets the partner.
 * The promoted slice as home of its own range, so neither its own drain nor a
   failover start refused there is modelled.
 
@@ -625,6 +665,13 @@ Messages
     ``STATUS.PROMOTED`` before it aborts, which does not close the window in
     which Handover is on its way (see the counterexample below). This rule
     is a proposal. The interface has not taken it yet.
+18. At an abort an open Fill is ended by where its record is. A Fill whose
+    record had not left is served from home memory at once. One whose record
+    had left waits for the requester's CompAck, a FillFail or the end of the
+    fill wait, ``MIRROR_TIMEOUT`` cycles after the abort, and only a FillFail
+    or the wait's end sends the home's DataAck. The "Scilla-HN interface"
+    gives this rule in "Fills at an abort". It came from the counterexample
+    below.
 
 Counterexamples
 ---------------
@@ -715,17 +762,33 @@ Failover abort with a Fill open (message model)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The first run with the abort also turned an open Fill into a home read, as
-the interface says for the mirroring abort. It failed after 36,957 states
-with "DataAck not awaited": the mirror had taken the Fill record and sent
-FillData and the MirrorAck, the abort came before that MirrorAck reached the
-home, and the home then sent its own DataAck. The agent got two grants for
-one RdShared. The same holds for the abort of a mirroring drain, because the
-home cannot tell whether a Fill record that has left was applied. The
-interface does not say what an agent does with a second grant. We have not
-settled a rule. One option is that the requester keeps the first grant and
-drops the second without CompAck, which needs the home to hold the line Busy
-until both could have arrived. The shipped model takes no abort while a
-Fill record waits for its MirrorAck.
+the interface then said for the mirroring abort. It failed after 36,957
+states with "DataAck not awaited": the mirror had taken the Fill record and
+sent FillData and the MirrorAck, the abort came before that MirrorAck reached
+the home, and the home then sent its own DataAck. The agent got two grants
+for one RdShared. The same holds for the abort of a mirroring drain, because
+the home cannot tell whether a Fill record that has left was applied. Until
+the rule was settled the model took no abort while a Fill record waited for
+its MirrorAck.
+
+The rule is now decision 18. The home still cannot know whether a partner
+that stopped answering will serve the Fill, so the interface bounds the
+question in time: the tracker waits ``MIRROR_TIMEOUT`` cycles after the
+abort, and software must make sure that the partner sends no FillData later
+than that, for example by resetting it. The model has no time, so it gives
+the end of the wait a rule that is enabled only once the partner has not
+taken the Fill record and no longer can (it has been reset). Ending the wait
+earlier would let the model find the same double answer again, which the
+interface leaves undefined for a partner that breaks the obligation. With
+this rule the abort is taken again with Fills open, in the Stop drain as
+well, and ``msg_modes`` passes. Its two new covers show both outcomes: a Fill
+whose record had left answered by the partner's FillData after the abort,
+and a Fill answered by the home at the end of the wait.
+
+The case became the top-level tests ``mirror_abort_fill_served``,
+``mirror_abort_fill_reset``, ``mirror_abort_fill_unsent``,
+``mirror_abort_fill_fail`` and ``failover_abort_fill``, and the directed
+cases of ``trk_mirror_abort_fill`` in the ``sch_trk`` unit testbench.
 
 The other message runs have reported no protocol counterexample. The only
 other traces seen were model artefacts: a deadlock report in a state where
