@@ -130,13 +130,20 @@ on the default build with the failover units in, not from a full ``make test``.
      - hang
      - Turning off is a drain with a Stop record. Software can abort a drain
        that the partner does not answer, which completes the awaited acks and
-       turns Fills and Fetches into home reads.
+       turns Fetches into home reads. A Fill whose record had not left becomes
+       a home read at once, and one whose record had left waits at most
+       ``MIRROR_TIMEOUT`` cycles for its CompAck or a FillFail before it does.
      - ``mirror_off_mid_traffic``, ``mirror_abort_answers_held``,
        ``mirror_partner_reset``, ``mirror_partner_reset_s0``,
        ``mirror_reset_s0``, ``mirror_reset_s1``; for failover
        ``failover_mid_traffic``, ``failover_abort_partner_reset`` and
-       ``failover_home_reset``
-     - all nine pass. In ``failover_abort_partner_reset`` the records to the
+       ``failover_home_reset``; for Fills at an abort
+       ``mirror_abort_fill_served``, ``mirror_abort_fill_reset``,
+       ``mirror_abort_fill_unsent``, ``mirror_abort_fill_fail``,
+       ``failover_abort_fill`` and ``random_mirror_abort_fills``
+     - all pass except ``mirror_partner_reset``, which is a listed known
+       issue since the Fill wait changed its timing. In
+       ``failover_abort_partner_reset`` the records to the
        partner are held, the abort ends the failover drain without a
        handover, and 173 requests retried in the drain are then served by the
        old home
