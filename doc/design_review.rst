@@ -135,23 +135,23 @@ says so. Failing tests are listed in ``dv/known_issues.txt``.
      - hang
      - Turning off is a drain with a Stop record. Software can abort a drain
        that the partner does not answer, which completes the awaited acks and
-       turns Fills and Fetches into home reads.
+       turns Fetches into home reads. A Fill whose record had not left becomes
+       a home read at once, and one whose record had left waits at most
+       ``MIRROR_TIMEOUT`` cycles for its CompAck or a FillFail before it does.
      - ``mirror_off_mid_traffic``, ``mirror_abort_answers_held``,
        ``mirror_partner_reset``, ``mirror_partner_reset_s0``,
        ``mirror_reset_s0``, ``mirror_reset_s1``; for failover
        ``failover_mid_traffic``, ``failover_abort_partner_reset`` and
-       ``failover_home_reset``; soaks of mixed traffic
-       ``random_mirror_mixed_abort``, ``random_mirror_mixed_partner_reset``
-       and ``random_failover_mixed``
-     - the first nine pass. In ``failover_abort_partner_reset`` the records
-       to the partner are held, the abort ends the failover drain without a
+       ``failover_home_reset``; for Fills at an abort
+       ``mirror_abort_fill_served``, ``mirror_abort_fill_reset``,
+       ``mirror_abort_fill_unsent``, ``mirror_abort_fill_fail``,
+       ``failover_abort_fill`` and ``random_mirror_abort_fills``; soaks of
+       mixed traffic ``random_mirror_mixed_abort``,
+       ``random_mirror_mixed_partner_reset`` and ``random_failover_mixed``
+     - all pass. In ``failover_abort_partner_reset`` the records to the
+       partner are held, the abort ends the failover drain without a
        handover, and 163 requests retried in the drain are then served by
-       the old home. ``random_failover_mixed`` passes.
-       ``random_mirror_mixed_abort`` and
-       ``random_mirror_mixed_partner_reset`` fail: at an abort the home
-       answers a Fill whose record had already left with its own DataAck at
-       once, and the live partner's FillData then gives the requester a
-       second answer. Both are listed known issues
+       the old home
    * - 9
      - A double-bit error in an SF entry loses an Exclusive owner. A later
        RdOwn misses and grants the line to a second writer.
