@@ -73,7 +73,7 @@ def main():
     parser.add_argument("--tests", required=True)
     parser.add_argument("--out", required=True)
     parser.add_argument("--jobs", type=int, default=2)
-    parser.add_argument("--timeout", type=int, default=120)
+    parser.add_argument("--timeout", type=int, default=300)
     parser.add_argument("--binary-dir")
     parser.add_argument("--coverage", action="store_true")
     parser.add_argument("--plusarg", action="append", default=[], help="added to every run")

@@ -524,8 +524,10 @@ module sch_min_pool (
       reading_q <= (reading_q | rd_alloc_vec) & ~rd_free_vec;
       check_q <= (check_q | done_victim_vec | (same_src_vec & held_q)) & ~chk_take_vec &
           ~take_vec & ~drop_one;
-      flush_q <= eng_pool_flush ? (fill_q | held_q) : (flush_q & (fill_q | held_q) & ~drop_one &
-          ~take_vec);
+      // A copy that takes a descriptor in the cycle of the flush is flushed with the rest, or its
+      // half-filled descriptor would catch the next copy of that sender
+      flush_q <= eng_pool_flush ? (fill_q | held_q | dat_alloc_vec) :
+          (flush_q & (fill_q | held_q) & ~drop_one & ~take_vec);
       pool_eng_event <= dat_complete || eng_pool_take || wq_pop || (|mem_free_vec) || drop_go
           || eng_pool_rd_free;
     end
