@@ -2070,10 +2070,12 @@ get exactly one answer. An open Fill is therefore ended by where its record is:
 
 The line stays Busy until the transaction ends. The drain itself ends at the
 abort as above, and a second abort during the wait starts the wait again.
-Software must make sure that a partner it aborts sends no FillData later than
-``MIRROR_TIMEOUT`` cycles after the abort, for example by resetting it within
-that time. A FillData that reaches R after the wait has ended gives R two
-answers for one request, and the outcome is not defined. For example, with
+Software must make sure that a partner it aborts sends no FillData so late
+that R's CompAck for it could reach the home after the wait has ended, for
+example by resetting the partner well within ``MIRROR_TIMEOUT`` cycles of the
+abort. Otherwise R can get two answers for one request, and the outcome is not
+defined. A wait longer than ``PROGRESS_TIMEOUT`` logs ``TRK_TIMEOUT`` for the
+tracker, as for any tracker that waits that long. For example, with
 ``MIRROR_TIMEOUT`` at 4,096 a partner that serves a sent Fill 300 cycles after
 the abort gives R its FillData and the home sends nothing, while a partner
 held in reset gives R the home's DataAck 4,096 cycles after the abort.

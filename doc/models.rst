@@ -663,8 +663,8 @@ Messages
     it has, the home keeps draining until the MirrorAck of Handover. The
     "Scilla-HN interface" asks software to read the partner's
     ``STATUS.PROMOTED`` before it aborts, which does not close the window in
-    which Handover is on its way (see the counterexample below). This rule
-    is a proposal. The interface has not taken it yet.
+    which Handover is on its way (see the counterexample below). The
+    "Scilla-HN interface" gives this rule in "Failover".
 18. At an abort an open Fill is ended by where its record is. A Fill whose
     record had not left is served from home memory at once. One whose record
     had left waits for the requester's CompAck, a FillFail or the end of the
