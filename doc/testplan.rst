@@ -1224,6 +1224,20 @@ test fails. A directed test fails when one of its required points was not hit.
        tracker's completion to the allocation of the header replayed on it,
        the reservation, the list read and S0 to S4 take up to 8 cycles, so a
        reading within 8 of all counts as every tracker busy.
+   * - ``errlog.entry``
+     - An error log entry is popped and read over APB
+   * - ``port.err_resp_expected``
+     - An agent receives an ERR_RESP that the test expected, with the code
+       and, for ``WRONG_HOME``, the node it must name
+   * - ``upgrade.ack``, ``upgrade.served_as_rdown``
+     - An Upgrade is answered with UpgradeAck, or with a data grant because
+       the agent lost its Shared copy first
+   * - ``reset.mid_traffic``, ``reset.apb_first_cycle``
+     - A slice reset starts with requests open, and the APB read of ``ID`` in
+       the first cycle after reset completes without wait states
+   * - ``mirror.stop_sent``, ``mirror.late_answer``
+     - A Stop record leaves a home, and a MirrorAck or FillFail enters a home
+       after its abort and is logged as ``RSP_UNEXPECTED``
 
 Coverage
 ========
