@@ -75,6 +75,8 @@ module sch_mem_rd (
   localparam LINE_W = LINE_ADDR_W + 1;
   localparam STAMP_W = TIMER_W + 1;
   localparam COUNT_W = SLOT_W + 1;
+  localparam LAP_W = 2;
+  localparam [LAP_W-1:0] LAP_FULL = 2'd3;
 
   input clk;
   input rst_n;
@@ -167,6 +169,7 @@ module sch_mem_rd (
   reg [DBUF_W-1:0] rd_buf_q[0:MEM_READS-1];
   reg [MEM_TAG_W-1:0] rd_tag_q[0:MEM_READS-1];
   reg [COUNT_W-1:0] rd_free_count_q;
+  reg [LAP_W-1:0] rd_lap_q[0:MEM_READS-1];
 
   // Lowest free slot for P, highest for Q
   reg [SLOT_W-1:0] rd_p_slot;
@@ -287,7 +290,9 @@ module sch_mem_rd (
 
   // Issue order: starved mirror, home queue, P direct, mirror
   wire [STAMP_W-1:0] rd_mirror_age = mem_now - rd_mirror_stamp;
-  wire rd_starved = !rd_mirror_empty && (rd_mirror_age >= {1'b0, ras_mem_starve_bound});
+  wire rd_mirror_stale = (rd_lap_q[rd_mirror_slot] == LAP_FULL);
+  wire rd_starved = !rd_mirror_empty && (rd_mirror_stale ||
+      (rd_mirror_age >= {1'b0, ras_mem_starve_bound}));
   wire rd_ar_free = !m_axi_arvalid || m_axi_arready;
   wire rd_home_ok = !rd_home_empty && !rd_home_blocked;
   wire rd_mirror_ok = !rd_mirror_empty && !rd_mirror_blocked;
@@ -431,6 +436,28 @@ module sch_mem_rd (
       mem_pipe_rd_ok <= (rd_free_count_next >= 2) ||
           (rd_one_left && (rd_p_turn_next || !rd_q_waiting));
       rd_p_turn <= rd_p_turn_next;
+    end
+  end
+
+  // Half laps of mem_now (2^(TIMER_W-1) cycles each) since each slot was taken, counted up to
+  // three. The stamp age wraps after 2^STAMP_W cycles, so a read held that long would look young
+  // again. The third half lap comes more than 2^TIMER_W cycles in, past any bound, and before the
+  // wrap, so a slot at three counts as starved whatever its age says.
+  wire rd_lap_tick = &mem_now[TIMER_W-2:0];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (i = 0; i < MEM_READS; i = i + 1) begin
+        rd_lap_q[i] <= {LAP_W{1'b0}};
+      end
+    end else begin
+      for (i = 0; i < MEM_READS; i = i + 1) begin
+        if (rd_p_vec[i] || rd_q_vec[i]) begin
+          rd_lap_q[i] <= {LAP_W{1'b0}};
+        end else if (rd_lap_tick && (rd_lap_q[i] != LAP_FULL)) begin
+          rd_lap_q[i] <= rd_lap_q[i] + 1'b1;
+        end
+      end
     end
   end
 

@@ -79,6 +79,8 @@ module sch_mem_wr (
   localparam LINE_W = LINE_ADDR_W + 1;
   localparam STAMP_W = TIMER_W + 1;
   localparam COUNT_W = SLOT_W + 1;
+  localparam LAP_W = 2;
+  localparam [LAP_W-1:0] LAP_FULL = 2'd3;
   localparam W_QUEUE_DEPTH = 4;
   localparam W_QUEUE_W = AXI_DATA_W + AXI_STRB_W + 2;
   localparam W_COUNT_W = $clog2(W_QUEUE_DEPTH + 1);
@@ -178,6 +180,7 @@ module sch_mem_wr (
   reg [MEM_WRITES-1:0] wr_poison_q;
   reg [MEM_WRITES-1:0] wr_free_q;
   reg [COUNT_W-1:0] wr_free_count_q;
+  reg [LAP_W-1:0] wr_lap_q[0:MEM_WRITES-1];
 
   genvar g;
   generate
@@ -305,7 +308,9 @@ module sch_mem_wr (
   wire [SLOT_W-1:0] wr_mirror_slot = wr_mirror_head[SLOT_W-1:0];
   wire [STAMP_W-1:0] wr_mirror_stamp = wr_mirror_head[STAMP_W+SLOT_W-1:SLOT_W];
   wire [STAMP_W-1:0] wr_mirror_age = mem_now - wr_mirror_stamp;
-  wire wr_starved = !wr_mirror_empty && (wr_mirror_age >= {1'b0, ras_mem_starve_bound});
+  wire wr_mirror_stale = (wr_lap_q[wr_mirror_slot] == LAP_FULL);
+  wire wr_starved = !wr_mirror_empty && (wr_mirror_stale ||
+      (wr_mirror_age >= {1'b0, ras_mem_starve_bound}));
   wire wr_aw_free = !m_axi_awvalid || m_axi_awready;
   wire wr_home_ok = !wr_home_empty && (wr_dep_q[wr_home_head] == {MEM_WRITES{1'b0}});
   wire wr_mirror_ok = !wr_mirror_empty && (wr_dep_q[wr_mirror_slot] == {MEM_WRITES{1'b0}});
@@ -521,6 +526,25 @@ module sch_mem_wr (
           wr_dep_q[i] <= wr_new_dep;
         end else begin
           wr_dep_q[i] <= wr_dep_q[i] & ~wr_b_vec;
+        end
+      end
+    end
+  end
+
+  // Half laps of the stamp since each slot was taken, as on the read side
+  wire wr_lap_tick = &mem_now[TIMER_W-2:0];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (i = 0; i < MEM_WRITES; i = i + 1) begin
+        wr_lap_q[i] <= {LAP_W{1'b0}};
+      end
+    end else begin
+      for (i = 0; i < MEM_WRITES; i = i + 1) begin
+        if (wr_new_vec[i]) begin
+          wr_lap_q[i] <= {LAP_W{1'b0}};
+        end else if (wr_lap_tick && (wr_lap_q[i] != LAP_FULL)) begin
+          wr_lap_q[i] <= wr_lap_q[i] + 1'b1;
         end
       end
     end
