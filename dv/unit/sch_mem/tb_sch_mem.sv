@@ -428,6 +428,18 @@ module tb_sch_mem;
   int aw_mirror_stall;
   bit directed;
   bit check_starve;
+  bit check_wrap;
+
+  // Wrap tests, below
+  localparam STAMP_RANGE = 1 << (TIMER_W + 1);
+  localparam WRAP_HOMES = 4;
+  int wrap_kind;
+  int wrap_phase;
+  int wrap_mirror;
+  int wrap_homes[$];
+  int wrap_open_at;
+  int wrap_wait;
+  bit chan_hold;
   bit check_full;
   bit check_first_beat;
   bit check_same_line;
@@ -819,14 +831,52 @@ module tb_sch_mem;
       mirror_waits++;
       if (wait_cycles > mirror_wait_max) mirror_wait_max = wait_cycles;
       if (wait_cycles >= int'(starve_bound)) mirror_wait_bounded++;
+      if (t_found == wrap_mirror) wrap_wait = wait_cycles;
     end else begin
       home_wait_sum += cyc - op_t_accept[t_found] - 1;
       home_waits++;
-      if (check_starve && oldest >= 0 && cyc - op_t_accept[oldest] - 1 >= int'(starve_bound))
+      if ((check_starve || check_wrap) && oldest >= 0 &&
+          cyc - op_t_accept[oldest] - 1 >= int'(starve_bound))
         fail($sformatf(
              "home read issued while a mirror read had waited %0d cycles",
              cyc - op_t_accept[oldest] - 1
              ));
+    end
+  endtask
+
+  // New AW on the bus, in the wrap tests: the starvation rule for writes. Writes of one line
+  // leave in the order they were taken, so the oldest waiting one of the line is the one issued.
+  bit aw_prev_valid;
+  bit aw_prev_hs;
+  task automatic observe_aw_presentation();
+    bit fresh = awvalid && (!aw_prev_valid || aw_prev_hs);
+    logic [KEY_W-1:0] key = awaddr[AXI_ADDR_W-1:LINE_OFS_W];
+    int oldest = -1;
+    int t_found = -1;
+    aw_prev_valid = awvalid;
+    aw_prev_hs = awvalid && awready;
+    if (!fresh || !check_wrap) return;
+    for (int t = 0; t < TAGS; t++) begin
+      if (op_state[t] == S_MEM && (op_kind[t] == K_HWR || op_kind[t] == K_MWR) &&
+          op_t_issue[t] < 0) begin
+        if (op_key[t] == key && (t_found < 0 || op_t_accept[t] < op_t_accept[t_found]))
+          t_found = t;
+        if (op_class[t] == MEM_CLASS_MIRROR && (oldest < 0 || op_t_accept[t] < op_t_accept[oldest]))
+          oldest = t;
+      end
+    end
+    if (t_found < 0) begin
+      fail($sformatf("AW for line %h that no write waits for", key));
+      return;
+    end
+    op_t_issue[t_found] = cyc;
+    if (op_class[t_found] == MEM_CLASS_MIRROR) begin
+      if (t_found == wrap_mirror) wrap_wait = cyc - op_t_accept[t_found] - 1;
+    end else if (oldest >= 0 && cyc - op_t_accept[oldest] - 1 >= int'(starve_bound)) begin
+      fail($sformatf(
+           "home write issued while a mirror write had waited %0d cycles",
+           cyc - op_t_accept[oldest] - 1
+           ));
     end
   endtask
 
@@ -1626,6 +1676,47 @@ module tb_sch_mem;
   endtask
 
   // ---------------------------------------------------------------------------------------------
+  // Wrap tests. The AR (or AW) channel is held while one mirror request waits for longer than
+  // the stamp range of the memory master, 2^(TIMER_W+1) cycles, with home requests of other
+  // lines queued behind it. The channel opens a few cycles past the range, when the stamp age
+  // alone would say the mirror request is young, and the mirror request must still go first.
+  task automatic wrap_step();
+    bit read = (wrap_kind == K_MRD);
+    int home_kind = read ? K_HRD : K_HWR;
+    logic [KEY_W-1:0] k;
+    case (wrap_phase)
+      // A home request takes the channel register and stays there
+      0: begin
+        chan_hold = 1'b1;
+        void'(launch_op(home_kind, keys[0], -1, 0, 1'b0));
+        wrap_phase = 1;
+      end
+      1:
+      if (read ? arvalid : awvalid) begin
+        k = keys[1];
+        k[LINE_ADDR_W] = 1'b1;
+        wrap_mirror = launch_op(wrap_kind, k, free_pool_line(), 0, 1'b0);
+        wrap_phase = 2;
+      end
+      2:
+      if (op_state[wrap_mirror] == S_MEM) begin
+        for (int i = 0; i < WRAP_HOMES; i++)
+          wrap_homes.push_back(launch_op(home_kind, keys[2+i], -1, 0, 1'b0));
+        wrap_open_at = op_t_accept[wrap_mirror] + STAMP_RANGE + 2;
+        wrap_phase = 3;
+      end
+      3:
+      if (cyc >= wrap_open_at) begin
+        foreach (wrap_homes[i])
+        if (op_state[wrap_homes[i]] != S_MEM) fail("a home request was not queued in time");
+        chan_hold  = 1'b0;
+        wrap_phase = 4;
+      end
+      default: ;
+    endcase
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
   // Drivers for the next cycle
   bit ing_hold;
   bit amo_hold;
@@ -1767,12 +1858,13 @@ module tb_sch_mem;
     end
 
     // Slave ready signals
-    arready <= chance(ar_ready_pct);
+    arready <= chance(ar_ready_pct) && !(chan_hold && wrap_kind == K_MRD);
     // A mirror-region AW is taken only once it has waited aw_mirror_stall cycles
     if (awvalid && !awready) aw_wait++;
     else aw_wait = 0;
     awready <= chance(aw_ready_pct) &&
-        (aw_mirror_stall == 0 || (awvalid && (!awaddr[AXI_ADDR_W-1] || aw_wait >= aw_mirror_stall)));
+        (aw_mirror_stall == 0 || (awvalid && (!awaddr[AXI_ADDR_W-1] || aw_wait >= aw_mirror_stall))) &&
+        !(chan_hold && wrap_kind == K_MWR);
     wready <= chance(w_ready_pct);
     pool_ready <= chance(pool_ready_pct);
     if (pool_pend) begin
@@ -1790,6 +1882,7 @@ module tb_sch_mem;
       cyc++;
       compare_reads();
       observe_ar_presentation();
+      observe_aw_presentation();
       slave_ar_r();
       slave_aw_w_b();
       observe_buffer_writes();
@@ -1800,6 +1893,7 @@ module tb_sch_mem;
       observe_events();
       advance_ops();
       if (directed) directed_step();
+      else if (check_wrap) wrap_step();
       else generate_op();
       slave_r_drive();
       slave_b_drive();
@@ -1854,6 +1948,7 @@ module tb_sch_mem;
     aw_mirror_stall = 0;
     directed = 1'b0;
     dir_rounds = 0;
+    wrap_kind = -1;
     starve_bound = STARVE_BOUND_RESET;
     first_beat_mode = 1'b0;
     promote_at = 0;
@@ -2034,6 +2129,35 @@ module tb_sch_mem;
         dat_poison_pct = 0;
         recovery_pct = 0;
       end
+      "mem_read_wrap", "mem_write_wrap": begin
+        wrap_kind = (test_name == "mem_read_wrap") ? K_MRD : K_MWR;
+        check_wrap = 1'b1;
+        n_ops = WRAP_HOMES + 2;
+        max_cycles = STAMP_RANGE + 20000;
+        nkeys = 8;
+        starve_bound = 20'd64;
+        pre_pct = 0;
+        post_pct = 0;
+        amo_pct = 0;
+        amo_rd_pct = 0;
+        via_b_pct = 0;
+        dw_pct = 0;
+        ar_ready_pct = 100;
+        aw_ready_pct = 100;
+        w_ready_pct = 100;
+        r_gap_pct = 0;
+        b_gap_pct = 0;
+        pool_ready_pct = 100;
+        egr_gap_pct = 0;
+        ing_gap_pct = 0;
+        poison_pct = 0;
+        slverr_pct = 0;
+        decerr_pct = 0;
+        berr_pct = 0;
+        wpoison_pct = 0;
+        dat_poison_pct = 0;
+        recovery_pct = 0;
+      end
       default: fail($sformatf("unknown test %s", test_name));
     endcase
   endtask
@@ -2042,6 +2166,11 @@ module tb_sch_mem;
   initial begin
     int rc;
     check_starve = 1'b0;
+    check_wrap = 1'b0;
+    wrap_phase = 0;
+    wrap_mirror = -1;
+    wrap_wait = -1;
+    chan_hold = 1'b0;
     check_full = 1'b0;
     check_first_beat = 1'b0;
     check_same_line = 1'b0;
@@ -2185,6 +2314,11 @@ module tb_sch_mem;
              mirror_waits
              ));
     end
+    if (!failed && check_wrap) begin
+      if (wrap_phase != 4) fail("the channel was never opened");
+      else if (wrap_wait < STAMP_RANGE)
+        fail($sformatf("the mirror request waited only %0d cycles", wrap_wait));
+    end
     if (!failed && check_first_beat) begin
       if (first_beat_checks < 40) fail("too few first-beat measurements");
       if (ar_latency_checks < 20) fail("too few S4 to AR measurements");
@@ -2218,6 +2352,8 @@ module tb_sch_mem;
         "stats: mirror waits %0d max %0d at bound %0d, home waits %0d avg %0d, dat_wait peak %0d",
         mirror_waits, mirror_wait_max, mirror_wait_bounded, home_waits,
         home_waits > 0 ? home_wait_sum / home_waits : 0, dw_peak);
+    if (check_wrap)
+      $display("stats: mirror request waited %0d cycles, stamp range %0d", wrap_wait, STAMP_RANGE);
     if (directed)
       $display("stats: directed rounds %0d, reads held behind their write %0d, same-cycle pairs %0d",
                dir_round, dir_held, dir_same_cycle);
