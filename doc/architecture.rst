@@ -613,11 +613,15 @@ Memory master
 ``sch_mem`` is the AXI4 master with 32 reads and 16 writes open. It keeps
 same-line write order and holds a read of a line while a write of that line is
 open. Home requests go ahead of mirror requests, and a mirror request that has
-waited ``STARVE_BOUND`` cycles goes next. Recovery reads for the partner go at
-home priority, because their latency is part of a target. A beat with RUSER
-poison, or an error response, marks the data buffer line poisoned and is
-logged. An idle ``sch_mem`` loads its AR register straight from S4 so that a
-miss reaches AR in 6 cycles.
+waited ``STARVE_BOUND`` cycles goes next. The wait is measured from a 21-bit
+cycle stamp taken when the request gets its slot, together with a per-slot
+count of half laps of that stamp, so a request held for more than 2^21 cycles
+(by AXI backpressure or by an open write of its line) still counts as starved
+rather than young again. Recovery reads for the partner go at home priority,
+because their latency is part of a target. A beat with RUSER poison, or an
+error response, marks the data buffer line poisoned and is logged. An idle
+``sch_mem`` loads its AR register straight from S4 so that a miss reaches AR in
+6 cycles.
 
 A write is open from the cycle ``sch_mem`` takes it on a request port until its
 B, whichever class queue it waits in. Each read candidate (the heads of both
