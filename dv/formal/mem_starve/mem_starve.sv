@@ -1,5 +1,6 @@
-// Memory master read side: under home reads that keep the AR channel busy, a mirror read waits
-// at most STARVE_BOUND cycles plus one for each slot
+// Memory master read side: a mirror read waits at most STARVE_BOUND cycles plus one for each
+// slot, counting the cycles in which the AR register is free and no write is open or taken.
+// AR backpressure and open writes are free, so a read may wait past the stamp range.
 module mem_starve (
     clk,
     rst_n,
@@ -207,9 +208,6 @@ module mem_starve (
     if (rst_n) begin
       assume (ras_mem_starve_bound == bound);
       assume (!pipe_mem_rd_s4 || mem_pipe_rd_ok);
-      // memory takes every AR at once and no write is open, so nothing but home reads holds a mirror read
-      assume (m_axi_arready);
-      assume (mem_wr_open == '0 && !mem_wr_new);
       if (m_axi_rvalid) begin
         assume (m_axi_rid < MEM_READS && issued[m_axi_rid[SLOT_W-1:0]]);
         assume (m_axi_rlast == second_beat[m_axi_rid[SLOT_W-1:0]]);
@@ -217,22 +215,32 @@ module mem_starve (
     end
   end
 
-  // Mirror reads waiting in their class queue, and for how long
+  // Mirror reads waiting in their class queue, the counted cycles they waited and all cycles
+  // since they came, the latter held at its top value
+  localparam int ELAPSED_W = STAMP_W + 1;
   logic [MEM_READS-1:0] waiting;
   logic [$clog2(MEM_READS)+TIMER_W+1:0] waited[MEM_READS];
+  logic [ELAPSED_W-1:0] elapsed[MEM_READS];
+  logic counted;
+  assign counted = (!m_axi_arvalid || m_axi_arready) && mem_wr_open == '0 && !mem_wr_new;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       waiting <= '0;
-      for (int s = 0; s < MEM_READS; s++) waited[s] <= '0;
+      for (int s = 0; s < MEM_READS; s++) begin
+        waited[s] <= '0;
+        elapsed[s] <= '0;
+      end
     end else begin
       for (int s = 0; s < MEM_READS; s++) begin
-        if (waiting[s]) waited[s] <= waited[s] + 1'b1;
+        if (waiting[s] && counted) waited[s] <= waited[s] + 1'b1;
+        if (waiting[s] && elapsed[s] != '1) elapsed[s] <= elapsed[s] + 1'b1;
         if (dut.rd_ar_load && dut.rd_ar_slot == SLOT_W'(s)) waiting[s] <= 1'b0;
         if ((pipe_mem_rd_s4 && dut.rd_p_mirror_class && dut.rd_p_slot == SLOT_W'(s)) ||
             (dut.rd_q_take && dut.rd_q_mirror_class && dut.rd_q_slot == SLOT_W'(s))) begin
           waiting[s] <= 1'b1;
           waited[s] <= '0;
+          elapsed[s] <= '0;
         end
       end
     end
@@ -245,13 +253,17 @@ module mem_starve (
   end
 
   // Helpers for the induction. The mirror queue holds exactly the waiting slots, oldest first,
-  // each stamped when it came, and an entry at position p has waited at most bound + slots - 1 - p.
+  // each stamped when it came, and an entry at position p has waited at most bound + slots - 1 - p
+  // counted cycles. A slot's half-lap count is the number of half-lap ends since it came, up to
+  // three, and below three the stamp age is still exact.
+  localparam int HALF = 1 << (TIMER_W - 1);
   localparam int PTR_W = $clog2(MEM_READS);
   logic [PTR_W-1:0] position[MEM_READS];
   logic [PTR_W-1:0] home_position[MEM_READS];
   logic [MEM_READS-1:0] queued;
   logic [SLOT_W-1:0] slot[MEM_READS];
   logic [STAMP_W-1:0] age[MEM_READS];
+  int laps[MEM_READS];
   logic [$clog2(MEM_READS+1)-1:0] waiting_count;
   logic [$clog2(MEM_READS+1)-1:0] busy_count;
   always_comb begin
@@ -263,6 +275,13 @@ module mem_starve (
       queued[k] = position[k] < dut.u_mirror_queue.count;
       slot[k] = dut.u_mirror_queue.entries[k][SLOT_W-1:0];
       age[k] = mem_now - dut.u_mirror_queue.entries[k][SLOT_W+:STAMP_W];
+      begin
+        int offset;
+        int first;
+        offset = int'(dut.u_mirror_queue.entries[k][SLOT_W+:STAMP_W]) % HALF;
+        first = (offset == HALF - 1) ? HALF : HALF - 1 - offset;
+        laps[k] = (int'(elapsed[slot[k]]) >= first) ? (int'(elapsed[slot[k]]) - first) / HALF + 1 : 0;
+      end
       waiting_count += waiting[k];
       busy_count += dut.rd_busy_q[k];
     end
@@ -290,18 +309,33 @@ module mem_starve (
           assert (dut.u_home_queue.entries[k] < MEM_READS);
           assert (dut.rd_busy_q[dut.u_home_queue.entries[k]] && !waiting[dut.u_home_queue.entries[k]]);
           assert (!issued[dut.u_home_queue.entries[k]]);
+          assert (!m_axi_arvalid || m_axi_arid != AXI_ID_W'(dut.u_home_queue.entries[k]));
+          for (int other = 0; other < MEM_READS; other++) begin
+            if (other != k && home_position[other] < dut.u_home_queue.count)
+              assert (dut.u_home_queue.entries[other] != dut.u_home_queue.entries[k]);
+          end
         end
       end
       assert (dut.u_home_queue.write_ptr == PTR_W'(dut.u_home_queue.read_ptr + dut.u_home_queue.count));
+      assert (dut.u_home_queue.count <= MEM_READS);
       for (int k = 0; k < MEM_READS; k++) begin
         if (queued[k]) begin
           assert (slot[k] < MEM_READS && waiting[slot[k]]);
-          assert (waited[slot[k]] + 1 == age[k]);
-          assert (age[k] <= bound + MEM_READS - 1 - position[k]);
+          assert (waited[slot[k]] <= elapsed[slot[k]]);
+          assert (waited[slot[k]] <= bound + MEM_READS - 1 - position[k]);
+          if (dut.rd_lap_q[slot[k]] != 2'd3) begin
+            assert (int'(dut.rd_lap_q[slot[k]]) == laps[k]);
+            assert (int'(age[k]) == int'(elapsed[slot[k]]) + 1);
+          end else begin
+            assert (laps[k] >= 3);
+          end
           for (int other = 0; other < MEM_READS; other++) begin
             if (other != k && queued[other]) begin
               assert (slot[other] != slot[k]);
-              if (position[other] > position[k]) assert (age[other] <= age[k]);
+              if (position[other] > position[k]) begin
+                assert (waited[slot[other]] <= waited[slot[k]]);
+                assert (elapsed[slot[other]] <= elapsed[slot[k]]);
+              end
             end
           end
         end
