@@ -440,6 +440,9 @@ module tb_sch_mem;
   int wrap_open_at;
   int wrap_wait;
   bit chan_hold;
+  bit line_block;
+  int block_write;
+  int block_read;
   bit check_full;
   bit check_first_beat;
   bit check_same_line;
@@ -799,6 +802,8 @@ module tb_sch_mem;
     bit fresh = arvalid && (!ar_prev_valid || ar_prev_hs);
     logic [KEY_W-1:0] key = araddr[AXI_ADDR_W-1:LINE_OFS_W];
     int oldest = -1;
+    int oldest_free = -1;
+    int rule_oldest;
     int t_found = -1;
     ar_prev_valid = arvalid;
     ar_prev_hs = arvalid && arready;
@@ -815,8 +820,14 @@ module tb_sch_mem;
         if (op_key[t] == key) t_found = t;
         if (op_class[t] == MEM_CLASS_MIRROR && (oldest < 0 || op_t_accept[t] < op_t_accept[oldest]))
           oldest = t;
+        if (op_class[t] == MEM_CLASS_MIRROR &&
+            !(key_wr_open.exists(op_key[t]) && key_wr_open[op_key[t]] > 0) &&
+            (oldest_free < 0 || op_t_accept[t] < op_t_accept[oldest_free]))
+          oldest_free = t;
       end
     end
+    // The wrap tests hold the rule only for mirror reads that no open write of their line holds
+    rule_oldest = check_wrap ? oldest_free : oldest;
     if (t_found < 0) begin
       fail($sformatf("AR for line %h that no op waits for", key));
       return;
@@ -835,11 +846,11 @@ module tb_sch_mem;
     end else begin
       home_wait_sum += cyc - op_t_accept[t_found] - 1;
       home_waits++;
-      if ((check_starve || check_wrap) && oldest >= 0 &&
-          cyc - op_t_accept[oldest] - 1 >= int'(starve_bound))
+      if ((check_starve || check_wrap) && rule_oldest >= 0 &&
+          cyc - op_t_accept[rule_oldest] - 1 >= int'(starve_bound))
         fail($sformatf(
              "home read issued while a mirror read had waited %0d cycles",
-             cyc - op_t_accept[oldest] - 1
+             cyc - op_t_accept[rule_oldest] - 1
              ));
     end
   endtask
@@ -1716,6 +1727,48 @@ module tb_sch_mem;
     endcase
   endtask
 
+  // Line-block test. A mirror write of line X is held open by stalling B, a mirror read of X
+  // waits for it at the head of the mirror queue, and a mirror read of line Y waits behind that.
+  // Home reads come once the read of Y has waited past the bound, and it must go ahead of them.
+  task automatic line_block_step();
+    logic [KEY_W-1:0] k;
+    case (wrap_phase)
+      0: begin
+        b_stall_until = 1 << 30;
+        k = keys[0];
+        k[LINE_ADDR_W] = 1'b1;
+        block_write = launch_op(K_MWR, k, free_pool_line(), 0, 1'b0);
+        wrap_phase = 1;
+      end
+      1:
+      if (op_state[block_write] == S_MEM) begin
+        block_read = launch_op(K_MRD, op_key[block_write], free_pool_line(), 0, 1'b0);
+        wrap_phase = 2;
+      end
+      2:
+      if (op_state[block_read] == S_MEM) begin
+        k = keys[1];
+        k[LINE_ADDR_W] = 1'b1;
+        wrap_mirror = launch_op(K_MRD, k, free_pool_line(), 0, 1'b0);
+        wrap_phase = 3;
+      end
+      3:
+      if (op_state[wrap_mirror] == S_MEM &&
+          cyc - op_t_accept[wrap_mirror] > int'(starve_bound) + MEM_READS) begin
+        for (int i = 0; i < WRAP_HOMES; i++)
+          wrap_homes.push_back(launch_op(K_HRD, keys[2+i], -1, 0, 1'b0));
+        wrap_open_at = cyc + 100;
+        wrap_phase = 4;
+      end
+      4:
+      if (cyc >= wrap_open_at) begin
+        b_stall_until = cyc;
+        wrap_phase = 5;
+      end
+      default: ;
+    endcase
+  endtask
+
   // ---------------------------------------------------------------------------------------------
   // Drivers for the next cycle
   bit ing_hold;
@@ -1893,6 +1946,7 @@ module tb_sch_mem;
       observe_events();
       advance_ops();
       if (directed) directed_step();
+      else if (line_block) line_block_step();
       else if (check_wrap) wrap_step();
       else generate_op();
       slave_r_drive();
@@ -2158,6 +2212,34 @@ module tb_sch_mem;
         dat_poison_pct = 0;
         recovery_pct = 0;
       end
+      "mem_read_line_block": begin
+        line_block = 1'b1;
+        check_wrap = 1'b1;
+        n_ops = WRAP_HOMES + 3;
+        nkeys = 8;
+        starve_bound = 20'd64;
+        pre_pct = 0;
+        post_pct = 0;
+        amo_pct = 0;
+        amo_rd_pct = 0;
+        via_b_pct = 0;
+        dw_pct = 0;
+        ar_ready_pct = 100;
+        aw_ready_pct = 100;
+        w_ready_pct = 100;
+        r_gap_pct = 0;
+        b_gap_pct = 0;
+        pool_ready_pct = 100;
+        egr_gap_pct = 0;
+        ing_gap_pct = 0;
+        poison_pct = 0;
+        slverr_pct = 0;
+        decerr_pct = 0;
+        berr_pct = 0;
+        wpoison_pct = 0;
+        dat_poison_pct = 0;
+        recovery_pct = 0;
+      end
       default: fail($sformatf("unknown test %s", test_name));
     endcase
   endtask
@@ -2167,6 +2249,7 @@ module tb_sch_mem;
     int rc;
     check_starve = 1'b0;
     check_wrap = 1'b0;
+    line_block = 1'b0;
     wrap_phase = 0;
     wrap_mirror = -1;
     wrap_wait = -1;
@@ -2314,7 +2397,9 @@ module tb_sch_mem;
              mirror_waits
              ));
     end
-    if (!failed && check_wrap) begin
+    if (!failed && line_block) begin
+      if (wrap_phase != 5) fail("the write was never released");
+    end else if (!failed && check_wrap) begin
       if (wrap_phase != 4) fail("the channel was never opened");
       else if (wrap_wait < STAMP_RANGE)
         fail($sformatf("the mirror request waited only %0d cycles", wrap_wait));
