@@ -703,11 +703,11 @@ Fills at an abort
 
 These tests live in ``dv/top/tests_fill_abort.cpp``. They run in ``def64``
 with mirroring on at slice 0 only (``+mirror_slices=1``), fills enabled, agents
-16 to 23 and 30 nearby and ``MIRROR_TIMEOUT`` at 4,096 cycles. Agent 30 is the
-requester R of the directed tests. Software aborts with one ``CTRL`` write that
-sets ``MIRROR_ABORT`` and clears ``MIRROR_ON`` (the failover test keeps the
-other bits as they read), and the abort cycle is the cycle in which that APB
-write completes.
+16 to 23 and 30 nearby and ``MIRROR_TIMEOUT`` at 4,096 cycles (2,048 in the
+random test). Agent 30 is the requester R of the directed tests. Software
+aborts with one ``CTRL`` write that sets ``MIRROR_ABORT`` and clears
+``MIRROR_ON`` (the failover test keeps the other bits as they read), and the
+abort cycle is the cycle in which that APB write completes.
 
 A watch on the ports follows every RdShared that enters slice 0, with its Fill
 record, any forward, each DataAck that slice 0 sends for it and each FillData
