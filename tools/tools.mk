@@ -22,3 +22,9 @@ SIM_CXX := poppy verilate
 # SYNTH_PARAM once for each parameter
 SYNTH_RUN := gatesyn tools/synth.tcl -top {top} -files {files} -libs {libs} -sdc {sdc} -out {out} -threads {threads} {params}
 SYNTH_PARAM := -param {name}={value}
+
+# Equivalence of one unit's netlist with its RTL: the runner fills {top} {work} {netlist} {stages} {files}
+# {libs} {budget} {params}, EQ_PARAM once for each parameter and EQ_IGNORE once for each physical cell
+EQ_RUN := tools/hooks/equiv.sh {top} {work} {netlist} {stages} {files} {libs} {budget} {params}
+EQ_PARAM := -G{name}={value}
+EQ_IGNORE := --ignore {cell}
