@@ -18,7 +18,7 @@ endif
 VERILATOR_LINT := verilator --lint-only -Wall -Irtl/include rtl/waivers.vlt --top-module {top} {gparams} -f {filelist}
 SLANG_LINT := slang -Wextra -Werror -Irtl/include --top {top} {gparams} -f {filelist}
 
-.PHONY: all lint lint-format elab test mutants model synth synth-units clean
+.PHONY: all lint lint-format elab test mutants model synth synth-units eqcheck clean
 
 all: lint elab test
 
@@ -57,6 +57,25 @@ synth:
 synth-units:
 	python3 syn/run_synth.py --out $(BUILD)/syn --threads $(JOBS) --run '$(SYNTH_RUN)' --param '$(SYNTH_PARAM)' \
 	  --units syn/units.txt
+
+# Equivalence of each unit's netlist with its RTL, default build at SF_SETS=256. EQ_NETLISTS=synth
+# synthesizes the units first (EQ_REUSE=1 takes netlists already there); EQ_NETLISTS=routed takes the
+# router's netlists by EQ_ROUTED, with {top} for the unit. EQ_ONLY names units to check alone.
+EQ_NETLISTS ?= synth
+EQ_UNITS ?= syn/eq_units.txt
+EQ_BUDGET ?= 1800
+EQ_ROUTED ?= $(BUILD)/pnr/{top}/6_final.v
+EQ_STAGES ?=
+EQ_PHYSICAL_CELLS ?= TAPCELL* FILLER* DECAP*
+EQ_ONLY ?=
+EQ_REUSE ?= 0
+
+eqcheck:
+	python3 syn/run_eqcheck.py --out $(BUILD)/eq --units $(EQ_UNITS) --syn-dir $(BUILD)/syn-eq \
+	  --netlists $(EQ_NETLISTS) --routed '$(EQ_ROUTED)' $(if $(EQ_STAGES),--stages '$(EQ_STAGES)') \
+	  $(if $(filter 1,$(EQ_REUSE)),--reuse) $(if $(EQ_ONLY),--only $(EQ_ONLY)) \
+	  --run '$(EQ_RUN)' --param='$(EQ_PARAM)' --ignore $(foreach cell,$(EQ_PHYSICAL_CELLS),'$(cell)') --ignore-arg='$(EQ_IGNORE)' \
+	  --synth-run '$(SYNTH_RUN)' --synth-param='$(SYNTH_PARAM)' --threads 2 --budget $(EQ_BUDGET)
 
 clean:
 	rm -rf $(BUILD)
