@@ -28,3 +28,7 @@ SYNTH_PARAM := -param {name}={value}
 EQ_RUN := tools/hooks/equiv.sh {top} {work} {netlist} {stages} {files} {libs} {budget} {params}
 EQ_PARAM := -G{name}={value}
 EQ_IGNORE := --ignore {cell}
+
+# Gate-level simulation in four states from unknown values, with the cells' timing off: the runner
+# fills {files} {tb} {top} {seed} {work} {plusargs}; the simulator exits 1 on $error
+GATE_SIM := poppy sim -nospecify --threads 1 --build-threads 2 --cache {work}/cache -f {files} {tb} --top {top} --seed {seed} {plusargs}
