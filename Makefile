@@ -18,7 +18,7 @@ endif
 VERILATOR_LINT := verilator --lint-only -Wall -Irtl/include rtl/waivers.vlt --top-module {top} {gparams} -f {filelist}
 SLANG_LINT := slang -Wextra -Werror -Irtl/include --top {top} {gparams} -f {filelist}
 
-.PHONY: all lint lint-format elab test mutants model synth synth-units eqcheck clean
+.PHONY: all lint lint-format elab test mutants model synth synth-units eqcheck gate-sim clean
 
 all: lint elab test
 
@@ -76,6 +76,33 @@ eqcheck:
 	  $(if $(filter 1,$(EQ_REUSE)),--reuse) $(if $(EQ_ONLY),--only $(EQ_ONLY)) \
 	  --run '$(EQ_RUN)' --param='$(EQ_PARAM)' --ignore $(foreach cell,$(EQ_PHYSICAL_CELLS),'$(cell)') --ignore-arg='$(EQ_IGNORE)' \
 	  --synth-run '$(SYNTH_RUN)' --synth-param='$(SYNTH_PARAM)' --threads 2 --budget $(EQ_BUDGET)
+
+# Gate-level simulation of sch_top synthesized in the default build at SF_SETS=64: the reset check from
+# unknown state, then GATE_TEST of the top-level tests on two netlist slices. GATE_REUSE=1 takes the
+# netlist already in $(BUILD)/syn-gate.
+GATE_PARAMS := MIRROR_EN=1 AMO_EN=1 DCT_EN=1 SF_SETS=64
+GATE_TOP_BUILD := def64
+GATE_TEST ?= mirror_fill
+GATE_REUSE ?= 0
+GATE_CELL_MODELS := $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
+  $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+GATE_TIMEOUT ?= 7200
+GATE_OUT := $(BUILD)/gate
+
+gate-sim:
+	@if [ "$(GATE_REUSE)" != 1 ] || [ ! -f $(BUILD)/syn-gate/sch_top/netlist.v ]; then \
+	  python3 syn/run_synth.py --out $(BUILD)/syn-gate --threads 2 --run '$(SYNTH_RUN)' --param '$(SYNTH_PARAM)' \
+	    --top $(TOP) $(GATE_PARAMS) || [ $$? -eq 1 ] || exit 1; \
+	fi
+	@grep -q '^$(GATE_TEST) ' dv/top/tests.txt || { echo "$(GATE_TEST) is not a top-level test" >&2; exit 1; }
+	@status=0; \
+	python3 dv/gate/run_gate.py --netlist $(BUILD)/syn-gate/sch_top/netlist.v --out $(GATE_OUT) \
+	  --models $(GATE_CELL_MODELS) --param $(GATE_PARAMS) --run '$(GATE_SIM)' || status=1; \
+	$(MAKE) --no-print-directory top-build TOP_BUILDS=$(GATE_TOP_BUILD) TOP_OUT=$(GATE_OUT)/top \
+	  TOP_DUT_default='-f $(GATE_OUT)/dut.f' TOP_CHECKERS= || exit 1; \
+	python3 dv/top/run_top.py --tests dv/top/tests.txt --out $(GATE_OUT)/top --binary-dir $(GATE_OUT)/top/$(GATE_TOP_BUILD) \
+	  --build $(GATE_TOP_BUILD) --only $(GATE_TEST) --timeout $(GATE_TIMEOUT) --strict || status=1; \
+	exit $$status
 
 clean:
 	rm -rf $(BUILD)

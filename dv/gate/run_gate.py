@@ -1,0 +1,121 @@
+#!/usr/bin/env python3
+"""Gate-level simulation of the synthesized sch_top: file list for the netlist, and the reset check from X."""
+
+import argparse
+import os
+import re
+import shlex
+import subprocess
+import sys
+import time
+
+GATE_DIR = os.path.dirname(os.path.abspath(__file__))
+MACRO_MODELS = [
+    "sch_fakeram7_model.v",
+    "sch_fakeregfile_model.v",
+    "fakeram7_64x256.v",
+    "fakeram7_256x256.v",
+    "fakeregfile_128x64.v",
+    "fakeregfile_64x64.v",
+]
+PASS_LINE = re.compile(r"^reset_x: PASS$", re.M)
+SUMMARY_LINE = re.compile(r"^reset_x: \d+ cycles checked.*$", re.M)
+
+
+def prepare(args):
+    """Copy the netlist with the build parameters declared on sch_top, so that the testbench can
+    instantiate it as it does the RTL, and write the file list."""
+    os.makedirs(args.out, exist_ok=True)
+    names = []
+    for param in args.param:
+        name, value = param.split("=", 1)
+        if not value.lstrip("-").isdigit():
+            raise SystemExit(f"run_gate.py: parameter {param} is not a number")
+        names.append((name, value))
+
+    header = re.compile(r"^module sch_top\s*\(")
+    declared = ", ".join(f"parameter {name} = {value}" for name, value in names)
+    mismatch = " || ".join(f"{name} != {value}" for name, value in names)
+    netlist = os.path.join(args.out, "netlist.v")
+    found = False
+    in_ports = False
+    with open(args.netlist) as source, open(netlist, "w") as target:
+        target.write(f"// Copy of {os.path.abspath(args.netlist)} written by dv/gate/run_gate.py\n")
+        for line in source:
+            if not found and header.match(line):
+                found = True
+                in_ports = True
+                line = header.sub(f"module sch_top #({declared}) (", line, count=1)
+            target.write(line)
+            if in_ports and line.rstrip().endswith(");"):
+                in_ports = False
+                # A testbench build with other parameters would simulate a netlist it does not describe
+                if names:
+                    target.write(f"  initial if ({mismatch}) $fatal(1, \"sch_top netlist was synthesized with "
+                                 f"{' '.join(args.param)}\");\n")
+    if not found:
+        raise SystemExit(f"run_gate.py: no module sch_top in {args.netlist}")
+
+    files = os.path.join(args.out, "dut.f")
+    with open(files, "w") as handle:
+        handle.write(f"+incdir+{os.path.abspath('rtl/include')}\n")
+        for model in args.models:
+            if not os.path.isfile(model):
+                raise SystemExit(f"run_gate.py: cell model {model} not found")
+            handle.write(os.path.abspath(model) + "\n")
+        for model in MACRO_MODELS:
+            handle.write(os.path.join(GATE_DIR, model) + "\n")
+        handle.write(os.path.abspath(netlist) + "\n")
+    return files
+
+
+def reset_check(args, files):
+    work = os.path.join(args.out, "reset_x")
+    os.makedirs(work, exist_ok=True)
+    command = args.run.format(
+        files=shlex.quote(files),
+        tb=shlex.quote(os.path.join(GATE_DIR, "tb_reset_x.sv")),
+        top="tb_reset_x",
+        seed=args.seed,
+        work=shlex.quote(work),
+        plusargs=f"+cycles={args.cycles}",
+    )
+    log = os.path.join(work, "run.log")
+    start = time.monotonic()
+    with open(log, "w") as handle:
+        handle.write(command + "\n")
+        handle.flush()
+        result = subprocess.run(command, shell=True, stdout=handle, stderr=subprocess.STDOUT)
+    seconds = time.monotonic() - start
+    with open(log) as handle:
+        text = handle.read()
+    summary = SUMMARY_LINE.search(text)
+    passed = result.returncode == 0 and PASS_LINE.search(text) is not None
+    print(f"reset from X: {'pass' if passed else 'FAIL'} in {seconds:.0f} s, "
+          f"{summary.group(0) if summary else 'no summary line'} (log {log})")
+    return passed
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--netlist", required=True)
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--models", nargs="+", required=True, help="standard cell models")
+    parser.add_argument("--param", nargs="*", default=[], help="NAME=VALUE the netlist was synthesized with")
+    parser.add_argument("--run", help="simulator template with {files} {tb} {top} {seed} {work} {plusargs}")
+    parser.add_argument("--seed", default="1")
+    parser.add_argument("--cycles", default="400", help="cycles checked after the release of reset")
+    args = parser.parse_args()
+
+    if not os.path.isfile(args.netlist):
+        print(f"run_gate.py: netlist {args.netlist} not found", file=sys.stderr)
+        return 1
+    files = prepare(args)
+    print(f"gate-level file list {files}")
+    if args.run and not reset_check(args, files):
+        return 1
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
