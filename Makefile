@@ -59,13 +59,14 @@ synth-units:
 	  --units syn/units.txt
 
 # Equivalence of each unit's netlist with its RTL, default build at SF_SETS=256. EQ_NETLISTS=synth
-# synthesizes the units first (EQ_REUSE=1 takes netlists already there); EQ_NETLISTS=routed takes the
-# router's netlists by EQ_ROUTED, with {top} for the unit. EQ_ONLY names units to check alone.
+# synthesizes the units first (EQ_REUSE=1 takes netlists already there). EQ_NETLISTS=routed takes the
+# routed netlists of make pnr by EQ_ROUTED and the stages of the synthesis that layout started from by
+# EQ_STAGES, with {top} for the unit. EQ_ONLY names units to check alone.
 EQ_NETLISTS ?= synth
 EQ_UNITS ?= syn/eq_units.txt
 EQ_BUDGET ?= 1800
-EQ_ROUTED ?= $(BUILD)/pnr/{top}/6_final.v
-EQ_STAGES ?=
+EQ_ROUTED ?= $(BUILD)/pnr/{top}/final.v
+EQ_STAGES ?= $(if $(filter routed,$(EQ_NETLISTS)),$(BUILD)/pnr/syn/{top}/stages)
 EQ_PHYSICAL_CELLS ?= TAPCELL* FILLER* DECAP*
 EQ_ONLY ?=
 EQ_REUSE ?= 0
