@@ -72,7 +72,7 @@ EQ_ONLY ?=
 EQ_REUSE ?= 0
 
 eqcheck:
-	python3 syn/run_eqcheck.py --out $(BUILD)/eq --units $(EQ_UNITS) --syn-dir $(BUILD)/syn-eq \
+	python3 syn/run_eqcheck.py --out $(BUILD)/eq/$(EQ_NETLISTS) --units $(EQ_UNITS) --syn-dir $(BUILD)/syn-eq \
 	  --netlists $(EQ_NETLISTS) --routed '$(EQ_ROUTED)' $(if $(EQ_STAGES),--stages '$(EQ_STAGES)') \
 	  $(if $(filter 1,$(EQ_REUSE)),--reuse) $(if $(EQ_ONLY),--only $(EQ_ONLY)) \
 	  --run '$(EQ_RUN)' --param='$(EQ_PARAM)' --ignore $(foreach cell,$(EQ_PHYSICAL_CELLS),'$(cell)') --ignore-arg='$(EQ_IGNORE)' \

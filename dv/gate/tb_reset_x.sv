@@ -262,7 +262,7 @@ module tb_reset_x;
       failures++;
       $error("no REQ credit returned after the clear walk");
     end
-    $display("reset_x: %0d cycles checked (%0d in reset), %0d unknown control values, first RSP credit at cycle %0d, first REQ credit at cycle %0d, STATUS %h",
+    $display("reset_x: %0d cycles checked (reset held %0d cycles), %0d unknown control values, first RSP credit at cycle %0d, first REQ credit at cycle %0d, STATUS %h",
              checked, reset_cycles, unknown_count, first_rsp_credit, first_req_credit, status);
     if (failures == 0) $display("reset_x: PASS");
     else $error("reset_x: FAIL");
