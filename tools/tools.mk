@@ -30,5 +30,7 @@ EQ_PARAM := -G{name}={value}
 EQ_IGNORE := --ignore {cell}
 
 # Gate-level simulation in four states from unknown values, with the cells' timing off: the runner
-# fills {files} {tb} {top} {seed} {work} {plusargs}; the simulator exits 1 on $error
-GATE_SIM := poppy sim -nospecify --threads 1 --build-threads 2 --cache {work}/cache -f {files} {tb} --top {top} --seed {seed} {plusargs}
+# fills {files} {tb} {top} {seed} {work} {params} {plusargs}, and GATE_PARAM once for each parameter of
+# the testbench; the simulator exits 1 on $error
+GATE_SIM := poppy sim -nospecify --threads 1 --build-threads 2 --cache {work}/cache -f {files} {tb} --top {top} --seed {seed} {params} {plusargs}
+GATE_PARAM := -G{name}={value}
