@@ -98,7 +98,7 @@ gate-sim:
 	@grep -q '^$(GATE_TEST) ' dv/top/tests.txt || { echo "$(GATE_TEST) is not a top-level test" >&2; exit 1; }
 	@status=0; \
 	python3 dv/gate/run_gate.py --netlist $(BUILD)/syn-gate/sch_top/netlist.v --out $(GATE_OUT) \
-	  --models $(GATE_CELL_MODELS) --param $(GATE_PARAMS) --run '$(GATE_SIM)' || status=1; \
+	  --models $(GATE_CELL_MODELS) --param $(GATE_PARAMS) --run '$(GATE_SIM)' --param-arg='$(GATE_PARAM)' || status=1; \
 	$(MAKE) --no-print-directory top-build TOP_BUILDS=$(GATE_TOP_BUILD) TOP_OUT=$(GATE_OUT)/top \
 	  TOP_DUT_default='-f $(GATE_OUT)/dut.f' TOP_CHECKERS= || exit 1; \
 	python3 dv/top/run_top.py --tests dv/top/tests.txt --out $(GATE_OUT)/top --binary-dir $(GATE_OUT)/top/$(GATE_TOP_BUILD) \
