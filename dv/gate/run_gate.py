@@ -120,7 +120,7 @@ def ram_check(args):
         summary = re.search(r"^ram_models: \S+ \d+ x \d+,.*$", text, re.M)
         ok = code == 0 and re.search(r"^ram_models: PASS$", text, re.M) is not None
         passed = passed and ok
-        print(f"RAM wrapper on macro models: {'pass' if ok else 'FAIL'}, "
+        print(f"RAM wrapper on macro models: {'pass' if ok else 'FAIL'} in {seconds:.0f} s, "
               f"{summary.group(0)[len('ram_models: '):] if summary else 'no summary line, see ' + log}")
     return passed
 
