@@ -51,6 +51,8 @@ make -k lint elab mutants test
 | `make test` | Every unit test in `dv/unit/*/tests.txt` on the team simulator and the subset in `dv/verilator_tests.txt` on Verilator, then the top-level tests (`dv/top`) and the register header check. Prints `N passed, N failed`. |
 | `make mutants` | The enabled rows of the mutant table `dv/mutants/table.tsv`. A row that names `proof/<name>` is proved equal by induction instead of being run against a test. The proof file `dv/mutants/proofs/<name>` names the module the proof is made at (the mutated module or its parent) and the registers that may differ, each with its condition. It may also name inputs that are idle during reset and the cycle after it, which are then proved of the parent, once with the module and once with its mutant inside. |
 | `make synth` | Synthesis of the whole slice at 2,048 sets at the slow corner (`make synth-units` does each unit). See `syn/README.rst`. Outside CI. |
+| `make eqcheck` | Proves the netlist of each unit that layout takes equal to its RTL, default build at 256 sets. Synthesized netlists by default, `EQ_NETLISTS=routed` for the routed ones. See `syn/README.rst`. Outside CI. |
+| `make gate-sim` | Synthesizes `sch_top` (default build, 64 sets) and checks the netlist: every control output known after a reset from X, and one top-level test on two netlist slices. See `syn/README.rst`. Outside CI. |
 | `make model` | The protocol models with rumur. Outside CI. |
 
 The file lists of the two builds are `rtl/sch_default.f` and `rtl/sch_minimal.f`. Lint waivers go inline in the RTL or in `rtl/waivers.vlt`, each with its reason. Generated files go to `build/`. The tool versions and which tool runs each step are in `tools/README.rst`.
