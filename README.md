@@ -70,6 +70,8 @@ Figures from the top-level tests at the harness fabric's nominal latency of 20 c
 | First data beat leaves within 3 cycles of the last memory beat | 3 cycles | `make test` (`top/mirror_latency`, `top/latency`) |
 | Mirror-on upgrade from the sole sharer at most 2 cycles slower | 9 cycles with mirroring on and 9 with it off, after the first MirrorAck that follows turn-on | `make test` (`top/mirror_upgrade_delta`) |
 | Poisoned read of a mirrored line corrected within 150 cycles, home copy rewritten | 116 cycles from the poisoned beat to beat 1 of the corrected grant, home copy rewritten | `make test` (`top/mirror_poison_time`) |
+| Each routed netlist proved equal to its RTL | The synthesized netlists of all 13 units that layout takes are proved equal (default build, 256 sets). Of the routed netlists, `sch_ras`, `sch_egress`, `sch_sf_evict`, `sch_amo` and `sch_mout` are proved equal. The other eight had not been routed when this was measured | `make eqcheck`, `make eqcheck EQ_NETLISTS=routed` |
+| The synthesized netlist passes one top-level test and leaves reset from X with every control output known | `top/mirror_fill` passes on two netlist slices (default build, 64 sets). From X, all 16 control outputs are known from the second cycle of reset through the 400 cycles after it and a STATUS read | `make gate-sim` |
 | 400 MHz at the slow corner on ASAP7 | met by the synthesis tool's layout estimate: +7.7 ps worst slack (request FIFO count to the retry-list RAM address in ingress, 48 cells), 532,510 cells and 97 macros, default build at 2,048 sets | `make synth` |
 
 The slow-corner figure is a synthesis estimate with buffering assumed. No layout has been run. The minimal build was not synthesized again after the retry list landed (+52 ps then).
@@ -85,4 +87,4 @@ The slow-corner figure is a synthesis estimate with buffering assumed. No layout
 - Two mutant rows survive and are waived in `dv/known_issues.txt`, the most allowed: m007 (not equivalent at the data buffer port, explained there) and m037 (the reset value of the pool's queued-line flag is never read, but the induction proof at `sch_min` did not finish within the runner's limit). m005, m031 and m047 are proved equivalent by induction proofs in `dv/mutants/proofs`. Rows m040 and m041 left the table because their lines are gone: the receiver's event flag was redundant and the shadow's hit-way encoder became a hit vector.
 - The message model's runs are cut to fit five minutes, and both models leave features out (listed in "Scilla-HN protocol models"). Tainted sets, turn-on and the resource claim of waiting park entries are not model-checked.
 - Verilator runs no `sch_sf` unit test, because its bench takes minutes to build there. The team simulator runs all of them.
-- Coverage runs outside CI, one testbench build at a time. The default build has 94.6% of lines and 96.7% of branches (`make top-cov TOP_COV_BUILD=def64`, before failover landed), and the minimal build was last measured before mirroring (95.2% of lines). The exclusion list, the test plan's cover points in the coverage report, formal proofs of the protocol properties, `make pnr` (256 sets, all 64 trackers) and equivalence checking are not set up yet.
+- Coverage runs outside CI, one testbench build at a time. The default build has 94.6% of lines and 96.7% of branches (`make top-cov TOP_COV_BUILD=def64`, before failover landed), and the minimal build was last measured before mirroring (95.2% of lines). The exclusion list, the test plan's cover points in the coverage report, formal proofs of the protocol properties, and `make pnr` (256 sets, all 64 trackers) are not set up yet.
