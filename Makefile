@@ -78,9 +78,9 @@ eqcheck:
 	  --run '$(EQ_RUN)' --param='$(EQ_PARAM)' --ignore $(foreach cell,$(EQ_PHYSICAL_CELLS),'$(cell)') --ignore-arg='$(EQ_IGNORE)' \
 	  --synth-run '$(SYNTH_RUN)' --synth-param='$(SYNTH_PARAM)' --threads 2 --budget $(EQ_BUDGET)
 
-# Gate-level simulation of sch_top synthesized in the default build at SF_SETS=64: the reset check from
-# unknown state, then GATE_TEST of the top-level tests on two netlist slices. GATE_REUSE=1 takes the
-# netlist already in $(BUILD)/syn-gate.
+# Gate-level simulation of sch_top synthesized in the default build at SF_SETS=64: the RAM wrappers on
+# the macro models, the reset check from unknown state, then the top-level tests named in GATE_TEST
+# (def64 tests) on two netlist slices. GATE_REUSE=1 takes the netlist already in $(BUILD)/syn-gate.
 GATE_PARAMS := MIRROR_EN=1 AMO_EN=1 DCT_EN=1 SF_SETS=64
 GATE_TOP_BUILD := def64
 GATE_TEST ?= mirror_fill
@@ -95,14 +95,16 @@ gate-sim:
 	  python3 syn/run_synth.py --out $(BUILD)/syn-gate --threads 2 --run '$(SYNTH_RUN)' --param '$(SYNTH_PARAM)' \
 	    --top $(TOP) $(GATE_PARAMS) || [ $$? -eq 1 ] || exit 1; \
 	fi
-	@grep -q '^$(GATE_TEST) ' dv/top/tests.txt || { echo "$(GATE_TEST) is not a top-level test" >&2; exit 1; }
+	@for test in $(GATE_TEST); do \
+	  grep -q "^$$test " dv/top/tests.txt || { echo "$$test is not a top-level test" >&2; exit 1; }; \
+	done
 	@status=0; \
 	python3 dv/gate/run_gate.py --netlist $(BUILD)/syn-gate/sch_top/netlist.v --out $(GATE_OUT) \
 	  --models $(GATE_CELL_MODELS) --param $(GATE_PARAMS) --run '$(GATE_SIM)' --param-arg='$(GATE_PARAM)' || status=1; \
 	$(MAKE) --no-print-directory top-build TOP_BUILDS=$(GATE_TOP_BUILD) TOP_OUT=$(GATE_OUT)/top \
 	  TOP_DUT_default='-f $(GATE_OUT)/dut.f' TOP_CHECKERS= || exit 1; \
 	python3 dv/top/run_top.py --tests dv/top/tests.txt --out $(GATE_OUT)/top --binary-dir $(GATE_OUT)/top/$(GATE_TOP_BUILD) \
-	  --build $(GATE_TOP_BUILD) --only $(GATE_TEST) --timeout $(GATE_TIMEOUT) --strict || status=1; \
+	  --build $(GATE_TOP_BUILD) --only $(GATE_TEST) --jobs $(TOP_TEST_JOBS) --timeout $(GATE_TIMEOUT) --strict || status=1; \
 	exit $$status
 
 clean:
