@@ -1,12 +1,6 @@
 #!/usr/bin/env bash
-# Equivalence of one gate netlist with its RTL, by gatesyn ref and eqcheck
-#
-#   equiv.sh TOP WORK_DIR NETLIST STAGES_DIR FILES_F LIBS_TXT BUDGET_S [-GNAME=VALUE..] [--ignore CELL..]
-#
-# LIBS_TXT holds "liberty PATH" lines as written by the synthesis runner; the macros among them stay
-# boxes and are compared at their pins. --ignore names physical cells of a routed netlist (taps,
-# fillers) that have no function. The exit is eqcheck's: 0 equivalent, 1 not, 2 no answer, above that
-# a refused input or a tool that could not run. Setting up the run exits 5.
+# Equivalence hook: TOP WORK_DIR NETLIST STAGES_DIR FILES_F LIBS_TXT BUDGET_S [-GNAME=VALUE..] [--ignore CELL..]
+# Exits with eqcheck's code, or 5 when the run cannot be set up.
 set -u
 
 if [ $# -lt 7 ]; then
