@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Gate-level simulation of the synthesized sch_top: file list for the netlist, and the reset check from X."""
+"""Gate-level simulation of the synthesized sch_top: file list, RAM wrappers on the macro models, reset from X."""
 
 import argparse
 import os
