@@ -53,6 +53,8 @@ make -k lint elab mutants test coverage formal
 | `make coverage` | Line and branch coverage of the RTL in the default and minimal builds (`def64`, `min64`) over their top-level tests, counted by Verilator and checked by lcov. Fails under 90% of lines or branches, on a test run without a verdict or data, or on a required cover point of the test plan that was never hit. Exclusions and their reasons are in `dv/coverage_waivers.txt`. |
 | `make formal` | The SymbiYosys proofs under `dv/formal`, three at a time, one line each with result, engine, depth and time. A fail, a time-out (240 s a proof) or an undecided proof fails the target. The proofs and what they leave out are listed in the test plan ("Formal proofs"). |
 | `make synth` | Synthesis of the whole slice at 2,048 sets at the slow corner (`make synth-units` does each unit). See `syn/README.rst`. Outside CI. |
+| `make eqcheck` | Proves the netlist of each unit that layout takes equal to its RTL, default build at 256 sets. Synthesized netlists by default, `EQ_NETLISTS=routed` for the routed ones. See `syn/README.rst`. Outside CI. |
+| `make gate-sim` | Synthesizes `sch_top` (default build, 64 sets) and checks the netlist: every control output known after a reset from X, and one top-level test on two netlist slices. See `syn/README.rst`. Outside CI. |
 | `make model` | The protocol models with rumur. Outside CI. |
 
 The file lists of the two builds are `rtl/sch_default.f` and `rtl/sch_minimal.f`. Lint waivers go inline in the RTL or in `rtl/waivers.vlt`, each with its reason. Generated files go to `build/`. The tool versions and which tool runs each step are in `tools/README.rst`.
@@ -70,6 +72,8 @@ Figures from the top-level tests at the harness fabric's nominal latency of 20 c
 | First data beat leaves within 3 cycles of the last memory beat | 3 cycles | `make test` (`top/mirror_latency`, `top/latency`) |
 | Mirror-on upgrade from the sole sharer at most 2 cycles slower | 9 cycles with mirroring on and 9 with it off, after the first MirrorAck that follows turn-on | `make test` (`top/mirror_upgrade_delta`) |
 | Poisoned read of a mirrored line corrected within 150 cycles, home copy rewritten | 116 cycles from the poisoned beat to beat 1 of the corrected grant, home copy rewritten | `make test` (`top/mirror_poison_time`) |
+| Each routed netlist proved equal to its RTL | The synthesized netlists of all 13 units that layout takes are proved equal (default build, 256 sets). The routed netlists of all 13 are proved equal too, each as it stood when it was checked | `make eqcheck`, `make eqcheck EQ_NETLISTS=routed` |
+| The synthesized netlist passes one top-level test and leaves reset from X with every control output known | `top/mirror_fill` passes on two netlist slices (default build, 64 sets). From X, all 16 control outputs are known from the second cycle of reset through the 400 cycles after it and a STATUS read | `make gate-sim` |
 | 400 MHz at the slow corner on ASAP7 | met by the synthesis tool's layout estimate: +7.7 ps worst slack (request FIFO count to the retry-list RAM address in ingress, 48 cells), 532,510 cells and 97 macros, default build at 2,048 sets | `make synth` |
 | 90% of the RTL's lines and branches in each shipped build | default build 98.9% of lines and 97.9% of branches, minimal build 95.5% and 92.6% (exclusions in `dv/coverage_waivers.txt`) | `make coverage` |
 
@@ -86,4 +90,4 @@ The slow-corner figure is a synthesis estimate with buffering assumed. No layout
 - Two mutant rows survive and are waived in `dv/known_issues.txt`, the most allowed: m007 (not equivalent at the data buffer port, explained there) and m037 (the reset value of the pool's queued-line flag is never read, but the induction proof at `sch_min` did not finish within the runner's limit). m005, m031 and m047 are proved equivalent by induction proofs in `dv/mutants/proofs`. Rows m040 and m041 left the table because their lines are gone: the receiver's event flag was redundant and the shadow's hit-way encoder became a hit vector.
 - The message model's runs are cut to fit five minutes, and both models leave features out (listed in "Scilla-HN protocol models"). Tainted sets, turn-on and the resource claim of waiting park entries are not model-checked.
 - Verilator runs no `sch_sf` unit test, because its bench takes minutes to build there. The team simulator runs all of them.
-- Coverage counts the top-level tests only, not the unit tests. `make pnr` (256 sets, all 64 trackers) and equivalence checking are not set up yet.
+- Coverage counts the top-level tests only, not the unit tests. `make pnr` (256 sets, all 64 trackers) is not set up yet.
