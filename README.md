@@ -31,6 +31,7 @@ Built and tested in the default build besides (`MIRROR_EN=1 AMO_EN=1 DCT_EN=1`):
 
 - Mirroring into the partner slice. `sch_mout` sends a numbered record for every Inv, OwnerSnoop, Grant, Fill, Fetch and HomeWrite of a mirrored line, with a window of 32 unretired records and a 16-record queue, keeps the line Busy until its MirrorAck, grants early when the mirror is the only copy to invalidate, and runs turn-on, the drain with its Stop record, the abort and the MirrorAck timeout. `sch_min` keeps the stream queue, per-source queues of writeback copies in a 64-entry descriptor pool and a 64-line data pool, and a shadow directory with the SF's geometry under SECDED, orders writebacks under the three rules of "Scilla-HN interface", serves mirror fills to nearby requesters, answers Fetches for poison recovery, and writes the mirror region through `sch_mem` at mirror priority under the starvation bound
 - Poison recovery: a poisoned home read of a mirrored line is served from the mirror copy and the home copy is rewritten
+- Fills at an abort: a Fill whose record had not left is served from home memory at once, and one whose record had left waits for the requester's CompAck, a FillFail or the fill wait of `MIRROR_TIMEOUT` cycles, so the requester gets exactly one answer
 - Far atomics in the slice: the ten 64-bit operations in `sch_amo`, fed by the trackers through `sch_trk_amo` after every copy of the line is recalled, written back with the word's strobes, answered with AMO_RESP, and sent to the mirror as a HomeWrite on a mirrored line
 - Direct transfer: RdShared and RdOwn that find another owner send it DgdFwd or InvFwd, and the owner sends the line to the requester
 
@@ -81,13 +82,15 @@ The slow-corner figure is a synthesis estimate with buffering assumed. No layout
 
 ## Known issues
 
-- `top/mirror_soak_memory_starved` fails its request bound of 20,000 cycles. With every mirror-region write held 64 cycles at AW, each slice completes about one request per 50 cycles while up to 256 can be open at it, so the median request takes about 11,000 cycles and about 2% take longer than 20,000, most of that time held in the retry list, which serves agents in turn rather than oldest first. A refused resend waits in its park entry under a resource claim, so no request is answered Retry twice outside a failover drain (`top/mirror_retry_once`).
+- `top/mirror_soak_memory_starved` fails its request bound of 20,000 cycles, after two attempts to meet it. With every mirror-region write held 64 cycles at AW, each slice completes about one request per 50 cycles while up to 256 can be open at it, so the median request takes about 11,000 cycles and about 2% take longer than 20,000, most of that time held in the retry list, which serves agents in turn rather than oldest first. A refused resend waits in its park entry under a resource claim, so no request is answered Retry twice outside a failover drain (`top/mirror_retry_once`).
 - `sch_min/owned_bit_double` fails. Each shadow row keeps its ways' owned bits under one parity bit, so that Handover waits for every good owned entry and only for those. When an invalid way is lost to an uncorrectable error and its own owned bit (or the parity bit) fails as well, the receiver cannot tell it from a lost owned way and counts it as owned, so Handover can retire before one good entry's victim is written and the promoted slice can serve a stale line. A single fault in either the entries or the owned bits is handled.
-- The message model found that an abort while a Fill waits for its MirrorAck can give the requester two grants, FillData from the mirror and the home's DataAck, because the abort turns the open Fill into a home read. This holds for the mirroring abort as well as the failover abort. No rule is settled and no top-level test reaches it ("Scilla-HN protocol models").
+- An abort relies on software for two things that the slice cannot see ("Scilla-HN interface", "Fills at an abort" and "Turning mirroring off and abort"). A partner that sends FillData so late that the requester's CompAck reaches the home after the fill wait gives the requester a second answer, so a stopped partner must be reset well within `MIRROR_TIMEOUT` cycles of the abort. A partner that is still running after an abort that dropped its Stop must be reset before mirroring is turned on again.
+- `sch_mem/mem_read_line_block` fails. Mirror reads leave their queue in order, so a mirror read behind an older one that waits for an open write of its own line waits too, and home reads can pass it for longer than `STARVE_BOUND`. The wait ends when that write completes, so it is bounded by the memory's write response, not by `STARVE_BOUND`. Issuing the oldest mirror request whose line is free would close it. The same holds for mirror writes.
 - A failover started at both slices of a pair before either hands over is not detected and its outcome is not defined ("Scilla-HN interface", "Failover"). No test runs it.
 - Under load dominated by a few hot lines, their requests fill the 32-entry park list, each further one is refused, granted and resent, and up to 28 trackers sit reserved for RetryGrants in flight. An agent whose oldest request is such a refused one keeps its held misses behind it until a park entry is spare.
 - Direct transfer: an RdOwn whose owner answers InvFwd with "victim already sent" and whose home read is then poisoned is granted with its poison, not repaired from the mirror, as "Scilla-HN interface" ("Poison recovery") gives it. `top/dct_fallback_poison` checks it.
 - Two mutant rows survive and are waived in `dv/known_issues.txt`, the most allowed: m007 (not equivalent at the data buffer port, explained there) and m037 (the reset value of the pool's queued-line flag is never read, but the induction proof at `sch_min` did not finish within the runner's limit). m005, m031 and m047 are proved equivalent by induction proofs in `dv/mutants/proofs`. Rows m040 and m041 left the table because their lines are gone: the receiver's event flag was redundant and the shadow's hit-way encoder became a hit vector.
 - The message model's runs are cut to fit five minutes, and both models leave features out (listed in "Scilla-HN protocol models"). Tainted sets, turn-on and the resource claim of waiting park entries are not model-checked.
 - Verilator runs no `sch_sf` unit test, because its bench takes minutes to build there. The team simulator runs all of them.
+- The equivalence checker gave no answer on the whole `sch_top` netlist (one run, 2,400 s budget), so the top's own logic (the reset synchronizer, the build options' tie-offs and the wiring between units) is proved only through the units and checked by `make gate-sim` in simulation.
 - Coverage counts the top-level tests only, not the unit tests. `make pnr` (256 sets, all 64 trackers) is not set up yet.
