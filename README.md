@@ -75,7 +75,7 @@ Figures from the top-level tests at the harness fabric's nominal latency of 20 c
 | Poisoned read of a mirrored line corrected within 150 cycles, home copy rewritten | 116 cycles from the poisoned beat to beat 1 of the corrected grant, home copy rewritten | `make test` (`top/mirror_poison_time`) |
 | Each routed netlist proved equal to its RTL | The synthesized netlists of all 13 units that layout takes are proved equal (default build, 256 sets). The routed netlists of all 13 are proved equal too, each as it stood when it was checked | `make eqcheck`, `make eqcheck EQ_NETLISTS=routed` |
 | The synthesized netlist passes one top-level test and leaves reset from X with every control output known | `top/mirror_fill` passes on two netlist slices (default build, 64 sets). From X, all 16 control outputs are known from the second cycle of reset through the 400 cycles after it and a STATUS read | `make gate-sim` |
-| 400 MHz at the slow corner on ASAP7 | met by the synthesis tool's layout estimate: +7.7 ps worst slack (request FIFO count to the retry-list RAM address in ingress, 48 cells), 532,510 cells and 97 macros, default build at 2,048 sets | `make synth` |
+| 400 MHz at the slow corner on ASAP7 | met by the synthesis tool's layout estimate: +17.5 ps worst slack (replay queue head to the retry-list RAM read address in ingress, 43 cells), 536,363 cells and 97 macros, default build at 2,048 sets | `make synth` |
 | 90% of the RTL's lines and branches in each shipped build | default build 98.9% of lines and 97.9% of branches, minimal build 95.5% and 92.6% (exclusions in `dv/coverage_waivers.txt`) | `make coverage` |
 
 The slow-corner figure is a synthesis estimate with buffering assumed. No layout has been run. The minimal build was not synthesized again after the retry list landed (+52 ps then).
