@@ -22,3 +22,8 @@ SIM_CXX := poppy verilate
 # SYNTH_PARAM once for each parameter
 SYNTH_RUN := gatesyn tools/synth.tcl -top {top} -files {files} -libs {libs} -sdc {sdc} -out {out} -threads {threads} {params}
 SYNTH_PARAM := -param {name}={value}
+
+# Layout of one unit: synthesis as for make synth, then the stock OpenROAD flow with laypnr as its
+# OpenROAD. The runner fills {vars} with the flow's variables and {target} with make's goals and options.
+PNR_SYNTH := $(SYNTH_RUN)
+PNR_FLOW := make --no-print-directory -f $(FLOW_HOME)/Makefile OPENROAD_EXE=/usr/local/bin/laypnr {vars} {target}
