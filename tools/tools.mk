@@ -24,6 +24,8 @@ SYNTH_RUN := gatesyn tools/synth.tcl -top {top} -files {files} -libs {libs} -sdc
 SYNTH_PARAM := -param {name}={value}
 
 # Layout of one unit: synthesis as for make synth, then the stock OpenROAD flow with laypnr as its
-# OpenROAD. The runner fills {vars} with the flow's variables and {target} with make's goals and options.
+# OpenROAD. The runner fills {vars} with the flow's variables and {target} with make's goals and options. The
+# hook after detailed route counts wiring faults with laypnr's own check_wiring.
 PNR_SYNTH := $(SYNTH_RUN)
-PNR_FLOW := make --no-print-directory -f $(FLOW_HOME)/Makefile OPENROAD_EXE=/usr/local/bin/laypnr {vars} {target}
+PNR_FLOW := make --no-print-directory -f $(FLOW_HOME)/Makefile OPENROAD_EXE=/usr/local/bin/laypnr \
+  POST_DETAIL_ROUTE_TCL=$(CURDIR)/tools/hooks/pnr_route_check.tcl {vars} {target}
