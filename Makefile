@@ -18,7 +18,7 @@ endif
 VERILATOR_LINT := verilator --lint-only -Wall -Irtl/include rtl/waivers.vlt --top-module {top} {gparams} -f {filelist}
 SLANG_LINT := slang -Wextra -Werror -Irtl/include --top {top} {gparams} -f {filelist}
 
-.PHONY: all lint lint-format elab test mutants model synth synth-units clean
+.PHONY: all lint lint-format elab test mutants model synth synth-units pnr clean
 
 all: lint elab test
 
@@ -57,6 +57,14 @@ synth:
 synth-units:
 	python3 syn/run_synth.py --out $(BUILD)/syn --threads $(JOBS) --run '$(SYNTH_RUN)' --param '$(SYNTH_PARAM)' \
 	  --units syn/units.txt
+
+# Layout of each unit in syn/pnr_units.txt, or of those named in PNR_UNITS
+PNR_UNITS ?=
+PNR_JOBS ?= 3
+
+pnr:
+	python3 syn/run_pnr.py --out $(BUILD)/pnr --units syn/pnr_units.txt --only '$(PNR_UNITS)' --threads $(PNR_JOBS) \
+	  --synth '$(PNR_SYNTH)' --param '$(SYNTH_PARAM)' --flow '$(PNR_FLOW)'
 
 clean:
 	rm -rf $(BUILD)

@@ -27,7 +27,16 @@ set_output_delay -max $output_max -clock clk [all_outputs]
 set_output_delay -min $output_min -clock clk [all_outputs]
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 
-# The reset is asynchronous, so it gets no port delay and its paths are cut. Assertion needs no timing, and
-# deassertion is synchronized inside the slice. The reset tree is built only in layout, where recovery and
-# removal of the synchronized reset are timed.
-set_false_path -from [get_ports $reset_port]
+# The reset is asynchronous and its deassertion is synchronized inside the slice, so a unit's reset port is
+# driven by a flop on clk and takes the same port budget as data.
+set_input_delay -max $input_max -clock clk [get_ports $reset_port]
+set_input_delay -min $input_min -clock clk [get_ports $reset_port]
+
+# Paths from the reset port are cut until the layout has buffered the reset net, because its one unbuffered
+# net of thousands of loads says nothing about the recovery and removal times it will reach. The layout sets
+# sch_reset_tree and reads this file again before the clock tree is built, which takes the cut back.
+if {[info exists ::sch_reset_tree] && $::sch_reset_tree} {
+  unset_path_exceptions -from [get_ports $reset_port]
+} else {
+  set_false_path -from [get_ports $reset_port]
+}

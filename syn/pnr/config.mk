@@ -1,0 +1,33 @@
+# Layout of one unit on ASAP7 with the stock flow. The runner sets PNR_UNIT, PNR_ROOT and the netlist.
+
+export DESIGN_NAME = $(PNR_UNIT)
+export PLATFORM = asap7
+
+export SDC_FILE = $(PNR_ROOT)/syn/sch_top.sdc
+export VERILOG_FILES = $(SYNTH_NETLIST_FILES)
+
+# Slow and fast corners, each with the RAM macros
+export CORNER = WC
+export CORNERS = WC BC
+MACROS = fakeram7_256x256 fakeram7_64x256 fakeregfile_128x64 fakeregfile_64x64
+export ADDITIONAL_LEFS = $(foreach m,$(MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS = $(foreach m,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export GDS_ALLOW_EMPTY = fake.*
+
+# Floorplan
+export CORE_UTILIZATION ?= 50
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY ?= 0.60
+export MACRO_PLACE_HALO = 2 2
+
+# Units have wide ports, so pins take every track on two layers each way
+export IO_PLACER_H = M4 M6
+export IO_PLACER_V = M5 M7
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+
+# Sign-off figures for the runner
+export POST_FINAL_REPORT_TCL = $(PNR_ROOT)/syn/pnr/signoff.tcl
+export PRE_CTS_TCL = $(PNR_ROOT)/syn/pnr/reset_tree.tcl

@@ -1,0 +1,342 @@
+#!/usr/bin/env python3
+"""Synthesize each unit, take it through layout at both corners and check the routed result."""
+
+import argparse
+import hashlib
+import json
+import os
+import re
+import shlex
+import shutil
+import subprocess
+import sys
+import time
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import run_synth  # noqa: E402
+
+PLATFORM = "asap7"
+FLOW_VARIANT = "base"
+FLOW_FOLDERS = ("logs", "objects", "reports", "results")
+CORNERS = ("WC", "BC")
+
+
+class PnrError(Exception):
+    pass
+
+
+def digest_files(paths, extra_text):
+    digest = hashlib.sha256(extra_text.encode())
+    for path in paths:
+        digest.update(path.encode())
+        with open(path, "rb") as handle:
+            digest.update(handle.read())
+    return digest.hexdigest()
+
+
+def unit_folders(out, unit):
+    base = os.path.join(out, unit)
+    return {
+        "base": base,
+        "syn": os.path.join(out, "syn", unit),
+        "results": os.path.join(base, "results", PLATFORM, unit, FLOW_VARIANT),
+        "reports": os.path.join(base, "reports", PLATFORM, unit, FLOW_VARIANT),
+        "logs": os.path.join(base, "logs", PLATFORM, unit, FLOW_VARIANT),
+    }
+
+
+def synthesize(unit, params, extra, args, root, folders):
+    """Synthesis, skipped when the sources, parameters, constraints and libraries are unchanged."""
+    sources = [
+        os.path.join(root, line)
+        for line in run_synth.build_file_list(args.build_list, extra, ".")
+        if not line.startswith("+") and not line.startswith("-")
+    ]
+    include_dir = os.path.join(root, "rtl", "include")
+    sources += sorted(os.path.join(include_dir, name) for name in os.listdir(include_dir))
+    inputs = sources + [args.sdc, os.path.join(root, args.libs), os.path.join(root, "tools", "synth.tcl")]
+    key = digest_files(inputs, " ".join([unit] + params + [args.synth, args.param]))
+
+    stamp = os.path.join(folders["syn"], "inputs.sha256")
+    summary = os.path.join(folders["syn"], "summary.txt")
+    netlist = os.path.join(folders["syn"], "netlist.v")
+    if os.path.isfile(stamp) and os.path.isfile(netlist) and open(stamp).read().strip() == key:
+        return run_synth.read_summary(summary), False
+
+    if os.path.exists(stamp):
+        os.remove(stamp)
+    synth_args = argparse.Namespace(
+        build_list=args.build_list,
+        libs=args.libs,
+        sdc=args.sdc,
+        run=args.synth,
+        param=args.param,
+        threads=args.threads,
+    )
+    values = synthesize_into(unit, params, extra, synth_args, root, folders["syn"])
+    with open(stamp, "w") as handle:
+        handle.write(key + "\n")
+    return values, True
+
+
+def synthesize_into(unit, params, extra, synth_args, root, folder):
+    """run_synth writes into OUT/UNIT, so OUT is the parent of the unit's synthesis folder."""
+    synth_args.out = os.path.dirname(folder)
+    try:
+        return run_synth.synthesize(unit, params, extra, synth_args, root)
+    except run_synth.SynthError as error:
+        raise PnrError(f"synthesis: {error}") from error
+
+
+def flow_key(folders, args):
+    inputs = [os.path.join(folders["syn"], "netlist.v"), args.sdc] + args.flow_inputs
+    return digest_files(inputs, args.flow)
+
+
+def run_flow(unit, args, root, folders, fresh_netlist):
+    """The stock flow from floorplan to the final report. It resumes where it stopped unless its inputs changed."""
+    stamp = os.path.join(folders["base"], "flow.sha256")
+    key = flow_key(folders, args)
+    if fresh_netlist or not os.path.isfile(stamp) or open(stamp).read().strip() != key:
+        for name in FLOW_FOLDERS:
+            path = os.path.join(folders["base"], name)
+            if os.path.isdir(path):
+                shutil.rmtree(path)
+        for name in ("final.v", "flow.sha256"):
+            path = os.path.join(folders["base"], name)
+            if os.path.exists(path):
+                os.remove(path)
+
+    # The netlist stands in for the flow's own synthesis, and make is told not to remake it
+    results = folders["results"]
+    os.makedirs(results, exist_ok=True)
+    netlist = os.path.join(folders["syn"], "netlist.v")
+    synth_v = os.path.join(results, "1_2_yosys.v")
+    synth_sdc = os.path.join(results, "1_2_yosys.sdc")
+    if not os.path.isfile(synth_v):
+        shutil.copy2(netlist, synth_v)
+    if not os.path.isfile(synth_sdc):
+        shutil.copy2(args.sdc, synth_sdc)
+
+    variables = [
+        f"DESIGN_CONFIG={os.path.join(root, args.config)}",
+        f"PNR_UNIT={unit}",
+        f"PNR_ROOT={root}",
+        f"WORK_HOME={folders['base']}",
+        f"FLOW_VARIANT={FLOW_VARIANT}",
+        f"SYNTH_NETLIST_FILES={netlist}",
+        f"NUM_CORES={args.threads}",
+    ]
+    command = args.flow.format(
+        vars=" ".join(shlex.quote(v) for v in variables),
+        target=f"-o {shlex.quote(synth_v)} -o {shlex.quote(synth_sdc)} finish",
+    )
+    env = {k: v for k, v in os.environ.items() if k not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
+    log = os.path.join(folders["base"], "flow.log")
+    with open(log, "a") as handle:
+        handle.write(command + "\n")
+        handle.flush()
+        result = subprocess.run(command, shell=True, stdout=handle, stderr=subprocess.STDOUT, env=env)
+    if result.returncode != 0:
+        raise PnrError(f"layout flow exited with {result.returncode}, see {log}")
+    with open(stamp, "w") as handle:
+        handle.write(key + "\n")
+
+
+def read_json(path):
+    if not os.path.isfile(path):
+        raise PnrError(f"{path} was not written")
+    with open(path) as handle:
+        try:
+            return json.load(handle)
+        except ValueError as error:
+            raise PnrError(f"{path}: {error}") from error
+
+
+def metric(values, key, path):
+    if key not in values:
+        raise PnrError(f"{path}: no {key}")
+    return values[key]
+
+
+def read_signoff(path):
+    """Slack per corner and routed nets, as written by syn/pnr/signoff.tcl."""
+    if not os.path.isfile(path):
+        raise PnrError(f"{path} was not written")
+    slack = {}
+    nets = None
+    with open(path) as handle:
+        for line in handle:
+            words = line.split()
+            if not words:
+                continue
+            try:
+                if words[0] == "slack" and len(words) == 4:
+                    slack[words[1]] = (float(words[2]), float(words[3]))
+                elif words[0] == "nets" and len(words) == 3:
+                    nets = (int(words[1]), int(words[2]))
+                elif words[0] == "unchecked" and len(words) == 3:
+                    slack.setdefault("unchecked", {})[words[1]] = int(words[2])
+                else:
+                    raise PnrError(f"{path}: unparsed line: {line.strip()}")
+            except ValueError as error:
+                raise PnrError(f"{path}: unparsed line: {line.strip()}") from error
+    missing = [c for c in CORNERS if c not in slack]
+    if missing:
+        raise PnrError(f"{path}: no slack for {', '.join(missing)}")
+    if nets is None:
+        raise PnrError(f"{path}: no net count")
+    return slack, nets
+
+
+def count_drc(path):
+    """Violations left by the router; each begins with a 'violation type' line."""
+    if not os.path.isfile(path):
+        raise PnrError(f"{path} was not written")
+    count = 0
+    with open(path) as handle:
+        for line in handle:
+            if re.match(r"\s*violation type:", line):
+                count += 1
+    return count
+
+
+def read_wiring(path):
+    """Wiring faults after detailed route, as written by the flow's hook in tools/."""
+    if not os.path.isfile(path):
+        raise PnrError(f"{path} was not written")
+    with open(path) as handle:
+        words = handle.read().split()
+    if len(words) != 2 or words[0] != "wiring_faults" or not words[1].isdigit():
+        raise PnrError(f"{path}: unparsed: {' '.join(words)}")
+    return int(words[1])
+
+
+def check(unit, synth, folders):
+    signoff, (signal_nets, unrouted) = read_signoff(os.path.join(folders["reports"], "6_signoff.txt"))
+    wiring = read_wiring(os.path.join(folders["reports"], "5_route_wiring.txt"))
+    drc_report = count_drc(os.path.join(folders["reports"], "5_route_drc.rpt"))
+    route_path = os.path.join(folders["logs"], "5_2_route.json")
+    drc_metric = metric(read_json(route_path), "detailedroute__route__drc_errors", route_path)
+    final_path = os.path.join(folders["logs"], "6_report.json")
+    final = read_json(final_path)
+    netlist = os.path.join(folders["results"], "6_final.v")
+    if not os.path.isfile(netlist):
+        raise PnrError(f"{netlist} was not written")
+    shutil.copy2(netlist, os.path.join(folders["base"], "final.v"))
+
+    unchecked = signoff.get("unchecked", {})
+    values = {
+        "cells": synth["cells"],
+        "macros": metric(final, "finish__design__instance__count__macros", final_path),
+        "placed": metric(final, "finish__design__instance__count__stdcell", final_path),
+        "area": metric(final, "finish__design__instance__area", final_path),
+        "die": metric(final, "finish__design__die__area", final_path),
+        "slack": {c: signoff[c] for c in CORNERS},
+        "drc": max(drc_report, int(drc_metric)),
+        "nets": signal_nets,
+        "unrouted": unrouted,
+        "wiring": wiring,
+        "unchecked": sum(unchecked.values()),
+    }
+    reasons = []
+    for corner in CORNERS:
+        setup, hold = values["slack"][corner]
+        if setup < 0:
+            reasons.append(f"setup {corner}")
+        if hold < 0:
+            reasons.append(f"hold {corner}")
+    if values["drc"]:
+        reasons.append("DRC")
+    if unrouted:
+        reasons.append("unrouted nets")
+    if wiring:
+        reasons.append("wiring faults")
+    if values["unchecked"]:
+        reasons.append("unconstrained " + ", ".join(k for k, v in unchecked.items() if v))
+    values["reasons"] = reasons
+    return values
+
+
+def print_table(rows, handle):
+    slack_heads = "".join(f"{c + ' setup':>10}{c + ' hold':>9}" for c in CORNERS)
+    handle.write(f"{'unit':<14}{'cells':>8}{'macros':>7}{'area':>9}{slack_heads}{'DRC':>6}{'open':>6}{'wire':>6}{'min':>6}  result\n")
+    for unit, values, error, minutes in rows:
+        if error:
+            handle.write(f"{unit:<14}{'-':>8}{'-':>7}{'-':>9}" + f"{'-':>10}{'-':>9}" * len(CORNERS))
+            handle.write(f"{'-':>6}{'-':>6}{'-':>6}{minutes:>6.1f}  FAIL: {error}\n")
+            continue
+        slacks = "".join(f"{values['slack'][c][0]:>10.1f}{values['slack'][c][1]:>9.1f}" for c in CORNERS)
+        result = "pass" if not values["reasons"] else "FAIL: " + ", ".join(values["reasons"])
+        handle.write(
+            f"{unit:<14}{values['cells']:>8}{values['macros']:>7}{values['area']:>9.0f}{slacks}"
+            f"{values['drc']:>6}{values['unrouted']:>6}{values['wiring']:>6}{minutes:>6.1f}  {result}\n"
+        )
+    handle.write(
+        "cells: after synthesis; area: cells and macros after layout in um2; slack: worst in ps; "
+        "DRC: router violations; open: unrouted nets; wire: wiring faults (opens, dead ends); "
+        "min: wall-clock minutes of this run\n"
+    )
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--units", required=True, help="file of units, one a line, with parameters")
+    parser.add_argument("--only", default="", help="space- or comma-separated subset of the units")
+    parser.add_argument("--synth", required=True, help="synthesis command template, as for run_synth.py --run")
+    parser.add_argument("--param", required=True, help="template of one synthesis parameter")
+    parser.add_argument("--flow", required=True, help="layout flow command template with {vars} and {target}")
+    parser.add_argument("--config", default=os.path.join("syn", "pnr", "config.mk"))
+    parser.add_argument("--threads", default="3")
+    parser.add_argument("--build-list", default=os.path.join("rtl", "sch_default.f"))
+    parser.add_argument("--libs", default=os.path.join("syn", "asap7.txt"))
+    parser.add_argument("--sdc", default=os.path.join("syn", "sch_top.sdc"))
+    args = parser.parse_args()
+
+    root = os.getcwd()
+    args.sdc = os.path.join(root, args.sdc)
+    args.out = os.path.join(root, args.out)
+    config_dir = os.path.dirname(os.path.join(root, args.config))
+    args.flow_inputs = sorted(
+        os.path.join(config_dir, name) for name in os.listdir(config_dir) if not name.startswith(".")
+    )
+
+    units = run_synth.read_units(args.units)
+    wanted = [name for name in re.split(r"[\s,]+", args.only) if name]
+    unknown = [name for name in wanted if name not in [u[0] for u in units]]
+    if unknown:
+        parser.error(f"not in {args.units}: {', '.join(unknown)}")
+    if wanted:
+        units = [u for u in units if u[0] in wanted]
+
+    rows = []
+    for unit, params, extra in units:
+        start = time.monotonic()
+        print(f"pnr {unit} {' '.join(params)}", flush=True)
+        folders = unit_folders(args.out, unit)
+        os.makedirs(folders["base"], exist_ok=True)
+        try:
+            synth, fresh = synthesize(unit, params, extra, args, root, folders)
+            with open(os.path.join(folders["base"], "params.txt"), "w") as handle:
+                handle.write(" ".join(params) + "\n")
+            run_flow(unit, args, root, folders, fresh)
+            values = check(unit, synth, folders)
+            rows.append((unit, values, None, (time.monotonic() - start) / 60))
+        except (PnrError, run_synth.SynthError, OSError, ValueError) as error:
+            rows.append((unit, None, str(error), (time.monotonic() - start) / 60))
+        with open(os.path.join(folders["base"], "result.txt"), "w") as handle:
+            print_table(rows[-1:], handle)
+
+    os.makedirs(args.out, exist_ok=True)
+    with open(os.path.join(args.out, "units.txt"), "w") as handle:
+        print_table(rows, handle)
+    print_table(rows, sys.stdout)
+
+    if any(error or values["reasons"] for _, values, error, _ in rows):
+        return 1
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
