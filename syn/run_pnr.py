@@ -138,7 +138,13 @@ def run_flow(unit, args, root, folders, fresh_netlist):
         handle.flush()
         result = subprocess.run(command, shell=True, stdout=handle, stderr=subprocess.STDOUT, env=env)
     if result.returncode != 0:
-        raise PnrError(f"layout flow exited with {result.returncode}, see {log}")
+        note = ""
+        route_path = os.path.join(folders["logs"], "5_2_route.json")
+        if os.path.isfile(route_path):
+            drc = read_json(route_path).get("detailedroute__route__drc_errors")
+            if drc:
+                note = f" after the router left {drc} violations"
+        raise PnrError(f"layout flow exited with {result.returncode}{note}, see {log}")
     with open(stamp, "w") as handle:
         handle.write(key + "\n")
 

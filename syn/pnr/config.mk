@@ -21,7 +21,11 @@ export CORE_UTILIZATION ?= 50
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60
-export MACRO_PLACE_HALO = 2 2
+
+# The RAM macros have all their pins along one long edge on M4, between the macro's own supply stripes.
+# With a halo of 2 or 5 um the router left hundreds of violations at those pins in the data buffer, with
+# 10 um (the platform's own value) none.
+export MACRO_PLACE_HALO = 10 10
 
 # Units have wide ports, so pins take every track on two layers each way
 export IO_PLACER_H = M4 M6
@@ -30,4 +34,4 @@ export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
 # Sign-off figures for the runner
 export POST_FINAL_REPORT_TCL = $(PNR_ROOT)/syn/pnr/signoff.tcl
-export PRE_CTS_TCL = $(PNR_ROOT)/syn/pnr/reset_tree.tcl
+export PRE_CTS_TCL = $(PNR_ROOT)/syn/pnr/clock_tree.tcl
