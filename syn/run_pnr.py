@@ -314,7 +314,8 @@ def main():
     if unknown:
         parser.error(f"not in {args.units}: {', '.join(unknown)}")
     if wanted:
-        units = [u for u in units if u[0] in wanted]
+        by_name = {u[0]: u for u in units}
+        units = [by_name[name] for name in dict.fromkeys(wanted)]
 
     rows = []
     for unit, params, extra in units:

@@ -26,6 +26,7 @@ export PLACE_DENSITY ?= 0.60
 # With a halo of 2 or 5 um the router left hundreds of violations at those pins in the data buffer, with
 # 10 um (the platform's own value) none.
 export MACRO_PLACE_HALO = 10 10
+export POST_MACRO_PLACE_TCL = $(PNR_ROOT)/syn/pnr/macro_grid.tcl
 
 # Units have wide ports, so pins take every track on two layers each way
 export IO_PLACER_H = M4 M6

@@ -1,0 +1,39 @@
+# After macro placement: each RAM macro moves by at most 24 nm so that its pins lie midway between two M5
+# tracks (pitch 48 nm). The pins are 24 nm squares on M4 along one edge, between the macro's own supply
+# stripes. Where an M5 track crossed a pin, the router dropped a via onto it whose M4 enclosure reached the
+# stripes, and left hundreds of violations per macro. Between the tracks it reaches the pins on M4 from
+# outside.
+set block [ord::get_db_block]
+set grid [expr {48 * [$block getDbUnitsPerMicron] / 1000}]
+set track [expr {12 * [$block getDbUnitsPerMicron] / 1000}]
+foreach inst [$block getInsts] {
+  if {![[$inst getMaster] isBlock]} continue
+  set box [$inst getBBox]
+
+  # Left edge of the pins, from the first signal pin on the macro's outline
+  set pin_left ""
+  foreach iterm [$inst getITerms] {
+    if {[[$iterm getMTerm] getSigType] in {POWER GROUND}} continue
+    set pin [$iterm getBBox]
+    if {[$pin xMin] == [$box xMin] || [$pin xMax] == [$box xMax]} {
+      set pin_left [$pin xMin]
+      set pin_width [expr {[$pin xMax] - [$pin xMin]}]
+    }
+    break
+  }
+  if {$pin_left eq ""} continue
+
+  # Pin centre halfway between tracks at track and track + grid
+  set target [expr {$track + $grid / 2 - $pin_width / 2}]
+  set shift [expr {($target - $pin_left) % $grid}]
+  if {$shift > $grid / 2} {
+    set shift [expr {$shift - $grid}]
+  }
+  if {$shift == 0} continue
+  lassign [$inst getLocation] x y
+  set status [$inst getPlacementStatus]
+  $inst setPlacementStatus PLACED
+  $inst setLocation [expr {$x + $shift}] $y
+  $inst setPlacementStatus $status
+  puts "macro_grid: [$inst getName] moved by $shift"
+}
