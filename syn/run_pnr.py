@@ -88,15 +88,40 @@ def synthesize_into(unit, params, extra, synth_args, root, folder):
         raise PnrError(f"synthesis: {error}") from error
 
 
-def flow_key(folders, args):
-    inputs = [os.path.join(folders["syn"], "netlist.v"), args.sdc] + args.flow_inputs
-    return digest_files(inputs, args.flow)
+def flow_variables(unit, args, root, folders, netlist):
+    variables = [
+        f"DESIGN_CONFIG={os.path.join(root, args.config)}",
+        f"PNR_UNIT={unit}",
+        f"PNR_ROOT={root}",
+        f"WORK_HOME={folders['base']}",
+        f"FLOW_VARIANT={FLOW_VARIANT}",
+        f"SYNTH_NETLIST_FILES={netlist}",
+        f"NUM_CORES={args.threads}",
+    ]
+    return " ".join(shlex.quote(v) for v in variables)
+
+
+def flow_key(unit, args, root, folders):
+    """The netlist, the constraints, the layout scripts and the unit's own values of the settings."""
+    netlist = os.path.join(folders["syn"], "netlist.v")
+    with open(os.path.join(root, args.config)) as handle:
+        names = sorted(set(re.findall(r"^export\s+(\w+)", handle.read(), re.M)))
+    command = args.flow.format(
+        vars=flow_variables(unit, args, root, folders, netlist),
+        target="--silent " + " ".join(f"print-{name}" for name in names),
+    )
+    env = {k: v for k, v in os.environ.items() if k not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
+    result = subprocess.run(command, shell=True, capture_output=True, text=True, env=env)
+    if result.returncode != 0:
+        raise PnrError(f"cannot read the layout settings of {unit}: {result.stderr.strip()[-300:]}")
+    scripts = [path for path in args.flow_inputs if not path.endswith(".mk")]
+    return digest_files([netlist, args.sdc] + scripts, args.flow + "\n" + result.stdout)
 
 
 def run_flow(unit, args, root, folders, fresh_netlist):
     """The stock flow from floorplan to the final report. It resumes where it stopped unless its inputs changed."""
     stamp = os.path.join(folders["base"], "flow.sha256")
-    key = flow_key(folders, args)
+    key = flow_key(unit, args, root, folders)
     if fresh_netlist or not os.path.isfile(stamp) or open(stamp).read().strip() != key:
         for name in FLOW_FOLDERS:
             path = os.path.join(folders["base"], name)
@@ -118,17 +143,8 @@ def run_flow(unit, args, root, folders, fresh_netlist):
     if not os.path.isfile(synth_sdc):
         shutil.copy2(args.sdc, synth_sdc)
 
-    variables = [
-        f"DESIGN_CONFIG={os.path.join(root, args.config)}",
-        f"PNR_UNIT={unit}",
-        f"PNR_ROOT={root}",
-        f"WORK_HOME={folders['base']}",
-        f"FLOW_VARIANT={FLOW_VARIANT}",
-        f"SYNTH_NETLIST_FILES={netlist}",
-        f"NUM_CORES={args.threads}",
-    ]
     command = args.flow.format(
-        vars=" ".join(shlex.quote(v) for v in variables),
+        vars=flow_variables(unit, args, root, folders, netlist),
         target=f"-o {shlex.quote(synth_v)} -o {shlex.quote(synth_sdc)} finish",
     )
     env = {k: v for k, v in os.environ.items() if k not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}

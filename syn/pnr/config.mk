@@ -16,8 +16,9 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export GDS_ALLOW_EMPTY = fake.*
 
-# Floorplan
-export CORE_UTILIZATION ?= 50
+# Floorplan. The snoop filter is mostly macros (48 at 256 sets). At 50% a quarter of its die needed more
+# tracks than there are, over and between the macros, so it gets a die 5/3 as large.
+export CORE_UTILIZATION = $(if $(filter sch_sf,$(PNR_UNIT)),30,50)
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60
