@@ -1,7 +1,10 @@
 // Snoop filter victim pick: invalid ways first, then the lowest sharer class, then tree pseudo-LRU.
 // The pseudo-LRU tree is heap ordered (node n has children 2n+1 and 2n+2, the leaves are the ways),
-// and a node bit of 1 points the victim to its right (upper) half. The walk turns away from a half
-// with no candidate, so the pick is always a candidate when there is one.
+// and a node bit of 1 points the victim to its right (upper) half. A walk that turns away from a half
+// with no candidate picks the candidate of highest rank, where a way's rank is its tier (invalid,
+// class one, class two, other) and then, level by level from the root, whether the tree points to it.
+// Ranks do not depend on the candidates, which arrive late in S3, so they are compared first and the
+// candidates only gate the result.
 
 module sch_sf_victim (
     candidate,
@@ -15,7 +18,8 @@ module sch_sf_victim (
   `include "sch_params.vh"
   `include "sch_dir.vh"
 
-  localparam NODES = 2 * SF_WAYS - 1;
+  localparam TIER_W = 2;
+  localparam RANK_W = TIER_W + WAY_W;
 
   input [SF_WAYS-1:0] candidate;
   input [SF_WAYS-1:0] empty;
@@ -25,74 +29,69 @@ module sch_sf_victim (
   output reg [WAY_W-1:0] victim_way;
   output [SF_WAYS-1:0] victim_onehot;
 
-  reg [SF_WAYS-1:0] class_one;
-  reg [SF_WAYS-1:0] class_two;
-  reg [SF_WAYS-1:0] pool;
-  reg [NODES-1:0] has;
-  reg [PLRU_W-1:0] go_right;
+  reg [SF_WAYS*RANK_W-1:0] rank;
+  reg [SF_WAYS*SF_WAYS-1:0] beats;
+  reg [SF_CLASS_W-1:0] class_bits;
+  reg [TIER_W-1:0] tier;
+  reg [WAY_W-1:0] toward;
+  reg [WAY_W-1:0] way_bits;
   reg [SF_WAYS-1:0] chosen;
   integer way;
-  integer slot;
-  integer leaf;
-  integer node;
+  integer other;
   integer level;
-  reg [WAY_W-1:0] way_bits;
 
-  // Narrow the candidates
+  // Rank of each way
   always @(*) begin
-    for (slot = 0; slot < SF_WAYS; slot = slot + 1) begin
-      class_one[slot] = classes[slot*SF_CLASS_W+:SF_CLASS_W] == SF_CLASS_ONE;
-      class_two[slot] = classes[slot*SF_CLASS_W+:SF_CLASS_W] == SF_CLASS_TWO;
-    end
-    if (|(candidate & empty)) begin
-      pool = candidate & empty;
-    end else if (|(candidate & class_one)) begin
-      pool = candidate & class_one;
-    end else if (|(candidate & class_two)) begin
-      pool = candidate & class_two;
-    end else begin
-      pool = candidate;
+    for (way = 0; way < SF_WAYS; way = way + 1) begin
+      class_bits = classes[way*SF_CLASS_W+:SF_CLASS_W];
+      if (empty[way]) begin
+        tier = 2'd3;
+      end else if (class_bits == SF_CLASS_ONE) begin
+        tier = 2'd2;
+      end else if (class_bits == SF_CLASS_TWO) begin
+        tier = 2'd1;
+      end else begin
+        tier = 2'd0;
+      end
+      way_bits = way[WAY_W-1:0];
+      for (level = 0; level < WAY_W; level = level + 1) begin
+        toward[WAY_W-1-level] = plru[(1<<level)-1+(way>>(WAY_W-level))] == way_bits[WAY_W-1-level];
+      end
+      rank[way*RANK_W+:RANK_W] = {tier, toward};
     end
   end
 
-  // Tree walk, every node decided in parallel
+  // Pairwise order, then the candidate that no other candidate beats
   always @(*) begin
-    has = {NODES{1'b0}};
     for (way = 0; way < SF_WAYS; way = way + 1) begin
-      has[PLRU_W+way] = pool[way];
-    end
-    for (node = PLRU_W - 1; node >= 0; node = node - 1) begin
-      has[node] = has[2*node+1] | has[2*node+2];
-    end
-    for (node = 0; node < PLRU_W; node = node + 1) begin
-      if (has[2*node+1] && has[2*node+2]) begin
-        go_right[node] = plru[node];
-      end else begin
-        go_right[node] = !has[2*node+1];
+      for (other = 0; other < SF_WAYS; other = other + 1) begin
+        beats[way*SF_WAYS+other] = rank[way*RANK_W+:RANK_W] > rank[other*RANK_W+:RANK_W];
       end
     end
     for (way = 0; way < SF_WAYS; way = way + 1) begin
-      chosen[way] = 1'b1;
-      way_bits = way[WAY_W-1:0];
-      for (level = 0; level < WAY_W; level = level + 1) begin
-        node = (1 << level) - 1 + (way >> (WAY_W - level));
-        if (go_right[node] != way_bits[WAY_W-1-level]) begin
+      chosen[way] = candidate[way];
+      for (other = 0; other < SF_WAYS; other = other + 1) begin
+        if (other != way && candidate[other] && !beats[way*SF_WAYS+other]) begin
           chosen[way] = 1'b0;
         end
       end
     end
   end
 
+  // With no candidate the walk ends at the last way
   always @(*) begin
     victim_way = {WAY_W{1'b0}};
-    for (leaf = 0; leaf < SF_WAYS; leaf = leaf + 1) begin
-      if (chosen[leaf]) begin
-        victim_way = victim_way | leaf[WAY_W-1:0];
+    for (way = 0; way < SF_WAYS; way = way + 1) begin
+      if (chosen[way]) begin
+        victim_way = victim_way | way[WAY_W-1:0];
       end
+    end
+    if (!victim_ok) begin
+      victim_way = {WAY_W{1'b1}};
     end
   end
 
   assign victim_ok = |candidate;
-  assign victim_onehot = chosen & {SF_WAYS{victim_ok}};
+  assign victim_onehot = chosen;
 
 endmodule
