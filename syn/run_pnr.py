@@ -61,7 +61,7 @@ def synthesize(unit, params, extra, args, root, folders):
     summary = os.path.join(folders["syn"], "summary.txt")
     netlist = os.path.join(folders["syn"], "netlist.v")
     if os.path.isfile(stamp) and os.path.isfile(netlist) and open(stamp).read().strip() == key:
-        return run_synth.read_summary(summary), False
+        return run_synth.read_summary(summary)
 
     if os.path.exists(stamp):
         os.remove(stamp)
@@ -76,7 +76,7 @@ def synthesize(unit, params, extra, args, root, folders):
     values = synthesize_into(unit, params, extra, synth_args, root, folders["syn"])
     with open(stamp, "w") as handle:
         handle.write(key + "\n")
-    return values, True
+    return values
 
 
 def synthesize_into(unit, params, extra, synth_args, root, folder):
@@ -118,11 +118,11 @@ def flow_key(unit, args, root, folders):
     return digest_files([netlist, args.sdc] + scripts, args.flow + "\n" + result.stdout)
 
 
-def run_flow(unit, args, root, folders, fresh_netlist):
+def run_flow(unit, args, root, folders):
     """The stock flow from floorplan to the final report. It resumes where it stopped unless its inputs changed."""
     stamp = os.path.join(folders["base"], "flow.sha256")
     key = flow_key(unit, args, root, folders)
-    if fresh_netlist or not os.path.isfile(stamp) or open(stamp).read().strip() != key:
+    if not os.path.isfile(stamp) or open(stamp).read().strip() != key:
         for name in FLOW_FOLDERS:
             path = os.path.join(folders["base"], name)
             if os.path.isdir(path):
@@ -340,10 +340,10 @@ def main():
         folders = unit_folders(args.out, unit)
         os.makedirs(folders["base"], exist_ok=True)
         try:
-            synth, fresh = synthesize(unit, params, extra, args, root, folders)
+            synth = synthesize(unit, params, extra, args, root, folders)
             with open(os.path.join(folders["base"], "params.txt"), "w") as handle:
                 handle.write(" ".join(params) + "\n")
-            run_flow(unit, args, root, folders, fresh)
+            run_flow(unit, args, root, folders)
             values = check(unit, synth, folders)
             rows.append((unit, values, None, (time.monotonic() - start) / 60))
         except (PnrError, run_synth.SynthError, OSError, ValueError) as error:
