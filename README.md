@@ -51,6 +51,7 @@ make -k lint elab mutants test
 | `make test` | Every unit test in `dv/unit/*/tests.txt` on the team simulator and the subset in `dv/verilator_tests.txt` on Verilator, then the top-level tests (`dv/top`) and the register header check. Prints `N passed, N failed`. |
 | `make mutants` | The enabled rows of the mutant table `dv/mutants/table.tsv`. A row that names `proof/<name>` is proved equal by induction instead of being run against a test. The proof file `dv/mutants/proofs/<name>` names the module the proof is made at (the mutated module or its parent) and the registers that may differ, each with its condition. It may also name inputs that are idle during reset and the cycle after it, which are then proved of the parent, once with the module and once with its mutant inside. |
 | `make synth` | Synthesis of the whole slice at 2,048 sets at the slow corner (`make synth-units` does each unit). See `syn/README.rst`. Outside CI. |
+| `make pnr` | Layout of each unit of `sch_top` at 256 snoop-filter sets with all 64 trackers, at the slow and fast corners, from one configuration and constraints file. Fails on negative setup or hold slack, a router DRC violation or an unrouted net. `PNR_UNITS="sch_ras sch_egress"` runs a subset. See `syn/README.rst`. Outside CI. |
 | `make model` | The protocol models with rumur. Outside CI. |
 
 The file lists of the two builds are `rtl/sch_default.f` and `rtl/sch_minimal.f`. Lint waivers go inline in the RTL or in `rtl/waivers.vlt`, each with its reason. Generated files go to `build/`. The tool versions and which tool runs each step are in `tools/README.rst`.
@@ -70,7 +71,7 @@ Figures from the top-level tests at the harness fabric's nominal latency of 20 c
 | Poisoned read of a mirrored line corrected within 150 cycles, home copy rewritten | 116 cycles from the poisoned beat to beat 1 of the corrected grant, home copy rewritten | `make test` (`top/mirror_poison_time`) |
 | 400 MHz at the slow corner on ASAP7 | met by the synthesis tool's layout estimate: +7.7 ps worst slack (request FIFO count to the retry-list RAM address in ingress, 48 cells), 532,510 cells and 97 macros, default build at 2,048 sets | `make synth` |
 
-The slow-corner figure is a synthesis estimate with buffering assumed. No layout has been run. The minimal build was not synthesized again after the retry list landed (+52 ps then).
+The slow-corner figure is a synthesis estimate with buffering assumed. The whole slice has not been laid out. Twelve of its thirteen units have, at 256 sets with all 64 trackers, with every net routed, no router DRC violation and setup and hold met at the slow and fast corners (`make pnr`, table in `syn/README.rst`, "Layout"). The data buffer does not route clean yet. The minimal build was not synthesized again after the retry list landed (+52 ps then).
 
 ## Known issues
 
@@ -83,4 +84,4 @@ The slow-corner figure is a synthesis estimate with buffering assumed. No layout
 - Two mutant rows survive and are waived in `dv/known_issues.txt`, the most allowed: m007 (not equivalent at the data buffer port, explained there) and m037 (the reset value of the pool's queued-line flag is never read, but the induction proof at `sch_min` did not finish within the runner's limit). m005, m031 and m047 are proved equivalent by induction proofs in `dv/mutants/proofs`. Rows m040 and m041 left the table because their lines are gone: the receiver's event flag was redundant and the shadow's hit-way encoder became a hit vector.
 - The message model's runs are cut to fit five minutes, and both models leave features out (listed in "Scilla-HN protocol models"). Tainted sets, turn-on and the resource claim of waiting park entries are not model-checked.
 - Verilator runs no `sch_sf` unit test, because its bench takes minutes to build there. The team simulator runs all of them.
-- Coverage runs outside CI, one testbench build at a time. The default build has 94.6% of lines and 96.7% of branches (`make top-cov TOP_COV_BUILD=def64`, before failover landed), and the minimal build was last measured before mirroring (95.2% of lines). The exclusion list, the test plan's cover points in the coverage report, formal proofs of the protocol properties, `make pnr` (256 sets, all 64 trackers) and equivalence checking are not set up yet.
+- Coverage runs outside CI, one testbench build at a time. The default build has 94.6% of lines and 96.7% of branches (`make top-cov TOP_COV_BUILD=def64`, before failover landed), and the minimal build was last measured before mirroring (95.2% of lines). The exclusion list, the test plan's cover points in the coverage report, formal proofs of the protocol properties and equivalence checking are not set up yet.
