@@ -27,7 +27,12 @@ export PLACE_DENSITY ?= 0.60
 # With a halo of 2 or 5 um the router left hundreds of violations at those pins in the data buffer, with
 # 10 um (the platform's own value) none.
 export MACRO_PLACE_HALO = 10 10
-export POST_MACRO_PLACE_TCL = $(PNR_ROOT)/syn/pnr/macro_grid.tcl
+
+# Units whose macros pnr/macro_grid.tcl puts between two M5 tracks after macro placement. The ingress unit
+# does not route without it. In the data buffer it made the router leave 376 violations at one macro's pins,
+# and the unit routes clean as placed, so it is left out there. The others were laid out with it and passed.
+MACRO_GRID_UNITS = sch_ingress sch_sf sch_min sch_trk
+export POST_MACRO_PLACE_TCL = $(if $(filter $(PNR_UNIT),$(MACRO_GRID_UNITS)),$(PNR_ROOT)/syn/pnr/macro_grid.tcl)
 
 # Units have wide ports, so pins take every track on two layers each way
 export IO_PLACER_H = M4 M6
