@@ -28,10 +28,13 @@ export PLACE_DENSITY ?= 0.60
 # 10 um (the platform's own value) none.
 export MACRO_PLACE_HALO = 10 10
 
-# Units whose macros pnr/macro_grid.tcl puts between two M5 tracks after macro placement. The ingress unit
-# does not route without it. In the data buffer it made the router leave 376 violations at one macro's pins,
-# and the unit routes clean as placed, so it is left out there. The others were laid out with it and passed.
+# Units whose macros pnr/macro_grid.tcl moves after macro placement, and how far the pins are put from the
+# nearest M5 track outside them. The ingress unit does not route without the move. The data buffer routes
+# clean as placed, and with the pins midway between tracks (24 nm) the router left 376 violations at one
+# macro's pins, so it is left out. The mirror receiver left 255 violations without the move, 11 at 24 nm
+# and none at 32 nm. The others were laid out at 24 nm and passed.
 MACRO_GRID_UNITS = sch_ingress sch_sf sch_min sch_trk
+export MACRO_PIN_TRACK_OFFSET = $(if $(filter sch_min,$(PNR_UNIT)),32,24)
 export POST_MACRO_PLACE_TCL = $(if $(filter $(PNR_UNIT),$(MACRO_GRID_UNITS)),$(PNR_ROOT)/syn/pnr/macro_grid.tcl)
 
 # Units have wide ports, so pins take every track on two layers each way

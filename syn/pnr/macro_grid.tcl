@@ -1,11 +1,12 @@
-# After macro placement: each RAM macro moves by at most 24 nm so that its pins lie midway between two M5
-# tracks (pitch 48 nm). The pins are 24 nm squares on M4 along one edge, between the macro's own supply
-# stripes. Where an M5 track crossed a pin, the router dropped a via onto it whose M4 enclosure reached the
-# stripes, and left hundreds of violations per macro. Between the tracks it reaches the pins on M4 from
-# outside.
+# After macro placement: each RAM macro moves by at most 24 nm so that the nearest M5 track outside its pins
+# lies MACRO_PIN_TRACK_OFFSET nm from the pin centres (pitch 48 nm, so 24 is midway between two tracks).
+# The pins are 24 nm squares on M4 along one edge, between the macro's own supply stripes. Where an M5
+# track crossed a pin, the router dropped a via onto it whose M4 enclosure reached the stripes, and left
+# hundreds of violations per macro. Clear of the tracks it reaches the pins on M4 from outside.
 set block [ord::get_db_block]
 set grid [expr {48 * [$block getDbUnitsPerMicron] / 1000}]
 set track [expr {12 * [$block getDbUnitsPerMicron] / 1000}]
+set offset [expr {$::env(MACRO_PIN_TRACK_OFFSET) * [$block getDbUnitsPerMicron] / 1000}]
 foreach inst [$block getInsts] {
   if {![[$inst getMaster] isBlock]} continue
   set box [$inst getBBox]
@@ -17,14 +18,15 @@ foreach inst [$block getInsts] {
     set pin [$iterm getBBox]
     if {[$pin xMin] == [$box xMin] || [$pin xMax] == [$box xMax]} {
       set pin_left [$pin xMin]
+      set outward [expr {[$pin xMin] == [$box xMin] ? -1 : 1}]
       set pin_width [expr {[$pin xMax] - [$pin xMin]}]
     }
     break
   }
   if {$pin_left eq ""} continue
 
-  # Pin centre halfway between tracks at track and track + grid
-  set target [expr {$track + $grid / 2 - $pin_width / 2}]
+  # Pin centre at the offset from a track, on the side away from the macro
+  set target [expr {$track - $outward * $offset - $pin_width / 2}]
   set shift [expr {($target - $pin_left) % $grid}]
   if {$shift > $grid / 2} {
     set shift [expr {$shift - $grid}]
