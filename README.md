@@ -72,9 +72,10 @@ Figures from the top-level tests at the harness fabric's nominal latency of 20 c
 | Mirror-on upgrade from the sole sharer at most 2 cycles slower | 9 cycles with mirroring on and 9 with it off, after the first MirrorAck that follows turn-on | `make test` (`top/mirror_upgrade_delta`) |
 | Poisoned read of a mirrored line corrected within 150 cycles, home copy rewritten | 116 cycles from the poisoned beat to beat 1 of the corrected grant, home copy rewritten | `make test` (`top/mirror_poison_time`) |
 | 400 MHz at the slow corner on ASAP7 | met by the synthesis tool's layout estimate: +7.7 ps worst slack (request FIFO count to the retry-list RAM address in ingress, 48 cells), 532,510 cells and 97 macros, default build at 2,048 sets | `make synth` |
+| 400 MHz at the slow corner on ASAP7, laid out unit by unit | All 13 units at 256 sets have every net routed, no router DRC violation and setup and hold met at WC and BC. The least setup slack is +10.2 ps at WC (tracker, input port to output port) and the least hold slack +3.4 ps (pipeline, BC). Five units were laid out on the current RTL and the other eight, whose RTL has not changed since, on the RTL before. | `make pnr` |
 | 90% of the RTL's lines and branches in each shipped build | default build 98.9% of lines and 97.9% of branches, minimal build 95.5% and 92.6% (exclusions in `dv/coverage_waivers.txt`) | `make coverage` |
 
-The slow-corner figure is a synthesis estimate with buffering assumed. The whole slice has not been laid out. Twelve of its thirteen units have, at 256 sets with all 64 trackers, with every net routed, no router DRC violation and setup and hold met at the slow and fast corners (`make pnr`, table in `syn/README.rst`, "Layout"). The data buffer does not route clean yet. The minimal build was not synthesized again after the retry list landed (+52 ps then).
+The slow-corner figure is a synthesis estimate with buffering assumed. The whole slice has not been laid out. All thirteen of its units have, at 256 sets with all 64 trackers, with every net routed, no router DRC violation and setup and hold met at the slow and fast corners (`make pnr`, table in `syn/README.rst`, "Layout"). The tracker, memory master, mirror sender, mirror receiver and data buffer were laid out on the current RTL, and the other eight on the RTL before the latest changes to the first four, which leave their own RTL as it was. The tracker has the least margin, +10.2 ps at the slow corner, on a path from an input port to an output port. The minimal build was not synthesized again after the retry list landed (+52 ps then).
 
 ## Known issues
 
@@ -87,4 +88,4 @@ The slow-corner figure is a synthesis estimate with buffering assumed. The whole
 - Two mutant rows survive and are waived in `dv/known_issues.txt`, the most allowed: m007 (not equivalent at the data buffer port, explained there) and m037 (the reset value of the pool's queued-line flag is never read, but the induction proof at `sch_min` did not finish within the runner's limit). m005, m031 and m047 are proved equivalent by induction proofs in `dv/mutants/proofs`. Rows m040 and m041 left the table because their lines are gone: the receiver's event flag was redundant and the shadow's hit-way encoder became a hit vector.
 - The message model's runs are cut to fit five minutes, and both models leave features out (listed in "Scilla-HN protocol models"). Tainted sets, turn-on and the resource claim of waiting park entries are not model-checked.
 - Verilator runs no `sch_sf` unit test, because its bench takes minutes to build there. The team simulator runs all of them.
-- Coverage counts the top-level tests only, not the unit tests. One unit of `make pnr` fails (see Results), and equivalence checking is not set up yet.
+- Coverage counts the top-level tests only, not the unit tests. Equivalence checking is not set up yet.
