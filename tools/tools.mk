@@ -34,3 +34,10 @@ EQ_IGNORE := --ignore {cell}
 # the testbench; the simulator exits 1 on $error
 GATE_SIM := poppy sim -nospecify --threads 1 --build-threads 2 --cache {work}/cache -f {files} {tb} --top {top} --seed {seed} {params} {plusargs}
 GATE_PARAM := -G{name}={value}
+
+# Layout of one unit: synthesis as for make synth, then the stock OpenROAD flow with laypnr as its
+# OpenROAD. The runner fills {vars} with the flow's variables and {target} with make's goals and options. The
+# hook after detailed route counts wiring faults with laypnr's own check_wiring.
+PNR_SYNTH := $(SYNTH_RUN)
+PNR_FLOW := make --no-print-directory -f $(FLOW_HOME)/Makefile OPENROAD_EXE=/usr/local/bin/laypnr \
+  POST_DETAIL_ROUTE_TCL=$(CURDIR)/tools/hooks/pnr_route_check.tcl {vars} {target}

@@ -1,0 +1,47 @@
+# Layout of one unit on ASAP7 with the stock flow. The runner sets PNR_UNIT, PNR_ROOT and the netlist.
+
+export DESIGN_NAME = $(PNR_UNIT)
+export PLATFORM = asap7
+
+export SDC_FILE = $(PNR_ROOT)/syn/sch_top.sdc
+export VERILOG_FILES = $(SYNTH_NETLIST_FILES)
+
+# Slow and fast corners, each with the RAM macros
+export CORNER = WC
+export CORNERS = WC BC
+MACROS = fakeram7_256x256 fakeram7_64x256 fakeregfile_128x64 fakeregfile_64x64
+export ADDITIONAL_LEFS = $(foreach m,$(MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS = $(foreach m,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export GDS_ALLOW_EMPTY = fake.*
+
+# Floorplan. The snoop filter is mostly macros (48 at 256 sets). At 50% a quarter of its die needed more
+# tracks than there are, over and between the macros, so it gets a die 5/3 as large.
+export CORE_UTILIZATION = $(if $(filter sch_sf,$(PNR_UNIT)),30,50)
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY ?= 0.60
+
+# The RAM macros have all their pins along one long edge on M4, between the macro's own supply stripes.
+# With a halo of 2 or 5 um the router left hundreds of violations at those pins in the data buffer, with
+# 10 um (the platform's own value) none.
+export MACRO_PLACE_HALO = 10 10
+
+# Units whose macros pnr/macro_grid.tcl moves after macro placement, and how far the pins are put from the
+# nearest M5 track outside them. The ingress unit does not route without the move. The data buffer routes
+# clean as placed, and with the pins midway between tracks (24 nm) the router left 376 violations at one
+# macro's pins, so it is left out. The mirror receiver left 255 violations without the move, 11 at 24 nm
+# and none at 32 nm. The others were laid out at 24 nm and passed.
+MACRO_GRID_UNITS = sch_ingress sch_sf sch_min sch_trk
+export MACRO_PIN_TRACK_OFFSET = $(if $(filter sch_min,$(PNR_UNIT)),32,24)
+export POST_MACRO_PLACE_TCL = $(if $(filter $(PNR_UNIT),$(MACRO_GRID_UNITS)),$(PNR_ROOT)/syn/pnr/macro_grid.tcl)
+
+# Units have wide ports, so pins take every track on two layers each way
+export IO_PLACER_H = M4 M6
+export IO_PLACER_V = M5 M7
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+
+# Sign-off figures for the runner
+export POST_FINAL_REPORT_TCL = $(PNR_ROOT)/syn/pnr/signoff.tcl
+export PRE_CTS_TCL = $(PNR_ROOT)/syn/pnr/clock_tree.tcl

@@ -54,6 +54,7 @@ make -k lint elab mutants test coverage formal
 | `make coverage` | Line and branch coverage of the RTL in the default and minimal builds (`def64`, `min64`) over their top-level tests, counted by Verilator and checked by lcov. Fails under 90% of lines or branches, on a test run without a verdict or data, or on a required cover point of the test plan that was never hit. Exclusions and their reasons are in `dv/coverage_waivers.txt`. |
 | `make formal` | The SymbiYosys proofs under `dv/formal`, three at a time, one line each with result, engine, depth and time. A fail, a time-out (240 s a proof) or an undecided proof fails the target. The proofs and what they leave out are listed in the test plan ("Formal proofs"). |
 | `make synth` | Synthesis of the whole slice at 2,048 sets at the slow corner (`make synth-units` does each unit). See `syn/README.rst`. Outside CI. |
+| `make pnr` | Layout of each unit of `sch_top` at 256 snoop-filter sets with all 64 trackers, at the slow and fast corners, from one configuration and constraints file. Fails on negative setup or hold slack, a router DRC violation or an unrouted net. `PNR_UNITS="sch_ras sch_egress"` runs a subset. See `syn/README.rst`. Outside CI. |
 | `make eqcheck` | Proves the netlist of each unit that layout takes equal to its RTL, default build at 256 sets. Synthesized netlists by default, `EQ_NETLISTS=routed` for the routed ones. See `syn/README.rst`. Outside CI. |
 | `make gate-sim` | Synthesizes `sch_top` (default build, 64 sets) and checks the netlist: every control output known after a reset from X, and one top-level test on two netlist slices. See `syn/README.rst`. Outside CI. |
 | `make model` | The protocol models with rumur. Outside CI. |
@@ -76,9 +77,10 @@ Figures from the top-level tests at the harness fabric's nominal latency of 20 c
 | Each routed netlist proved equal to its RTL | The synthesized netlists of all 13 units that layout takes are proved equal (default build, 256 sets). The routed netlists of all 13 are proved equal too, each as it stood when it was checked | `make eqcheck`, `make eqcheck EQ_NETLISTS=routed` |
 | The synthesized netlist passes one top-level test and leaves reset from X with every control output known | `top/mirror_fill` passes on two netlist slices (default build, 64 sets). From X, all 16 control outputs are known from the second cycle of reset through the 400 cycles after it and a STATUS read | `make gate-sim` |
 | 400 MHz at the slow corner on ASAP7 | met by the synthesis tool's layout estimate: +17.5 ps worst slack (replay queue head to the retry-list RAM read address in ingress, 43 cells), 536,363 cells and 97 macros, default build at 2,048 sets | `make synth` |
+| 400 MHz at the slow corner on ASAP7, laid out unit by unit | All 13 units at 256 sets have every net routed, no router DRC violation and setup and hold met at WC and BC. The least setup slack is +10.2 ps at WC (tracker, input port to output port) and the least hold slack +3.4 ps (pipeline, BC). Five units were laid out on the current RTL and the other eight, whose RTL has not changed since, on the RTL before. | `make pnr` |
 | 90% of the RTL's lines and branches in each shipped build | default build 98.9% of lines and 97.9% of branches, minimal build 95.5% and 92.6% (exclusions in `dv/coverage_waivers.txt`) | `make coverage` |
 
-The slow-corner figure is a synthesis estimate with buffering assumed. No layout has been run. The minimal build was not synthesized again after the retry list landed (+52 ps then).
+The slow-corner figure is a synthesis estimate with buffering assumed. The whole slice has not been laid out. All thirteen of its units have, at 256 sets with all 64 trackers, with every net routed, no router DRC violation and setup and hold met at the slow and fast corners (`make pnr`, table in `syn/README.rst`, "Layout"). The tracker, memory master, mirror sender, mirror receiver and data buffer were laid out on the current RTL, and the other eight on the RTL before the latest changes to the first four, which leave their own RTL as it was. The tracker has the least margin, +10.2 ps at the slow corner, on a path from an input port to an output port. The minimal build was not synthesized again after the retry list landed (+52 ps then).
 
 ## Known issues
 
@@ -93,4 +95,4 @@ The slow-corner figure is a synthesis estimate with buffering assumed. No layout
 - The message model's runs are cut to fit five minutes, and both models leave features out (listed in "Scilla-HN protocol models"). Tainted sets, turn-on and the resource claim of waiting park entries are not model-checked.
 - Verilator runs no `sch_sf` unit test, because its bench takes minutes to build there. The team simulator runs all of them.
 - The equivalence checker gave no answer on the whole `sch_top` netlist (one run, 2,400 s budget), so the top's own logic (the reset synchronizer, the build options' tie-offs and the wiring between units) is proved only through the units and checked by `make gate-sim` in simulation.
-- Coverage counts the top-level tests only, not the unit tests. `make pnr` (256 sets, all 64 trackers) is not set up yet.
+- Coverage counts the top-level tests only, not the unit tests.
