@@ -74,7 +74,7 @@ Figures from the top-level tests at the harness fabric's nominal latency of 20 c
 | First data beat leaves within 3 cycles of the last memory beat | 3 cycles | `make test` (`top/mirror_latency`, `top/latency`) |
 | Mirror-on upgrade from the sole sharer at most 2 cycles slower | 9 cycles with mirroring on and 9 with it off, after the first MirrorAck that follows turn-on | `make test` (`top/mirror_upgrade_delta`) |
 | Poisoned read of a mirrored line corrected within 150 cycles, home copy rewritten | 116 cycles from the poisoned beat to beat 1 of the corrected grant, home copy rewritten | `make test` (`top/mirror_poison_time`) |
-| Each routed netlist proved equal to its RTL | The synthesized netlists of all 13 units that layout takes are proved equal (default build, 256 sets). The routed netlists of all 13 are proved equal too, each as it stood when it was checked | `make eqcheck`, `make eqcheck EQ_NETLISTS=routed` |
+| Each routed netlist proved equal to its RTL | The synthesized netlists of all 13 units that layout takes are proved equal (default build, 256 sets). The routed netlists of all 13 layouts of `make pnr` are proved equal too | `make eqcheck`, `make eqcheck EQ_NETLISTS=routed` |
 | The synthesized netlist passes one top-level test and leaves reset from X with every control output known | `top/mirror_fill` passes on two netlist slices (default build, 64 sets). From X, all 16 control outputs are known from the second cycle of reset through the 400 cycles after it and a STATUS read | `make gate-sim` |
 | 400 MHz at the slow corner on ASAP7 | met by the synthesis tool's layout estimate: +17.5 ps worst slack (replay queue head to the retry-list RAM read address in ingress, 43 cells), 536,363 cells and 97 macros, default build at 2,048 sets | `make synth` |
 | 400 MHz at the slow corner on ASAP7, laid out unit by unit | All 13 units at 256 sets have every net routed, no router DRC violation and setup and hold met at WC and BC. The least setup slack is +10.2 ps at WC (tracker, input port to output port) and the least hold slack +3.4 ps (pipeline, BC). Five units were laid out on the current RTL and the other eight, whose RTL has not changed since, on the RTL before. | `make pnr` |
