@@ -77,10 +77,10 @@ Figures from the top-level tests at the harness fabric's nominal latency of 20 c
 | Each routed netlist proved equal to its RTL | The synthesized netlists of all 13 units that layout takes are proved equal (default build, 256 sets). The routed netlists of all 13 layouts of `make pnr` are proved equal too | `make eqcheck`, `make eqcheck EQ_NETLISTS=routed` |
 | The synthesized netlist passes one top-level test and leaves reset from X with every control output known | `top/mirror_fill` passes on two netlist slices (default build, 64 sets). From X, all 16 control outputs are known from the second cycle of reset through the 400 cycles after it and a STATUS read | `make gate-sim` |
 | 400 MHz at the slow corner on ASAP7 | met by the synthesis tool's layout estimate: +17.5 ps worst slack (replay queue head to the retry-list RAM read address in ingress, 43 cells), 536,363 cells and 97 macros, default build at 2,048 sets | `make synth` |
-| 400 MHz at the slow corner on ASAP7, laid out unit by unit | All 13 units at 256 sets have every net routed, no router DRC violation and setup and hold met at WC and BC. The least setup slack is +10.2 ps at WC (tracker, input port to output port) and the least hold slack +3.4 ps (pipeline, BC). Five units were laid out on the current RTL and the other eight, whose RTL has not changed since, on the RTL before. | `make pnr` |
-| 90% of the RTL's lines and branches in each shipped build | default build 98.9% of lines and 97.9% of branches, minimal build 95.5% and 92.6% (exclusions in `dv/coverage_waivers.txt`) | `make coverage` |
+| 400 MHz at the slow corner on ASAP7, laid out unit by unit | All 13 units at 256 sets have every net routed, no router DRC violation and setup and hold met at WC and BC. The least setup slack is +10.2 ps at WC (tracker, input port to output port) and the least hold slack +3.4 ps (pipeline, BC). Seven units were laid out on the RTL as it lands and the other six, whose RTL has not changed since, on the RTL before. | `make pnr` |
+| 90% of the RTL's lines and branches in each shipped build | default build 98.8% of lines and 97.8% of branches, minimal build 95.4% and 92.5% (exclusions in `dv/coverage_waivers.txt`) | `make coverage` |
 
-The slow-corner figure is a synthesis estimate with buffering assumed. The whole slice has not been laid out. All thirteen of its units have, at 256 sets with all 64 trackers, with every net routed, no router DRC violation and setup and hold met at the slow and fast corners (`make pnr`, table in `syn/README.rst`, "Layout"). The tracker, memory master, mirror sender, mirror receiver and data buffer were laid out on the current RTL, and the other eight on the RTL before the latest changes to the first four, which leave their own RTL as it was. The tracker has the least margin, +10.2 ps at the slow corner, on a path from an input port to an output port. The minimal build was not synthesized again after the retry list landed (+52 ps then).
+The `make synth` figure is a synthesis estimate with buffering assumed, because the whole slice is too large to lay out here. Its thirteen units are laid out one by one (`make pnr`, table in `syn/README.rst`, "Layout"). The tracker, memory master, mirror sender, mirror receiver, data buffer, snoop filter and ingress were laid out on the RTL as it lands. The other six were laid out before the latest RTL changes, none of which touched them. The tracker has the least margin, +10.2 ps at the slow corner, on a path from an input port to an output port. The minimal build was not synthesized again after the retry list landed (+52 ps then).
 
 ## Known issues
 
