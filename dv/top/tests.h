@@ -1,6 +1,10 @@
 // Test table of the top-level testbench
 #pragma once
 
+#include <set>
+#include <string>
+#include <vector>
+
 #include "env.h"
 
 const std::map<std::string, std::function<void(Env&)>>& test_table();
@@ -9,9 +13,14 @@ const std::map<std::string, std::function<void(Env&)>>& mirror_mode_tests();
 // Fills open at a mirroring abort (tests_fill_abort.cpp)
 const std::map<std::string, std::function<void(Env&)>>& fill_abort_tests();
 
-// Retry list, atomics and direct transfer (tests_features.cpp)
+// Failover (tests_failover.cpp) and soaks across mode changes (tests_soak.cpp)
 const std::map<std::string, std::function<void(Env&)>>& failover_tests();
 const std::map<std::string, std::function<void(Env&)>>& soak_tests();
+
+// Mirror copies of one home's lines against the model, all but the exempt lines, after the
+// traffic has drained. A settled line must not be exempt. Returns the number checked.
+int check_mirror_region(Env& env, int home, const std::set<u64>& exempt, const std::string& when,
+                        const std::vector<u64>& settled);
 
 // Retry list, atomics and direct transfer (tests_features.cpp)
 void add_feature_tests(std::map<std::string, std::function<void(Env&)>>& table);

@@ -278,29 +278,9 @@ std::vector<u64> quiet_lines(Env& env, int home, int count) {
   return lines;
 }
 
-// Mirror copies of a home's lines against the model, after the traffic has drained
 void check_mirror_copies(Env& env, const ModeWatch& watch, int home, const std::string& when,
                          const std::vector<u64>& required = {}) {
-  for (u64 line : required)
-    if (watch.exempt.count(line)) tb_fail(when + ": a line untouched since before the mode change was left out");
-  int checked = 0;
-  for (u64 line : env.ref.touched) {
-    if (home_slice_of(line) != home || watch.exempt.count(line)) continue;
-    LineData copy;
-    bool poison[2];
-    env.mem[partner_of(home)]->read_line(mirror_line(line), copy, poison);
-    const LineData& expected = env.ref.golden(line);
-    checked++;
-    for (int i = 0; i < LINE_BYTES; ++i) {
-      if (poison[i / BEAT_BYTES_TB] || copy.b[i] == expected.b[i]) continue;
-      char text[400];
-      snprintf(text, sizeof text, "%s: mirror copy of line 0x%llx expected %s, seen %s", when.c_str(),
-               (unsigned long long)line, hex_line(expected).c_str(), hex_line(copy).c_str());
-      tb_fail(text);
-      return;
-    }
-  }
-  printf("%s: %d mirror copies of slice %d checked, %zu left out\n", when.c_str(), checked, home, watch.exempt.size());
+  int checked = check_mirror_region(env, home, watch.exempt, when, required);
   expect(checked > 0, when + ": no mirror copy of slice " + std::to_string(home) + " left to check");
 }
 
@@ -835,4 +815,30 @@ const std::map<std::string, std::function<void(Env&)>>& mirror_mode_tests() {
       {"mirror_retry_once", test_mirror_retry_once},
   };
   return table;
+}
+
+int check_mirror_region(Env& env, int home, const std::set<u64>& exempt, const std::string& when,
+                        const std::vector<u64>& settled) {
+  for (u64 line : settled)
+    if (exempt.count(line)) tb_fail(when + ": a line settled before the mode change was left out");
+  int checked = 0;
+  for (u64 line : env.ref.touched) {
+    if (home_slice_of(line) != home || exempt.count(line)) continue;
+    LineData copy;
+    bool poison[2];
+    env.mem[1 - home]->read_line(mirror_line(line), copy, poison);
+    const LineData& expected = env.ref.golden(line);
+    checked++;
+    for (int i = 0; i < LINE_BYTES; ++i) {
+      if (poison[i / BEAT_BYTES_TB] || copy.b[i] == expected.b[i]) continue;
+      char text[400];
+      snprintf(text, sizeof text, "%s: mirror copy of line 0x%llx expected %s, seen %s", when.c_str(),
+               (unsigned long long)line, hex_line(expected).c_str(), hex_line(copy).c_str());
+      tb_fail(text);
+      return checked;
+    }
+  }
+  printf("cycle %llu, %s: %d mirror copies of slice %d checked, %zu lines left out\n", (unsigned long long)tb_cycle,
+         when.c_str(), checked, home, exempt.size());
+  return checked;
 }

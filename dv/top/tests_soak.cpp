@@ -253,28 +253,7 @@ bool wait_off_done(Env& env, SoakWatch& watch, int s, int done_before, u64 limit
 // Mirror copies of a home's lines that the interface still promises equal to the model
 int check_mirror_copies(Env& env, const SoakWatch& watch, int home, const std::string& when,
                         const std::vector<u64>& settled = {}) {
-  for (u64 line : settled)
-    if (watch.exempt.count(line)) tb_fail(when + ": a line settled before the mode change was left out");
-  int checked = 0;
-  for (u64 line : env.ref.touched) {
-    if (home_slice_of(line) != home || watch.exempt.count(line)) continue;
-    LineData copy;
-    bool poison[2];
-    env.mem[partner_of(home)]->read_line(mirror_line(line), copy, poison);
-    const LineData& expected = env.ref.golden(line);
-    checked++;
-    for (int i = 0; i < LINE_BYTES; ++i) {
-      if (poison[i / BEAT_BYTES_TB] || copy.b[i] == expected.b[i]) continue;
-      char text[400];
-      snprintf(text, sizeof text, "%s: mirror copy of line 0x%llx expected %s, seen %s", when.c_str(),
-               (unsigned long long)line, hex_line(expected).c_str(), hex_line(copy).c_str());
-      tb_fail(text);
-      return checked;
-    }
-  }
-  printf("cycle %llu, %s: %d mirror copies of slice %d checked, %zu lines left out\n", (unsigned long long)tb_cycle,
-         when.c_str(), checked, home, watch.exempt.size());
-  return checked;
+  return check_mirror_region(env, home, watch.exempt, when, settled);
 }
 
 // Software's part after the drain: copy each home image into its partner's mirror
