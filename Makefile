@@ -18,7 +18,7 @@ endif
 VERILATOR_LINT := verilator --lint-only -Wall -Irtl/include rtl/waivers.vlt --top-module {top} {gparams} -f {filelist}
 SLANG_LINT := slang -Wextra -Werror -Irtl/include --top {top} {gparams} -f {filelist}
 
-.PHONY: all lint lint-format elab test mutants formal model synth synth-units pnr eqcheck gate-sim clean
+.PHONY: all lint lint-format elab test mutants formal model synth synth-units pnr equiv gate-sim clean
 
 all: lint elab test
 
@@ -83,8 +83,8 @@ EQ_PHYSICAL_CELLS ?= TAPCELL* FILLER* DECAP*
 EQ_ONLY ?=
 EQ_REUSE ?= 0
 
-eqcheck:
-	python3 syn/run_eqcheck.py --out $(BUILD)/eq/$(EQ_NETLISTS) --units $(EQ_UNITS) --syn-dir $(BUILD)/syn-eq \
+equiv:
+	python3 syn/run_equiv.py --out $(BUILD)/eq/$(EQ_NETLISTS) --units $(EQ_UNITS) --syn-dir $(BUILD)/syn-eq \
 	  --netlists $(EQ_NETLISTS) --routed '$(EQ_ROUTED)' $(if $(EQ_STAGES),--stages '$(EQ_STAGES)') \
 	  $(if $(filter 1,$(EQ_REUSE)),--reuse) $(if $(EQ_ONLY),--only $(EQ_ONLY)) \
 	  --run '$(EQ_RUN)' --param='$(EQ_PARAM)' --ignore $(foreach cell,$(EQ_PHYSICAL_CELLS),'$(cell)') --ignore-arg='$(EQ_IGNORE)' \

@@ -180,13 +180,13 @@ def main():
 
     rows = []
     for unit, params, extra in units:
-        print(f"eqcheck {unit} {' '.join(params)}", flush=True)
+        print(f"equiv {unit} {' '.join(params)}", flush=True)
         cells, status, seconds, note = check_unit(unit, params, extra, args, root)
         rows.append((unit, cells, status, seconds, note))
         print_table(rows[-1:], args.netlists, sys.stdout, header=False)
 
     os.makedirs(args.out, exist_ok=True)
-    with open(os.path.join(args.out, "eqcheck.txt"), "w") as handle:
+    with open(os.path.join(args.out, "equiv.txt"), "w") as handle:
         print_table(rows, args.netlists, handle)
     print()
     print_table(rows, args.netlists, sys.stdout)
