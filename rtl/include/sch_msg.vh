@@ -101,6 +101,7 @@ localparam [RSP_OPC_W-1:0] RSP_ERR_RESP = 5'd9;
 localparam [RSP_OPC_W-1:0] RSP_MIRROR_ACK = 5'd10;
 localparam [RSP_OPC_W-1:0] RSP_FILL_FAIL = 5'd11;
 localparam [RSP_OPC_W-1:0] RSP_WR_DONE = 5'd12;
+localparam [RSP_OPC_W-1:0] RSP_HANDOVER_REFUSED = 5'd13;
 
 localparam [RSP_ERR_W-1:0] RSP_ERR_NONE = 3'd0;
 localparam [RSP_ERR_W-1:0] RSP_ERR_MALFORMED = 3'd1;
