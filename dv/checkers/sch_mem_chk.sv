@@ -389,67 +389,95 @@ bind sch_mem sch_mem_chk u_mem_chk (
     .m_axi_rlast(m_axi_rlast)
 );
 
-// Class queue of the memory master: entries leave in the order they came, push A ahead of push B
+// Class queues of the memory master: each class picks exactly one slot when any is eligible, and
+// never a slot that joined after another eligible one of its class
 module sch_mem_queue_chk #(
-    parameter int WIDTH = 8,
-    parameter int DEPTH = 32
+    parameter int SLOTS = 32
 ) (
     input logic clk,
     input logic rst_n,
-    input logic push_a,
-    input logic [WIDTH-1:0] push_a_data,
-    input logic push_b,
-    input logic [WIDTH-1:0] push_b_data,
-    input logic pop,
-    input logic [WIDTH-1:0] head,
-    input logic empty
+    input logic [SLOTS-1:0] push_a,
+    input logic push_a_mirror,
+    input logic [SLOTS-1:0] push_b,
+    input logic push_b_mirror,
+    input logic [SLOTS-1:0] pop,
+    input logic [SLOTS-1:0] blocked,
+    input logic [SLOTS-1:0] home_queued,
+    input logic [SLOTS-1:0] mirror_queued,
+    input logic [SLOTS-1:0] home_pick,
+    input logic [SLOTS-1:0] mirror_pick
 );
 
-  logic [WIDTH-1:0] model[$];
-  int model_size;
-  logic [WIDTH-1:0] model_head;
+  // Arrival number of each queued slot
+  longint unsigned joined[SLOTS];
+  longint unsigned arrivals;
+  logic [SLOTS-1:0] home_model;
+  logic [SLOTS-1:0] mirror_model;
 
-  // Size and head are kept as they stand after each update
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      model.delete();
-      model_size <= 0;
-      model_head <= '0;
+      arrivals <= 0;
+      home_model <= '0;
+      mirror_model <= '0;
     end else begin
-      if (pop && model.size() != 0) void'(model.pop_front());
-      if (push_a) model.push_back(push_a_data);
-      if (push_b) model.push_back(push_b_data);
-      model_size <= model.size();
-      model_head <= (model.size() != 0) ? model[0] : '0;
+      for (int s = 0; s < SLOTS; s++) begin
+        if (push_a[s]) joined[s] <= arrivals;
+        if (push_b[s]) joined[s] <= arrivals + 1;
+      end
+      arrivals <= arrivals + 2;
+      home_model <= (home_model & ~pop) | (push_a_mirror ? '0 : push_a) | (push_b_mirror ? '0 : push_b);
+      mirror_model <= (mirror_model & ~pop) | (push_a_mirror ? push_a : '0) |
+          (push_b_mirror ? push_b : '0);
     end
   end
 
-  a_queue_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) model_size <= DEPTH);
-  a_queue_empty :
-  assert property (@(posedge clk) disable iff (!rst_n) empty == (model_size == 0));
-  a_queue_order :
-  assert property (@(posedge clk) disable iff (!rst_n) !empty |-> head == model_head);
+  function automatic logic [SLOTS-1:0] oldest(logic [SLOTS-1:0] eligible);
+    logic [SLOTS-1:0] result = '0;
+    int best = -1;
+    for (int s = 0; s < SLOTS; s++) begin
+      if (eligible[s] && (best < 0 || joined[s] < joined[best])) best = s;
+    end
+    if (best >= 0) result[best] = 1'b1;
+    return result;
+  endfunction
+
+  a_queue_members :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      home_queued == home_model && mirror_queued == mirror_model);
+  a_queue_push_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ((push_a | push_b) & (home_queued | mirror_queued | pop)) == '0 && (push_a & push_b) == '0);
+  a_queue_pop_picked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pop == '0 || pop == home_pick || pop == mirror_pick);
+  a_queue_home_oldest :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      home_pick == oldest(home_queued & ~blocked));
+  a_queue_mirror_oldest :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mirror_pick == oldest(mirror_queued & ~blocked));
 
 endmodule
 
 bind sch_mem_queue sch_mem_queue_chk #(
-    .WIDTH(WIDTH),
-    .DEPTH(DEPTH)
+    .SLOTS(SLOTS)
 ) u_queue_chk (
     .clk(clk),
     .rst_n(rst_n),
     .push_a(push_a),
-    .push_a_data(push_a_data),
+    .push_a_mirror(push_a_mirror),
     .push_b(push_b),
-    .push_b_data(push_b_data),
+    .push_b_mirror(push_b_mirror),
     .pop(pop),
-    .head(head),
-    .empty(empty)
+    .blocked(blocked),
+    .home_queued(home_queued),
+    .mirror_queued(mirror_queued),
+    .home_pick(home_pick),
+    .mirror_pick(mirror_pick)
 );
 
 // Read side: a mirror read waits at most STARVE_BOUND plus one cycle per slot, counting the cycles
-// in which the AR register is free and no write is open or taken
+// in which the AR register is free and no write of its own line is open or taken
 module sch_mem_rd_chk (
     input logic clk,
     input logic rst_n,
@@ -457,22 +485,35 @@ module sch_mem_rd_chk (
     input logic pipe_mem_rd_s4,
     input logic rd_p_mirror_class,
     input logic [4:0] rd_p_slot,
+    input logic [46:0] rd_p_line,
     input logic rd_q_take,
     input logic rd_q_mirror_class,
     input logic [4:0] rd_q_slot,
+    input logic [46:0] rd_q_line,
     input logic rd_ar_free,
     input logic rd_ar_load,
     input logic [4:0] rd_ar_slot,
     input logic [15:0] mem_wr_open,
-    input logic mem_wr_new
+    input logic [16*47-1:0] mem_wr_lines,
+    input logic mem_wr_new,
+    input logic [46:0] mem_wr_new_line
 );
   `include "sch_params.vh"
 
   logic [MEM_READS-1:0] waiting;
+  logic [46:0] line[MEM_READS];
   int waited[MEM_READS];
   int limit[MEM_READS];
-  logic counted;
-  assign counted = rd_ar_free && mem_wr_open == '0 && !mem_wr_new;
+  logic [MEM_READS-1:0] counted;
+
+  always_comb begin
+    for (int s = 0; s < MEM_READS; s++) begin
+      counted[s] = rd_ar_free && !(mem_wr_new && mem_wr_new_line == line[s]);
+      for (int w = 0; w < MEM_WRITES; w++) begin
+        if (mem_wr_open[w] && mem_wr_lines[w*47+:47] == line[s]) counted[s] = 1'b0;
+      end
+    end
+  end
 
   // The bound register may change during a wait, and the largest value seen counts
   always_ff @(posedge clk or negedge rst_n) begin
@@ -484,12 +525,18 @@ module sch_mem_rd_chk (
       end
     end else begin
       for (int s = 0; s < MEM_READS; s++) begin
-        if (waiting[s] && counted) waited[s] <= waited[s] + 1;
+        if (waiting[s] && counted[s]) waited[s] <= waited[s] + 1;
         if (waiting[s] && int'(ras_mem_starve_bound) > limit[s]) limit[s] <= int'(ras_mem_starve_bound);
         if (rd_ar_load && rd_ar_slot == 5'(s)) waiting[s] <= 1'b0;
-        if ((pipe_mem_rd_s4 && rd_p_mirror_class && rd_p_slot == 5'(s)) ||
-            (rd_q_take && rd_q_mirror_class && rd_q_slot == 5'(s))) begin
+        if (pipe_mem_rd_s4 && rd_p_mirror_class && rd_p_slot == 5'(s)) begin
           waiting[s] <= 1'b1;
+          line[s] <= rd_p_line;
+          waited[s] <= 0;
+          limit[s] <= int'(ras_mem_starve_bound);
+        end
+        if (rd_q_take && rd_q_mirror_class && rd_q_slot == 5'(s)) begin
+          waiting[s] <= 1'b1;
+          line[s] <= rd_q_line;
           waited[s] <= 0;
           limit[s] <= int'(ras_mem_starve_bound);
         end
@@ -516,12 +563,16 @@ bind sch_mem_rd sch_mem_rd_chk u_rd_chk (
     .pipe_mem_rd_s4(pipe_mem_rd_s4),
     .rd_p_mirror_class(rd_p_mirror_class),
     .rd_p_slot(rd_p_slot),
+    .rd_p_line(rd_p_line),
     .rd_q_take(rd_q_take),
     .rd_q_mirror_class(rd_q_mirror_class),
     .rd_q_slot(rd_q_slot),
+    .rd_q_line(rd_q_line),
     .rd_ar_free(rd_ar_free),
     .rd_ar_load(rd_ar_load),
     .rd_ar_slot(rd_ar_slot),
     .mem_wr_open(mem_wr_open),
-    .mem_wr_new(mem_wr_new)
+    .mem_wr_lines(mem_wr_lines),
+    .mem_wr_new(mem_wr_new),
+    .mem_wr_new_line(mem_wr_new_line)
 );

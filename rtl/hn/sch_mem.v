@@ -1,9 +1,10 @@
 // AXI4 memory master of the slice, with 32 reads and 16 writes open.
 // The read side (sch_mem_rd) and write side (sch_mem_wr) share the cycle stamp used for the
-// mirror starvation bound, and the read side checks its lines against the open writes. Their
-// error events are merged into the one event port here, R events first. Once the mirror role has
-// been promoted, home reads and writes of lines whose slice hash names the partner go to the
-// mirror region, where the mirror copies are.
+// mirror starvation bound, and the read side holds each read while a write of its line is open,
+// from the cycle the write is taken until its B. Their error events are merged into the one
+// event port here, R events first. Once the mirror role has been promoted, home reads and writes
+// of lines whose slice hash names the partner go to the mirror region, where the mirror copies
+// are.
 
 module sch_mem (
     clk,
@@ -271,6 +272,8 @@ module sch_mem (
   wire [MEM_WRITES*LINE_W-1:0] mem_wr_lines;
   wire mem_wr_new;
   wire [LINE_W-1:0] mem_wr_new_line;
+  wire [MEM_WRITES-1:0] mem_wr_new_vec;
+  wire [MEM_WRITES-1:0] mem_wr_retire;
   wire mem_rd_err_valid;
   wire [ERR_CODE_W-1:0] mem_rd_err_code;
   wire [ADDR_W-1:0] mem_rd_err_addr;
@@ -311,6 +314,8 @@ module sch_mem (
       .mem_wr_lines(mem_wr_lines),
       .mem_wr_new(mem_wr_new),
       .mem_wr_new_line(mem_wr_new_line),
+      .mem_wr_new_vec(mem_wr_new_vec),
+      .mem_wr_retire(mem_wr_retire),
       .m_axi_arvalid(m_axi_arvalid),
       .m_axi_arready(m_axi_arready),
       .m_axi_arid(m_axi_arid),
@@ -373,6 +378,8 @@ module sch_mem (
       .mem_wr_lines(mem_wr_lines),
       .mem_wr_new(mem_wr_new),
       .mem_wr_new_line(mem_wr_new_line),
+      .mem_wr_new_vec(mem_wr_new_vec),
+      .mem_wr_retire(mem_wr_retire),
       .m_axi_awvalid(m_axi_awvalid),
       .m_axi_awready(m_axi_awready),
       .m_axi_awid(m_axi_awid),

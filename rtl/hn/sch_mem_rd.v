@@ -1,8 +1,9 @@
-// Read side of the memory master: 32 read slots, class queues, the AR register and the R path.
-// A request takes a slot when it is accepted and keeps it until its last beat, and the slot
-// index is the ARID, so bursts of different slots may interleave. The pipe's S4 read loads the
-// AR register directly when it is free, no home read waits and the slice is not promoted. Each R beat is registered and
-// then presented to the data buffer together with the slot's buffer line and tag.
+// Read side of the memory master: 32 read slots, the class queues, the AR register and the R path.
+// A request takes a slot when it is accepted and keeps it until its last beat, and the slot index
+// is the ARID, so bursts of different slots may interleave. Each class issues its oldest read
+// whose line has no open write. The pipe's S4 read loads the AR register directly when it is
+// free, no home read can go and the slice is not promoted. Each R beat is registered and then
+// presented to the data buffer together with the slot's buffer line and tag.
 
 module sch_mem_rd (
     clk,
@@ -36,6 +37,8 @@ module sch_mem_rd (
     mem_wr_lines,
     mem_wr_new,
     mem_wr_new_line,
+    mem_wr_new_vec,
+    mem_wr_retire,
     m_axi_arvalid,
     m_axi_arready,
     m_axi_arid,
@@ -117,6 +120,8 @@ module sch_mem_rd (
   input [MEM_WRITES*LINE_W-1:0] mem_wr_lines;
   input mem_wr_new;
   input [LINE_W-1:0] mem_wr_new_line;
+  input [MEM_WRITES-1:0] mem_wr_new_vec;
+  input [MEM_WRITES-1:0] mem_wr_retire;
 
   // AXI read channels
   output reg m_axi_arvalid;
@@ -170,6 +175,7 @@ module sch_mem_rd (
   reg [MEM_TAG_W-1:0] rd_tag_q[0:MEM_READS-1];
   reg [COUNT_W-1:0] rd_free_count_q;
   reg [LAP_W-1:0] rd_lap_q[0:MEM_READS-1];
+  reg [STAMP_W-1:0] rd_stamp_q[0:MEM_READS-1];
 
   // Lowest free slot for P, highest for Q
   reg [SLOT_W-1:0] rd_p_slot;
@@ -223,93 +229,130 @@ module sch_mem_rd (
   wire rd_q_high = rd_q_line[LINE_W-1] || (mem_promoted && (rd_q_slice == strap_partner_id));
 
   // Class queues
-  wire rd_home_empty;
-  wire rd_mirror_empty;
-  wire [SLOT_W-1:0] rd_home_head;
-  wire [STAMP_W+SLOT_W-1:0] rd_mirror_head;
+  wire [MEM_READS-1:0] rd_home_queued;
+  wire [MEM_READS-1:0] rd_mirror_queued;
+  wire [MEM_READS-1:0] rd_home_pick;
+  wire [MEM_READS-1:0] rd_mirror_pick;
+  wire [MEM_READS-1:0] rd_blocked;
+  wire [MEM_READS-1:0] rd_pop;
+  wire rd_p_direct;
   wire rd_home_pop;
   wire rd_mirror_pop;
-  wire rd_p_direct;
+  wire [MEM_READS-1:0] rd_p_vec;
+  wire [MEM_READS-1:0] rd_q_vec;
 
   sch_mem_queue #(
-      .WIDTH(SLOT_W),
-      .DEPTH(MEM_READS)
-  ) u_home_queue (
+      .SLOTS(MEM_READS)
+  ) u_queue (
       .clk(clk),
       .rst_n(rst_n),
-      .push_a(pipe_mem_rd_s4 && !rd_p_direct && !rd_p_mirror_class),
-      .push_a_data(rd_p_slot),
-      .push_b(rd_q_take && !rd_q_mirror_class),
-      .push_b_data(rd_q_slot),
-      .pop(rd_home_pop),
-      .head(rd_home_head),
-      .empty(rd_home_empty)
+      .push_a(rd_p_direct ? {MEM_READS{1'b0}} : rd_p_vec),
+      .push_a_mirror(rd_p_mirror_class),
+      .push_b(rd_q_vec),
+      .push_b_mirror(rd_q_mirror_class),
+      .pop(rd_pop),
+      .blocked(rd_blocked),
+      .home_queued(rd_home_queued),
+      .mirror_queued(rd_mirror_queued),
+      .home_pick(rd_home_pick),
+      .mirror_pick(rd_mirror_pick)
   );
 
-  sch_mem_queue #(
-      .WIDTH(STAMP_W + SLOT_W),
-      .DEPTH(MEM_READS)
-  ) u_mirror_queue (
-      .clk(clk),
-      .rst_n(rst_n),
-      .push_a(pipe_mem_rd_s4 && rd_p_mirror_class),
-      .push_a_data({mem_now, rd_p_slot}),
-      .push_b(rd_q_take && rd_q_mirror_class),
-      .push_b_data({mem_now, rd_q_slot}),
-      .pop(rd_mirror_pop),
-      .head(rd_mirror_head),
-      .empty(rd_mirror_empty)
-  );
+  reg [SLOT_W-1:0] rd_home_slot;
+  reg [SLOT_W-1:0] rd_mirror_slot;
+  always @(*) begin
+    rd_home_slot   = {SLOT_W{1'b0}};
+    rd_mirror_slot = {SLOT_W{1'b0}};
+    for (i = 0; i < MEM_READS; i = i + 1) begin
+      if (rd_home_pick[i]) begin
+        rd_home_slot = rd_home_slot | i[SLOT_W-1:0];
+      end
+      if (rd_mirror_pick[i]) begin
+        rd_mirror_slot = rd_mirror_slot | i[SLOT_W-1:0];
+      end
+    end
+  end
 
-  // Line check against open writes and the write taken this cycle. A write counts as soon as it
-  // is taken, whichever class queue it then waits in, and one taken in the same cycle as a read
-  // of its line goes first.
-  wire [SLOT_W-1:0] rd_mirror_slot = rd_mirror_head[SLOT_W-1:0];
-  wire [STAMP_W-1:0] rd_mirror_stamp = rd_mirror_head[STAMP_W+SLOT_W-1:SLOT_W];
-  wire [LINE_W-1:0] rd_home_line = rd_line_q[rd_home_head];
-  wire [LINE_W-1:0] rd_mirror_line = rd_line_q[rd_mirror_slot];
-  reg rd_home_blocked;
-  reg rd_mirror_blocked;
+  // Open writes of each waiting read's line
+  // A slot keeps one bit per write slot, set when the read is taken or when a write of its line
+  // is taken later, and cleared by that write's B. A write taken in the same cycle as a read of
+  // its line goes first, and so does one taken while the read waits.
+  reg [MEM_WRITES-1:0] rd_dep_q[0:MEM_READS-1];
+  reg [MEM_READS-1:0] rd_new_match;
+  reg [MEM_WRITES-1:0] rd_p_dep;
+  reg [MEM_WRITES-1:0] rd_q_dep;
   reg rd_p_blocked;
   always @(*) begin
-    rd_home_blocked = mem_wr_new && (mem_wr_new_line == rd_home_line);
-    rd_mirror_blocked = mem_wr_new && (mem_wr_new_line == rd_mirror_line);
+    for (i = 0; i < MEM_READS; i = i + 1) begin
+      rd_new_match[i] = mem_wr_new && (mem_wr_new_line == rd_line_q[i]);
+    end
     rd_p_blocked = mem_wr_new && (mem_wr_new_line == rd_p_line);
     for (i = 0; i < MEM_WRITES; i = i + 1) begin
-      if (mem_wr_open[i] && (mem_wr_lines[i*LINE_W+:LINE_W] == rd_home_line)) begin
-        rd_home_blocked = 1'b1;
-      end
-      if (mem_wr_open[i] && (mem_wr_lines[i*LINE_W+:LINE_W] == rd_mirror_line)) begin
-        rd_mirror_blocked = 1'b1;
-      end
+      rd_p_dep[i] = (mem_wr_open[i] && !mem_wr_retire[i] &&
+                     (mem_wr_lines[i*LINE_W+:LINE_W] == rd_p_line)) ||
+          (mem_wr_new_vec[i] && (mem_wr_new_line == rd_p_line));
+      rd_q_dep[i] = (mem_wr_open[i] && !mem_wr_retire[i] &&
+                     (mem_wr_lines[i*LINE_W+:LINE_W] == rd_q_line)) ||
+          (mem_wr_new_vec[i] && (mem_wr_new_line == rd_q_line));
       if (mem_wr_open[i] && (mem_wr_lines[i*LINE_W+:LINE_W] == rd_p_line)) begin
         rd_p_blocked = 1'b1;
       end
     end
   end
 
-  // Issue order: starved mirror, home queue, P direct, mirror
-  wire [STAMP_W-1:0] rd_mirror_age = mem_now - rd_mirror_stamp;
+  genvar g;
+  generate
+    for (g = 0; g < MEM_READS; g = g + 1) begin : g_blocked
+      assign rd_blocked[g] = (rd_dep_q[g] != {MEM_WRITES{1'b0}}) || rd_new_match[g];
+    end
+  endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (i = 0; i < MEM_READS; i = i + 1) begin
+        rd_dep_q[i] <= {MEM_WRITES{1'b0}};
+      end
+    end else begin
+      for (i = 0; i < MEM_READS; i = i + 1) begin
+        if (rd_p_vec[i]) begin
+          rd_dep_q[i] <= rd_p_dep;
+        end else if (rd_q_vec[i]) begin
+          rd_dep_q[i] <= rd_q_dep;
+        end else if (rd_home_queued[i] || rd_mirror_queued[i]) begin
+          rd_dep_q[i] <= (rd_dep_q[i] & ~mem_wr_retire) |
+              (rd_new_match[i] ? mem_wr_new_vec : {MEM_WRITES{1'b0}});
+        end else begin
+          rd_dep_q[i] <= {MEM_WRITES{1'b0}};
+        end
+      end
+    end
+  end
+
+  // Issue order: starved mirror, home, P direct, mirror
+  wire [LINE_ADDR_W-1:0] rd_home_addr = rd_line_q[rd_home_slot][LINE_ADDR_W-1:0];
+  wire [LINE_ADDR_W-1:0] rd_mirror_addr = rd_line_q[rd_mirror_slot][LINE_ADDR_W-1:0];
+  wire [STAMP_W-1:0] rd_mirror_age = mem_now - rd_stamp_q[rd_mirror_slot];
   wire rd_mirror_stale = (rd_lap_q[rd_mirror_slot] == LAP_FULL);
-  wire rd_starved = !rd_mirror_empty && (rd_mirror_stale ||
+  wire rd_home_ok = (rd_home_pick != {MEM_READS{1'b0}});
+  wire rd_mirror_ok = (rd_mirror_pick != {MEM_READS{1'b0}});
+  wire rd_starved = rd_mirror_ok && (rd_mirror_stale ||
       (rd_mirror_age >= {1'b0, ras_mem_starve_bound}));
   wire rd_ar_free = !m_axi_arvalid || m_axi_arready;
-  wire rd_home_ok = !rd_home_empty && !rd_home_blocked;
-  wire rd_mirror_ok = !rd_mirror_empty && !rd_mirror_blocked;
   // Once promoted, S4 reads go through the home queue, so that the slice hash stays off the AR path
-  wire rd_p_ok = pipe_mem_rd_s4 && !rd_p_mirror_class && rd_home_empty && !rd_p_blocked &&
+  wire rd_p_ok = pipe_mem_rd_s4 && !rd_p_mirror_class && !rd_home_ok && !rd_p_blocked &&
       !mem_promoted;
-  wire rd_pick_starved = rd_ar_free && rd_starved && rd_mirror_ok;
+  wire rd_pick_starved = rd_ar_free && rd_starved;
   assign rd_home_pop = rd_ar_free && !rd_pick_starved && rd_home_ok;
   assign rd_p_direct = rd_ar_free && !rd_pick_starved && !rd_home_ok && rd_p_ok;
   assign rd_mirror_pop = rd_pick_starved || (rd_ar_free && !rd_home_ok && !rd_p_ok && rd_mirror_ok);
+  assign rd_pop = rd_home_pop ? rd_home_pick : rd_mirror_pop ? rd_mirror_pick : {MEM_READS{1'b0}};
 
   wire rd_ar_load = rd_home_pop || rd_p_direct || rd_mirror_pop;
-  wire [SLOT_W-1:0] rd_ar_slot = rd_p_direct ? rd_p_slot : rd_home_pop ? rd_home_head :
+  wire [SLOT_W-1:0] rd_ar_slot = rd_p_direct ? rd_p_slot : rd_home_pop ? rd_home_slot :
       rd_mirror_slot;
   wire [LINE_ADDR_W-1:0] rd_ar_line = rd_p_direct ? pipe_mem_rd_line_addr_s4 :
-      rd_home_pop ? rd_home_line[LINE_ADDR_W-1:0] : rd_mirror_line[LINE_ADDR_W-1:0];
-  wire rd_ar_high = rd_p_direct ? pipe_mem_rd_mirror_s4 : rd_home_pop ? rd_high_q[rd_home_head] :
+      rd_home_pop ? rd_home_addr : rd_mirror_addr;
+  wire rd_ar_high = rd_p_direct ? pipe_mem_rd_mirror_s4 : rd_home_pop ? rd_high_q[rd_home_slot] :
       rd_high_q[rd_mirror_slot];
 
   always @(posedge clk or negedge rst_n) begin
@@ -392,15 +435,12 @@ module sch_mem_rd (
   // Slot bookkeeping
   wire rd_p_take = pipe_mem_rd_s4;
   // Decoders are gated compares rather than shifts, so an index not yet written stays harmless
-  genvar g;
-  wire [MEM_READS-1:0] rd_p_vec;
   generate
     for (g = 0; g < MEM_READS; g = g + 1) begin : g_p_vec
       localparam [SLOT_W-1:0] INDEX = g;
       assign rd_p_vec[g] = rd_p_take && (rd_p_slot == INDEX);
     end
   endgenerate
-  wire [MEM_READS-1:0] rd_q_vec;
   generate
     for (g = 0; g < MEM_READS; g = g + 1) begin : g_q_vec
       localparam [SLOT_W-1:0] INDEX = g;
@@ -468,6 +508,7 @@ module sch_mem_rd (
     end
     if (rd_p_take) begin
       rd_line_q[rd_p_slot] <= rd_p_line;
+      rd_stamp_q[rd_p_slot] <= mem_now;
       rd_high_q[rd_p_slot] <= rd_p_high;
       rd_buf_q[rd_p_slot] <= pipe_mem_rd_buf_s4;
       rd_tag_q[rd_p_slot] <= pipe_mem_rd_tag_s4;
@@ -476,6 +517,7 @@ module sch_mem_rd (
     end
     if (rd_q_take) begin
       rd_line_q[rd_q_slot] <= rd_q_line;
+      rd_stamp_q[rd_q_slot] <= mem_now;
       rd_high_q[rd_q_slot] <= rd_q_high;
       rd_buf_q[rd_q_slot] <= rd_q_buf;
       rd_tag_q[rd_q_slot] <= rd_q_tag;

@@ -1,6 +1,7 @@
 // Write side of the memory master: 16 write slots, class queues, AW and W registers and B.
 // A write records the open writes of its own line when it is accepted and is not issued until
-// each of them has its B, so writes of one line reach memory in request order. W data is read
+// each of them has its B, so writes of one line reach memory in request order, and each class
+// issues its oldest write that waits for none. W data is read
 // from the data buffer two beats per write, in AW order, through a four-entry W queue that
 // covers the buffer's read latency. A slot whose B carried an error stays taken until its
 // error event has gone out, so pending events never outnumber the slots.
@@ -36,6 +37,8 @@ module sch_mem_wr (
     mem_wr_lines,
     mem_wr_new,
     mem_wr_new_line,
+    mem_wr_new_vec,
+    mem_wr_retire,
     m_axi_awvalid,
     m_axi_awready,
     m_axi_awid,
@@ -121,6 +124,8 @@ module sch_mem_wr (
   output [MEM_WRITES*LINE_W-1:0] mem_wr_lines;
   output mem_wr_new;
   output [LINE_W-1:0] mem_wr_new_line;
+  output [MEM_WRITES-1:0] mem_wr_new_vec;
+  output [MEM_WRITES-1:0] mem_wr_retire;
 
   // AXI write channels
   output reg m_axi_awvalid;
@@ -181,6 +186,7 @@ module sch_mem_wr (
   reg [MEM_WRITES-1:0] wr_free_q;
   reg [COUNT_W-1:0] wr_free_count_q;
   reg [LAP_W-1:0] wr_lap_q[0:MEM_WRITES-1];
+  reg [STAMP_W-1:0] wr_stamp_q[0:MEM_WRITES-1];
 
   genvar g;
   generate
@@ -256,69 +262,73 @@ module sch_mem_wr (
     end
   end
 
-  // Class queues
-  wire wr_home_empty;
-  wire wr_mirror_empty;
-  wire [SLOT_W-1:0] wr_home_head;
-  wire [STAMP_W+SLOT_W-1:0] wr_mirror_head;
+  // Class queues. A write is blocked while an older write of its line has no B.
+  wire [MEM_WRITES-1:0] wr_new_vec;
+  assign mem_wr_new_vec = wr_new_vec;
+  assign mem_wr_retire  = wr_b_vec;
+  // Writes need no queue contents, because their line order is kept by the slots' own records
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [MEM_WRITES-1:0] wr_home_queued;
+  wire [MEM_WRITES-1:0] wr_mirror_queued;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [MEM_WRITES-1:0] wr_home_pick;
+  wire [MEM_WRITES-1:0] wr_mirror_pick;
+  wire [MEM_WRITES-1:0] wr_blocked;
+  wire [MEM_WRITES-1:0] wr_pop;
   wire wr_home_pop;
   wire wr_mirror_pop;
-  // Each queue holds slot numbers, so it can never overflow and its level is not needed
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire wr_home_full;
-  wire wr_mirror_full;
-  wire [$clog2(MEM_WRITES+1)-1:0] wr_home_count;
-  wire [$clog2(MEM_WRITES+1)-1:0] wr_mirror_count;
-  wire wr_order_full;
-  wire [$clog2(MEM_WRITES+1)-1:0] wr_order_count;
-  wire w_queue_full;
-  /* verilator lint_on UNUSEDSIGNAL */
+  generate
+    for (g = 0; g < MEM_WRITES; g = g + 1) begin : g_blocked
+      assign wr_blocked[g] = (wr_dep_q[g] != {MEM_WRITES{1'b0}});
+    end
+  endgenerate
 
-  sch_fifo #(
-      .WIDTH(SLOT_W),
-      .DEPTH(MEM_WRITES)
-  ) u_home_queue (
+  sch_mem_queue #(
+      .SLOTS(MEM_WRITES)
+  ) u_queue (
       .clk(clk),
       .rst_n(rst_n),
-      .push(wr_take && !wr_req_mirror_class),
-      .push_data(wr_new_slot),
-      .pop(wr_home_pop),
-      .pop_data(wr_home_head),
-      .empty(wr_home_empty),
-      .full(wr_home_full),
-      .count(wr_home_count)
+      .push_a(wr_new_vec),
+      .push_a_mirror(wr_req_mirror_class),
+      .push_b({MEM_WRITES{1'b0}}),
+      .push_b_mirror(1'b0),
+      .pop(wr_pop),
+      .blocked(wr_blocked),
+      .home_queued(wr_home_queued),
+      .mirror_queued(wr_mirror_queued),
+      .home_pick(wr_home_pick),
+      .mirror_pick(wr_mirror_pick)
   );
 
-  sch_fifo #(
-      .WIDTH(STAMP_W + SLOT_W),
-      .DEPTH(MEM_WRITES)
-  ) u_mirror_queue (
-      .clk(clk),
-      .rst_n(rst_n),
-      .push(wr_take && wr_req_mirror_class),
-      .push_data({mem_now, wr_new_slot}),
-      .pop(wr_mirror_pop),
-      .pop_data(wr_mirror_head),
-      .empty(wr_mirror_empty),
-      .full(wr_mirror_full),
-      .count(wr_mirror_count)
-  );
+  reg [SLOT_W-1:0] wr_home_slot;
+  reg [SLOT_W-1:0] wr_mirror_slot;
+  always @(*) begin
+    wr_home_slot   = {SLOT_W{1'b0}};
+    wr_mirror_slot = {SLOT_W{1'b0}};
+    for (i = 0; i < MEM_WRITES; i = i + 1) begin
+      if (wr_home_pick[i]) begin
+        wr_home_slot = wr_home_slot | i[SLOT_W-1:0];
+      end
+      if (wr_mirror_pick[i]) begin
+        wr_mirror_slot = wr_mirror_slot | i[SLOT_W-1:0];
+      end
+    end
+  end
 
   // AW issue: starved mirror, home, mirror
-  wire [SLOT_W-1:0] wr_mirror_slot = wr_mirror_head[SLOT_W-1:0];
-  wire [STAMP_W-1:0] wr_mirror_stamp = wr_mirror_head[STAMP_W+SLOT_W-1:SLOT_W];
-  wire [STAMP_W-1:0] wr_mirror_age = mem_now - wr_mirror_stamp;
+  wire [STAMP_W-1:0] wr_mirror_age = mem_now - wr_stamp_q[wr_mirror_slot];
   wire wr_mirror_stale = (wr_lap_q[wr_mirror_slot] == LAP_FULL);
-  wire wr_starved = !wr_mirror_empty && (wr_mirror_stale ||
+  wire wr_home_ok = (wr_home_pick != {MEM_WRITES{1'b0}});
+  wire wr_mirror_ok = (wr_mirror_pick != {MEM_WRITES{1'b0}});
+  wire wr_starved = wr_mirror_ok && (wr_mirror_stale ||
       (wr_mirror_age >= {1'b0, ras_mem_starve_bound}));
   wire wr_aw_free = !m_axi_awvalid || m_axi_awready;
-  wire wr_home_ok = !wr_home_empty && (wr_dep_q[wr_home_head] == {MEM_WRITES{1'b0}});
-  wire wr_mirror_ok = !wr_mirror_empty && (wr_dep_q[wr_mirror_slot] == {MEM_WRITES{1'b0}});
-  wire wr_pick_starved = wr_aw_free && wr_starved && wr_mirror_ok;
-  assign wr_home_pop   = wr_aw_free && !wr_pick_starved && wr_home_ok;
+  wire wr_pick_starved = wr_aw_free && wr_starved;
+  assign wr_home_pop = wr_aw_free && !wr_pick_starved && wr_home_ok;
   assign wr_mirror_pop = wr_pick_starved || (wr_aw_free && !wr_home_ok && wr_mirror_ok);
+  assign wr_pop = wr_home_pop ? wr_home_pick : wr_mirror_pop ? wr_mirror_pick : {MEM_WRITES{1'b0}};
   wire wr_aw_load = wr_home_pop || wr_mirror_pop;
-  wire [SLOT_W-1:0] wr_aw_slot = wr_home_pop ? wr_home_head : wr_mirror_slot;
+  wire [SLOT_W-1:0] wr_aw_slot = wr_home_pop ? wr_home_slot : wr_mirror_slot;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -340,6 +350,12 @@ module sch_mem_wr (
   end
 
   // W order follows AW order
+  // The order queue holds slot numbers and W data waits on the room count, so neither can overflow
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire wr_order_full;
+  wire [$clog2(MEM_WRITES+1)-1:0] wr_order_count;
+  wire w_queue_full;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire wr_order_empty;
   wire [SLOT_W-1:0] wr_order_head;
   reg wr_data_beat;
@@ -488,7 +504,6 @@ module sch_mem_wr (
   endgenerate
 
   // Slot bookkeeping
-  wire [MEM_WRITES-1:0] wr_new_vec;
   generate
     for (g = 0; g < MEM_WRITES; g = g + 1) begin : g_new_vec
       localparam [SLOT_W-1:0] INDEX = g;
@@ -553,6 +568,7 @@ module sch_mem_wr (
   always @(posedge clk) begin
     if (wr_take) begin
       wr_line_q[wr_new_slot] <= wr_req_line;
+      wr_stamp_q[wr_new_slot] <= mem_now;
       wr_high_q[wr_new_slot] <= wr_req_high;
       wr_buf_q[wr_new_slot] <= wr_req_buf;
       wr_tag_q[wr_new_slot] <= wr_req_tag;

@@ -441,6 +441,8 @@ module tb_sch_mem;
   int wrap_wait;
   bit chan_hold;
   bit line_block;
+  bit order_test;
+  bit unissued_test;
   int block_write;
   int block_read;
   bit check_full;
@@ -794,16 +796,39 @@ module tb_sch_mem;
     end
   endtask
 
-  // New AR on the bus: S4 latency, mirror order and the starvation rule
+  // A line is free for an issue decision when no write of it was open in the decision cycle, two
+  // cycles before the AR or AW is seen here. The counts below are as of the last cycle, so a
+  // write whose B was seen last cycle still held the line then.
+  int key_b_cyc[logic [KEY_W-1:0]];
+  function automatic bit line_held(logic [KEY_W-1:0] key);
+    return (key_wr_open.exists(key) && key_wr_open[key] > 0) ||
+        (key_b_cyc.exists(key) && key_b_cyc[key] == cyc - 1);
+  endfunction
+
+  // A waiting write is held by an older write of its line that is still open
+  function automatic bit write_held(int t);
+    if (key_b_cyc.exists(op_key[t]) && key_b_cyc[op_key[t]] == cyc - 1) return 1'b1;
+    for (int w = 0; w < TAGS; w++) begin
+      if (w != t && op_state[w] == S_MEM && (op_kind[w] == K_HWR || op_kind[w] == K_MWR) &&
+          op_key[w] == op_key[t] && op_t_accept[w] < op_t_accept[t])
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic bit mirror_class(int t);
+    return op_class[t] == MEM_CLASS_MIRROR;
+  endfunction
+
+  // New AR on the bus: S4 latency, the class order and the starvation rule. Each class issues
+  // its oldest read whose line is free.
   bit ar_prev_valid;
   bit ar_prev_hs;
   int aw_wait;
   task automatic observe_ar_presentation();
     bit fresh = arvalid && (!ar_prev_valid || ar_prev_hs);
     logic [KEY_W-1:0] key = araddr[AXI_ADDR_W-1:LINE_OFS_W];
-    int oldest = -1;
     int oldest_free = -1;
-    int rule_oldest;
     int t_found = -1;
     ar_prev_valid = arvalid;
     ar_prev_hs = arvalid && arready;
@@ -817,28 +842,28 @@ module tb_sch_mem;
     for (int t = 0; t < TAGS; t++) begin
       if (op_state[t] == S_MEM && (op_kind[t] == K_HRD || op_kind[t] == K_MRD) &&
           op_t_issue[t] < 0) begin
-        if (op_key[t] == key) t_found = t;
-        if (op_class[t] == MEM_CLASS_MIRROR && (oldest < 0 || op_t_accept[t] < op_t_accept[oldest]))
-          oldest = t;
-        if (op_class[t] == MEM_CLASS_MIRROR &&
-            !(key_wr_open.exists(op_key[t]) && key_wr_open[op_key[t]] > 0) &&
+        if (op_key[t] == key && (t_found < 0 || op_t_accept[t] < op_t_accept[t_found])) t_found = t;
+        if (mirror_class(t) && !line_held(op_key[t]) &&
             (oldest_free < 0 || op_t_accept[t] < op_t_accept[oldest_free]))
           oldest_free = t;
       end
     end
-    // The wrap tests hold the rule only for mirror reads that no open write of their line holds
-    rule_oldest = check_wrap ? oldest_free : oldest;
     if (t_found < 0) begin
       fail($sformatf("AR for line %h that no op waits for", key));
       return;
     end
     if (key_wr_open.exists(key) && key_wr_open[key] > 0)
       fail($sformatf("read of line %h issued while an accepted write of it has no B", key));
+    for (int t = 0; t < TAGS; t++) begin
+      if (op_state[t] == S_MEM && (op_kind[t] == K_HRD || op_kind[t] == K_MRD) &&
+          op_t_issue[t] < 0 && t != t_found && mirror_class(t) == mirror_class(t_found) &&
+          op_t_accept[t] < op_t_accept[t_found] && !line_held(op_key[t]))
+        fail($sformatf("read of line %h passed an older read of free line %h in its class", key,
+                       op_key[t]));
+    end
     op_t_issue[t_found] = cyc;
-    if (op_class[t_found] == MEM_CLASS_MIRROR) begin
+    if (mirror_class(t_found)) begin
       int wait_cycles = cyc - op_t_accept[t_found] - 1;
-      if (t_found != oldest && op_t_accept[t_found] != op_t_accept[oldest])
-        fail("mirror reads issued out of order");
       mirror_waits++;
       if (wait_cycles > mirror_wait_max) mirror_wait_max = wait_cycles;
       if (wait_cycles >= int'(starve_bound)) mirror_wait_bounded++;
@@ -846,47 +871,57 @@ module tb_sch_mem;
     end else begin
       home_wait_sum += cyc - op_t_accept[t_found] - 1;
       home_waits++;
-      if ((check_starve || check_wrap) && rule_oldest >= 0 &&
-          cyc - op_t_accept[rule_oldest] - 1 >= int'(starve_bound))
+      if ((check_starve || check_wrap) && oldest_free >= 0 &&
+          cyc - op_t_accept[oldest_free] - 1 >= int'(starve_bound))
         fail($sformatf(
-             "home read issued while a mirror read had waited %0d cycles",
-             cyc - op_t_accept[rule_oldest] - 1
+             "home read issued while a mirror read of a free line had waited %0d cycles",
+             cyc - op_t_accept[oldest_free] - 1
              ));
     end
   endtask
 
-  // New AW on the bus, in the wrap tests: the starvation rule for writes. Writes of one line
-  // leave in the order they were taken, so the oldest waiting one of the line is the one issued.
+  // New AW on the bus: the class order and, in the wrap tests, the starvation rule. Writes of one
+  // line leave in the order they were taken, so the oldest waiting one of the line is the one
+  // issued.
   bit aw_prev_valid;
   bit aw_prev_hs;
   task automatic observe_aw_presentation();
     bit fresh = awvalid && (!aw_prev_valid || aw_prev_hs);
     logic [KEY_W-1:0] key = awaddr[AXI_ADDR_W-1:LINE_OFS_W];
-    int oldest = -1;
+    int oldest_free = -1;
     int t_found = -1;
     aw_prev_valid = awvalid;
     aw_prev_hs = awvalid && awready;
-    if (!fresh || !check_wrap) return;
+    if (!fresh) return;
     for (int t = 0; t < TAGS; t++) begin
       if (op_state[t] == S_MEM && (op_kind[t] == K_HWR || op_kind[t] == K_MWR) &&
           op_t_issue[t] < 0) begin
         if (op_key[t] == key && (t_found < 0 || op_t_accept[t] < op_t_accept[t_found]))
           t_found = t;
-        if (op_class[t] == MEM_CLASS_MIRROR && (oldest < 0 || op_t_accept[t] < op_t_accept[oldest]))
-          oldest = t;
+        if (mirror_class(t) && !write_held(t) &&
+            (oldest_free < 0 || op_t_accept[t] < op_t_accept[oldest_free]))
+          oldest_free = t;
       end
     end
     if (t_found < 0) begin
       fail($sformatf("AW for line %h that no write waits for", key));
       return;
     end
+    for (int t = 0; t < TAGS; t++) begin
+      if (op_state[t] == S_MEM && (op_kind[t] == K_HWR || op_kind[t] == K_MWR) &&
+          op_t_issue[t] < 0 && t != t_found && mirror_class(t) == mirror_class(t_found) &&
+          op_t_accept[t] < op_t_accept[t_found] && !write_held(t))
+        fail($sformatf("write of line %h passed an older write of free line %h in its class", key,
+                       op_key[t]));
+    end
     op_t_issue[t_found] = cyc;
-    if (op_class[t_found] == MEM_CLASS_MIRROR) begin
+    if (mirror_class(t_found)) begin
       if (t_found == wrap_mirror) wrap_wait = cyc - op_t_accept[t_found] - 1;
-    end else if (oldest >= 0 && cyc - op_t_accept[oldest] - 1 >= int'(starve_bound)) begin
+    end else if (check_wrap && oldest_free >= 0 &&
+                 cyc - op_t_accept[oldest_free] - 1 >= int'(starve_bound)) begin
       fail($sformatf(
-           "home write issued while a mirror write had waited %0d cycles",
-           cyc - op_t_accept[oldest] - 1
+           "home write issued while a mirror write of a free line had waited %0d cycles",
+           cyc - op_t_accept[oldest_free] - 1
            ));
     end
   endtask
@@ -1402,6 +1437,8 @@ module tb_sch_mem;
     end
     if (error) wr_err_done_count++;
     key_wr_open[op_key[t]]--;
+    key_b_cyc[op_key[t]] = cyc;
+    if (order_test) for (int i = 0; i < 4; i++) if (order_writes[i] == t) order_done[i] = cyc;
     if (is_min) begin
       if (op_free[t] != pool_free_vec[op_buf[t]]) fail("mirror pool release on B wrong");
       pool_busy[op_buf[t]]  = 1'b0;
@@ -1727,11 +1764,29 @@ module tb_sch_mem;
     endcase
   endtask
 
-  // Line-block test. A mirror write of line X is held open by stalling B, a mirror read of X
-  // waits for it at the head of the mirror queue, and a mirror read of line Y waits behind that.
-  // Home reads come once the read of Y has waited past the bound, and it must go ahead of them.
+  // Line-block test. A mirror write of line X is held open by stalling B, and a mirror read of X
+  // waits for it. A mirror read of line Y comes next, while home reads keep the AR channel busy.
+  // The read of Y must pass the read of X and go once it has waited the bound.
+  localparam BLOCK_HOMES = 60;
+  int block_homes;
+
+  function automatic int home_reads_waiting();
+    int n = 0;
+    for (int t = 0; t < MIRROR_TAG_BASE; t++)
+      if (op_kind[t] == K_HRD && op_state[t] != S_FREE && op_t_issue[t] < 0) n++;
+    return n;
+  endfunction
+
   task automatic line_block_step();
     logic [KEY_W-1:0] k;
+    if (wrap_phase >= 2 && block_homes < BLOCK_HOMES &&
+        home_reads_waiting() < 12 && free_tags_home.size() > 0) begin
+      k = keys[2+int'(rnd()%(keys.size()-2))];
+      if (key_readable(k)) begin
+        void'(launch_op(K_HRD, k, -1, 0, 1'b0));
+        block_homes++;
+      end
+    end
     case (wrap_phase)
       0: begin
         b_stall_until = 1 << 30;
@@ -1746,17 +1801,15 @@ module tb_sch_mem;
         wrap_phase = 2;
       end
       2:
-      if (op_state[block_read] == S_MEM) begin
+      if (op_state[block_read] == S_MEM && home_reads_waiting() >= 4) begin
         k = keys[1];
         k[LINE_ADDR_W] = 1'b1;
         wrap_mirror = launch_op(K_MRD, k, free_pool_line(), 0, 1'b0);
         wrap_phase = 3;
       end
       3:
-      if (op_state[wrap_mirror] == S_MEM &&
-          cyc - op_t_accept[wrap_mirror] > int'(starve_bound) + MEM_READS) begin
-        for (int i = 0; i < WRAP_HOMES; i++)
-          wrap_homes.push_back(launch_op(K_HRD, keys[2+i], -1, 0, 1'b0));
+      if (op_t_issue[wrap_mirror] >= 0) begin
+        if (op_t_issue[block_read] >= 0) fail("the read of the held line left before its write");
         wrap_open_at = cyc + 100;
         wrap_phase = 4;
       end
@@ -1764,6 +1817,190 @@ module tb_sch_mem;
       if (cyc >= wrap_open_at) begin
         b_stall_until = cyc;
         wrap_phase = 5;
+      end
+      default: ;
+    endcase
+  endtask
+
+  // Pass tests. A write of line X is held open by stalling B. An older request of pass_kind for
+  // X waits for it, and a younger one of the same kind for line Y must go while B is still held.
+  // For writes, the older request is a second write of X, which waits for the first one's B.
+  int pass_kind;
+  int pass_blocker;
+  int pass_older;
+  int pass_younger;
+  int pass_deadline;
+
+  function automatic logic [KEY_W-1:0] pass_key(int index);
+    logic [KEY_W-1:0] k = keys[index];
+    k[LINE_ADDR_W] = (pass_kind == K_MRD || pass_kind == K_MWR);
+    return k;
+  endfunction
+
+  function automatic int pass_launch(int kind, logic [KEY_W-1:0] k);
+    int pl = (kind == K_MRD || kind == K_MWR) ? free_pool_line() : -1;
+    return launch_op(kind, k, pl, 0, 1'b0);
+  endfunction
+
+  task automatic pass_step();
+    bit mirror = (pass_kind == K_MRD || pass_kind == K_MWR);
+    case (wrap_phase)
+      0: begin
+        b_stall_until = 1 << 30;
+        pass_blocker = pass_launch(mirror ? K_MWR : K_HWR, pass_key(0));
+        wrap_phase = 1;
+      end
+      1:
+      if (op_state[pass_blocker] == S_MEM && op_t_issue[pass_blocker] >= 0) begin
+        pass_older = pass_launch(pass_kind, pass_key(0));
+        wrap_phase = 2;
+      end
+      2:
+      if (op_state[pass_older] == S_MEM) begin
+        pass_younger = pass_launch(pass_kind, pass_key(1));
+        pass_deadline = cyc + 200;
+        wrap_phase = 3;
+      end
+      3:
+      if (op_state[pass_younger] == S_MEM && op_t_issue[pass_younger] >= 0) begin
+        if (op_t_issue[pass_older] >= 0) fail("the held request left before the write's B");
+        wrap_open_at = cyc + 50;
+        wrap_phase = 4;
+      end else if (cyc > pass_deadline) begin
+        fail("the younger request waits behind the held one");
+        wrap_phase = 6;
+      end
+      4:
+      if (cyc >= wrap_open_at) begin
+        b_stall_until = cyc;
+        wrap_phase = 5;
+      end
+      default: ;
+    endcase
+  endtask
+
+  // Same-line order behind a held write. Rounds alternate the home and the mirror class. Write
+  // W0 of X is issued and its B held, W1 and W2 of X wait behind it, and a write of Y goes past
+  // them. Once B is let go, W0, W1 and W2 must complete in that order.
+  localparam ORDER_ROUNDS = 4;
+  int order_round;
+  int order_writes[4];
+  int order_done[4];
+
+  task automatic order_step();
+    int kind = (order_round % 2 == 0) ? K_HWR : K_MWR;
+    logic [KEY_W-1:0] kx;
+    logic [KEY_W-1:0] ky;
+    kx = keys[2*order_round];
+    ky = keys[2*order_round+1];
+    kx[LINE_ADDR_W] = (kind == K_MWR);
+    ky[LINE_ADDR_W] = (kind == K_MWR);
+    case (wrap_phase)
+      0:
+      if (order_round < ORDER_ROUNDS) begin
+        b_stall_until = 1 << 30;
+        for (int i = 0; i < 4; i++) begin
+          order_writes[i] = -1;
+          order_done[i] = -1;
+        end
+        order_writes[0] = pass_launch(kind, kx);
+        wrap_phase = 1;
+      end
+      1:
+      if (op_state[order_writes[0]] == S_MEM && op_t_issue[order_writes[0]] >= 0) begin
+        order_writes[1] = pass_launch(kind, kx);
+        wrap_phase = 2;
+      end
+      2:
+      if (op_state[order_writes[1]] == S_MEM) begin
+        order_writes[2] = pass_launch(kind, kx);
+        wrap_phase = 3;
+      end
+      3:
+      if (op_state[order_writes[2]] == S_MEM) begin
+        order_writes[3] = pass_launch(kind, ky);
+        pass_deadline = cyc + 200;
+        wrap_phase = 4;
+      end
+      4:
+      if (op_state[order_writes[3]] == S_MEM && op_t_issue[order_writes[3]] >= 0) begin
+        wrap_open_at = cyc + 50;
+        wrap_phase = 5;
+      end else if (cyc > pass_deadline) begin
+        fail("the write of another line waits behind the held ones");
+        wrap_phase = 9;
+      end
+      5:
+      if (cyc >= wrap_open_at) begin
+        if (order_done[0] >= 0 || order_done[1] >= 0 || order_done[2] >= 0)
+          fail("a write of the held line completed while its B was held");
+        b_stall_until = cyc;
+        wrap_phase = 6;
+      end
+      6:
+      if (order_done[0] >= 0 && order_done[1] >= 0 && order_done[2] >= 0 && order_done[3] >= 0 &&
+          active_ops == 0) begin
+        if (!(order_done[0] < order_done[1] && order_done[1] < order_done[2]))
+          fail($sformatf("round %0d: writes of one line completed at %0d, %0d, %0d", order_round,
+                         order_done[0], order_done[1], order_done[2]));
+        order_round++;
+        wrap_phase = 0;
+      end
+      default: ;
+    endcase
+  endtask
+
+  // Read after a write that is taken but not yet issued. AW is held with a home write of another
+  // line in the AW register, then a write of X is taken in one class and a read of X in the
+  // other. The read must wait for the write's B. Round 0 has a mirror write and a recovery read,
+  // round 1 a home write and a mirror read.
+  int unissued_round;
+  int unissued_write;
+  int unissued_read;
+  int unissued_b_cyc;
+
+  task automatic unissued_step();
+    logic [KEY_W-1:0] kx;
+    kx = keys[1+unissued_round];
+    kx[LINE_ADDR_W] = (unissued_round == 0);
+    case (wrap_phase)
+      0:
+      if (unissued_round < 2) begin
+        chan_hold = 1'b1;
+        void'(pass_launch(K_HWR, keys[0]));
+        wrap_phase = 1;
+      end
+      1:
+      if (awvalid) begin
+        unissued_write = pass_launch(unissued_round == 0 ? K_MWR : K_HWR, kx);
+        wrap_phase = 2;
+      end
+      2:
+      if (op_state[unissued_write] == S_MEM) begin
+        unissued_read = pass_launch(K_MRD, kx);
+        if (unissued_round == 0) op_class[unissued_read] = MEM_CLASS_RECOVERY;
+        wrap_open_at = cyc + 60;
+        wrap_phase = 3;
+      end
+      3:
+      if (cyc >= wrap_open_at) begin
+        if (op_state[unissued_read] != S_MEM) fail("the read was not taken in time");
+        if (op_t_issue[unissued_read] >= 0) fail("the read left before its line's write was issued");
+        if (op_t_issue[unissued_write] >= 0) fail("the write left while AW was held");
+        chan_hold = 1'b0;
+        wrap_phase = 4;
+      end
+      4:
+      if (op_state[unissued_write] == S_FREE) begin
+        unissued_b_cyc = cyc;
+        wrap_phase = 5;
+      end
+      5:
+      if (active_ops == 0) begin
+        if (op_t_issue[unissued_read] <= unissued_b_cyc)
+          fail("the read left before its line's write had its B");
+        unissued_round++;
+        wrap_phase = 0;
       end
       default: ;
     endcase
@@ -1947,6 +2184,9 @@ module tb_sch_mem;
       advance_ops();
       if (directed) directed_step();
       else if (line_block) line_block_step();
+      else if (pass_kind >= 0) pass_step();
+      else if (order_test) order_step();
+      else if (unissued_test) unissued_step();
       else if (check_wrap) wrap_step();
       else generate_op();
       slave_r_drive();
@@ -1957,6 +2197,34 @@ module tb_sch_mem;
 
   // ---------------------------------------------------------------------------------------------
   // Configuration per test
+  // Directed tests: a ready slave, no errors and no extra buffer traffic
+  task automatic quiet();
+    max_cycles = 20000;
+    nkeys = 8;
+    starve_bound = 20'd64;
+    pre_pct = 0;
+    post_pct = 0;
+    amo_pct = 0;
+    amo_rd_pct = 0;
+    via_b_pct = 0;
+    dw_pct = 0;
+    ar_ready_pct = 100;
+    aw_ready_pct = 100;
+    w_ready_pct = 100;
+    r_gap_pct = 0;
+    b_gap_pct = 0;
+    pool_ready_pct = 100;
+    egr_gap_pct = 0;
+    ing_gap_pct = 0;
+    poison_pct = 0;
+    slverr_pct = 0;
+    decerr_pct = 0;
+    berr_pct = 0;
+    wpoison_pct = 0;
+    dat_poison_pct = 0;
+    recovery_pct = 0;
+  endtask
+
   task automatic configure();
     n_ops = 400;
     max_cycles = 200000;
@@ -2215,30 +2483,30 @@ module tb_sch_mem;
       "mem_read_line_block": begin
         line_block = 1'b1;
         check_wrap = 1'b1;
-        n_ops = WRAP_HOMES + 3;
-        nkeys = 8;
-        starve_bound = 20'd64;
-        pre_pct = 0;
-        post_pct = 0;
-        amo_pct = 0;
-        amo_rd_pct = 0;
-        via_b_pct = 0;
-        dw_pct = 0;
-        ar_ready_pct = 100;
-        aw_ready_pct = 100;
-        w_ready_pct = 100;
-        r_gap_pct = 0;
-        b_gap_pct = 0;
-        pool_ready_pct = 100;
-        egr_gap_pct = 0;
-        ing_gap_pct = 0;
-        poison_pct = 0;
-        slverr_pct = 0;
-        decerr_pct = 0;
-        berr_pct = 0;
-        wpoison_pct = 0;
-        dat_poison_pct = 0;
-        recovery_pct = 0;
+        quiet();
+        n_ops = BLOCK_HOMES + 3;
+        nkeys = 16;
+        ar_ready_pct = 10;
+      end
+      "mem_pass_home_read", "mem_pass_home_write", "mem_pass_mirror_read",
+          "mem_pass_mirror_write": begin
+        pass_kind = (test_name == "mem_pass_home_read") ? K_HRD :
+            (test_name == "mem_pass_home_write") ? K_HWR :
+            (test_name == "mem_pass_mirror_read") ? K_MRD : K_MWR;
+        quiet();
+        n_ops = 3;
+      end
+      "mem_same_line_held": begin
+        order_test = 1'b1;
+        quiet();
+        n_ops = ORDER_ROUNDS * 4;
+        nkeys = 2 * ORDER_ROUNDS;
+      end
+      "mem_read_unissued_write": begin
+        unissued_test = 1'b1;
+        wrap_kind = K_MWR;
+        quiet();
+        n_ops = 6;
       end
       default: fail($sformatf("unknown test %s", test_name));
     endcase
@@ -2250,6 +2518,16 @@ module tb_sch_mem;
     check_starve = 1'b0;
     check_wrap = 1'b0;
     line_block = 1'b0;
+    order_test = 1'b0;
+    unissued_test = 1'b0;
+    pass_kind = -1;
+    block_homes = 0;
+    order_round = 0;
+    unissued_round = 0;
+    for (int i = 0; i < 4; i++) begin
+      order_writes[i] = -1;
+      order_done[i] = -1;
+    end
     wrap_phase = 0;
     wrap_mirror = -1;
     wrap_wait = -1;
@@ -2399,6 +2677,16 @@ module tb_sch_mem;
     end
     if (!failed && line_block) begin
       if (wrap_phase != 5) fail("the write was never released");
+      else if (wrap_wait < int'(starve_bound))
+        fail($sformatf("the mirror read waited only %0d cycles, home reads never went first",
+                       wrap_wait));
+    end else if (!failed && pass_kind >= 0) begin
+      if (wrap_phase != 5) fail("the pass test did not finish");
+    end else if (!failed && order_test) begin
+      if (order_round != ORDER_ROUNDS) fail($sformatf("%0d of %0d rounds ran", order_round,
+                                                      ORDER_ROUNDS));
+    end else if (!failed && unissued_test) begin
+      if (unissued_round != 2) fail($sformatf("%0d of 2 rounds ran", unissued_round));
     end else if (!failed && check_wrap) begin
       if (wrap_phase != 4) fail("the channel was never opened");
       else if (wrap_wait < STAMP_RANGE)
