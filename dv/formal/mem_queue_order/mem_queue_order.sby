@@ -1,16 +1,17 @@
 [tasks]
-depth4
-depth8
+slots4
+slots8
 
 [options]
 mode prove
+depth 2
 
 [engines]
-abc pdr
+smtbmc bitwuzla
 
 [script]
-depth4: read_slang --top mem_queue_order -G DEPTH=4 sch_mem_queue.v mem_queue_order.sv
-depth8: read_slang --top mem_queue_order -G DEPTH=8 sch_mem_queue.v mem_queue_order.sv
+slots4: read_slang --top mem_queue_order -G SLOTS=4 sch_mem_queue.v mem_queue_order.sv
+slots8: read_slang --top mem_queue_order -G SLOTS=8 sch_mem_queue.v mem_queue_order.sv
 prep -top mem_queue_order
 async2sync
 

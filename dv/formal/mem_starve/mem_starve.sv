@@ -1,6 +1,6 @@
 // Memory master read side: a mirror read waits at most STARVE_BOUND cycles plus one for each
-// slot, counting the cycles in which the AR register is free and no write is open or taken.
-// AR backpressure and open writes are free, so a read may wait past the stamp range.
+// slot, counting the cycles in which the AR register is free and no write of its own line is open
+// or taken. AR backpressure and the writes are free, so a read may wait past the stamp range.
 module mem_starve (
     clk,
     rst_n,
@@ -25,10 +25,10 @@ module mem_starve (
     min_mem_rd_buf,
     min_mem_rd_tag,
     min_mem_rd_class,
-    mem_wr_open,
-    mem_wr_lines,
-    mem_wr_new,
-    mem_wr_new_line,
+    wr_new,
+    wr_new_line,
+    wr_new_slot,
+    wr_retire,
     m_axi_arready,
     m_axi_rvalid,
     m_axi_rid,
@@ -66,10 +66,10 @@ module mem_starve (
   input logic [DBUF_W-1:0] min_mem_rd_buf;
   input logic [MEM_TAG_W-1:0] min_mem_rd_tag;
   input logic [MEM_CLASS_W-1:0] min_mem_rd_class;
-  input logic [MEM_WRITES-1:0] mem_wr_open;
-  input logic [MEM_WRITES*LINE_W-1:0] mem_wr_lines;
-  input logic mem_wr_new;
-  input logic [LINE_W-1:0] mem_wr_new_line;
+  input logic wr_new;
+  input logic [LINE_W-1:0] wr_new_line;
+  input logic [$clog2(MEM_WRITES)-1:0] wr_new_slot;
+  input logic [MEM_WRITES-1:0] wr_retire;
   input logic m_axi_arready;
   input logic m_axi_rvalid;
   input logic [AXI_ID_W-1:0] m_axi_rid;
@@ -105,6 +105,31 @@ module mem_starve (
   logic [ERR_ID_W-1:0] mem_rd_err_id;
   logic [STAMP_W-1:0] mem_now;
 
+  // Open writes as the write side keeps them: taken in any cycle into a slot that is not open,
+  // closed by their B in any later cycle
+  logic [MEM_WRITES-1:0] mem_wr_open;
+  logic [LINE_W-1:0] wr_line[MEM_WRITES];
+  logic [MEM_WRITES*LINE_W-1:0] mem_wr_lines;
+  logic mem_wr_new;
+  logic [LINE_W-1:0] mem_wr_new_line;
+  logic [MEM_WRITES-1:0] mem_wr_new_vec;
+  logic [MEM_WRITES-1:0] mem_wr_retire;
+  assign mem_wr_new = wr_new;
+  assign mem_wr_new_line = wr_new_line;
+  assign mem_wr_new_vec = wr_new ? MEM_WRITES'(1) << wr_new_slot : '0;
+  assign mem_wr_retire = wr_retire;
+  always_comb begin
+    for (int w = 0; w < MEM_WRITES; w++) mem_wr_lines[w*LINE_W+:LINE_W] = wr_line[w];
+  end
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mem_wr_open <= '0;
+    end else begin
+      mem_wr_open <= (mem_wr_open | mem_wr_new_vec) & ~mem_wr_retire;
+      if (wr_new) wr_line[wr_new_slot] <= wr_new_line;
+    end
+  end
+
   sch_mem_rd dut (
       .clk(clk),
       .rst_n(rst_n),
@@ -137,6 +162,8 @@ module mem_starve (
       .mem_wr_lines(mem_wr_lines),
       .mem_wr_new(mem_wr_new),
       .mem_wr_new_line(mem_wr_new_line),
+      .mem_wr_new_vec(mem_wr_new_vec),
+      .mem_wr_retire(mem_wr_retire),
       .m_axi_arvalid(m_axi_arvalid),
       .m_axi_arready(m_axi_arready),
       .m_axi_arid(m_axi_arid),
@@ -208,6 +235,8 @@ module mem_starve (
     if (rst_n) begin
       assume (ras_mem_starve_bound == bound);
       assume (!pipe_mem_rd_s4 || mem_pipe_rd_ok);
+      assume ((mem_wr_retire & ~mem_wr_open) == '0);
+      assume (!wr_new || !mem_wr_open[wr_new_slot]);
       if (m_axi_rvalid) begin
         assume (m_axi_rid < MEM_READS && issued[m_axi_rid[SLOT_W-1:0]]);
         assume (m_axi_rlast == second_beat[m_axi_rid[SLOT_W-1:0]]);
@@ -216,13 +245,22 @@ module mem_starve (
   end
 
   // Mirror reads waiting in their class queue, the counted cycles they waited and all cycles
-  // since they came, the latter held at its top value
+  // since they came, the latter held at its top value. A cycle counts for a read when AR is free
+  // and no write of its line is open or taken.
   localparam int ELAPSED_W = STAMP_W + 1;
   logic [MEM_READS-1:0] waiting;
   logic [$clog2(MEM_READS)+TIMER_W+1:0] waited[MEM_READS];
   logic [ELAPSED_W-1:0] elapsed[MEM_READS];
-  logic counted;
-  assign counted = (!m_axi_arvalid || m_axi_arready) && mem_wr_open == '0 && !mem_wr_new;
+  logic [MEM_READS-1:0] line_free;
+  logic [MEM_READS-1:0] counted;
+  always_comb begin
+    for (int s = 0; s < MEM_READS; s++) begin
+      line_free[s] = !(mem_wr_new && mem_wr_new_line == dut.rd_line_q[s]);
+      for (int w = 0; w < MEM_WRITES; w++)
+        if (mem_wr_open[w] && wr_line[w] == dut.rd_line_q[s]) line_free[s] = 1'b0;
+      counted[s] = (!m_axi_arvalid || m_axi_arready) && line_free[s];
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -233,7 +271,7 @@ module mem_starve (
       end
     end else begin
       for (int s = 0; s < MEM_READS; s++) begin
-        if (waiting[s] && counted) waited[s] <= waited[s] + 1'b1;
+        if (waiting[s] && counted[s]) waited[s] <= waited[s] + 1'b1;
         if (waiting[s] && elapsed[s] != '1) elapsed[s] <= elapsed[s] + 1'b1;
         if (dut.rd_ar_load && dut.rd_ar_slot == SLOT_W'(s)) waiting[s] <= 1'b0;
         if ((pipe_mem_rd_s4 && dut.rd_p_mirror_class && dut.rd_p_slot == SLOT_W'(s)) ||
@@ -252,91 +290,81 @@ module mem_starve (
     end
   end
 
-  // Helpers for the induction. The mirror queue holds exactly the waiting slots, oldest first,
-  // each stamped when it came, and an entry at position p has waited at most bound + slots - 1 - p
-  // counted cycles. A slot's half-lap count is the number of half-lap ends since it came, up to
-  // three, and below three the stamp age is still exact.
+  // Helpers for the induction. The mirror queue holds exactly the waiting slots. The age matrix
+  // orders the queued slots of both classes totally, and a waiting slot with p older waiting
+  // slots has waited at most bound + slots - 1 - p counted cycles. A slot's open-write bits are
+  // exactly the open writes of its line. A slot's half-lap count is the number of half-lap ends
+  // since it came, up to three, and below three the stamp age is still exact.
   localparam int HALF = 1 << (TIMER_W - 1);
-  localparam int PTR_W = $clog2(MEM_READS);
-  logic [PTR_W-1:0] position[MEM_READS];
-  logic [PTR_W-1:0] home_position[MEM_READS];
   logic [MEM_READS-1:0] queued;
-  logic [SLOT_W-1:0] slot[MEM_READS];
   logic [STAMP_W-1:0] age[MEM_READS];
   int laps[MEM_READS];
-  logic [$clog2(MEM_READS+1)-1:0] waiting_count;
+  int older[MEM_READS];
   logic [$clog2(MEM_READS+1)-1:0] busy_count;
   always_comb begin
-    waiting_count = '0;
     busy_count = '0;
     for (int k = 0; k < MEM_READS; k++) begin
-      position[k] = PTR_W'(k) - dut.u_mirror_queue.read_ptr;
-      home_position[k] = PTR_W'(k) - dut.u_home_queue.read_ptr;
-      queued[k] = position[k] < dut.u_mirror_queue.count;
-      slot[k] = dut.u_mirror_queue.entries[k][SLOT_W-1:0];
-      age[k] = mem_now - dut.u_mirror_queue.entries[k][SLOT_W+:STAMP_W];
+      queued[k] = dut.rd_home_queued[k] || dut.rd_mirror_queued[k];
+      age[k] = mem_now - dut.rd_stamp_q[k];
       begin
         int offset;
         int first;
-        offset = int'(dut.u_mirror_queue.entries[k][SLOT_W+:STAMP_W]) % HALF;
+        offset = int'(dut.rd_stamp_q[k]) % HALF;
         first = (offset == HALF - 1) ? HALF : HALF - 1 - offset;
-        laps[k] = (int'(elapsed[slot[k]]) >= first) ? (int'(elapsed[slot[k]]) - first) / HALF + 1 : 0;
+        laps[k] = (int'(elapsed[k]) >= first) ? (int'(elapsed[k]) - first) / HALF + 1 : 0;
       end
-      waiting_count += waiting[k];
+      older[k] = 0;
+      for (int j = 0; j < MEM_READS; j++) older[k] += (waiting[j] && dut.u_queue.older_q[k][j]) ? 1 : 0;
       busy_count += dut.rd_busy_q[k];
     end
   end
 
   always_comb begin
     if (rst_n) begin
-      assert (waiting_count == dut.u_mirror_queue.count);
-      assert (dut.u_mirror_queue.write_ptr == PTR_W'(dut.u_mirror_queue.read_ptr + dut.u_mirror_queue.count));
-      assert ((waiting & ~dut.rd_busy_q) == '0);
-      assert ((waiting & issued) == '0);
+      assert (waiting == dut.rd_mirror_queued);
+      assert ((dut.rd_home_queued & dut.rd_mirror_queued) == '0);
+      assert ((queued & ~dut.rd_busy_q) == '0);
+      assert ((queued & issued) == '0);
       assert ((issued & ~dut.rd_busy_q) == '0);
       assert (dut.rd_free_count_q == MEM_READS - busy_count);
       if (m_axi_arvalid) begin
         assert (m_axi_arid < MEM_READS && dut.rd_busy_q[m_axi_arid[SLOT_W-1:0]]);
-        assert (!issued[m_axi_arid[SLOT_W-1:0]] && !waiting[m_axi_arid[SLOT_W-1:0]]);
+        assert (!issued[m_axi_arid[SLOT_W-1:0]] && !queued[m_axi_arid[SLOT_W-1:0]]);
       end
       if (dut.rd_beat_valid) begin
         assert (dut.rd_beat_slot < MEM_READS && dut.rd_busy_q[dut.rd_beat_slot]);
-        assert (!waiting[dut.rd_beat_slot]);
+        assert (!queued[dut.rd_beat_slot]);
         assert (dut.rd_beat_last == !issued[dut.rd_beat_slot]);
       end
       for (int k = 0; k < MEM_READS; k++) begin
-        if (home_position[k] < dut.u_home_queue.count) begin
-          assert (dut.u_home_queue.entries[k] < MEM_READS);
-          assert (dut.rd_busy_q[dut.u_home_queue.entries[k]] && !waiting[dut.u_home_queue.entries[k]]);
-          assert (!issued[dut.u_home_queue.entries[k]]);
-          assert (!m_axi_arvalid || m_axi_arid != AXI_ID_W'(dut.u_home_queue.entries[k]));
-          for (int other = 0; other < MEM_READS; other++) begin
-            if (other != k && home_position[other] < dut.u_home_queue.count)
-              assert (dut.u_home_queue.entries[other] != dut.u_home_queue.entries[k]);
-          end
-        end
-      end
-      assert (dut.u_home_queue.write_ptr == PTR_W'(dut.u_home_queue.read_ptr + dut.u_home_queue.count));
-      assert (dut.u_home_queue.count <= MEM_READS);
-      for (int k = 0; k < MEM_READS; k++) begin
+        assert (!dut.u_queue.older_q[k][k]);
         if (queued[k]) begin
-          assert (slot[k] < MEM_READS && waiting[slot[k]]);
-          assert (waited[slot[k]] <= elapsed[slot[k]]);
-          assert (waited[slot[k]] <= bound + MEM_READS - 1 - position[k]);
-          if (dut.rd_lap_q[slot[k]] != 2'd3) begin
-            assert (int'(dut.rd_lap_q[slot[k]]) == laps[k]);
-            assert (int'(age[k]) == int'(elapsed[slot[k]]) + 1);
+          for (int w = 0; w < MEM_WRITES; w++)
+            assert (dut.rd_dep_q[k][w] == (mem_wr_open[w] && wr_line[w] == dut.rd_line_q[k]));
+          for (int j = 0; j < MEM_READS; j++) begin
+            if (j != k && queued[j]) begin
+              assert (dut.u_queue.older_q[k][j] != dut.u_queue.older_q[j][k]);
+              for (int m = 0; m < MEM_READS; m++) begin
+                if (m != k && m != j && queued[m] && dut.u_queue.older_q[k][j] &&
+                    dut.u_queue.older_q[j][m])
+                  assert (dut.u_queue.older_q[k][m]);
+              end
+            end
+          end
+        end else begin
+          assert (dut.rd_dep_q[k] == '0);
+        end
+        if (waiting[k]) begin
+          assert (waited[k] <= elapsed[k]);
+          assert (waited[k] <= bound + MEM_READS - 1 - older[k]);
+          if (dut.rd_lap_q[k] != 2'd3) begin
+            assert (int'(dut.rd_lap_q[k]) == laps[k]);
+            assert (int'(age[k]) == int'(elapsed[k]) + 1);
           end else begin
             assert (laps[k] >= 3);
           end
-          for (int other = 0; other < MEM_READS; other++) begin
-            if (other != k && queued[other]) begin
-              assert (slot[other] != slot[k]);
-              if (position[other] > position[k]) begin
-                assert (waited[slot[other]] <= waited[slot[k]]);
-                assert (elapsed[slot[other]] <= elapsed[slot[k]]);
-              end
-            end
+          for (int j = 0; j < MEM_READS; j++) begin
+            if (j != k && waiting[j] && dut.u_queue.older_q[k][j]) assert (elapsed[j] >= elapsed[k]);
           end
         end
       end
