@@ -610,30 +610,63 @@ memory again into the new line and forwards what it gets.
 Memory master
 =============
 
-``sch_mem`` is the AXI4 master with 32 reads and 16 writes open. It keeps
-same-line write order and holds a read of a line while a write of that line is
-open. Home requests go ahead of mirror requests, and a mirror request that has
-waited ``STARVE_BOUND`` cycles goes next. The wait is measured from a 21-bit
-cycle stamp taken when the request gets its slot, together with a per-slot
-count of half laps of that stamp, so a request held for more than 2^21 cycles
-(by AXI backpressure or by an open write of its line) still counts as starved
-rather than young again. Recovery reads for the partner go at home priority,
-because their latency is part of a target. A beat with RUSER poison, or an
-error response, marks the data buffer line poisoned and is logged. An idle
-``sch_mem`` loads its AR register straight from S4 so that a miss reaches AR in
-6 cycles.
+``sch_mem`` is the AXI4 master with 32 reads and 16 writes open. A request takes
+a read or write slot when it is accepted and keeps it until its last R beat or
+its B, and the slot number is the AXI ID. Each side keeps its waiting slots in
+two class queues, home and mirror. Recovery reads for the partner go in the
+home queue, because their latency is part of a target. Home requests go ahead
+of mirror requests, and a mirror request that has waited ``STARVE_BOUND``
+cycles goes next. A beat with RUSER poison, or an error response, marks the
+data buffer line poisoned and is logged.
 
 A write is open from the cycle ``sch_mem`` takes it on a request port until its
-B, whichever class queue it waits in. Each read candidate (the heads of both
-read class queues and the S4 read) is compared with the lines of the 16 write
-slots and with the write being taken in the same cycle, so a read and a write
-of one line taken together go write first. A home write held behind starved
-mirror writes therefore still holds a later home read of its line, and a
-mirror-role read waits for the mirror-role writes of its line in the same way.
-The rule starts when the write is taken. A write that is still waiting on a
-request port, because all 16 slots are in use, orders nothing, so a client
-that posts writes must itself hold reads of a line until that line's write has
-been taken.
+B, whichever class it belongs to. A read is blocked while any write of its line
+is open, and a write is blocked while an older write of its line is open. Each
+class issues its oldest request that is not blocked, so a request held by a
+write of its own line never holds up the requests behind it, and two writes of
+one line leave in the order they came. For example, take a mirror read of line
+X that waits for an open write of X, and a later mirror read of line Y. While
+home reads keep coming, the read of Y goes once it has waited
+``STARVE_BOUND`` cycles, and the read of X goes after the write's B, at once if
+it has waited that long by then.
+
+The wait is measured from a 21-bit cycle stamp taken when the request gets its
+slot, together with a per-slot count of half laps of that stamp, so a request
+held for more than 2^21 cycles (by AXI backpressure or by an open write of its
+line) still counts as starved rather than young again. The wait counts every
+cycle since the request was accepted, including those in which its line was
+blocked.
+
+Each side orders its slots with an age matrix. Row s has bit j set when slot j
+joined its queue before slot s. A joining slot sets its row to every other
+slot and clears its own column in the other rows, and the S4 read joins ahead
+of a tracker or mirror-role read taken in the same cycle. A class picks the
+eligible slot whose row has no bit among the eligible slots of that class.
+
+Each read slot keeps one bit per write slot for the open writes of its line.
+The bits are set when the read is taken, from the lines of the 16 write slots
+and of the write taken in the same cycle, and later whenever a write of its
+line is taken while it waits, by comparing the new write's line with every
+waiting read. A write's B clears its bit in every read slot. A write taken in
+the issue cycle is also compared directly, so a read and a write of one line
+taken together go write first. Each write slot keeps the same record of the
+older open writes of its line, taken when it is accepted. A home write held
+behind starved mirror writes therefore still holds a later home read of its
+line, and a mirror-role read waits for the mirror-role writes of its line in
+the same way. The rule starts when the write is taken. A write that is still
+waiting on a request port, because all 16 slots are in use, orders nothing, so
+a client that posts writes must itself hold reads of a line until that line's
+write has been taken.
+
+An idle ``sch_mem`` loads its AR register straight from S4 so that a miss
+reaches AR in 6 cycles. The S4 read goes straight to AR when AR is free, no
+mirror read is starved, no home read can go and no write of its line is open.
+Otherwise it joins the home queue.
+
+The longest path of the unit runs from a write request's valid through the
+same-cycle line compare, the mirror pick and its stamp check to the AR address
+register. ``make synth-units`` gives it 2 ps of slack at 2.5 ns by the layout
+estimate, so logic added on that path needs a register stage of its own.
 
 After the mirror role has been promoted (``min_promoted``), a home read or
 write of a line whose slice hash names the partner goes to the mirror region,

@@ -1307,8 +1307,15 @@ The slice has at most 32 reads and 16 writes open. IDs are chosen by the slice,
 and read data of different IDs may return in any order. The slice asserts
 ``m_axi_rready`` and ``m_axi_bready`` whenever it is out of reset. It keeps the
 order of writes to one line and does not read a line while a write of it is
-open. Home traffic goes ahead of mirror traffic, and a mirror request that has
-waited ``STARVE_BOUND`` cycles goes next.
+open. A write is open from the cycle the memory master accepts it until its B
+response, whether it is a home or a mirror write.
+
+Home traffic goes ahead of mirror traffic. Reads and writes of each class are
+issued oldest first among those whose line has no open write (for a write, no
+older open write), so a request that waits for a write of its own line does not
+hold up later requests of other lines. A mirror request whose line has no open
+write and that has waited ``STARVE_BOUND`` cycles since it was accepted goes
+next, ahead of home traffic.
 
 Reset
 =====
