@@ -420,9 +420,11 @@ module sch_mem_queue_chk #(
       home_model <= '0;
       mirror_model <= '0;
     end else begin
-      for (int s = 0; s < SLOTS; s++) begin
-        if (push_a[s]) joined[s] <= arrivals;
-        if (push_b[s]) joined[s] <= arrivals + 1;
+      if ((push_a | push_b) != '0) begin
+        for (int s = 0; s < SLOTS; s++) begin
+          if (push_a[s]) joined[s] <= arrivals;
+          if (push_b[s]) joined[s] <= arrivals + 1;
+        end
       end
       arrivals <= arrivals + 2;
       home_model <= (home_model & ~pop) | (push_a_mirror ? '0 : push_a) | (push_b_mirror ? '0 : push_b);
@@ -441,21 +443,40 @@ module sch_mem_queue_chk #(
     return result;
   endfunction
 
-  a_queue_members :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      home_queued == home_model && mirror_queued == mirror_model);
-  a_queue_push_free :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      ((push_a | push_b) & (home_queued | mirror_queued | pop)) == '0 && (push_a & push_b) == '0);
-  a_queue_pop_picked :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      pop == '0 || pop == home_pick || pop == mirror_pick);
-  a_queue_home_oldest :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      home_pick == oldest(home_queued & ~blocked));
-  a_queue_mirror_oldest :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      mirror_pick == oldest(mirror_queued & ~blocked));
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      a_queue_members :
+      assert (home_queued == home_model && mirror_queued == mirror_model)
+      else $error("queue members differ from the pushes and pops");
+      a_queue_push_free :
+      assert (((push_a | push_b) & (home_queued | mirror_queued | pop)) == '0 &&
+              (push_a & push_b) == '0)
+      else $error("push of a queued or popped slot");
+      a_queue_pop_picked :
+      assert (pop == '0 || pop == home_pick || pop == mirror_pick)
+      else $error("pop of a slot that was not picked");
+      if (home_queued != '0) begin
+        a_queue_home_oldest :
+        assert (home_pick == oldest(home_queued & ~blocked))
+        else $error("home pick %h is not the oldest eligible slot", home_pick);
+      end
+      if (mirror_queued != '0) begin
+        a_queue_mirror_oldest :
+        assert (mirror_pick == oldest(mirror_queued & ~blocked))
+        else $error("mirror pick %h is not the oldest eligible slot", mirror_pick);
+      end
+      if (home_queued == '0) begin
+        a_queue_home_empty :
+        assert (home_pick == '0)
+        else $error("home pick from an empty queue");
+      end
+      if (mirror_queued == '0) begin
+        a_queue_mirror_empty :
+        assert (mirror_pick == '0)
+        else $error("mirror pick from an empty queue");
+      end
+    end
+  end
 
 endmodule
 
@@ -504,29 +525,29 @@ module sch_mem_rd_chk (
   logic [46:0] line[MEM_READS];
   int waited[MEM_READS];
   int limit[MEM_READS];
-  logic [MEM_READS-1:0] counted;
 
-  always_comb begin
-    for (int s = 0; s < MEM_READS; s++) begin
-      counted[s] = rd_ar_free && !(mem_wr_new && mem_wr_new_line == line[s]);
-      for (int w = 0; w < MEM_WRITES; w++) begin
-        if (mem_wr_open[w] && mem_wr_lines[w*47+:47] == line[s]) counted[s] = 1'b0;
-      end
+  function automatic logic line_free(int s);
+    if (mem_wr_new && mem_wr_new_line == line[s]) return 1'b0;
+    for (int w = 0; w < MEM_WRITES; w++) begin
+      if (mem_wr_open[w] && mem_wr_lines[w*47+:47] == line[s]) return 1'b0;
     end
-  end
+    return 1'b1;
+  endfunction
 
-  // The bound register may change during a wait, and the largest value seen counts
+  // The bound register may change during a wait, and the largest value seen counts. Only
+  // waiting slots are looked at, which keeps the checker cheap in long simulations.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       waiting <= '0;
-      for (int s = 0; s < MEM_READS; s++) begin
-        waited[s] <= 0;
-        limit[s] <= 0;
-      end
     end else begin
       for (int s = 0; s < MEM_READS; s++) begin
-        if (waiting[s] && counted[s]) waited[s] <= waited[s] + 1;
-        if (waiting[s] && int'(ras_mem_starve_bound) > limit[s]) limit[s] <= int'(ras_mem_starve_bound);
+        if (waiting[s]) begin
+          a_mirror_wait_bound :
+          assert (waited[s] <= limit[s] + MEM_READS)
+          else $error("mirror read in slot %0d waited %0d counted cycles", s, waited[s]);
+          if (rd_ar_free && line_free(s)) waited[s] <= waited[s] + 1;
+          if (int'(ras_mem_starve_bound) > limit[s]) limit[s] <= int'(ras_mem_starve_bound);
+        end
         if (rd_ar_load && rd_ar_slot == 5'(s)) waiting[s] <= 1'b0;
         if (pipe_mem_rd_s4 && rd_p_mirror_class && rd_p_slot == 5'(s)) begin
           waiting[s] <= 1'b1;
@@ -543,16 +564,6 @@ module sch_mem_rd_chk (
       end
     end
   end
-
-  // One assertion over all slots
-  logic over;
-  always_comb begin
-    over = 1'b0;
-    for (int s = 0; s < MEM_READS; s++) over |= waiting[s] && waited[s] > limit[s] + MEM_READS;
-  end
-
-  a_mirror_wait_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) !over);
 
 endmodule
 

@@ -1779,9 +1779,11 @@ module tb_sch_mem;
 
   task automatic line_block_step();
     logic [KEY_W-1:0] k;
+    int index;
     if (wrap_phase >= 2 && block_homes < BLOCK_HOMES &&
         home_reads_waiting() < 12 && free_tags_home.size() > 0) begin
-      k = keys[2+int'(rnd()%(keys.size()-2))];
+      index = 2 + int'(rnd() % (keys.size() - 2));
+      k = keys[index];
       if (key_readable(k)) begin
         void'(launch_op(K_HRD, k, -1, 0, 1'b0));
         block_homes++;
