@@ -94,7 +94,6 @@ module sch_ingress (
   `include "sch_params.vh"
   `include "sch_msg.vh"
   `include "sch_regs.vh"
-  `include "sch_hash.vh"
 
   parameter MIRROR_EN = 1;
   parameter AMO_EN = 1;
