@@ -4,7 +4,8 @@
 // that follows. An entry with an uncorrectable error reads as empty and marks its set lost, and
 // every entry of that set is written with the lost bit until the next clear walk. The walk runs
 // after reset and again when asked, one set per cycle. Each row also keeps one owned bit per way
-// under a parity bit, so that a lost way can still be told owned or not.
+// under a SECDED code of its own, so that a lost way can still be told owned or not. When that
+// code is uncorrectable too, every lost way of the row is taken as not owned, so Handover waits.
 
 module sch_min_shadow (
     clk,
@@ -58,9 +59,13 @@ module sch_min_shadow (
   localparam ENTRY_W = SHD_TAG_LSB + TAG_W;
   localparam CODE_W = ENTRY_W + entry_check_bits(ENTRY_W) + 1;
   localparam ROW_BITS = SF_WAYS * CODE_W;
-  localparam OWNED_LSB = ROW_BITS;
-  localparam PARITY_BIT = OWNED_LSB + SF_WAYS;
-  localparam RAM_W = PARITY_BIT + 1;
+  localparam OWNED_CHECK_W = entry_check_bits(SF_WAYS);
+  localparam OWNED_HAM_W = SF_WAYS + OWNED_CHECK_W;
+  localparam OWNED_CODE_W = OWNED_HAM_W + 1;
+  localparam OWNED_CHECK_LSB = ROW_BITS;
+  localparam OWNED_LSB = OWNED_CHECK_LSB + OWNED_CHECK_W;
+  localparam OWNED_PARITY_BIT = OWNED_LSB + SF_WAYS;
+  localparam RAM_W = OWNED_PARITY_BIT + 1;
   localparam [SET_W-1:0] LAST_SET = {SET_W{1'b1}};
 
   input clk;
@@ -138,10 +143,28 @@ module sch_min_shadow (
     end
   endgenerate
 
-  assign write_row[OWNED_LSB+:SF_WAYS] = write_owned;
-  assign write_row[PARITY_BIT] = ^write_owned;
+  wire [OWNED_CODE_W-1:0] write_owned_code;
+  sch_secded_enc #(
+      .DATA_W(SF_WAYS)
+  ) u_owned_enc (
+      .data(write_owned),
+      .code(write_owned_code)
+  );
 
-  // The walk writes the code of an all-zero entry, which is invalid
+  // Owned code in the row: Hamming checks, then the owned bits in way order, then the overall
+  // parity. Hamming position p holds data bit p - clog2(p + 1) - 1 when p is no power of two.
+  generate
+    for (g = 1; g <= OWNED_HAM_W; g = g + 1) begin : g_owned_write
+      if ((g & (g - 1)) == 0) begin : g_check
+        assign write_row[OWNED_CHECK_LSB+$clog2(g)] = write_owned_code[g-1];
+      end else begin : g_data
+        assign write_row[OWNED_LSB+g-$clog2(g+1)-1] = write_owned_code[g-1];
+      end
+    end
+  endgenerate
+  assign write_row[OWNED_PARITY_BIT] = write_owned_code[OWNED_HAM_W];
+
+  // The walk writes the code of an all-zero entry, which is invalid, and no owned way
   wire [CODE_W-1:0] invalid_code;
   sch_secded_enc #(
       .DATA_W(ENTRY_W)
@@ -161,7 +184,7 @@ module sch_min_shadow (
       .en(ram_write || eng_shd_rd_valid),
       .we(ram_write),
       .addr(shd_walking ? walk_set : (eng_shd_wr_valid ? eng_shd_wr_set : eng_shd_rd_set)),
-      .wdata(shd_walking ? {1'b0, {SF_WAYS{1'b0}}, {SF_WAYS{invalid_code}}} : write_row),
+      .wdata(shd_walking ? {{OWNED_CODE_W{1'b0}}, {SF_WAYS{invalid_code}}} : write_row),
       .rdata(read_row)
   );
 
@@ -227,31 +250,55 @@ module sch_min_shadow (
     end
   end
 
-  // Owned bits of the lost ways. After a parity error, an owned bit that disagrees with its good
-  // entry is the bad one, and the rest can be trusted. Otherwise the bad bit may be a lost way's,
-  // so every lost way is taken as owned and Handover does not wait for it.
-  wire [SF_WAYS-1:0] owned_s2 = read_row[OWNED_LSB+:SF_WAYS];
-  wire owned_bad_s2 = ^read_row[PARITY_BIT:OWNED_LSB];
+  // Owned bits of the lost ways
+  wire [OWNED_CODE_W-1:0] read_owned_code;
+  generate
+    for (g = 1; g <= OWNED_HAM_W; g = g + 1) begin : g_owned_read
+      if ((g & (g - 1)) == 0) begin : g_check
+        assign read_owned_code[g-1] = read_row[OWNED_CHECK_LSB+$clog2(g)];
+      end else begin : g_data
+        assign read_owned_code[g-1] = read_row[OWNED_LSB+g-$clog2(g+1)-1];
+      end
+    end
+  endgenerate
+  assign read_owned_code[OWNED_HAM_W] = read_row[OWNED_PARITY_BIT];
+
+  wire [SF_WAYS-1:0] owned_s2;
+  wire owned_single_s2;
+  wire owned_bad_s2;
+  sch_secded_dec #(
+      .DATA_W(SF_WAYS)
+  ) u_owned_dec (
+      .code(read_owned_code),
+      .data(owned_s2),
+      .single_error(owned_single_s2),
+      .double_error(owned_bad_s2)
+  );
+
+  // Uncorrectable owned bits count no lost way as owned. Handover may then wait for a victim that
+  // never comes, but it can never retire ahead of a good owned entry.
+  wire [SF_WAYS-1:0] lost_owned_s2 = double_s2 & owned_s2 & {SF_WAYS{!owned_bad_s2}};
+
+  // verilator lint_off UNUSEDSIGNAL
+  // Read by the bound checker only
   wire [SF_WAYS-1:0] entry_owned_s2;
+  // verilator lint_on UNUSEDSIGNAL
   generate
     for (g = 0; g < SF_WAYS; g = g + 1) begin : g_owned
       assign entry_owned_s2[g] = fixed_s2[g*ENTRY_W+SHD_VALID_BIT] &&
           fixed_s2[g*ENTRY_W+SHD_OWNED_BIT];
     end
   endgenerate
-  wire owned_located_s2 = |(~double_s2 & (owned_s2 ^ entry_owned_s2));
-  wire [SF_WAYS-1:0] lost_owned_s2 = double_s2 &
-      (owned_s2 | {SF_WAYS{owned_bad_s2 && !owned_located_s2}});
 
   // Error report: the lowest way with the worst error
   wire [SF_WAYS-1:0] errors_s2 = single_s2 | double_s2;
   wire [SF_WAYS-1:0] report_s2 = (|double_s2) ? double_s2 : single_s2;
-  wire [WAY_W-1:0] report_way_s2;
+  wire [  WAY_W-1:0] report_way_s2;
   // Only the tag of the reported entry is used
   // verilator lint_off UNUSEDSIGNAL
   wire [ENTRY_W-1:0] report_entry_s2;
   // verilator lint_on UNUSEDSIGNAL
-  wire [TAG_W-1:0] report_tag_s2 = report_entry_s2[SHD_TAG_LSB+:TAG_W];
+  wire [  TAG_W-1:0] report_tag_s2 = report_entry_s2[SHD_TAG_LSB+:TAG_W];
 
   // verilator lint_off PINCONNECTEMPTY
   sch_lowest_set #(
@@ -281,7 +328,7 @@ module sch_min_shadow (
       shd_eng_lost <= lost_s2;
       shd_eng_err_single <= |single_s2;
       shd_eng_err_double <= |double_s2;
-      shd_eng_owned_err <= owned_bad_s2;
+      shd_eng_owned_err <= owned_single_s2 || owned_bad_s2;
     end
   end
 
