@@ -876,17 +876,19 @@ last cycle, corrected, and the error is logged. An uncorrectable entry reads
 as empty and sets the lost bit in every entry of its set, which then fails
 every Fill and Fetch of the set until the next clear walk.
 
-Each row also holds one owned bit per way (valid and owned) under a parity
-bit, 17 bits beside the entries, so that we can still tell whether a lost
-entry was owned. The bits are rewritten from the entries with every row write,
-and a row whose parity fails is written back when it is read, without an
-event. If the parity fails in a row that has also lost an entry, an owned bit
-that disagrees with its good entry must be the bad one, and the other bits are
-taken as read. If none disagrees, the bad bit may be the lost way's own, and
-every lost way of the row is taken as owned. Handover then does not wait for
-it, as for any lost entry that may have named an owner. The price is that a
-lost invalid way whose own owned bit (or the parity bit) has failed as well
-lets one owned entry elsewhere go unwaited.
+Each row also holds one owned bit per way (valid and owned) under a SECDED code
+of its own, so that we can still tell whether a lost entry was owned. The bits
+are rebuilt from the entries with every row write, and a row whose owned bits
+have an error is written back when it is read, without an event. Their decoder
+runs in the correction stage beside the entries' decoders and does not depend
+on them. A single error is corrected, and a lost way then counts as owned
+exactly when its corrected bit says so. When the owned bits are uncorrectable,
+no lost way of that read is counted as owned. Handover then waits for every
+good owned entry, and, if a lost entry was owned, for good. We chose the wait
+over an early retire because an early retire promotes a stale mirror copy
+silently, while a Handover that does not finish is seen by software
+(``IRQ.MIRROR_TIMEOUT`` at the old home). The owned bits are stored in way
+order with their check bits around them, so a row dump reads directly.
 
 The receiver counts the owned entries it writes and the owned ways it loses.
 A lost entry reads as empty, so it is never taken off the first count, and

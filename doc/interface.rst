@@ -1994,8 +1994,55 @@ cleared (after Stop, or by reset). In a lost set:
   as ``MIRROR_FILL_FAIL``, because the mirror copy may be stale. The home then
   acts as for a poisoned mirror copy (see `Mirror fills`_ and `Poison
   recovery`_).
-* Handover does not wait for a victim of the owner that a lost entry may have
-  named.
+* Handover does not wait for the victim of an owner that a lost entry named,
+  and still waits for every good entry that names an owner (see below).
+
+Each row also keeps one owned bit per way, set while that way's entry is valid
+and names an owner, and these 16 bits are kept under SECDED of their own, with
+the same Hamming code and overall parity as the entries. In the shadow RAM row
+the entries' code words come first (way 0 lowest), followed by the 5 Hamming
+check bits of the owned bits, the owned bits in way order and their parity bit
+on top, 22 bits in all. The owned bits are rebuilt from the entries whenever
+the row is written. When an entry is lost, its owned bit tells Handover whether
+the lost way named an owner. A lost way whose owned bit is set is counted as
+owned, so Handover goes without that owner's victim, and a lost way whose bit
+is clear is not counted. For example, if agent 8 owns line C and an invalid way
+of the same set is lost, Handover still waits for agent 8's VictimWB of C.
+
+An error in the owned bits is handled as follows. The row is written back with
+the owned bits rebuilt, and no event is logged for the owned bits themselves.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Faults in a row's owned bits
+     - Result
+   * - One
+     - Corrected. Each lost way of the row counts as owned exactly when its
+       corrected owned bit is set.
+   * - Two
+     - Detected. No lost way found by that read counts as owned, so Handover
+       never retires ahead of a good owned entry. A row with no lost entry
+       loses nothing. If a lost way of the row did name an owner, Handover
+       never retires (see below).
+
+Some faults are not covered:
+
+* An uncorrectable entry whose owned bit is set, read together with two faults
+  in its row's owned bits, is counted as not owned. Handover then waits for a
+  victim that the mirror can no longer match to an entry, so it is never
+  retired and the old home keeps answering Retry for its range until the pair
+  is reset. The old home raises ``IRQ.MIRROR_TIMEOUT`` as for a partner that
+  stopped answering, and the mirror logs only the ``SF_UNCORRECTABLE`` event of
+  the entry.
+* Three or more faults in a row's owned bits can be miscorrected or missed. A
+  lost invalid way can then count as owned, and Handover can retire before the
+  victim of a good owned entry is written, so the promoted slice can serve a
+  stale line. A lost owned way can also count as not owned, with the outcome of
+  the first case.
+* The owned bits are corrected only when a record or victim check reads the
+  row. Single faults that build up in a row that is not read meanwhile
+  therefore act as the multiple faults above.
 
 Turning mirroring off and abort
 -------------------------------
