@@ -85,7 +85,7 @@ The `make synth` figure is a synthesis estimate with buffering assumed, because 
 ## Known issues
 
 - `top/mirror_soak_memory_starved` fails its request bound of 20,000 cycles, after two attempts to meet it. With every mirror-region write held 64 cycles at AW, each slice completes about one request per 50 cycles while up to 256 can be open at it, so the median request takes about 11,000 cycles and about 2% take longer than 20,000, most of that time held in the retry list, which serves agents in turn rather than oldest first. A refused resend waits in its park entry under a resource claim, so no request is answered Retry twice outside a failover drain (`top/mirror_retry_once`).
-- `sch_min/owned_bit_double` fails. Each shadow row keeps its ways' owned bits under one parity bit, so that Handover waits for every good owned entry and only for those. When an invalid way is lost to an uncorrectable error and its own owned bit (or the parity bit) fails as well, the receiver cannot tell it from a lost owned way and counts it as owned, so Handover can retire before one good entry's victim is written and the promoted slice can serve a stale line. A single fault in either the entries or the owned bits is handled.
+- A shadow row's owned bits are under SECDED, so a single fault there is corrected and two are detected ("Scilla-HN interface", "Shadow directory errors"). When two faults in the owned bits meet an uncorrectable owned entry of the same row, the lost way is counted as not owned, and Handover never retires, so the failover hangs with the old home answering Retry until the pair is reset. Three or more faults in the owned bits can let Handover retire early. The owned bits are corrected only when their row is read, so single faults can build up in a row that is not read. No test injects two faults in the owned bits yet.
 - An abort relies on software for two things that the slice cannot see ("Scilla-HN interface", "Fills at an abort" and "Turning mirroring off and abort"). A partner that sends FillData so late that the requester's CompAck reaches the home after the fill wait gives the requester a second answer, so a stopped partner must be reset well within `MIRROR_TIMEOUT` cycles of the abort. A partner that is still running after an abort that dropped its Stop must be reset before mirroring is turned on again.
 - `sch_mem/mem_read_line_block` fails. Mirror reads leave their queue in order, so a mirror read behind an older one that waits for an open write of its own line waits too, and home reads can pass it for longer than `STARVE_BOUND`. The wait ends when that write completes, so it is bounded by the memory's write response, not by `STARVE_BOUND`. Issuing the oldest mirror request whose line is free would close it. The same holds for mirror writes.
 - A failover started at both slices of a pair before either hands over is not detected and its outcome is not defined ("Scilla-HN interface", "Failover"). No test runs it.
