@@ -377,7 +377,7 @@ RSP flit (165 bits)
      - ERR_RESP with wrong home: the node id of the home of the address
    * - ``RSP_CREDITS``
      - [100:95]
-     - MirrorAck: number of records retired (1 to 32)
+     - MirrorAck, HandoverRefused: number of records retired (1 to 32)
    * - ``RSP_VALUE``
      - [164:101]
      - AMO_RESP: old value of the word
@@ -617,6 +617,11 @@ Codes 0 and 8 to 15 are not used.
      - 12
      - home to agent
      - WrIO written to memory
+   * - HandoverRefused
+     - 13
+     - mirror to home
+     - Handover not taken because the mirror's own failover goes on.
+       ``RSP_CREDITS`` records retired, Handover the last of them.
 
 .. list-table:: DAT opcodes
    :header-rows: 1
@@ -677,7 +682,7 @@ Fields of each message
 The answer to a request carries the request's ``TXN``, with ``SRC`` the sender
 and ``TGT`` the destination node. The answers to a snoop carry the snoop's
 ``XID``. Every flit about a request or a line carries its address. Stop,
-Handover and MirrorAck carry none.
+Handover, MirrorAck and HandoverRefused carry none.
 
 .. list-table::
    :header-rows: 1
@@ -717,7 +722,7 @@ Handover and MirrorAck carry none.
      - TXN, VALUE, POISON
    * - ERR_RESP
      - TXN, ERR, NODE (wrong home only)
-   * - MirrorAck
+   * - MirrorAck, HandoverRefused
      - CREDITS
    * - FillFail
      - XID
@@ -1404,12 +1409,12 @@ ignored. Reserved bits read as zero.
      - 0x030
      - W1C
      - 0
-     - Interrupt causes, bits 7:0
+     - Interrupt causes, bits 8:0
    * - ``IRQ_ENABLE``
      - 0x034
      - RW
      - 0
-     - Interrupt enables, bits 7:0
+     - Interrupt enables, bits 8:0
    * - ``ERRLOG_STATUS``
      - 0x040
      - RO, W1C
@@ -1545,7 +1550,8 @@ them are ignored.
        cleared when Stop is retired or the drain is aborted)
    * - ``FAILOVER_DRAINING``
      - 3
-     - The failover drain is running
+     - The failover drain is running, from the start until the handover, a
+       refusal or an abort
    * - ``HANDED_OVER``
      - 4
      - This slice has handed its range to its partner
@@ -1594,6 +1600,10 @@ them are ignored.
    * - ``MIRROR_OFF_DONE``
      - 7
      - Turning mirroring off ended, normally or by abort
+   * - ``FAILOVER_REFUSED``
+     - 8
+     - A failover drain ended as a refused start (see `Failover at both
+       slices`_). A start that is ignored raises only ``ERR_LOGGED``.
 
 Error log
 ---------
@@ -1640,7 +1650,8 @@ The first event after ``FIRST_CLEAR`` (or reset) is also kept in the
      - Node involved (requester, sender of the message or partner)
    * - ``ID``
      - 23:16
-     - Tracker or eviction id, or the offending opcode for a message error
+     - Tracker or eviction id, the offending opcode for a message error, or
+       the reason of a ``FAILOVER_REFUSED`` (table below)
 
 .. list-table:: ``ECC_INJECT`` fields
    :header-rows: 1
@@ -1728,7 +1739,7 @@ bits above them. Its width depends on ``SF_SETS`` (79 bits at 2048 sets, with a
      - Memory write response not OKAY
    * - ``FAILOVER_REFUSED``
      - 18
-     - Failover start ignored (see `Failover`_)
+     - Failover start ignored, or failover drain ended as a refused start
 
 .. list-table:: Error response codes (``RSP_ERR``)
    :header-rows: 1
@@ -1752,6 +1763,25 @@ bits above them. Its width depends on ``SF_SETS`` (79 bits at 2048 sets, with a
    * - ``DISABLED``
      - 4
      - AMO sent to a build without atomics
+
+A ``FAILOVER_REFUSED`` event names the partner in ``NODE`` and carries a zero
+address. Its ``ID`` tells a start that never ran from a drain that ended
+without a handover.
+
+.. list-table:: ``FAILOVER_REFUSED`` reasons
+   :header-rows: 1
+   :widths: 8 92
+
+   * - ``ID``
+     - Reason
+   * - 0
+     - The start was ignored because the start conditions did not hold (see
+       `Failover`_). Nothing changed.
+   * - 1
+     - The partner answered this slice's Handover with HandoverRefused
+   * - 2
+     - The drain was ended before Handover was queued, because the mirror
+       role took the partner's Handover
 
 Failover is started by ``CTRL.FAILOVER_START`` or, when ``ERR_THRESHOLD`` is not
 zero, by any of the counters of ``MEM_POISON``, ``MEM_SLVERR`` or
@@ -1779,8 +1809,9 @@ numbered by ``SNP_SEQ`` (0 after reset and after each turn-on, then one more per
 record, modulo 64). At most 32 records may be sent and not yet retired (the
 window). The mirror takes records in sequence order, retires them in that order
 and returns MirrorAck on RSP with ``RSP_CREDITS`` the number retired since its
-last MirrorAck. A snoop or grant that a record describes is sent only once the
-record is queued at the home, behind every earlier record. The record may still
+last MirrorAck (or HandoverRefused, see `Failover at both slices`_). A snoop or
+grant that a record describes is sent only once the record is queued at the
+home, behind every earlier record. The record may still
 wait there for window credit, so a snoop or grant can reach the agent, and the
 writeback copy it causes can reach the mirror, ahead of the record itself. The
 mirror keeps such early copies until their record arrives. HomeData leaves the
@@ -1846,7 +1877,9 @@ logged as ``RSP_UNEXPECTED``, and only the count is retired. For example, with
      - Retire after every earlier record, then drop late writeback copies
    * - Handover
      - The failover drain has ended
-     - Retire after every earlier record and memory write, then promote
+     - Retire after every earlier record and memory write, then promote, or
+       refuse or hold it while the mirror's own failover is under way (see
+       `Failover at both slices`_)
 
 The shadow entry of a line exists while the line is Exclusive at the home and
 the mirror copy is stale. It is at the home's SF set and way, so the shadow
@@ -2086,7 +2119,7 @@ Failover
 Failover is started at the home whose memory is failing. The home sets
 ``STATUS.FAILOVER_DRAINING``, answers every new request for its range with
 Retry, answers every request held in its retry list with Retry, and replays
-nothing and sends no RetryGrant until the handover is done. A resend that
+nothing and sends no RetryGrant until the failover has ended. A resend that
 arrives during the drain is answered Retry as well, and its reservation is
 released. CleanEvicts and writebacks are taken as usual, and parked requests
 and open transactions run to their end. Mirroring stays active during the
@@ -2105,8 +2138,10 @@ earlier record.
 
 The mirror retires Handover once it has applied every earlier record, has
 taken every VictimWB that a shadow entry still waits for (as for ordering rule
-3) and its memory writes are done. It then sets ``STATUS.PROMOTED`` and from
-then on is home for the old home's range as well as its own:
+3) and its memory writes are done. When its own failover is not under way it
+then accepts the Handover. It sends the MirrorAck that counts Handover, sets
+``STATUS.PROMOTED`` and from then on is home for the old home's range as well
+as its own:
 
 * Its hash check accepts addresses whose slice hash names either slice.
 * Lines of the old home's range are kept in its mirror region (``addr[52]``
@@ -2117,41 +2152,42 @@ then on is home for the old home's range as well as its own:
   ``CTRL.MIRROR_ON`` (which then reads as zero), because its partner can no
   longer hold a copy.
 
-The old home, on the MirrorAck of Handover, sets ``STATUS.HANDED_OVER``, clears
-``FAILOVER_DRAINING`` and ``MIRROR_ACTIVE`` and ``CTRL.MIRROR_ON``, raises
-``IRQ.FAILOVER_DONE`` and lets its retry list run again. Every agent that was
-answered Retry therefore gets its RetryGrant in turn, and its resend, like
-every later request for the former range, is answered with ERR_RESP
-``WRONG_HOME`` naming the partner (see `Request checks`_). The reservation of
-such a resend is released with the answer. ``HANDED_OVER`` and ``PROMOTED`` stay
-set until reset, and a slice with either set ignores a write that sets
-``CTRL.MIRROR_ON``, because the pair no longer has two working memories. The
-old home keeps its mirror role until the promoted slice's drain has retired
-Stop.
+Until the answer to its Handover arrives, the old home keeps its range and
+answers it with Retry as during the drain. On the MirrorAck of Handover it sets
+``STATUS.HANDED_OVER``, clears ``FAILOVER_DRAINING`` and ``MIRROR_ACTIVE`` and
+``CTRL.MIRROR_ON``, raises ``IRQ.FAILOVER_DONE`` and lets its retry list run
+again. Every agent that was answered Retry therefore gets its RetryGrant in
+turn, and its resend, like every later request for the former range, is
+answered with ERR_RESP ``WRONG_HOME`` naming the partner (see `Request
+checks`_). The reservation of such a resend is released with the answer.
+``HANDED_OVER`` and ``PROMOTED`` stay set until reset, and a slice with either
+set ignores a write that sets ``CTRL.MIRROR_ON``, because the pair no longer has
+two working memories. The old home keeps its mirror role until the promoted
+slice's drain has retired Stop.
 
 A failover start (a ``CTRL.FAILOVER_START`` write or the error threshold) is
-ignored and logged as ``FAILOVER_REFUSED`` unless ``STATUS.MIRROR_ACTIVE`` is
-set, ``MIRROR_DRAINING`` and ``FAILOVER_DRAINING`` are clear, and the slice has
-neither handed over nor been promoted. A second failover, one started while
-mirroring is off or being turned off, and one started in either slice of a
-pair that has already failed over are therefore all refused. Failover is
-started at one slice of a pair at a time. A start at each slice of a pair
-before either has handed over is not detected, because neither slice sees the
-other's drain, and its outcome is not defined. ``CTRL.MIRROR_ON``
-cleared during the failover drain has no effect, because the handover turns
-mirroring off.
+ignored and logged as ``FAILOVER_REFUSED`` (``ID`` 0) unless
+``STATUS.MIRROR_ACTIVE`` is set, ``MIRROR_DRAINING`` and ``FAILOVER_DRAINING``
+are clear, and the slice has neither handed over nor been promoted. A second
+failover, one started while mirroring is off or being turned off, and one
+started in either slice of a pair that has already failed over are therefore
+all refused. A failover started at both slices of a pair follows `Failover at
+both slices`_. ``CTRL.MIRROR_ON`` cleared during the failover drain has no
+effect while the drain runs. If the slice hands over, the handover turns
+mirroring off anyway. If the drain ends as a refused start, the clear takes
+effect then and starts the mirroring drain.
 
 If the partner stops answering during the drain (``IRQ.MIRROR_TIMEOUT``),
 software can write ``CTRL.MIRROR_ABORT``. The abort acts as for the mirroring
 drain (awaited MirrorAcks count as received, open Fetches become home reads,
-open Fills end as in `Fills at an abort`_, and ``MIRROR_ABORT`` is logged), and it also ends the failover without a
-handover. ``FAILOVER_DRAINING``, ``MIRROR_ACTIVE`` and ``CTRL.MIRROR_ON`` clear,
-``IRQ.MIRROR_OFF_DONE`` is raised and ``FAILOVER_DONE`` is not, the SF walk
-stops, and the slice stays home for its range with mirroring off. Its retry
-list runs again, so the retried agents are granted and served here. Once the
-Handover record has been sent the abort is ignored and the home keeps waiting
-for its MirrorAck, because the partner may already be promoting and a record
-on its way cannot be called back.
+open Fills end as in `Fills at an abort`_, and ``MIRROR_ABORT`` is logged), and
+it also ends the failover without a handover. ``FAILOVER_DRAINING``,
+``MIRROR_ACTIVE`` and ``CTRL.MIRROR_ON`` clear, ``IRQ.MIRROR_OFF_DONE`` is
+raised and ``FAILOVER_DONE`` is not, the SF walk stops, and the slice stays home
+for its range with mirroring off. Its retry list runs again, so the retried
+agents are granted and served here. Once the Handover record has been sent the
+abort is ignored and the home keeps waiting for the answer, because the partner
+may already be promoting and a record on its way cannot be called back.
 
 A reset of either slice during the drain follows the rule for mirroring: the
 drain is aborted at the old home first, and then either slice may be reset
@@ -2160,6 +2196,118 @@ drain is aborted at the old home first, and then either slice may be reset
 for its own range only. A slice that has handed over must therefore not be
 reset while its partner is promoted, because it would then be home for its old
 range again beside the partner.
+
+Failover at both slices
+-----------------------
+
+Software that reacts to memory errors on both sides of a pair can start a
+failover at both slices, at once or one after the other. Only one of them may
+hand over, and we let the slice with the lower slice id win. A slice's own
+failover is *under way* from the cycle in which its start is taken until it
+ends by the handover, by a refusal or by an abort. When the partner's Handover
+retires at the mirror, the mirror answers it by its own failover in that cycle:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Own failover of the mirror
+     - Answer to the partner's Handover
+   * - Not under way
+     - Accept. Promote and count Handover in a MirrorAck, as in `Failover`_.
+   * - Under way, own slice id lower than the partner's
+     - Refuse. No promotion, one HandoverRefused instead of the MirrorAck.
+   * - Under way, own slice id higher than the partner's
+     - Yield. Hold Handover until the own failover has ended as a refused
+       start, then accept.
+
+A refusing mirror sends one HandoverRefused to the partner, in place of the
+MirrorAck that would have counted Handover. Its ``RSP_CREDITS`` is the number of
+records retired and not yet acknowledged, Handover included, so it empties the
+home's window. The mirror keeps its shadow directory and takes the next
+record of the stream, whose ``SNP_SEQ`` follows that of Handover.
+
+The home whose Handover is refused keeps its range. It retires the credits,
+clears ``FAILOVER_DRAINING``, logs ``FAILOVER_REFUSED`` with ``ID`` 1, raises
+``IRQ.FAILOVER_REFUSED`` and lets its retry list run, so every agent that was
+answered Retry gets its RetryGrant and is served here. Mirroring stays active
+as it was before the start, with ``CTRL.MIRROR_ON`` set, and the next record
+carries the ``SNP_SEQ`` after that of Handover. ``FAILOVER_DRAINING`` clears at
+most 40 cycles after the HandoverRefused is taken from ``rsp_in``. The SF holds
+no line at that point and fills again with the requests that follow.
+
+A HandoverRefused is taken only while the home waits for the answer to a
+Handover that has left, and only when its ``RSP_CREDITS`` equals the number of
+records sent and not yet retired. Any other HandoverRefused is logged as
+``RSP_UNEXPECTED`` and changes nothing.
+
+A yielding mirror holds the partner's Handover without retiring it, and its home
+ends its own failover as a refused start first:
+
+* If its own Handover record has not been queued yet, the home ends the drain
+  at once. The SF walk stops as at an abort, records already queued are sent as
+  usual, ``FAILOVER_DRAINING`` clears, ``FAILOVER_REFUSED`` is logged with
+  ``ID`` 2, ``IRQ.FAILOVER_REFUSED`` is raised and the retry list runs again.
+  Mirroring stays active.
+* If its own Handover record has been queued, it cannot be called back. The
+  partner, whose failover is under way and whose slice id is lower, will refuse
+  it, and the home ends its failover on that HandoverRefused as above (``ID``
+  1).
+
+Once the own failover has ended, the mirror accepts the partner's Handover and
+is promoted, and the promotion turns its own mirroring off by a drain as for any
+promoted slice. A start taken in the cycle in which the partner's Handover
+retires counts as under way, so the mirror yields and the new drain ends at
+once (``ID`` 2). The same holds for a start taken while the mirror still holds
+that Handover. A start after the accept is ignored (``ID`` 0), because the
+slice is promoted.
+
+A failover started at both slices, at once or skewed by any time, therefore
+completes for the lower slice id alone whenever both starts are taken before
+either Handover has been accepted. Every range has exactly one home at every
+moment, because a home whose Handover waits for its answer still holds its
+range. In the table, slice L has the lower slice id and slice H the higher.
+
+.. list-table:: Outcomes of a failover started at both slices
+   :header-rows: 1
+   :widths: 26 44 30
+
+   * - Starts
+     - Sequence
+     - Outcome
+   * - Same cycle, or skewed by a few cycles or a few hundred cycles, either
+       slice first
+     - Both drain. If H's Handover retires at L first, L refuses it and H
+       serves its range again. If L's Handover retires at H first, H yields
+       and ends its drain (or waits for the refusal of a Handover it has
+       queued). L's Handover is then accepted.
+     - L handed over, ``IRQ.FAILOVER_DONE``. H promoted, home of both
+       ranges, ``FAILOVER_REFUSED`` (``ID`` 1 or 2) and
+       ``IRQ.FAILOVER_REFUSED``.
+   * - H first, skewed by a whole drain (H's Handover has left and is not yet
+       retired at L when L's start is taken)
+     - L refuses H's Handover. H serves its range again while L drains, and
+       then accepts L's Handover.
+     - As above, ``ID`` 1 at H
+   * - Crossing Handovers (both queued or in flight)
+     - L refuses H's Handover. H holds L's Handover until that refusal has
+       ended its own failover, then accepts it.
+     - As above, ``ID`` 1 at H
+   * - The second start comes after the first Handover was accepted
+     - The first failover completes as a single one. The second slice is
+       promoted and its start is ignored.
+     - First slice handed over, second promoted and ``FAILOVER_REFUSED``
+       (``ID`` 0)
+   * - L's failover is aborted before its Handover left, after L refused H's
+       Handover
+     - Both drains end without a handover.
+     - Each slice home for its own range. Mirroring off at L and on at H.
+
+A refused failover leaves the slice able to start a failover again later,
+under the usual start conditions. When the partner goes on to hand over, as in
+the first three rows, the refused slice is promoted and a later start is
+ignored. When the partner's failover was aborted instead, as in the last row, a
+new start at H runs as a single failover and L accepts its Handover.
 
 Build options
 =============
