@@ -48,7 +48,16 @@ module sch_mout_chk (
     input logic [71:0] mout_ras_err_event,
     input logic rsp_unexpected,
     input logic abort_log,
-    input logic handover_out
+    input logic handover_out,
+    input logic min_mout_failover_yield,
+    input logic mout_min_failover_busy,
+    input logic mout_ras_failover_refused,
+    input logic refusal_take,
+    input logic refusal_done,
+    input logic yield_end,
+    input logic fo_refused_end,
+    input logic end_log,
+    input logic refused
 );
   `include "sch_params.vh"
   `include "sch_msg.vh"
@@ -151,8 +160,9 @@ module sch_mout_chk (
   assert property (@(posedge clk) disable iff (!rst_n) start_take |=> mout_fo_draining);
   a_refused_logged :
   assert property (@(posedge clk) disable iff (!rst_n)
-      start_refused && !rsp_unexpected && !abort_take && !abort_log |=> mout_ras_err_valid
-      && mout_ras_err_event[ERR_EVENT_W-1-:ERR_CODE_W] == ERR_FAILOVER_REFUSED);
+      start_refused && !rsp_unexpected && !abort_take && !abort_log && !end_log && !fo_refused_end
+      |=> mout_ras_err_valid && mout_ras_err_event[ERR_EVENT_W-1-:ERR_CODE_W] == ERR_FAILOVER_REFUSED
+      && mout_ras_err_event[ERR_ID_W-1:0] == ERR_ID_REFUSED_START);
 
   // The failover drain keeps mirroring on and is never the mirroring drain
   a_fo_draining_active :
@@ -239,6 +249,38 @@ module sch_mout_chk (
       abort_take && mout_fo_draining |=> !mout_fo_draining && !mout_fo_handed_over
       && mout_ras_mirror_off_done && mout_abort && mout_ras_mirror_on_clear
       && !mout_ras_failover_done);
+
+  // Failover at both slices. The mirror role sees a start in its own cycle.
+  a_busy_level :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mout_min_failover_busy == (mout_fo_draining || start_take));
+  a_refusal_after_handover :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      refusal_take |-> state == ST_HANDOVER && handover_out && !refused);
+  a_no_handover_on_yield :
+  assert property (@(posedge clk) disable iff (!rst_n) min_mout_failover_yield |-> !handover_push);
+  a_refused_not_handed_over :
+  assert property (@(posedge clk) disable iff (!rst_n) refused |-> !handover_done);
+
+  // A refused failover goes back to mirroring as before the start
+  a_refused_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fo_refused_end |=> state == ST_ON && !mout_fo_draining && !mout_fo_handed_over
+      && mout_ras_failover_refused && !mout_ras_failover_done && !mout_ras_mirror_on_clear
+      && !mout_ras_mirror_off_done && !mout_abort);
+  a_refused_pulse_cause :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mout_ras_failover_refused |-> $past(yield_end || refusal_done));
+  a_failover_end_cause :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $fell(mout_fo_draining) |-> mout_ras_failover_done || mout_ras_failover_refused
+      || $past(abort_take));
+  a_refused_end_logged :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fo_refused_end && !rsp_unexpected && !abort_log |=> mout_ras_err_valid
+      && mout_ras_err_event[ERR_EVENT_W-1-:ERR_CODE_W] == ERR_FAILOVER_REFUSED
+      && mout_ras_err_event[ERR_ID_W-1:0]
+      == ($past(yield_end) ? ERR_ID_REFUSED_YIELD : ERR_ID_REFUSED_ANSWER));
 
   // Consecutive records carry consecutive sequence numbers within one turn-on
   logic [SEQ_W-1:0] next_seq;

@@ -652,7 +652,8 @@ module sch_ingress (
       && (rsp_xid < XIDS[XID_W-1:0]);
   wire rsp_comp_ack = (rsp_opc == RSP_COMP_ACK) && rsp_from_agent
       && (rsp_xid < TRACKERS[XID_W-1:0]);
-  wire rsp_mirror_ack = (rsp_opc == RSP_MIRROR_ACK) && rsp_from_partner;
+  wire rsp_mirror_ack = ((rsp_opc == RSP_MIRROR_ACK) || (rsp_opc == RSP_HANDOVER_REFUSED))
+      && rsp_from_partner;
   wire rsp_fill_fail = (rsp_opc == RSP_FILL_FAIL) && rsp_from_partner
       && (rsp_xid < TRACKERS[XID_W-1:0]);
   wire rsp_to_trk = rsp_tgt_ok && (rsp_snoop_ack || rsp_comp_ack || rsp_fill_fail);

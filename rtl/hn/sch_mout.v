@@ -8,7 +8,9 @@
 // wait that follows it, and the MirrorAck timeout. It also owns the failover
 // state of the home role: the failover drain, which keeps mirroring on until
 // the recall walk has ended, the Handover record behind every earlier record,
-// and the handover on its MirrorAck.
+// and the handover on its MirrorAck. A HandoverRefused, or the mirror role
+// yielding to the partner's Handover, ends the failover as a refused start with
+// mirroring still on.
 
 module sch_mout (
     clk,
@@ -21,7 +23,9 @@ module sch_mout (
     ras_mirror_timeout,
     ras_failover_start,
     min_promoted,
+    min_mout_failover_yield,
     fo_recall_done,
+    mout_min_failover_busy,
     mout_ras_mirror_active,
     mout_ras_mirror_draining,
     mout_ras_mirror_timeout,
@@ -29,6 +33,7 @@ module sch_mout (
     mout_fo_draining,
     mout_fo_handed_over,
     mout_ras_failover_done,
+    mout_ras_failover_refused,
     mout_ras_mirror_on_clear,
     pipe_mout_rec_valid_s4,
     pipe_mout_rec_s4,
@@ -93,7 +98,9 @@ module sch_mout (
   input [TIMER_W-1:0] ras_mirror_timeout;
   input ras_failover_start;
   input min_promoted;
+  input min_mout_failover_yield;
   input fo_recall_done;
+  output mout_min_failover_busy;
   output mout_ras_mirror_active;
   output mout_ras_mirror_draining;
   output reg mout_ras_mirror_timeout;
@@ -101,6 +108,7 @@ module sch_mout (
   output mout_fo_draining;
   output reg mout_fo_handed_over;
   output reg mout_ras_failover_done;
+  output reg mout_ras_failover_refused;
   output reg mout_ras_mirror_on_clear;
   input [1:0] pipe_mout_rec_valid_s4;
   input [2*SNP_W-1:0] pipe_mout_rec_s4;
@@ -150,6 +158,8 @@ module sch_mout (
   reg [STATE_W-1:0] state;
   reg [SETTLE_W-1:0] settle;
   reg [SEQ_W-1:0] seq;
+  reg handover_out;
+  reg refused;
 
   wire running = (state != ST_OFF);
   wire draining = (state == ST_DRAIN) || (state == ST_STOP);
@@ -183,7 +193,8 @@ module sch_mout (
 
   // Handover goes once the walk has ended, by the same rule as Stop. S4 makes
   // no record from the next cycle on, because the state leaves ST_FAILOVER.
-  wire handover_push = (state == ST_FAILOVER) && fo_recall_done
+  // A yield of the mirror role ends the drain instead.
+  wire handover_push = (state == ST_FAILOVER) && fo_recall_done && !min_mout_failover_yield
       && !trk_mout_rec_owed && !trk_mout_rec_valid && (s4_push == 2'b00)
       && (q_count != MOUT_QUEUE[QCNT_W-1:0]);
   wire [ENTRY_W-1:0] handover_entry = {{(ENTRY_W - SNP_OPC_W) {1'b0}}, REC_HANDOVER};
@@ -212,7 +223,6 @@ module sch_mout (
   // Once Handover has left, the partner may promote at any time, so the failover can no longer
   // be aborted. An abort that comes while Handover still waits holds the offer back for that
   // cycle, so it can never cross Handover on its way out.
-  reg handover_out;
   wire handover_abort = ras_mirror_abort && (state == ST_HANDOVER) && !handover_out;
 
   assign mout_egr_snp_valid = running && window_open && (!q_empty || trk_turn) && !handover_abort;
@@ -255,14 +265,21 @@ module sch_mout (
   wire [RSP_OPC_W-1:0] rsp_opc = ing_mout_rsp_flit[RSP_OPC_LSB+:RSP_OPC_W];
   wire [CREDITS_W-1:0] rsp_credits = ing_mout_rsp_flit[RSP_CREDITS_LSB+:CREDITS_W];
   wire mirror_ack = ing_mout_rsp_valid && (rsp_opc == RSP_MIRROR_ACK);
+  wire handover_refusal = ing_mout_rsp_valid && (rsp_opc == RSP_HANDOVER_REFUSED);
+  wire [WCNT_W-1:0] rsp_count = {{(WCNT_W - CREDITS_W) {1'b0}}, rsp_credits};
 
   // Credits beyond the unretired records are dropped and logged
   wire [WCNT_W-1:0] unretired = w_count - w_retired;
-  wire ack_excess = mirror_ack && ((unretired == {WCNT_W{1'b0}})
-      || ({{(WCNT_W - CREDITS_W) {1'b0}}, rsp_credits} > unretired));
-  wire [WCNT_W-1:0] ack_credits = !mirror_ack ? {WCNT_W{1'b0}} :
-      (ack_excess ? unretired : {{(WCNT_W - CREDITS_W) {1'b0}}, rsp_credits});
-  wire rsp_unexpected = ack_excess;
+  wire ack_excess = mirror_ack && ((unretired == {WCNT_W{1'b0}}) || (rsp_count > unretired));
+
+  // A refusal must retire exactly what is left, Handover last. Any other is
+  // logged and changes nothing.
+  wire refusal_take = handover_refusal && (state == ST_HANDOVER) && handover_out && !refused
+      && (unretired != {WCNT_W{1'b0}}) && (rsp_count == unretired);
+
+  wire [WCNT_W-1:0] ack_credits = refusal_take ? rsp_count : !mirror_ack ? {WCNT_W{1'b0}} :
+      (ack_excess ? unretired : rsp_count);
+  wire rsp_unexpected = ack_excess || (handover_refusal && !refusal_take);
 
   // One retirement handed back per cycle
   wire retire_pop = (w_retired != {WCNT_W{1'b0}});
@@ -273,8 +290,10 @@ module sch_mout (
 
   wire drain_done = (state == ST_STOP) && (q_count == {QCNT_W{1'b0}})
       && (w_count == {WCNT_W{1'b0}});
-  wire handover_done = (state == ST_HANDOVER) && (q_count == {QCNT_W{1'b0}})
+  wire handover_retired = (state == ST_HANDOVER) && (q_count == {QCNT_W{1'b0}})
       && (w_count == {WCNT_W{1'b0}});
+  wire handover_done = handover_retired && !refused;
+  wire refusal_done = handover_retired && refused;
 
   // An abort during the failover drain also ends the failover, until Handover has left
   wire abort_take = ras_mirror_abort && (draining || (state == ST_FAILOVER) || handover_abort
@@ -285,6 +304,15 @@ module sch_mout (
   wire start_ok = (state == ST_ON) && !mout_fo_handed_over && !min_promoted && !abort_take;
   wire start_take = ras_failover_start && start_ok;
   wire start_refused = ras_failover_start && !start_ok;
+
+  // The mirror role answers a Handover by this level in the cycle it retires,
+  // so a start taken in that cycle must already count
+  assign mout_min_failover_busy = fo_draining || start_take;
+
+  // Yielding before Handover is queued ends the drain at once. With Handover
+  // queued we wait for the partner's refusal instead.
+  wire yield_end = min_mout_failover_yield && (state == ST_FAILOVER) && !abort_take;
+  wire fo_refused_end = yield_end || refusal_done;
 
   // CTRL.MIRROR_ON is cleared a cycle after the handover or a failover abort,
   // so a turn-on waits out that cycle
@@ -299,14 +327,18 @@ module sch_mout (
       mout_ras_mirror_off_done <= 1'b0;
       mout_fo_handed_over <= 1'b0;
       mout_ras_failover_done <= 1'b0;
+      mout_ras_failover_refused <= 1'b0;
       mout_ras_mirror_on_clear <= 1'b0;
       handover_out <= 1'b0;
+      refused <= 1'b0;
     end else begin
-      handover_out <= (state == ST_HANDOVER) && !abort_take
+      handover_out <= (state == ST_HANDOVER) && !abort_take && !handover_retired
           && (handover_out || (send && (head_opc == REC_HANDOVER)));
+      refused <= (state == ST_HANDOVER) && !handover_retired && (refused || refusal_take);
       mout_abort <= abort_take;
       mout_ras_mirror_off_done <= abort_take || drain_done;
       mout_ras_failover_done <= handover_done;
+      mout_ras_failover_refused <= fo_refused_end;
       mout_ras_mirror_on_clear <= handover_done || (abort_take && fo_draining);
       if (handover_done) begin
         mout_fo_handed_over <= 1'b1;
@@ -327,12 +359,16 @@ module sch_mout (
             settle <= {SETTLE_W{1'b0}};
           end
           ST_FAILOVER:
-          if (handover_push) begin
+          if (yield_end) begin
+            state <= ST_ON;
+          end else if (handover_push) begin
             state <= ST_HANDOVER;
           end
           ST_HANDOVER:
           if (handover_done) begin
             state <= ST_OFF;
+          end else if (refusal_done) begin
+            state <= ST_ON;
           end
           ST_DRAIN: begin
             if (settle != SETTLE_CYCLES[SETTLE_W-1:0]) begin
@@ -485,12 +521,16 @@ module sch_mout (
 
   // ---------------------------------------------------------------------
   // Error events. An unexpected answer goes first, then an abort, then a
-  // refused start, and the others wait.
+  // failover that ended refused, then an ignored start, and the others wait.
 
   reg abort_log;
-  reg refused_log;
+  reg end_log;
+  reg end_by_yield;
+  reg start_log;
   wire abort_wait = abort_log || abort_take;
-  wire refused_wait = refused_log || start_refused;
+  wire end_wait = end_log || fo_refused_end;
+  wire start_wait = start_log || start_refused;
+  wire end_yielded = fo_refused_end ? yield_end : end_by_yield;
   wire [ERR_EVENT_W-1:0] rsp_event = {
     ERR_RSP_UNEXPECTED,
     ing_mout_rsp_flit[RSP_ADDR_LSB+:ADDR_W],
@@ -502,19 +542,29 @@ module sch_mout (
     ERR_MIRROR_ABORT, {ADDR_W{1'b0}}, partner_node, {ERR_ID_W{1'b0}}
   };
 
-  wire [ERR_EVENT_W-1:0] refused_event = {
-    ERR_FAILOVER_REFUSED, {ADDR_W{1'b0}}, partner_node, {ERR_ID_W{1'b0}}
+  wire [ERR_EVENT_W-1:0] end_event = {
+    ERR_FAILOVER_REFUSED,
+    {ADDR_W{1'b0}},
+    partner_node,
+    end_yielded ? ERR_ID_REFUSED_YIELD : ERR_ID_REFUSED_ANSWER
+  };
+  wire [ERR_EVENT_W-1:0] start_event = {
+    ERR_FAILOVER_REFUSED, {ADDR_W{1'b0}}, partner_node, ERR_ID_REFUSED_START
   };
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       abort_log <= 1'b0;
-      refused_log <= 1'b0;
+      end_log <= 1'b0;
+      end_by_yield <= 1'b0;
+      start_log <= 1'b0;
       mout_ras_err_valid <= 1'b0;
     end else begin
       abort_log <= abort_wait && rsp_unexpected;
-      refused_log <= refused_wait && (rsp_unexpected || abort_wait);
-      mout_ras_err_valid <= rsp_unexpected || abort_wait || refused_wait;
+      end_log <= end_wait && (rsp_unexpected || abort_wait);
+      end_by_yield <= end_yielded;
+      start_log <= start_wait && (rsp_unexpected || abort_wait || end_wait);
+      mout_ras_err_valid <= rsp_unexpected || abort_wait || end_wait || start_wait;
     end
   end
 
@@ -523,8 +573,10 @@ module sch_mout (
       mout_ras_err_event <= rsp_event;
     end else if (abort_wait) begin
       mout_ras_err_event <= abort_event;
+    end else if (end_wait) begin
+      mout_ras_err_event <= end_event;
     end else begin
-      mout_ras_err_event <= refused_event;
+      mout_ras_err_event <= start_event;
     end
   end
 

@@ -29,6 +29,7 @@ module sch_ras (
     trk_ras_open_trackers,
     mout_ras_mirror_timeout,
     mout_ras_failover_done,
+    mout_ras_failover_refused,
     mout_ras_mirror_off_done,
     mout_ras_mirror_on_clear,
     sf_ras_inject_done,
@@ -88,6 +89,7 @@ module sch_ras (
   input [OPEN_TRK_W-1:0] trk_ras_open_trackers;
   input mout_ras_mirror_timeout;
   input mout_ras_failover_done;
+  input mout_ras_failover_refused;
   input mout_ras_mirror_off_done;
   input mout_ras_mirror_on_clear;
   input sf_ras_inject_done;
@@ -452,6 +454,7 @@ module sch_ras (
     irq_set[IRQ_MIRROR_TIMEOUT] = mirror_built && mout_ras_mirror_timeout;
     irq_set[IRQ_FAILOVER_DONE] = mirror_built && mout_ras_failover_done;
     irq_set[IRQ_MIRROR_OFF_DONE] = mirror_built && mout_ras_mirror_off_done;
+    irq_set[IRQ_FAILOVER_REFUSED] = mirror_built && mout_ras_failover_refused;
   end
 
   always @(posedge clk or negedge rst_n) begin

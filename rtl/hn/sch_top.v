@@ -1473,7 +1473,17 @@ module sch_top (
   wire min_ras_err_valid;
   wire [ERR_EVENT_W-1:0] min_ras_err_event;
   wire mout_ras_failover_done;
+  wire mout_ras_failover_refused;
   wire mout_ras_mirror_on_clear;
+
+  // Failover at both slices: the home's own failover is under way, and the
+  // mirror role will take the partner's Handover once it has ended. The
+  // receiver does not read busy yet, and a build without mirroring reads
+  // neither.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire mout_min_failover_busy;
+  wire min_mout_failover_yield;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   /* verilator lint_off UNUSEDSIGNAL */
   wire ras_failover_start;
@@ -1515,7 +1525,9 @@ module sch_top (
           .ras_mirror_timeout(ras_mirror_timeout),
           .ras_failover_start(ras_failover_start),
           .min_promoted(min_ras_promoted),
+          .min_mout_failover_yield(min_mout_failover_yield),
           .fo_recall_done(fo_recall_done),
+          .mout_min_failover_busy(mout_min_failover_busy),
           .mout_ras_mirror_active(mout_ras_mirror_active),
           .mout_ras_mirror_draining(mout_ras_mirror_draining),
           .mout_ras_mirror_timeout(mout_ras_mirror_timeout),
@@ -1523,6 +1535,7 @@ module sch_top (
           .mout_fo_draining(mout_fo_draining),
           .mout_fo_handed_over(mout_fo_handed_over),
           .mout_ras_failover_done(mout_ras_failover_done),
+          .mout_ras_failover_refused(mout_ras_failover_refused),
           .mout_ras_mirror_on_clear(mout_ras_mirror_on_clear),
           .pipe_mout_rec_valid_s4(pipe_mout_rec_valid_s4),
           .pipe_mout_rec_s4(pipe_mout_rec_s4),
@@ -1610,6 +1623,9 @@ module sch_top (
           .min_ras_promoted(min_ras_promoted)
       );
       assign mem_partner_id = strap_partner_id;
+
+      // Tied low until the receiver has its yield output
+      assign min_mout_failover_yield = 1'b0;
     end else begin : g_no_mirror
       assign dbuf_mem_rd_ready = dbuf_home_rd_ready;
       assign dbuf_mem_rd_data = dbuf_home_rd_data;
@@ -1621,7 +1637,10 @@ module sch_top (
       assign mout_fo_draining = 1'b0;
       assign mout_fo_handed_over = 1'b0;
       assign mout_ras_failover_done = 1'b0;
+      assign mout_ras_failover_refused = 1'b0;
       assign mout_ras_mirror_on_clear = 1'b0;
+      assign mout_min_failover_busy = 1'b0;
+      assign min_mout_failover_yield = 1'b0;
       assign mout_pipe_room = 1'b0;
       assign mout_pipe_mirrored = 1'b0;
       assign mout_pipe_fill_en = 1'b0;
@@ -1724,6 +1743,7 @@ module sch_top (
       .trk_ras_open_trackers(trk_ras_open_trackers),
       .mout_ras_mirror_timeout(mout_ras_mirror_timeout),
       .mout_ras_failover_done(mout_ras_failover_done),
+      .mout_ras_failover_refused(mout_ras_failover_refused),
       .mout_ras_mirror_off_done(mout_ras_mirror_off_done),
       .mout_ras_mirror_on_clear(mout_ras_mirror_on_clear),
       .sf_ras_inject_done(sf_ras_inject_done),

@@ -59,7 +59,7 @@ localparam STATUS_PARTNER_ID_LSB = 12;
 localparam STATUS_OPEN_TRACKERS_LSB = 16;
 
 // Interrupt status and enable bits
-localparam IRQ_W = 8;
+localparam IRQ_W = 9;
 localparam IRQ_ERR_LOGGED = 0;
 localparam IRQ_LOG_OVERFLOW = 1;
 localparam IRQ_SF_UNCORRECTABLE = 2;
@@ -68,6 +68,7 @@ localparam IRQ_MEM_POISON = 4;
 localparam IRQ_MIRROR_TIMEOUT = 5;
 localparam IRQ_FAILOVER_DONE = 6;
 localparam IRQ_MIRROR_OFF_DONE = 7;
+localparam IRQ_FAILOVER_REFUSED = 8;
 
 // Error log
 localparam ERRLOG_DEPTH = 8;
@@ -110,6 +111,11 @@ localparam [ERR_CODE_W-1:0] ERR_FAILOVER_REFUSED = 6'd18;
 
 // Error event port carried from every unit to sch_ras
 localparam ERR_ID_W = 8;
+
+// Reasons in the ID of a FAILOVER_REFUSED event
+localparam [ERR_ID_W-1:0] ERR_ID_REFUSED_START = 8'd0;
+localparam [ERR_ID_W-1:0] ERR_ID_REFUSED_ANSWER = 8'd1;
+localparam [ERR_ID_W-1:0] ERR_ID_REFUSED_YIELD = 8'd2;
 localparam ERR_EVENT_W = ERR_CODE_W + ADDR_W + NODE_W + ERR_ID_W;
 localparam ERR_SRC_INGRESS = 0;
 localparam ERR_SRC_PIPE = 1;
