@@ -30,6 +30,7 @@ module tb_sch_mout;
   logic mout_ras_mirror_timeout, mout_ras_mirror_off_done;
   logic ras_failover_start = 1'b0, min_promoted = 1'b0, fo_recall_done = 1'b0;
   logic mout_fo_draining, mout_fo_handed_over, mout_ras_failover_done, mout_ras_mirror_on_clear;
+  logic min_mout_failover_yield = 1'b0, mout_min_failover_busy, mout_ras_failover_refused;
   logic [1:0] pipe_mout_rec_valid_s4 = 2'b00;
   logic [2*SNP_W-1:0] pipe_mout_rec_s4 = '0;
   logic mout_pipe_room, mout_pipe_mirrored, mout_pipe_fill_en;
@@ -63,7 +64,9 @@ module tb_sch_mout;
       .ras_mirror_timeout(ras_mirror_timeout),
       .ras_failover_start(ras_failover_start),
       .min_promoted(min_promoted),
+      .min_mout_failover_yield(min_mout_failover_yield),
       .fo_recall_done(fo_recall_done),
+      .mout_min_failover_busy(mout_min_failover_busy),
       .mout_ras_mirror_active(mout_ras_mirror_active),
       .mout_ras_mirror_draining(mout_ras_mirror_draining),
       .mout_ras_mirror_timeout(mout_ras_mirror_timeout),
@@ -71,6 +74,7 @@ module tb_sch_mout;
       .mout_fo_draining(mout_fo_draining),
       .mout_fo_handed_over(mout_fo_handed_over),
       .mout_ras_failover_done(mout_ras_failover_done),
+      .mout_ras_failover_refused(mout_ras_failover_refused),
       .mout_ras_mirror_on_clear(mout_ras_mirror_on_clear),
       .pipe_mout_rec_valid_s4(pipe_mout_rec_valid_s4),
       .pipe_mout_rec_s4(pipe_mout_rec_s4),
@@ -187,8 +191,17 @@ module tb_sch_mout;
     timeout_before <= ras_mirror_timeout;
   end
 
+  int refused_count = 0;
   always @(posedge clk) begin
     if (rst_n) begin
+      // A refused failover goes on with the same stream, so a record may follow Handover
+      if (mout_ras_failover_refused) begin
+        handover_sent = 0;
+        refused_count++;
+      end
+      if (mout_fo_draining && !mout_min_failover_busy) fail("busy low during the failover drain");
+      if (mout_min_failover_busy && !mout_fo_draining && !ras_failover_start)
+        fail("busy high without a failover or a start");
       // Queued this cycle: S4 slots first, then the tracker
       if (mout_ras_mirror_active) begin
         if (pipe_mout_rec_valid_s4[0]) expect_q.push_back(pipe_mout_rec_s4[0+:SNP_W]);
@@ -891,6 +904,239 @@ module tb_sch_mout;
     expect_no_error("failover abort");
   endtask
 
+  // Failover at both slices
+
+  task automatic expect_refused_event(int id, string what);
+    err_t e;
+    if (errors.size() == 0) fail($sformatf("%s: no event logged", what));
+    e = errors.pop_front();
+    if (e[ERR_EVENT_W-1-:ERR_CODE_W] != ERR_FAILOVER_REFUSED)
+      fail($sformatf("%s: logged code %0d", what, e[ERR_EVENT_W-1-:ERR_CODE_W]));
+    if (e[ERR_ID_W-1:0] != id[ERR_ID_W-1:0])
+      fail($sformatf("%s: reason %0d, expected %0d", what, e[ERR_ID_W-1:0], id));
+    if (e[ERR_ID_W+:NODE_W] != PARTNER_NODE) fail($sformatf("%s: node %0d", what, e[ERR_ID_W+:NODE_W]));
+    if (e[ERR_ID_W+NODE_W+:ADDR_W] != '0) fail($sformatf("%s: address not zero", what));
+  endtask
+
+  // HandoverRefused for every record sent and not yet acknowledged
+  task automatic refuse_handover();
+    int n;
+    n = sent_q.size();
+    for (int k = 0; k < n; k++) begin
+      logic [XID_W:0] s;
+      s = sent_q.pop_front();
+      if (s[XID_W]) acked_q.push_back(s[XID_W-1:0]);
+    end
+    send_rsp(RSP_HANDOVER_REFUSED, n, '0);
+  endtask
+
+  task automatic expect_mirroring_again(string what);
+    if (mout_fo_draining || mout_fo_handed_over) fail($sformatf("%s: failover state", what));
+    if (!mout_ras_mirror_active || mout_ras_mirror_draining || !mout_pipe_mirrored)
+      fail($sformatf("%s: mirroring not back on", what));
+    if (mout_min_failover_busy) fail($sformatf("%s: still busy", what));
+    if (failover_done_count != 0 || on_clear_count != 0 || off_done_count != 0 || abort_count != 0)
+      fail($sformatf("%s: handover, clear, off-done or abort pulse", what));
+  endtask
+
+  // The partner accepts: busy from the start cycle to the handover, nothing refused
+  task automatic test_failover_accept();
+    start();
+    turn_on();
+    s4_dispatch(2'b11);
+    ras_failover_start = 1'b1;
+    #1;
+    if (!mout_min_failover_busy) fail("busy not raised in the start cycle");
+    @(negedge clk);
+    ras_failover_start = 1'b0;
+    if (!mout_fo_draining || !mout_min_failover_busy) fail("failover drain did not start");
+    fo_recall_done = 1'b1;
+    wait_cycles(10);
+    if (handover_sent != 1) fail("Handover not sent");
+    wait_cycles(200);
+    if (!mout_fo_draining || !mout_min_failover_busy) fail("drain ended before the answer");
+    ack(sent_q.size());
+    wait_for(failover_done_count, 1, 100, "the handover");
+    wait_cycles(2);
+    fo_recall_done = 1'b0;
+    if (!mout_fo_handed_over || mout_min_failover_busy) fail("state after the handover");
+    if (refused_count != 0) fail("refused pulse at the handover");
+    expect_no_error("accepted Handover");
+  endtask
+
+  // The partner refuses a Handover sent behind a full window. Answers that do
+  // not fit are logged and change nothing. The refused home mirrors on with
+  // the next SEQ and can start again.
+  task automatic test_failover_refuse();
+    int cycles;
+    start();
+    turn_on();
+    for (int k = 0; k < 4; k++) s4_dispatch(2'b11);
+    wait_cycles(10);
+    ack(8);
+    start_failover();
+    // A refusal before any Handover has left
+    send_rsp(RSP_HANDOVER_REFUSED, 1, '0);
+    wait_cycles(3);
+    expect_error(ERR_RSP_UNEXPECTED, "refusal during the drain");
+    expect_no_error("refusal during the drain");
+    if (!mout_fo_draining) fail("early refusal ended the drain");
+    for (int k = 0; k < 15; k++) s4_dispatch(2'b11);
+    s4_dispatch(2'b01);
+    wait_cycles(20);
+    fo_recall_done = 1'b1;
+    wait_cycles(10);
+    if (handover_sent != 1 || sent_q.size() != MIRROR_WINDOW) fail("Handover not last in a full window");
+    wait_cycles(300);
+    if (!mout_fo_draining || !mout_ras_mirror_active) fail("drain ended before the answer");
+    // A refusal that leaves Handover unretired does not fit
+    send_rsp(RSP_HANDOVER_REFUSED, MIRROR_WINDOW - 1, '0);
+    wait_cycles(3);
+    expect_error(ERR_RSP_UNEXPECTED, "short refusal");
+    expect_no_error("short refusal");
+    if (!mout_fo_draining || retired_total != 8) fail("short refusal retired records");
+    // The refusal of all 32 ends the failover within 36 cycles of its arrival here
+    fork
+      refuse_handover();
+    join_none
+    cycles = 0;
+    @(negedge clk);
+    while (mout_fo_draining) begin
+      @(negedge clk);
+      cycles++;
+      if (cycles > 36) fail("refused drain still running 36 cycles after the answer");
+    end
+    $display("failover_refuse: FAILOVER_DRAINING fell %0d cycles after HandoverRefused reached the sender",
+             cycles + 1);
+    wait_cycles(2);
+    expect_mirroring_again("after the refusal");
+    if (refused_count != 1) fail("no refused pulse");
+    if (acked_q.size() != 0 || retired_total != 8 + MIRROR_WINDOW - 1)
+      fail($sformatf("%0d retirements after the refusal", retired_total));
+    expect_refused_event(ERR_ID_REFUSED_ANSWER, "refused Handover");
+    expect_no_error("refused Handover");
+    // A second refusal finds nothing to answer
+    send_rsp(RSP_HANDOVER_REFUSED, 1, '0);
+    wait_cycles(3);
+    expect_error(ERR_RSP_UNEXPECTED, "second refusal");
+    expect_mirroring_again("after a second refusal");
+    fo_recall_done = 1'b0;
+    // The stream goes on with the SEQ after Handover
+    for (int k = 0; k < 3; k++) s4_dispatch(2'b11);
+    tracker_records(2);
+    wait_cycles(10);
+    if (sent_q.size() != 8) fail("records after the refusal");
+    ack(8);
+    // And a new start runs to the handover
+    start_failover();
+    fo_recall_done = 1'b1;
+    wait_cycles(10);
+    if (handover_sent != 1) fail("second Handover not sent");
+    ack(sent_q.size());
+    wait_for(failover_done_count, 1, 100, "the handover after a refusal");
+    wait_cycles(2);
+    fo_recall_done = 1'b0;
+    if (!mout_fo_handed_over || refused_count != 1) fail("state after the second failover");
+    expect_no_error("failover after a refusal");
+  endtask
+
+  // The mirror role takes the partner's Handover before this slice has queued
+  // its own, so the drain ends at once and mirroring stays on. A start taken
+  // while it still yields ends the same way. Then the promotion turns
+  // mirroring off by the usual drain.
+  task automatic test_failover_yield();
+    start();
+    turn_on();
+    trk_rate = 20;
+    trk_auto = 1'b1;
+    s4_rate = 30;
+    ack_rate = 10;
+    start_failover();
+    wait_cycles(200);
+    if (!mout_fo_draining) fail("drain ended early");
+    // The walk ends in the same cycle as the yield: Handover must not be queued
+    s4_rate = 0;
+    trk_rate = 0;
+    wait_cycles(3);
+    trk_auto = 1'b0;
+    trk_mout_rec_valid = 1'b0;
+    wait_cycles(2);
+    fo_recall_done = 1'b1;
+    min_mout_failover_yield = 1'b1;
+    @(negedge clk);
+    fo_recall_done = 1'b0;
+    if (mout_fo_draining) fail("drain still running after the yield");
+    if (!mout_pipe_mirrored || !mout_ras_mirror_active) fail("mirroring stopped at the yield");
+    if (mout_min_failover_busy) fail("busy kept after the yield");
+    wait_cycles(2);
+    expect_refused_event(ERR_ID_REFUSED_YIELD, "yield");
+    expect_no_error("yield");
+    if (refused_count != 1 || handover_total != 0) fail("refused pulse or Handover at the yield");
+    // A start while the partner's Handover is still held
+    ras_failover_start = 1'b1;
+    #1;
+    if (!mout_min_failover_busy) fail("busy not raised by a start during the yield");
+    @(negedge clk);
+    ras_failover_start = 1'b0;
+    @(negedge clk);
+    if (mout_fo_draining || mout_min_failover_busy) fail("start during the yield kept draining");
+    wait_cycles(2);
+    expect_refused_event(ERR_ID_REFUSED_YIELD, "start during the yield");
+    expect_no_error("start during the yield");
+    if (refused_count != 2) fail("refused pulse of the start during the yield");
+    min_mout_failover_yield = 1'b0;
+    expect_mirroring_again("after the yield");
+    // Records queued before the yield all leave and retire
+    ack_rate = 50;
+    wait_cycles(300);
+    if (expect_q.size() != 0 || sent_q.size() != 0 || acked_q.size() != 0) fail("records lost at the yield");
+    // Promotion: MIRROR_ON cleared, usual drain, later starts ignored
+    min_promoted = 1'b1;
+    drain_and_check();
+    ack_rate = 0;
+    expect_refused("start after the promotion");
+    min_promoted = 1'b0;
+    if (handover_total != 0) fail("Handover sent");
+  endtask
+
+  // The partner's Handover arrives after this slice's own Handover was
+  // queued: it waits for the partner's refusal, first with Handover held
+  // behind a full window and then with it sent
+  task automatic test_failover_yield_late();
+    start();
+    turn_on();
+    start_failover();
+    for (int k = 0; k < 16; k++) s4_dispatch(2'b11);
+    wait_cycles(30);
+    if (sent_q.size() != MIRROR_WINDOW) fail($sformatf("window not full, %0d sent", sent_q.size()));
+    fo_recall_done = 1'b1;
+    wait_cycles(5);
+    if (mout_pipe_mirrored || handover_total != 0) fail("Handover not queued behind the window");
+    min_mout_failover_yield = 1'b1;
+    wait_cycles(100);
+    if (!mout_fo_draining || refused_count != 0 || handover_total != 0) fail("yield with Handover queued");
+    expect_no_error("yield with Handover queued");
+    ack(4);
+    wait_cycles(10);
+    if (handover_sent != 1) fail("queued Handover did not leave");
+    wait_cycles(100);
+    if (!mout_fo_draining || !mout_min_failover_busy || refused_count != 0) fail("yield with Handover sent");
+    // An abort now is ignored, as for any Handover that has left
+    pulse_abort();
+    wait_cycles(3);
+    if (!mout_fo_draining || abort_count != 0) fail("abort taken during the yield");
+    refuse_handover();
+    wait_for(refused_count, 1, 40, "the end of the refused failover");
+    wait_cycles(1);
+    expect_refused_event(ERR_ID_REFUSED_ANSWER, "crossing Handovers");
+    expect_no_error("crossing Handovers");
+    if (mout_min_failover_busy) fail("busy after the refusal");
+    min_mout_failover_yield = 1'b0;
+    fo_recall_done = 1'b0;
+    expect_mirroring_again("after crossing Handovers");
+    if (acked_q.size() != 0 || retired_total != MIRROR_WINDOW) fail($sformatf("%0d retirements", retired_total));
+  endtask
+
   // Random traffic, a failover, and the handover or an abort
   task automatic test_failover_random();
     int handovers;
@@ -1014,6 +1260,10 @@ module tb_sch_mout;
       "failover_refused": test_failover_refused();
       "failover_abort": test_failover_abort();
       "failover_random": test_failover_random();
+      "failover_accept": test_failover_accept();
+      "failover_refuse": test_failover_refuse();
+      "failover_yield": test_failover_yield();
+      "failover_yield_late": test_failover_yield_late();
       default: fail("unknown test");
     endcase
     $display("TEST PASSED %s", test_name);

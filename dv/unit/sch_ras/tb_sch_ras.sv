@@ -29,7 +29,7 @@ module tb_sch_ras;
   logic failover_draining = 1'b0, handed_over = 1'b0, promoted = 1'b0;
   logic [6:0] open_trackers = '0;
   logic mirror_timeout = 1'b0, failover_done = 1'b0, mirror_off_done = 1'b0, inject_done = 1'b0;
-  logic mirror_on_clear = 1'b0;
+  logic mirror_on_clear = 1'b0, failover_refused = 1'b0;
   logic ras_mirror_on, ras_fill_en, ras_failover_start, ras_mirror_abort;
   logic [AGENTS-1:0] ras_nearby_mask;
   logic [TIMER_W-1:0] ras_progress_timeout, ras_rsv_timeout, ras_starve_bound, ras_mirror_timeout;
@@ -69,6 +69,7 @@ module tb_sch_ras;
       .trk_ras_open_trackers(open_trackers),
       .mout_ras_mirror_timeout(mirror_timeout),
       .mout_ras_failover_done(failover_done),
+      .mout_ras_failover_refused(failover_refused),
       .mout_ras_mirror_off_done(mirror_off_done),
       .mout_ras_mirror_on_clear(mirror_on_clear),
       .sf_ras_inject_done(inject_done),
@@ -118,6 +119,7 @@ module tb_sch_ras;
       .trk_ras_open_trackers(open_trackers),
       .mout_ras_mirror_timeout(mirror_timeout),
       .mout_ras_failover_done(failover_done),
+      .mout_ras_failover_refused(failover_refused),
       .mout_ras_mirror_off_done(mirror_off_done),
       .mout_ras_mirror_on_clear(mirror_on_clear),
       .sf_ras_inject_done(inject_done),
@@ -294,7 +296,7 @@ module tb_sch_ras;
     regs.push_back('{REG_MIRROR_TIMEOUT, 32'd65536, 32'h000F_FFFF, RW});
     regs.push_back('{REG_ERR_THRESHOLD, 32'h0, 32'h0000_FFFF, RW});
     regs.push_back('{REG_IRQ_STATUS, 32'h0, 32'h0, W1C});
-    regs.push_back('{REG_IRQ_ENABLE, 32'h0, 32'hFF, RW});
+    regs.push_back('{REG_IRQ_ENABLE, 32'h0, 32'h1FF, RW});
     regs.push_back('{REG_ERRLOG_STATUS, 32'h0, 32'h0, W1C});
     regs.push_back('{REG_ERRLOG_CODE, 32'h0, 32'h0, RO});
     regs.push_back('{REG_ERRLOG_ADDR_LO, 32'h0, 32'h0, RO});
@@ -705,6 +707,19 @@ module tb_sch_ras;
     start();
     apb_write(REG_CTRL, 32'h1);
     if (!ras_mirror_on) fail("MIRROR_ON after reset");
+    // A failover that ended refused raises its own interrupt and leaves CTRL alone
+    apb_write(REG_IRQ_ENABLE, 32'h100);
+    failover_refused = 1'b1;
+    @(negedge clk);
+    failover_refused = 1'b0;
+    wait_cycles(3);
+    if (!irq || off_irq) fail("failover refused interrupt");
+    expect_read(REG_IRQ_STATUS, 32'h100, "FAILOVER_REFUSED");
+    if (last_off_data !== 32'h0) fail("reduced build raised FAILOVER_REFUSED");
+    expect_read(REG_CTRL, 32'h1, "CTRL after a refused failover");
+    apb_write(REG_IRQ_STATUS, 32'h100);
+    expect_read(REG_IRQ_STATUS, 32'h0, "FAILOVER_REFUSED cleared");
+    apb_write(REG_IRQ_ENABLE, 32'h0);
     promoted = 1'b1;
     @(negedge clk);
     @(negedge clk);
