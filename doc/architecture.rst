@@ -775,7 +775,8 @@ records are queued and credit is available leaves four cycles later.
 
 A record leaves for egress while fewer than 32 are unretired. Its tracker or
 eviction id then enters a 32-entry window FIFO in send order, with a flag that
-is clear for Stop and Handover. A MirrorAck adds its credits to a count of
+is clear for Stop and Handover. A MirrorAck (or a HandoverRefused that is
+taken) adds its credits to a count of
 retired entries, and the FIFO hands back one retirement a cycle
 (``mout_retire_valid``). The window counts an entry until it has been handed
 back, so a MirrorAck of 32 reopens the window over 32 cycles. Records are
@@ -982,7 +983,10 @@ check accepts the partner's range, partner lines map to its mirror region, and
 its own SF (with full tags) starts empty for them. The old home then grants
 every retried agent and answers each request for its former range with an error
 response naming the new home. Mirroring of the survivor's own range is turned
-off by the drain below.
+off by the drain below. Handover is answered, and the old home keeps its range
+until the answer comes. A mirror whose own failover is under way refuses the
+partner's Handover when its slice id is the lower one, and otherwise makes its
+own failover end first (see `Failover at both slices`_).
 
 The failover state of the home lives in ``sch_mout`` beside the mirroring
 state, because the drain ends with a record and the handover comes with that
@@ -1007,11 +1011,12 @@ record's MirrorAck. Two states are added to the four of the mirror sender.
      - The mirroring drain and its Stop (see `Turning mirroring off`_)
    * - FAILOVER
      - yes
-     - Failover drain, until the walk has ended and Handover is queued.
-       Clearing ``CTRL.MIRROR_ON`` has no effect here.
+     - Failover drain, until the walk has ended and Handover is queued, or
+       until the receiver yields. Clearing ``CTRL.MIRROR_ON`` has no effect
+       here.
    * - HANDOVER
      - no
-     - Handover queued or sent, waiting for its MirrorAck
+     - Handover queued or sent, waiting for its MirrorAck or HandoverRefused
 
 A start in any other state, or once the slice has handed over or been
 promoted, is logged as ``FAILOVER_REFUSED`` on the sender's error port (node
@@ -1035,6 +1040,15 @@ during the drain.
    * - ``mout_ras_mirror_on_clear``
      - One-cycle pulse at the handover and at a failover abort. ``sch_ras``
        clears ``CTRL.MIRROR_ON`` on it.
+   * - ``mout_ras_failover_refused``
+     - One-cycle pulse when the failover ends as a refused start, raises
+       ``IRQ.FAILOVER_REFUSED``
+   * - ``mout_min_failover_busy``
+     - To the receiver: state FAILOVER or HANDOVER, or a start taken in this
+       cycle
+   * - ``min_mout_failover_yield``
+     - From the receiver: it holds the partner's Handover until the own
+       failover has ended
    * - ``fo_recall_done``
      - From the walk: every set is empty and the trackers, park list, pipe and
        eviction buffer are idle
@@ -1087,9 +1101,63 @@ the offer to egress back for that cycle, so the two can not cross. Recall ops al
 the drain ends still finish, so up to four more lines may be moved into the
 eviction buffer. That costs their holders a reload and nothing else.
 
-Two failovers started at both slices of a pair before either has handed over
-are not refused, because each start sees its own slice mirroring. The
-specification does not cover that case, and no test runs it.
+Failover at both slices
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Each start sees only its own slice mirroring, so software can start a failover
+at both slices of a pair and both drains run. We settle it where Handover
+retires at the receiver, because that is the one place that sees both
+failovers: its own through ``mout_min_failover_busy`` and the partner's through
+the record. The receiver decides in the cycle in which Handover would retire:
+
+* Busy low: accept as for a single failover. ``min_ras_promoted`` rises in the
+  next cycle, and from then on ``sch_mout`` refuses any start.
+* Busy high and ``strap_slice_id`` lower than ``strap_partner_id``: refuse.
+  Handover retires without promotion, and the receiver sends one
+  HandoverRefused whose ``RSP_CREDITS`` counts the retirements not yet
+  acknowledged, Handover included, in place of that MirrorAck. It then expects
+  the next ``SNP_SEQ`` as after any record.
+* Busy high and the own id higher: raise ``min_mout_failover_yield`` and hold
+  Handover until busy falls, then accept.
+
+Busy includes a start taken in the same cycle, so a start can not slip in
+between the decision and the promotion. Such a start is taken, sees the yield
+in FAILOVER and ends there, which is what the specification gives for a start
+during the yield.
+
+In ``sch_mout`` a yield in FAILOVER ends the drain in the next cycle. The state
+returns to ON, which keeps ``mout_pipe_mirrored`` high, so records already
+queued leave as usual and the pipe goes on making records. The yield also
+blocks ``handover_push`` in its cycle, so a walk that ends together with the
+yield queues no Handover. In HANDOVER the yield changes nothing. The own
+Handover is queued and can not be called back, and the partner, which waits
+for its own answer with the lower id, will refuse it.
+
+A HandoverRefused is routed by ingress to ``sch_mout`` like a MirrorAck. It is
+taken only in HANDOVER once Handover has left, and only when its credits equal
+the unretired count exactly, since Handover is the last record in the window.
+Its credits then retire the window as a MirrorAck's would, and a ``refused``
+flag makes the empty window end the failover as a refused start instead of the
+handover. The state returns to ON, ``seq`` simply goes on, and no
+``mout_ras_mirror_on_clear`` is sent, so ``CTRL.MIRROR_ON`` stays set. Any other
+HandoverRefused is logged as ``RSP_UNEXPECTED``. With a full window the drain
+ends 34 cycles after the HandoverRefused reaches ``sch_mout`` (unit testbench,
+``failover_refuse``), one retirement a cycle plus two.
+
+Both ends log ``FAILOVER_REFUSED`` with the reason in the id, 1 for the
+HandoverRefused and 2 for the yield, and pulse ``mout_ras_failover_refused``.
+An ignored start keeps id 0. The sender's error port queues its events in this
+order: unexpected answer, abort, refused end, ignored start. When the drain
+ends, ``fo_draining`` falls and the recall walk and ingress behave exactly as
+after an abort, so the retry list grants every refused request and serves it
+here.
+
+For example, with slices 2 and 3 started in the same cycle, slice 3 may queue
+its Handover first. It reaches slice 2, whose drain still runs, and is
+refused. Slice 3 serves its range again (id 1 in its log). Slice 2 later sends
+its Handover, slice 3 is no longer busy and accepts, and slice 2 hands over.
+Had slice 2 been first, slice 3 would have yielded, ended its drain (id 2) and
+then accepted.
 
 Ingress takes three levels from the failover state. They are tied low in a build
 without ``MIRROR_EN``.
@@ -1134,8 +1202,8 @@ When the drain ends with the handover, the list runs again and grants every
 refused request in turn. Its resend fails the range check and gets ERR_RESP
 ``WRONG_HOME`` naming the partner, and its tracker is given back with the
 answer. A CleanEvict for the former range is logged and dropped like any
-CleanEvict that fails a check. When the drain ends with an abort, the same
-grants are served here as usual.
+CleanEvict that fails a check. When the drain ends with an abort or as a
+refused start, the same grants are served here as usual.
 
 Turning mirroring off
 ---------------------
