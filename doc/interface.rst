@@ -2284,6 +2284,11 @@ range. In the table, slice L has the lower slice id and slice H the higher.
      - L handed over, ``IRQ.FAILOVER_DONE``. H promoted, home of both
        ranges, ``FAILOVER_REFUSED`` (``ID`` 1 or 2) and
        ``IRQ.FAILOVER_REFUSED``.
+   * - L first, skewed by a whole drain (L's Handover has left and is not yet
+       retired at H when H's start is taken)
+     - H's drain runs until L's Handover retires at H. H yields as in the
+       first row and then accepts L's Handover.
+     - As above
    * - H first, skewed by a whole drain (H's Handover has left and is not yet
        retired at L when L's start is taken)
      - L refuses H's Handover. H serves its range again while L drains, and
@@ -2305,7 +2310,7 @@ range. In the table, slice L has the lower slice id and slice H the higher.
 
 A refused failover leaves the slice able to start a failover again later,
 under the usual start conditions. When the partner goes on to hand over, as in
-the first three rows, the refused slice is promoted and a later start is
+the first four rows, the refused slice is promoted and a later start is
 ignored. When the partner's failover was aborted instead, as in the last row, a
 new start at H runs as a single failover and L accepts its Handover.
 
