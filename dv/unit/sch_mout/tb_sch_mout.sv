@@ -1137,6 +1137,89 @@ module tb_sch_mout;
     if (acked_q.size() != 0 || retired_total != MIRROR_WINDOW) fail($sformatf("%0d retirements", retired_total));
   endtask
 
+  // Random traffic and every answer in turn: accept, refusal, yield before
+  // the walk ends and yield once Handover is queued. Each refused round is
+  // followed by another start on the same stream.
+  task automatic test_failover_answer_random();
+    int refused_before, handovers;
+    int events = 0;
+    int answers[4] = '{0, 0, 0, 0};
+    start();
+    ras_fill_en = $urandom_range(1);
+    turn_on();
+    for (int r = 0; r < 8; r++) begin
+      int answer;
+      answer = (r == 7) ? 0 : $urandom_range(1, 3);
+      s4_rate = $urandom_range(10, 70);
+      trk_rate = $urandom_range(5, 60);
+      trk_auto = 1'b1;
+      egr_rate = $urandom_range(20, 100);
+      ack_rate = $urandom_range(2, 30);
+      ack_max = $urandom_range(1, 32);
+      wait_cycles($urandom_range(50, 500));
+      refused_before = refused_count;
+      start_failover();
+      wait_cycles($urandom_range(20, 400));
+      if (answer == 2) begin
+        // Yield while the drain still runs
+        min_mout_failover_yield = 1'b1;
+        wait_cycles(2);
+        if (mout_fo_draining || refused_count != refused_before + 1) fail("yield did not end the drain");
+        min_mout_failover_yield = 1'b0;
+        expect_refused_event(ERR_ID_REFUSED_YIELD, "random yield");
+      end else begin
+        s4_rate = 0;
+        trk_mout_rec_owed = 1'b1;
+        wait_cycles(50);
+        trk_rate = 0;
+        wait_cycles(5);
+        trk_auto = 1'b0;
+        trk_mout_rec_valid = 1'b0;
+        trk_mout_rec_owed = 1'b0;
+        // From here the partner acknowledges only what was sent ahead of Handover, so the
+        // answer to Handover is the one this round chose
+        ack_rate = 0;
+        handovers = handover_total;
+        fo_recall_done = 1'b1;
+        if (answer == 3) begin
+          // Yield once Handover is queued, at a random point before or after it leaves
+          while (mout_pipe_mirrored) @(negedge clk);
+          wait_cycles($urandom_range(0, 40));
+          min_mout_failover_yield = 1'b1;
+        end
+        while (handover_total == handovers) begin
+          if (sent_q.size() != 0 && $urandom_range(3) == 0) ack(sent_q.size());
+          else @(negedge clk);
+        end
+        wait_cycles($urandom_range(1, 200));
+        if (!mout_fo_draining) fail("drain ended before the answer");
+        if (answer == 0) begin
+          ack(sent_q.size());
+          wait_for(failover_done_count, 1, 100, "the handover");
+        end else begin
+          refuse_handover();
+          wait_for(refused_count, refused_before + 1, 100, "the refused end");
+          wait_cycles(1);
+          expect_refused_event(ERR_ID_REFUSED_ANSWER, "random refusal");
+        end
+        min_mout_failover_yield = 1'b0;
+        fo_recall_done = 1'b0;
+      end
+      wait_cycles(2);
+      expect_no_error("random answer");
+      if (answer == 0) begin
+        if (!mout_fo_handed_over || mout_ras_mirror_active) fail("state after the handover");
+      end else begin
+        expect_mirroring_again("random refused round");
+      end
+      events++;
+      answers[answer]++;
+    end
+    if (expect_q.size() != 0 || sent_q.size() != 0 || acked_q.size() != 0) fail("records left");
+    $display("failover_answer_random: %0d records, %0d retirements, %0d rounds (%0d accepted, %0d refused, %0d early and %0d late yields)",
+             sent_total, retired_total, events, answers[0], answers[1], answers[2], answers[3]);
+  endtask
+
   // Random traffic, a failover, and the handover or an abort
   task automatic test_failover_random();
     int handovers;
@@ -1264,6 +1347,7 @@ module tb_sch_mout;
       "failover_refuse": test_failover_refuse();
       "failover_yield": test_failover_yield();
       "failover_yield_late": test_failover_yield_late();
+      "failover_answer_random": test_failover_answer_random();
       default: fail("unknown test");
     endcase
     $display("TEST PASSED %s", test_name);
