@@ -88,7 +88,7 @@ The `make synth` figure is a synthesis estimate with buffering assumed, because 
 - `sch_min/owned_bit_double` fails. Each shadow row keeps its ways' owned bits under one parity bit, so that Handover waits for every good owned entry and only for those. When an invalid way is lost to an uncorrectable error and its own owned bit (or the parity bit) fails as well, the receiver cannot tell it from a lost owned way and counts it as owned, so Handover can retire before one good entry's victim is written and the promoted slice can serve a stale line. A single fault in either the entries or the owned bits is handled.
 - An abort relies on software for two things that the slice cannot see ("Scilla-HN interface", "Fills at an abort" and "Turning mirroring off and abort"). A partner that sends FillData so late that the requester's CompAck reaches the home after the fill wait gives the requester a second answer, so a stopped partner must be reset well within `MIRROR_TIMEOUT` cycles of the abort. A partner that is still running after an abort that dropped its Stop must be reset before mirroring is turned on again.
 - `sch_mem/mem_read_line_block` fails. Mirror reads leave their queue in order, so a mirror read behind an older one that waits for an open write of its own line waits too, and home reads can pass it for longer than `STARVE_BOUND`. The wait ends when that write completes, so it is bounded by the memory's write response, not by `STARVE_BOUND`. Issuing the oldest mirror request whose line is free would close it. The same holds for mirror writes.
-- Failover at both slices of a pair ("Scilla-HN interface", "Failover at both slices") is built at the home, but the mirror receiver does not answer Handover by that rule yet. Its yield input to the sender is tied low in `sch_top` and the busy level is left unread, so a Handover is always accepted, as before, and two failovers started at once still leave their outcome open. The home's answers are checked only in the sender's unit testbench (`sch_mout/failover_accept`, `failover_refuse`, `failover_yield`, `failover_yield_late`), and no top-level test runs failover at both slices.
+- Failover at both slices of a pair ("Scilla-HN interface", "Failover at both slices") is built at the home, but the mirror receiver does not answer Handover by that rule yet. Its yield input to the sender is tied low in `sch_top` and the busy level is left unread, so a Handover is always accepted, as before, and two failovers started at once still leave their outcome open. The home's answers are checked only in the sender's unit testbench (`sch_mout/failover_accept`, `failover_refuse`, `failover_yield`, `failover_yield_late`, `failover_answer_random_s1` and `_s2`), and no top-level test runs failover at both slices.
 - Under load dominated by a few hot lines, their requests fill the 32-entry park list, each further one is refused, granted and resent, and up to 28 trackers sit reserved for RetryGrants in flight. An agent whose oldest request is such a refused one keeps its held misses behind it until a park entry is spare.
 - Direct transfer: an RdOwn whose owner answers InvFwd with "victim already sent" and whose home read is then poisoned is granted with its poison, not repaired from the mirror, as "Scilla-HN interface" ("Poison recovery") gives it. `top/dct_fallback_poison` checks it.
 - Two mutant rows survive and are waived in `dv/known_issues.txt`, the most allowed: m007 (not equivalent at the data buffer port, explained there) and m037 (the reset value of the pool's queued-line flag is never read, but the induction proof at `sch_min` did not finish within the runner's limit). m005, m031 and m047 are proved equivalent by induction proofs in `dv/mutants/proofs`. Rows m040 and m041 left the table because their lines are gone: the receiver's event flag was redundant and the shadow's hit-way encoder became a hit vector.
