@@ -1433,21 +1433,23 @@ and of the top level. The last column names that assertion.
        ``a_dat_wait_cap``
    * - ``mem_queue_order``
      - ``sch_mem_queue``
-     - Entries leave in the order they came, push A ahead of push B of the
-       same cycle, none lost or repeated. Both class queues of each side of
-       the memory master keep their order this way.
-     - depth 4 and 8, 3-bit entries
-     - abc pdr, unbounded, pass (1 s and 12 s)
-     - ``a_queue_empty``, ``a_queue_order``
+     - Each class (home, mirror) offers its oldest slot that is not
+       blocked by an open write of its line, a slot is in at most one class,
+       and the slot taken is the one offered. A push ahead of another in the
+       same cycle counts as older.
+     - 4 and 8 slots
+     - smtbmc, k-induction with k = 2, unbounded, pass (3 s and 11 s)
+     - ``a_queue_home_oldest``, ``a_queue_mirror_oldest``,
+       ``a_queue_members``, ``a_queue_pop_picked``
    * - ``mem_starve``
      - ``sch_mem_rd``
-     - With the AR channel always ready and no write open, a mirror read
-       waits at most ``STARVE_BOUND`` + ``MEM_READS`` cycles behind home reads
-       and S4 reads, for every value of the bound.
+     - With the AR channel and the writes left free, a mirror read waits at
+       most ``STARVE_BOUND`` + ``MEM_READS`` cycles behind home reads and S4
+       reads, counting only cycles in which AR is free and its own line has
+       no open or newly taken write, for every value of the bound.
      - 4 read slots, 4-bit ``STARVE_BOUND``
-     - smtbmc bitwuzla, k-induction with k = 6, unbounded, pass (10 s)
-     - ``a_mirror_wait_bound``, which counts only cycles in which AR is free
-       and no write is open
+     - smtbmc bitwuzla, k-induction with k = 6, unbounded, pass (14 s)
+     - ``a_mirror_wait_bound``, counted the same way
    * - ``rr_arb_bound``
      - ``sch_rr_arb``
      - The grant is one of the requests, and a requester that keeps asking is
@@ -1487,11 +1489,9 @@ ten proofs. On a loaded machine the same run took 130 s.
 
 Several things are not proved. The park proof takes the pipe's linking of a new
 header behind the tail of its line as given, and ``sch_pipe_dispatch``, which
-does that linking, is not proved. The starvation proof needs the AR channel
-always ready and no write open. With a stall of 2\ :sup:`21` cycles or more on
-AR, or on the B of a write to the same line, the age of a waiting mirror read
-wraps and it loses its priority (listed in ``dv/known_issues.txt`` as
-``sch_mem/mirror_age_wrap``). No proof covers one entry per line across the
+does that linking, is not proved. The starvation proof bounds the wait over the cycles in
+which AR is free and the read's own line has no open write, so a memory that
+holds AR or a write's B for long delays the read by that long. No proof covers one entry per line across the
 ways of a set, so "a line never has two owners" rests on simulation. The
 trackers, the mirror sender's window, the mirror pool and the ingress retry
 list have no proof either. Data values (buffer contents, flit fields) are left to
