@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Synthesize each unit, take it through layout at both corners and check the routed result."""
+"""Synthesize the slice or each unit, take it through layout at both corners and check the routed result."""
 
 import argparse
 import hashlib
@@ -13,12 +13,13 @@ import sys
 import time
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import pnr_check  # noqa: E402
 import run_synth  # noqa: E402
 
 PLATFORM = "asap7"
 FLOW_VARIANT = "base"
 FLOW_FOLDERS = ("logs", "objects", "reports", "results")
-CORNERS = ("WC", "BC")
+CORNERS = pnr_check.CORNERS
 
 
 class PnrError(Exception):
@@ -157,7 +158,10 @@ def run_flow(unit, args, root, folders):
         note = ""
         route_path = os.path.join(folders["logs"], "5_2_route.json")
         if os.path.isfile(route_path):
-            drc = read_json(route_path).get("detailedroute__route__drc_errors")
+            try:
+                drc = pnr_check.read_json(route_path).get("detailedroute__route__drc_errors")
+            except pnr_check.ReportError:
+                drc = None
             if drc:
                 note = f" after the router left {drc} violations"
         raise PnrError(f"layout flow exited with {result.returncode}{note}, see {log}")
@@ -165,146 +169,49 @@ def run_flow(unit, args, root, folders):
         handle.write(key + "\n")
 
 
-def read_json(path):
-    if not os.path.isfile(path):
-        raise PnrError(f"{path} was not written")
-    with open(path) as handle:
-        try:
-            return json.load(handle)
-        except ValueError as error:
-            raise PnrError(f"{path}: {error}") from error
-
-
-def metric(values, key, path):
-    if key not in values:
-        raise PnrError(f"{path}: no {key}")
-    return values[key]
-
-
-def read_signoff(path):
-    """Slack per corner and routed nets, as written by syn/pnr/signoff.tcl."""
-    if not os.path.isfile(path):
-        raise PnrError(f"{path} was not written")
-    slack = {}
-    nets = None
-    with open(path) as handle:
-        for line in handle:
-            words = line.split()
-            if not words:
-                continue
-            try:
-                if words[0] == "slack" and len(words) == 4:
-                    slack[words[1]] = (float(words[2]), float(words[3]))
-                elif words[0] == "nets" and len(words) == 3:
-                    nets = (int(words[1]), int(words[2]))
-                elif words[0] == "unchecked" and len(words) == 3:
-                    slack.setdefault("unchecked", {})[words[1]] = int(words[2])
-                else:
-                    raise PnrError(f"{path}: unparsed line: {line.strip()}")
-            except ValueError as error:
-                raise PnrError(f"{path}: unparsed line: {line.strip()}") from error
-    missing = [c for c in CORNERS if c not in slack]
-    if missing:
-        raise PnrError(f"{path}: no slack for {', '.join(missing)}")
-    if nets is None:
-        raise PnrError(f"{path}: no net count")
-    return slack, nets
-
-
-def count_drc(path):
-    """Violations left by the router; each begins with a 'violation type' line."""
-    if not os.path.isfile(path):
-        raise PnrError(f"{path} was not written")
-    count = 0
-    with open(path) as handle:
-        for line in handle:
-            if re.match(r"\s*violation type:", line):
-                count += 1
-    return count
-
-
-def read_wiring(path):
-    """Wiring faults after detailed route, as written by the flow's hook in tools/."""
-    if not os.path.isfile(path):
-        raise PnrError(f"{path} was not written")
-    with open(path) as handle:
-        words = handle.read().split()
-    if len(words) != 2 or words[0] != "wiring_faults" or not words[1].isdigit():
-        raise PnrError(f"{path}: unparsed: {' '.join(words)}")
-    return int(words[1])
-
-
-def check(unit, synth, folders):
-    signoff, (signal_nets, unrouted) = read_signoff(os.path.join(folders["reports"], "6_signoff.txt"))
-    wiring = read_wiring(os.path.join(folders["reports"], "5_route_wiring.txt"))
-    drc_report = count_drc(os.path.join(folders["reports"], "5_route_drc.rpt"))
-    route_path = os.path.join(folders["logs"], "5_2_route.json")
-    drc_metric = metric(read_json(route_path), "detailedroute__route__drc_errors", route_path)
-    final_path = os.path.join(folders["logs"], "6_report.json")
-    final = read_json(final_path)
+def check(synth, folders, unit):
+    try:
+        values = pnr_check.check(folders["base"], unit, PLATFORM, FLOW_VARIANT)
+    except pnr_check.ReportError as error:
+        raise PnrError(str(error)) from error
     netlist = os.path.join(folders["results"], "6_final.v")
     if not os.path.isfile(netlist):
         raise PnrError(f"{netlist} was not written")
     shutil.copy2(netlist, os.path.join(folders["base"], "final.v"))
-
-    unchecked = signoff.get("unchecked", {})
-    values = {
-        "cells": synth["cells"],
-        "macros": metric(final, "finish__design__instance__count__macros", final_path),
-        "placed": metric(final, "finish__design__instance__count__stdcell", final_path),
-        "area": metric(final, "finish__design__instance__area", final_path),
-        "die": metric(final, "finish__design__die__area", final_path),
-        "slack": {c: signoff[c] for c in CORNERS},
-        "drc": max(drc_report, int(drc_metric)),
-        "nets": signal_nets,
-        "unrouted": unrouted,
-        "wiring": wiring,
-        "unchecked": sum(unchecked.values()),
-    }
-    reasons = []
-    for corner in CORNERS:
-        setup, hold = values["slack"][corner]
-        if setup < 0:
-            reasons.append(f"setup {corner}")
-        if hold < 0:
-            reasons.append(f"hold {corner}")
-    if values["drc"]:
-        reasons.append("DRC")
-    if unrouted:
-        reasons.append("unrouted nets")
-    if wiring:
-        reasons.append("wiring faults")
-    if values["unchecked"]:
-        reasons.append("unconstrained " + ", ".join(k for k, v in unchecked.items() if v))
-    values["reasons"] = reasons
+    values["cells"] = synth["cells"]
     return values
 
 
 def print_table(rows, handle):
     slack_heads = "".join(f"{c + ' setup':>10}{c + ' hold':>9}" for c in CORNERS)
-    handle.write(f"{'unit':<14}{'cells':>8}{'macros':>7}{'area':>9}{slack_heads}{'DRC':>6}{'open':>6}{'wire':>6}{'min':>6}  result\n")
+    handle.write(
+        f"{'unit':<14}{'cells':>8}{'macros':>7}{'area':>9}{slack_heads}{'DRC':>6}{'open':>6}{'wire':>6}"
+        f"{'min':>6}{'GB':>6}  result\n"
+    )
     for unit, values, error, minutes in rows:
         if error:
             handle.write(f"{unit:<14}{'-':>8}{'-':>7}{'-':>9}" + f"{'-':>10}{'-':>9}" * len(CORNERS))
-            handle.write(f"{'-':>6}{'-':>6}{'-':>6}{minutes:>6.1f}  FAIL: {error}\n")
+            handle.write(f"{'-':>6}{'-':>6}{'-':>6}{minutes:>6.1f}{'-':>6}  FAIL: {error}\n")
             continue
         slacks = "".join(f"{values['slack'][c][0]:>10.1f}{values['slack'][c][1]:>9.1f}" for c in CORNERS)
         result = "pass" if not values["reasons"] else "FAIL: " + ", ".join(values["reasons"])
         handle.write(
             f"{unit:<14}{values['cells']:>8}{values['macros']:>7}{values['area']:>9.0f}{slacks}"
-            f"{values['drc']:>6}{values['unrouted']:>6}{values['wiring']:>6}{minutes:>6.1f}  {result}\n"
+            f"{values['drc']:>6}{values['unrouted']:>6}{values['wiring']:>6}{minutes:>6.1f}"
+            f"{values['peak_gb']:>6.1f}  {result}\n"
         )
     handle.write(
         "cells: after synthesis; area: cells and macros after layout in um2; slack: worst in ps; "
         "DRC: router violations; open: unrouted nets; wire: wiring faults (opens, dead ends); "
-        "min: wall-clock minutes of this run\n"
+        "min: wall-clock minutes of this run; GB: peak memory of the largest flow step\n"
     )
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--out", required=True)
-    parser.add_argument("--units", required=True, help="file of units, one a line, with parameters")
+    parser.add_argument("--units", help="file of units, one a line, with parameters")
+    parser.add_argument("--top", help="lay out this top alone")
     parser.add_argument("--only", default="", help="space- or comma-separated subset of the units")
     parser.add_argument("--synth", required=True, help="synthesis command template, as for run_synth.py --run")
     parser.add_argument("--param", required=True, help="template of one synthesis parameter")
@@ -314,7 +221,10 @@ def main():
     parser.add_argument("--build-list", default=os.path.join("rtl", "sch_default.f"))
     parser.add_argument("--libs", default=os.path.join("syn", "asap7.txt"))
     parser.add_argument("--sdc", default=os.path.join("syn", "sch_top.sdc"))
+    parser.add_argument("params", nargs="*", help="NAME=VALUE parameters of --top")
     args = parser.parse_args()
+    if bool(args.units) == bool(args.top):
+        parser.error("give exactly one of --units and --top")
 
     root = os.getcwd()
     args.sdc = os.path.join(root, args.sdc)
@@ -324,7 +234,7 @@ def main():
         os.path.join(config_dir, name) for name in os.listdir(config_dir) if not name.startswith(".")
     )
 
-    units = run_synth.read_units(args.units)
+    units = run_synth.read_units(args.units) if args.units else [(args.top, args.params, [])]
     wanted = [name for name in re.split(r"[\s,]+", args.only) if name]
     unknown = [name for name in wanted if name not in [u[0] for u in units]]
     if unknown:
@@ -344,17 +254,21 @@ def main():
             with open(os.path.join(folders["base"], "params.txt"), "w") as handle:
                 handle.write(" ".join(params) + "\n")
             run_flow(unit, args, root, folders)
-            values = check(unit, synth, folders)
+            values = check(synth, folders, unit)
             rows.append((unit, values, None, (time.monotonic() - start) / 60))
         except (PnrError, run_synth.SynthError, OSError, ValueError) as error:
             rows.append((unit, None, str(error), (time.monotonic() - start) / 60))
         with open(os.path.join(folders["base"], "result.txt"), "w") as handle:
             print_table(rows[-1:], handle)
+            if rows[-1][1]:
+                handle.write(pnr_check.summary(unit, rows[-1][1]) + "\n")
 
     os.makedirs(args.out, exist_ok=True)
-    with open(os.path.join(args.out, "units.txt"), "w") as handle:
+    with open(os.path.join(args.out, "units.txt" if args.units else f"{args.top}.txt"), "w") as handle:
         print_table(rows, handle)
     print_table(rows, sys.stdout)
+    if args.top and rows[0][1]:
+        print(pnr_check.summary(args.top, rows[0][1]))
 
     if any(error or values["reasons"] for _, values, error, _ in rows):
         return 1

@@ -1,4 +1,5 @@
-# Layout of one unit on ASAP7 with the stock flow. The runner sets PNR_UNIT, PNR_ROOT and the netlist.
+# Layout on ASAP7 with the stock flow, of sch_top or of one unit. The runner sets PNR_UNIT, PNR_ROOT and
+# the netlist.
 
 export DESIGN_NAME = $(PNR_UNIT)
 export PLATFORM = asap7
@@ -17,8 +18,10 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export GDS_ALLOW_EMPTY = fake.*
 
 # Floorplan. The snoop filter is mostly macros (48 at 256 sets). At 50% a quarter of its die needed more
-# tracks than there are, over and between the macros, so it gets a die 5/3 as large.
-export CORE_UTILIZATION = $(if $(filter sch_sf,$(PNR_UNIT)),30,50)
+# tracks than there are, over and between the macros, so it gets a die 5/3 as large. The whole slice
+# holds those 48 macros too, and about 40% of its area is macros.
+UTILIZATION = sch_top:40 sch_sf:30
+export CORE_UTILIZATION = $(or $(patsubst $(PNR_UNIT):%,%,$(filter $(PNR_UNIT):%,$(UTILIZATION))),50)
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60
@@ -28,16 +31,20 @@ export PLACE_DENSITY ?= 0.60
 # 10 um (the platform's own value) none.
 export MACRO_PLACE_HALO = 10 10
 
-# Units whose macros pnr/macro_grid.tcl moves after macro placement, and how far the pins are put from the
-# nearest M5 track outside them. The ingress unit does not route without the move. The data buffer routes
-# clean as placed, and with the pins midway between tracks (24 nm) the router left 376 violations at one
-# macro's pins, so it is left out. The mirror receiver left 255 violations without the move, 11 at 24 nm
-# and none at 32 nm. The others were laid out at 24 nm and passed.
-MACRO_GRID_UNITS = sch_ingress sch_sf sch_min sch_trk
-export MACRO_PIN_TRACK_OFFSET = $(if $(filter sch_min,$(PNR_UNIT)),32,24)
-export POST_MACRO_PLACE_TCL = $(if $(filter $(PNR_UNIT),$(MACRO_GRID_UNITS)),$(PNR_ROOT)/syn/pnr/macro_grid.tcl)
+# Macros that pnr/macro_grid.tcl moves after macro placement, as unit, its instance in sch_top, and how far
+# the pins are put from the nearest M5 track outside them (nm). The ingress unit does not route without the
+# move. The data buffer routes clean as placed, and with the pins midway between tracks (24 nm) the router
+# left 376 violations at one macro's pins, so it is left out. The mirror receiver left 255 violations
+# without the move, 11 at 24 nm and none at 32 nm. The others were laid out at 24 nm and passed.
+MACRO_GRID = sch_ingress:u_ingress:24 sch_sf:u_sf:24 sch_trk:u_trk:24 sch_min:u_min:32
+ifeq ($(PNR_UNIT),sch_top)
+export MACRO_PIN_TRACK_OFFSETS = $(foreach e,$(MACRO_GRID),$(wordlist 2,3,$(subst :, ,$(e))))
+else
+export MACRO_PIN_TRACK_OFFSETS = $(foreach e,$(filter $(PNR_UNIT):%,$(MACRO_GRID)),* $(word 3,$(subst :, ,$(e))))
+endif
+export POST_MACRO_PLACE_TCL = $(if $(strip $(MACRO_PIN_TRACK_OFFSETS)),$(PNR_ROOT)/syn/pnr/macro_grid.tcl)
 
-# Units have wide ports, so pins take every track on two layers each way
+# Wide ports, so pins take every track on two layers each way
 export IO_PLACER_H = M4 M6
 export IO_PLACER_V = M5 M7
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks

@@ -1,14 +1,33 @@
-# After macro placement: each RAM macro moves by at most 24 nm so that the nearest M5 track outside its pins
-# lies MACRO_PIN_TRACK_OFFSET nm from the pin centres (pitch 48 nm, so 24 is midway between two tracks).
+# After macro placement: each listed RAM macro moves by at most 24 nm so that the nearest M5 track outside
+# its pins lies a set distance from the pin centres (pitch 48 nm, so 24 is midway between two tracks).
 # The pins are 24 nm squares on M4 along one edge, between the macro's own supply stripes. Where an M5
 # track crossed a pin, the router dropped a via onto it whose M4 enclosure reached the stripes, and left
 # hundreds of violations per macro. Clear of the tracks it reaches the pins on M4 from outside.
+# MACRO_PIN_TRACK_OFFSETS pairs an instance name (a path component, or * for all) with that distance in nm.
+# The first pair that matches a macro counts, and a macro that matches none stays where it is.
 set block [ord::get_db_block]
 set grid [expr {48 * [$block getDbUnitsPerMicron] / 1000}]
 set track [expr {12 * [$block getDbUnitsPerMicron] / 1000}]
-set offset [expr {$::env(MACRO_PIN_TRACK_OFFSET) * [$block getDbUnitsPerMicron] / 1000}]
+
+proc macro_offset {name} {
+  set name [string map {\\ {}} $name]
+  foreach {pattern offset} $::env(MACRO_PIN_TRACK_OFFSETS) {
+    if {$pattern eq "*" || [regexp "(^|\[./\])[string map {. \\.} $pattern]\[./\]" $name]} {
+      return $offset
+    }
+  }
+  return ""
+}
+
+set moved 0
 foreach inst [$block getInsts] {
   if {![[$inst getMaster] isBlock]} continue
+  set offset_nm [macro_offset [$inst getName]]
+  if {$offset_nm eq ""} {
+    puts "macro_grid: [$inst getName] left in place"
+    continue
+  }
+  set offset [expr {$offset_nm * [$block getDbUnitsPerMicron] / 1000}]
   set box [$inst getBBox]
 
   # Left edge of the pins, from the first signal pin on the macro's outline
@@ -38,4 +57,6 @@ foreach inst [$block getInsts] {
   $inst setLocation [expr {$x + $shift}] $y
   $inst setPlacementStatus $status
   puts "macro_grid: [$inst getName] moved by $shift"
+  incr moved
 }
+puts "macro_grid: $moved macros moved"

@@ -11,6 +11,22 @@ foreach corner $::env(CORNERS) {
   puts $channel "slack $corner [format %.2f $setup] [format %.2f $hold]"
 }
 
+# Worst path of each kind, its ends here and the ten worst in full beside it
+foreach corner $::env(CORNERS) {
+  foreach {check delay} {setup max hold min} {
+    set path_end [lindex [find_timing_paths -path_delay $delay -scenes $corner -group_path_count 1 -sort_by_slack] 0]
+    if {$path_end eq ""} {
+      puts $channel "path $corner $check none none"
+      continue
+    }
+    set start [get_full_name [get_property $path_end startpoint]]
+    set end [get_full_name [get_property $path_end endpoint]]
+    puts $channel "path $corner $check $start $end"
+    report_checks -path_delay $delay -scenes $corner -group_path_count 10 -fields {fanout} \
+      > [file join $::env(REPORTS_DIR) 6_worst_${corner}_${check}.rpt]
+  }
+}
+
 # Signal nets with two or more pins and no routed wire
 set block [ord::get_db_block]
 set signal_nets 0
