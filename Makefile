@@ -18,7 +18,7 @@ endif
 VERILATOR_LINT := verilator --lint-only -Wall -Irtl/include rtl/waivers.vlt --top-module {top} {gparams} -f {filelist}
 SLANG_LINT := slang -Wextra -Werror -Irtl/include --top {top} {gparams} -f {filelist}
 
-.PHONY: all lint lint-format elab test mutants formal model synth synth-units pnr equiv gate-sim clean
+.PHONY: all lint lint-format elab test mutants formal model synth synth-units pnr pnr-units equiv gate-sim clean
 
 all: lint elab test
 
@@ -54,19 +54,34 @@ formal:
 model:
 	$(MAKE) -C model
 
+# Synthesis of sch_top in every shipped build at 2,048 snoop-filter sets. Both builds run even when the
+# first fails, and the worse exit code counts.
+SYNTH_SETS := 2048
+
 synth:
-	python3 syn/run_synth.py --out $(BUILD)/syn --threads $(JOBS) --run '$(SYNTH_RUN)' --param '$(SYNTH_PARAM)' \
-	  --top $(TOP) SF_SETS=2048
+	@status=0; \
+	$(foreach b,$(BUILDS),python3 syn/run_synth.py --out $(BUILD)/syn/$(b) --build-list rtl/sch_$(b).f \
+	  --threads $(JOBS) --run '$(SYNTH_RUN)' --param '$(SYNTH_PARAM)' --top $(TOP) SF_SETS=$(SYNTH_SETS) $(PARAMS_$(b)); \
+	  code=$$?; [ $$code -gt $$status ] && status=$$code;) \
+	exit $$status
 
 synth-units:
 	python3 syn/run_synth.py --out $(BUILD)/syn --threads $(JOBS) --run '$(SYNTH_RUN)' --param '$(SYNTH_PARAM)' \
 	  --units syn/units.txt
 
+# Layout of the whole slice, default build at 256 snoop-filter sets, on PNR_CORES cores
+PNR_CORES ?= 4
+PNR_SETS := 256
+
+pnr:
+	python3 syn/run_pnr.py --out $(BUILD)/pnr --top $(TOP) --threads $(PNR_CORES) \
+	  --synth '$(PNR_SYNTH)' --param '$(SYNTH_PARAM)' --flow '$(PNR_FLOW)' SF_SETS=$(PNR_SETS)
+
 # Layout of each unit in syn/pnr_units.txt, or of those named in PNR_UNITS
 PNR_UNITS ?=
 PNR_JOBS ?= 3
 
-pnr:
+pnr-units:
 	python3 syn/run_pnr.py --out $(BUILD)/pnr --units syn/pnr_units.txt --only '$(PNR_UNITS)' --threads $(PNR_JOBS) \
 	  --synth '$(PNR_SYNTH)' --param '$(SYNTH_PARAM)' --flow '$(PNR_FLOW)'
 

@@ -139,23 +139,23 @@ def synthesize(unit, params, extra, args, root):
 
 
 def print_table(rows, handle):
-    header = f"{'unit':<14}{'cells':>9}{'macros':>8}{'slack':>9}{'netlist':>9}{'depth':>7}  failing endpoint"
+    header = f"{'unit':<14}{'cells':>9}{'macros':>8}{'slack':>9}{'netlist':>9}{'depth':>7}  worst path"
     handle.write(header + "\n")
     for unit, values, error in rows:
         if error:
             handle.write(f"{unit:<14}{'-':>9}{'-':>8}{'-':>9}{'-':>9}{'-':>7}  FAILED: {error}\n")
             continue
         slack = values["estimate_slack_ps"]
-        endpoint = ""
+        path = f"{values['estimate_startpoint']} -> {values['estimate_endpoint']}"
         if slack < 0:
-            endpoint = f"{values['estimate_startpoint']} -> {values['estimate_endpoint']}"
+            path += " (missed)"
         handle.write(
             f"{unit:<14}{values['cells']:>9}{values['macros']:>8}{slack:>9.1f}"
-            f"{values['netlist_slack_ps']:>9.1f}{values['estimate_depth']:>7}  {endpoint}\n"
+            f"{values['netlist_slack_ps']:>9.1f}{values['estimate_depth']:>7}  {path}\n"
         )
     handle.write(
         "slack: worst setup slack in ps by the layout estimate; netlist: the same netlist with wires "
-        "by fan-out and no repair; depth: cells on the worst estimated path\n"
+        "by fan-out and no repair; depth: cells on the worst estimated path, whose ends are given\n"
     )
 
 
