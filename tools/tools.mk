@@ -35,7 +35,7 @@ EQ_IGNORE := --ignore {cell}
 GATE_SIM := poppy sim -nospecify --threads 1 --build-threads 2 --cache {work}/cache -f {files} {tb} --top {top} --seed {seed} {params} {plusargs}
 GATE_PARAM := -G{name}={value}
 
-# Layout of one unit: synthesis as for make synth, then the stock OpenROAD flow with laypnr as its
+# Layout of the slice or of one unit: synthesis as for make synth, then the stock OpenROAD flow with laypnr as its
 # OpenROAD. The runner fills {vars} with the flow's variables and {target} with make's goals and options. The
 # hook after detailed route counts wiring faults with laypnr's own check_wiring.
 PNR_SYNTH := $(SYNTH_RUN)
