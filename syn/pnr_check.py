@@ -60,6 +60,8 @@ def read_signoff(path):
                 raise ReportError(f"{path}: unparsed line: {line.strip()}") from error
     missing = [c for c in CORNERS if c not in slack]
     missing += [f"{c} {k} path" for c in CORNERS for k in CHECKS if (c, k) not in paths]
+    missing += [f"timed {c} {k} path" for (c, k), ends in paths.items() if "none" in ends]
+    missing += [f"finite {c} slack" for c, values in slack.items() if max(abs(v) for v in values) >= 1e29]
     if nets is None:
         missing.append("net count")
     if missing:
