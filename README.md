@@ -53,7 +53,7 @@ make -k lint elab mutants test coverage formal
 | `make mutants` | The enabled rows of the mutant table `dv/mutants/table.tsv`. A row that names `proof/<name>` is proved equal by induction instead of being run against a test. The proof file `dv/mutants/proofs/<name>` names the module the proof is made at (the mutated module or its parent) and the registers that may differ, each with its condition. It may also name inputs that are idle during reset and the cycle after it, which are then proved of the parent, once with the module and once with its mutant inside. |
 | `make coverage` | Line and branch coverage of the RTL in the default and minimal builds (`def64`, `min64`) over their top-level tests, counted by Verilator and checked by lcov. Fails under 90% of lines or branches, on a test run without a verdict or data, or on a required cover point of the test plan that was never hit. Exclusions and their reasons are in `dv/coverage_waivers.txt`. |
 | `make formal` | The SymbiYosys proofs under `dv/formal`, three at a time, one line each with result, engine, depth and time. A fail, a time-out (240 s a proof) or an undecided proof fails the target. The proofs and what they leave out are listed in the test plan ("Formal proofs"). |
-| `make synth` | Synthesis of the whole slice at 2,048 sets at the slow corner (`make synth-units` does each unit). See `syn/README.rst`. Outside CI. |
+| `make synth` | Synthesis of `sch_top` at 2,048 sets in both shipped builds at the slow corner, with each build's cells, macros, worst slack and worst path (`make synth-units` does each unit). See `syn/README.rst`. Outside CI. |
 | `make pnr` | Layout of each unit of `sch_top` at 256 snoop-filter sets with all 64 trackers, at the slow and fast corners, from one configuration and constraints file. Fails on negative setup or hold slack, a router DRC violation or an unrouted net. `PNR_UNITS="sch_ras sch_egress"` runs a subset. See `syn/README.rst`. Outside CI. |
 | `make equiv` | Proves the netlist of each unit that layout takes equal to its RTL, default build at 256 sets. Synthesized netlists by default, `EQ_NETLISTS=routed` for the routed ones. See `syn/README.rst`. Outside CI. |
 | `make gate-sim` | Synthesizes `sch_top` (default build, 64 sets) and checks the netlist: every control output known after a reset from X, and one top-level test on two netlist slices. See `syn/README.rst`. Outside CI. |
@@ -76,7 +76,7 @@ Figures from the top-level tests at the harness fabric's nominal latency of 20 c
 | Poisoned read of a mirrored line corrected within 150 cycles, home copy rewritten | 116 cycles from the poisoned beat to beat 1 of the corrected grant, home copy rewritten | `make test` (`top/mirror_poison_time`) |
 | Each routed netlist proved equal to its RTL | The synthesized netlists of all 13 units that layout takes are proved equal (default build, 256 sets). The routed netlists of all 13 layouts of `make pnr` are proved equal too | `make equiv`, `make equiv EQ_NETLISTS=routed` |
 | The synthesized netlist passes one top-level test and leaves reset from X with every control output known | `top/mirror_fill` passes on two netlist slices (default build, 64 sets). From X, all 16 control outputs are known from the second cycle of reset through the 400 cycles after it and a STATUS read | `make gate-sim` |
-| 400 MHz at the slow corner on ASAP7 | met by the synthesis tool's layout estimate: +17.5 ps worst slack (replay queue head to the retry-list RAM read address in ingress, 43 cells), 536,363 cells and 97 macros, default build at 2,048 sets | `make synth` |
+| 400 MHz at the slow corner on ASAP7 | met by the synthesis tool's layout estimate on commit 337031b, both builds at 2,048 sets: default +29.3 ps (535,379 cells, 97 macros), minimal +47.2 ps (382,397 cells, 54 macros). Both worst paths end at the read address of the ingress retry-list RAM | `make synth` |
 | 400 MHz at the slow corner on ASAP7, laid out unit by unit | All 13 units at 256 sets have every net routed, no router DRC violation and setup and hold met at WC and BC. The least setup slack is +10.2 ps at WC (tracker, input port to output port) and the least hold slack +3.4 ps (pipeline, BC). Seven units were laid out on the RTL as it lands and the other six, whose RTL has not changed since, on the RTL before. | `make pnr` |
 | 90% of the RTL's lines and branches in each shipped build | default build 98.8% of lines and 97.8% of branches, minimal build 95.4% and 92.5% (exclusions in `dv/coverage_waivers.txt`) | `make coverage` |
 
