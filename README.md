@@ -54,7 +54,8 @@ make -k lint elab mutants test coverage formal
 | `make coverage` | Line and branch coverage of the RTL in the default and minimal builds (`def64`, `min64`) over their top-level tests, counted by Verilator and checked by lcov. Fails under 90% of lines or branches, on a test run without a verdict or data, or on a required cover point of the test plan that was never hit. Exclusions and their reasons are in `dv/coverage_waivers.txt`. |
 | `make formal` | The SymbiYosys proofs under `dv/formal`, three at a time, one line each with result, engine, depth and time. A fail, a time-out (240 s a proof) or an undecided proof fails the target. The proofs and what they leave out are listed in the test plan ("Formal proofs"). |
 | `make synth` | Synthesis of `sch_top` at 2,048 sets in both shipped builds at the slow corner, with each build's cells, macros, worst slack and worst path (`make synth-units` does each unit). See `syn/README.rst`. Outside CI. |
-| `make pnr` | Layout of each unit of `sch_top` at 256 snoop-filter sets with all 64 trackers, at the slow and fast corners, from one configuration and constraints file. Fails on negative setup or hold slack, a router DRC violation or an unrouted net. `PNR_UNITS="sch_ras sch_egress"` runs a subset. See `syn/README.rst`. Outside CI. |
+| `make pnr` | Layout of the whole slice (`sch_top`, default build, 256 snoop-filter sets, all 64 trackers) as one block at the slow and fast corners, from one configuration and one constraints file at 400 MHz, on 4 cores (`PNR_CORES`). Fails on negative setup or hold slack, a router DRC violation, an unrouted net or a report it cannot read. See `syn/README.rst`. Outside CI. |
+| `make pnr-units` | The same flow on each unit of `sch_top` alone, every unit port with a 30% budget of the period. `PNR_UNITS="sch_ras sch_egress"` runs a subset. Outside CI. |
 | `make equiv` | Proves the netlist of each unit that layout takes equal to its RTL, default build at 256 sets. Synthesized netlists by default, `EQ_NETLISTS=routed` for the routed ones. See `syn/README.rst`. Outside CI. |
 | `make gate-sim` | Synthesizes `sch_top` (default build, 64 sets) and checks the netlist: every control output known after a reset from X, and one top-level test on two netlist slices. See `syn/README.rst`. Outside CI. |
 | `make model` | The protocol models with rumur. Outside CI. |
@@ -74,16 +75,18 @@ Figures from the top-level tests at the harness fabric's nominal latency of 20 c
 | First data beat leaves within 3 cycles of the last memory beat | 3 cycles | `make test` (`top/mirror_latency`, `top/latency`) |
 | Mirror-on upgrade from the sole sharer at most 2 cycles slower | 9 cycles with mirroring on and 9 with it off, after the first MirrorAck that follows turn-on | `make test` (`top/mirror_upgrade_delta`) |
 | Poisoned read of a mirrored line corrected within 150 cycles, home copy rewritten | 116 cycles from the poisoned beat to beat 1 of the corrected grant, home copy rewritten | `make test` (`top/mirror_poison_time`) |
-| Each routed netlist proved equal to its RTL | The synthesized netlists of all 13 units that layout takes are proved equal (default build, 256 sets). The routed netlists of all 13 layouts of `make pnr` are proved equal too | `make equiv`, `make equiv EQ_NETLISTS=routed` |
+| Each routed netlist proved equal to its RTL | The synthesized netlists of all 13 units that layout takes are proved equal (default build, 256 sets). The routed netlists of all 13 layouts of `make pnr-units` are proved equal too | `make equiv`, `make equiv EQ_NETLISTS=routed` |
 | The synthesized netlist passes one top-level test and leaves reset from X with every control output known | `top/mirror_fill` passes on two netlist slices (default build, 64 sets). From X, all 16 control outputs are known from the second cycle of reset through the 400 cycles after it and a STATUS read | `make gate-sim` |
 | 400 MHz at the slow corner on ASAP7 | met by the synthesis tool's layout estimate on commit 337031b, both builds at 2,048 sets: default +29.3 ps (535,379 cells, 97 macros), minimal +47.2 ps (382,397 cells, 54 macros). Both worst paths end at the read address of the ingress retry-list RAM | `make synth` |
-| 400 MHz at the slow corner on ASAP7, laid out unit by unit | All 13 units at 256 sets have every net routed, no router DRC violation and setup and hold met at WC and BC. The least setup slack is +10.2 ps at WC (tracker, input port to output port) and the least hold slack +3.4 ps (pipeline, BC). Seven units were laid out on the RTL as it lands and the other six, whose RTL has not changed since, on the RTL before. | `make pnr` |
+| 400 MHz at the slow corner on ASAP7, laid out as one block | not met. The first whole-slice run (commit 337031b) misses setup at WC by up to 224.9 ps after the clock tree, mostly on paths from `strap_slice_id` into the data buffer and ingress, and had not finished routing when this was written (table in `syn/README.rst`, "Layout") | `make pnr` |
+| 400 MHz at the slow corner on ASAP7, laid out unit by unit | All 13 units at 256 sets have every net routed, no router DRC violation and setup and hold met at WC and BC, with a 30% budget at every unit port. The least setup slack is +10.2 ps at WC (tracker, input port to output port) and the least hold slack +3.4 ps (pipeline, BC) | `make pnr-units` |
 | 90% of the RTL's lines and branches in each shipped build | default build 98.8% of lines and 97.8% of branches, minimal build 95.4% and 92.5% (exclusions in `dv/coverage_waivers.txt`) | `make coverage` |
 
-The `make synth` figure is a synthesis estimate with buffering assumed, because the whole slice is too large to lay out here. Its thirteen units are laid out one by one (`make pnr`, table in `syn/README.rst`, "Layout"). The tracker, memory master, mirror sender, mirror receiver, data buffer, snoop filter and ingress were laid out on the RTL as it lands. The other six were laid out before the latest RTL changes, none of which touched them. The tracker has the least margin, +10.2 ps at the slow corner, on a path from an input port to an output port. The minimal build was not synthesized again after the retry list landed (+52 ps then).
+The `make synth` figures are synthesis estimates with buffering assumed. The whole slice is laid out as one block by `make pnr`, and its first run misses setup by far more than the estimate suggests, on paths that cross the die between units and ports (table in `syn/README.rst`, "Layout"). Each unit on its own still passes (`make pnr-units`), laid out on the RTL of commit 1384722, which differs from 337031b by one response opcode. The tracker has the least margin there, +10.2 ps at the slow corner, on a path from an input port to an output port.
 
 ## Known issues
 
+- The whole slice does not yet meet 400 MHz as one layout (`make pnr`). After the clock tree, setup at WC misses by up to 224.9 ps on 5,081 endpoints. The static strap `strap_slice_id` reaches logic in the data buffer, ingress, tracker and APB read data through the full port budget and a wire across the die. Further misses are the ingress retry-list RAM read address, `apb_paddr` to `apb_prdata`, and the mirror receiver's write queue to the memory master's read queue. The paths are listed in `syn/README.rst` ("Layout").
 - `top/mirror_soak_memory_starved` fails its request bound of 20,000 cycles, after two attempts to meet it. With every mirror-region write held 64 cycles at AW, each slice completes about one request per 50 cycles while up to 256 can be open at it, so the median request takes about 11,000 cycles and about 2% take longer than 20,000, most of that time held in the retry list, which serves agents in turn rather than oldest first. A refused resend waits in its park entry under a resource claim, so no request is answered Retry twice outside a failover drain (`top/mirror_retry_once`).
 - `sch_min/owned_bit_double` fails. Each shadow row keeps its ways' owned bits under one parity bit, so that Handover waits for every good owned entry and only for those. When an invalid way is lost to an uncorrectable error and its own owned bit (or the parity bit) fails as well, the receiver cannot tell it from a lost owned way and counts it as owned, so Handover can retire before one good entry's victim is written and the promoted slice can serve a stale line. A single fault in either the entries or the owned bits is handled.
 - An abort relies on software for two things that the slice cannot see ("Scilla-HN interface", "Fills at an abort" and "Turning mirroring off and abort"). A partner that sends FillData so late that the requester's CompAck reaches the home after the fill wait gives the requester a second answer, so a stopped partner must be reset well within `MIRROR_TIMEOUT` cycles of the abort. A partner that is still running after an abort that dropped its Stop must be reset before mirroring is turned on again.
