@@ -78,7 +78,7 @@ Figures from the top-level tests at the harness fabric's nominal latency of 20 c
 | Each routed netlist proved equal to its RTL | The synthesized netlists of all 13 units that layout takes are proved equal (default build, 256 sets). The routed netlists of all 13 layouts of `make pnr-units` are proved equal too | `make equiv`, `make equiv EQ_NETLISTS=routed` |
 | The synthesized netlist passes one top-level test and leaves reset from X with every control output known | `top/mirror_fill` passes on two netlist slices (default build, 64 sets). From X, all 16 control outputs are known from the second cycle of reset through the 400 cycles after it and a STATUS read | `make gate-sim` |
 | 400 MHz at the slow corner on ASAP7 | met by the synthesis tool's layout estimate on commit 337031b, both builds at 2,048 sets: default +29.3 ps (535,379 cells, 97 macros), minimal +47.2 ps (382,397 cells, 54 macros). Both worst paths end at the read address of the ingress retry-list RAM | `make synth` |
-| 400 MHz at the slow corner on ASAP7, laid out as one block | not met. The first whole-slice run (commit 337031b, 528,538 cells, 77 macros) misses setup at WC by 105.1 ps on 4,417 endpoints after global route (224.9 ps after the clock tree), with no hold violation, mostly on paths from `strap_slice_id` into the data buffer, ingress and tracker. It had not finished detailed route when this was written (table in `syn/README.rst`, "Layout") | `make pnr` |
+| 400 MHz at the slow corner on ASAP7, laid out as one block | not met. The first whole-slice run (commit 337031b, 528,538 cells, 77 macros) misses setup at WC by 105.1 ps on 4,417 endpoints after global route (224.9 ps after the clock tree), with no hold violation, mostly on paths from `strap_slice_id` into the data buffer, ingress and tracker. Detailed route left no DRC violation and no wiring fault, and the final step with extraction had not finished when this was written (table in `syn/README.rst`, "Layout") | `make pnr` |
 | 400 MHz at the slow corner on ASAP7, laid out unit by unit | All 13 units at 256 sets have every net routed, no router DRC violation and setup and hold met at WC and BC, with a 30% budget at every unit port. The least setup slack is +10.2 ps at WC (tracker, input port to output port) and the least hold slack +3.4 ps (pipeline, BC) | `make pnr-units` |
 | 90% of the RTL's lines and branches in each shipped build | default build 98.8% of lines and 97.8% of branches, minimal build 95.4% and 92.5% (exclusions in `dv/coverage_waivers.txt`) | `make coverage` |
 
