@@ -78,15 +78,15 @@ Figures from the top-level tests at the harness fabric's nominal latency of 20 c
 | Each routed netlist proved equal to its RTL | The synthesized netlists of all 13 units that layout takes are proved equal (default build, 256 sets). The routed netlists of all 13 layouts of `make pnr-units` are proved equal too | `make equiv`, `make equiv EQ_NETLISTS=routed` |
 | The synthesized netlist passes one top-level test and leaves reset from X with every control output known | `top/mirror_fill` passes on two netlist slices (default build, 64 sets). From X, all 16 control outputs are known from the second cycle of reset through the 400 cycles after it and a STATUS read | `make gate-sim` |
 | 400 MHz at the slow corner on ASAP7 | met by the synthesis tool's layout estimate on commit 337031b, both builds at 2,048 sets: default +29.3 ps (535,379 cells, 97 macros), minimal +47.2 ps (382,397 cells, 54 macros). Both worst paths end at the read address of the ingress retry-list RAM | `make synth` |
-| 400 MHz at the slow corner on ASAP7, laid out as one block | not met. The first whole-slice run (commit 337031b, 528,538 cells, 77 macros) misses setup at WC by 105.1 ps on 4,417 endpoints after global route (224.9 ps after the clock tree), with no hold violation, mostly on paths from `strap_slice_id` into the data buffer, ingress and tracker. Detailed route left no DRC violation and no wiring fault, and the final step with extraction had not finished when this was written (table in `syn/README.rst`, "Layout") | `make pnr` |
+| 400 MHz at the slow corner on ASAP7, laid out as one block | not met. The first whole-slice run (commit 337031b, 528,538 cells, 77 macros) routes every net with no router DRC violation and meets hold at WC and BC and setup at BC, but misses setup at WC by 69.7 ps on 4,363 endpoints, mostly on paths from `strap_slice_id` into the data buffer, ingress and tracker. It took 2 hours of wall time and 8.1 GB (table in `syn/README.rst`, "Layout") | `make pnr` |
 | 400 MHz at the slow corner on ASAP7, laid out unit by unit | All 13 units at 256 sets have every net routed, no router DRC violation and setup and hold met at WC and BC, with a 30% budget at every unit port. The least setup slack is +10.2 ps at WC (tracker, input port to output port) and the least hold slack +3.4 ps (pipeline, BC) | `make pnr-units` |
 | 90% of the RTL's lines and branches in each shipped build | default build 98.8% of lines and 97.8% of branches, minimal build 95.4% and 92.5% (exclusions in `dv/coverage_waivers.txt`) | `make coverage` |
 
-The `make synth` figures are synthesis estimates with buffering assumed. The whole slice is laid out as one block by `make pnr`, and its first run misses setup by far more than the estimate suggests, on paths that cross the die between units and ports (table in `syn/README.rst`, "Layout"). Each unit on its own still passes (`make pnr-units`), laid out on the RTL of commit 1384722, which differs from 337031b by one response opcode. The tracker has the least margin there, +10.2 ps at the slow corner, on a path from an input port to an output port.
+The `make synth` figures are synthesis estimates with buffering assumed. The whole slice is laid out as one block by `make pnr`, and its first run misses setup at WC by 69.7 ps, far more than the estimate suggests, on paths that cross the die between units and ports (table in `syn/README.rst`, "Layout"). Each unit on its own still passes (`make pnr-units`), laid out on the RTL of commit 1384722, which differs from 337031b by one response opcode. The tracker has the least margin there, +10.2 ps at the slow corner, on a path from an input port to an output port.
 
 ## Known issues
 
-- The whole slice does not yet meet 400 MHz as one layout (`make pnr`). After global route, setup at WC misses by up to 105.1 ps on 4,417 endpoints. The static strap `strap_slice_id` reaches logic in the data buffer, ingress, tracker and APB read data through the full port budget and a wire across the die. The ingress request queue's head and count also miss into the retry-list RAM read address and the tracker credit logic, and `apb_paddr` into `apb_prdata`. The paths are listed in `syn/README.rst` ("Layout").
+- The whole slice does not yet meet 400 MHz as one layout (`make pnr`). After extraction of the routed wires, setup at WC misses by up to 69.7 ps on 4,363 endpoints. The static strap `strap_slice_id` reaches logic in the data buffer, ingress, tracker and APB read data through the full port budget and a wire across the die. The ingress request queue's head and count also miss into the retry-list RAM read address and the tracker credit logic, and `apb_paddr` into `apb_prdata`. The paths are listed in `syn/README.rst` ("Layout").
 - `top/mirror_soak_memory_starved` fails its request bound of 20,000 cycles, after two attempts to meet it. With every mirror-region write held 64 cycles at AW, each slice completes about one request per 50 cycles while up to 256 can be open at it, so the median request takes about 11,000 cycles and about 2% take longer than 20,000, most of that time held in the retry list, which serves agents in turn rather than oldest first. A refused resend waits in its park entry under a resource claim, so no request is answered Retry twice outside a failover drain (`top/mirror_retry_once`).
 - `sch_min/owned_bit_double` fails. Each shadow row keeps its ways' owned bits under one parity bit, so that Handover waits for every good owned entry and only for those. When an invalid way is lost to an uncorrectable error and its own owned bit (or the parity bit) fails as well, the receiver cannot tell it from a lost owned way and counts it as owned, so Handover can retire before one good entry's victim is written and the promoted slice can serve a stale line. A single fault in either the entries or the owned bits is handled.
 - An abort relies on software for two things that the slice cannot see ("Scilla-HN interface", "Fills at an abort" and "Turning mirroring off and abort"). A partner that sends FillData so late that the requester's CompAck reaches the home after the fill wait gives the requester a second answer, so a stopped partner must be reset well within `MIRROR_TIMEOUT` cycles of the abort. A partner that is still running after an abort that dropped its Stop must be reset before mirroring is turned on again.
