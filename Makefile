@@ -39,10 +39,14 @@ elab:
 	python3 scripts/check_tops.py --out $(BUILD)/elab --top $(TOP) --jobs $(JOBS) $(BUILD_ARGS) \
 	  --check 'elab=$(ELAB_CHECK)' --report 'elab=$(ELAB_REPORT)'
 
-test:
+# Top-level tests of the builds in TOP_COV_BUILDS run in their coverage build, and make coverage takes
+# their data from there
+test: $(if $(wildcard dv/top/top.mk),$(TOP_OUT)/gen/sch_defs.h)
 	python3 scripts/run_tests.py --out $(BUILD)/test --jobs $(JOBS) --make '$(MAKE)' \
 	  --sim 'sim=$(SIM_SV)' --sim 'verilator=scripts/sim_verilator.sh' \
-	  $(if $(wildcard dv/verilator_tests.txt),--subset verilator=dv/verilator_tests.txt)
+	  $(if $(wildcard dv/verilator_tests.txt),--subset verilator=dv/verilator_tests.txt) \
+	  --top-builds '$(TOP_BUILDS)' --coverage-builds '$(TOP_COV_BUILDS)' --top-out $(TOP_OUT) --coverage-out $(COV_OUT) \
+	  --top-timeout $(TOP_TIMEOUT) --coverage-timeout $(COV_TIMEOUT) --build-jobs $(JOBS)
 
 mutants:
 	python3 scripts/mutants.py run --enabled --sim '$(SIM_SV)' --out $(BUILD)/mutants --jobs $(JOBS)

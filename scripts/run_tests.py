@@ -3,6 +3,7 @@
 
 import argparse
 import fnmatch
+import itertools
 import os
 import queue
 import re
@@ -12,6 +13,9 @@ import subprocess
 import sys
 import threading
 import time
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "dv", "top"))
+import run_top  # noqa: E402
 
 RESULT_RE = re.compile(r"^TEST (PASSED|FAILED) (\S+?)(?::\s*(.*))?\s*$")
 
@@ -152,29 +156,42 @@ def run_test(sim_cmd, sim, unit_dir, unit, work, name, plusargs, log_path, timeo
 
 # Scheduler
 
+# Builds go ahead of tests, and the longest tests ahead of the rest
+BUILD_FIRST = (0,)
+UNIT_TEST_COST = 1.0
+
+
+def test_priority(cost):
+    return (1, -cost)
+
+
 class Pool:
-    """Worker threads over a queue to which running jobs may add jobs."""
+    """Worker threads over a priority queue to which running jobs may add jobs."""
 
     def __init__(self, workers):
-        self.jobs = queue.Queue()
+        self.jobs = queue.PriorityQueue()
+        self.order = itertools.count()
         self.pending = 0
+        self.errors = []
         self.lock = threading.Condition()
         self.threads = [threading.Thread(target=self.work, daemon=True) for _ in range(workers)]
         for thread in self.threads:
             thread.start()
 
-    def submit(self, function, *args):
+    def submit(self, priority, function, *args):
         with self.lock:
             self.pending += 1
-        self.jobs.put((function, args))
+        self.jobs.put((priority, next(self.order), function, args))
 
     def work(self):
         while True:
-            function, args = self.jobs.get()
+            _, _, function, args = self.jobs.get()
             try:
                 function(*args)
-            except Exception as exc:  # keep the pool alive, the job records its own failure
+            except Exception as exc:  # keep the pool alive and fail the run at the end
                 print(f"internal error: {exc!r}", flush=True)
+                with self.lock:
+                    self.errors.append(f"{getattr(function, '__name__', function)}: {exc!r}")
             finally:
                 with self.lock:
                     self.pending -= 1
@@ -259,7 +276,7 @@ def schedule_unit(pool, results, args, sim, sim_cmd, unit, unit_dir, tests, subs
         first, rest = tests[0], tests[1:]
         one(first)
         for test in rest:
-            pool.submit(one, test)
+            pool.submit(test_priority(UNIT_TEST_COST), one, test)
 
     def one(test):
         name, plusargs = test
@@ -268,48 +285,73 @@ def schedule_unit(pool, results, args, sim, sim_cmd, unit, unit_dir, tests, subs
                                    args.timeout, args.root)
         results.add(sim, f"{unit}/{name}", reason, seconds, log_path)
 
-    pool.submit(after_build)
+    pool.submit(BUILD_FIRST + (0.0,), after_build)
 
 
-def top_tests(results, args):
-    """Run top-build and top-test from the top-level make fragment."""
-    names = []
-    listing = os.path.join(args.root, "dv", "top", "tests.txt")
-    if os.path.isfile(listing):
-        names = [name for name, _ in read_tests(listing)]
-    out = os.path.join(args.out, "top")
-    build_log = os.path.join(out, "top-build.log")
-    make = shlex.split(args.make)
-    code, seconds = run_command(make + ["--no-print-directory", "top-build"], build_log,
-                                args.build_timeout, args.root)
-    if code != 0:
-        reason = "build wall-clock time-out" if code == "timeout" else f"top-build failed (exit {code})"
-        for name in names or ["build"]:
-            results.add("top", f"top/{name}", reason, seconds, build_log)
+def schedule_top(pool, results, args):
+    """Build each testbench build of the top level, then run its tests one by one in the pool."""
+    listing = os.path.join(args.root, args.top_tests)
+    tests = read_tests(listing) if os.path.isfile(listing) else []
+    if not tests:
+        results.add("top", "top/tests", f"no top-level test in {listing}", 0.0, listing)
         return
+    builds = args.top_builds.split()
+    coverage = set(args.coverage_builds.split())
+    for name, plusargs in tests:
+        if run_top.test_build(plusargs) not in builds:
+            results.add("top", f"top/{name}", f"no testbench build {run_top.test_build(plusargs)}", 0.0, listing)
+    make = shlex.split(args.make) + ["--no-print-directory", f"TOP_JOBS={args.build_jobs}"]
 
-    test_log = os.path.join(out, "top-test.log")
-    code, seconds = run_command(make + ["--no-print-directory", "top-test"], test_log,
-                                args.timeout * max(1, len(names)), args.root)
-    with open(test_log, errors="replace") as handle:
-        found = {}
-        for line in handle:
-            match = RESULT_RE.match(line.strip())
-            if match:
-                found[match.group(2)] = match
-    for name in names:
-        if name not in found:
-            reason = "wall-clock time-out" if code == "timeout" else f"no result line (exit {code})"
-            results.add("top", f"top/{name}", reason, 0.0, test_log)
-    for name, match in found.items():
-        reason = None
-        if match.group(1) == "FAILED":
-            reason = match.group(3) or "failed"
-        elif code != 0:
-            reason = f"top-test exit {code}"
-        results.add("top", f"top/{name}", reason, 0.0, test_log)
-    if not names and not found:
-        results.add("top", "top/test", f"top-test printed no result line (exit {code})", seconds, test_log)
+    for build in builds:
+        chosen = [(name, plusargs) for name, plusargs in tests if run_top.test_build(plusargs) == build]
+        if not chosen:
+            continue
+
+        # Tests of a build with a coverage build run there once, for their verdict and their coverage
+        if build in coverage:
+            sim = "verilator"
+            command = make + [f"coverage-build-{build}"]
+            options = argparse.Namespace(out=os.path.join(args.coverage_out, build), coverage=True, plusarg=[],
+                                         binary_dir=os.path.join(args.coverage_out, build, "obj"),
+                                         timeout=args.coverage_timeout)
+        else:
+            sim = "sim"
+            command = make + ["top-build", f"TOP_BUILDS={build}"]
+            options = argparse.Namespace(out=args.top_out, coverage=False, plusarg=[],
+                                         binary_dir=os.path.join(args.top_out, build), timeout=args.top_timeout)
+        cost = sum(run_top.expected_cost(plusargs) for _, plusargs in chosen)
+        pool.submit(BUILD_FIRST + (-cost,), top_build, pool, results, args, sim, build, command, options, chosen)
+
+
+def top_build(pool, results, args, sim, build, command, options, tests):
+    log_path = os.path.join(args.out, "top", f"build-{build}.log")
+    code, seconds = run_command(command, log_path, args.build_timeout, args.root)
+    if code != 0:
+        reason = "build wall-clock time-out" if code == "timeout" else f"testbench build failed (exit {code})"
+        for name, _ in tests:
+            results.add(sim, f"top/{name}", reason, seconds, log_path)
+        return
+    print(f"BUILT {sim:9s} top/{build} ({seconds:.0f} s)", flush=True)
+    run_top.prepare(options)
+
+    rows = []
+    lock = threading.Lock()
+
+    def one(name, plusargs):
+        row = run_top.run_one(name, plusargs, options)
+        _, verdict, reason, seconds = row
+        log = os.path.join(options.out, "logs", name + ".log")
+        results.add(sim, f"top/{name}", None if verdict == "PASSED" else reason or "failed", seconds, log)
+        with lock:
+            rows.append(row)
+            last = len(rows) == len(tests)
+        # The coverage check reads the verdicts of a complete run
+        if last and options.coverage:
+            position = {name: index for index, (name, _) in enumerate(tests)}
+            run_top.write_verdicts(os.path.join(options.out, "tests.log"), sorted(rows, key=lambda r: position[r[0]]))
+
+    for name, plusargs in tests:
+        pool.submit(test_priority(run_top.expected_cost(plusargs)), one, name, plusargs)
 
 
 def regs_check(results, args):
@@ -334,11 +376,22 @@ def main():
     parser.add_argument("--unit", action="append", default=[], help="run only these units")
     parser.add_argument("--make", default="make", help="make command for the top-level fragment")
     parser.add_argument("--no-top", action="store_true")
+    parser.add_argument("--top-tests", default="dv/top/tests.txt")
+    parser.add_argument("--top-builds", default="min64 min256 def64 def256", help="testbench builds of the top level")
+    parser.add_argument("--coverage-builds", default="", help="top-level builds that run in their coverage build")
+    parser.add_argument("--top-out", default="build/top")
+    parser.add_argument("--coverage-out", default="build/coverage")
+    parser.add_argument("--top-timeout", type=int, default=300, help="wall-clock seconds per top-level test")
+    parser.add_argument("--coverage-timeout", type=int, default=900,
+                        help="wall-clock seconds per top-level test in a coverage build")
+    parser.add_argument("--build-jobs", type=int, default=2, help="compile jobs of each top-level build")
     args = parser.parse_args()
     args.root = os.path.abspath(args.root)
     signal.signal(signal.SIGTERM, stop_children)
     signal.signal(signal.SIGINT, stop_children)
     args.out = os.path.abspath(args.out)
+    args.top_out = os.path.abspath(args.top_out)
+    args.coverage_out = os.path.abspath(args.coverage_out)
 
     try:
         known = load_known_issues(os.path.join(args.root, args.known))
@@ -357,18 +410,20 @@ def main():
         label, _, path = spec.partition("=")
         subsets[label] = load_subset(os.path.join(args.root, path))
 
+    # Top-level builds are queued first, because the workers start on whatever comes first
     results = Results(known)
     pool = Pool(max(1, args.jobs))
     units = find_units(args.root, set(args.unit))
+    if not args.unit and not args.no_top and os.path.isfile(os.path.join(args.root, "dv", "top", "top.mk")):
+        schedule_top(pool, results, args)
     for label, hook in sims:
         for unit, unit_dir, tests in units:
             schedule_unit(pool, results, args, label, hook, unit, unit_dir, tests, subsets.get(label))
-    if not args.unit:
-        if not args.no_top and os.path.isfile(os.path.join(args.root, "dv", "top", "top.mk")):
-            pool.submit(top_tests, results, args)
-        if os.path.isfile(os.path.join(args.root, "scripts", "gen_regs_header.py")):
-            pool.submit(regs_check, results, args)
+    if not args.unit and os.path.isfile(os.path.join(args.root, "scripts", "gen_regs_header.py")):
+        pool.submit(test_priority(0.0), regs_check, results, args)
     pool.wait()
+    for error in pool.errors:
+        results.add("runner", "internal", error, 0.0, "-")
 
     # Summary
     passed = [r for r in results.rows if r[0] in ("PASS", "FIXED")]

@@ -8,6 +8,7 @@ TOP_DUT_default ?= -f rtl/sch_default.f
 TOP_CHECKERS ?= $(wildcard dv/checkers/*.sv)
 TOP_JOBS ?= 2
 TOP_TEST_JOBS ?= 2
+TOP_TIMEOUT := 300
 
 TOP_CXX := tb_main.cpp env.cpp agent.cpp fabric.cpp axi_mem.cpp refmodel.cpp common.cpp tests.cpp tests_mirror.cpp \
   tests_mirror_modes.cpp tests_features.cpp tests_failover.cpp tests_soak.cpp tests_fill_abort.cpp
@@ -23,9 +24,13 @@ TOP_PARAMS_min256 := -GMIRROR_EN=0 -GAMO_EN=0 -GDCT_EN=0 -GSF_SETS=256
 TOP_PARAMS_def64 := -GMIRROR_EN=1 -GAMO_EN=1 -GDCT_EN=1 -GSF_SETS=64
 TOP_PARAMS_def256 := -GMIRROR_EN=1 -GAMO_EN=1 -GDCT_EN=1 -GSF_SETS=256
 
-TOP_VFLAGS = --cc --exe --build -j $(TOP_JOBS) --top-module tb_pair \
-  --assert --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
-  -Irtl/include -CFLAGS "-std=c++17 -O1 -DVL_USER_STOP -I$(abspath $(TOP_OUT)/gen) -I$(abspath $(TOP_TB_DIR))"
+TOP_VERILATE = --cc --exe --build -j $(TOP_JOBS) --top-module tb_pair \
+  --assert --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style -Irtl/include
+TOP_CFLAGS = -std=c++17 -DVL_USER_STOP -I$(abspath $(TOP_OUT)/gen) -I$(abspath $(TOP_TB_DIR))
+TOP_VFLAGS = $(TOP_VERILATE) -CFLAGS "$(TOP_CFLAGS) -O1"
+
+# The model's start-up code runs once but took minutes to compile at -O1, so it is built without optimization
+COV_VFLAGS = $(TOP_VERILATE) -CFLAGS "$(TOP_CFLAGS)" -MAKEFLAGS "OPT_FAST=-O1 OPT_GLOBAL=-O1 OPT_SLOW=-O0"
 
 .PHONY: top-build top-test
 
@@ -50,44 +55,57 @@ top-build: $(TOP_OUT)/gen/sch_defs.h
 	done
 
 top-test:
-	python3 $(TOP_TB_DIR)/run_top.py --tests $(TOP_TB_DIR)/tests.txt --out $(TOP_OUT) --jobs $(TOP_TEST_JOBS)
+	python3 $(TOP_TB_DIR)/run_top.py --tests $(TOP_TB_DIR)/tests.txt --out $(TOP_OUT) --jobs $(TOP_TEST_JOBS) \
+	  --timeout $(TOP_TIMEOUT)
 
 # Line and branch coverage of the RTL in the shipped builds, counted by Verilator over each build's
-# top-level tests. COV_BUILDS narrows the run, for example make coverage COV_BUILDS=min64, and
+# top-level tests. make test runs the tests of TOP_COV_BUILDS in their coverage build and leaves the data,
+# which make coverage checks. make coverage runs the tests itself when their data are missing or older
+# than the sources. COV_BUILDS narrows the check, for example make coverage COV_BUILDS=min64, and
 # COV_JOBS sets the compile and test jobs.
-COV_BUILDS ?= def64 min64
+TOP_COV_BUILDS := def64 min64
+COV_BUILDS ?= $(TOP_COV_BUILDS)
 COV_JOBS ?= $(JOBS)
 COV_OUT := $(BUILD)/coverage
 COV_MIN := 90
+COV_TIMEOUT := 900
 COV_WAIVERS := dv/coverage_waivers.txt
 COV_FILELIST_min := rtl/sch_minimal.f
 COV_FILELIST_def := rtl/sch_default.f
 COV_LCOV := lcov --rc branch_coverage=1
+COV_SOURCES := $(wildcard rtl/*.f rtl/include/*.vh rtl/hn/*.v rtl/lib/*.v rtl/lib/syn/*.v dv/checkers/*.sv) \
+  $(wildcard $(TOP_TB_DIR)/*.cpp $(TOP_TB_DIR)/*.h) $(TOP_SV) $(TOP_TB_DIR)/tests.txt $(TOP_TB_DIR)/gen_defs.py $(COV_WAIVERS)
 
 COV_TARGETS := $(addprefix coverage-,min64 min256 def64 def256)
+COV_BUILD_TARGETS := $(addprefix coverage-build-,min64 min256 def64 def256)
 
-.PHONY: coverage $(COV_TARGETS)
+.PHONY: coverage $(COV_TARGETS) $(COV_BUILD_TARGETS)
+.PRECIOUS: $(COV_OUT)/%/tests.log
 
 coverage: $(addprefix coverage-,$(COV_BUILDS))
 	python3 scripts/coverage_check.py points --testplan doc/testplan.rst $(addprefix $(COV_OUT)/,$(COV_BUILDS))
 
-$(COV_TARGETS): TOP_JOBS = $(COV_JOBS)
-
 # A checker is bound only where its unit is part of the build
-$(COV_TARGETS): coverage-%: $(TOP_OUT)/gen/sch_defs.h
+$(COV_BUILD_TARGETS): coverage-build-%: $(TOP_OUT)/gen/sch_defs.h
 	@test -n "$(TOP_PARAMS_$*)" || { echo "unknown testbench build $*" >&2; exit 1; }
-	@command -v lcov >/dev/null || { echo "lcov is not installed" >&2; exit 1; }
 	@rm -rf $(COV_OUT)/$* && mkdir -p $(COV_OUT)/$*
 	python3 scripts/coverage_check.py waivers --list $(COV_WAIVERS) --build $* --out $(COV_OUT)/$*/waivers.vlt
 	@filelist=$(COV_FILELIST_$(findstring min,$*)$(findstring def,$*)); \
 	checkers=$$(for checker in $(TOP_CHECKERS); do \
 	  grep -q "/$$(basename $$checker _chk.sv)\.v$$" $$filelist && echo $$checker; done); \
 	echo "building the coverage testbench ($*)"; \
-	verilator $(TOP_VFLAGS) --coverage-line $(COV_OUT)/$*/waivers.vlt $(TOP_PARAMS_$*) -Mdir $(COV_OUT)/$*/obj -o Vtb_pair \
+	verilator $(COV_VFLAGS) --coverage-line $(COV_OUT)/$*/waivers.vlt $(TOP_PARAMS_$*) -Mdir $(COV_OUT)/$*/obj -o Vtb_pair \
 	  -f $$filelist $$checkers $(TOP_SV) $(TOP_CXX_PATHS) > $(COV_OUT)/$*/build.log 2>&1 \
 	  || { tail -40 $(COV_OUT)/$*/build.log; exit 1; }
+
+# The verdict file is written last, once every test of the build has run
+$(COV_OUT)/%/tests.log: $(COV_SOURCES)
+	@$(MAKE) --no-print-directory coverage-build-$* TOP_JOBS=$(COV_JOBS)
 	python3 $(TOP_TB_DIR)/run_top.py --tests $(TOP_TB_DIR)/tests.txt --out $(COV_OUT)/$* --jobs $(COV_JOBS) \
-	  --binary-dir $(COV_OUT)/$*/obj --build $* --coverage --plusarg +cov=1 --timeout 900 | tee $(COV_OUT)/$*/tests.log
+	  --binary-dir $(COV_OUT)/$*/obj --build $* --coverage --timeout $(COV_TIMEOUT) --verdicts $@
+
+$(COV_TARGETS): coverage-%: $(COV_OUT)/%/tests.log
+	@command -v lcov >/dev/null || { echo "lcov is not installed" >&2; exit 1; }
 	python3 scripts/coverage_check.py run --tests $(TOP_TB_DIR)/tests.txt --build $* --out $(COV_OUT)/$*
 	verilator_coverage --write $(COV_OUT)/$*/coverage.dat --write-info $(COV_OUT)/$*/coverage.info \
 	  $(COV_OUT)/$*/covdata/*.dat
