@@ -13,8 +13,8 @@ import time
 RESULT = re.compile(r"^TEST (PASSED|FAILED) (\S+?)(?::\s*(.*))?\s*$")
 CYCLES = re.compile(r"^\+cycles=(\d+)$")
 
-# Relative cost of a simulated cycle in each build, for ordering only
-BUILD_COST = {"min64": 1.0, "min256": 1.2, "def64": 2.0, "def256": 2.4}
+# A cycle of the default build took about 1.2 times as long as one of the minimal build
+BUILD_COST = {"min": 1.0, "def": 1.2}
 
 
 def read_tests(path):
@@ -43,7 +43,7 @@ def expected_cost(args):
         found = CYCLES.match(arg)
         if found:
             cycles = int(found.group(1))
-    return cycles * BUILD_COST.get(test_build(args), 2.0) / 10000.0
+    return cycles * BUILD_COST.get(test_build(args)[:3], 1.2) / 10000.0
 
 
 def run_one(name, args, options):
