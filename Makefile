@@ -40,13 +40,17 @@ elab:
 	  --check 'elab=$(ELAB_CHECK)' --report 'elab=$(ELAB_REPORT)'
 
 # Top-level tests of the builds in TOP_COV_BUILDS run in their coverage build, and make coverage takes
-# their data from there
+# their data from there. A testbench build compiles with half of JOBS and holds a quarter of the runner's
+# slots, because it runs on one core until the compiler starts.
+TEST_BUILD_JOBS := $(shell echo $$(( $(JOBS) > 1 ? $(JOBS) / 2 : 1 )))
+TEST_BUILD_SLOTS := $(shell echo $$(( $(JOBS) > 3 ? $(JOBS) / 4 : 1 )))
+
 test: $(if $(wildcard dv/top/top.mk),$(TOP_OUT)/gen/sch_defs.h)
 	python3 scripts/run_tests.py --out $(BUILD)/test --jobs $(JOBS) --make '$(MAKE)' \
 	  --sim 'sim=$(SIM_SV)' --sim 'verilator=scripts/sim_verilator.sh' \
 	  $(if $(wildcard dv/verilator_tests.txt),--subset verilator=dv/verilator_tests.txt) \
 	  --top-builds '$(TOP_BUILDS)' --coverage-builds '$(TOP_COV_BUILDS)' --top-out $(TOP_OUT) --coverage-out $(COV_OUT) \
-	  --top-timeout $(TOP_TIMEOUT) --coverage-timeout $(COV_TIMEOUT) --build-jobs $(JOBS)
+	  --top-timeout $(TOP_TIMEOUT) --coverage-timeout $(COV_TIMEOUT) --build-jobs $(TEST_BUILD_JOBS) --build-slots $(TEST_BUILD_SLOTS)
 
 mutants:
 	python3 scripts/mutants.py run --enabled --sim '$(SIM_SV)' --out $(BUILD)/mutants --jobs $(JOBS)

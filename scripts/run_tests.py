@@ -3,9 +3,9 @@
 
 import argparse
 import fnmatch
+import heapq
 import itertools
 import os
-import queue
 import re
 import shlex
 import signal
@@ -156,21 +156,27 @@ def run_test(sim_cmd, sim, unit_dir, unit, work, name, plusargs, log_path, timeo
 
 # Scheduler
 
-# Builds go ahead of tests, and the longest tests ahead of the rest
-BUILD_FIRST = (0,)
+# Order of the queue: testbench builds of the top level, then the team simulator's top-level tests, which
+# are the longest single runs, then unit builds, then every other test, longest first
+TOP_BUILD = 0
+TOP_SIM_TEST = 1
+UNIT_BUILD = 2
+TEST = 3
 UNIT_TEST_COST = 1.0
 
 
-def test_priority(cost):
-    return (1, -cost)
-
-
 class Pool:
-    """Worker threads over a priority queue to which running jobs may add jobs."""
+    """Worker threads over a priority queue to which running jobs may add jobs.
+
+    A job holds as many of the pool's slots as the cores it keeps busy, so that a parallel build does not
+    starve the tests next to it of their wall clock. The job at the head of the queue waits for its slots,
+    and nothing passes it."""
 
     def __init__(self, workers):
-        self.jobs = queue.PriorityQueue()
+        self.jobs = []
         self.order = itertools.count()
+        self.slots = workers
+        self.free = workers
         self.pending = 0
         self.errors = []
         self.lock = threading.Condition()
@@ -178,14 +184,19 @@ class Pool:
         for thread in self.threads:
             thread.start()
 
-    def submit(self, priority, function, *args):
+    def submit(self, priority, weight, function, *args):
         with self.lock:
             self.pending += 1
-        self.jobs.put((priority, next(self.order), function, args))
+            heapq.heappush(self.jobs, (priority, next(self.order), min(max(1, weight), self.slots), function, args))
+            self.lock.notify_all()
 
     def work(self):
         while True:
-            _, _, function, args = self.jobs.get()
+            with self.lock:
+                while not self.jobs or self.jobs[0][2] > self.free:
+                    self.lock.wait()
+                _, _, weight, function, args = heapq.heappop(self.jobs)
+                self.free -= weight
             try:
                 function(*args)
             except Exception as exc:  # keep the pool alive and fail the run at the end
@@ -194,6 +205,7 @@ class Pool:
                     self.errors.append(f"{getattr(function, '__name__', function)}: {exc!r}")
             finally:
                 with self.lock:
+                    self.free += weight
                     self.pending -= 1
                     self.lock.notify_all()
 
@@ -276,7 +288,7 @@ def schedule_unit(pool, results, args, sim, sim_cmd, unit, unit_dir, tests, subs
         first, rest = tests[0], tests[1:]
         one(first)
         for test in rest:
-            pool.submit(test_priority(UNIT_TEST_COST), one, test)
+            pool.submit((TEST, -UNIT_TEST_COST), 1, one, test)
 
     def one(test):
         name, plusargs = test
@@ -285,7 +297,7 @@ def schedule_unit(pool, results, args, sim, sim_cmd, unit, unit_dir, tests, subs
                                    args.timeout, args.root)
         results.add(sim, f"{unit}/{name}", reason, seconds, log_path)
 
-    pool.submit(BUILD_FIRST + (0.0,), after_build)
+    pool.submit((UNIT_BUILD,), 1, after_build)
 
 
 def schedule_top(pool, results, args):
@@ -320,7 +332,8 @@ def schedule_top(pool, results, args):
             options = argparse.Namespace(out=args.top_out, coverage=False, plusarg=[],
                                          binary_dir=os.path.join(args.top_out, build), timeout=args.top_timeout)
         cost = sum(run_top.expected_cost(plusargs) for _, plusargs in chosen)
-        pool.submit(BUILD_FIRST + (-cost,), top_build, pool, results, args, sim, build, command, options, chosen)
+        pool.submit((TOP_BUILD, -cost), args.build_slots, top_build, pool, results, args, sim, build, command, options,
+                    chosen)
 
 
 def top_build(pool, results, args, sim, build, command, options, tests):
@@ -331,7 +344,8 @@ def top_build(pool, results, args, sim, build, command, options, tests):
         for name, _ in tests:
             results.add(sim, f"top/{name}", reason, seconds, log_path)
         return
-    print(f"BUILT {sim:9s} top/{build} ({seconds:.0f} s)", flush=True)
+    with results.lock:
+        print(f"BUILT {sim:9s} top/{build} ({seconds:.0f} s)", flush=True)
     run_top.prepare(options)
 
     rows = []
@@ -351,7 +365,8 @@ def top_build(pool, results, args, sim, build, command, options, tests):
             run_top.write_verdicts(os.path.join(options.out, "tests.log"), sorted(rows, key=lambda r: position[r[0]]))
 
     for name, plusargs in tests:
-        pool.submit(test_priority(run_top.expected_cost(plusargs)), one, name, plusargs)
+        cost = run_top.expected_cost(plusargs)
+        pool.submit((TEST if options.coverage else TOP_SIM_TEST, -cost), 1, one, name, plusargs)
 
 
 def regs_check(results, args):
@@ -385,6 +400,7 @@ def main():
     parser.add_argument("--coverage-timeout", type=int, default=900,
                         help="wall-clock seconds per top-level test in a coverage build")
     parser.add_argument("--build-jobs", type=int, default=2, help="compile jobs of each top-level build")
+    parser.add_argument("--build-slots", type=int, default=1, help="pool slots that each top-level build holds")
     args = parser.parse_args()
     args.root = os.path.abspath(args.root)
     signal.signal(signal.SIGTERM, stop_children)
@@ -420,7 +436,7 @@ def main():
         for unit, unit_dir, tests in units:
             schedule_unit(pool, results, args, label, hook, unit, unit_dir, tests, subsets.get(label))
     if not args.unit and os.path.isfile(os.path.join(args.root, "scripts", "gen_regs_header.py")):
-        pool.submit(test_priority(0.0), regs_check, results, args)
+        pool.submit((TEST, 0.0), 1, regs_check, results, args)
     pool.wait()
     for error in pool.errors:
         results.add("runner", "internal", error, 0.0, "-")
