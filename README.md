@@ -49,9 +49,9 @@ make -k lint elab mutants test coverage formal
 |---|---|
 | `make lint` | Every RTL file as the formatter leaves it, then Verilator `-Wall` and slang on `sch_top` in each shipped build. Any warning fails. |
 | `make elab` | The synthesis tool's elaboration check on each shipped build, which fails on a latch, a combinational loop, or an undriven or multiply driven net. |
-| `make test` | Every unit test in `dv/unit/*/tests.txt` on the team simulator and the subset in `dv/verilator_tests.txt` on Verilator, then the top-level tests (`dv/top`) and the register header check. Prints `N passed, N failed`. |
+| `make test` | Every unit test in `dv/unit/*/tests.txt` on the team simulator and the subset in `dv/verilator_tests.txt` on Verilator, every top-level test of `dv/top/tests.txt` once, and the register header check. Builds and tests share one pool of `JOBS` workers, `nproc` by default. Prints `N passed, N failed`. |
 | `make mutants` | The enabled rows of the mutant table `dv/mutants/table.tsv`. A row that names `proof/<name>` is proved equal by induction instead of being run against a test. The proof file `dv/mutants/proofs/<name>` names the module the proof is made at (the mutated module or its parent) and the registers that may differ, each with its condition. It may also name inputs that are idle during reset and the cycle after it, which are then proved of the parent, once with the module and once with its mutant inside. |
-| `make coverage` | Line and branch coverage of the RTL in the default and minimal builds (`def64`, `min64`) over their top-level tests, counted by Verilator and checked by lcov. Fails under 90% of lines or branches, on a test run without a verdict or data, or on a required cover point of the test plan that was never hit. Exclusions and their reasons are in `dv/coverage_waivers.txt`. |
+| `make coverage` | Line and branch coverage of the RTL in the default and minimal builds (`def64`, `min64`) over their top-level tests, counted by Verilator and checked by lcov. It takes the data that `make test` left, and runs the tests of a build itself only when its data are missing or older than the RTL, the testbench, the test list or the exclusions. Fails under 90% of lines or branches, on a test that failed (unless listed as a known issue) or ran without a verdict or data, or on a required cover point of the test plan that was never hit. Exclusions and their reasons are in `dv/coverage_waivers.txt`. |
 | `make formal` | The SymbiYosys proofs under `dv/formal`, three at a time, one line each with result, engine, depth and time. A fail, a time-out (240 s a proof) or an undecided proof fails the target. The proofs and what they leave out are listed in the test plan ("Formal proofs"). |
 | `make synth` | Synthesis of the whole slice at 2,048 sets at the slow corner (`make synth-units` does each unit). See `syn/README.rst`. Outside CI. |
 | `make pnr` | Layout of each unit of `sch_top` at 256 snoop-filter sets with all 64 trackers, at the slow and fast corners, from one configuration and constraints file. Fails on negative setup or hold slack, a router DRC violation or an unrouted net. `PNR_UNITS="sch_ras sch_egress"` runs a subset. See `syn/README.rst`. Outside CI. |
@@ -60,6 +60,31 @@ make -k lint elab mutants test coverage formal
 | `make model` | The protocol models with rumur. Outside CI. |
 
 The file lists of the two builds are `rtl/sch_default.f` and `rtl/sch_minimal.f`. Lint waivers go inline in the RTL or in `rtl/waivers.vlt`, each with its reason. Generated files go to `build/`. The tool versions and which tool runs each step are in `tools/README.rst`.
+
+`make test` runs each top-level test once, on one simulator:
+
+| Tests | Simulator |
+|---|---|
+| Unit tests (`dv/unit`) | The team simulator, and Verilator too for the subset in `dv/verilator_tests.txt` |
+| Top-level tests of `def64` and `min64` | Verilator, in the coverage build, so that one run gives both the verdict and the coverage data |
+| Top-level tests of `def256` and `min256` | The team simulator |
+
+A top-level test has 300 s of wall clock on the team simulator and 900 s in the coverage build, and the testbench stops it at its cycle limit (`+cycles` in `dv/top/tests.txt`). The runner starts the testbench builds first and then the tests with the highest cycle limits, so that no long test is left to start last. Unit test logs are in `build/test`, those of the team simulator's top-level runs in `build/top/logs` and those of the coverage build in `build/coverage/<build>/logs`.
+
+### CI time
+
+The CI command took 72 minutes on 8 cores before the top-level tests ran once, most of it in those tests, which ran two at a time on the team simulator and then again under coverage. Now every top-level test runs once and `make test` keeps every core busy, so the CI time is about the sum of the targets' own times. `.ci/run` prints the time of day on every line, which shows where a run spends it.
+
+The figures below were taken with `JOBS=8` under `nice` while other jobs kept the 8-core machine at a load average of about 30, so a process got between an eighth and a half of a core. They are upper bounds, and `.ci/run` itself was not timed on a quiet machine, so the target of 30 minutes is not yet shown to be met.
+
+| Measured by | Wall clock under load |
+|---|---|
+| `make test` | Not finished after 24 minutes. The team simulator's testbench builds took 77 s (`min256`, `def256`) and the coverage builds 645 s (`min64`) and 852 s (`def64`), all four side by side |
+| `make mutants` | 198 s with `JOBS=2` at a load average of about 25 |
+| `make formal` | About 3.5 minutes for its script run with two proofs at a time instead of three, at a load average of about 25. The longest proof (`park_order`) took 81 s |
+| `make lint`, `make elab`, `make coverage` | Not timed |
+
+Under that load `top/throughput_mirror` and `top/throughput_mirror_two_open` ran past their 300 s on the team simulator in `make test`. Run alone under the same load, `top/throughput_mirror` used 69 s of processor time and passed in 132 s.
 
 A unit testbench lives in `dv/unit/<unit>/` as `tb_<unit>.sv`, `files.f` and `tests.txt`, and the runner finds it by itself. A failing test that may land is listed in `dv/known_issues.txt` with its reason. Mutants are drawn once with `python3 scripts/mutants.py draw`, and a unit's rows are enabled when its own tests pass.
 
