@@ -75,11 +75,11 @@ A top-level test has 300 s of wall clock on the team simulator and 900 s in the 
 
 The CI command took 72 minutes on 8 cores before the top-level tests ran once, most of it in those tests, which ran two at a time on the team simulator and then again under coverage. Now every top-level test runs once and `make test` keeps every core busy, so the CI time is about the sum of the targets' own times. `.ci/run` prints the time of day on every line, which shows where a run spends it.
 
-The figures below were taken with `JOBS=8` under `nice` while other jobs kept the 8-core machine at a load average of about 30, so a process got between an eighth and a half of a core. They are upper bounds, and `.ci/run` itself was not timed on a quiet machine, so the target of 30 minutes is not yet shown to be met.
+The figures below were taken with `JOBS=8` under `nice` while other jobs kept the 8-core machine at a load average of about 29, so a process got between an eighth and a half of a core. They are upper bounds, and `.ci/run` itself was not timed on a quiet machine, so the target of 30 minutes is not yet shown to be met.
 
 | Measured by | Wall clock under load |
 |---|---|
-| `make test` | Not finished after 24 minutes. The team simulator's testbench builds took 77 s (`min256`, `def256`) and the coverage builds 645 s (`min64`) and 852 s (`def64`), all four side by side |
+| `make test` | Not finished after 35 minutes, when the run was stopped with 59 of the 137 top-level tests of the coverage builds done. The team simulator's testbench builds took 77 s (`min256`, `def256`) and the coverage builds 645 s (`min64`) and 852 s (`def64`), all four side by side. The longest top-level test in the coverage build took 570 s (`top/random_hot`) |
 | `make mutants` | 198 s with `JOBS=2` at a load average of about 25 |
 | `make formal` | About 3.5 minutes for its script run with two proofs at a time instead of three, at a load average of about 25. The longest proof (`park_order`) took 81 s |
 | `make lint`, `make elab`, `make coverage` | Not timed |
