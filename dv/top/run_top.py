@@ -127,6 +127,10 @@ def main():
     options = parser.parse_args()
     prepare(options)
     tests = [t for t in read_tests(options.tests) if not options.only or t[0] in options.only]
+    if options.only:
+        unknown = sorted(set(options.only) - {t[0] for t in tests})
+        if unknown:
+            sys.exit("no such top-level test: %s" % " ".join(unknown))
     if options.binary_dir:
         # One binary serves only the tests of its own build
         other = [t for t in tests if test_build(t[1]) != options.build]
