@@ -1268,6 +1268,13 @@ the slice. The directory is lost, so a reset is defined only together with a
 reset or flush of every agent's copies of the slice's lines. The partner must
 turn mirroring off, or abort it, before either partner is reset.
 
+The straps are static while out of reset, so ``sch_top`` samples them into
+flops every cycle and every unit reads the flops. This keeps the 30% input
+budget of the strap ports off the deep logic that uses them (the data buffer's
+masks, the tracker credits, the ingress checks and ``STATUS``). The flops have
+no reset, because they reload every cycle and are known one edge into reset,
+well before the reset synchronizer releases.
+
 Build options and sizes
 =======================
 

@@ -168,6 +168,18 @@ module sch_top (
       .rst_n_out(core_rst_n)
   );
 
+  // Strap flops
+  // The straps are static out of reset, so every unit takes them from these
+  // flops and not from the ports' input budget. They reload every cycle and
+  // need no reset, because they are known from the first clock edge in reset.
+  reg [SLICE_W-1:0] strap_slice_id_q;
+  reg [SLICE_W-1:0] strap_partner_id_q;
+
+  always @(posedge clk) begin
+    strap_slice_id_q   <= strap_slice_id;
+    strap_partner_id_q <= strap_partner_id;
+  end
+
   // Ingress to pipe, trackers and data buffer. REQ and SNP credits wait for
   // the shadow directory walk as well as the SF walk.
   wire sf_init_done;
@@ -263,8 +275,8 @@ module sch_top (
   ) u_ingress (
       .clk(clk),
       .rst_n(core_rst_n),
-      .strap_slice_id(strap_slice_id),
-      .strap_partner_id(strap_partner_id),
+      .strap_slice_id(strap_slice_id_q),
+      .strap_partner_id(strap_partner_id_q),
       .sf_init_done(init_done),
       .fo_draining(mout_fo_draining),
       .fo_handed_over(mout_fo_handed_over),
@@ -793,8 +805,8 @@ module sch_top (
   ) u_trk (
       .clk(clk),
       .rst_n(core_rst_n),
-      .strap_slice_id(strap_slice_id),
-      .strap_partner_id(strap_partner_id),
+      .strap_slice_id(strap_slice_id_q),
+      .strap_partner_id(strap_partner_id_q),
       .ras_progress_timeout(ras_progress_timeout),
       .ras_rsv_timeout(ras_rsv_timeout),
       .trk_ras_open_trackers(trk_ras_open_trackers),
@@ -971,7 +983,7 @@ module sch_top (
   sch_snp u_snp (
       .clk(clk),
       .rst_n(core_rst_n),
-      .strap_slice_id(strap_slice_id),
+      .strap_slice_id(strap_slice_id_q),
       .pipe_snp_valid_s4(pipe_snp_valid_s4),
       .pipe_snp_kind_s4(pipe_snp_kind_s4),
       .pipe_snp_vec_s4(pipe_snp_vec_s4),
@@ -1517,8 +1529,8 @@ module sch_top (
       sch_mout u_mout (
           .clk(clk),
           .rst_n(core_rst_n),
-          .strap_slice_id(strap_slice_id),
-          .strap_partner_id(strap_partner_id),
+          .strap_slice_id(strap_slice_id_q),
+          .strap_partner_id(strap_partner_id_q),
           .ras_mirror_on(ras_mirror_on),
           .ras_fill_en(ras_fill_en),
           .ras_mirror_abort(ras_mirror_abort),
@@ -1567,8 +1579,8 @@ module sch_top (
       ) u_min (
           .clk(clk),
           .rst_n(core_rst_n),
-          .strap_slice_id(strap_slice_id),
-          .strap_partner_id(strap_partner_id),
+          .strap_slice_id(strap_slice_id_q),
+          .strap_partner_id(strap_partner_id_q),
           .ing_min_snp_valid(ing_min_snp_valid),
           .ing_min_snp_flit(ing_min_snp_flit),
           .min_ing_snp_ready(min_ing_snp_ready),
@@ -1622,7 +1634,7 @@ module sch_top (
           .min_ras_err_event(min_ras_err_event),
           .min_ras_promoted(min_ras_promoted)
       );
-      assign mem_partner_id = strap_partner_id;
+      assign mem_partner_id = strap_partner_id_q;
 
       // Tied low until the receiver has its yield output
       assign min_mout_failover_yield = 1'b0;
@@ -1721,8 +1733,8 @@ module sch_top (
   ) u_ras (
       .clk(clk),
       .rst_n(core_rst_n),
-      .strap_slice_id(strap_slice_id),
-      .strap_partner_id(strap_partner_id),
+      .strap_slice_id(strap_slice_id_q),
+      .strap_partner_id(strap_partner_id_q),
       .apb_psel(apb_psel),
       .apb_penable(apb_penable),
       .apb_pwrite(apb_pwrite),
