@@ -1275,6 +1275,11 @@ masks, the tracker credits, the ingress checks and ``STATUS``). The flops have
 no reset, because they reload every cycle and are known one edge into reset,
 well before the reset synchronizer releases.
 
+The register block decodes ``PADDR`` in the APB setup phase and registers the
+read word and ``PSLVERR``, so nothing runs from ``PADDR`` to the APB outputs in
+one cycle. A read returns the register as it was in the setup cycle. Writes
+still take effect in the access cycle.
+
 Build options and sizes
 =======================
 

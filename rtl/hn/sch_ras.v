@@ -74,7 +74,7 @@ module sch_ras (
   input apb_pwrite;
   input [APB_ADDR_W-1:0] apb_paddr;
   input [APB_DATA_W-1:0] apb_pwdata;
-  output reg [APB_DATA_W-1:0] apb_prdata;
+  output [APB_DATA_W-1:0] apb_prdata;
   output apb_pready;
   output apb_pslverr;
   output reg irq;
@@ -134,8 +134,15 @@ module sch_ras (
     endcase
   end
 
+  // Read word and PSLVERR are decoded in the setup phase and registered, so
+  // no path runs from PADDR to the APB outputs. PREADY stays high.
+  wire apb_setup = apb_psel && !apb_penable;
+  reg apb_pslverr_q;
+  reg [APB_DATA_W-1:0] apb_prdata_q;
+
   assign apb_pready  = 1'b1;
-  assign apb_pslverr = apb_access && !mapped;
+  assign apb_pslverr = apb_pslverr_q;
+  assign apb_prdata  = apb_prdata_q;
 
   wire write_ctrl = apb_write && (apb_paddr == REG_CTRL);
   wire write_irq_status = apb_write && (apb_paddr == REG_IRQ_STATUS);
@@ -562,8 +569,15 @@ module sch_ras (
     endcase
   end
 
-  always @(*) begin
-    apb_prdata = (apb_access && !apb_pwrite) ? read_word : {APB_DATA_W{1'b0}};
+  // Setup-phase capture
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      apb_pslverr_q <= 1'b0;
+      apb_prdata_q  <= {APB_DATA_W{1'b0}};
+    end else begin
+      apb_pslverr_q <= apb_setup && !mapped;
+      apb_prdata_q  <= (apb_setup && !apb_pwrite) ? read_word : {APB_DATA_W{1'b0}};
+    end
   end
 
 endmodule
