@@ -125,6 +125,10 @@ the record queue. A miss that
 finds every memory read slot taken is not refused. It allocates, and its
 tracker issues the read through the read arbiter once a slot frees. A refused header, held or new, is answered
 Retry and its transaction joins the head of its agent's ring, marked as refused.
+Outside a failover drain, such a refusal is the only push to the front of a
+ring, so the pick and the stage check the refusal alone. The REQ head, which
+may be pushed to the back of a ring in the same cycle, does not reach the
+list's RAM read address.
 When its turn comes the reservation sends RetryGrant instead of a replay, and
 the agent resends. The reservation belongs to that agent and transaction. It is
 released when the header on it leaves S4 without allocating, or when the resend

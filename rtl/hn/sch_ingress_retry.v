@@ -230,6 +230,11 @@ module sch_ingress_retry (
   wire push_back = (hold_valid && !refuse_valid && push_room) || (drain_take && !drain_front);
   wire push = push_front || push_back;
   wire push_refused = !hold_valid;
+
+  // Outside the drain, a refusal is the only push to the front of a ring, so the stage and the
+  // pick look at it alone. Taking it apart from the push mux keeps the REQ head off the RAM read
+  // address. The drain's own front pushes only matter while the stage is flushed anyway.
+  wire refuse_front = refuse_valid && (list_count[refuse_agent] != SLOTS);
   wire [SLOT_W-1:0] push_slot = push_front ? push_head - 1'b1 : push_head + push_count[SLOT_W-1:0];
 
   wire [ENTRY_W-1:0] push_entry = {hold_valid && hold_partner, push_header};
@@ -273,7 +278,7 @@ module sch_ingress_retry (
   // After a handover a held header of the range given away leaves with WRONG_HOME instead.
   wire grant_open = grant_room && park_spare;
   wire stage_offer = stage_valid && !stage_drain && !fo_draining && !stage_reject_want;
-  wire stage_cancel = push_front && (push_agent == stage_agent) && stage_valid && !stage_drain;
+  wire stage_cancel = refuse_front && (refuse_agent == stage_agent) && stage_valid && !stage_drain;
   wire stage_yield = stage_offer && stage_refused && !grant_open && !stage_cancel;
   wire stage_flush = stage_valid && !stage_mode_ok;
   wire replay_full;
@@ -306,7 +311,7 @@ module sch_ingress_retry (
       end else begin
         pick_req[agent] = list_used[agent]
             && !(pop && (stage_agent == agent[AGENT_W-1:0]) && (list_count[agent] == ONE))
-            && !(push_front && (push_agent == agent[AGENT_W-1:0]))
+            && !(refuse_front && (refuse_agent == agent[AGENT_W-1:0]))
             && !(head_refused[agent] && !grant_open);
       end
       if (pick_grant[agent]) begin
