@@ -570,14 +570,12 @@ module sch_ras (
   end
 
   // Setup-phase capture
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      apb_pslverr_q <= 1'b0;
-      apb_prdata_q  <= {APB_DATA_W{1'b0}};
-    end else begin
-      apb_pslverr_q <= apb_setup && !mapped;
-      apb_prdata_q  <= (apb_setup && !apb_pwrite) ? read_word : {APB_DATA_W{1'b0}};
-    end
+  // These flops have no reset. A read may start in the first cycle after reset, while the
+  // synchronized reset still holds this block, and it must return the reset values. They reload
+  // every cycle, so they are known one edge after the APB inputs are.
+  always @(posedge clk) begin
+    apb_pslverr_q <= apb_setup && !mapped;
+    apb_prdata_q  <= (apb_setup && !apb_pwrite) ? read_word : {APB_DATA_W{1'b0}};
   end
 
 endmodule

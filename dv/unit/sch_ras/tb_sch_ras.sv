@@ -736,6 +736,21 @@ module tb_sch_ras;
     promoted = 1'b0;
   endtask
 
+  // The slice releases this block's reset two cycles after its own, and APB must work from the
+  // first cycle after the slice's reset, so reads are served with the block still in reset
+  task automatic test_read_in_reset();
+    logic [31:0] got;
+    #1 rst_n = 1'b0;
+    wait_cycles(2);
+    expect_read(REG_ID, 32'h5C1A_0001, "ID in reset");
+    expect_read(REG_PROGRESS_TIMEOUT, 32'd65536, "PROGRESS_TIMEOUT in reset");
+    if (last_err !== 1'b0) fail("PSLVERR in reset");
+    apb_read(32'h028, got);
+    if (last_err !== 1'b1 || got !== 32'h0) fail("unmapped offset in reset");
+    rst_n = 1'b1;
+    expect_read(REG_ID, 32'h5C1A_0001, "ID after reset");
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "reset_values";
     case (test_name)
@@ -750,6 +765,7 @@ module tb_sch_ras;
       "threshold": test_threshold();
       "mirror_fields": test_mirror_fields();
       "failover_ctrl": test_failover_ctrl();
+      "read_in_reset": test_read_in_reset();
       default: fail("unknown test");
     endcase
     $display("TEST PASSED %s", test_name);
