@@ -667,10 +667,14 @@ reaches AR in 6 cycles. The S4 read goes straight to AR when AR is free, no
 mirror read is starved, no home read can go and no write of its line is open.
 Otherwise it joins the home queue.
 
-The longest path of the unit runs from a write request's valid through the
-same-cycle line compare, the mirror pick and its stamp check to the AR address
-register. ``make synth-units`` gives it 2 ps of slack at 2.5 ns by the layout
-estimate, so logic added on that path needs a register stage of its own.
+The same-cycle compare is made against both requesters' lines before the
+write arbiter's grant picks one, because the grant depends on the requests'
+valids. Each read slot's starvation (its stamp age against ``STARVE_BOUND``, or
+three half laps) is worked out for every slot at once, and the mirror pick only
+selects its flag. The longest path of the unit now runs from a write request's
+line through that compare and the class picks to the AR address register.
+``make synth-units`` gives it 38 ps of slack at 2.5 ns by the layout estimate,
+so logic added on that path needs a register stage of its own.
 
 After the mirror role has been promoted (``min_promoted``), a home read or
 write of a line whose slice hash names the partner goes to the mirror region,

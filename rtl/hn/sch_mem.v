@@ -271,7 +271,9 @@ module sch_mem (
   wire [MEM_WRITES-1:0] mem_wr_open;
   wire [MEM_WRITES*LINE_W-1:0] mem_wr_lines;
   wire mem_wr_new;
-  wire [LINE_W-1:0] mem_wr_new_line;
+  wire mem_wr_new_min;
+  wire [LINE_W-1:0] mem_wr_trk_line = {trk_mem_wr_mirror, trk_mem_wr_line_addr};
+  wire [LINE_W-1:0] mem_wr_min_line = {min_mem_wr_mirror, min_mem_wr_line_addr};
   wire [MEM_WRITES-1:0] mem_wr_new_vec;
   wire [MEM_WRITES-1:0] mem_wr_retire;
   wire mem_rd_err_valid;
@@ -313,7 +315,9 @@ module sch_mem (
       .mem_wr_open(mem_wr_open),
       .mem_wr_lines(mem_wr_lines),
       .mem_wr_new(mem_wr_new),
-      .mem_wr_new_line(mem_wr_new_line),
+      .mem_wr_new_min(mem_wr_new_min),
+      .mem_wr_trk_line(mem_wr_trk_line),
+      .mem_wr_min_line(mem_wr_min_line),
       .mem_wr_new_vec(mem_wr_new_vec),
       .mem_wr_retire(mem_wr_retire),
       .m_axi_arvalid(m_axi_arvalid),
@@ -377,7 +381,7 @@ module sch_mem (
       .mem_wr_open(mem_wr_open),
       .mem_wr_lines(mem_wr_lines),
       .mem_wr_new(mem_wr_new),
-      .mem_wr_new_line(mem_wr_new_line),
+      .mem_wr_new_min(mem_wr_new_min),
       .mem_wr_new_vec(mem_wr_new_vec),
       .mem_wr_retire(mem_wr_retire),
       .m_axi_awvalid(m_axi_awvalid),

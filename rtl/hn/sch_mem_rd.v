@@ -36,7 +36,9 @@ module sch_mem_rd (
     mem_wr_open,
     mem_wr_lines,
     mem_wr_new,
-    mem_wr_new_line,
+    mem_wr_new_min,
+    mem_wr_trk_line,
+    mem_wr_min_line,
     mem_wr_new_vec,
     mem_wr_retire,
     m_axi_arvalid,
@@ -119,7 +121,9 @@ module sch_mem_rd (
   input [MEM_WRITES-1:0] mem_wr_open;
   input [MEM_WRITES*LINE_W-1:0] mem_wr_lines;
   input mem_wr_new;
-  input [LINE_W-1:0] mem_wr_new_line;
+  input mem_wr_new_min;
+  input [LINE_W-1:0] mem_wr_trk_line;
+  input [LINE_W-1:0] mem_wr_min_line;
   input [MEM_WRITES-1:0] mem_wr_new_vec;
   input [MEM_WRITES-1:0] mem_wr_retire;
 
@@ -277,6 +281,11 @@ module sch_mem_rd (
   // A slot keeps one bit per write slot, set when the read is taken or when a write of its line
   // is taken later, and cleared by that write's B. A write taken in the same cycle as a read of
   // its line goes first, and so does one taken while the read waits.
+  //
+  // Both requesters' lines are compared before the write arbiter's grant picks one. The grant
+  // hangs on the requests' valids, and muxing the line first put the grant and the full line
+  // compare ahead of the class picks and the AR register.
+  wire [LINE_W-1:0] mem_wr_new_line = mem_wr_new_min ? mem_wr_min_line : mem_wr_trk_line;
   reg [MEM_WRITES-1:0] rd_dep_q[0:MEM_READS-1];
   reg [MEM_READS-1:0] rd_new_match;
   reg [MEM_WRITES-1:0] rd_p_dep;
@@ -284,9 +293,11 @@ module sch_mem_rd (
   reg rd_p_blocked;
   always @(*) begin
     for (i = 0; i < MEM_READS; i = i + 1) begin
-      rd_new_match[i] = mem_wr_new && (mem_wr_new_line == rd_line_q[i]);
+      rd_new_match[i] = mem_wr_new && (mem_wr_new_min ? (mem_wr_min_line == rd_line_q[i]) :
+          (mem_wr_trk_line == rd_line_q[i]));
     end
-    rd_p_blocked = mem_wr_new && (mem_wr_new_line == rd_p_line);
+    rd_p_blocked = mem_wr_new && (mem_wr_new_min ? (mem_wr_min_line == rd_p_line) :
+        (mem_wr_trk_line == rd_p_line));
     for (i = 0; i < MEM_WRITES; i = i + 1) begin
       rd_p_dep[i] = (mem_wr_open[i] && !mem_wr_retire[i] &&
                      (mem_wr_lines[i*LINE_W+:LINE_W] == rd_p_line)) ||
@@ -328,15 +339,24 @@ module sch_mem_rd (
     end
   end
 
+  // Starved slots
+  // Every slot's wait is checked at once and the mirror pick only selects its flag, which keeps
+  // the stamp subtract and the bound compare off the path to the AR register.
+  wire [MEM_READS-1:0] rd_slot_starved;
+  generate
+    for (g = 0; g < MEM_READS; g = g + 1) begin : g_starved
+      wire [STAMP_W-1:0] rd_age = mem_now - rd_stamp_q[g];
+      wire rd_stale = (rd_lap_q[g] == LAP_FULL);
+      assign rd_slot_starved[g] = rd_stale || (rd_age >= {1'b0, ras_mem_starve_bound});
+    end
+  endgenerate
+
   // Issue order: starved mirror, home, P direct, mirror
   wire [LINE_ADDR_W-1:0] rd_home_addr = rd_line_q[rd_home_slot][LINE_ADDR_W-1:0];
   wire [LINE_ADDR_W-1:0] rd_mirror_addr = rd_line_q[rd_mirror_slot][LINE_ADDR_W-1:0];
-  wire [STAMP_W-1:0] rd_mirror_age = mem_now - rd_stamp_q[rd_mirror_slot];
-  wire rd_mirror_stale = (rd_lap_q[rd_mirror_slot] == LAP_FULL);
   wire rd_home_ok = (rd_home_pick != {MEM_READS{1'b0}});
   wire rd_mirror_ok = (rd_mirror_pick != {MEM_READS{1'b0}});
-  wire rd_starved = rd_mirror_ok && (rd_mirror_stale ||
-      (rd_mirror_age >= {1'b0, ras_mem_starve_bound}));
+  wire rd_starved = ((rd_mirror_pick & rd_slot_starved) != {MEM_READS{1'b0}});
   wire rd_ar_free = !m_axi_arvalid || m_axi_arready;
   // Once promoted, S4 reads go through the home queue, so that the slice hash stays off the AR path
   wire rd_p_ok = pipe_mem_rd_s4 && !rd_p_mirror_class && !rd_home_ok && !rd_p_blocked &&

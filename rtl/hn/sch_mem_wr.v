@@ -36,7 +36,7 @@ module sch_mem_wr (
     mem_wr_open,
     mem_wr_lines,
     mem_wr_new,
-    mem_wr_new_line,
+    mem_wr_new_min,
     mem_wr_new_vec,
     mem_wr_retire,
     m_axi_awvalid,
@@ -123,7 +123,7 @@ module sch_mem_wr (
   output reg [MEM_WRITES-1:0] mem_wr_open;
   output [MEM_WRITES*LINE_W-1:0] mem_wr_lines;
   output mem_wr_new;
-  output [LINE_W-1:0] mem_wr_new_line;
+  output mem_wr_new_min;
   output [MEM_WRITES-1:0] mem_wr_new_vec;
   output [MEM_WRITES-1:0] mem_wr_retire;
 
@@ -228,7 +228,7 @@ module sch_mem_wr (
 
   // The write taken this cycle, so that a read of its line waits from this cycle on
   assign mem_wr_new = wr_take;
-  assign mem_wr_new_line = wr_req_line;
+  assign mem_wr_new_min = wr_grant[1];
 
   reg [SLOT_W-1:0] wr_new_slot;
   always @(*) begin

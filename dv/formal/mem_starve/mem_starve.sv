@@ -27,6 +27,8 @@ module mem_starve (
     min_mem_rd_class,
     wr_new,
     wr_new_line,
+    wr_new_min,
+    wr_other_line,
     wr_new_slot,
     wr_retire,
     m_axi_arready,
@@ -68,6 +70,8 @@ module mem_starve (
   input logic [MEM_CLASS_W-1:0] min_mem_rd_class;
   input logic wr_new;
   input logic [LINE_W-1:0] wr_new_line;
+  input logic wr_new_min;
+  input logic [LINE_W-1:0] wr_other_line;
   input logic [$clog2(MEM_WRITES)-1:0] wr_new_slot;
   input logic [MEM_WRITES-1:0] wr_retire;
   input logic m_axi_arready;
@@ -114,6 +118,7 @@ module mem_starve (
   logic [LINE_W-1:0] mem_wr_new_line;
   logic [MEM_WRITES-1:0] mem_wr_new_vec;
   logic [MEM_WRITES-1:0] mem_wr_retire;
+  // The taken write may come from either requester, and the other one shows any line
   assign mem_wr_new = wr_new;
   assign mem_wr_new_line = wr_new_line;
   assign mem_wr_new_vec = wr_new ? MEM_WRITES'(1) << wr_new_slot : '0;
@@ -161,7 +166,9 @@ module mem_starve (
       .mem_wr_open(mem_wr_open),
       .mem_wr_lines(mem_wr_lines),
       .mem_wr_new(mem_wr_new),
-      .mem_wr_new_line(mem_wr_new_line),
+      .mem_wr_new_min(wr_new_min),
+      .mem_wr_trk_line(wr_new_min ? wr_other_line : wr_new_line),
+      .mem_wr_min_line(wr_new_min ? wr_new_line : wr_other_line),
       .mem_wr_new_vec(mem_wr_new_vec),
       .mem_wr_retire(mem_wr_retire),
       .m_axi_arvalid(m_axi_arvalid),
