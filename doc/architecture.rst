@@ -1283,10 +1283,13 @@ masks, the tracker credits, the ingress checks and ``STATUS``). The flops have
 no reset, because they reload every cycle and are known one edge into reset,
 well before the reset synchronizer releases.
 
-The register block decodes ``PADDR`` in the APB setup phase and registers the
-read word and ``PSLVERR``, so nothing runs from ``PADDR`` to the APB outputs in
-one cycle. A read returns the register as it was in the setup cycle. Writes
-still take effect in the access cycle.
+The register block registers ``PADDR`` and ``PSLVERR`` in the APB setup phase,
+so nothing runs from ``PADDR`` to the APB outputs in one cycle. The read word
+is muxed from the registered address in the access phase, so a read still sees
+a status change made in the cycle before (for example ``MIRROR_DRAINING`` right
+after ``CTRL.MIRROR_ON`` is cleared). These flops have no reset, because a read
+in the first cycle after the slice's reset is served while the synchronized
+reset still holds the block.
 
 Build options and sizes
 =======================

@@ -1352,13 +1352,10 @@ complete without wait states. An access to an offset that is not in the map
 returns ``PSLVERR`` and reads zero. Writes to read-only registers and fields are
 ignored. Reserved bits read as zero.
 
-The slice decodes ``PADDR`` in the setup phase of an access (``PSEL`` high,
-``PENABLE`` low) and drives ``PRDATA`` and ``PSLVERR`` from registers in the
-access phase. A read therefore returns the value the register held in the setup
-cycle, one cycle before the access cycle. A write takes effect at the end of its
-access cycle, which is never later than the setup cycle of the next access, so
-a read always sees every earlier write. ``PRDATA`` is zero outside the access
-phase of a read.
+The slice registers ``PADDR`` in the setup phase of an access (``PSEL`` high,
+``PENABLE`` low) and decides ``PSLVERR`` there. A read returns the value the
+register holds in the access cycle, and a write takes effect at the end of its
+access cycle. ``PRDATA`` is zero outside the access phase of a read.
 
 .. list-table:: Register map
    :header-rows: 1

@@ -119,7 +119,6 @@ module sch_ras (
   wire apb_write = apb_access && apb_pwrite;
   wire count_window = (apb_paddr >= REG_ERR_COUNT_BASE)
       && (apb_paddr < REG_ERR_COUNT_BASE + 4 * ERR_COUNTERS) && (apb_paddr[1:0] == 2'b00);
-  wire [COUNT_INDEX_W-1:0] count_index = apb_paddr[2+:COUNT_INDEX_W];
 
   reg mapped;
   always @(*) begin
@@ -134,15 +133,15 @@ module sch_ras (
     endcase
   end
 
-  // Read word and PSLVERR are decoded in the setup phase and registered, so
-  // no path runs from PADDR to the APB outputs. PREADY stays high.
+  // PSLVERR and the read address are registered in the setup phase, so no
+  // path runs from PADDR to the APB outputs. PREADY stays high.
   wire apb_setup = apb_psel && !apb_penable;
   reg apb_pslverr_q;
-  reg [APB_DATA_W-1:0] apb_prdata_q;
+  reg apb_read_q;
+  reg [APB_ADDR_W-1:0] apb_read_addr_q;
 
   assign apb_pready  = 1'b1;
   assign apb_pslverr = apb_pslverr_q;
-  assign apb_prdata  = apb_prdata_q;
 
   wire write_ctrl = apb_write && (apb_paddr == REG_CTRL);
   wire write_irq_status = apb_write && (apb_paddr == REG_IRQ_STATUS);
@@ -509,10 +508,15 @@ module sch_ras (
 
   wire [ERR_EVENT_W-1:0] log_shown = log_empty ? {ERR_EVENT_W{1'b0}} : log_head;
 
-  reg  [ APB_DATA_W-1:0] read_word;
+  wire read_count_window = (apb_read_addr_q >= REG_ERR_COUNT_BASE)
+      && (apb_read_addr_q < REG_ERR_COUNT_BASE + 4 * ERR_COUNTERS)
+      && (apb_read_addr_q[1:0] == 2'b00);
+  wire [COUNT_INDEX_W-1:0] read_count_index = apb_read_addr_q[2+:COUNT_INDEX_W];
+
+  reg [APB_DATA_W-1:0] read_word;
   always @(*) begin
     read_word = {APB_DATA_W{1'b0}};
-    case (apb_paddr)
+    case (apb_read_addr_q)
       REG_ID: read_word = REG_ID_VALUE;
       REG_BUILD: begin
         read_word[BUILD_MIRROR_BIT] = (MIRROR_EN != 0);
@@ -562,8 +566,8 @@ module sch_ras (
         read_word[ECC_INJECT_BIT_B_LSB+:ECC_BIT_INDEX_W] = ras_ecc_inject_bit_b;
       end
       default: begin
-        if (count_window) begin
-          read_word[ERR_COUNT_W-1:0] = err_count[count_index];
+        if (read_count_window) begin
+          read_word[ERR_COUNT_W-1:0] = err_count[read_count_index];
         end
       end
     endcase
@@ -571,11 +575,17 @@ module sch_ras (
 
   // Setup-phase capture
   // These flops have no reset. A read may start in the first cycle after reset, while the
-  // synchronized reset still holds this block, and it must return the reset values. They reload
-  // every cycle, so they are known one edge after the APB inputs are.
+  // synchronized reset still holds this block, and it must return the reset values. The first two
+  // reload every cycle, so they are known one edge after the APB inputs are.
   always @(posedge clk) begin
     apb_pslverr_q <= apb_setup && !mapped;
-    apb_prdata_q  <= (apb_setup && !apb_pwrite) ? read_word : {APB_DATA_W{1'b0}};
+    apb_read_q <= apb_setup && !apb_pwrite;
+    if (apb_setup) begin
+      apb_read_addr_q <= apb_paddr;
+    end
   end
+
+  // The word is muxed in the access phase, so a read sees the registers as they are then
+  assign apb_prdata = apb_read_q ? read_word : {APB_DATA_W{1'b0}};
 
 endmodule
