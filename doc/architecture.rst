@@ -125,6 +125,10 @@ the record queue. A miss that
 finds every memory read slot taken is not refused. It allocates, and its
 tracker issues the read through the read arbiter once a slot frees. A refused header, held or new, is answered
 Retry and its transaction joins the head of its agent's ring, marked as refused.
+Outside a failover drain, such a refusal is the only push to the front of a
+ring, so the pick and the stage check the refusal alone. The REQ head, which
+may be pushed to the back of a ring in the same cycle, does not reach the
+list's RAM read address.
 When its turn comes the reservation sends RetryGrant instead of a replay, and
 the agent resends. The reservation belongs to that agent and transaction. It is
 released when the header on it leaves S4 without allocating, or when the resend
@@ -663,10 +667,14 @@ reaches AR in 6 cycles. The S4 read goes straight to AR when AR is free, no
 mirror read is starved, no home read can go and no write of its line is open.
 Otherwise it joins the home queue.
 
-The longest path of the unit runs from a write request's valid through the
-same-cycle line compare, the mirror pick and its stamp check to the AR address
-register. ``make synth-units`` gives it 2 ps of slack at 2.5 ns by the layout
-estimate, so logic added on that path needs a register stage of its own.
+The same-cycle compare is made against both requesters' lines before the
+write arbiter's grant picks one, because the grant depends on the requests'
+valids. Each read slot's starvation (its stamp age against ``STARVE_BOUND``, or
+three half laps) is worked out for every slot at once, and the mirror pick only
+selects its flag. The longest path of the unit now runs from a write request's
+line through that compare and the class picks to the AR address register.
+``make synth-units`` gives it 38 ps of slack at 2.5 ns by the layout estimate,
+so logic added on that path needs a register stage of its own.
 
 After the mirror role has been promoted (``min_promoted``), a home read or
 write of a line whose slice hash names the partner goes to the mirror region,
@@ -1267,6 +1275,21 @@ first cycle after reset. The fabric links and the memory port are reset with
 the slice. The directory is lost, so a reset is defined only together with a
 reset or flush of every agent's copies of the slice's lines. The partner must
 turn mirroring off, or abort it, before either partner is reset.
+
+The straps are static while out of reset, so ``sch_top`` samples them into
+flops every cycle and every unit reads the flops. This keeps the 30% input
+budget of the strap ports off the deep logic that uses them (the data buffer's
+masks, the tracker credits, the ingress checks and ``STATUS``). The flops have
+no reset, because they reload every cycle and are known one edge into reset,
+well before the reset synchronizer releases.
+
+The register block registers ``PADDR`` and ``PSLVERR`` in the APB setup phase,
+so nothing runs from ``PADDR`` to the APB outputs in one cycle. The read word
+is muxed from the registered address in the access phase, so a read still sees
+a status change made in the cycle before (for example ``MIRROR_DRAINING`` right
+after ``CTRL.MIRROR_ON`` is cleared). These flops have no reset, because a read
+in the first cycle after the slice's reset is served while the synchronized
+reset still holds the block.
 
 Build options and sizes
 =======================

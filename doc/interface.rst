@@ -1352,6 +1352,11 @@ complete without wait states. An access to an offset that is not in the map
 returns ``PSLVERR`` and reads zero. Writes to read-only registers and fields are
 ignored. Reserved bits read as zero.
 
+The slice registers ``PADDR`` in the setup phase of an access (``PSEL`` high,
+``PENABLE`` low) and decides ``PSLVERR`` there. A read returns the value the
+register holds in the access cycle, and a write takes effect at the end of its
+access cycle. ``PRDATA`` is zero outside the access phase of a read.
+
 .. list-table:: Register map
    :header-rows: 1
    :widths: 24 10 10 14 42
