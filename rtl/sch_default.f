@@ -20,6 +20,8 @@ rtl/hn/sch_mem_queue.v
 rtl/hn/sch_mem_rd.v
 rtl/hn/sch_mem_wr.v
 rtl/hn/sch_min.v
+rtl/hn/sch_min_engine.v
+rtl/hn/sch_min_row.v
 rtl/hn/sch_min_pool.v
 rtl/hn/sch_min_read.v
 rtl/hn/sch_min_shadow.v

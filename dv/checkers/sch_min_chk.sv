@@ -36,22 +36,26 @@ module sch_min_chk (
     wr_hold,
     unproc_count,
     hand_retire,
+    hand_accepted,
     hand_acted_q,
+    hand_refused_q,
     writes_idle,
-    shd_hit_vec,
-    act,
-    walk_go,
-    shd_err_double,
-    shd_owned_err,
-    owned_q,
-    lost_q
+    tail_q,
+    oldest_q,
+    proc_q,
+    issue_q,
+    proc_step,
+    sendback,
+    done_index,
+    mout_min_failover_busy,
+    min_mout_failover_yield
 );
   `include "sch_params.vh"
   `include "sch_dir.vh"
   `include "sch_regs.vh"
   `include "sch_msg.vh"
+  `include "sch_min.vh"
   parameter SF_SETS = 2048;
-  localparam OWNED_W = $clog2(SF_SETS) + WAY_W + 1;
 
   input clk;
   input rst_n;
@@ -84,19 +88,23 @@ module sch_min_chk (
   input shd_walking;
   input shd_init_done;
   input [6:0] credit_q;
-  input [1:0] state_q;
+  input [2:0] state_q;
   input wr_hold;
   input [5:0] unproc_count;
   input hand_retire;
+  input hand_accepted;
   input hand_acted_q;
+  input hand_refused_q;
   input writes_idle;
-  input [SF_WAYS-1:0] shd_hit_vec;
-  input act;
-  input walk_go;
-  input shd_err_double;
-  input shd_owned_err;
-  input [OWNED_W-1:0] owned_q;
-  input [OWNED_W-1:0] lost_q;
+  input [MIN_STREAM_W-1:0] tail_q;
+  input [MIN_STREAM_W-1:0] oldest_q;
+  input [MIN_STREAM_W-1:0] proc_q;
+  input [MIN_STREAM_W-1:0] issue_q;
+  input proc_step;
+  input sendback;
+  input [MIN_STREAM_W-1:0] done_index;
+  input mout_min_failover_busy;
+  input min_mout_failover_yield;
 
   // Handshakes hold their payload
   a_rsp_hold :
@@ -138,14 +146,14 @@ module sch_min_chk (
       min_egr_dat_valid |-> min_egr_dat_flit[DAT_BEAT_LSB] == beat1_due &&
       !min_egr_dat_flit[DAT_HDR_ONLY_LSB] && !min_egr_dat_flit[DAT_POISON_LSB]);
 
-  // MirrorAck credits: 1 to 32, and never more than the records taken
-  wire ack_sent = min_egr_rsp_valid && egr_min_rsp_ready &&
-      min_egr_rsp_flit[RSP_OPC_LSB+:RSP_OPC_W] == RSP_MIRROR_ACK;
+  // MirrorAck and HandoverRefused credits: 1 to 32, and never more than the records taken
+  wire is_credit = min_egr_rsp_flit[RSP_OPC_LSB+:RSP_OPC_W] == RSP_MIRROR_ACK ||
+      min_egr_rsp_flit[RSP_OPC_LSB+:RSP_OPC_W] == RSP_HANDOVER_REFUSED;
+  wire ack_sent = min_egr_rsp_valid && egr_min_rsp_ready && is_credit;
   wire [5:0] ack_credits = min_egr_rsp_flit[RSP_CREDITS_LSB+:6];
   a_ack_credits :
   assert property (@(posedge clk) disable iff (!rst_n)
-      min_egr_rsp_valid && min_egr_rsp_flit[RSP_OPC_LSB+:RSP_OPC_W] == RSP_MIRROR_ACK |->
-      ack_credits != 6'd0 && ack_credits <= MIRROR_WINDOW);
+      min_egr_rsp_valid && is_credit |-> ack_credits != 6'd0 && ack_credits <= MIRROR_WINDOW);
 
   // Records taken and not yet acknowledged: the window
   int unacked;
@@ -159,7 +167,7 @@ module sch_min_chk (
   a_window :
   assert property (@(posedge clk) disable iff (!rst_n)
       unacked >= 0 && unacked <= MIRROR_WINDOW && stream_count <= MIN_STREAM_QUEUE);
-  wire ack_held = min_egr_rsp_valid && min_egr_rsp_flit[RSP_OPC_LSB+:RSP_OPC_W] == RSP_MIRROR_ACK;
+  wire ack_held = min_egr_rsp_valid && is_credit;
   a_credit_track :
   assert property (@(posedge clk) disable iff (!rst_n)
       int'(credit_q) + int'(stream_count) + (ack_held ? int'(ack_credits) : 0) == unacked);
@@ -171,7 +179,29 @@ module sch_min_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       min_ing_snp_ready |-> shd_init_done && !shd_walking && !stop_pend_q);
   a_engine_idle_walking :
-  assert property (@(posedge clk) disable iff (!rst_n) shd_walking |-> state_q == 2'd0);
+  assert property (@(posedge clk) disable iff (!rst_n) shd_walking |-> state_q == '0);
+
+  // Records act in sequence order, each once, and retire only once they have acted. A record
+  // sent back starts again at its own index.
+  reg [MIN_STREAM_QUEUE-1:0] acted;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acted <= '0;
+    end else begin
+      if (snp_push) acted[tail_q] <= 1'b0;
+      if (proc_step) acted[done_index] <= 1'b1;
+    end
+  end
+  a_act_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      proc_step || sendback |-> done_index == proc_q);
+  a_act_once :
+  assert property (@(posedge clk) disable iff (!rst_n) proc_step |-> !acted[done_index]);
+  a_retire_acted :
+  assert property (@(posedge clk) disable iff (!rst_n) retire |-> acted[oldest_q]);
+  a_sendback_restart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sendback |=> issue_q == $past(proc_q));
 
   // A write never passes an open read of its line, and the engine works only on queued records
   a_write_after_read :
@@ -184,41 +214,58 @@ module sch_min_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       min_ras_err_valid |-> min_ras_err_event[ERR_EVENT_W-1-:ERR_CODE_W] != '0);
 
-  // A shadow row holds a line in one way at most
-  a_hit_onehot : assert property (@(posedge clk) disable iff (!rst_n) $onehot0(shd_hit_vec));
-
-  // Every lost way counted for Handover was owned, so it is still in the count of owned entries.
-  // This cannot hold once a row has shown a lost way and a bad owned bit in one read, because
-  // such a way is counted whether it was owned or not.
-  reg owned_unsure;
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      owned_unsure <= 1'b0;
-    end else if (walk_go) begin
-      owned_unsure <= 1'b0;
-    end else if (act && shd_err_double && shd_owned_err) begin
-      owned_unsure <= 1'b1;
-    end
-  end
-  a_lost_owned :
-  assert property (@(posedge clk) disable iff (!rst_n) !owned_unsure |-> lost_q <= owned_q);
-
-  // Promotion: only when Handover retires with every write done, then held until reset
+  // Promotion: only when Handover is accepted with every write done, then held until reset
   a_promote_on_handover :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !min_ras_promoted && !hand_retire |=> !min_ras_promoted);
+      !min_ras_promoted && !hand_accepted |=> !min_ras_promoted);
   a_promote_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      min_ras_promoted || hand_retire |=> min_ras_promoted);
+      min_ras_promoted || hand_accepted |=> min_ras_promoted);
   a_handover_writes_done :
   assert property (@(posedge clk) disable iff (!rst_n)
-      hand_retire |-> writes_idle && !min_mem_wr_valid && !min_mem_rd_valid && hand_acted_q);
+      hand_retire |-> writes_idle && !min_mem_wr_valid && !min_mem_rd_valid &&
+      (hand_acted_q != hand_refused_q));
+
+  // A refused Handover is answered with HandoverRefused and promotes nothing. Yield is asked
+  // only during our own failover.
+  wire refused_sent = min_egr_rsp_valid && egr_min_rsp_ready &&
+      min_egr_rsp_flit[RSP_OPC_LSB+:RSP_OPC_W] == RSP_HANDOVER_REFUSED;
+  reg [RSP_W-1:0] rsp_last;
+  always @(posedge clk) rsp_last <= min_egr_rsp_flit;
+  wire mirror_ack_loaded = min_egr_rsp_valid && rsp_last != min_egr_rsp_flit &&
+      min_egr_rsp_flit[RSP_OPC_LSB+:RSP_OPC_W] == RSP_MIRROR_ACK;
+  reg refuse_owed;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      refuse_owed <= 1'b0;
+    end else if (hand_retire && hand_refused_q) begin
+      refuse_owed <= 1'b1;
+    end else if (refused_sent) begin
+      refuse_owed <= 1'b0;
+    end
+  end
+  a_refused_owed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      min_egr_rsp_valid && min_egr_rsp_flit[RSP_OPC_LSB+:RSP_OPC_W] == RSP_HANDOVER_REFUSED |->
+      refuse_owed);
+  a_refused_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      refuse_owed && !$past(hand_retire) |-> !mirror_ack_loaded);
+  a_refused_no_promotion :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hand_retire && hand_refused_q |-> !hand_accepted);
+  a_yield_busy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $rose(min_mout_failover_yield) |-> $past(mout_min_failover_busy));
+  a_yield_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      min_mout_failover_yield && mout_min_failover_busy |=> min_mout_failover_yield);
 
   // After promotion the mirror role takes no record and touches no mirror line
   a_promoted_quiet :
   assert property (@(posedge clk) disable iff (!rst_n)
       min_ras_promoted |-> !snp_push && !min_mem_wr_valid && !min_mem_rd_valid &&
-      !min_egr_dat_valid && state_q == 2'd0);
+      !min_egr_dat_valid && state_q == '0);
 
 endmodule
 
@@ -412,6 +459,134 @@ module sch_min_shadow_chk (
 
 endmodule
 
+// Ordering engine: forwarded rows, send-back and the pool hazards between consecutive jobs
+module sch_min_engine_chk (
+    clk,
+    rst_n,
+    valid_s1,
+    valid_s2,
+    valid_s3,
+    rec_s1,
+    rec_s2,
+    rec_s3,
+    row_s3,
+    set_s3,
+    lost_s3,
+    err_single_s3,
+    err_double_s3,
+    owned_err_s3,
+    shd_wr_valid,
+    wr_row,
+    walk_go,
+    rec_sendback,
+    rec_wait_q,
+    rec_avail,
+    eng_start_ok,
+    chk_valid,
+    eng_start_rec,
+    pool_take,
+    pool_take_idx,
+    last_take_q,
+    last_take_idx_q,
+    ecc_block,
+    owned_q,
+    lost_q
+);
+  `include "sch_params.vh"
+  `include "sch_msg.vh"
+  `include "sch_min.vh"
+  parameter SF_SETS = 2048;
+  localparam SET_W = $clog2(SF_SETS);
+  localparam ENTRY_W = SHD_TAG_LSB + LINE_ADDR_W - SET_W;
+  localparam ROW_W = SF_WAYS * ENTRY_W;
+  localparam OWNED_W = SET_W + WAY_W + 1;
+
+  input clk;
+  input rst_n;
+  input valid_s1;
+  input valid_s2;
+  input valid_s3;
+  input rec_s1;
+  input rec_s2;
+  input rec_s3;
+  input [ROW_W-1:0] row_s3;
+  input [SET_W-1:0] set_s3;
+  input lost_s3;
+  input err_single_s3;
+  input err_double_s3;
+  input owned_err_s3;
+  input shd_wr_valid;
+  input [ROW_W-1:0] wr_row;
+  input walk_go;
+  input rec_sendback;
+  input rec_wait_q;
+  input rec_avail;
+  input eng_start_ok;
+  input chk_valid;
+  input eng_start_rec;
+  input pool_take;
+  input [MIN_DESC_W-1:0] pool_take_idx;
+  input last_take_q;
+  input [MIN_DESC_W-1:0] last_take_idx_q;
+  input ecc_block;
+  input [OWNED_W-1:0] owned_q;
+  input [OWNED_W-1:0] lost_q;
+
+  // Every row a job acts on is the last one written to its set, whether it came from the RAM or
+  // was forwarded from the jobs ahead. The walk leaves every row empty. Rows read with an error
+  // are left out, since the testbench may have changed the RAM under the model.
+  logic [ROW_W-1:0] model_row[SF_SETS];
+  logic model_lost[SF_SETS];
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n || walk_go) begin
+      for (int set = 0; set < SF_SETS; set++) begin
+        model_row[set]  <= '0;
+        model_lost[set] <= 1'b0;
+      end
+    end else if (shd_wr_valid) begin
+      model_row[set_s3]  <= wr_row;
+      model_lost[set_s3] <= lost_s3;
+    end
+  end
+  wire row_clean = !err_single_s3 && !err_double_s3 && !owned_err_s3;
+  a_row_forwarded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      valid_s3 && row_clean |-> row_s3 == model_row[set_s3] && lost_s3 == model_lost[set_s3]);
+
+  // A send-back leaves no record behind it in the engine, and the record starts again at once
+  // unless it waits
+  a_sendback_drops :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rec_sendback |=> !(valid_s1 && rec_s1) && !(valid_s2 && rec_s2) && !(valid_s3 && rec_s3));
+  a_sendback_starts :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $past(rec_sendback) && !rec_wait_q && eng_start_ok && !chk_valid |-> rec_avail &&
+      eng_start_rec);
+
+  // No copy is taken twice: a search that raced the take ahead of it is never acted on
+  a_take_fresh :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pool_take |-> !(last_take_q && pool_take_idx == last_take_idx_q));
+
+  // Every lost way counted for Handover was owned, so it is still in the count of owned entries.
+  // This cannot hold once a row has shown a lost way and a bad owned bit in one read, because
+  // such a way is counted whether it was owned or not.
+  reg owned_unsure;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      owned_unsure <= 1'b0;
+    end else if (walk_go) begin
+      owned_unsure <= 1'b0;
+    end else if (valid_s3 && err_double_s3 && owned_err_s3 && !ecc_block) begin
+      owned_unsure <= 1'b1;
+    end
+  end
+  a_lost_owned :
+  assert property (@(posedge clk) disable iff (!rst_n) !owned_unsure |-> lost_q <= owned_q);
+
+endmodule
+
 bind sch_min sch_min_chk #(.SF_SETS(SF_SETS)) u_min_chk (.*);
 bind sch_min_shadow sch_min_shadow_chk u_min_shadow_chk (.*);
 bind sch_min_pool sch_min_pool_chk u_min_pool_chk (.*);
+bind sch_min_engine sch_min_engine_chk #(.SF_SETS(SF_SETS)) u_min_engine_chk (.*);

@@ -1,15 +1,16 @@
 // Mirror receiver. Records from the partner home are checked for sequence, queued in the 32-entry
-// stream queue and taken in order by the ordering engine, which also checks arriving victims
-// against the shadow directory. Each job reads its shadow row, corrects and compares it, searches
-// the descriptor pool and then acts: it writes the row, takes a copy for its memory write, or hands
-// a Fill or Fetch to a read slot. Records retire in order and go back as MirrorAck credits. Once
-// Handover retires the receiver is promoted: it starts no more jobs and drops records and copies.
+// stream queue and started in order by the pipelined ordering engine, which also checks arriving
+// victims against the shadow directory. Records retire in order and go back as MirrorAck credits.
+// An accepted Handover promotes the receiver, which then starts no more jobs and drops records and
+// copies. During our own failover the partner's Handover is refused or waited for, by slice id.
 
 module sch_min (
     clk,
     rst_n,
     strap_slice_id,
     strap_partner_id,
+    mout_min_failover_busy,
+    min_mout_failover_yield,
     ing_min_snp_valid,
     ing_min_snp_flit,
     min_ing_snp_ready,
@@ -75,19 +76,16 @@ module sch_min (
   localparam ENTRY_W = SHD_TAG_LSB + TAG_W;
   localparam STREAM_CNT_W = MIN_STREAM_W + 1;
   localparam ACK_W = 7;
-  localparam OWNED_W = SET_W + WAY_W + 1;
-
-  // Engine states
-  localparam ST_W = 2;
-  localparam [ST_W-1:0] ST_IDLE = 2'd0;
-  localparam [ST_W-1:0] ST_DECODE = 2'd1;
-  localparam [ST_W-1:0] ST_PICK = 2'd2;
-  localparam [ST_W-1:0] ST_ACT = 2'd3;
+  localparam ENG_STAGES = 3;
 
   input clk;
   input rst_n;
   input [SLICE_W-1:0] strap_slice_id;
   input [SLICE_W-1:0] strap_partner_id;
+
+  // Our own failover as home, and the request that it give way to the partner's
+  input mout_min_failover_busy;
+  output min_mout_failover_yield;
 
   // Records. The snoop fields of the flit are zero in a record and the owner is an agent.
   input ing_min_snp_valid;
@@ -101,7 +99,7 @@ module sch_min (
   input [DAT_W-1:0] ing_min_dat_flit;
   output min_ing_dat_ready;
 
-  // MirrorAck and FillFail
+  // MirrorAck, FillFail and HandoverRefused
   output reg min_egr_rsp_valid;
   output reg [RSP_W-1:0] min_egr_rsp_flit;
   input egr_min_rsp_ready;
@@ -166,12 +164,14 @@ module sch_min (
   wire [NODE_W-1:0] partner_node = SLICE_NODE_BASE[NODE_W-1:0] +
       {{(NODE_W - SLICE_W) {1'b0}}, strap_partner_id};
 
-  reg [ST_W-1:0] state_q;
   wire retire;
   wire eng_err_go;
   wire shd_init_done;
   wire shd_walking;
   assign min_init_done = shd_init_done;
+
+  // Occupancy of the engine stages S1 to S3, zero when the engine is idle
+  wire [ENG_STAGES-1:0] state_q;
 
   // ---------------------------------------------------------------------
   // Sequence check and stream queue
@@ -198,41 +198,55 @@ module sch_min (
   reg [ACK_W-1:0] credit_q;
   reg hand_in_q;
   reg hand_acted_q;
+  reg hand_refused_q;
+  reg refuse_pend_q;
   reg promoted_q;
   reg [STREAM_CNT_W-1:0] stream_count;
   reg [STREAM_CNT_W-1:0] unproc_count;
+  reg [STREAM_CNT_W-1:0] unissued_count;
   wire stream_full = (stream_count == MIN_STREAM_QUEUE[STREAM_CNT_W-1:0]);
 
   // While Stop waits to retire and the walk after it runs, no record is taken
   wire snp_open = shd_init_done && !shd_walking && !walk_pend_q && !stop_pend_q &&
       !credit_q[ACK_W-1];
-  // Nothing is taken after Handover, so later records are logged and dropped
+  // Nothing is taken behind a Handover until it is refused, so later records are logged and dropped
   wire seq_ok = (snp_seq == expect_q) && !hand_in_q;
   wire snp_err_req = ing_min_snp_valid && snp_open && !seq_ok;
   wire snp_err_go = snp_err_req && !eng_err_go;
   wire snp_push = ing_min_snp_valid && snp_open && seq_ok && !stream_full;
   assign min_ing_snp_ready = snp_open && (seq_ok ? !stream_full : !eng_err_go);
 
-  // Stream queue: records from the oldest to proc_q are done with or in a read slot, the rest
-  // wait for the engine. Each record retires when it and every one before it are done.
+  // Stream queue. Records from oldest_q to proc_q have acted and wait to retire, those from
+  // proc_q to issue_q are in the engine, and the rest wait to start. Each record retires when it
+  // and every one before it are done.
   reg [REC_W-1:0] stream_q[0:MIN_STREAM_QUEUE-1];
   reg [MIN_STREAM_QUEUE-1:0] done_q;
   reg [MIN_STREAM_W-1:0] oldest_q;
   reg [MIN_STREAM_W-1:0] proc_q;
+  reg [MIN_STREAM_W-1:0] issue_q;
   reg [MIN_STREAM_W-1:0] tail_q;
+  wire start_rec;
   wire proc_step;
   wire mark_done;
+  wire [MIN_STREAM_W-1:0] done_index;
+  wire sendback;
   wire rd_done_valid;
   wire [MIN_STREAM_W-1:0] rd_done_index;
   assign retire = (stream_count != unproc_count) && done_q[oldest_q];
+
+  wire [STREAM_CNT_W-1:0] one_push = {{(STREAM_CNT_W - 1) {1'b0}}, snp_push};
+  wire [STREAM_CNT_W-1:0] unproc_next = unproc_count + one_push -
+      {{(STREAM_CNT_W - 1) {1'b0}}, proc_step};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       oldest_q <= {MIN_STREAM_W{1'b0}};
       proc_q <= {MIN_STREAM_W{1'b0}};
+      issue_q <= {MIN_STREAM_W{1'b0}};
       tail_q <= {MIN_STREAM_W{1'b0}};
       stream_count <= {STREAM_CNT_W{1'b0}};
       unproc_count <= {STREAM_CNT_W{1'b0}};
+      unissued_count <= {STREAM_CNT_W{1'b0}};
       done_q <= {MIN_STREAM_QUEUE{1'b0}};
     end else begin
       if (snp_push) begin
@@ -242,8 +256,20 @@ module sch_min (
       if (proc_step) begin
         proc_q <= proc_q + 1'b1;
       end
+
+      // A record sent back starts again, and so does every record behind it
+      if (sendback) begin
+        issue_q <= proc_q;
+        unissued_count <= unproc_next;
+      end else begin
+        if (start_rec) begin
+          issue_q <= issue_q + 1'b1;
+        end
+        unissued_count <= unissued_count + one_push - {{(STREAM_CNT_W - 1) {1'b0}}, start_rec};
+      end
+
       if (mark_done) begin
-        done_q[proc_q] <= 1'b1;
+        done_q[done_index] <= 1'b1;
       end
       if (rd_done_valid) begin
         done_q[rd_done_index] <= 1'b1;
@@ -251,10 +277,8 @@ module sch_min (
       if (retire) begin
         oldest_q <= oldest_q + 1'b1;
       end
-      stream_count <= stream_count + {{(STREAM_CNT_W - 1) {1'b0}}, snp_push} -
-          {{(STREAM_CNT_W - 1) {1'b0}}, retire};
-      unproc_count <= unproc_count + {{(STREAM_CNT_W - 1) {1'b0}}, snp_push} -
-          {{(STREAM_CNT_W - 1) {1'b0}}, proc_step};
+      stream_count <= stream_count + one_push - {{(STREAM_CNT_W - 1) {1'b0}}, retire};
+      unproc_count <= unproc_next;
     end
   end
 
@@ -264,19 +288,15 @@ module sch_min (
     end
   end
 
-  // The set field is stored at full width and read at this build's width
   // verilator lint_off UNUSEDSIGNAL
-  wire [REC_W-1:0] head = stream_q[proc_q];
   wire [REC_W-1:0] oldest = stream_q[oldest_q];
   // verilator lint_on UNUSEDSIGNAL
-  wire [SNP_OPC_W-1:0] head_opc = head[REC_OPC_LSB+:SNP_OPC_W];
-  wire [LINE_ADDR_W-1:0] head_line = head[REC_LINE_LSB+:LINE_ADDR_W];
-  wire [SET_W-1:0] head_set = head[REC_SET_LSB+:SET_W];
   wire stop_retire = retire && (oldest[REC_OPC_LSB+:SNP_OPC_W] == REC_STOP);
   wire hand_retire = retire && (oldest[REC_OPC_LSB+:SNP_OPC_W] == REC_HANDOVER);
+  wire hand_accepted = hand_retire && !hand_refused_q;
 
   // Stop can retire while the engine still checks a victim, so the walk starts once it is idle
-  wire walk_go = walk_pend_q && (state_q == ST_IDLE);
+  wire walk_go = walk_pend_q && (state_q == {ENG_STAGES{1'b0}});
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -304,16 +324,34 @@ module sch_min (
     end
   end
 
-  // Promotion, held until reset
+  // ---------------------------------------------------------------------
+  // Handover and promotion
+
+  wire hand_accept;
+  wire hand_refuse;
+
+  // Promotion is held until reset. A refused Handover lets records in again behind it.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      hand_in_q  <= 1'b0;
+      hand_in_q <= 1'b0;
+      hand_acted_q <= 1'b0;
+      hand_refused_q <= 1'b0;
       promoted_q <= 1'b0;
     end else begin
       if (snp_push && (snp_opc == REC_HANDOVER)) begin
         hand_in_q <= 1'b1;
+      end else if (hand_retire && hand_refused_q) begin
+        hand_in_q <= 1'b0;
       end
-      if (hand_retire) begin
+      if (hand_accept) begin
+        hand_acted_q <= 1'b1;
+      end
+      if (hand_refuse) begin
+        hand_refused_q <= 1'b1;
+      end else if (hand_retire) begin
+        hand_refused_q <= 1'b0;
+      end
+      if (hand_accepted) begin
         promoted_q <= 1'b1;
       end
     end
@@ -322,27 +360,9 @@ module sch_min (
   assign min_ras_promoted = promoted_q;
 
   // ---------------------------------------------------------------------
-  // Shadow directory and descriptor pool
+  // Shadow directory
 
-  reg job_rec_q;
-  reg [SNP_OPC_W-1:0] job_opc_q;
-  reg [XID_W-1:0] job_xid_q;
-  reg [LINE_ADDR_W-1:0] job_line_q;
-  reg [AGENT_W-1:0] job_owner_q;
-  reg [SET_W-1:0] job_set_q;
-  reg [WAY_W-1:0] job_way_q;
-  reg [NODE_W-1:0] job_node_q;
-  reg [TXN_W-1:0] job_txn_q;
-  reg [MIN_DESC_W-1:0] job_desc_q;
-  reg [NODE_W-1:0] job_src_q;
-
-  wire start_rec;
-  wire start_chk;
   wire [SF_WAYS*ENTRY_W-1:0] shd_entries;
-  wire shd_hit;
-  wire [SF_WAYS-1:0] shd_hit_vec;
-  wire [ENTRY_W-1:0] found;
-  wire [ENTRY_W-1:0] named;
   wire shd_lost;
   wire shd_err_single;
   wire shd_err_double;
@@ -351,16 +371,11 @@ module sch_min (
   wire [WAY_W-1:0] shd_err_way;
   wire shd_err_several;
   wire [TAG_W-1:0] shd_err_tag;
-  reg shd_wr_valid;
-  reg [SF_WAYS-1:0] shd_wr_clear;
-  reg shd_wr_put;
-  reg [ENTRY_W-1:0] shd_wr_entry;
-
-  wire pool_chk_valid;
-  wire [MIN_DESC_W-1:0] pool_chk_idx;
-  wire [NODE_W-1:0] pool_chk_src;
-  wire [LINE_ADDR_W-1:0] pool_chk_line;
-  wire [LINE_ADDR_W-1:0] rd_line = start_rec ? head_line : pool_chk_line;
+  wire shd_rd_valid;
+  wire [SET_W-1:0] shd_rd_set;
+  wire shd_wr_valid;
+  wire [SET_W-1:0] shd_wr_set;
+  wire [SF_WAYS*ENTRY_W-1:0] shd_wr_entries;
 
   sch_min_shadow #(
       .SF_SETS(SF_SETS)
@@ -370,15 +385,9 @@ module sch_min (
       .shd_init_done(shd_init_done),
       .shd_walking(shd_walking),
       .eng_shd_walk_start(walk_go),
-      .eng_shd_rd_valid(start_rec || start_chk),
-      .eng_shd_rd_set(start_rec ? head_set : pool_chk_line[SET_W-1:0]),
-      .eng_shd_rd_tag(rd_line[LINE_ADDR_W-1:SET_W]),
-      .eng_shd_rd_way(head[REC_WAY_LSB+:WAY_W]),
+      .eng_shd_rd_valid(shd_rd_valid),
+      .eng_shd_rd_set(shd_rd_set),
       .shd_eng_entries(shd_entries),
-      .shd_eng_hit(shd_hit),
-      .shd_eng_hit_vec(shd_hit_vec),
-      .shd_eng_found(found),
-      .shd_eng_named(named),
       .shd_eng_lost(shd_lost),
       .shd_eng_err_single(shd_err_single),
       .shd_eng_err_double(shd_err_double),
@@ -388,27 +397,38 @@ module sch_min (
       .shd_eng_err_several(shd_err_several),
       .shd_eng_err_tag(shd_err_tag),
       .eng_shd_wr_valid(shd_wr_valid),
-      .eng_shd_wr_set(job_set_q),
-      .eng_shd_wr_clear(shd_wr_clear),
-      .eng_shd_wr_put(shd_wr_put),
-      .eng_shd_wr_way(job_way_q),
-      .eng_shd_wr_entry(shd_wr_entry)
+      .eng_shd_wr_set(shd_wr_set),
+      .eng_shd_wr_entries(shd_wr_entries)
   );
+
+  // ---------------------------------------------------------------------
+  // Descriptor pool
 
   wire pool_err_valid;
   wire [ERR_EVENT_W-1:0] pool_err_event;
-  reg ecc_pend_q;
-  wire pool_err_ready = !eng_err_go && !snp_err_req && !ecc_pend_q;
-  reg [NODE_W-1:0] key_src;
-  reg [LINE_ADDR_W-1:0] key_line;
+  wire ecc_pend;
+  wire pool_err_ready = !eng_err_go && !snp_err_req && !ecc_pend;
+  wire pool_find;
+  wire [NODE_W-1:0] key_src;
+  wire [LINE_ADDR_W-1:0] key_line;
+  wire [XID_W-1:0] key_xid;
   wire own_found;
   wire [MIN_DESC_W-1:0] own_idx;
   wire [DAT_OPC_W-1:0] own_opc;
   wire home_found;
   wire [MIN_DESC_W-1:0] home_idx;
+  wire [LINE_ADDR_W-1:0] home_line;
   wire line_queued;
-  reg take;
-  reg [MIN_DESC_W-1:0] take_idx;
+  wire take;
+  wire [MIN_DESC_W-1:0] take_idx;
+  wire pool_chk_valid;
+  wire [MIN_DESC_W-1:0] pool_chk_idx;
+  wire [NODE_W-1:0] pool_chk_src;
+  wire [LINE_ADDR_W-1:0] pool_chk_line;
+  wire start_chk;
+  wire chk_again;
+  wire [MIN_DESC_W-1:0] chk_again_idx;
+  wire search_idle;
   wire rd_avail;
   wire [MIN_DESC_W-1:0] rd_avail_idx;
   wire rd_alloc;
@@ -433,19 +453,20 @@ module sch_min (
       .eng_pool_promoted(promoted_q),
       .eng_pool_flush(stop_retire || promoted_q),
       .eng_pool_retire(retire),
-      .eng_pool_idle(state_q == ST_IDLE),
+      .eng_pool_idle(search_idle),
       .pool_err_valid(pool_err_valid),
       .pool_err_event(pool_err_event),
       .pool_err_ready(pool_err_ready),
-      .eng_pool_find(state_q == ST_PICK),
+      .eng_pool_find(pool_find),
       .eng_pool_key_src(key_src),
       .eng_pool_key_line(key_line),
-      .eng_pool_key_xid(job_xid_q),
+      .eng_pool_key_xid(key_xid),
       .pool_eng_own_found(own_found),
       .pool_eng_own_idx(own_idx),
       .pool_eng_own_opc(own_opc),
       .pool_eng_home_found(home_found),
       .pool_eng_home_idx(home_idx),
+      .pool_eng_home_line(home_line),
       .pool_eng_line_queued(line_queued),
       .eng_pool_take(take),
       .eng_pool_take_idx(take_idx),
@@ -454,6 +475,8 @@ module sch_min (
       .pool_eng_chk_src(pool_chk_src),
       .pool_eng_chk_line(pool_chk_line),
       .eng_pool_chk_take(start_chk),
+      .eng_pool_chk_again(chk_again),
+      .eng_pool_chk_again_idx(chk_again_idx),
       .pool_eng_rd_avail(rd_avail),
       .pool_eng_rd_idx(rd_avail_idx),
       .eng_pool_rd_alloc(rd_alloc),
@@ -491,266 +514,101 @@ module sch_min (
   );
 
   // ---------------------------------------------------------------------
-  // Job start: records and victim checks take turns
+  // Ordering engine
 
-  reg rec_wait_q;
-  reg last_rec_q;
-
-  // Once Handover is done no job starts, so no copy is written after it
-  wire can_start = (state_q == ST_IDLE) && shd_init_done && !shd_walking && !walk_pend_q &&
-      !ecc_pend_q && !hand_acted_q;
-  wire rec_ok = (unproc_count != {STREAM_CNT_W{1'b0}}) && !rec_wait_q;
-  assign start_rec = can_start && rec_ok && (!pool_chk_valid || !last_rec_q);
-  assign start_chk = can_start && pool_chk_valid && !start_rec;
-
-  always @(posedge clk) begin
-    if (start_rec || start_chk) begin
-      job_rec_q   <= start_rec;
-      job_opc_q   <= start_rec ? head_opc : {SNP_OPC_W{1'b0}};
-      job_xid_q   <= head[REC_XID_LSB+:XID_W];
-      job_line_q  <= rd_line;
-      job_owner_q <= head[REC_OWNER_LSB+:AGENT_W];
-      job_set_q   <= start_rec ? head_set : pool_chk_line[SET_W-1:0];
-      job_way_q   <= head[REC_WAY_LSB+:WAY_W];
-      job_node_q  <= head[REC_NODE_LSB+:NODE_W];
-      job_txn_q   <= head[REC_TXN_LSB+:TXN_W];
-      job_desc_q  <= pool_chk_idx;
-      job_src_q   <= pool_chk_src;
-    end
-  end
-
-  // ---------------------------------------------------------------------
-  // Decision
-
-  wire is_inv = job_rec_q && (job_opc_q == REC_INV);
-  wire is_grant = job_rec_q && (job_opc_q == REC_GRANT);
-  wire is_osnp = job_rec_q && (job_opc_q == REC_OWNER_SNOOP);
-  wire is_fill = job_rec_q && (job_opc_q == REC_FILL);
-  wire is_fetch = job_rec_q && (job_opc_q == REC_FETCH);
-  wire is_hw = job_rec_q && (job_opc_q == REC_HOME_WRITE);
-  wire is_hand = job_rec_q && (job_opc_q == REC_HANDOVER);
-  wire is_place = is_inv || is_grant;
-  wire is_read = is_fill || is_fetch;
-
-  wire named_owned = named[SHD_VALID_BIT] && named[SHD_OWNED_BIT];
-  wire [AGENT_W-1:0] named_owner = named[SHD_OWNER_LSB+:AGENT_W];
-  wire [LINE_ADDR_W-1:0] named_line = {named[SHD_TAG_LSB+:TAG_W], job_set_q};
-  wire hit_owned = shd_hit && found[SHD_OWNED_BIT];
-  wire [AGENT_W-1:0] hit_owner = found[SHD_OWNER_LSB+:AGENT_W];
-  wire [SF_WAYS-1:0] hit_vec = shd_hit_vec;
-  wire [SF_WAYS-1:0] named_vec = {{(SF_WAYS - 1) {1'b0}}, 1'b1} << job_way_q;
-  wire [SF_WAYS-1:0] other_vec = hit_vec & ~named_vec;
-
-  // Rule 3: a record that changes or reads an entry naming an owner first takes its victim
-  wire claim_named = is_place && named_owned;
-  wire claim_hit = (is_place && !named_owned && hit_owned) || ((is_read || is_hw) && hit_owned);
-  wire claim = claim_named || claim_hit;
-  wire osnp_match = is_osnp && hit_owned && (hit_owner == job_owner_q);
-  wire chk_match = !job_rec_q && hit_owned && ({{(NODE_W - AGENT_W) {1'b0}}, hit_owner} == job_src_q);
-
-  always @(*) begin
-    key_line = job_line_q;
-    key_src  = {{(NODE_W - AGENT_W) {1'b0}}, job_owner_q};
-    if (!job_rec_q) begin
-      key_src = job_src_q;
-    end else if (claim_named) begin
-      key_line = named_line;
-      key_src  = {{(NODE_W - AGENT_W) {1'b0}}, named_owner};
-    end else if (claim_hit) begin
-      key_src = {{(NODE_W - AGENT_W) {1'b0}}, hit_owner};
-    end
-  end
-
-  wire own_victim = own_found && (own_opc == DAT_VICTIM_WB);
-  reg [OWNED_W-1:0] owned_q;
-  reg [OWNED_W-1:0] lost_q;
-  wire act = (state_q == ST_ACT);
-  reg act_retire;
-  reg act_wait;
-  reg act_read;
-
-  always @(*) begin
-    act_retire = 1'b0;
-    act_wait = 1'b0;
-    act_read = 1'b0;
-    take = 1'b0;
-    take_idx = own_idx;
-    shd_wr_valid = 1'b0;
-    shd_wr_clear = {SF_WAYS{1'b0}};
-    shd_wr_put = 1'b0;
-    shd_wr_entry = {job_line_q[LINE_ADDR_W-1:SET_W], 1'b0, job_owner_q, 1'b0, 1'b1};
-    if (act) begin
-      if (!job_rec_q) begin
-        // Rule 1: the oldest copy of its source and line, and the entry names the sender
-        if (chk_match && own_victim && (own_idx == job_desc_q)) begin
-          take = 1'b1;
-          shd_wr_valid = 1'b1;
-          shd_wr_clear = hit_vec;
-        end
-      end else if (claim) begin
-        // Rule 3 takes any writeback copy of the named owner. After a lost SF entry the owner
-        // answers the home's broadcast Inv with an InvWB or DgdWB, which no OwnerSnoop names.
-        if (own_found) begin
-          take = 1'b1;
-          shd_wr_valid = 1'b1;
-          shd_wr_clear = claim_named ? named_vec : hit_vec;
-        end else begin
-          act_wait = 1'b1;
-        end
-      end else if (is_place) begin
-        act_retire   = 1'b1;
-        shd_wr_valid = 1'b1;
-        shd_wr_clear = other_vec;
-        if (is_grant && own_victim) begin
-          // The victim of the new owner already waits, so it is written and no entry is made
-          take = 1'b1;
-          shd_wr_clear = other_vec | named_vec;
-        end else begin
-          shd_wr_put   = 1'b1;
-          shd_wr_entry = {job_line_q[LINE_ADDR_W-1:SET_W], 1'b0, job_owner_q, is_grant, 1'b1};
-        end
-      end else if (is_osnp) begin
-        // Rule 2
-        if (!osnp_match) begin
-          act_retire = 1'b1;
-        end else if (own_found) begin
-          act_retire = 1'b1;
-          take = 1'b1;
-          shd_wr_valid = 1'b1;
-          shd_wr_clear = hit_vec;
-        end else begin
-          act_wait = 1'b1;
-        end
-      end else if (is_read) begin
-        if (line_queued || !rd_avail || !slot_free) begin
-          act_wait = 1'b1;
-        end else begin
-          act_read = 1'b1;
-        end
-      end else if (is_hw) begin
-        if (home_found) begin
-          act_retire = 1'b1;
-          take = 1'b1;
-          take_idx = home_idx;
-        end else begin
-          act_wait = 1'b1;
-        end
-      end else if (is_hand) begin
-        if (writes_idle && (owned_q <= lost_q)) begin
-          act_retire = 1'b1;
-        end else begin
-          act_wait = 1'b1;
-        end
-      end else begin
-        act_retire = 1'b1;
-      end
-
-      // A row read with an error is written back, corrected and with its set marked lost. A bad
-      // owned bit is rewritten from the entries without an event.
-      if (shd_err_single || shd_err_double || shd_owned_err) begin
-        shd_wr_valid = 1'b1;
-      end
-    end
-  end
-
-  assign rd_alloc = act_read;
-
-  // Entries that name an owner, so Handover can wait until each has taken its victim
-  reg [SF_WAYS-1:0] owned_before;
-  reg [SF_WAYS-1:0] owned_after;
-  reg [OWNED_W-1:0] owned_delta;
-  integer way;
-  always @(*) begin
-    owned_delta = {OWNED_W{1'b0}};
-    for (way = 0; way < SF_WAYS; way = way + 1) begin
-      owned_before[way] = shd_entries[way*ENTRY_W+SHD_VALID_BIT] &&
-          shd_entries[way*ENTRY_W+SHD_OWNED_BIT];
-      owned_after[way] = (shd_wr_put && (job_way_q == way[WAY_W-1:0])) ?
-          shd_wr_entry[SHD_OWNED_BIT] : (owned_before[way] && !shd_wr_clear[way]);
-      owned_delta = owned_delta + {{(OWNED_W - 1) {1'b0}}, owned_after[way]} -
-          {{(OWNED_W - 1) {1'b0}}, owned_before[way]};
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      owned_q <= {OWNED_W{1'b0}};
-    end else if (walk_go) begin
-      owned_q <= {OWNED_W{1'b0}};
-    end else if (shd_wr_valid) begin
-      owned_q <= owned_q + owned_delta;
-    end
-  end
-
-  // Owned ways lost to uncorrectable errors. The count of owned entries keeps one for each, since
-  // a lost entry reads as empty, so Handover waits only until no more are counted than these.
-  // The ways are counted first and added once, saturating, because a chain of sixteen
-  // increments does not fit the cycle
-  reg [WAY_W:0] lost_ways;
-  always @(*) begin
-    lost_ways = {(WAY_W + 1) {1'b0}};
-    for (way = 0; way < SF_WAYS; way = way + 1) begin
-      lost_ways = lost_ways + {{WAY_W{1'b0}}, shd_lost_owned[way]};
-    end
-  end
-
-  wire [  OWNED_W:0] lost_add = {1'b0, lost_q} + {{(OWNED_W - WAY_W) {1'b0}}, lost_ways};
-  wire [OWNED_W-1:0] lost_sum = lost_add[OWNED_W] ? {OWNED_W{1'b1}} : lost_add[OWNED_W-1:0];
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      lost_q <= {OWNED_W{1'b0}};
-    end else if (walk_go) begin
-      lost_q <= {OWNED_W{1'b0}};
-    end else if (act && shd_err_double) begin
-      lost_q <= lost_sum;
-    end
-  end
-
-  // ---------------------------------------------------------------------
-  // Engine state
-
-  wire rsp_free = !min_egr_rsp_valid || egr_min_rsp_ready;
+  // Once Handover is accepted no job starts, so no copy is written after it
+  wire start_ok = shd_init_done && !shd_walking && !walk_pend_q && !hand_acted_q;
+  wire rd_start;
+  wire [MIN_STREAM_W-1:0] rd_index;
+  wire [LINE_ADDR_W-1:0] rd_line;
+  wire rd_fill;
+  wire [XID_W-1:0] rd_xid;
+  wire [NODE_W-1:0] rd_node;
+  wire [TXN_W-1:0] rd_txn;
+  wire rd_lost;
+  wire [ERR_EVENT_W-1:0] ecc_event;
+  wire ecc_go;
   wire rd_fail_valid;
   wire [XID_W-1:0] rd_fail_xid;
   wire [LINE_ADDR_W-1:0] rd_fail_line;
   wire [NODE_W-1:0] fail_node;
-  assign eng_err_go = rd_fail_valid && rsp_free;
-  assign proc_step  = act && (act_retire || act_read);
-  assign mark_done  = act && act_retire;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      state_q <= ST_IDLE;
-      rec_wait_q <= 1'b0;
-      last_rec_q <= 1'b0;
-      hand_acted_q <= 1'b0;
-    end else begin
-      case (state_q)
-        ST_IDLE: begin
-          if (start_rec || start_chk) begin
-            state_q <= ST_DECODE;
-            last_rec_q <= start_rec;
-          end
-        end
-        ST_DECODE: state_q <= ST_PICK;
-        ST_PICK:   state_q <= ST_ACT;
-        default:   state_q <= ST_IDLE;
-      endcase
+  sch_min_engine #(
+      .SF_SETS(SF_SETS)
+  ) u_engine (
+      .clk(clk),
+      .rst_n(rst_n),
+      .eng_start_ok(start_ok),
+      .rec_avail(unissued_count != {STREAM_CNT_W{1'b0}}),
+      .rec_index(issue_q),
+      .rec_fields(stream_q[issue_q]),
+      .chk_valid(pool_chk_valid),
+      .chk_idx(pool_chk_idx),
+      .chk_src(pool_chk_src),
+      .chk_line(pool_chk_line),
+      .eng_start_rec(start_rec),
+      .eng_start_chk(start_chk),
+      .eng_state(state_q),
+      .eng_search_idle(search_idle),
+      .shd_rd_valid(shd_rd_valid),
+      .shd_rd_set(shd_rd_set),
+      .shd_entries(shd_entries),
+      .shd_lost(shd_lost),
+      .shd_err_single(shd_err_single),
+      .shd_err_double(shd_err_double),
+      .shd_lost_owned(shd_lost_owned),
+      .shd_owned_err(shd_owned_err),
+      .shd_err_way(shd_err_way),
+      .shd_err_several(shd_err_several),
+      .shd_err_tag(shd_err_tag),
+      .shd_wr_valid(shd_wr_valid),
+      .shd_wr_set(shd_wr_set),
+      .shd_wr_entries(shd_wr_entries),
+      .pool_find(pool_find),
+      .pool_key_src(key_src),
+      .pool_key_line(key_line),
+      .pool_key_xid(key_xid),
+      .own_found(own_found),
+      .own_idx(own_idx),
+      .own_opc(own_opc),
+      .home_found(home_found),
+      .home_idx(home_idx),
+      .home_line(home_line),
+      .line_queued(line_queued),
+      .pool_take(take),
+      .pool_take_idx(take_idx),
+      .pool_chk_again(chk_again),
+      .pool_chk_again_idx(chk_again_idx),
+      .rd_avail(rd_avail),
+      .slot_free(slot_free),
+      .writes_idle(writes_idle),
+      .pool_event(pool_event),
+      .rd_start(rd_start),
+      .rd_index(rd_index),
+      .rd_line(rd_line),
+      .rd_fill(rd_fill),
+      .rd_xid(rd_xid),
+      .rd_node(rd_node),
+      .rd_txn(rd_txn),
+      .rd_lost(rd_lost),
+      .rec_step(proc_step),
+      .rec_done(mark_done),
+      .rec_done_index(done_index),
+      .rec_sendback(sendback),
+      .rec_retire(retire),
+      .earlier_retired(stream_count == unproc_count),
+      .fo_busy(mout_min_failover_busy),
+      .own_lower(strap_slice_id < strap_partner_id),
+      .hand_accept(hand_accept),
+      .hand_refuse(hand_refuse),
+      .fo_yield(min_mout_failover_yield),
+      .walk_go(walk_go),
+      .ecc_pend(ecc_pend),
+      .ecc_event(ecc_event),
+      .ecc_go(ecc_go)
+  );
 
-      // A waiting record is tried again once the pool has changed. The search of PICK saw every
-      // change up to the cycle before, so only an event in ACT or later wakes it.
-      if (act && act_wait) begin
-        rec_wait_q <= !pool_event;
-      end else if (pool_event) begin
-        rec_wait_q <= 1'b0;
-      end
-
-      if (act && is_hand && act_retire) begin
-        hand_acted_q <= 1'b1;
-      end
-    end
-  end
+  assign rd_alloc = rd_start;
 
   // ---------------------------------------------------------------------
   // Mirror reads
@@ -760,15 +618,15 @@ module sch_min (
       .rst_n(rst_n),
       .own_node(own_node),
       .partner_node(partner_node),
-      .eng_rd_start(act_read),
+      .eng_rd_start(rd_start),
       .eng_rd_buf(rd_avail_idx),
-      .eng_rd_index(proc_q),
-      .eng_rd_line(job_line_q),
-      .eng_rd_fill(is_fill),
-      .eng_rd_xid(job_xid_q),
-      .eng_rd_node(job_node_q),
-      .eng_rd_txn(job_txn_q),
-      .eng_rd_lost(shd_lost),
+      .eng_rd_index(rd_index),
+      .eng_rd_line(rd_line),
+      .eng_rd_fill(rd_fill),
+      .eng_rd_xid(rd_xid),
+      .eng_rd_node(rd_node),
+      .eng_rd_txn(rd_txn),
+      .eng_rd_lost(rd_lost),
       .rd_eng_slot_free(slot_free),
       .min_mem_rd_valid(min_mem_rd_valid),
       .mem_min_rd_ready(mem_min_rd_ready),
@@ -801,11 +659,26 @@ module sch_min (
   );
 
   // ---------------------------------------------------------------------
-  // MirrorAck and FillFail
+  // MirrorAck, FillFail and HandoverRefused
 
+  wire rsp_free = !min_egr_rsp_valid || egr_min_rsp_ready;
+  assign eng_err_go = rd_fail_valid && rsp_free;
   wire ack_send = !eng_err_go && rsp_free && (credit_q != {ACK_W{1'b0}});
   wire [ACK_W-1:0] ack_credits = (credit_q > MIRROR_WINDOW[ACK_W-1:0]) ?
       MIRROR_WINDOW[ACK_W-1:0] : credit_q;
+
+  // A refused Handover is answered with HandoverRefused in place of the MirrorAck, carrying the
+  // credits of every retirement not yet acknowledged, the Handover's own included
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      refuse_pend_q <= 1'b0;
+    end else if (hand_retire && hand_refused_q) begin
+      refuse_pend_q <= 1'b1;
+    end else if (ack_send) begin
+      refuse_pend_q <= 1'b0;
+    end
+  end
+
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -832,7 +705,8 @@ module sch_min (
         min_egr_rsp_flit[RSP_XID_LSB+:XID_W] <= rd_fail_xid;
         min_egr_rsp_flit[RSP_ADDR_LSB+:ADDR_W] <= {rd_fail_line, {LINE_OFS_W{1'b0}}};
       end else begin
-        min_egr_rsp_flit[RSP_OPC_LSB+:RSP_OPC_W] <= RSP_MIRROR_ACK;
+        min_egr_rsp_flit[RSP_OPC_LSB+:RSP_OPC_W] <= refuse_pend_q ? RSP_HANDOVER_REFUSED :
+            RSP_MIRROR_ACK;
         min_egr_rsp_flit[RSP_CREDITS_LSB+:SEQ_W] <= ack_credits[SEQ_W-1:0];
       end
     end
@@ -841,34 +715,7 @@ module sch_min (
   // ---------------------------------------------------------------------
   // Events: FillFail first, then the sequence check, the shadow ECC and the pool
 
-  // A job whose row had an error holds the next job until its event is out
-  reg [ERR_EVENT_W-1:0] ecc_event_q;
-  wire ecc_go = ecc_pend_q && !eng_err_go && !snp_err_req;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ecc_pend_q <= 1'b0;
-    end else if (act && (shd_err_single || shd_err_double)) begin
-      ecc_pend_q <= 1'b1;
-    end else if (ecc_go) begin
-      ecc_pend_q <= 1'b0;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (act) begin
-      ecc_event_q <= {
-        shd_err_double ? ERR_SF_UNCORRECTABLE : ERR_SF_CORRECTED,
-        shd_err_tag,
-        job_set_q,
-        {LINE_OFS_W{1'b0}},
-        {NODE_W{1'b0}},
-        {(ERR_ID_W - WAY_W - 1) {1'b0}},
-        shd_err_several,
-        shd_err_way
-      };
-    end
-  end
+  assign ecc_go = ecc_pend && !eng_err_go && !snp_err_req;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -893,7 +740,7 @@ module sch_min (
         ERR_SNP_UNEXPECTED, snp_addr, snp_src, {(ERR_ID_W - SNP_OPC_W) {1'b0}}, snp_opc
       };
     end else if (ecc_go) begin
-      min_ras_err_event <= ecc_event_q;
+      min_ras_err_event <= ecc_event;
     end else begin
       min_ras_err_event <= pool_err_event;
     end

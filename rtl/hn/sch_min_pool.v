@@ -26,6 +26,7 @@ module sch_min_pool (
     pool_eng_own_opc,
     pool_eng_home_found,
     pool_eng_home_idx,
+    pool_eng_home_line,
     pool_eng_line_queued,
     eng_pool_take,
     eng_pool_take_idx,
@@ -34,6 +35,8 @@ module sch_min_pool (
     pool_eng_chk_src,
     pool_eng_chk_line,
     eng_pool_chk_take,
+    eng_pool_chk_again,
+    eng_pool_chk_again_idx,
     pool_eng_rd_avail,
     pool_eng_rd_idx,
     eng_pool_rd_alloc,
@@ -107,6 +110,7 @@ module sch_min_pool (
   output reg [DAT_OPC_W-1:0] pool_eng_own_opc;
   output reg pool_eng_home_found;
   output reg [MIN_DESC_W-1:0] pool_eng_home_idx;
+  output reg [LINE_ADDR_W-1:0] pool_eng_home_line;
   output reg pool_eng_line_queued;
 
   // Take one held entry for its memory write
@@ -119,6 +123,9 @@ module sch_min_pool (
   output reg [NODE_W-1:0] pool_eng_chk_src;
   output reg [LINE_ADDR_W-1:0] pool_eng_chk_line;
   input eng_pool_chk_take;
+  // A check dropped in the engine is checked again
+  input eng_pool_chk_again;
+  input [MIN_DESC_W-1:0] eng_pool_chk_again_idx;
 
   // Lines for the engine's mirror reads
   output pool_eng_rd_avail;
@@ -300,8 +307,8 @@ module sch_min_pool (
     end
   end
 
-  // A copy that can match no record is dropped. Drops wait for an idle engine, so that nothing
-  // it has found in the pool goes away under it.
+  // A copy that can match no record is dropped. Drops wait until no engine job searches or acts,
+  // so that nothing a job has found in the pool goes away under it.
   wire drop_req = |drop_vec && eng_pool_idle && !dat_err_req;
   wire drop_go = drop_req && pool_err_ready;
   assign drop_src = src_q[drop_idx];
@@ -357,9 +364,10 @@ module sch_min_pool (
 
   always @(posedge clk) begin
     if (eng_pool_find) begin
-      pool_eng_own_idx  <= own_pick;
-      pool_eng_own_opc  <= opc_q[own_pick];
-      pool_eng_home_idx <= home_pick;
+      pool_eng_own_idx   <= own_pick;
+      pool_eng_own_opc   <= opc_q[own_pick];
+      pool_eng_home_idx  <= home_pick;
+      pool_eng_home_line <= line_q[home_pick];
     end
   end
 
@@ -483,6 +491,7 @@ module sch_min_pool (
   reg [MIN_DESC-1:0] rd_free_vec;
   reg [MIN_DESC-1:0] wq_pop_vec;
   reg [MIN_DESC-1:0] chk_take_vec;
+  reg [MIN_DESC-1:0] chk_again_vec;
   reg [MIN_DESC-1:0] mem_beat_vec;
   reg [MIN_DESC-1:0] same_src_vec;
   always @(*) begin
@@ -494,6 +503,7 @@ module sch_min_pool (
       rd_free_vec[i] = eng_pool_rd_free && (eng_pool_rd_free_idx == i[MIN_DESC_W-1:0]);
       wq_pop_vec[i] = wq_pop && (wq_head == i[MIN_DESC_W-1:0]);
       chk_take_vec[i] = eng_pool_chk_take && (pool_eng_chk_idx == i[MIN_DESC_W-1:0]);
+      chk_again_vec[i] = eng_pool_chk_again && (eng_pool_chk_again_idx == i[MIN_DESC_W-1:0]);
       mem_beat_vec[i] = mem_min_pool_wr_valid && (mem_min_pool_wr_line == i[MIN_DESC_W-1:0]);
       same_src_vec[i] = eng_pool_take && (src_q[i] == src_q[eng_pool_take_idx]) &&
           (opc_q[i] == DAT_VICTIM_WB);
@@ -522,8 +532,8 @@ module sch_min_pool (
       waitq_q <= (waitq_q | take_data_vec) & ~wq_pop_vec;
       writing_q <= (writing_q | wq_pop_vec) & ~mem_free_vec;
       reading_q <= (reading_q | rd_alloc_vec) & ~rd_free_vec;
-      check_q <= (check_q | done_victim_vec | (same_src_vec & held_q)) & ~chk_take_vec &
-          ~take_vec & ~drop_one;
+      check_q <= (check_q | done_victim_vec | ((same_src_vec | chk_again_vec) & held_q)) &
+          ~chk_take_vec & ~take_vec & ~drop_one;
       // A copy that takes a descriptor in the cycle of the flush is flushed with the rest, or its
       // half-filled descriptor would catch the next copy of that sender
       flush_q <= eng_pool_flush ? (fill_q | held_q | dat_alloc_vec) :

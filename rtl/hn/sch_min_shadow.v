@@ -1,8 +1,8 @@
-// Shadow directory of the mirror receiver: SF_SETS sets by 16 ways in one single-port RAM, one set
-// per row, SECDED per entry. An entry holds the tag, the owner and a valid bit. A row is read in
-// one cycle and corrected and compared in the next, where the decoded row is kept for the write
-// that follows. An entry with an uncorrectable error reads as empty and marks its set lost, and
-// every entry of that set is written with the lost bit until the next clear walk. The walk runs
+// Shadow directory of the mirror receiver: SF_SETS sets by 16 ways in one RAM with a read and a
+// write port, one set per row, SECDED per entry. An entry holds the tag, the owner and a valid bit.
+// A row is read in one cycle and corrected in the next, and the engine writes whole rows. An entry
+// with an uncorrectable error reads as empty and marks its set lost, and the engine writes every
+// entry of that set with the lost bit until the next clear walk. The walk runs
 // after reset and again when asked, one set per cycle. Each row also keeps one owned bit per way
 // under a parity bit, so that a lost way can still be told owned or not.
 
@@ -14,13 +14,7 @@ module sch_min_shadow (
     eng_shd_walk_start,
     eng_shd_rd_valid,
     eng_shd_rd_set,
-    eng_shd_rd_tag,
-    eng_shd_rd_way,
     shd_eng_entries,
-    shd_eng_hit,
-    shd_eng_hit_vec,
-    shd_eng_found,
-    shd_eng_named,
     shd_eng_lost,
     shd_eng_err_single,
     shd_eng_err_double,
@@ -31,10 +25,7 @@ module sch_min_shadow (
     shd_eng_err_tag,
     eng_shd_wr_valid,
     eng_shd_wr_set,
-    eng_shd_wr_clear,
-    eng_shd_wr_put,
-    eng_shd_wr_way,
-    eng_shd_wr_entry
+    eng_shd_wr_entries
 );
   `include "sch_params.vh"
   `include "sch_msg.vh"
@@ -70,13 +61,7 @@ module sch_min_shadow (
   input eng_shd_walk_start;
   input eng_shd_rd_valid;
   input [SET_W-1:0] eng_shd_rd_set;
-  input [TAG_W-1:0] eng_shd_rd_tag;
-  input [WAY_W-1:0] eng_shd_rd_way;
   output reg [SF_WAYS*ENTRY_W-1:0] shd_eng_entries;
-  output reg shd_eng_hit;
-  output reg [SF_WAYS-1:0] shd_eng_hit_vec;
-  output reg [ENTRY_W-1:0] shd_eng_found;
-  output reg [ENTRY_W-1:0] shd_eng_named;
 
   // Set lost, and the ECC errors of the row read
   output reg shd_eng_lost;
@@ -90,10 +75,7 @@ module sch_min_shadow (
 
   input eng_shd_wr_valid;
   input [SET_W-1:0] eng_shd_wr_set;
-  input [SF_WAYS-1:0] eng_shd_wr_clear;
-  input eng_shd_wr_put;
-  input [WAY_W-1:0] eng_shd_wr_way;
-  input [ENTRY_W-1:0] eng_shd_wr_entry;
+  input [SF_WAYS*ENTRY_W-1:0] eng_shd_wr_entries;
 
   genvar g;
   integer way;
@@ -118,20 +100,16 @@ module sch_min_shadow (
     end
   end
 
-  // Row write: each way keeps its corrected entry, is cleared, or takes the new one
+  // Row write from the engine
   wire [  RAM_W-1:0] write_row;
   wire [SF_WAYS-1:0] write_owned;
   generate
     for (g = 0; g < SF_WAYS; g = g + 1) begin : g_enc
-      localparam [WAY_W-1:0] WAY = g;
-      wire [ENTRY_W-1:0] kept = shd_eng_entries[g*ENTRY_W+:ENTRY_W];
-      wire [ENTRY_W-1:0] next = (eng_shd_wr_put && eng_shd_wr_way == WAY) ? eng_shd_wr_entry :
-          (eng_shd_wr_clear[g] ? {ENTRY_W{1'b0}} : kept);
-      wire [ENTRY_W-1:0] marked = next | ({{(ENTRY_W - 1) {1'b0}}, shd_eng_lost} << SHD_LOST_BIT);
+      wire [ENTRY_W-1:0] next = eng_shd_wr_entries[g*ENTRY_W+:ENTRY_W];
       sch_secded_enc #(
           .DATA_W(ENTRY_W)
       ) u_enc (
-          .data(marked),
+          .data(next),
           .code(write_row[g*CODE_W+:CODE_W])
       );
       assign write_owned[g] = next[SHD_VALID_BIT] && next[SHD_OWNED_BIT];
@@ -150,38 +128,31 @@ module sch_min_shadow (
       .code(invalid_code)
   );
 
+  // The engine reads a row every cycle and writes one, so the RAM has a port for each. A read of
+  // the row being written returns the old row, and the engine forwards the new one.
   wire [RAM_W-1:0] read_row;
-  wire ram_write = shd_walking || eng_shd_wr_valid;
 
-  sch_ram_sp #(
+  sch_ram_1r1w #(
       .WIDTH(RAM_W),
       .DEPTH(SF_SETS)
   ) u_ram (
       .clk(clk),
-      .en(ram_write || eng_shd_rd_valid),
-      .we(ram_write),
-      .addr(shd_walking ? walk_set : (eng_shd_wr_valid ? eng_shd_wr_set : eng_shd_rd_set)),
-      .wdata(shd_walking ? {1'b0, {SF_WAYS{1'b0}}, {SF_WAYS{invalid_code}}} : write_row),
-      .rdata(read_row)
+      .re(eng_shd_rd_valid),
+      .raddr(eng_shd_rd_set),
+      .rdata(read_row),
+      .we(shd_walking || eng_shd_wr_valid),
+      .waddr(shd_walking ? walk_set : eng_shd_wr_set),
+      .wdata(shd_walking ? {1'b0, {SF_WAYS{1'b0}}, {SF_WAYS{invalid_code}}} : write_row)
   );
 
-  // Correct and compare in the cycle after the read
+  // Correct in the cycle after the read
   reg read_s2;
-  reg [TAG_W-1:0] tag_s2;
-  reg [WAY_W-1:0] way_s2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       read_s2 <= 1'b0;
     end else begin
-      read_s2 <= eng_shd_rd_valid && !ram_write;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (eng_shd_rd_valid) begin
-      tag_s2 <= eng_shd_rd_tag;
-      way_s2 <= eng_shd_rd_way;
+      read_s2 <= eng_shd_rd_valid;
     end
   end
 
@@ -202,27 +173,13 @@ module sch_min_shadow (
   endgenerate
 
   // An entry with two bad bits is taken as empty, and the engine writes the row back
-  // The entry of the hit and the entry of the job's way are kept apart for the search that follows
   reg [SF_WAYS*ENTRY_W-1:0] entries_s2;
-  reg [SF_WAYS-1:0] hit_s2;
-  reg [ENTRY_W-1:0] found_s2;
-  reg [ENTRY_W-1:0] named_s2;
   reg lost_s2;
   always @(*) begin
-    lost_s2  = |double_s2;
-    found_s2 = {ENTRY_W{1'b0}};
-    named_s2 = {ENTRY_W{1'b0}};
+    lost_s2 = |double_s2;
     for (way = 0; way < SF_WAYS; way = way + 1) begin
       entries_s2[way*ENTRY_W+:ENTRY_W] = double_s2[way] ? {ENTRY_W{1'b0}} :
           fixed_s2[way*ENTRY_W+:ENTRY_W];
-      hit_s2[way] = entries_s2[way*ENTRY_W+SHD_VALID_BIT] &&
-          (entries_s2[way*ENTRY_W+SHD_TAG_LSB+:TAG_W] == tag_s2);
-      if (hit_s2[way]) begin
-        found_s2 = found_s2 | entries_s2[way*ENTRY_W+:ENTRY_W];
-      end
-      if (way_s2 == way[WAY_W-1:0]) begin
-        named_s2 = entries_s2[way*ENTRY_W+:ENTRY_W];
-      end
       lost_s2 = lost_s2 || entries_s2[way*ENTRY_W+SHD_LOST_BIT];
     end
   end
@@ -269,15 +226,11 @@ module sch_min_shadow (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      shd_eng_hit <= 1'b0;
-      shd_eng_hit_vec <= {SF_WAYS{1'b0}};
       shd_eng_lost <= 1'b0;
       shd_eng_err_single <= 1'b0;
       shd_eng_err_double <= 1'b0;
       shd_eng_owned_err <= 1'b0;
     end else if (read_s2) begin
-      shd_eng_hit <= |hit_s2;
-      shd_eng_hit_vec <= hit_s2;
       shd_eng_lost <= lost_s2;
       shd_eng_err_single <= |single_s2;
       shd_eng_err_double <= |double_s2;
@@ -288,8 +241,6 @@ module sch_min_shadow (
   always @(posedge clk) begin
     if (read_s2) begin
       shd_eng_entries <= entries_s2;
-      shd_eng_found <= found_s2;
-      shd_eng_named <= named_s2;
       shd_eng_lost_owned <= lost_owned_s2;
       shd_eng_err_way <= report_way_s2;
       shd_eng_err_several <= |(errors_s2 & (errors_s2 - 1'b1));

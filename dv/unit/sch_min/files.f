@@ -13,6 +13,8 @@ rtl/hn/sch_mem.v
 rtl/hn/sch_min_shadow.v
 rtl/hn/sch_min_pool.v
 rtl/hn/sch_min_read.v
+rtl/hn/sch_min_row.v
+rtl/hn/sch_min_engine.v
 rtl/hn/sch_min.v
 dv/checkers/sch_mem_chk.sv
 dv/checkers/sch_min_chk.sv
