@@ -1549,6 +1549,10 @@ module sch_top (
           .mout_ras_err_event(mout_ras_err_event)
       );
 
+      // Our own failover as home, and the mirror's request that it give way to the partner's
+      wire mout_min_failover_busy;
+      wire min_mout_failover_yield;
+
       sch_min #(
           .SF_SETS(SF_SETS)
       ) u_min (
@@ -1556,6 +1560,8 @@ module sch_top (
           .rst_n(core_rst_n),
           .strap_slice_id(strap_slice_id),
           .strap_partner_id(strap_partner_id),
+          .mout_min_failover_busy(mout_min_failover_busy),
+          .min_mout_failover_yield(min_mout_failover_yield),
           .ing_min_snp_valid(ing_min_snp_valid),
           .ing_min_snp_flit(ing_min_snp_flit),
           .min_ing_snp_ready(min_ing_snp_ready),
