@@ -1551,7 +1551,12 @@ module sch_top (
 
       // Our own failover as home, and the mirror's request that it give way to the partner's
       wire mout_min_failover_busy;
+      // verilator lint_off UNUSEDSIGNAL
       wire min_mout_failover_yield;
+      // verilator lint_on UNUSEDSIGNAL
+
+      // Held low until the home's failover drives it, and the yield is not read yet
+      assign mout_min_failover_busy = 1'b0;
 
       sch_min #(
           .SF_SETS(SF_SETS)
