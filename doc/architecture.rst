@@ -867,14 +867,15 @@ drops every held one. While mirroring is stopped, copies are dropped without a
 log, but HomeData is kept because its HomeWrite can still be in flight.
 
 The shadow directory has the SF's geometry, and the home's records name the
-set and way, so it never overflows. It is one single-port RAM with a row per
-set. An entry holds the tag, the owner, a valid bit, an owned bit and a lost
-bit under SECDED, and exists while the line is Exclusive at the home and the
-mirror copy is stale. A row is read when a job starts and corrected and
-compared in the next cycle. A row with an error is written back in the job's
-last cycle, corrected, and the error is logged. An uncorrectable entry reads
-as empty and sets the lost bit in every entry of its set, which then fails
-every Fill and Fetch of the set until the next clear walk.
+set and way, so it never overflows. It is one RAM with a row per set and a
+read and a write port (``sch_ram_1r1w``), because the engine reads a row and
+writes one in every cycle. An entry holds the tag, the owner, a valid bit, an
+owned bit and a lost bit under SECDED, and exists while the line is Exclusive
+at the home and the mirror copy is stale. A row is read when a job starts and
+corrected in the next cycle. A row with an error is written back when its job
+acts, corrected, and the error is logged. An uncorrectable entry reads as empty
+and sets the lost bit in every entry of its set, which then fails every Fill
+and Fetch of the set until the next clear walk.
 
 Each row also holds one owned bit per way (valid and owned) under a parity
 bit, 17 bits beside the entries, so that we can still tell whether a lost
@@ -901,6 +902,35 @@ when Handover retires behind every earlier record. A promoted receiver logs and 
 every record, drops held copies with an event and later copies without one,
 and logs HomeData once per line.
 
+Handover is answered by what the slice's own failover as home is doing
+(``mout_min_failover_busy``, from the start of that failover until it ends).
+The receiver decides when Handover acts, which is once every earlier record
+has retired, the writes are done and the counts above allow it.
+
+.. list-table:: Answers to Handover
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Own failover
+     - Answer
+   * - Not under way
+     - Accept: the Handover retires, the receiver promotes and the MirrorAck
+       counts it
+   * - Under way, own slice id lower than the partner's
+     - Refuse: the Handover retires without promotion. The next answer on RSP
+       is HandoverRefused in place of a MirrorAck, and its ``RSP_CREDITS``
+       covers every retirement not yet acknowledged, the Handover's own
+       included. Records are taken again from the next sequence number.
+   * - Under way, own slice id higher
+     - Yield: ``min_mout_failover_yield`` is asserted and held until
+       ``mout_min_failover_busy`` drops, so the home ends its own failover as
+       a refused start. The Handover waits like any waiting record and is
+       then accepted.
+
+For example, when both slices start failover at once, the lower slice refuses
+the partner's Handover and completes its own, while the higher slice yields,
+gives up its own failover and then accepts the Handover of the lower one.
+
 Ordering engine
 ---------------
 
@@ -925,6 +955,63 @@ copy still in the fabric. The data pool never blocks DAT in for good. A
 writeback waits only for a record that is queued at the home, in flight or in
 the stream queue (at most 16 + 32 = 48), and every other writeback is written at
 once and drains through ``sch_mem`` without needing DAT in.
+
+The engine is a pipeline of four stages and starts one job per cycle, the next
+record in sequence order or a victim check (a VictimWB that has arrived, to be
+matched against the shadow entry). Records and victim checks take turns when
+both are waiting. Every stage moves every cycle, and no stage stalls.
+
+.. list-table:: Engine stages
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Stage
+     - Work
+   * - S0
+     - Pick the job and read its shadow row
+   * - S1
+     - Correct the row (SECDED over 16 entries)
+   * - S2
+     - Compare the row with the line, pick the pool key (the record's owner,
+       or under rule 3 the owner that the entry names) and search the pool
+       (the 64-entry compare and the oldest pick)
+   * - S3
+     - Compare the row again and act: write the row, take a copy for its
+       memory write, hand a Fill or Fetch to a read slot, retire, or wait
+
+A job needs the row as the jobs ahead of it left it. The row written in S3 is
+forwarded to a job of the same set in S1 and in S2, and a one-row register keeps
+the row written in the cycle before, because a read of the row being written
+returns the old one. The Inv and Grant of one dispatch (same set, consecutive
+sequence numbers) therefore go through on consecutive cycles. The job right
+behind the writer has already searched the pool with a key taken from the old
+row. S3 takes the key again from the forwarded row, and if it differs, the job
+starts again. With Inv and Grant it never differs, because the Grant searches
+with its own owner in either case.
+
+Every search also has to see what the jobs ahead of it did. The job in S3 is
+the only one that takes copies, allocates a read slot or a pool line, or
+changes the counts, so only the job right behind it can miss a change.
+Read-slot and free-line checks are made in S3 from the live state. A copy
+taken in the cycle before is compared with what the search found, and a job
+that found it starts again (job 1 takes d1 while job 2, same source, searches;
+job 2 never acts on d1). A Fill or Fetch also treats the line of that take as
+having a queued write. It waits until every write of its line taken from the
+pool has been accepted by ``sch_mem``, which holds the read behind that write.
+Drops of stale copies wait until S2 and S3 are empty.
+
+A record that has to wait (rules 2 and 3, a HomeWrite without its data, a read
+with no slot or with a write of its line still queued, or Handover) is sent
+back. Every record behind it in the engine is dropped, and the records start
+again in order from it once the pool changes (or, for Handover, once a record
+retires or our own failover ends). A record that takes a victim under rule 3,
+or whose search went stale, starts again at once. Victim checks in the engine
+go on, and one whose search went stale is checked again later. Records act and
+retire in sequence order, and an accepted Handover drops every job behind it.
+
+A row read with an error is written back and logged when its job acts. One
+event can be held, so if a second job finds an error before the first event is
+out, that job starts again and reads the row once more.
 
 Mirror fills
 ------------
