@@ -47,6 +47,7 @@ module sch_min_chk (
     proc_step,
     sendback,
     done_index,
+    unissued_count,
     mout_min_failover_busy,
     min_mout_failover_yield
 );
@@ -103,6 +104,7 @@ module sch_min_chk (
   input proc_step;
   input sendback;
   input [MIN_STREAM_W-1:0] done_index;
+  input [5:0] unissued_count;
   input mout_min_failover_busy;
   input min_mout_failover_yield;
 
@@ -207,7 +209,8 @@ module sch_min_chk (
   a_write_after_read :
   assert property (@(posedge clk) disable iff (!rst_n) min_mem_wr_valid |-> !wr_hold);
   a_unprocessed :
-  assert property (@(posedge clk) disable iff (!rst_n) unproc_count <= stream_count);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      unproc_count <= stream_count && unissued_count <= unproc_count);
 
   // Events carry a code
   a_event_code :
@@ -470,6 +473,7 @@ module sch_min_engine_chk (
     rec_s2,
     rec_s3,
     row_s3,
+    hit_vec,
     set_s3,
     lost_s3,
     err_single_s3,
@@ -510,6 +514,7 @@ module sch_min_engine_chk (
   input rec_s2;
   input rec_s3;
   input [ROW_W-1:0] row_s3;
+  input [SF_WAYS-1:0] hit_vec;
   input [SET_W-1:0] set_s3;
   input lost_s3;
   input err_single_s3;
@@ -552,6 +557,9 @@ module sch_min_engine_chk (
   a_row_forwarded :
   assert property (@(posedge clk) disable iff (!rst_n)
       valid_s3 && row_clean |-> row_s3 == model_row[set_s3] && lost_s3 == model_lost[set_s3]);
+
+  // A shadow row holds a line in one way at most
+  a_hit_onehot : assert property (@(posedge clk) disable iff (!rst_n) valid_s3 |-> $onehot0(hit_vec));
 
   // A send-back leaves no record behind it in the engine, and the record starts again at once
   // unless it waits
