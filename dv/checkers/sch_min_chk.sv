@@ -252,8 +252,7 @@ module sch_min_chk (
       min_egr_rsp_valid && min_egr_rsp_flit[RSP_OPC_LSB+:RSP_OPC_W] == RSP_HANDOVER_REFUSED |->
       refuse_owed);
   a_refused_first :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      refuse_owed && !$past(hand_retire) |-> !mirror_ack_loaded);
+  assert property (@(posedge clk) disable iff (!rst_n) refuse_owed |-> !mirror_ack_loaded);
   a_refused_no_promotion :
   assert property (@(posedge clk) disable iff (!rst_n)
       hand_retire && hand_refused_q |-> !hand_accepted);

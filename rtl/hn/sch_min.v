@@ -663,7 +663,8 @@ module sch_min (
 
   wire rsp_free = !min_egr_rsp_valid || egr_min_rsp_ready;
   assign eng_err_go = rd_fail_valid && rsp_free;
-  wire ack_send = !eng_err_go && rsp_free && (credit_q != {ACK_W{1'b0}});
+  // MirrorAcks wait while a refused Handover retires, so that its answer carries them too
+  wire ack_send = !eng_err_go && rsp_free && (credit_q != {ACK_W{1'b0}}) && !hand_refused_q;
   wire [ACK_W-1:0] ack_credits = (credit_q > MIRROR_WINDOW[ACK_W-1:0]) ?
       MIRROR_WINDOW[ACK_W-1:0] : credit_q;
 
