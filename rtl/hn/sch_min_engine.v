@@ -668,8 +668,8 @@ module sch_min_engine (
 
   // A waiting record is tried again once the pool has changed. Its search saw every change up to
   // the cycle before S3, and pool_event shows the changes of that cycle, so only an event in S3
-  // or later wakes it. A Handover also waits for the records before it to retire, and after a
-  // yield for our own failover to end.
+  // or later wakes it. A Handover also wakes when a record retires or a victim check changes the
+  // owned counts, and after a yield when our own failover ends.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rec_wait_q  <= 1'b0;
@@ -677,7 +677,7 @@ module sch_min_engine (
     end else if (valid_s3 && rec_s3 && act_wait) begin
       rec_wait_q  <= !pool_event && !(is_hand && rec_retire);
       hand_wait_q <= is_hand;
-    end else if (pool_event || (hand_wait_q && rec_retire)) begin
+    end else if (pool_event || (hand_wait_q && (rec_retire || shd_wr_valid))) begin
       rec_wait_q <= 1'b0;
     end else if (fo_yield && !fo_busy) begin
       rec_wait_q <= 1'b0;
