@@ -869,7 +869,10 @@ log, but HomeData is kept because its HomeWrite can still be in flight.
 The shadow directory has the SF's geometry, and the home's records name the
 set and way, so it never overflows. It is one RAM with a row per set and a
 read and a write port (``sch_ram_1r1w``), because the engine reads a row and
-writes one in every cycle. An entry holds the tag, the owner, a valid bit, an
+writes one in every cycle. Synthesis tiles it from one-read one-write register
+file macros, 208 of them at 2,048 sets (``make synth TOP=sch_min``). Banks of
+single-port RAM with a posted write buffer, as in the SF, would have to hold a
+job whenever its bank must drain the buffer in the same cycle. An entry holds the tag, the owner, a valid bit, an
 owned bit and a lost bit under SECDED, and exists while the line is Exclusive
 at the home and the mirror copy is stale. A row is read when a job starts and
 corrected in the next cycle. A row with an error is written back when its job
