@@ -266,16 +266,22 @@ module sch_min_engine (
   reg [MIN_DESC_W-1:0] desc_s3;
   reg [NODE_W-1:0] src_s3;
 
+  // A victim check carries no record fields, so nothing of a stale queue entry reaches its
+  // search or decision. The line and set are taken apart below.
+  // verilator lint_off UNUSEDSIGNAL
+  wire [REC_W-1:0] job_fields = eng_start_rec ? rec_fields : {REC_W{1'b0}};
+  // verilator lint_on UNUSEDSIGNAL
+
   always @(posedge clk) begin
     index_s1 <= rec_index;
-    opc_s1   <= eng_start_rec ? rec_fields[REC_OPC_LSB+:SNP_OPC_W] : {SNP_OPC_W{1'b0}};
-    xid_s1   <= rec_fields[REC_XID_LSB+:XID_W];
+    opc_s1   <= job_fields[REC_OPC_LSB+:SNP_OPC_W];
+    xid_s1   <= job_fields[REC_XID_LSB+:XID_W];
     line_s1  <= eng_start_rec ? rec_fields[REC_LINE_LSB+:LINE_ADDR_W] : chk_line;
-    owner_s1 <= rec_fields[REC_OWNER_LSB+:AGENT_W];
+    owner_s1 <= job_fields[REC_OWNER_LSB+:AGENT_W];
     set_s1   <= set_s0;
-    way_s1   <= rec_fields[REC_WAY_LSB+:WAY_W];
-    node_s1  <= rec_fields[REC_NODE_LSB+:NODE_W];
-    txn_s1   <= rec_fields[REC_TXN_LSB+:TXN_W];
+    way_s1   <= job_fields[REC_WAY_LSB+:WAY_W];
+    node_s1  <= job_fields[REC_NODE_LSB+:NODE_W];
+    txn_s1   <= job_fields[REC_TXN_LSB+:TXN_W];
     desc_s1  <= chk_idx;
     src_s1   <= chk_src;
 
@@ -488,7 +494,7 @@ module sch_min_engine (
   reg [MIN_DESC_W-1:0] last_take_idx_q;
   reg [LINE_ADDR_W-1:0] last_take_line_q;
   wire took_found = last_take_q && ((own_found && (own_idx == last_take_idx_q)) ||
-      (home_found && (home_idx == last_take_idx_q)));
+      (is_hw && home_found && (home_idx == last_take_idx_q)));
   wire key_moved = (key_src != key_src_s3) || (key_line != key_line_s3);
 
   // A row error is written back and logged once; while the last event is still pending the job
