@@ -610,30 +610,63 @@ memory again into the new line and forwards what it gets.
 Memory master
 =============
 
-``sch_mem`` is the AXI4 master with 32 reads and 16 writes open. It keeps
-same-line write order and holds a read of a line while a write of that line is
-open. Home requests go ahead of mirror requests, and a mirror request that has
-waited ``STARVE_BOUND`` cycles goes next. The wait is measured from a 21-bit
-cycle stamp taken when the request gets its slot, together with a per-slot
-count of half laps of that stamp, so a request held for more than 2^21 cycles
-(by AXI backpressure or by an open write of its line) still counts as starved
-rather than young again. Recovery reads for the partner go at home priority,
-because their latency is part of a target. A beat with RUSER poison, or an
-error response, marks the data buffer line poisoned and is logged. An idle
-``sch_mem`` loads its AR register straight from S4 so that a miss reaches AR in
-6 cycles.
+``sch_mem`` is the AXI4 master with 32 reads and 16 writes open. A request takes
+a read or write slot when it is accepted and keeps it until its last R beat or
+its B, and the slot number is the AXI ID. Each side keeps its waiting slots in
+two class queues, home and mirror. Recovery reads for the partner go in the
+home queue, because their latency is part of a target. Home requests go ahead
+of mirror requests, and a mirror request that has waited ``STARVE_BOUND``
+cycles goes next. A beat with RUSER poison, or an error response, marks the
+data buffer line poisoned and is logged.
 
 A write is open from the cycle ``sch_mem`` takes it on a request port until its
-B, whichever class queue it waits in. Each read candidate (the heads of both
-read class queues and the S4 read) is compared with the lines of the 16 write
-slots and with the write being taken in the same cycle, so a read and a write
-of one line taken together go write first. A home write held behind starved
-mirror writes therefore still holds a later home read of its line, and a
-mirror-role read waits for the mirror-role writes of its line in the same way.
-The rule starts when the write is taken. A write that is still waiting on a
-request port, because all 16 slots are in use, orders nothing, so a client
-that posts writes must itself hold reads of a line until that line's write has
-been taken.
+B, whichever class it belongs to. A read is blocked while any write of its line
+is open, and a write is blocked while an older write of its line is open. Each
+class issues its oldest request that is not blocked, so a request held by a
+write of its own line never holds up the requests behind it, and two writes of
+one line leave in the order they came. For example, take a mirror read of line
+X that waits for an open write of X, and a later mirror read of line Y. While
+home reads keep coming, the read of Y goes once it has waited
+``STARVE_BOUND`` cycles, and the read of X goes after the write's B, at once if
+it has waited that long by then.
+
+The wait is measured from a 21-bit cycle stamp taken when the request gets its
+slot, together with a per-slot count of half laps of that stamp, so a request
+held for more than 2^21 cycles (by AXI backpressure or by an open write of its
+line) still counts as starved rather than young again. The wait counts every
+cycle since the request was accepted, including those in which its line was
+blocked.
+
+Each side orders its slots with an age matrix. Row s has bit j set when slot j
+joined its queue before slot s. A joining slot sets its row to every other
+slot and clears its own column in the other rows, and the S4 read joins ahead
+of a tracker or mirror-role read taken in the same cycle. A class picks the
+eligible slot whose row has no bit among the eligible slots of that class.
+
+Each read slot keeps one bit per write slot for the open writes of its line.
+The bits are set when the read is taken, from the lines of the 16 write slots
+and of the write taken in the same cycle, and later whenever a write of its
+line is taken while it waits, by comparing the new write's line with every
+waiting read. A write's B clears its bit in every read slot. A write taken in
+the issue cycle is also compared directly, so a read and a write of one line
+taken together go write first. Each write slot keeps the same record of the
+older open writes of its line, taken when it is accepted. A home write held
+behind starved mirror writes therefore still holds a later home read of its
+line, and a mirror-role read waits for the mirror-role writes of its line in
+the same way. The rule starts when the write is taken. A write that is still
+waiting on a request port, because all 16 slots are in use, orders nothing, so
+a client that posts writes must itself hold reads of a line until that line's
+write has been taken.
+
+An idle ``sch_mem`` loads its AR register straight from S4 so that a miss
+reaches AR in 6 cycles. The S4 read goes straight to AR when AR is free, no
+mirror read is starved, no home read can go and no write of its line is open.
+Otherwise it joins the home queue.
+
+The longest path of the unit runs from a write request's valid through the
+same-cycle line compare, the mirror pick and its stamp check to the AR address
+register. ``make synth-units`` gives it 2 ps of slack at 2.5 ns by the layout
+estimate, so logic added on that path needs a register stage of its own.
 
 After the mirror role has been promoted (``min_promoted``), a home read or
 write of a line whose slice hash names the partner goes to the mirror region,
@@ -775,7 +808,8 @@ records are queued and credit is available leaves four cycles later.
 
 A record leaves for egress while fewer than 32 are unretired. Its tracker or
 eviction id then enters a 32-entry window FIFO in send order, with a flag that
-is clear for Stop and Handover. A MirrorAck adds its credits to a count of
+is clear for Stop and Handover. A MirrorAck (or a HandoverRefused that is
+taken) adds its credits to a count of
 retired entries, and the FIFO hands back one retirement a cycle
 (``mout_retire_valid``). The window counts an entry until it has been handed
 back, so a MirrorAck of 32 reopens the window over 32 cycles. Records are
@@ -1074,7 +1108,10 @@ check accepts the partner's range, partner lines map to its mirror region, and
 its own SF (with full tags) starts empty for them. The old home then grants
 every retried agent and answers each request for its former range with an error
 response naming the new home. Mirroring of the survivor's own range is turned
-off by the drain below.
+off by the drain below. Handover is answered, and the old home keeps its range
+until the answer comes. A mirror whose own failover is under way refuses the
+partner's Handover when its slice id is the lower one, and otherwise makes its
+own failover end first (see `Failover at both slices`_).
 
 The failover state of the home lives in ``sch_mout`` beside the mirroring
 state, because the drain ends with a record and the handover comes with that
@@ -1099,11 +1136,12 @@ record's MirrorAck. Two states are added to the four of the mirror sender.
      - The mirroring drain and its Stop (see `Turning mirroring off`_)
    * - FAILOVER
      - yes
-     - Failover drain, until the walk has ended and Handover is queued.
-       Clearing ``CTRL.MIRROR_ON`` has no effect here.
+     - Failover drain, until the walk has ended and Handover is queued, or
+       until the receiver yields. Clearing ``CTRL.MIRROR_ON`` has no effect
+       here.
    * - HANDOVER
      - no
-     - Handover queued or sent, waiting for its MirrorAck
+     - Handover queued or sent, waiting for its MirrorAck or HandoverRefused
 
 A start in any other state, or once the slice has handed over or been
 promoted, is logged as ``FAILOVER_REFUSED`` on the sender's error port (node
@@ -1127,6 +1165,15 @@ during the drain.
    * - ``mout_ras_mirror_on_clear``
      - One-cycle pulse at the handover and at a failover abort. ``sch_ras``
        clears ``CTRL.MIRROR_ON`` on it.
+   * - ``mout_ras_failover_refused``
+     - One-cycle pulse when the failover ends as a refused start, raises
+       ``IRQ.FAILOVER_REFUSED``
+   * - ``mout_min_failover_busy``
+     - To the receiver: state FAILOVER or HANDOVER, or a start taken in this
+       cycle
+   * - ``min_mout_failover_yield``
+     - From the receiver: it holds the partner's Handover until the own
+       failover has ended
    * - ``fo_recall_done``
      - From the walk: every set is empty and the trackers, park list, pipe and
        eviction buffer are idle
@@ -1179,9 +1226,63 @@ the offer to egress back for that cycle, so the two can not cross. Recall ops al
 the drain ends still finish, so up to four more lines may be moved into the
 eviction buffer. That costs their holders a reload and nothing else.
 
-Two failovers started at both slices of a pair before either has handed over
-are not refused, because each start sees its own slice mirroring. The
-specification does not cover that case, and no test runs it.
+Failover at both slices
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Each start sees only its own slice mirroring, so software can start a failover
+at both slices of a pair and both drains run. We settle it where Handover
+retires at the receiver, because that is the one place that sees both
+failovers: its own through ``mout_min_failover_busy`` and the partner's through
+the record. The receiver decides in the cycle in which Handover would retire:
+
+* Busy low: accept as for a single failover. ``min_ras_promoted`` rises in the
+  next cycle, and from then on ``sch_mout`` refuses any start.
+* Busy high and ``strap_slice_id`` lower than ``strap_partner_id``: refuse.
+  Handover retires without promotion, and the receiver sends one
+  HandoverRefused whose ``RSP_CREDITS`` counts the retirements not yet
+  acknowledged, Handover included, in place of that MirrorAck. It then expects
+  the next ``SNP_SEQ`` as after any record.
+* Busy high and the own id higher: raise ``min_mout_failover_yield`` and hold
+  Handover until busy falls, then accept.
+
+Busy includes a start taken in the same cycle, so a start can not slip in
+between the decision and the promotion. Such a start is taken, sees the yield
+in FAILOVER and ends there, which is what the specification gives for a start
+during the yield.
+
+In ``sch_mout`` a yield in FAILOVER ends the drain in the next cycle. The state
+returns to ON, which keeps ``mout_pipe_mirrored`` high, so records already
+queued leave as usual and the pipe goes on making records. The yield also
+blocks ``handover_push`` in its cycle, so a walk that ends together with the
+yield queues no Handover. In HANDOVER the yield changes nothing. The own
+Handover is queued and can not be called back, and the partner, which waits
+for its own answer with the lower id, will refuse it.
+
+A HandoverRefused is routed by ingress to ``sch_mout`` like a MirrorAck. It is
+taken only in HANDOVER once Handover has left, and only when its credits equal
+the unretired count exactly, since Handover is the last record in the window.
+Its credits then retire the window as a MirrorAck's would, and a ``refused``
+flag makes the empty window end the failover as a refused start instead of the
+handover. The state returns to ON, ``seq`` simply goes on, and no
+``mout_ras_mirror_on_clear`` is sent, so ``CTRL.MIRROR_ON`` stays set. Any other
+HandoverRefused is logged as ``RSP_UNEXPECTED``. With a full window the drain
+ends 34 cycles after the HandoverRefused reaches ``sch_mout`` (unit testbench,
+``failover_refuse``), one retirement a cycle plus two.
+
+Both ends log ``FAILOVER_REFUSED`` with the reason in the id, 1 for the
+HandoverRefused and 2 for the yield, and pulse ``mout_ras_failover_refused``.
+An ignored start keeps id 0. The sender's error port queues its events in this
+order: unexpected answer, abort, refused end, ignored start. When the drain
+ends, ``fo_draining`` falls and the recall walk and ingress behave exactly as
+after an abort, so the retry list grants every refused request and serves it
+here.
+
+For example, with slices 2 and 3 started in the same cycle, slice 3 may queue
+its Handover first. It reaches slice 2, whose drain still runs, and is
+refused. Slice 3 serves its range again (id 1 in its log). Slice 2 later sends
+its Handover, slice 3 is no longer busy and accepts, and slice 2 hands over.
+Had slice 2 been first, slice 3 would have yielded, ended its drain (id 2) and
+then accepted.
 
 Ingress takes three levels from the failover state. They are tied low in a build
 without ``MIRROR_EN``.
@@ -1226,8 +1327,8 @@ When the drain ends with the handover, the list runs again and grants every
 refused request in turn. Its resend fails the range check and gets ERR_RESP
 ``WRONG_HOME`` naming the partner, and its tracker is given back with the
 answer. A CleanEvict for the former range is logged and dropped like any
-CleanEvict that fails a check. When the drain ends with an abort, the same
-grants are served here as usual.
+CleanEvict that fails a check. When the drain ends with an abort or as a
+refused start, the same grants are served here as usual.
 
 Turning mirroring off
 ---------------------
