@@ -1477,9 +1477,8 @@ module sch_top (
   wire mout_ras_mirror_on_clear;
 
   // Failover at both slices: the home's own failover is under way, and the
-  // mirror role will take the partner's Handover once it has ended. The
-  // receiver does not read busy yet, and a build without mirroring reads
-  // neither.
+  // mirror role will take the partner's Handover once it has ended. A build
+  // without mirroring reads neither.
   /* verilator lint_off UNUSEDSIGNAL */
   wire mout_min_failover_busy;
   wire min_mout_failover_yield;
@@ -1562,15 +1561,6 @@ module sch_top (
           .mout_ras_err_event(mout_ras_err_event)
       );
 
-      // Our own failover as home, and the mirror's request that it give way to the partner's
-      wire mout_min_failover_busy;
-      // verilator lint_off UNUSEDSIGNAL
-      wire min_mout_failover_yield;
-      // verilator lint_on UNUSEDSIGNAL
-
-      // Held low until the home's failover drives it, and the yield is not read yet
-      assign mout_min_failover_busy = 1'b0;
-
       sch_min #(
           .SF_SETS(SF_SETS)
       ) u_min (
@@ -1634,9 +1624,6 @@ module sch_top (
           .min_ras_promoted(min_ras_promoted)
       );
       assign mem_partner_id = strap_partner_id;
-
-      // Tied low until the receiver has its yield output
-      assign min_mout_failover_yield = 1'b0;
     end else begin : g_no_mirror
       assign dbuf_mem_rd_ready = dbuf_home_rd_ready;
       assign dbuf_mem_rd_data = dbuf_home_rd_data;
