@@ -944,7 +944,8 @@ and logs HomeData once per line.
 Handover is answered by what the slice's own failover as home is doing
 (``mout_min_failover_busy``, from the start of that failover until it ends).
 The receiver decides when Handover acts, which is once every earlier record
-has retired, the writes are done and the counts above allow it.
+has retired, the writes are done and the counts above allow it, and an
+accepted or refused Handover retires in that same cycle.
 
 .. list-table:: Answers to Handover
    :header-rows: 1

@@ -35,10 +35,9 @@ module sch_min_chk (
     state_q,
     wr_hold,
     unproc_count,
-    hand_retire,
-    hand_accepted,
+    hand_accept,
+    hand_refuse,
     hand_acted_q,
-    hand_refused_q,
     writes_idle,
     tail_q,
     oldest_q,
@@ -92,10 +91,9 @@ module sch_min_chk (
   input [2:0] state_q;
   input wr_hold;
   input [5:0] unproc_count;
-  input hand_retire;
-  input hand_accepted;
+  input hand_accept;
+  input hand_refuse;
   input hand_acted_q;
-  input hand_refused_q;
   input writes_idle;
   input [MIN_STREAM_W-1:0] tail_q;
   input [MIN_STREAM_W-1:0] oldest_q;
@@ -200,7 +198,8 @@ module sch_min_chk (
   a_act_once :
   assert property (@(posedge clk) disable iff (!rst_n) proc_step |-> !acted[done_index]);
   a_retire_acted :
-  assert property (@(posedge clk) disable iff (!rst_n) retire |-> acted[oldest_q]);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      retire |-> acted[oldest_q] || (proc_step && done_index == oldest_q));
   a_sendback_restart :
   assert property (@(posedge clk) disable iff (!rst_n)
       sendback |=> issue_q == $past(proc_q));
@@ -217,17 +216,18 @@ module sch_min_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       min_ras_err_valid |-> min_ras_err_event[ERR_EVENT_W-1-:ERR_CODE_W] != '0);
 
-  // Promotion: only when Handover is accepted with every write done, then held until reset
+  // Promotion: only when Handover is accepted with every write done, then held until reset.
+  // An answered Handover retires in the cycle of its answer, behind every earlier record.
   a_promote_on_handover :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !min_ras_promoted && !hand_accepted |=> !min_ras_promoted);
+      !min_ras_promoted && !hand_accept |=> !min_ras_promoted);
   a_promote_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      min_ras_promoted || hand_accepted |=> min_ras_promoted);
+      min_ras_promoted || hand_accept |=> min_ras_promoted);
   a_handover_writes_done :
   assert property (@(posedge clk) disable iff (!rst_n)
-      hand_retire |-> writes_idle && !min_mem_wr_valid && !min_mem_rd_valid &&
-      (hand_acted_q != hand_refused_q));
+      hand_accept || hand_refuse |-> retire && stream_count == 6'd1 && writes_idle &&
+      !min_mem_wr_valid && !min_mem_rd_valid && !(hand_accept && hand_refuse));
 
   // A refused Handover is answered with HandoverRefused and promotes nothing. Yield is asked
   // only during our own failover.
@@ -241,7 +241,7 @@ module sch_min_chk (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       refuse_owed <= 1'b0;
-    end else if (hand_retire && hand_refused_q) begin
+    end else if (hand_refuse) begin
       refuse_owed <= 1'b1;
     end else if (refused_sent) begin
       refuse_owed <= 1'b0;
@@ -253,9 +253,6 @@ module sch_min_chk (
       refuse_owed);
   a_refused_first :
   assert property (@(posedge clk) disable iff (!rst_n) refuse_owed |-> !mirror_ack_loaded);
-  a_refused_no_promotion :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      hand_retire && hand_refused_q |-> !hand_accepted);
   a_yield_busy :
   assert property (@(posedge clk) disable iff (!rst_n)
       $rose(min_mout_failover_yield) |-> $past(mout_min_failover_busy));

@@ -198,7 +198,6 @@ module sch_min (
   reg [ACK_W-1:0] credit_q;
   reg hand_in_q;
   reg hand_acted_q;
-  reg hand_refused_q;
   reg refuse_pend_q;
   reg promoted_q;
   reg [STREAM_CNT_W-1:0] stream_count;
@@ -232,7 +231,12 @@ module sch_min (
   wire sendback;
   wire rd_done_valid;
   wire [MIN_STREAM_W-1:0] rd_done_index;
-  assign retire = (stream_count != unproc_count) && done_q[oldest_q];
+  // Handover acts only once every record before it has retired, and retires in the same cycle,
+  // so that its answer and our own failover's busy level are taken together
+  wire hand_accept;
+  wire hand_refuse;
+  assign retire = ((stream_count != unproc_count) && done_q[oldest_q]) || hand_accept ||
+      hand_refuse;
 
   wire [STREAM_CNT_W-1:0] one_push = {{(STREAM_CNT_W - 1) {1'b0}}, snp_push};
   wire [STREAM_CNT_W-1:0] unproc_next = unproc_count + one_push -
@@ -292,8 +296,6 @@ module sch_min (
   wire [REC_W-1:0] oldest = stream_q[oldest_q];
   // verilator lint_on UNUSEDSIGNAL
   wire stop_retire = retire && (oldest[REC_OPC_LSB+:SNP_OPC_W] == REC_STOP);
-  wire hand_retire = retire && (oldest[REC_OPC_LSB+:SNP_OPC_W] == REC_HANDOVER);
-  wire hand_accepted = hand_retire && !hand_refused_q;
 
   // Stop can retire while the engine still checks a victim, so the walk starts once it is idle
   wire walk_go = walk_pend_q && (state_q == {ENG_STAGES{1'b0}});
@@ -327,32 +329,21 @@ module sch_min (
   // ---------------------------------------------------------------------
   // Handover and promotion
 
-  wire hand_accept;
-  wire hand_refuse;
-
   // Promotion is held until reset. A refused Handover lets records in again behind it.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       hand_in_q <= 1'b0;
       hand_acted_q <= 1'b0;
-      hand_refused_q <= 1'b0;
       promoted_q <= 1'b0;
     end else begin
       if (snp_push && (snp_opc == REC_HANDOVER)) begin
         hand_in_q <= 1'b1;
-      end else if (hand_retire && hand_refused_q) begin
+      end else if (hand_refuse) begin
         hand_in_q <= 1'b0;
       end
       if (hand_accept) begin
         hand_acted_q <= 1'b1;
-      end
-      if (hand_refuse) begin
-        hand_refused_q <= 1'b1;
-      end else if (hand_retire) begin
-        hand_refused_q <= 1'b0;
-      end
-      if (hand_accepted) begin
-        promoted_q <= 1'b1;
+        promoted_q   <= 1'b1;
       end
     end
   end
@@ -663,8 +654,8 @@ module sch_min (
 
   wire rsp_free = !min_egr_rsp_valid || egr_min_rsp_ready;
   assign eng_err_go = rd_fail_valid && rsp_free;
-  // MirrorAcks wait while a refused Handover retires, so that its answer carries them too
-  wire ack_send = !eng_err_go && rsp_free && (credit_q != {ACK_W{1'b0}}) && !hand_refused_q;
+  // No MirrorAck leaves as a refused Handover retires, so that its answer carries those credits
+  wire ack_send = !eng_err_go && rsp_free && (credit_q != {ACK_W{1'b0}}) && !hand_refuse;
   wire [ACK_W-1:0] ack_credits = (credit_q > MIRROR_WINDOW[ACK_W-1:0]) ?
       MIRROR_WINDOW[ACK_W-1:0] : credit_q;
 
@@ -673,7 +664,7 @@ module sch_min (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       refuse_pend_q <= 1'b0;
-    end else if (hand_retire && hand_refused_q) begin
+    end else if (hand_refuse) begin
       refuse_pend_q <= 1'b1;
     end else if (ack_send) begin
       refuse_pend_q <= 1'b0;
