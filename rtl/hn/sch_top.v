@@ -1489,9 +1489,8 @@ module sch_top (
   wire mout_ras_mirror_on_clear;
 
   // Failover at both slices: the home's own failover is under way, and the
-  // mirror role will take the partner's Handover once it has ended. The
-  // receiver does not read busy yet, and a build without mirroring reads
-  // neither.
+  // mirror role will take the partner's Handover once it has ended. A build
+  // without mirroring reads neither.
   /* verilator lint_off UNUSEDSIGNAL */
   wire mout_min_failover_busy;
   wire min_mout_failover_yield;
@@ -1581,6 +1580,8 @@ module sch_top (
           .rst_n(core_rst_n),
           .strap_slice_id(strap_slice_id_q),
           .strap_partner_id(strap_partner_id_q),
+          .mout_min_failover_busy(mout_min_failover_busy),
+          .min_mout_failover_yield(min_mout_failover_yield),
           .ing_min_snp_valid(ing_min_snp_valid),
           .ing_min_snp_flit(ing_min_snp_flit),
           .min_ing_snp_ready(min_ing_snp_ready),
@@ -1635,9 +1636,6 @@ module sch_top (
           .min_ras_promoted(min_ras_promoted)
       );
       assign mem_partner_id = strap_partner_id_q;
-
-      // Tied low until the receiver has its yield output
-      assign min_mout_failover_yield = 1'b0;
     end else begin : g_no_mirror
       assign dbuf_mem_rd_ready = dbuf_home_rd_ready;
       assign dbuf_mem_rd_data = dbuf_home_rd_data;
