@@ -12,10 +12,8 @@ module tb_sch_min;
   localparam LINE_BITS = LINE_BYTES * 8;
   localparam SRCS = AGENTS + 1;
   localparam HOME_SRC = AGENTS;
-  localparam [SLICE_W-1:0] OWN_SLICE = 4'd1;
-  localparam [SLICE_W-1:0] PARTNER_SLICE = 4'd2;
-  localparam [NODE_W-1:0] OWN_NODE = SLICE_NODE_BASE + OWN_SLICE;
-  localparam [NODE_W-1:0] PARTNER_NODE = SLICE_NODE_BASE + PARTNER_SLICE;
+  localparam GATE_AGENT = AGENTS - 1;
+  localparam GATE_SET = SF_SETS - 1;
   // The home may queue 16 records and send 32 ahead of the mirror
   localparam HOME_AHEAD = MIRROR_WINDOW + MOUT_QUEUE;
 
@@ -25,6 +23,12 @@ module tb_sch_min;
   logic clk = 1'b0;
   logic rst_n = 1'b0;
   always #1 clk = ~clk;
+
+  // Straps, swapped by the tests that need this slice to have the higher id
+  logic [SLICE_W-1:0] own_slice = 4'd1;
+  logic [SLICE_W-1:0] partner_slice = 4'd2;
+  wire [NODE_W-1:0] own_node = SLICE_NODE_BASE + own_slice;
+  wire [NODE_W-1:0] partner_node = SLICE_NODE_BASE + partner_slice;
 
   // ---------------------------------------------------------------------------------------------
   // DUT, memory master and the pool routing of the top
@@ -87,6 +91,8 @@ module tb_sch_min;
   wire [ERR_EVENT_W-1:0] err_event;
   wire init_done;
   wire promoted;
+  logic failover_busy = 1'b0;
+  wire failover_yield;
 
   // Unused completions of the home side
   wire trk_rd_done;
@@ -146,8 +152,8 @@ module tb_sch_min;
   ) u_min (
       .clk(clk),
       .rst_n(rst_n),
-      .strap_slice_id(OWN_SLICE),
-      .strap_partner_id(PARTNER_SLICE),
+      .strap_slice_id(own_slice),
+      .strap_partner_id(partner_slice),
       .ing_min_snp_valid(snp_valid),
       .ing_min_snp_flit(snp_flit),
       .min_ing_snp_ready(snp_ready),
@@ -199,15 +205,24 @@ module tb_sch_min;
       .min_init_done(init_done),
       .min_ras_err_valid(err_valid),
       .min_ras_err_event(err_event),
+`ifdef MIN_FAILOVER_PORTS
+      .mout_min_failover_busy(failover_busy),
+      .min_mout_failover_yield(failover_yield),
+`endif
       .min_ras_promoted(promoted)
   );
+
+  // The failover ports are not on every sch_min yet, and their tests fail without them
+`ifndef MIN_FAILOVER_PORTS
+  assign failover_yield = 1'b0;
+`endif
 
   sch_mem u_mem (
       .clk(clk),
       .rst_n(rst_n),
       .ras_mem_starve_bound(TIMER_W'(64)),
       .min_promoted(promoted),
-      .strap_partner_id(PARTNER_SLICE),
+      .strap_partner_id(partner_slice),
       .mem_pipe_rd_ok(pipe_rd_ok),
       .pipe_mem_rd_s4(1'b0),
       .pipe_mem_rd_line_addr_s4({LINE_ADDR_W{1'b0}}),
@@ -548,6 +563,14 @@ module tb_sch_min;
     end
   end
 
+  // Every source that is not held has sent all it has
+  function automatic bit dat_drained();
+    for (int s = 0; s < SRCS; s++) begin
+      if (src_q[s].size() > 0 && !src_hold[s]) return 1'b0;
+    end
+    return !dat_busy;
+  endfunction
+
   function automatic bit dat_empty();
     for (int s = 0; s < SRCS; s++) begin
       if (src_q[s].size() > 0) return 1'b0;
@@ -565,6 +588,10 @@ module tb_sch_min;
   bit owner_dirty[line_t];
   int way_of[line_t];
   int ways_used[SF_SETS];
+  // Data writes of each line that the protocol puts ahead of its next Fill or Fetch, and that
+  // count for each read not yet issued, oldest first
+  int wr_due[line_t];
+  int rd_due_q[line_t][$];
   int xid_next;
   int wb_poison_pct;
   int cross_pct = 30;
@@ -614,8 +641,8 @@ module tb_sch_min;
     logic [SNP_W-1:0] f;
     f = '0;
     f[SNP_OPC_LSB+:SNP_OPC_W] = opc;
-    f[SNP_SRC_LSB+:NODE_W] = PARTNER_NODE;
-    f[SNP_TGT_LSB+:NODE_W] = OWN_NODE;
+    f[SNP_SRC_LSB+:NODE_W] = partner_node;
+    f[SNP_TGT_LSB+:NODE_W] = own_node;
     if (opc != REC_STOP && opc != REC_HANDOVER) begin
       f[SNP_XID_LSB+:XID_W] = XID_W'(xid);
       f[SNP_ADDR_LSB+:ADDR_W] = {line, {LINE_OFS_W{1'b0}}};
@@ -637,8 +664,8 @@ module tb_sch_min;
     q = (src == HOME_SRC) ? HOME_SRC : src;
     f = '0;
     f[DAT_OPC_LSB+:DAT_OPC_W] = opc;
-    f[DAT_SRC_LSB+:NODE_W] = (src == HOME_SRC) ? PARTNER_NODE : NODE_W'(src);
-    f[DAT_TGT_LSB+:NODE_W] = OWN_NODE;
+    f[DAT_SRC_LSB+:NODE_W] = (src == HOME_SRC) ? partner_node : NODE_W'(src);
+    f[DAT_TGT_LSB+:NODE_W] = own_node;
     f[DAT_XID_LSB+:XID_W] = XID_W'(xid);
     f[DAT_ADDR_LSB+:ADDR_W] = {line, {LINE_OFS_W{1'b0}}};
     f[DAT_HDR_ONLY_LSB] = hdr;
@@ -656,6 +683,11 @@ module tb_sch_min;
     end
   endtask
 
+  function automatic void count_write(line_t line);
+    if (!wr_due.exists(line)) wr_due[line] = 0;
+    wr_due[line]++;
+  endfunction
+
   // The owner's writeback reaches the mirror as a copy, and dirty data becomes the image
   task automatic writeback(line_t line, logic [DAT_OPC_W-1:0] opc);
     int z;
@@ -666,6 +698,7 @@ module tb_sch_min;
     if (owner_dirty[line]) begin
       exp_img[line] = owner_val[line];
       exp_psn[line] = psn;
+      count_write(line);
     end
     owner[line] = -1;
   endtask
@@ -713,6 +746,7 @@ module tb_sch_min;
     if (!data_first) copy(HOME_SRC, DAT_HOME_DATA, line, v, 1'b0, 1'b0, x);
     exp_img[line] = v;
     exp_psn[line] = 1'b0;
+    count_write(line);
   endtask
 
   task automatic op_read(line_t line, bit fill);
@@ -730,6 +764,7 @@ module tb_sch_min;
       exp_ev[ERR_MIRROR_FILL_FAIL]++;
     end
     rec(fill ? REC_FILL : REC_FETCH, line, 0, a.xid, a.node, a.txn);
+    rd_due_q[line].push_back(wr_due.exists(line) ? wr_due[line] : 0);
   endtask
 
   // Poison a mirror line in memory, as a failing memory would
@@ -755,6 +790,11 @@ module tb_sch_min;
   int dout_ready_pct = 80;
   bit dout_mid;
   int acks;
+  int ack_cycle[$];
+  int ack_total[$];
+  int hand_index;
+  bit refuse_expected;
+  int refused;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -781,7 +821,7 @@ module tb_sch_min;
     if (rst_n && rsp_valid && rsp_ready) begin
       logic [RSP_OPC_W-1:0] opc;
       opc = rsp_flit[RSP_OPC_LSB+:RSP_OPC_W];
-      if (rsp_flit[RSP_SRC_LSB+:NODE_W] !== OWN_NODE || rsp_flit[RSP_TGT_LSB+:NODE_W] !== PARTNER_NODE)
+      if (rsp_flit[RSP_SRC_LSB+:NODE_W] !== own_node || rsp_flit[RSP_TGT_LSB+:NODE_W] !== partner_node)
         fail("RSP source or target wrong");
       if (opc == RSP_MIRROR_ACK) begin
         int c;
@@ -789,7 +829,20 @@ module tb_sch_min;
         if (c < 1 || c > MIRROR_WINDOW) fail($sformatf("MirrorAck with %0d credits", c));
         acked += c;
         acks++;
+        ack_cycle.push_back(cyc);
+        ack_total.push_back(acked);
         if (acked > rec_taken) fail("more credits than records taken");
+        if (refuse_expected && refused == 0 && acked >= hand_index)
+          fail("MirrorAck counts the Handover that should be refused");
+      end else if (opc == RSP_HANDOVER_REFUSED) begin
+        int c;
+        c = rsp_flit[RSP_CREDITS_LSB+:SEQ_W];
+        refused++;
+        if (!refuse_expected) fail("HandoverRefused without a refusal due");
+        if (refused > 1) fail("a second HandoverRefused");
+        acked += c;
+        if (acked != hand_index)
+          fail($sformatf("HandoverRefused brings the credits to %0d, Handover is record %0d", acked, hand_index));
       end else if (opc == RSP_FILL_FAIL) begin
         answer_t a;
         int k;
@@ -825,8 +878,8 @@ module tb_sch_min;
         if (a.fail) fail($sformatf("data sent for line %h whose mirror copy is poisoned", a.line));
         if (dout_flit[DAT_OPC_LSB+:DAT_OPC_W] !== (a.fill ? DAT_FILL_DATA : DAT_RECOVERY_DATA))
           fail("DAT out opcode wrong");
-        if (dout_flit[DAT_SRC_LSB+:NODE_W] !== OWN_NODE) fail("DAT out source wrong");
-        if (dout_flit[DAT_TGT_LSB+:NODE_W] !== (a.fill ? NODE_W'(a.node) : PARTNER_NODE))
+        if (dout_flit[DAT_SRC_LSB+:NODE_W] !== own_node) fail("DAT out source wrong");
+        if (dout_flit[DAT_TGT_LSB+:NODE_W] !== (a.fill ? NODE_W'(a.node) : partner_node))
           fail("DAT out target wrong");
         if (dout_flit[DAT_XID_LSB+:XID_W] !== XID_W'(a.xid)) fail("DAT out XID wrong");
         if (dout_flit[DAT_ADDR_LSB+:ADDR_W] !== {a.line, 6'd0}) fail("DAT out address wrong");
@@ -862,10 +915,57 @@ module tb_sch_min;
   int read_peak;
   always @(posedge clk) begin
     if (rst_n) begin
-      if ($countones(u_min.u_read.valid_q) > read_peak) read_peak = $countones(u_min.u_read.valid_q);
       if (MIN_DESC - int'(u_min.u_pool.free_count_q) > pool_peak)
         pool_peak = MIN_DESC - int'(u_min.u_pool.free_count_q);
       if (dat_valid && !dat_ready) dat_stall_cycles++;
+    end
+  end
+
+  // Reads and writes open between the receiver and the memory master
+  int rd_open;
+  int wr_open;
+  int wr_accepted[line_t];
+  int rd_issued[line_t];
+  bit order_check;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_open = 0;
+      wr_open = 0;
+      wr_accepted.delete();
+      rd_issued.delete();
+      rd_due_q.delete();
+    end else begin
+      if (min_wr_valid && mem_wr_ready) begin
+        wr_open++;
+        if (!wr_accepted.exists(min_wr_line)) wr_accepted[min_wr_line] = 0;
+        wr_accepted[min_wr_line]++;
+      end
+      if (wr_done) wr_open--;
+      if (min_rd_valid && mem_rd_ready) begin
+        line_t line;
+        line = min_rd_line;
+        rd_open++;
+        if (!rd_issued.exists(line)) rd_issued[line] = 0;
+        rd_issued[line]++;
+        if (order_check) begin
+          if (!rd_due_q.exists(line) || rd_due_q[line].size() == 0) begin
+            fail($sformatf("mirror read of line %h without a Fill or Fetch", line));
+          end else begin
+            int due;
+            int done;
+            due = rd_due_q[line].pop_front();
+            done = wr_accepted.exists(line) ? wr_accepted[line] : 0;
+            if (done < due)
+              fail($sformatf("read of line %h issued with %0d of its %0d earlier writes not accepted",
+                             line, due - done, due));
+          end
+        end
+      end
+      if (rd_done) rd_open--;
+      if (rd_open > read_peak) read_peak = rd_open;
+      if (rd_open > MIN_READS) fail($sformatf("%0d mirror reads open", rd_open));
+      if (rd_open < 0 || wr_open < 0) fail("a memory completion without a request");
     end
   end
 
@@ -882,15 +982,20 @@ module tb_sch_min;
 
   function automatic bit settled();
     return home_q.size() == 0 && !snp_busy && dat_empty() && acked == rec_taken &&
-        exp_q.size() == 0 && axi_idle() && u_min.state_q == 0 && u_min.u_read.valid_q == 0 &&
-        u_min.u_pool.pool_eng_writes_idle && !rsp_valid;
+        exp_q.size() == 0 && axi_idle() && rd_open == 0 && wr_open == 0 && !min_rd_valid &&
+        !min_wr_valid && !rsp_valid;
   endfunction
 
+  // Settled for 16 cycles in a row, because a write can leave the receiver a few cycles after
+  // the record that took its copy has retired
   task automatic quiesce(int limit = 200000);
     int start;
+    int calm;
     start = cyc;
-    while (!settled() && !failed) begin
+    calm = 0;
+    while (calm < 16 && !failed) begin
       step();
+      calm = settled() ? calm + 1 : 0;
       if (cyc - start > limit) begin
         fail($sformatf("watchdog: not settled after %0d cycles (records %0d of %0d acked, %0d answers due, %0d held)",
                        limit, acked, rec_gen, exp_q.size(), held_count()));
@@ -1234,7 +1339,7 @@ module tb_sch_min;
     f = '0;
     f[DAT_OPC_LSB+:DAT_OPC_W] = DAT_VICTIM_WB;
     f[DAT_SRC_LSB+:NODE_W] = 21;
-    f[DAT_TGT_LSB+:NODE_W] = OWN_NODE;
+    f[DAT_TGT_LSB+:NODE_W] = own_node;
     f[DAT_ADDR_LSB+:ADDR_W] = {line_c, 6'd0};
     f[DAT_BEAT_LSB] = 1'b1;
     src_q[21].push_back(f);
@@ -1404,7 +1509,6 @@ module tb_sch_min;
   endtask
 
   // Handover as the last record of the home, and the promotion it brings
-  int hand_index;
 
   task automatic send_handover();
     rec(REC_HANDOVER, line_a);
@@ -1466,7 +1570,7 @@ module tb_sch_min;
     send_handover();
     wait_taken();
     step(20);
-    if (u_min.u_pool.pool_eng_writes_idle) fail("no memory write open at Handover");
+    if (wr_open == 0) fail("no memory write open at Handover");
     handover_held(300, "a memory write is open");
     handover_done();
   endtask
@@ -1975,6 +2079,759 @@ module tb_sch_min;
   endtask
 
   // ---------------------------------------------------------------------------------------------
+  // Pipelined engine: bursts of records held back at a gate, then released at one per cycle
+
+  localparam RATE_SLACK = 2;
+  line_t eng_base = 46'h0000_2000_0000;
+  int gate_count;
+  line_t gate_line;
+  int gate_opened;
+
+  function automatic line_t line_at(int set, int index);
+    return eng_base + line_t'(set) + line_t'(index) * SF_SETS;
+  endfunction
+
+  task automatic rec_grant(line_t line, int r, bit dirty = 1'b1);
+    rec(REC_GRANT, line, r);
+    owner[line] = r;
+    owner_dirty[line] = dirty;
+    owner_val[line] = dirty ? rand_line() : exp_get(line);
+  endtask
+
+  task automatic rec_owner_snoop(line_t line, logic [DAT_OPC_W-1:0] opc);
+    rec(REC_OWNER_SNOOP, line, owner_of(line));
+    writeback(line, opc);
+  endtask
+
+  // The gate agent keeps its copy of the gate line, so the OwnerSnoop that takes it waits at the
+  // head of the stream and the records queued after it pile up in the stream queue
+  task automatic gate_close();
+    gate_line = line_at(GATE_SET, gate_count);
+    gate_count++;
+    rec(REC_INV, gate_line);
+    rec_grant(gate_line, GATE_AGENT, 1'b0);
+    src_hold[GATE_AGENT] = 1'b1;
+    rec_owner_snoop(gate_line, DAT_DGD_WB);
+  endtask
+
+  task automatic gate_primed(int limit = 20000);
+    int start;
+    start = cyc;
+    while (!((home_q.size() == 0 && !snp_busy) || rec_taken - acked >= MIRROR_WINDOW) && !failed) begin
+      step();
+      if (cyc - start > limit) fail("watchdog: records not taken behind the gate");
+    end
+    while (!dat_drained() && !failed) step();
+    step(20);
+  endtask
+
+  task automatic gate_open();
+    src_hold[GATE_AGENT] = 1'b0;
+    gate_opened = cyc;
+  endtask
+
+  // Records retired per cycle, from the MirrorAck credits between the first MirrorAck that brings
+  // the count past base + skip and the first that brings it past base + skip + count
+  task automatic measure_rate(int base, int skip, int count, string what);
+    int first;
+    int last;
+    int credits;
+    int cycles;
+    wait_acked(base + skip + count);
+    if (failed) return;
+    first = -1;
+    last = -1;
+    foreach (ack_total[k]) begin
+      if (first < 0 && ack_total[k] >= base + skip) first = k;
+      if (last < 0 && ack_total[k] >= base + skip + count) last = k;
+    end
+    credits = ack_total[last] - ack_total[first];
+    cycles = ack_cycle[last] - ack_cycle[first];
+    $display("[%0d] rate, %s: %0d records retired in %0d cycles (%0.3f a cycle)", cyc, what, credits,
+             cycles, real'(credits) / real'(cycles > 0 ? cycles : 1));
+    if (cycles > credits + RATE_SLACK)
+      fail($sformatf("%s: %0d records retired in %0d cycles, not one a cycle", what, credits, cycles));
+  endtask
+
+  task automatic all_owners_evict();
+    foreach (owner[line]) begin
+      if (owner[line] >= 0) op_evict(line);
+    end
+  endtask
+
+  task automatic engine_defaults();
+    rec_gap_pct = 0;
+    dat_gap_pct = 0;
+    rsp_ready_pct = 100;
+    cross_pct = 0;
+  endtask
+
+  function automatic line_t rate_line(int n);
+    return line_at(n % GATE_SET, n / GATE_SET);
+  endfunction
+
+  task automatic t_stream_rate();
+    int base;
+    // Invs of sixteen lines, then their Grants, each record on another set than the one before
+    engine_defaults();
+    gate_close();
+    base = rec_gen;
+    for (int n = 0; n < 256; n += 16) begin
+      for (int k = 0; k < 16; k++) rec(REC_INV, rate_line(n + k));
+      for (int k = 0; k < 16; k++) rec_grant(rate_line(n + k), (n + k) % GATE_AGENT);
+    end
+    gate_primed();
+    if (acked >= base) fail("records retired past the closed gate");
+    gate_open();
+    measure_rate(base, 16, 448, "records on different sets");
+    all_owners_evict();
+    quiesce();
+    for (int n = 0; n < 8; n++) op_read(rate_line(n * 29), n % 2);
+  endtask
+
+  task automatic t_inv_grant_pairs();
+    int base;
+    line_t line;
+    // Inv and Grant of one line back to back, the pairs on rotating sets
+    engine_defaults();
+    gate_close();
+    base = rec_gen;
+    for (int n = 0; n < 224; n++) begin
+      rec(REC_INV, rate_line(n));
+      rec_grant(rate_line(n), n % GATE_AGENT);
+    end
+    gate_primed();
+    gate_open();
+    measure_rate(base, 16, 416, "Inv and Grant pairs");
+    all_owners_evict();
+    quiesce();
+
+    // Sixteen pairs on one set fill its ways, each Grant right behind its Inv and each pair right
+    // behind a pair of the same set
+    gate_close();
+    base = rec_gen;
+    for (int w = 0; w < SF_WAYS; w++) begin
+      line = line_at(20, 100 + w);
+      way_of[line] = w;
+      rec(REC_INV, line);
+      rec_grant(line, (w * 3) % GATE_AGENT);
+    end
+    gate_primed();
+    gate_open();
+    measure_rate(base, 2, 28, "Inv and Grant pairs on one set");
+    // Every entry must name its owner, so each victim is written on arrival
+    all_owners_evict();
+    quiesce();
+    for (int w = 0; w < SF_WAYS; w += 5) op_read(line_at(20, 100 + w), w % 2);
+  endtask
+
+  task automatic t_same_set_back_to_back();
+    line_t line;
+    line_t l1;
+    line_t l2;
+    line_t l3;
+    line_t l4;
+    int answers_then;
+    engine_defaults();
+    order_check = 1'b1;
+
+    // One line passes through three owners in one burst. Agent 3's InvWB and agent 4's crossing
+    // victim both arrive before the records.
+    line = line_at(7, 0);
+    gate_close();
+    rec(REC_INV, line);
+    rec_grant(line, 3);
+    rec_owner_snoop(line, DAT_INV_WB);
+    rec_grant(line, 4);
+    rec_owner_snoop(line, DAT_VICTIM_WB);
+    rec_grant(line, 5);
+    gate_primed();
+    gate_open();
+    quiesce();
+    if (axi_get(line) !== exp_get(line)) fail("line passed along three owners: agent 4's data not written");
+
+    // The entry must now name agent 5, so a Fill waits for agent 5's victim
+    answers_then = answers;
+    src_hold[5] = 1'b1;
+    op_evict(line);
+    op_read(line, 1'b1);
+    step(300);
+    if (answers != answers_then) fail("Fill answered before the victim of the owner that the burst left");
+    src_hold[5] = 1'b0;
+    quiesce();
+
+    // Four lines of one set in one burst, the last taking the way of the second, whose owner's
+    // victim the home has already absorbed
+    l1 = line_at(9, 0);
+    l2 = line_at(9, 1);
+    l3 = line_at(9, 2);
+    l4 = line_at(9, 3);
+    void'(way(l1));
+    void'(way(l2));
+    void'(way(l3));
+    way_of[l4] = way(l2);
+    gate_close();
+    rec(REC_INV, l1);
+    rec_grant(l1, 6);
+    rec(REC_INV, l2);
+    rec_grant(l2, 7);
+    op_evict(l2);
+    rec(REC_INV, l3);
+    rec_grant(l3, 8);
+    rec(REC_INV, l4);
+    rec_grant(l4, 10);
+    rec_owner_snoop(l1, DAT_INV_WB);
+    rec_grant(l1, 9);
+    gate_primed();
+    gate_open();
+    quiesce();
+    if (axi_get(l2) !== exp_get(l2)) fail("agent 7's victim not written before its way was reused");
+    if (axi_get(l1) !== exp_get(l1)) fail("agent 6's copy not written");
+
+    // Agent 8 still owns l3, so its Fill waits
+    answers_then = answers;
+    src_hold[8] = 1'b1;
+    op_evict(l3);
+    op_read(l3, 1'b1);
+    step(300);
+    if (answers != answers_then) fail("Fill of l3 answered before agent 8's victim");
+    src_hold[8] = 1'b0;
+    quiesce();
+
+    // Agents 9 and 10 own l1 and l4, so their victims are written with no record behind them
+    op_evict(l1);
+    op_evict(l4);
+    while (!dat_empty() && !failed) step();
+    step(200);
+    if (axi_get(l1) !== exp_get(l1) || axi_get(l4) !== exp_get(l4))
+      fail("victims of owners named in the burst not written on arrival");
+    op_read(l2, 1'b0);
+    op_read(l4, 1'b1);
+    quiesce();
+
+    // Grant, HomeWrite and Fill of one line back to back. The owner's victim comes before the
+    // Grant, the HomeWrite must take it first, and the Fill must read the HomeData.
+    line = line_at(11, 0);
+    gate_close();
+    rec(REC_INV, line);
+    rec_grant(line, 11);
+    op_evict(line);
+    op_home_write(line);
+    op_read(line, 1'b1);
+    rec(REC_INV, line);
+    rec_grant(line, 12);
+    gate_primed();
+    gate_open();
+    quiesce();
+    op_evict(line);
+    op_read(line, 1'b0);
+    quiesce();
+  endtask
+
+  task automatic t_same_source_takes();
+    line_t lines[8];
+    line_t others[4];
+    int order[8] = '{5, 2, 7, 0, 3, 6, 1, 4};
+    int answers_then;
+    engine_defaults();
+    order_check = 1'b1;
+
+    // Agent 12 owns eight lines, two pairs of them on a shared set, and agent 13 owns four
+    lines = '{line_at(13, 0), line_at(14, 0), line_at(13, 1), line_at(15, 0), line_at(16, 0),
+              line_at(14, 1), line_at(17, 0), line_at(18, 0)};
+    others = '{line_at(13, 2), line_at(19, 0), line_at(15, 1), line_at(21, 0)};
+    foreach (lines[k]) op_grant(lines[k], 12);
+    foreach (others[k]) op_grant(others[k], 13);
+    quiesce();
+
+    // Back-to-back OwnerSnoops of agent 12, with agent 13's between some of them. All copies are
+    // in the pool before the first record, agent 12's in another order than the records.
+    gate_close();
+    for (int k = 0; k < 8; k++) begin
+      rec(REC_OWNER_SNOOP, lines[k], 12);
+      if (k % 2 == 1) rec(REC_OWNER_SNOOP, others[k/2], 13);
+    end
+    for (int k = 0; k < 8; k++) begin
+      writeback(lines[order[k]], k < 4 ? DAT_INV_WB : DAT_DGD_WB);
+      if (k % 2 == 0) writeback(others[k/2], DAT_INV_WB);
+    end
+    gate_primed();
+    if (held_count() != 12) fail($sformatf("%0d copies held before the burst, expected 12", held_count()));
+    gate_open();
+    quiesce();
+    foreach (lines[k]) begin
+      if (axi_get(lines[k]) !== exp_get(lines[k])) fail($sformatf("agent 12's copy of line %h lost", lines[k]));
+    end
+    foreach (others[k]) begin
+      if (axi_get(others[k]) !== exp_get(others[k])) fail($sformatf("agent 13's copy of line %h lost", others[k]));
+    end
+
+    // Three reads hold three of the four read slots, then six reads arrive back to back
+    rd_lat_min = 300;
+    rd_lat_max = 300;
+    for (int k = 0; k < MIN_READS - 1; k++) op_read(line_at(22, k), k % 2);
+    while (rd_open < MIN_READS - 1 && !failed) step();
+    answers_then = answers;
+    gate_close();
+    for (int k = 0; k < 6; k++) op_read(line_at(23 + k % 3, k), k % 2 == 0);
+    gate_primed();
+    gate_open();
+    step(100);
+    if (rd_open != MIN_READS) fail($sformatf("%0d reads open with one slot left and six waiting", rd_open));
+    if (answers != answers_then) fail("a read answered before the slow reads returned");
+    quiesce();
+    rd_lat_min = 20;
+    rd_lat_max = 40;
+  endtask
+
+  // Victims of lines granted long ago arrive while the stream waits, and must be written meanwhile
+  task automatic victims_while_waiting(int index, int stuck, string why);
+    int start;
+    bit done;
+    for (int k = 0; k < 4; k++) op_evict(line_at(40 + k, index));
+    start = cyc;
+    done = 1'b0;
+    while (!done && !failed) begin
+      step();
+      done = 1'b1;
+      for (int k = 0; k < 4; k++) begin
+        if (axi_get(line_at(40 + k, index)) !== exp_get(line_at(40 + k, index))) done = 1'b0;
+      end
+      if (cyc - start > 400) fail($sformatf("victims not written while %s", why));
+    end
+    if (acked >= stuck) fail($sformatf("the stream went past the record waiting for %s", why));
+  endtask
+
+  task automatic t_wait_sendback();
+    line_t line;
+    line_t other;
+    int head;
+    engine_defaults();
+    order_check = 1'b1;
+    for (int index = 0; index < 4; index++) begin
+      for (int k = 0; k < 4; k++) op_grant(line_at(40 + k, index), 20 + k);
+    end
+    quiesce();
+
+    // HomeWrite without its data. Behind it a Grant of the same line, whose owner's victim comes
+    // early, so the victim must be written after the HomeData.
+    line = line_at(30, 0);
+    src_hold[HOME_SRC] = 1'b1;
+    op_home_write(line);
+    head = rec_gen;
+    rec(REC_INV, line);
+    rec_grant(line, 14);
+    op_evict(line);
+    op_grant(line_at(31, 0), 15);
+    op_read(line_at(32, 0), 1'b1);
+    wait_taken();
+    step(50);
+    victims_while_waiting(0, head, "HomeData");
+    src_hold[HOME_SRC] = 1'b0;
+    quiesce();
+
+    // OwnerSnoop whose copy is late, with a HomeWrite and a Fetch of the line behind it
+    line = line_at(33, 0);
+    op_grant(line, 16);
+    quiesce();
+    src_hold[16] = 1'b1;
+    rec_owner_snoop(line, DAT_INV_WB);
+    head = rec_gen;
+    op_home_write(line);
+    op_read(line, 1'b0);
+    op_grant(line_at(33, 1), 17);
+    wait_taken();
+    step(50);
+    victims_while_waiting(1, head, "an OwnerSnoop copy");
+    src_hold[16] = 1'b0;
+    quiesce();
+
+    // Fill waiting for the victim of the line's owner, with a HomeWrite of the line behind it
+    line = line_at(34, 0);
+    other = line_at(34, 1);
+    op_grant(line, 18);
+    quiesce();
+    src_hold[18] = 1'b1;
+    op_evict(line);
+    op_read(line, 1'b1);
+    head = rec_gen;
+    op_home_write(line);
+    rec(REC_INV, other);
+    rec_grant(other, 19);
+    op_evict(other);
+    wait_taken();
+    step(50);
+    victims_while_waiting(2, head, "the victim of a Fill's line");
+    src_hold[18] = 1'b0;
+    quiesce();
+
+    // A read with every slot taken, and a Grant of its line behind it whose victim comes early
+    rd_lat_min = 400;
+    rd_lat_max = 400;
+    for (int k = 0; k < MIN_READS; k++) op_read(line_at(35, k), k % 2);
+    while (rd_open < MIN_READS && !failed) step();
+    line = line_at(36, 0);
+    op_read(line, 1'b1);
+    head = rec_gen;
+    rec(REC_INV, line);
+    rec_grant(line, 24);
+    op_evict(line);
+    op_home_write(line_at(37, 0));
+    wait_taken();
+    step(50);
+    victims_while_waiting(3, head, "a read slot");
+    rd_lat_min = 20;
+    rd_lat_max = 40;
+    quiesce();
+  endtask
+
+  task automatic t_victim_in_grant();
+    line_t line;
+    int agent;
+    // The victim is let go a given number of cycles after the gate, so that across the sweep it
+    // reaches the engine before, during and after its Grant's pass
+    engine_defaults();
+    for (int offset = 0; offset < 24 && !failed; offset++) begin
+      line = line_at(offset, 1);
+      agent = 1 + offset % 8;
+      gate_close();
+      for (int k = 0; k < 3; k++) begin
+        rec(REC_INV, line_at(24 + k, offset));
+        rec_grant(line_at(24 + k, offset), 10 + k);
+      end
+      rec(REC_INV, line);
+      rec_grant(line, agent);
+      src_hold[agent] = 1'b1;
+      op_evict(line);
+      gate_primed();
+      gate_open();
+      step(offset);
+      src_hold[agent] = 1'b0;
+      quiesce();
+      if (axi_get(line) !== exp_get(line))
+        fail($sformatf("victim let go %0d cycles after the gate not written", offset));
+      if (held_count() != 0) fail($sformatf("victim let go %0d cycles after the gate still held", offset));
+      for (int k = 0; k < 3; k++) op_evict(line_at(24 + k, offset));
+    end
+  endtask
+
+  task automatic t_read_behind_write();
+    line_t fetch_line;
+    line_t fill_line;
+    line_t home_line;
+    int answers_then;
+    int start;
+    engine_defaults();
+    order_check = 1'b1;
+    for (int n = 0; n < 40; n++) op_grant(line_at(n, 0), n % 24);
+    fetch_line = line_at(50, 0);
+    fill_line = line_at(51, 0);
+    home_line = line_at(52, 0);
+    op_grant(fetch_line, 25);
+    op_grant(fill_line, 26);
+    quiesce();
+
+    // Memory takes no AW, so the memory master fills up and the receiver's writes wait
+    aw_pct = 0;
+    for (int n = 0; n < 40; n++) op_evict(line_at(n, 0));
+    while (!dat_empty() && !failed) step();
+    start = cyc;
+    while (!(min_wr_valid && !mem_wr_ready) && !failed) begin
+      step();
+      if (cyc - start > 500) fail("the memory master never held a write back");
+    end
+    answers_then = answers;
+
+    // Victim first, then its Fetch. Fill first, then the victim it takes. HomeWrite, then a Fill.
+    op_evict(fetch_line);
+    while (!dat_empty() && !failed) step();
+    step(20);
+    op_read(fetch_line, 1'b0);
+    src_hold[26] = 1'b1;
+    op_evict(fill_line);
+    op_read(fill_line, 1'b1);
+    step(50);
+    src_hold[26] = 1'b0;
+    op_home_write(home_line);
+    op_read(home_line, 1'b1);
+    step(600);
+    if (answers != answers_then) fail("a Fill or Fetch answered while the write of its line waited");
+    aw_pct = 100;
+    quiesce();
+  endtask
+
+  // Reset with the channels and the model started again, the memory keeping what was written
+  task automatic reset_resync();
+    @(negedge clk);
+    rst_n = 1'b0;
+    step(3);
+    home_q.delete();
+    home_bad_q.delete();
+    for (int s = 0; s < SRCS; s++) begin
+      src_q[s].delete();
+      src_hold[s] = 1'b0;
+    end
+    exp_q.delete();
+    owner.delete();
+    exp_img.delete();
+    exp_psn.delete();
+    wr_due.delete();
+    foreach (axi_img[line]) begin
+      exp_img[line] = axi_img[line];
+      exp_psn[line] = axi_psn[line];
+    end
+    for (int c = 0; c < 64; c++) exp_ev[c] = got_ev[c];
+    seq_next = 0;
+    rec_gen = 0;
+    rec_taken = 0;
+    acked = 0;
+    ack_cycle.delete();
+    ack_total.delete();
+  endtask
+
+  task automatic t_reset_engine();
+    line_t owned;
+    line_t copy_line;
+    int start;
+    int took;
+    int answers_then;
+    engine_defaults();
+    for (int round = 0; round < 8 && !failed; round++) begin
+      // A burst of every kind of job, with victims of owned lines arriving beside it
+      owned = line_at(30 + round, 5);
+      for (int k = 0; k < 4; k++) op_grant(line_at(40 + k, round), 20 + k);
+      op_grant(owned, 9);
+      quiesce();
+      gate_close();
+      for (int k = 0; k < 6; k++) begin
+        rec(REC_INV, line_at(k, 10 + round));
+        rec_grant(line_at(k, 10 + round), k + 1);
+      end
+      for (int k = 0; k < 4; k++) rec_owner_snoop(line_at(40 + k, round), DAT_INV_WB);
+      op_read(line_at(10, round), 1'b1);
+      op_home_write(line_at(11, round));
+      op_read(line_at(12, round), 1'b0);
+      gate_primed();
+      gate_open();
+      op_evict(line_at(0, 10 + round));
+      op_evict(line_at(1, 10 + round));
+      step(2 + round);
+
+      // Reset mid-burst. A late copy is presented in the first cycle after reset, and a record
+      // waits for the walk.
+      reset_resync();
+      copy_line = line_at(13, round);
+      copy(9, DAT_VICTIM_WB, owned, rand_line(), 1'b0, 1'b0);
+      @(negedge clk);
+      rst_n = 1'b1;
+      @(negedge clk);
+      if (!dat_valid) fail("the late copy was not presented in the first cycle after reset");
+      while (!dat_empty() && !failed) step();
+      step(2);
+      if (held_count() != 0) fail("a copy that came before the first record is held");
+      rec(REC_INV, copy_line);
+      start = cyc;
+      took = -1;
+      while (took < 0 && !failed) begin
+        @(posedge clk);
+        if (snp_valid && snp_ready) took = cyc;
+        if (snp_ready && !init_done) fail("record taken during the walk");
+        if (init_done && snp_valid && !snp_ready) fail("record not taken in the first cycle after the walk");
+        if (cyc - start > 4 * SF_SETS) fail("record not taken after the walk");
+      end
+      rec_grant(copy_line, 4);
+      op_evict(copy_line);
+      // The walk cleared the entry that named agent 9, so the Fill does not wait for it
+      answers_then = answers;
+      op_read(owned, 1'b1);
+      quiesce();
+      if (answers != answers_then + 1) fail("Fill of a line owned before reset not answered");
+      if (axi_get(copy_line) !== exp_get(copy_line)) fail("victim of the first Grant after reset not written");
+    end
+  endtask
+
+  // Set the expected count of an event that each row read finding the error logs once, when the
+  // jobs on that row may each have read it or had the corrected row forwarded
+  task automatic events_per_row(int code, int count_then, int reads, string what);
+    if (got_ev[code] - count_then < 1 || got_ev[code] - count_then > reads)
+      fail($sformatf("%0d events of code %0d for %s, expected 1 to %0d", got_ev[code] - count_then, code, what,
+                     reads));
+    exp_ev[code] = got_ev[code];
+  endtask
+
+  task automatic t_ecc_same_set();
+    line_t owned;
+    line_t lost;
+    line_t l1;
+    line_t l2;
+    line_t l3;
+    data_t stale;
+    int count_then;
+    int answers_then;
+    engine_defaults();
+
+    // A corrected entry in a burst on its set: the Fill behind it must still wait for agent 5
+    owned = line_at(5, 0);
+    l1 = line_at(5, 1);
+    l2 = line_at(5, 2);
+    op_grant(owned, 5);
+    quiesce();
+    flip_entry(owned, way(owned), 9);
+    count_then = got_ev[ERR_SF_CORRECTED];
+    answers_then = answers;
+    gate_close();
+    src_hold[5] = 1'b1;
+    op_evict(owned);
+    rec(REC_INV, l1);
+    rec_grant(l1, 6);
+    rec(REC_INV, l2);
+    rec_grant(l2, 7);
+    op_read(owned, 1'b1);
+    gate_primed();
+    gate_open();
+    step(300);
+    if (answers != answers_then) fail("Fill answered before the victim named by a corrected entry");
+    src_hold[5] = 1'b0;
+    quiesce();
+    events_per_row(ERR_SF_CORRECTED, count_then, 5, "one corrected entry");
+    op_evict(l1);
+    op_evict(l2);
+    while (!dat_empty() && !failed) step();
+    step(200);
+    if (axi_get(l1) !== exp_get(l1) || axi_get(l2) !== exp_get(l2))
+      fail("victims of lines granted behind a corrected entry not written on arrival");
+
+    // A lost entry in a burst on its set: the rest of the set goes on, and reads of it fail
+    lost = line_at(6, 0);
+    l3 = line_at(6, 1);
+    op_grant(lost, 8);
+    quiesce();
+    flip_entry(lost, way(lost), 3, 11);
+    count_then = got_ev[ERR_SF_UNCORRECTABLE];
+    stale = exp_get(lost);
+    gate_close();
+    rec(REC_INV, l3);
+    rec_grant(l3, 9);
+    op_read_lost(lost, 1'b1);
+    op_read_lost(line_at(6, 2), 1'b0);
+    gate_primed();
+    gate_open();
+    quiesce();
+    events_per_row(ERR_SF_UNCORRECTABLE, count_then, 4, "one lost entry");
+    op_evict(lost);
+    exp_img[lost] = stale;
+    exp_psn[lost] = 1'b0;
+    exp_ev[ERR_DAT_UNEXPECTED]++;
+    op_evict(l3);
+    while (!dat_empty() && !failed) step();
+    step(200);
+    if (axi_get(l3) !== exp_get(l3)) fail("victim of a good entry in a lost set not written");
+    // Agent 8's victim matches no entry and ages out behind 48 records
+    for (int n = 0; n < 30 && !failed; n++) begin
+      home_room(3);
+      op_grant(line_a + line_t'(n % 3), n % 4);
+    end
+    all_owners_evict();
+    quiesce();
+    if (axi_get(lost) !== stale) fail("victim of a lost entry written");
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
+  // Handover answered by the failover ports
+
+  bit yield_seen;
+  always @(posedge clk) begin
+    if (rst_n && failover_yield === 1'b1) yield_seen = 1'b1;
+    if (rst_n && $isunknown(failover_yield)) fail("failover yield unknown");
+  end
+
+  task automatic failover_ports();
+`ifndef MIN_FAILOVER_PORTS
+    fail("this sch_min has no failover ports");
+`endif
+  endtask
+
+  // Agent 7's victim keeps Handover from retiring for a while, and nothing may answer it meanwhile
+  task automatic handover_behind_victim();
+    op_grant(line_c, 7);
+    quiesce();
+    src_hold[7] = 1'b1;
+    op_evict(line_c);
+    for (int n = 0; n < 6; n++) op_grant(line_a + line_t'(n), n % 5);
+    all_owners_evict();
+    send_handover();
+    wait_acked(hand_index - 1);
+    handover_held(300, "agent 7's victim is awaited");
+    if (yield_seen) fail("yield asserted before Handover could retire");
+    if (refused != 0) fail("Handover refused before it could retire");
+    src_hold[7] = 1'b0;
+  endtask
+
+  task automatic t_handover_accept();
+    failover_ports();
+    failover_busy = 1'b0;
+    handover_behind_victim();
+    handover_done();
+    if (yield_seen) fail("yield asserted with no failover under way");
+    if (axi_get(line_c) !== exp_get(line_c)) fail("promoted before agent 7's victim was written");
+  endtask
+
+  task automatic t_handover_refuse();
+    int start;
+    failover_ports();
+    // This slice has the lower id. Credits pile up unsent, so the refusal carries several.
+    failover_busy = 1'b1;
+    refuse_expected = 1'b1;
+    rsp_ready_pct = 10;
+    handover_behind_victim();
+    start = cyc;
+    while (refused == 0 && !failed) begin
+      step();
+      if (promoted) fail("promoted with its own failover under way and the lower id");
+      if (cyc - start > 5000) fail("watchdog: Handover neither refused nor retired");
+    end
+    step(200);
+    if (promoted) fail("promoted after refusing Handover");
+    if (yield_seen) fail("yield asserted by the slice with the lower id");
+    if (axi_get(line_c) !== exp_get(line_c)) fail("agent 7's victim not written before the refusal");
+
+    // The stream goes on from the sequence number after Handover
+    rsp_ready_pct = 80;
+    op_grant(line_b, 3);
+    op_read(line_c, 1'b1);
+    op_evict(line_b);
+    op_read(line_b, 1'b0);
+    quiesce();
+    if (promoted) fail("promoted by records after a refused Handover");
+  endtask
+
+  task automatic t_handover_yield();
+    int start;
+    failover_ports();
+    // This slice has the higher id (straps swapped before reset), so it yields until busy drops
+    failover_busy = 1'b1;
+    handover_behind_victim();
+    start = cyc;
+    while (failover_yield !== 1'b1 && !failed) begin
+      step();
+      if (cyc - start > 2000) fail("no yield once Handover could retire");
+    end
+    start = cyc;
+    while (cyc - start < 500 && !failed) begin
+      step();
+      if (failover_yield !== 1'b1) fail("yield dropped while busy");
+      if (promoted) fail("promoted while yielding");
+      if (acked >= hand_index) fail("Handover acknowledged while yielding");
+      if (refused != 0) fail("Handover refused by the slice with the higher id");
+    end
+    @(negedge clk);
+    failover_busy = 1'b0;
+    handover_done(200);
+    step(2);
+    if (failover_yield !== 1'b0) fail("yield still asserted after promotion");
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
   // Run
 
   initial begin
@@ -1992,6 +2849,15 @@ module tb_sch_min;
     rec_hold = 1'b0;
     for (int s = 0; s < SRCS; s++) src_hold[s] = 1'b0;
     wb_poison_pct = 0;
+    refuse_expected = 1'b0;
+    refused = 0;
+    yield_seen = 1'b0;
+    order_check = 1'b0;
+    gate_count = 0;
+    if (test_name == "handover_yield") begin
+      own_slice = 4'd3;
+      partner_slice = 4'd2;
+    end
     snp_flit = '0;
     dat_flit = '0;
     rst_n = 1'b0;
@@ -2039,6 +2905,18 @@ module tb_sch_min;
       "shadow_ecc": t_shadow_ecc();
       "read_overlap": t_read_overlap();
       "random": t_random();
+      "stream_rate": t_stream_rate();
+      "inv_grant_pairs": t_inv_grant_pairs();
+      "same_set_back_to_back": t_same_set_back_to_back();
+      "same_source_takes": t_same_source_takes();
+      "wait_sendback": t_wait_sendback();
+      "victim_in_grant": t_victim_in_grant();
+      "read_behind_write": t_read_behind_write();
+      "reset_engine": t_reset_engine();
+      "ecc_same_set": t_ecc_same_set();
+      "handover_accept": t_handover_accept();
+      "handover_refuse": t_handover_refuse();
+      "handover_yield": t_handover_yield();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
