@@ -1680,6 +1680,30 @@ module tb_sch_min;
         !u_min.u_shadow.u_ram.mem[set][owned_lsb()+bit_index];
   endtask
 
+  // The owned bits' field on top of the row: their check bits if the row has them, one bit per
+  // way, and the parity bit
+  function automatic int owned_field_lsb();
+    return (owned_lsb() / SF_WAYS) * SF_WAYS;
+  endfunction
+
+  function automatic int owned_field_w();
+    return $bits(u_min.u_shadow.u_ram.mem[0]) - owned_field_lsb();
+  endfunction
+
+  function automatic logic [31:0] owned_field(line_t line);
+    logic [31:0] field;
+    for (int b = 0; b < 32; b++)
+      field[b] = (b < owned_field_w()) ? u_min.u_shadow.u_ram.mem[line[SET_W-1:0]][owned_field_lsb()+b] : 1'b0;
+    return field;
+  endfunction
+
+  task automatic flip_field(line_t line, int bit_index);
+    int set;
+    set = line[SET_W-1:0];
+    u_min.u_shadow.u_ram.mem[set][owned_field_lsb()+bit_index] =
+        !u_min.u_shadow.u_ram.mem[set][owned_field_lsb()+bit_index];
+  endtask
+
   function automatic logic [SF_WAYS:0] owned_bits(line_t line);
     return u_min.u_shadow.u_ram.mem[line[SET_W-1:0]][owned_lsb()+:SF_WAYS+1];
   endfunction
@@ -1811,9 +1835,8 @@ module tb_sch_min;
 
   task automatic t_handover_lost_owned_bit();
     data_t stale;
-    // The entry naming agent 7 as owner of line b is lost and so is its owned bit. The parity of
-    // the owned bits fails and no good entry disagrees with its bit, so the lost way is taken as
-    // owned. Handover goes without agent 7's victim rather than wait for it for good.
+    // The entry naming agent 7 as owner of line b is lost and its owned bit is flipped. The owned
+    // bit is corrected, so the lost way counts as owned and Handover goes without agent 7's victim.
     op_grant(line_b, 7);
     op_grant(line_c, 8);
     quiesce();
@@ -1863,19 +1886,21 @@ module tb_sch_min;
   task automatic t_owned_bit_scrub();
     line_t other;
     logic [SF_WAYS:0] expect_bits;
+    logic [31:0] field;
     // A flipped owned bit is rewritten from the entries when a Fill reads its row, with no event,
     // and a later loss of an invalid way of that row is then told from an owned one
     other = line_c + (line_t'(1) << SET_W);
     op_grant(line_c, 8);
     quiesce();
     expect_bits = owned_bits(line_c);
-    if (expect_bits != ((1 << way(line_c)) | (1 << SF_WAYS)))
+    if (expect_bits[SF_WAYS-1:0] != (1 << way(line_c)))
       fail($sformatf("owned bits %b after one grant", expect_bits));
+    field = owned_field(line_c);
     flip_owned(line_c, way(line_c));
     op_read(other, 1'b1);
     quiesce();
-    if (owned_bits(line_c) != expect_bits)
-      fail($sformatf("owned bits %b not rewritten, expected %b", owned_bits(line_c), expect_bits));
+    if (owned_field(line_c) != field)
+      fail($sformatf("owned bits %h not rewritten, expected %h", owned_field(line_c), field));
     lose_invalid_way(other + (line_t'(1) << SET_W));
     handover_after_agent8();
   endtask
@@ -1892,14 +1917,109 @@ module tb_sch_min;
   endtask
 
   task automatic t_owned_bit_double();
-    // The lost invalid way's own owned bit is flipped as well. Handover should still wait for
-    // agent 8's victim, but nothing tells this row from one with a lost owned way, and the
-    // receiver takes the way as owned so that Handover never waits for good.
+    // The lost invalid way's own owned bit is flipped as well. The bit is corrected, so the lost
+    // way does not count as owned and Handover still waits for agent 8's victim.
     op_grant(line_c, 8);
     quiesce();
     flip_owned(line_c, SF_WAYS - 1);
     lose_invalid_way(line_c + (line_t'(1) << SET_W));
     handover_after_agent8();
+  endtask
+
+  task automatic t_owned_check_bits();
+    line_t other;
+    logic [31:0] field;
+    int checks;
+    // Single faults in the owned bits' check bits and parity bit are corrected with no event, and
+    // the row is written back whole
+    checks = owned_field_w() - SF_WAYS - 1;
+    if (checks < 1) fail($sformatf("the owned bits have %0d check bits besides parity", checks));
+    other = line_c + (line_t'(1) << SET_W);
+    op_grant(line_c, 8);
+    quiesce();
+    field = owned_field(line_c);
+    for (int b = 0; b < checks && !failed; b++) begin
+      flip_field(line_c, b);
+      op_read(other, b % 2);
+      quiesce();
+      if (owned_field(line_c) != field) fail($sformatf("check bit %0d of the owned bits not rewritten", b));
+    end
+    flip_field(line_c, owned_field_w() - 1);
+    op_read(other, 1'b0);
+    quiesce();
+    if (owned_field(line_c) != field) fail("parity bit of the owned bits not rewritten");
+    no_events("for single faults in the owned bits");
+
+    // A check bit flipped in the read that loses an invalid way: the lost way is not owned
+    flip_field(line_c, 0);
+    lose_invalid_way(other + (line_t'(1) << SET_W));
+    handover_after_agent8();
+  endtask
+
+  task automatic t_owned_two_faults();
+    line_t other;
+    logic [31:0] field;
+    // Two faults in the owned bits of a row with no lost entry: nothing is lost or logged, and the
+    // row is written back with its owned bits rebuilt
+    other = line_c + (line_t'(1) << SET_W);
+    op_grant(line_c, 8);
+    quiesce();
+    field = owned_field(line_c);
+    flip_owned(line_c, SF_WAYS - 2);
+    flip_owned(line_c, way(line_c));
+    op_read(other, 1'b1);
+    quiesce();
+    if (owned_field(line_c) != field) fail("owned bits with two faults not rebuilt from the entries");
+    no_events("for two faults in the owned bits");
+
+    // Two faults in the owned bits in the read that loses an invalid way: no lost way counts as
+    // owned, so Handover still waits for agent 8
+    flip_owned(line_c, SF_WAYS - 1);
+    flip_owned(line_c, SF_WAYS - 2);
+    lose_invalid_way(other + (line_t'(1) << SET_W));
+    handover_after_agent8();
+  endtask
+
+  task automatic t_owned_double_lost_owner();
+    data_t stale;
+    int start;
+    // The entry naming agent 7 is lost in the same read as two faults in its row's owned bits.
+    // The lost way counts as not owned, so Handover waits for a victim that no entry can take and
+    // never retires. Only the entry's event is logged. A reset ends it.
+    op_grant(line_b, 7);
+    op_grant(line_c, 8);
+    quiesce();
+    flip_entry(line_b, way(line_b), 3, 11);
+    flip_owned(line_b, way(line_b));
+    flip_owned(line_b, (way(line_b) + 1) % SF_WAYS);
+    exp_ev[ERR_SF_UNCORRECTABLE]++;
+    op_read_lost(line_b + line_t'(SF_SETS), 1'b0);
+    quiesce();
+    stale = exp_get(line_b);
+    op_evict(line_b);
+    exp_img[line_b] = stale;
+    exp_psn[line_b] = 1'b0;
+    op_evict(line_c);
+    send_handover();
+    wait_acked(hand_index - 1);
+    start = cyc;
+    while (cyc - start < 3000 && !failed) begin
+      step();
+      if (acked >= hand_index || promoted) fail("Handover retired without the victim of a lost owned way");
+    end
+    if (axi_get(line_c) !== exp_get(line_c)) fail("agent 8's victim not written");
+    if (axi_get(line_b) !== stale) fail("victim of a lost entry written");
+    no_events("while Handover waits");
+    reset_resync();
+    @(negedge clk);
+    rst_n = 1'b1;
+    rec(REC_OWNER_SNOOP, line_t'(46'h3f_0000_0000), 0);
+    wait_acked(1, 4 * SF_SETS);
+    op_grant(line_b, 3);
+    op_evict(line_b);
+    op_read(line_b, 1'b1);
+    quiesce();
+    if (promoted) fail("promoted after reset");
   endtask
 
   task automatic t_read_overlap();
@@ -2899,6 +3019,9 @@ module tb_sch_min;
       "owned_bit_scrub": t_owned_bit_scrub();
       "owned_bit_located": t_owned_bit_located();
       "owned_bit_double": t_owned_bit_double();
+      "owned_check_bits": t_owned_check_bits();
+      "owned_two_faults": t_owned_two_faults();
+      "owned_double_lost_owner": t_owned_double_lost_owner();
       "promoted_late": t_promoted_late();
       "promoted_reset": t_promoted_reset();
       "turn_on_race": t_turn_on_race();
