@@ -832,7 +832,7 @@ module tb_sch_min;
         ack_cycle.push_back(cyc);
         ack_total.push_back(acked);
         if (acked > rec_taken) fail("more credits than records taken");
-        if (refuse_expected && refused == 0 && acked >= hand_index)
+        if (refuse_expected && refused == 0 && hand_index > 0 && acked >= hand_index)
           fail("MirrorAck counts the Handover that should be refused");
       end else if (opc == RSP_HANDOVER_REFUSED) begin
         int c;
@@ -906,6 +906,26 @@ module tb_sch_min;
       $display("[%0d] event %0d line %h node %0d id %0d", cyc, code,
                err_event[ERR_EVENT_W-ERR_CODE_W-1-:ADDR_W], err_event[ERR_ID_W+:NODE_W],
                err_event[ERR_ID_W-1:0]);
+    end
+  end
+
+  // Port trace with +trace
+  bit trace;
+  always @(posedge clk) begin
+    if (trace && rst_n) begin
+      if (snp_valid && snp_ready)
+        $display("[%0d] record opc %0d seq %0d line %h owner %0d way %0d", cyc, snp_flit[SNP_OPC_LSB+:SNP_OPC_W],
+                 snp_flit[SNP_SEQ_LSB+:SEQ_W], snp_flit[SNP_ADDR_LSB+LINE_OFS_W+:LINE_ADDR_W],
+                 snp_flit[SNP_REC_OWNER_LSB+:NODE_W], snp_flit[SNP_REC_WAY_LSB+:WAY_W]);
+      if (dat_valid && dat_ready)
+        $display("[%0d] copy opc %0d from %0d line %h beat %0d hdr %0d", cyc, dat_flit[DAT_OPC_LSB+:DAT_OPC_W],
+                 dat_flit[DAT_SRC_LSB+:NODE_W], dat_flit[DAT_ADDR_LSB+LINE_OFS_W+:LINE_ADDR_W],
+                 dat_flit[DAT_BEAT_LSB], dat_flit[DAT_HDR_ONLY_LSB]);
+      if (rsp_valid && rsp_ready)
+        $display("[%0d] rsp opc %0d credits %0d", cyc, rsp_flit[RSP_OPC_LSB+:RSP_OPC_W],
+                 rsp_flit[RSP_CREDITS_LSB+:SEQ_W]);
+      if (min_wr_valid && mem_wr_ready) $display("[%0d] write line %h", cyc, min_wr_line);
+      if (min_rd_valid && mem_rd_ready) $display("[%0d] read line %h", cyc, min_rd_line);
     end
   end
 
@@ -2104,10 +2124,13 @@ module tb_sch_min;
   endtask
 
   task automatic t_random();
+    int ops;
+    // +ops cuts a failing run short with the same stimulus up to that point
+    if (!$value$plusargs("ops=%d", ops)) ops = 600;
     cross_pct = 30;
     wb_poison_pct = 3;
     poison_line(line_a + 3);
-    random_traffic(600, 20, 10, line_a);
+    random_traffic(ops, 20, 10, line_a);
     quiesce();
   endtask
 
@@ -2234,15 +2257,17 @@ module tb_sch_min;
     rec_owner_snoop(gate_line, DAT_DGD_WB);
   endtask
 
-  task automatic gate_primed(int limit = 20000);
+  task automatic gate_primed(bit copies_in = 1'b1, int limit = 20000);
     int start;
     start = cyc;
     while (!((home_q.size() == 0 && !snp_busy) || rec_taken - acked >= MIRROR_WINDOW) && !failed) begin
       step();
       if (cyc - start > limit) fail("watchdog: records not taken behind the gate");
     end
-    while (!dat_drained() && !failed) step();
-    step(20);
+    if (copies_in) begin
+      while (!dat_drained() && !failed) step();
+      step(20);
+    end
   endtask
 
   task automatic gate_open();
@@ -2856,6 +2881,67 @@ module tb_sch_min;
     if (axi_get(lost) !== stale) fail("victim of a lost entry written");
   endtask
 
+  // Fetch of a line, then two grants and a downgrade of it. The first owner's victim crosses its
+  // OwnerSnoop, and it and the second owner's DgdWB arrive before the Grants that name them.
+  task automatic t_sendback_early_victim();
+    line_t line;
+    engine_defaults();
+    for (int n = 0; n < 8 && !failed; n++) begin
+      line = line_at(10 + n, 0);
+      rec_gap_pct = (n % 2) ? 30 : 0;
+      if (n >= 4) gate_close();
+      op_read(line, 1'b0);
+      op_grant(line, 5);
+      cross_pct = 100;
+      op_grant(line, 7);
+      cross_pct = 0;
+      op_downgrade(line);
+      if (n >= 4) begin
+        gate_primed();
+        gate_open();
+      end
+      quiesce(20000);
+    end
+  endtask
+
+  // Random traffic in bursts behind the gate, so that jobs of few lines and agents meet in the
+  // engine at one per cycle
+  task automatic t_random_bursts();
+    line_t line;
+    int pick;
+    engine_defaults();
+    dat_gap_pct = 10;
+    cross_pct = 30;
+    wb_poison_pct = 2;
+    poison_line(line_at(3, 1));
+    for (int round = 0; round < 80 && !failed; round++) begin
+      // A copy may be at most 48 records ahead of the record that takes it
+      wait_acked(rec_gen);
+      gate_close();
+      for (int n = 0; n < 14 && rec_gen - acked <= HOME_AHEAD - 3; n++) begin
+        line = line_at(1 + $urandom_range(7), $urandom_range(2));
+        pick = $urandom_range(99);
+        if (owner_of(line) >= 0) begin
+          if (pick < 35) op_grant(line, $urandom_range(9), $urandom_range(3) != 0);
+          else if (pick < 60) op_evict(line);
+          else if (pick < 80) op_downgrade(line);
+          else op_home_write(line, $urandom_range(1));
+        end else begin
+          if (pick < 45) op_grant(line, $urandom_range(9), $urandom_range(3) != 0);
+          else if (pick < 65) op_read(line, 1'b1);
+          else if (pick < 80) op_read(line, 1'b0);
+          else op_home_write(line, $urandom_range(1));
+        end
+      end
+      // Either every copy is in before the burst, or they stream in beside it
+      gate_primed($urandom_range(1));
+      gate_open();
+      if ($urandom_range(3) == 0) quiesce();
+    end
+    all_owners_evict();
+    quiesce();
+  endtask
+
   // ---------------------------------------------------------------------------------------------
   // Handover answered by the failover ports
 
@@ -2959,6 +3045,7 @@ module tb_sch_min;
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
     if (!$value$plusargs("name=%s", report_name)) report_name = test_name;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    trace = $test$plusargs("trace");
     void'($urandom(seed));
     max_cycles = 2000000;
     cyc = 0;
@@ -3036,6 +3123,8 @@ module tb_sch_min;
       "victim_in_grant": t_victim_in_grant();
       "read_behind_write": t_read_behind_write();
       "reset_engine": t_reset_engine();
+      "random_bursts": t_random_bursts();
+      "sendback_early_victim": t_sendback_early_victim();
       "ecc_same_set": t_ecc_same_set();
       "handover_accept": t_handover_accept();
       "handover_refuse": t_handover_refuse();
