@@ -609,6 +609,8 @@ module tb_sch_min;
   int answers;
   int exp_ev[64];
   int got_ev[64];
+  // Shadow error events by set
+  int got_ev_set[64][SF_SETS];
 
   function automatic data_t rand_line();
     data_t v;
@@ -903,6 +905,7 @@ module tb_sch_min;
       int code;
       code = err_event[ERR_EVENT_W-1-:ERR_CODE_W];
       got_ev[code]++;
+      got_ev_set[code][err_event[ERR_EVENT_W-ERR_CODE_W-ADDR_W+LINE_OFS_W+:SET_W]]++;
       $display("[%0d] event %0d line %h node %0d id %0d", cyc, code,
                err_event[ERR_EVENT_W-ERR_CODE_W-1-:ADDR_W], err_event[ERR_ID_W+:NODE_W],
                err_event[ERR_ID_W-1:0]);
@@ -2871,6 +2874,24 @@ module tb_sch_min;
     while (!dat_empty() && !failed) step();
     step(200);
     if (axi_get(l3) !== exp_get(l3)) fail("victim of a good entry in a lost set not written");
+
+    // Corrected entries in three rows, each row read by one job of a burst, the jobs back to
+    // back: one event for each row, whichever job has to read its row again
+    for (int k = 0; k < 3; k++) op_grant(line_at(12 + k, 0), 14 + k);
+    quiesce();
+    for (int k = 0; k < 3; k++) flip_entry(line_at(12 + k, 0), way(line_at(12 + k, 0)), 5 + k);
+    count_then = got_ev[ERR_SF_CORRECTED];
+    gate_close();
+    for (int k = 0; k < 3; k++) op_read(line_at(12 + k, 1), k % 2);
+    gate_primed();
+    gate_open();
+    quiesce();
+    exp_ev[ERR_SF_CORRECTED] += 3;
+    for (int k = 0; k < 3; k++) begin
+      if (got_ev_set[ERR_SF_CORRECTED][12 + k] != 1)
+        fail($sformatf("%0d corrected events for set %0d, read once with one error",
+                       got_ev_set[ERR_SF_CORRECTED][12 + k], 12 + k));
+    end
     // Agent 8's victim matches no entry and ages out behind 48 records
     for (int n = 0; n < 30 && !failed; n++) begin
       home_room(3);
@@ -2902,6 +2923,113 @@ module tb_sch_min;
       end
       quiesce(20000);
     end
+  endtask
+
+  // Agent 20's unmatched victim ages out in the middle of a burst in which OwnerSnoops take agent
+  // 20's other copies from the same source list
+  task automatic t_stale_drop_burst();
+    line_t stray;
+    engine_defaults();
+    for (int k = 0; k < 8; k++) op_grant(line_at(30 + k, 0), 20);
+    quiesce();
+    stray = line_at(45, 3);
+    copy(20, DAT_VICTIM_WB, stray, rand_line(), 1'b0, 1'b0);
+    exp_ev[ERR_DAT_UNEXPECTED]++;
+    while (!dat_empty() && !failed) step();
+    step(20);
+
+    gate_close();
+    for (int k = 0; k < 14; k++) begin
+      rec(REC_INV, line_at(k, 20));
+      rec_grant(line_at(k, 20), k);
+    end
+    gate_primed();
+    gate_open();
+    wait_acked(rec_gen);
+    if (got_ev[ERR_DAT_UNEXPECTED] != 0) fail("unmatched victim dropped before 48 records retired");
+
+    gate_close();
+    for (int k = 0; k < 8; k++) begin
+      rec(REC_OWNER_SNOOP, line_at(30 + k, 0), 20);
+      rec(REC_INV, line_at(k, 21));
+      rec_grant(line_at(k, 21), k);
+    end
+    for (int k = 0; k < 8; k++) writeback(line_at(30 + (k * 3) % 8, 0), DAT_INV_WB);
+    gate_primed();
+    gate_open();
+    quiesce();
+    for (int k = 0; k < 8; k++) begin
+      if (axi_get(line_at(30 + k, 0)) !== exp_get(line_at(30 + k, 0)))
+        fail($sformatf("agent 20's copy of line %h not written", line_at(30 + k, 0)));
+    end
+    if (axi_img.exists(stray)) fail("unmatched victim written");
+    all_owners_evict();
+  endtask
+
+  // Memory takes no writes and victims fill the data pool to two free lines, then six Fills and
+  // Fetches arrive back to back and must share what is left
+  task automatic t_reads_pool_short();
+    int fillers;
+    int answers_then;
+    engine_defaults();
+    fillers = MIN_POOL_LINES - 2;
+    for (int n = 0; n < fillers && !failed; n++) begin
+      home_room(3);
+      op_grant(line_at(n % 40, 1 + n / 40), n % 30);
+    end
+    quiesce();
+    aw_pct = 0;
+    for (int n = 0; n < fillers; n++) op_evict(line_at(n % 40, 1 + n / 40));
+    while (!dat_empty() && !failed) step();
+    step(100);
+    $display("[%0d] pool lines in use before the reads: %0d", cyc, pool_used());
+    answers_then = answers;
+    gate_close();
+    for (int k = 0; k < 6; k++) op_read(line_at(50 + k, 0), k % 2);
+    gate_primed();
+    gate_open();
+    step(600);
+    $display("[%0d] %0d of 6 reads answered with writes stalled", cyc, answers - answers_then);
+    aw_pct = 100;
+    quiesce();
+    if (pool_peak > MIN_POOL_LINES) fail($sformatf("%0d pool lines in use", pool_peak));
+  endtask
+
+  // Records of the next period come right behind the MirrorAck of Stop, while the walk still
+  // clears the entries that named agents 9 and 10
+  task automatic t_stop_then_records();
+    line_t first;
+    line_t second;
+    int answers_then;
+    engine_defaults();
+    first = line_at(8, 0);
+    second = line_at(9, 0);
+    op_grant(first, 9);
+    op_grant(second, 10);
+    quiesce();
+    gate_close();
+    for (int k = 0; k < 6; k++) begin
+      rec(REC_INV, line_at(k, 30));
+      rec_grant(line_at(k, 30), k);
+    end
+    rec(REC_STOP, line_a);
+    gate_primed();
+    gate_open();
+    wait_acked(rec_gen);
+
+    // Mirroring is off and on again: no agent holds a line, the late copies are not sent
+    owner.delete();
+    rec(REC_INV, first);
+    rec_grant(first, 4);
+    answers_then = answers;
+    op_read(second, 1'b1);
+    rec(REC_INV, line_at(8, 1));
+    rec_grant(line_at(8, 1), 5);
+    quiesce(4 * SF_SETS + 2000);
+    if (answers != answers_then + 1) fail("Fill after Stop not answered");
+    op_evict(first);
+    op_evict(line_at(8, 1));
+    quiesce();
   endtask
 
   // Random traffic in bursts behind the gate, so that jobs of few lines and agents meet in the
@@ -3124,6 +3252,9 @@ module tb_sch_min;
       "read_behind_write": t_read_behind_write();
       "reset_engine": t_reset_engine();
       "random_bursts": t_random_bursts();
+      "reads_pool_short": t_reads_pool_short();
+      "stop_then_records": t_stop_then_records();
+      "stale_drop_burst": t_stale_drop_burst();
       "sendback_early_victim": t_sendback_early_victim();
       "ecc_same_set": t_ecc_same_set();
       "handover_accept": t_handover_accept();
