@@ -1366,6 +1366,27 @@ Some review rows need a state that the top-level traffic does not reach. The
 mirror receiver's unit testbench (``dv/unit/sch_min``) plays the partner home,
 the agents and the memory, and drives that state directly.
 
+Most of the ordering engine's tests hold the stream behind a gate. The
+testbench grants a spare line to agent 31 and then sends an OwnerSnoop of it,
+but keeps agent 31's DgdWB back, so that record waits at the head of the
+stream while the records behind it fill the stream queue (up to 31). When the
+copy is let go the records run through the engine back to back, one a cycle if
+the engine keeps up. A port monitor also checks that no mirror read of a line
+is issued to the memory master before every data write of that line that the
+protocol puts ahead of it has been accepted there, and that no more than
+``MIN_READS`` (4) mirror reads are open at once.
+
+The rate tests take the rate from the MirrorAck credits: the records retired
+between the first MirrorAck that passes a given count and the first that
+passes a later one, over the cycles between the two. The target is one record
+a cycle, and 2 cycles are allowed over the whole window for the way MirrorAcks
+batch credits at its two ends.
+
+The results below are from ``make test`` (the simulator), with the receiver of
+this tree and with the pipelined ordering engine (four stages, one job a cycle).
+The tests that need the failover ports connect them only when the testbench is
+built with ``MIN_FAILOVER_PORTS`` defined, and fail without it.
+
 .. list-table::
    :header-rows: 1
    :widths: 20 50 10 20
@@ -1388,6 +1409,170 @@ the agents and the memory, and drives that state directly.
        mirror image, two Fills and the error log are checked.
      - 6
      - passes
+   * - ``sch_min/stream_rate``
+     - 512 records primed behind the gate and then sent at the full window:
+       Invs of 16 lines, then their Grants, so that no two consecutive records
+       share a set. The rate is measured over 448 records, starting 16 after
+       the gate. The owners then evict and the image and some Fills are
+       checked.
+     - —
+     - fails with the current receiver (448 records in 1,792
+       cycles, 0.25 a cycle); 448 in 448 cycles with the pipelined engine
+   * - ``sch_min/inv_grant_pairs``
+     - Inv and Grant of one line back to back, 224 pairs on
+       rotating sets (rate over 416 records), then 16 pairs on one set that
+       fill its ways (rate over 28 records). Every owner's victim must then be
+       written on arrival, which needs every entry that the burst wrote to
+       name its owner.
+     - —
+     - fails with the current receiver (416 records in 1,664
+       cycles); 416 in 416 and 28 in 28 with the pipelined engine
+   * - ``sch_min/same_set_back_to_back``
+     - Bursts on one line and on one set. A line passes
+       through three owners, with the first owner's InvWB and the second's
+       crossing VictimWB in before the records. Four lines of one set, the
+       last taking the way of the second, whose owner's victim came early.
+       Inv, Grant, HomeWrite, Fill, Inv and Grant of one line. The state left
+       is checked through later records: a Fill waits for the owner that the
+       burst left (rule 3), victims of the owners it named are written with no
+       record behind them (rule 1), the Fill reads the HomeData, and the
+       image.
+     - —
+     - passes with both
+   * - ``sch_min/same_source_takes``
+     - Eight OwnerSnoops of agent 12 back to back with
+       agent 13's between them, all twelve copies held in the pool before the
+       first record and agent 12's in another order than the records. Then
+       three slow reads hold three of the four read slots and six Fills and
+       Fetches arrive back to back. Exactly four reads may be open, and every
+       answer must be right.
+     - —
+     - passes with both
+   * - ``sch_min/wait_sendback``
+     - Four records that wait: a HomeWrite without its
+       HomeData, an OwnerSnoop whose copy is late, a Fill whose line's owner
+       has not sent its victim, and a read with every slot taken, each with
+       records of its own line behind it. Victims of lines granted earlier
+       arrive meanwhile and must be written while the stream stays at the
+       waiting record. The image then shows the writes in record order, and
+       the Fill reads the data of its place in the stream.
+     - —
+     - passes with both
+   * - ``sch_min/victim_in_grant``
+     - Inv and Grant of a line behind three other grants,
+       with the owner's victim let go 0 to 23 cycles after the gate, so that
+       across the sweep it reaches the engine before, during and after its
+       Grant. The victim must be written with no record behind it.
+     - —
+     - passes with both
+   * - ``sch_min/read_behind_write``
+     - Memory takes no AW, so the memory master fills up
+       and the receiver's writes wait to be accepted. Then a victim and a
+       Fetch of its line, a Fill and the victim it takes, and a HomeWrite and
+       a Fill. The port monitor checks the read order above, and no answer may
+       come while the writes wait.
+     - —
+     - passes with both
+   * - ``sch_min/reads_pool_short``
+     - Memory takes no writes and victims fill the data
+       pool to two free lines, then six Fills and Fetches arrive back to back.
+       Every answer must be right and the pool must stay within its 64
+       lines.
+     - —
+     - passes with both
+   * - ``sch_min/stale_drop_burst``
+     - Agent 20's victim that matches no record ages out in
+       the middle of a burst whose OwnerSnoops take agent 20's other copies.
+       One ``DAT_UNEXPECTED`` must be logged, and every other copy
+       written.
+     - —
+     - passes with both
+   * - ``sch_min/stop_then_records``
+     - The next period's records arrive right behind the
+       MirrorAck of Stop, while the walk still clears entries that name agents
+       9 and 10. An Inv and a Fill of those lines must not wait for them.
+     - —
+     - passes with both
+   * - ``sch_min/reset_engine``
+     - Eight resets, 2 to 9 cycles after a burst of Grants,
+       OwnerSnoops, Fills, Fetches and a HomeWrite has left the gate with
+       victims arriving beside it. A late copy is presented in the first cycle
+       after reset and must be dropped without an event, the first record must
+       be taken in the first cycle after the walk, and a Fill of a line owned
+       before the reset must not wait.
+     - —
+     - passes with both
+   * - ``sch_min/ecc_same_set``
+     - A corrected entry met by a burst on its set (the Fill
+       behind must still wait for the victim, and 1 to 5 ``SF_CORRECTED``
+       events are allowed, one for each job that read the row rather than
+       getting it forwarded). A lost entry met by a burst (Fill and Fetch of
+       the set fail, the good entry's victim is written, the lost one's ages
+       out). Corrected entries in three rows read by three jobs back to back
+       (exactly one event for each row).
+     - —
+     - passes with both
+   * - ``sch_min/owned_check_bits``
+     - A single fault in each check bit and in the parity
+       bit of the owned bits is corrected with no event and the row is
+       written back whole. A check-bit fault in the read that loses an
+       invalid way leaves that way not owned, so Handover waits for agent
+       8.
+     - —
+     - passes with the SECDED owned bits; fails without them
+       (no check bits besides parity)
+   * - ``sch_min/owned_two_faults``
+     - Two faults in the owned bits of a row with no lost
+       entry are rebuilt with no event. Two faults in the read that loses an
+       invalid way leave no lost way owned, so Handover waits for agent
+       8.
+     - —
+     - passes with the SECDED owned bits; fails without them
+   * - ``sch_min/owned_double_lost_owner``
+     - The first case that "Shadow directory
+       errors" leaves uncovered: an owned entry lost in the same read as two
+       faults in its row's owned bits. Handover must not retire in 3,000
+       cycles, only ``SF_UNCORRECTABLE`` may be logged, and a reset ends
+       it.
+     - —
+     - passes with both
+   * - ``sch_min/random_bursts``
+     - 80 bursts of random grants, evictions, downgrades,
+       HomeWrites, Fills and Fetches on 24 lines of 8 sets by 10 agents, with
+       crossing and poisoned copies, the copies either all in before the
+       burst or arriving beside it.
+     - —
+     - passes with both (two seeds, and 70 more with the pipelined engine)
+   * - ``sch_min/sendback_early_victim``
+     - A Fetch, two grants and a downgrade of one line,
+       with the first owner's crossing victim and the second owner's DgdWB in
+       before the Grants that name them, spread out and behind the
+       gate.
+     - —
+     - passes with both
+   * - ``sch_min/handover_accept``
+     - Failover busy clear: Handover waits for agent 7's
+       victim, no yield and no refusal, then promotion and a MirrorAck that
+       counts it.
+     - —
+     - needs the failover ports
+       (``MIN_FAILOVER_PORTS``); passes with the pipelined engine
+   * - ``sch_min/handover_refuse``
+     - Failover busy and this slice's id lower. Once agent
+       7's victim is in, exactly one HandoverRefused, whose credits bring the
+       count to the Handover, no promotion and no yield. Records from the next
+       sequence number are then taken and answered.
+     - —
+     - needs the failover ports; passes
+       with the pipelined engine
+   * - ``sch_min/handover_yield``
+     - Failover busy and this slice's id higher (straps
+       swapped). No yield while Handover waits for agent 7's victim, then
+       yield held for 500 cycles with no promotion, MirrorAck or refusal.
+       When busy drops, promotion and the MirrorAck follow and yield
+       clears.
+     - —
+     - needs the failover ports; passes with the pipelined engine
 
 Formal proofs
 =============
