@@ -1546,10 +1546,19 @@ built with ``MIN_FAILOVER_PORTS`` defined, and fail without it.
    * - ``sch_min/sendback_early_victim``
      - A Fetch, two grants and a downgrade of one line,
        with the first owner's crossing victim and the second owner's DgdWB in
-       before the Grants that name them, spread out and behind the
-       gate.
+       before the Grants that name them, sent back to back, spread out, behind
+       the gate, and mixed with a HomeWrite, a Fill and another owner's victim
+       as in ``sch_min/random_short``.
      - —
      - passes with both
+   * - ``sch_min/random_short``
+     - The random test with seed 101 cut to its first 7 operations (12
+       records): a grant, a HomeWrite with early HomeData, a Fetch, two
+       grants of the Fetch's line whose first owner's VictimWB crosses its
+       OwnerSnoop, a Fill and a downgrade.
+     - —
+     - passes with the current receiver; the pipelined engine stops after 7
+       records (OwnerSnoop of agent 5 never retires)
    * - ``sch_min/handover_accept``
      - Failover busy clear: Handover waits for agent 7's
        victim, no yield and no refusal, then promotion and a MirrorAck that

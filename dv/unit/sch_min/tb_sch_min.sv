@@ -2906,18 +2906,36 @@ module tb_sch_min;
   // OwnerSnoop, and it and the second owner's DgdWB arrive before the Grants that name them.
   task automatic t_sendback_early_victim();
     line_t line;
+    line_t other;
     engine_defaults();
-    for (int n = 0; n < 8 && !failed; n++) begin
+    for (int n = 0; n < 12 && !failed; n++) begin
       line = line_at(10 + n, 0);
-      rec_gap_pct = (n % 2) ? 30 : 0;
-      if (n >= 4) gate_close();
+      other = line_at(30 + n, 0);
+      rec_gap_pct = (n % 2) ? 20 : 0;
+      if (n >= 8) begin
+        rec_hold = 1'b1;
+      end else if (n >= 4) begin
+        gate_close();
+      end
+      if (n >= 8) begin
+        op_grant(other, 1);
+        op_home_write(line_at(40 + n, 0), 1'b1);
+      end
       op_read(line, 1'b0);
       op_grant(line, 5);
       cross_pct = 100;
       op_grant(line, 7);
       cross_pct = 0;
+      if (n >= 8) op_read(line_at(50 + n, 0), 1'b1);
       op_downgrade(line);
-      if (n >= 4) begin
+      if (n >= 8) op_evict(other);
+      if (n >= 8) begin
+        // Records and copies interleave as in random traffic
+        dat_gap_pct = 20;
+        rsp_ready_pct = 80;
+        step($urandom_range(6));
+        rec_hold = 1'b0;
+      end else if (n >= 4) begin
         gate_primed();
         gate_open();
       end
