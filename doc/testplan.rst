@@ -1551,14 +1551,28 @@ built with ``MIN_FAILOVER_PORTS`` defined, and fail without it.
        as in ``sch_min/random_short``.
      - —
      - passes with both
+   * - ``sch_min/victim_check_same_set``
+     - A victim of a line granted long ago, clean or dirty, let go 0 to 23
+       cycles after the gate while a Fetch, grants, an OwnerSnoop and a
+       HomeWrite of another line of its set pass through the engine. It must
+       be taken, and written when dirty, with no record of its own.
+     - —
+     - passes with both
+   * - ``sch_min/random_4``
+     - The random test with seed 520 (600 operations).
+     - —
+     - passes with the current receiver; in the simulator the pipelined
+       engine leaves agent 10's clean VictimWB of a line it was granted held
+       in the pool after every record has retired
    * - ``sch_min/random_short``
      - The random test with seed 101 cut to its first 7 operations (12
        records): a grant, a HomeWrite with early HomeData, a Fetch, two
        grants of the Fetch's line whose first owner's VictimWB crosses its
        OwnerSnoop, a Fill and a downgrade.
      - —
-     - passes with the current receiver; the pipelined engine stops after 7
-       records (OwnerSnoop of agent 5 never retires)
+     - passes with the current receiver; in the simulator the pipelined
+       engine stops after 7 records (the OwnerSnoop of agent 5 never retires).
+       Verilator draws other traffic from the same seed, and it passes there.
    * - ``sch_min/handover_accept``
      - Failover busy clear: Handover waits for agent 7's
        victim, no yield and no refusal, then promotion and a MirrorAck that

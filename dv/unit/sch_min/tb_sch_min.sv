@@ -2933,6 +2933,8 @@ module tb_sch_min;
         // Records and copies interleave as in random traffic
         dat_gap_pct = 20;
         rsp_ready_pct = 80;
+        rd_lat_min = (n % 2) ? 100 : 20;
+        rd_lat_max = (n % 2) ? 150 : 40;
         step($urandom_range(6));
         rec_hold = 1'b0;
       end else if (n >= 4) begin
@@ -2940,6 +2942,41 @@ module tb_sch_min;
         gate_open();
       end
       quiesce(20000);
+    end
+  endtask
+
+  // A victim of a line granted long ago arrives while records of another line of its set pass
+  // through the engine. It must be taken (and written, when dirty) with no record of its own.
+  task automatic t_victim_check_same_set();
+    line_t line;
+    line_t other;
+    engine_defaults();
+    for (int offset = 0; offset < 24 && !failed; offset++) begin
+      line = line_at(offset, 0);
+      other = line_at(offset, 1);
+      void'(way(line));
+      void'(way(other));
+      op_grant(line, 10, offset % 2 == 0);
+      quiesce();
+      gate_close();
+      op_read(other, 1'b0);
+      rec(REC_INV, other);
+      rec_grant(other, 5);
+      op_home_write(line_at(offset, 2));
+      rec(REC_INV, other);
+      rec_owner_snoop(other, DAT_INV_WB);
+      rec_grant(other, 6);
+      src_hold[10] = 1'b1;
+      op_evict(line);
+      gate_primed();
+      gate_open();
+      step(offset);
+      src_hold[10] = 1'b0;
+      quiesce();
+      if (axi_get(line) !== exp_get(line))
+        fail($sformatf("victim let go %0d cycles after the gate not written", offset));
+      if (held_count() != 0) fail($sformatf("victim let go %0d cycles after the gate still held", offset));
+      op_evict(other);
     end
   endtask
 
@@ -3270,6 +3307,7 @@ module tb_sch_min;
       "read_behind_write": t_read_behind_write();
       "reset_engine": t_reset_engine();
       "random_bursts": t_random_bursts();
+      "victim_check_same_set": t_victim_check_same_set();
       "reads_pool_short": t_reads_pool_short();
       "stop_then_records": t_stop_then_records();
       "stale_drop_burst": t_stale_drop_burst();
@@ -3283,7 +3321,14 @@ module tb_sch_min;
 
     if (!failed) quiesce();
     if (!failed) check_image();
-    if (!failed && held_count() != 0) fail($sformatf("%0d copies left in the pool", held_count()));
+    if (!failed && held_count() != 0) begin
+      string sources;
+      sources = "";
+      for (int i = 0; i < MIN_DESC; i++) begin
+        if (u_min.u_pool.held_q[i]) sources = {sources, $sformatf(" %0d", u_min.u_pool.src_q[i])};
+      end
+      fail($sformatf("%0d copies left in the pool, from sources%s", held_count(), sources));
+    end
     if (!failed) begin
       for (int c = 0; c < 64; c++) begin
         if (got_ev[c] != exp_ev[c])
