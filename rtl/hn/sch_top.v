@@ -1549,6 +1549,15 @@ module sch_top (
           .mout_ras_err_event(mout_ras_err_event)
       );
 
+      // Our own failover as home, and the mirror's request that it give way to the partner's
+      wire mout_min_failover_busy;
+      // verilator lint_off UNUSEDSIGNAL
+      wire min_mout_failover_yield;
+      // verilator lint_on UNUSEDSIGNAL
+
+      // Held low until the home's failover drives it, and the yield is not read yet
+      assign mout_min_failover_busy = 1'b0;
+
       sch_min #(
           .SF_SETS(SF_SETS)
       ) u_min (
@@ -1556,6 +1565,8 @@ module sch_top (
           .rst_n(core_rst_n),
           .strap_slice_id(strap_slice_id),
           .strap_partner_id(strap_partner_id),
+          .mout_min_failover_busy(mout_min_failover_busy),
+          .min_mout_failover_yield(min_mout_failover_yield),
           .ing_min_snp_valid(ing_min_snp_valid),
           .ing_min_snp_flit(ing_min_snp_flit),
           .min_ing_snp_ready(min_ing_snp_ready),
