@@ -205,17 +205,10 @@ module tb_sch_min;
       .min_init_done(init_done),
       .min_ras_err_valid(err_valid),
       .min_ras_err_event(err_event),
-`ifdef MIN_FAILOVER_PORTS
       .mout_min_failover_busy(failover_busy),
       .min_mout_failover_yield(failover_yield),
-`endif
       .min_ras_promoted(promoted)
   );
-
-  // The failover ports are not on every sch_min yet, and their tests fail without them
-`ifndef MIN_FAILOVER_PORTS
-  assign failover_yield = 1'b0;
-`endif
 
   sch_mem u_mem (
       .clk(clk),
@@ -3134,12 +3127,6 @@ module tb_sch_min;
     if (rst_n && $isunknown(failover_yield)) fail("failover yield unknown");
   end
 
-  task automatic failover_ports();
-`ifndef MIN_FAILOVER_PORTS
-    fail("this sch_min has no failover ports");
-`endif
-  endtask
-
   // Agent 7's victim keeps Handover from retiring for a while, and nothing may answer it meanwhile
   task automatic handover_behind_victim();
     op_grant(line_c, 7);
@@ -3157,7 +3144,6 @@ module tb_sch_min;
   endtask
 
   task automatic t_handover_accept();
-    failover_ports();
     failover_busy = 1'b0;
     handover_behind_victim();
     handover_done();
@@ -3167,7 +3153,6 @@ module tb_sch_min;
 
   task automatic t_handover_refuse();
     int start;
-    failover_ports();
     // This slice has the lower id. Credits pile up unsent, so the refusal carries several.
     failover_busy = 1'b1;
     refuse_expected = 1'b1;
@@ -3196,7 +3181,6 @@ module tb_sch_min;
 
   task automatic t_handover_yield();
     int start;
-    failover_ports();
     // This slice has the higher id (straps swapped before reset), so it yields until busy drops
     failover_busy = 1'b1;
     handover_behind_victim();
