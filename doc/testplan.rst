@@ -1382,10 +1382,8 @@ passes a later one, over the cycles between the two. The target is one record
 a cycle, and 2 cycles are allowed over the whole window for the way MirrorAcks
 batch credits at its two ends.
 
-The results below are from ``make test`` (the simulator), with the receiver of
-this tree and with the pipelined ordering engine (four stages, one job a cycle).
-The tests that need the failover ports connect them only when the testbench is
-built with ``MIN_FAILOVER_PORTS`` defined, and fail without it.
+The results below are from ``make test`` in the simulator, and the same tests
+run in Verilator.
 
 .. list-table::
    :header-rows: 1
@@ -1416,8 +1414,8 @@ built with ``MIN_FAILOVER_PORTS`` defined, and fail without it.
        the gate. The owners then evict and the image and some Fills are
        checked.
      - —
-     - fails with the current receiver (448 records in 1,792
-       cycles, 0.25 a cycle); 448 in 448 cycles with the pipelined engine
+     - passes, 448 records in 448 cycles (an engine that took four cycles
+       a record measured 1,792)
    * - ``sch_min/inv_grant_pairs``
      - Inv and Grant of one line back to back, 224 pairs on
        rotating sets (rate over 416 records), then 16 pairs on one set that
@@ -1425,8 +1423,7 @@ built with ``MIN_FAILOVER_PORTS`` defined, and fail without it.
        written on arrival, which needs every entry that the burst wrote to
        name its owner.
      - —
-     - fails with the current receiver (416 records in 1,664
-       cycles); 416 in 416 and 28 in 28 with the pipelined engine
+     - passes, 416 records in 416 cycles and 28 in 28
    * - ``sch_min/same_set_back_to_back``
      - Bursts on one line and on one set. A line passes
        through three owners, with the first owner's InvWB and the second's
@@ -1438,7 +1435,7 @@ built with ``MIN_FAILOVER_PORTS`` defined, and fail without it.
        record behind them (rule 1), the Fill reads the HomeData, and the
        image.
      - —
-     - passes with both
+     - passes
    * - ``sch_min/same_source_takes``
      - Eight OwnerSnoops of agent 12 back to back with
        agent 13's between them, all twelve copies held in the pool before the
@@ -1447,7 +1444,7 @@ built with ``MIN_FAILOVER_PORTS`` defined, and fail without it.
        Fetches arrive back to back. Exactly four reads may be open, and every
        answer must be right.
      - —
-     - passes with both
+     - passes
    * - ``sch_min/wait_sendback``
      - Four records that wait: a HomeWrite without its
        HomeData, an OwnerSnoop whose copy is late, a Fill whose line's owner
@@ -1457,14 +1454,14 @@ built with ``MIN_FAILOVER_PORTS`` defined, and fail without it.
        waiting record. The image then shows the writes in record order, and
        the Fill reads the data of its place in the stream.
      - —
-     - passes with both
+     - passes
    * - ``sch_min/victim_in_grant``
      - Inv and Grant of a line behind three other grants,
        with the owner's victim let go 0 to 23 cycles after the gate, so that
        across the sweep it reaches the engine before, during and after its
        Grant. The victim must be written with no record behind it.
      - —
-     - passes with both
+     - passes
    * - ``sch_min/read_behind_write``
      - Memory takes no AW, so the memory master fills up
        and the receiver's writes wait to be accepted. Then a victim and a
@@ -1472,27 +1469,27 @@ built with ``MIN_FAILOVER_PORTS`` defined, and fail without it.
        a Fill. The port monitor checks the read order above, and no answer may
        come while the writes wait.
      - —
-     - passes with both
+     - passes
    * - ``sch_min/reads_pool_short``
      - Memory takes no writes and victims fill the data
        pool to two free lines, then six Fills and Fetches arrive back to back.
        Every answer must be right and the pool must stay within its 64
        lines.
      - —
-     - passes with both
+     - passes
    * - ``sch_min/stale_drop_burst``
      - Agent 20's victim that matches no record ages out in
        the middle of a burst whose OwnerSnoops take agent 20's other copies.
        One ``DAT_UNEXPECTED`` must be logged, and every other copy
        written.
      - —
-     - passes with both
+     - passes
    * - ``sch_min/stop_then_records``
      - The next period's records arrive right behind the
        MirrorAck of Stop, while the walk still clears entries that name agents
        9 and 10. An Inv and a Fill of those lines must not wait for them.
      - —
-     - passes with both
+     - passes
    * - ``sch_min/reset_engine``
      - Eight resets, 2 to 9 cycles after a burst of Grants,
        OwnerSnoops, Fills, Fetches and a HomeWrite has left the gate with
@@ -1501,7 +1498,7 @@ built with ``MIN_FAILOVER_PORTS`` defined, and fail without it.
        be taken in the first cycle after the walk, and a Fill of a line owned
        before the reset must not wait.
      - —
-     - passes with both
+     - passes
    * - ``sch_min/ecc_same_set``
      - A corrected entry met by a burst on its set (the Fill
        behind must still wait for the victim, and 1 to 5 ``SF_CORRECTED``
@@ -1511,7 +1508,7 @@ built with ``MIN_FAILOVER_PORTS`` defined, and fail without it.
        out). Corrected entries in three rows read by three jobs back to back
        (exactly one event for each row).
      - —
-     - passes with both
+     - passes
    * - ``sch_min/owned_check_bits``
      - A single fault in each check bit and in the parity
        bit of the owned bits is corrected with no event and the row is
@@ -1519,15 +1516,14 @@ built with ``MIN_FAILOVER_PORTS`` defined, and fail without it.
        invalid way leaves that way not owned, so Handover waits for agent
        8.
      - —
-     - passes with the SECDED owned bits; fails without them
-       (no check bits besides parity)
+     - passes
    * - ``sch_min/owned_two_faults``
      - Two faults in the owned bits of a row with no lost
        entry are rebuilt with no event. Two faults in the read that loses an
        invalid way leave no lost way owned, so Handover waits for agent
        8.
      - —
-     - passes with the SECDED owned bits; fails without them
+     - passes
    * - ``sch_min/owned_double_lost_owner``
      - The first case that "Shadow directory
        errors" leaves uncovered: an owned entry lost in the same read as two
@@ -1535,14 +1531,14 @@ built with ``MIN_FAILOVER_PORTS`` defined, and fail without it.
        cycles, only ``SF_UNCORRECTABLE`` may be logged, and a reset ends
        it.
      - —
-     - passes with both
+     - passes
    * - ``sch_min/random_bursts``
      - 80 bursts of random grants, evictions, downgrades,
        HomeWrites, Fills and Fetches on 24 lines of 8 sets by 10 agents, with
        crossing and poisoned copies, the copies either all in before the
        burst or arriving beside it.
      - —
-     - passes with both (two seeds, and 70 more with the pipelined engine)
+     - passes (two seeds here, and 70 more seeds were run once)
    * - ``sch_min/sendback_early_victim``
      - A Fetch, two grants and a downgrade of one line,
        with the first owner's crossing victim and the second owner's DgdWB in
@@ -1550,44 +1546,42 @@ built with ``MIN_FAILOVER_PORTS`` defined, and fail without it.
        the gate, and mixed with a HomeWrite, a Fill and another owner's victim
        as in ``sch_min/random_short``.
      - —
-     - passes with both
+     - passes
    * - ``sch_min/victim_check_same_set``
      - A victim of a line granted long ago, clean or dirty, let go 0 to 23
        cycles after the gate while a Fetch, grants, an OwnerSnoop and a
        HomeWrite of another line of its set pass through the engine. It must
        be taken, and written when dirty, with no record of its own.
      - —
-     - passes with both
+     - passes
    * - ``sch_min/random_4``
      - The random test with seed 520 (600 operations).
      - —
-     - passes with the current receiver; in the simulator the pipelined
-       engine leaves agent 10's clean VictimWB of a line it was granted held
-       in the pool after every record has retired
+     - fails in the simulator (known issue): agent 10's clean VictimWB of a
+       line it was granted stays held in the pool after every record has
+       retired
    * - ``sch_min/random_short``
      - The random test with seed 101 cut to its first 7 operations (12
        records): a grant, a HomeWrite with early HomeData, a Fetch, two
        grants of the Fetch's line whose first owner's VictimWB crosses its
        OwnerSnoop, a Fill and a downgrade.
      - —
-     - passes with the current receiver; in the simulator the pipelined
-       engine stops after 7 records (the OwnerSnoop of agent 5 never retires).
-       Verilator draws other traffic from the same seed, and it passes there.
+     - fails in the simulator (known issue): the stream stops after 7
+       records, as the OwnerSnoop of agent 5 never retires. Verilator draws
+       other traffic from the same seed, and it passes there.
    * - ``sch_min/handover_accept``
      - Failover busy clear: Handover waits for agent 7's
        victim, no yield and no refusal, then promotion and a MirrorAck that
        counts it.
      - —
-     - needs the failover ports
-       (``MIN_FAILOVER_PORTS``); passes with the pipelined engine
+     - passes
    * - ``sch_min/handover_refuse``
      - Failover busy and this slice's id lower. Once agent
        7's victim is in, exactly one HandoverRefused, whose credits bring the
        count to the Handover, no promotion and no yield. Records from the next
        sequence number are then taken and answered.
      - —
-     - needs the failover ports; passes
-       with the pipelined engine
+     - passes
    * - ``sch_min/handover_yield``
      - Failover busy and this slice's id higher (straps
        swapped). No yield while Handover waits for agent 7's victim, then
@@ -1595,7 +1589,7 @@ built with ``MIN_FAILOVER_PORTS`` defined, and fail without it.
        When busy drops, promotion and the MirrorAck follow and yield
        clears.
      - —
-     - needs the failover ports; passes with the pipelined engine
+     - passes
 
 Formal proofs
 =============
