@@ -1559,7 +1559,8 @@ run in Verilator.
      - —
      - fails in the simulator (known issue): agent 10's clean VictimWB of a
        line it was granted stays held in the pool after every record has
-       retired
+       retired. It passes in Verilator, which draws other traffic from the
+       same seed.
    * - ``sch_min/random_short``
      - The random test with seed 101 cut to its first 7 operations (12
        records): a grant, a HomeWrite with early HomeData, a Fetch, two
