@@ -1550,8 +1550,10 @@ run in Verilator.
    * - ``sch_min/victim_check_same_set``
      - A victim of a line granted long ago, clean or dirty, let go 0 to 23
        cycles after the gate while a Fetch, grants, an OwnerSnoop and a
-       HomeWrite of another line of its set pass through the engine. It must
-       be taken, and written when dirty, with no record of its own.
+       HomeWrite of another line of its set pass through the engine, the
+       second time round with every read slot taken so that the Fetch waits
+       and sends the jobs behind it back. The victim must be taken, and
+       written when dirty, with no record of its own.
      - —
      - passes
    * - ``sch_min/random_4``

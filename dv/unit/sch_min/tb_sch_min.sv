@@ -2944,18 +2944,28 @@ module tb_sch_min;
     line_t line;
     line_t other;
     engine_defaults();
-    for (int offset = 0; offset < 24 && !failed; offset++) begin
-      line = line_at(offset, 0);
-      other = line_at(offset, 1);
+    for (int round = 0; round < 48 && !failed; round++) begin
+      int offset;
+      offset = round % 24;
+      line = line_at(offset, 3 * (round / 24));
+      other = line_at(offset, 3 * (round / 24) + 1);
       void'(way(line));
       void'(way(other));
       op_grant(line, 10, offset % 2 == 0);
       quiesce();
+      // In the second half every read slot is taken, so the Fetch waits and sends the jobs
+      // behind it back while the victim check is in the engine
+      if (round >= 24) begin
+        rd_lat_min = 150;
+        rd_lat_max = 150;
+        for (int k = 0; k < MIN_READS; k++) op_read(line_at(40 + k, round), 1'b1);
+        while (rd_open < MIN_READS && !failed) step();
+      end
       gate_close();
       op_read(other, 1'b0);
       rec(REC_INV, other);
       rec_grant(other, 5);
-      op_home_write(line_at(offset, 2));
+      op_home_write(line_at(offset, 3 * (round / 24) + 2));
       rec(REC_INV, other);
       rec_owner_snoop(other, DAT_INV_WB);
       rec_grant(other, 6);
@@ -2970,6 +2980,8 @@ module tb_sch_min;
         fail($sformatf("victim let go %0d cycles after the gate not written", offset));
       if (held_count() != 0) fail($sformatf("victim let go %0d cycles after the gate still held", offset));
       op_evict(other);
+      rd_lat_min = 20;
+      rd_lat_max = 40;
     end
   endtask
 
