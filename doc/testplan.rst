@@ -1563,6 +1563,14 @@ run in Verilator.
        line it was granted stays held in the pool after every record has
        retired. It passes in Verilator, which draws other traffic from the
        same seed.
+   * - ``sch_min/replay_early_victim``
+     - The opening of ``sch_min/random_short`` cut down and replayed cycle by
+       cycle: HomeData of one line and agent 5's VictimWB of another, then
+       the HomeWrite, and Inv, Grant to agent 5, OwnerSnoop of agent 5, Inv
+       and Grant to agent 7 of the second line, one a cycle.
+     - —
+     - fails (known issue): the OwnerSnoop of agent 5 never retires, although
+       agent 5's victim is written
    * - ``sch_min/random_short``
      - The random test with seed 101 cut to its first 7 operations (12
        records): a grant, a HomeWrite with early HomeData, a Fetch, two

@@ -922,6 +922,10 @@ module tb_sch_min;
                  rsp_flit[RSP_CREDITS_LSB+:SEQ_W]);
       if (min_wr_valid && mem_wr_ready) $display("[%0d] write line %h", cyc, min_wr_line);
       if (min_rd_valid && mem_rd_ready) $display("[%0d] read line %h", cyc, min_rd_line);
+      if (rd_done) $display("[%0d] read done", cyc);
+      if (wr_done) $display("[%0d] write done", cyc);
+      if (dout_valid && dout_ready) $display("[%0d] answer xid %0d beat %0d", cyc, dout_flit[DAT_XID_LSB+:XID_W],
+                                             dout_flit[DAT_BEAT_LSB]);
     end
   end
 
@@ -2985,6 +2989,39 @@ module tb_sch_min;
     end
   endtask
 
+  // The opening of random seed 101, cut down and replayed cycle by cycle. HomeData of one line and
+  // agent 5's VictimWB of another come first, then the HomeWrite and two grants of the second
+  // line, the first owner's victim crossing its OwnerSnoop. Each record or copy flit is let go at
+  // its offset below.
+  task automatic t_replay_early_victim();
+    int rec_at[$] = '{4, 7, 8, 9, 10, 13};
+    int flit_src[$] = '{HOME_SRC, HOME_SRC, 5, -1, 5};
+    line_t home_line = 46'h0000_1234_0006;
+    line_t line = 46'h0000_1234_004a;
+    rec_gap_pct = 0;
+    dat_gap_pct = 0;
+    rsp_ready_pct = 100;
+    rec_hold = 1'b1;
+    for (int k = 0; k < SRCS; k++) src_hold[k] = 1'b1;
+    op_home_write(home_line, 1'b1);
+    op_grant(line, 5);
+    cross_pct = 100;
+    op_grant(line, 7);
+    cross_pct = 0;
+    for (int t = 0; t < 16; t++) begin
+      @(negedge clk);
+      rec_hold = 1'b1;
+      foreach (rec_at[k]) if (rec_at[k] == t) rec_hold = 1'b0;
+      for (int k = 0; k < SRCS; k++) src_hold[k] = 1'b1;
+      if (t < flit_src.size() && flit_src[t] >= 0) src_hold[flit_src[t]] = 1'b0;
+    end
+    rec_hold = 1'b0;
+    for (int k = 0; k < SRCS; k++) src_hold[k] = 1'b0;
+    quiesce(20000);
+    op_evict(line);
+    op_read(line, 1'b1);
+  endtask
+
   // Agent 20's unmatched victim ages out in the middle of a burst in which OwnerSnoops take agent
   // 20's other copies from the same source list
   task automatic t_stale_drop_burst();
@@ -3303,6 +3340,7 @@ module tb_sch_min;
       "read_behind_write": t_read_behind_write();
       "reset_engine": t_reset_engine();
       "random_bursts": t_random_bursts();
+      "replay_early_victim": t_replay_early_victim();
       "victim_check_same_set": t_victim_check_same_set();
       "reads_pool_short": t_reads_pool_short();
       "stop_then_records": t_stop_then_records();
