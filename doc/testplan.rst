@@ -1382,8 +1382,9 @@ passes a later one, over the cycles between the two. The target is one record
 a cycle, and 2 cycles are allowed over the whole window for the way MirrorAcks
 batch credits at its two ends.
 
-The results below are from ``make test`` in the simulator, and the same tests
-run in Verilator.
+The results below are from the runner of ``make test``, run for this unit
+alone (``scripts/run_tests.py --unit sch_min --no-top``), in the simulator and
+in Verilator.
 
 .. list-table::
    :header-rows: 1
