@@ -2992,34 +2992,40 @@ module tb_sch_min;
   // The opening of random seed 101, cut down and replayed cycle by cycle. HomeData of one line and
   // agent 5's VictimWB of another come first, then the HomeWrite and two grants of the second
   // line, the first owner's victim crossing its OwnerSnoop. Each record or copy flit is let go at
-  // its offset below.
+  // its offset below, and the records are shifted by up to three cycles against the copies,
+  // because the simulators do not start the replay in the same phase.
   task automatic t_replay_early_victim();
     int rec_at[$] = '{4, 7, 8, 9, 10, 13};
     int flit_src[$] = '{HOME_SRC, HOME_SRC, 5, -1, 5};
-    line_t home_line = 46'h0000_1234_0006;
-    line_t line = 46'h0000_1234_004a;
+    line_t home_line;
+    line_t line;
     rec_gap_pct = 0;
     dat_gap_pct = 0;
     rsp_ready_pct = 100;
-    rec_hold = 1'b1;
-    for (int k = 0; k < SRCS; k++) src_hold[k] = 1'b1;
-    op_home_write(home_line, 1'b1);
-    op_grant(line, 5);
-    cross_pct = 100;
-    op_grant(line, 7);
-    cross_pct = 0;
-    for (int t = 0; t < 16; t++) begin
-      @(negedge clk);
+    for (int shift = -1; shift <= 2 && !failed; shift++) begin
+      home_line = 46'h0000_1234_0006 + line_t'(shift + 1) * SF_SETS;
+      line = 46'h0000_1234_004a + line_t'(shift + 1) * SF_SETS;
       rec_hold = 1'b1;
-      foreach (rec_at[k]) if (rec_at[k] == t) rec_hold = 1'b0;
       for (int k = 0; k < SRCS; k++) src_hold[k] = 1'b1;
-      if (t < flit_src.size() && flit_src[t] >= 0) src_hold[flit_src[t]] = 1'b0;
+      op_home_write(home_line, 1'b1);
+      op_grant(line, 5);
+      cross_pct = 100;
+      op_grant(line, 7);
+      cross_pct = 0;
+      for (int t = 0; t < 20; t++) begin
+        @(negedge clk);
+        rec_hold = 1'b1;
+        foreach (rec_at[k]) if (rec_at[k] + shift == t) rec_hold = 1'b0;
+        for (int k = 0; k < SRCS; k++) src_hold[k] = 1'b1;
+        if (t < flit_src.size() && flit_src[t] >= 0) src_hold[flit_src[t]] = 1'b0;
+      end
+      rec_hold = 1'b0;
+      for (int k = 0; k < SRCS; k++) src_hold[k] = 1'b0;
+      quiesce(20000);
+      op_evict(line);
+      op_read(line, 1'b1);
+      quiesce();
     end
-    rec_hold = 1'b0;
-    for (int k = 0; k < SRCS; k++) src_hold[k] = 1'b0;
-    quiesce(20000);
-    op_evict(line);
-    op_read(line, 1'b1);
   endtask
 
   // Agent 20's unmatched victim ages out in the middle of a burst in which OwnerSnoops take agent
