@@ -1562,25 +1562,27 @@ in Verilator.
      - —
      - fails in the simulator (known issue): agent 10's clean VictimWB of a
        line it was granted stays held in the pool after every record has
-       retired. It passes in Verilator, which draws other traffic from the
-       same seed.
+       retired, also in two-state runs. It passes in Verilator, which draws
+       other traffic from the same seed.
    * - ``sch_min/replay_early_victim``
      - The opening of ``sch_min/random_short`` cut down and replayed cycle by
        cycle: HomeData of one line and agent 5's VictimWB of another, then
        the HomeWrite, and Inv, Grant to agent 5, OwnerSnoop of agent 5, Inv
-       and Grant to agent 7 of the second line, one a cycle.
+       and Grant to agent 7 of the second line, one a cycle. The records are
+       shifted by -1 to 2 cycles against the copies.
      - —
-     - fails (known issue): the OwnerSnoop of agent 5 never retires, although
-       agent 5's victim is written
+     - fails in the simulator's four-state run (known issue): the OwnerSnoop
+       of agent 5 never retires, although agent 5's victim is written. Passes
+       in two-state runs and in Verilator.
    * - ``sch_min/random_short``
      - The random test with seed 101 cut to its first 7 operations (12
        records): a grant, a HomeWrite with early HomeData, a Fetch, two
        grants of the Fetch's line whose first owner's VictimWB crosses its
        OwnerSnoop, a Fill and a downgrade.
      - —
-     - fails in the simulator (known issue): the stream stops after 7
-       records, as the OwnerSnoop of agent 5 never retires. Verilator draws
-       other traffic from the same seed, and it passes there.
+     - fails in the simulator (known issue), as ``replay_early_victim``.
+       Verilator draws other traffic from the same seed, and it passes
+       there.
    * - ``sch_min/handover_accept``
      - Failover busy clear: Handover waits for agent 7's
        victim, no yield and no refusal, then promotion and a MirrorAck that
