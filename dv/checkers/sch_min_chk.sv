@@ -493,7 +493,10 @@ module sch_min_engine_chk (
     last_take_idx_q,
     ecc_block,
     owned_q,
-    lost_q
+    lost_q,
+    retry,
+    rec_step,
+    pool_chk_again
 );
   `include "sch_params.vh"
   `include "sch_msg.vh"
@@ -535,6 +538,9 @@ module sch_min_engine_chk (
   input ecc_block;
   input [OWNED_W-1:0] owned_q;
   input [OWNED_W-1:0] lost_q;
+  input retry;
+  input rec_step;
+  input pool_chk_again;
 
   // Every row a job acts on is the last one written to its set, whether it came from the RAM or
   // was forwarded from the jobs ahead. The walk leaves every row empty. Rows read with an error
@@ -556,6 +562,15 @@ module sch_min_engine_chk (
   a_row_forwarded :
   assert property (@(posedge clk) disable iff (!rst_n)
       valid_s3 && row_clean |-> row_s3 == model_row[set_s3] && lost_s3 == model_lost[set_s3]);
+
+  // Fields a job does not use may be unknown, but nothing it decides may be
+  a_stages_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({valid_s1, valid_s2, valid_s3}));
+  a_decision_known :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      valid_s3 |-> !$isunknown(
+      {retry, pool_take, shd_wr_valid, rec_step, rec_sendback, pool_chk_again}
+  ));
 
   // A shadow row holds a line in one way at most
   a_hit_onehot : assert property (@(posedge clk) disable iff (!rst_n) valid_s3 |-> $onehot0(hit_vec));

@@ -487,8 +487,10 @@ module sch_min_engine (
   reg last_take_q;
   reg [MIN_DESC_W-1:0] last_take_idx_q;
   reg [LINE_ADDR_W-1:0] last_take_line_q;
+  // Only a HomeWrite acts on the HomeData search. Other jobs search with whatever XID field they
+  // carry, and a victim check carries none, so their answer is left out here.
   wire took_found = last_take_q && ((own_found && (own_idx == last_take_idx_q)) ||
-      (home_found && (home_idx == last_take_idx_q)));
+      (is_hw && home_found && (home_idx == last_take_idx_q)));
   wire key_moved = (key_src != key_src_s3) || (key_line != key_line_s3);
 
   // A row error is written back and logged once; while the last event is still pending the job
