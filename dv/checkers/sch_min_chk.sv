@@ -305,7 +305,9 @@ module sch_min_pool_chk (
     ing_min_dat_valid,
     ing_min_dat_flit,
     dat_sink,
-    eng_pool_promoted
+    eng_pool_promoted,
+    eng_pool_chk_take,
+    pool_eng_chk_idx
 );
   `include "sch_params.vh"
   `include "sch_msg.vh"
@@ -345,6 +347,8 @@ module sch_min_pool_chk (
   input [DAT_W-1:0] ing_min_dat_flit;
   input dat_sink;
   input eng_pool_promoted;
+  input eng_pool_chk_take;
+  input [MIN_DESC_W-1:0] pool_eng_chk_idx;
 
   wire [MIN_DESC-1:0] list_vec = fill_q | held_q | waitq_q | writing_q;
 
@@ -411,6 +415,9 @@ module sch_min_pool_chk (
   a_take_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       eng_pool_take |-> held_q[eng_pool_take_idx]);
+  a_check_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      eng_pool_chk_take |-> held_q[pool_eng_chk_idx]);
   a_read_release :
   assert property (@(posedge clk) disable iff (!rst_n)
       eng_pool_rd_free |-> reading_q[eng_pool_rd_free_idx]);

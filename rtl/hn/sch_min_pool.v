@@ -385,11 +385,16 @@ module sch_min_pool (
     end
   end
 
+  // A pick that is taken or dropped in this cycle is not offered. A new copy can get its line in
+  // the next cycle, and the start of the stale check would then clear that copy's check bit.
+  wire pick_leaves = (eng_pool_take && (eng_pool_take_idx == chk_pick)) ||
+      (drop_go && (drop_idx == chk_pick));
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pool_eng_chk_valid <= 1'b0;
     end else begin
-      pool_eng_chk_valid <= |chk_vec && !eng_pool_chk_take;
+      pool_eng_chk_valid <= |chk_vec && !eng_pool_chk_take && !pick_leaves;
     end
   end
 
