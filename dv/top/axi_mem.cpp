@@ -53,6 +53,8 @@ AxiMem::Drive AxiMem::drive(bool in_reset) {
     out.arready = out.arready && stall_ready(ar_waiting);
     out.awready = out.awready && stall_ready(aw_waiting);
   }
+  // The address is known only from the cycle after valid rises, so a held write waits at least that long
+  if (hold_mirror_writes) out.awready = out.awready && aw_waiting.seen && !aw_waiting.mirror;
 
   // A beat stays on the bus until taken
   if (current_read < 0 && !hold_reads) {
@@ -190,6 +192,7 @@ void AxiMem::commit(const Sample& in, const Drive& driven) {
     writes_open_per_line[line]++;
     writes_open++;
     if (writes_open > MEM_WRITES) tb_fail("more than 16 memory writes open");
+    if (on_aw) on_aw(line, tb_cycle);
   }
   if (in.wvalid && driven.wready) {
     u32 strb = in.wstrb;
@@ -231,5 +234,6 @@ void AxiMem::commit(const Sample& in, const Drive& driven) {
     auto count = writes_open_per_line.find(done.line);
     if (--count->second == 0) writes_open_per_line.erase(count);
     writes_open--;
+    if (on_b) on_b(done.line, tb_cycle);
   }
 }

@@ -55,6 +55,8 @@ class AxiMem {
   int poison_rate;
   bool hold_reads = false;
   int mirror_stall = 0;  // cycles a mirror-region AR or AW waits for ready
+  // Mirror-region writes wait at AW for as long as this is set
+  bool hold_mirror_writes = false;
 
   u64 reads = 0, writes = 0;
   std::function<void(u64 axi_line, u64 cycle)> on_ar;
@@ -63,6 +65,8 @@ class AxiMem {
   std::function<void(u64 axi_line, bool poisoned, u64 cycle)> on_write;
   // Strobes of both beats of a line write, when its data is taken
   std::function<void(u64 axi_line, u32 strobe0, u32 strobe1)> on_write_strobes;
+  std::function<void(u64 axi_line, u64 cycle)> on_aw;
+  std::function<void(u64 axi_line, u64 cycle)> on_b;
   bool write_open(u64 axi_line) const { return writes_open_per_line.count(axi_line) != 0; }
 
  private:

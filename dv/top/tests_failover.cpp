@@ -711,6 +711,94 @@ void test_failover_poison(Env& env) {
   env.cov.require("mirror.recovery_data");
 }
 
+// A poisoned home read open when the drain starts, of a line whose last owner's
+// victim copy reaches the mirror only after the Fetch, with mirror writes held at
+// AW. The recovery must carry the victim's data, and so must the new home.
+void test_failover_poison_victim_pool(Env& env) {
+  require_mirror_build(env);
+  int home = env.cfg.get_int("failover_slice", 0);
+  FailoverWatch watch(env, home);
+  if (tb_failed()) return;
+  int partner = 1 - home;
+  const int owner = 4, requester = 9, later = 12;
+  u64 hold = (u64)env.cfg.get_int("aw_hold", 400);
+
+  u64 line = fresh_line(env, home);
+  issue(env, owner, OP_STORE, line, 32, 0x1919191919191919ULL);
+  wait_agent(env, owner);
+  env.run(300);
+  LineData victim = env.ref.golden(line);
+
+  // Mirror-side memory events of the line
+  u64 aw = 0, b = 0, ar = 0;
+  bool ar_before_b = false;
+  AxiMem& mirror_memory = *env.mem[partner];
+  mirror_memory.on_aw = [&](u64 axi_line, u64 cycle) {
+    if (axi_line == mirror_line(line) && !aw) aw = cycle;
+  };
+  mirror_memory.on_b = [&](u64 axi_line, u64 cycle) {
+    if (axi_line == mirror_line(line) && !b) b = cycle;
+  };
+  mirror_memory.on_ar = [&](u64 axi_line, u64 cycle) {
+    if (axi_line != mirror_line(line) || ar) return;
+    ar = cycle;
+    ar_before_b = !b;
+  };
+  bool fetch_in = false;
+  env.on_slice_in = [&](int s, int channel, const Flit& flit) {
+    watch.in(s, channel, flit);
+    if (s == partner && channel == CH_SNP && flit.get(SNP_OPC_LSB, SNP_OPC_W) == (u64)REC_FETCH &&
+        (flit.get(SNP_ADDR_LSB, ADDR_W) >> LINE_OFS_W) == line)
+      fetch_in = true;
+  };
+
+  // Victim copy held on its way to the mirror, then a slow poisoned read
+  mirror_memory.hold_mirror_writes = true;
+  env.fabric.hold(owner, node_of(partner), CH_DAT, true);
+  issue(env, owner, OP_EVICT, line);
+  env.run(200);
+  env.mem[home]->latency = env.cfg.get_int("slow_latency", 600);
+  env.mem[home]->poison_next_read(line, 2);
+  issue(env, requester, OP_LOAD, line, 32);
+  env.run(100);
+  start_failover(env, watch);
+  env.mem[home]->latency = env.cfg.mem_latency;
+
+  if (!env.wait_until([&] { return fetch_in; }, 3000, "the Fetch record at the mirror")) return;
+  env.run(100);
+  expect(!env.agents[(size_t)requester]->idle(), "RecoveryData sent before the victim copy reached the mirror");
+  env.fabric.hold(owner, node_of(partner), CH_DAT, false);
+  env.run(hold);
+  expect(!ar, "mirror read of the line issued while the victim's write waited at AW");
+  expect(!env.agents[(size_t)requester]->idle(), "the read was granted while the victim's mirror write waited at AW");
+  mirror_memory.hold_mirror_writes = false;
+  wait_agent(env, requester);
+  if (tb_failed()) return;
+  printf("failover drain: mirror AW at %llu, B at %llu, mirror AR at %llu\n", (unsigned long long)aw,
+         (unsigned long long)b, (unsigned long long)ar);
+  expect(aw && b && ar, "no mirror write or no mirror read of the line");
+  expect(!ar_before_b, "mirror read of the line issued before the B of the victim's write");
+  expect(!env.agents[(size_t)requester]->line_poison(line, 0) && !env.agents[(size_t)requester]->line_poison(line, 1),
+         "the read in the drain was granted with poison");
+  LineData home_copy;
+  bool home_poison[2];
+  env.mem[home]->read_line(line, home_copy, home_poison);
+  expect(home_copy == victim && !home_poison[0] && !home_poison[1],
+         "the old home's copy does not hold the victim's data after the recovery");
+
+  // The handover checks the new home's image of every line, then a read there
+  wait_handover(env, watch, 50000);
+  if (tb_failed()) return;
+  issue(env, later, OP_LOAD, line, 32);
+  wait_agent(env, later);
+  expect(env.agents[(size_t)later]->mapped_home(home) == partner, "the later read did not move to the new home");
+  mirror_memory.on_aw = nullptr;
+  mirror_memory.on_b = nullptr;
+  mirror_memory.on_ar = nullptr;
+  watch.extra_out = nullptr;
+  env.cov.require("mirror.recovery_data");
+}
+
 // ERR_THRESHOLD starts the failover when one memory error counter reaches it
 void test_failover_threshold(Env& env) {
   require_mirror_build(env);
@@ -1063,6 +1151,7 @@ const std::map<std::string, std::function<void(Env&)>>& failover_tests() {
       {"failover_mid_traffic", test_failover_mid_traffic},
       {"failover_retry_list", test_failover_retry_list},
       {"failover_poison", test_failover_poison},
+      {"failover_poison_victim_pool", test_failover_poison_victim_pool},
       {"failover_threshold", test_failover_threshold},
       {"failover_abort_partner_reset", test_failover_abort_partner_reset},
       {"failover_home_reset", test_failover_home_reset},

@@ -304,6 +304,63 @@ void test_throughput_mirror(Env& env) {
   expect(rate >= 0.45, "throughput " + std::to_string(rate) + " lines per cycle is below 0.45");
 }
 
+// Store misses from 32 agents to fresh lines of slice 0, with a share of loads so
+// that full agent sets drop Shared lines by CleanEvict as well as dirty victims.
+// No rate is required of it, so only the data and the completion are checked.
+void test_throughput_store(Env& env) {
+  env.cfg.store_rate = env.cfg.get_int("store_share", 85);
+  env.cfg.io_rate = 0;
+  env.cfg.evict_rate = 0;
+  u64 store_grants = 0, load_grants = 0, victims = 0, clean_evicts = 0, records = 0;
+  bool counting = false;
+  env.on_slice_out = [&](int slice, int channel, const Flit& flit) {
+    if (!counting || slice != 0) return;
+    if (channel == CH_SNP && flit.get(SNP_OPC_LSB, SNP_OPC_W) >= (u64)REC_INV) records++;
+    if (channel != CH_DAT || flit.bit(DAT_BEAT_LSB)) return;
+    int opcode = (int)flit.get(DAT_OPC_LSB, DAT_OPC_W);
+    if (opcode == DAT_OWN_ACK) store_grants++;
+    if (opcode == DAT_DATA_ACK) load_grants++;
+  };
+  env.on_slice_in = [&](int slice, int channel, const Flit& flit) {
+    if (!counting || slice != 0) return;
+    if (channel == CH_REQ && flit.get(REQ_OPC_LSB, REQ_OPC_W) == (u64)REQ_CLEAN_EVICT) clean_evicts++;
+    if (channel == CH_DAT && !flit.bit(DAT_BEAT_LSB) && flit.get(DAT_OPC_LSB, DAT_OPC_W) == (u64)DAT_VICTIM_WB) victims++;
+  };
+  for (auto& agent : env.agents) {
+    agent->fresh_line = [&env] { return env.random_line(0); };
+    agent->ops_left = 1 << 30;
+    agent->generating = true;
+  }
+
+  u64 warmup = (u64)env.cfg.get_int("warmup", 3000);
+  u64 window = (u64)env.cfg.get_int("window", 10000);
+  env.run(warmup);
+  counting = true;
+  env.run(window);
+  counting = false;
+  for (auto& agent : env.agents) {
+    agent->generating = false;
+    agent->fresh_line = nullptr;
+  }
+  env.on_slice_out = nullptr;
+  env.on_slice_in = nullptr;
+
+  double store_rate = (double)store_grants / (double)window;
+  double all_rate = (double)(store_grants + load_grants) / (double)window;
+  printf("measured: %.3f store-miss lines per cycle (%.3f lines per cycle with the loads) on the data port of slice 0, "
+         "mirroring %s, no target\n",
+         store_rate, all_rate, env.mirror_active[0] ? "on" : "off");
+  printf("window of %llu cycles: %llu OwnAck, %llu DataAck, %llu VictimWB, %llu CleanEvict, %llu records\n",
+         (unsigned long long)window, (unsigned long long)store_grants, (unsigned long long)load_grants,
+         (unsigned long long)victims, (unsigned long long)clean_evicts, (unsigned long long)records);
+
+  // Traffic of the kind named, before the drain checks every value and image
+  expect(store_grants > 0, "no store miss was granted in the measured window");
+  expect(victims > 0, "no dirty victim reached the home in the measured window");
+  expect(clean_evicts > 0, "no CleanEvict reached the home in the measured window");
+  expect(env.mirror_active[0] == (records > 0), "records in the window do not match the mirroring mode");
+}
+
 // ---------------------------------------------------------------- atomics
 
 const u64 SIGN = 0x8000000000000000ULL;
@@ -874,6 +931,7 @@ void add_feature_tests(std::map<std::string, std::function<void(Env&)>>& table) 
   table["hot_full_load"] = test_hot_full_load;
   table["retry_wait_bound"] = test_retry_wait_bound;
   table["throughput_mirror"] = test_throughput_mirror;
+  table["throughput_store"] = test_throughput_store;
   table["amo_ops"] = [](Env& env) { test_amo_ops(env, false); };
   table["amo_minmax"] = [](Env& env) { test_amo_ops(env, true); };
   table["amo_contend"] = test_amo_contend;

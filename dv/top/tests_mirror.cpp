@@ -888,6 +888,114 @@ void test_evict_owned_way_reuse(Env& env) {
   env.cov.require("mirror.rec.owner_snoop");
 }
 
+// Mirror-side memory events of one line, for a read that must not pass a write
+struct MirrorWriteProbe {
+  Env& env;
+  u64 line = 0;
+  u64 aw = 0, b = 0, ar = 0;
+  bool ar_before_b = false;
+
+  explicit MirrorWriteProbe(Env& environment) : env(environment) {
+    AxiMem& memory = *env.mem[MIRROR];
+    memory.on_aw = [this](u64 axi_line, u64 cycle) {
+      if (axi_line == mirror_line(line) && !aw) aw = cycle;
+    };
+    memory.on_b = [this](u64 axi_line, u64 cycle) {
+      if (axi_line == mirror_line(line) && !b) b = cycle;
+    };
+    memory.on_ar = [this](u64 axi_line, u64 cycle) {
+      if (axi_line != mirror_line(line) || ar) return;
+      ar = cycle;
+      ar_before_b = !b;
+    };
+  }
+  ~MirrorWriteProbe() {
+    env.mem[MIRROR]->on_aw = nullptr;
+    env.mem[MIRROR]->on_b = nullptr;
+    env.mem[MIRROR]->on_ar = nullptr;
+    env.mem[MIRROR]->hold_mirror_writes = false;
+  }
+  void arm(u64 target) {
+    line = target;
+    aw = b = ar = 0;
+    ar_before_b = false;
+  }
+};
+
+// A poisoned home read of a line whose last owner's victim is in the mirror's
+// pool while mirror writes wait at AW. In the first round the victim copy is
+// held in the fabric until the Fetch has reached the mirror, so the Fetch takes
+// it. In the second the copy arrives first and is written on arrival.
+void test_poison_victim_pool(Env& env) {
+  int mirror = slice_node(MIRROR);
+  const int owner = 3;
+  StreamLog log;
+  log.attach(env);
+  MirrorWriteProbe probe(env);
+  u64 hold = (u64)env.cfg.get_int("aw_hold", 400);
+
+  for (int round = 0; round < 2 && !tb_failed(); ++round) {
+    int requester = 7 + round;
+    bool copy_late = round == 0;
+    std::string what = copy_late ? "victim copy taken by the Fetch" : "victim copy written on arrival";
+    u64 line = env.random_line(HOME);
+    issue(env, owner, OP_STORE, line, 24, value_of(owner, 19 + round));
+    settle(env);
+    LineData before = env.ref.golden(line);
+    LineData mirror_before;
+    bool mirror_poison[2];
+    env.mem[MIRROR]->read_line(mirror_line(line), mirror_before, mirror_poison);
+    expect(mirror_before != before, what + ": the mirror copy already holds the victim's data");
+
+    // Victim out, home copy current, mirror copy stale
+    probe.arm(line);
+    env.mem[MIRROR]->hold_mirror_writes = true;
+    if (copy_late) env.fabric.hold(owner, mirror, CH_DAT, true);
+    issue(env, owner, OP_EVICT, line);
+    env.run(200);
+    expect(!probe.aw, what + ": the mirror write of the victim passed AW while held");
+
+    size_t received = log.received.size();
+    env.mem[HOME]->poison_next_read(line, 1 + round);
+    issue(env, requester, OP_LOAD, line, 24);
+    auto fetch_in = [&] {
+      for (size_t i = received; i < log.received.size(); ++i)
+        if (log.received[i].opcode == REC_FETCH && log.received[i].line == line) return true;
+      return false;
+    };
+    if (!wait_for(env, fetch_in, 3000)) {
+      tb_fail(what + ": no Fetch record reached the mirror after the poisoned home read");
+      return;
+    }
+    if (copy_late) {
+      env.run(100);
+      expect(!agent(env, requester).idle(), what + ": RecoveryData sent before the victim copy reached the mirror");
+      env.fabric.hold(owner, mirror, CH_DAT, false);
+    }
+    env.run(hold);
+    expect(!probe.ar, what + ": mirror read of the line issued while the victim's write waited at AW");
+    expect(!agent(env, requester).idle(), what + ": the read was granted while the victim's mirror write waited at AW");
+    env.mem[MIRROR]->hold_mirror_writes = false;
+    finish(env, requester, what + ": recovered read");
+    settle(env);
+    if (tb_failed()) return;
+
+    printf("%s: mirror AW at %llu, B at %llu, mirror AR at %llu\n", what.c_str(), (unsigned long long)probe.aw,
+           (unsigned long long)probe.b, (unsigned long long)probe.ar);
+    expect(probe.aw && probe.b && probe.ar, what + ": no mirror write or no mirror read of the line");
+    expect(!probe.ar_before_b, what + ": mirror read of the line issued before the B of the victim's write");
+    expect(StreamLog::find(log.sent, REC_FETCH, line) >= 0, what + ": no Fetch record");
+    expect(!poisoned(env, requester, line), what + ": the read was granted with poison");
+    LineData home_copy;
+    bool home_poison[2];
+    env.mem[HOME]->read_line(line, home_copy, home_poison);
+    expect(home_copy == before && !home_poison[0] && !home_poison[1],
+           what + ": the home copy does not hold the victim's data after the recovery");
+  }
+  check_mirror_copies(env, "after the recoveries");
+  env.cov.require("mirror.recovery_data");
+}
+
 // 64 poisoned home reads of mirrored lines at once while owners' victims arrive
 void test_recovery_burst(Env& env) {
   int burst = env.cfg.get_int("burst", 64);
@@ -1090,6 +1198,7 @@ const std::map<std::string, std::function<void(Env&)>>& mirror_test_table() {
       {"mirror_fill_fail", test_fill_fail},
       {"mirror_evict_owned_way_reuse", test_evict_owned_way_reuse},
       {"dbuf_poison_recovery_burst", test_recovery_burst},
+      {"mirror_poison_victim_pool", test_poison_victim_pool},
       {"mirror_first_cycle", test_first_cycle},
       {"mirror_latency", test_latency},
       {"mirror_upgrade_delta", test_upgrade_delta},
