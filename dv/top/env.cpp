@@ -31,6 +31,20 @@ Env::Env(const Config& config, VerilatedContext* context)
       // Handover is the last record, so the MirrorAck that empties the window retires it
       if (handover_sent[home] && stream[home].unretired_at_home <= 0 && tb_range_home[home] == home) handover(home);
     }
+    if (channel == CH_RSP && flit.get(RSP_OPC_LSB, RSP_OPC_W) == (u64)RSP_HANDOVER_REFUSED) {
+      // It retires every record still counted, Handover last
+      int home = dst - SLICE_NODE_BASE;
+      int credits = (int)flit.get(RSP_CREDITS_LSB, CREDIT_W);
+      if (!handover_sent[home]) tb_fail("HandoverRefused reached slice " + std::to_string(home) + ", which has no Handover open");
+      if (credits != stream[home].unretired_at_home)
+        tb_fail("HandoverRefused to slice " + std::to_string(home) + " retires " + std::to_string(credits) + " records of " +
+                std::to_string(stream[home].unretired_at_home));
+      stream[home].unretired_at_home -= credits;
+      handover_sent[home] = false;
+      handovers_refused[home]++;
+      tb_trace("slice %d: its Handover was refused", home);
+      if (on_handover_refused) on_handover_refused(home);
+    }
     int txn = channel == CH_REQ ? (int)flit.get(REQ_TXN_LSB, TXN_W)
               : channel == CH_RSP   ? (int)flit.get(RSP_TXN_LSB, TXN_W)
                                     : (int)flit.get(DAT_TXN_LSB, TXN_W);
@@ -198,12 +212,12 @@ static bool reserved_clear(int channel, const Flit& flit, std::string& what) {
       field(RSP_ERR_LSB, RSP_ERR_W);
       field(RSP_NODE_LSB, NODE_W);
     }
-    if (opcode == RSP_MIRROR_ACK || opcode == RSP_FILL_FAIL) {
+    if (opcode == RSP_MIRROR_ACK || opcode == RSP_FILL_FAIL || opcode == RSP_HANDOVER_REFUSED) {
       allowed = Flit();
       field(RSP_OPC_LSB, RSP_OPC_W);
       field(RSP_SRC_LSB, NODE_W);
       field(RSP_TGT_LSB, NODE_W);
-      if (opcode == RSP_MIRROR_ACK) {
+      if (opcode == RSP_MIRROR_ACK || opcode == RSP_HANDOVER_REFUSED) {
         field(RSP_CREDITS_LSB, CREDIT_W);
       } else {
         field(RSP_ADDR_LSB, ADDR_W);
@@ -421,6 +435,12 @@ void Env::observe_mirror(int s, int channel, const Flit& flit) {
       if (credits < 1 || credits > MIRROR_WINDOW) fail("MirrorAck with RSP_CREDITS outside 1 to 32", 0);
       stream[partner].unretired -= credits;
       if (stream[partner].unretired < 0) fail("MirrorAck retires more records than were sent", 0);
+    } else if (opcode == RSP_HANDOVER_REFUSED) {
+      int credits = (int)flit.get(RSP_CREDITS_LSB, CREDIT_W);
+      if ((int)flit.get(RSP_TGT_LSB, NODE_W) != slice_node(partner)) fail("HandoverRefused not addressed to the partner", 0);
+      if (credits < 1 || credits > MIRROR_WINDOW) fail("HandoverRefused with RSP_CREDITS outside 1 to 32", 0);
+      stream[partner].unretired -= credits;
+      if (stream[partner].unretired != 0) fail("HandoverRefused leaves records of the partner unretired", 0);
     } else if (opcode == RSP_FILL_FAIL) {
       cov.hit("mirror.fill_fail");
       int xid = (int)flit.get(RSP_XID_LSB, XID_W);
@@ -622,6 +642,9 @@ void Env::drain_log(int s, u32 status) {
         u64 addr = (u64)(*entry)[1] | ((u64)((*entry)[2] & 0xfffff) << 32);
         ref.on_log_entry(s, (int)((code_word >> ERRLOG_CODE_LSB) & 0x3f), (int)((code_word >> ERRLOG_NODE_LSB) & 0x3f),
                          (int)((code_word >> ERRLOG_ID_LSB) & 0xff), addr);
+        if (on_log_entry)
+          on_log_entry(s, (int)((code_word >> ERRLOG_CODE_LSB) & 0x3f), (int)((code_word >> ERRLOG_NODE_LSB) & 0x3f),
+                       (int)((code_word >> ERRLOG_ID_LSB) & 0xff), addr);
         cov.hit("errlog.entry");
         cov.hit("errlog.code" + std::to_string((code_word >> ERRLOG_CODE_LSB) & 0x3f));
         drain_log(s, status);
@@ -638,7 +661,7 @@ void Env::drain_log(int s, u32 status) {
 
 void Env::setup_registers(int s) {
   write_reg(s, REG_PROGRESS_TIMEOUT, (u32)cfg.progress_timeout);
-  write_reg(s, REG_IRQ_ENABLE, 0xff);
+  write_reg(s, REG_IRQ_ENABLE, (1u << IRQ_W) - 1);
 }
 
 void Env::start(bool check_build) {

@@ -72,6 +72,7 @@ class Env {
   std::function<void(int slice, int channel, const Flit& flit)> on_slice_out;
   std::function<void(int slice, int channel, const Flit& flit)> on_slice_in;
   std::function<void(int slice, u32 irq_status)> on_irq_status;
+  std::function<void(int slice, int code, int node, int id, u64 addr)> on_log_entry;
   u64 dat_grants_out[SLICES_IN_TB] = {};
 
   // Mirroring as the testbench set it, and the record stream of each home
@@ -98,6 +99,9 @@ class Env {
   bool handover_sent[SLICES_IN_TB] = {};
   u64 handover_cycle[SLICES_IN_TB] = {};
   std::function<void(int old_home)> on_handover;
+  // HandoverRefused has reached a slice that sent Handover
+  std::function<void(int slice)> on_handover_refused;
+  int handovers_refused[SLICES_IN_TB] = {};
   bool check_mirrored_bits = true;
   bool check_record_order = true;
   RecordStream stream[SLICES_IN_TB];

@@ -1144,6 +1144,452 @@ void test_failover_random(Env& env) {
   env.cov.require("failover.done");
 }
 
+// ------------------------------------------------------ failover at both slices
+
+// What the ports show when failover is started at both slices: Handovers and
+// their answers, which slice grants lines of which range, the drain rule for
+// requests at each draining slice, and the interrupts
+struct BothWatch {
+  static const u64 START_SLACK = 3;
+  static const u64 GRANT_SLACK = 64;
+
+  Env& env;
+  bool started[SLICES_IN_TB] = {};
+  u64 start_cycle[SLICES_IN_TB] = {};
+  // The drain of a slice ends at its handover, or when it learns that its start was refused
+  u64 drain_end[SLICES_IN_TB] = {~0ULL, ~0ULL};
+  int handover_out[SLICES_IN_TB] = {};
+  u64 handover_out_cycle[SLICES_IN_TB] = {};
+  int handover_in[SLICES_IN_TB] = {};
+  u64 handover_in_cycle[SLICES_IN_TB] = {};
+  int refused_out[SLICES_IN_TB] = {};
+  int refused_in[SLICES_IN_TB] = {};
+  bool handed_over[SLICES_IN_TB] = {};
+  u64 handed_over_cycle[SLICES_IN_TB] = {};
+  // Handover records held in the fabric from the cycle they leave
+  bool hold_handover[SLICES_IN_TB] = {};
+  int irq_count[SLICES_IN_TB][IRQ_W] = {};
+  int stops[SLICES_IN_TB] = {};
+  bool off_pending[SLICES_IN_TB] = {};
+  bool copies_may_log[SLICES_IN_TB] = {};
+  int retried_in_drain[SLICES_IN_TB] = {};
+  int wrong_home[SLICES_IN_TB] = {};
+  int grants_of_other_range[SLICES_IN_TB] = {};
+  struct Request {
+    u64 arrived = 0;
+    bool answered = false;
+    int opcode = 0;
+    u64 line = 0;
+  };
+  std::map<std::pair<int, int>, Request> open[SLICES_IN_TB];
+  // FAILOVER_REFUSED events: reason, node and address of each
+  std::vector<int> refusal_ids[SLICES_IN_TB];
+  int refusal_bad_fields = 0;
+  int late_drain_clears = 0;
+
+  explicit BothWatch(Env& environment) : env(environment) {
+    env.on_log_entry = [this](int s, int code, int node, int id, u64 addr) {
+      if (code != ERR_FAILOVER_REFUSED) return;
+      refusal_ids[s].push_back(id);
+      if (node != node_of(1 - s) || addr != 0) refusal_bad_fields++;
+    };
+    env.on_slice_out = [this](int s, int channel, const Flit& flit) { out(s, channel, flit); };
+    env.on_slice_in = [this](int s, int channel, const Flit& flit) { in(s, channel, flit); };
+    env.on_irq_status = [this](int s, u32 status) { irq(s, status); };
+    env.on_handover = [this](int old_home) {
+      handed_over[old_home] = true;
+      handed_over_cycle[old_home] = tb_cycle;
+      drain_end[old_home] = std::min(drain_end[old_home], tb_cycle);
+    };
+    env.on_handover_refused = [this](int s) {
+      refused_in[s]++;
+      drain_end[s] = std::min(drain_end[s], tb_cycle);
+      poll_drain(s, tb_cycle);
+    };
+  }
+  ~BothWatch() {
+    env.on_slice_out = nullptr;
+    env.on_slice_in = nullptr;
+    env.on_irq_status = nullptr;
+    env.on_handover = nullptr;
+    env.on_handover_refused = nullptr;
+    env.on_log_entry = nullptr;
+  }
+
+  // FAILOVER_DRAINING must read clear within 40 cycles of the HandoverRefused at the port. A
+  // read returns what the register held in its access cycle, which is the cycle it completes.
+  void poll_drain(int s, u64 refused) {
+    env.apb_read(s, REG_STATUS, [this, s, refused](u32 status, bool) {
+      if (!bit_of(status, STATUS_FAILOVER_DRAINING_BIT)) return;
+      if (tb_cycle > refused + 40) {
+        late_drain_clears++;
+        tb_fail(slice_name(s) + " STATUS.FAILOVER_DRAINING still set " + std::to_string(tb_cycle - refused) +
+                " cycles after the HandoverRefused reached it");
+        return;
+      }
+      poll_drain(s, refused);
+    });
+  }
+
+  bool draining(int s) const { return started[s] && tb_cycle < drain_end[s]; }
+  bool accepted(int s) const { return handover_in[s] > refused_out[s]; }
+
+  void in(int s, int channel, const Flit& flit) {
+    if (channel == CH_REQ) {
+      int opcode = (int)flit.get(REQ_OPC_LSB, REQ_OPC_W);
+      if (opcode == REQ_CLEAN_EVICT) return;
+      Request request;
+      request.arrived = tb_cycle;
+      request.opcode = opcode;
+      request.line = flit.get(REQ_ADDR_LSB, ADDR_W) >> LINE_OFS_W;
+      open[s][{(int)flit.get(REQ_SRC_LSB, NODE_W), (int)flit.get(REQ_TXN_LSB, TXN_W)}] = request;
+      return;
+    }
+    if (channel == CH_SNP) {
+      int opcode = (int)flit.get(SNP_OPC_LSB, SNP_OPC_W);
+      int src = (int)flit.get(SNP_SRC_LSB, NODE_W);
+      if (opcode == REC_HANDOVER && src == node_of(1 - s)) {
+        handover_in[s]++;
+        handover_in_cycle[s] = tb_cycle;
+        // The drain of a yielding mirror ends before it retires the Handover, in a cycle the ports do not
+        // show, so requests that arrive from here on are not held to the drain rule
+        drain_end[s] = std::min(drain_end[s], tb_cycle);
+        steady_checks(env, false);
+        env.cov.hit("failover.handover_at_partner");
+        // Slice 1, the higher id, takes slice 0's Handover in the end and turns its own mirroring off
+        if (s == 1) {
+          off_pending[s] = true;
+          copies_may_log[1 - s] = true;
+        }
+      }
+      if (opcode == REC_STOP && src == node_of(1 - s)) copies_may_log[s] = false;
+      return;
+    }
+    if (channel != CH_DAT) return;
+    int opcode = (int)flit.get(DAT_OPC_LSB, DAT_OPC_W);
+    u64 line = flit.get(DAT_ADDR_LSB, ADDR_W) >> LINE_OFS_W;
+    bool writeback = opcode == DAT_VICTIM_WB || opcode == DAT_INV_WB || opcode == DAT_DGD_WB;
+    if (!writeback || !is_agent((int)flit.get(DAT_SRC_LSB, NODE_W)) || home_slice_of(line) == s) return;
+    if (tb_promoted(s) || accepted(s)) return;
+    if (copies_may_log[s]) env.ref.expect_error(s, ERR_DAT_UNEXPECTED, 0, 1);
+  }
+
+  // Grants, forwards and Fills of a line by slice s
+  void served(int s, int agent, int txn, u64 line, const char* what) {
+    int range = home_slice_of(line);
+    char text[240];
+    if (range == s && handed_over[s]) {
+      snprintf(text, sizeof text, "slice %d sent %s for line 0x%llx of its own range after handing it over", s, what,
+               (unsigned long long)line);
+      tb_fail(text);
+      return;
+    }
+    if (range != s) {
+      grants_of_other_range[s]++;
+      if (!accepted(s)) {
+        snprintf(text, sizeof text, "slice %d sent %s for line 0x%llx of slice %d's range without taking its Handover", s,
+                 what, (unsigned long long)line, range);
+        tb_fail(text);
+        return;
+      }
+    }
+    auto found = open[s].find({agent, txn});
+    if (found == open[s].end()) return;
+    Request& request = found->second;
+    bool in_drain = started[s] && request.arrived >= start_cycle[s] + START_SLACK && request.arrived < drain_end[s];
+    if (!request.answered && in_drain) {
+      snprintf(text, sizeof text,
+               "agent %d txn %d (opcode %d, line 0x%llx) arrived in the drain of slice %d and got %s without Retry",
+               agent, txn, request.opcode, (unsigned long long)request.line, s, what);
+      tb_fail(text);
+    }
+    request.answered = true;
+  }
+
+  void out(int s, int channel, const Flit& flit) {
+    if (channel == CH_SNP) {
+      int opcode = (int)flit.get(SNP_OPC_LSB, SNP_OPC_W);
+      u64 line = flit.get(SNP_ADDR_LSB, ADDR_W) >> LINE_OFS_W;
+      if (opcode == SNP_INV_FWD || opcode == SNP_DGD_FWD)
+        served(s, (int)flit.get(SNP_FWD_NODE_LSB, NODE_W), (int)flit.get(SNP_FWD_TXN_LSB, TXN_W), line, "a forward");
+      if (opcode == REC_FILL)
+        served(s, (int)flit.get(SNP_REC_NODE_LSB, NODE_W), (int)flit.get(SNP_REC_TXN_LSB, TXN_W), line, "a Fill");
+      if (opcode == REC_HANDOVER) {
+        handover_out[s]++;
+        handover_out_cycle[s] = tb_cycle;
+        if (!started[s] || handed_over[s] || refused_in[s] > 0)
+          tb_fail(slice_name(s) + " sent Handover outside its failover drain");
+        if (hold_handover[s]) env.fabric.hold(node_of(s), node_of(1 - s), CH_SNP, true);
+      }
+      if (opcode == REC_STOP) {
+        stops[s]++;
+        if (off_pending[s]) env.mirror_active[s] = false;
+      }
+      return;
+    }
+    if (channel == CH_DAT) {
+      int opcode = (int)flit.get(DAT_OPC_LSB, DAT_OPC_W);
+      if (flit.bit(DAT_BEAT_LSB)) return;
+      if (opcode == DAT_DATA_ACK || opcode == DAT_OWN_ACK || opcode == DAT_IO_RD_DATA)
+        served(s, (int)flit.get(DAT_TGT_LSB, NODE_W), (int)flit.get(DAT_TXN_LSB, TXN_W),
+               flit.get(DAT_ADDR_LSB, ADDR_W) >> LINE_OFS_W, "a grant");
+      return;
+    }
+    if (channel != CH_RSP) return;
+    int opcode = (int)flit.get(RSP_OPC_LSB, RSP_OPC_W);
+    int target = (int)flit.get(RSP_TGT_LSB, NODE_W);
+    int txn = (int)flit.get(RSP_TXN_LSB, TXN_W);
+    u64 line = flit.get(RSP_ADDR_LSB, ADDR_W) >> LINE_OFS_W;
+    if (opcode == RSP_HANDOVER_REFUSED) {
+      refused_out[s]++;
+      if (handover_in[s] < refused_out[s]) tb_fail(slice_name(s) + " sent HandoverRefused with no Handover to answer");
+      env.cov.hit("failover.handover_refused");
+      return;
+    }
+    if (!is_agent(target)) return;
+    switch (opcode) {
+      case RSP_RETRY: {
+        if (handed_over[s] && tb_cycle > handed_over_cycle[s] + 10)
+          tb_fail(slice_name(s) + " answered Retry to agent " + std::to_string(target) + " after its handover");
+        auto found = open[s].find({target, txn});
+        if (found == open[s].end()) return;
+        if (draining(s) && !found->second.answered) retried_in_drain[s]++;
+        found->second.answered = true;
+        return;
+      }
+      case RSP_RETRY_GRANT:
+        if (draining(s) && tb_cycle > start_cycle[s] + GRANT_SLACK)
+          tb_fail("RetryGrant from " + slice_name(s) + " to agent " + std::to_string(target) + " in its failover drain");
+        return;
+      case RSP_ERR_RESP:
+        if (flit.get(RSP_ERR_LSB, RSP_ERR_W) == (u64)RSP_ERR_WRONG_HOME && !env.agents[(size_t)target]->expects_error(txn)) {
+          wrong_home[s]++;
+          if (home_slice_of(line) == s && !handed_over[s])
+            tb_fail("WRONG_HOME from " + slice_name(s) + " for its own range before its handover");
+        }
+        open[s].erase({target, txn});
+        return;
+      case RSP_UPGRADE_ACK:
+        served(s, target, txn, line, "UpgradeAck");
+        return;
+      case RSP_WR_PULL:
+        served(s, target, txn, line, "WrPull");
+        return;
+      case RSP_AMO_RESP:
+        served(s, target, txn, line, "AMO_RESP");
+        return;
+      default:
+        return;
+    }
+  }
+
+  void irq(int s, u32 status) {
+    for (int bit = 0; bit < IRQ_W; ++bit)
+      if (bit_of(status, bit)) irq_count[s][bit]++;
+    if (bit_of(status, IRQ_MIRROR_TIMEOUT)) tb_fail(slice_name(s) + " raised IRQ.MIRROR_TIMEOUT while its partner answered");
+    if (bit_of(status, IRQ_FAILOVER_DONE) && !handed_over[s])
+      tb_fail(slice_name(s) + " raised IRQ.FAILOVER_DONE without a handover of its range");
+  }
+};
+
+enum BothMode { BOTH_SAME_CYCLE, BOTH_SKEW, BOTH_SKEW_DRAIN, BOTH_CROSSING };
+
+// CTRL.FAILOVER_START at one or both slices, written in the same cycle when both
+void start_both(Env& env, BothWatch& watch, const std::vector<int>& slices) {
+  u32 ctrl[SLICES_IN_TB] = {};
+  for (int s : slices) {
+    u32 status = env.read_reg(s, REG_STATUS);
+    expect_bit(s, status, STATUS_MIRROR_ACTIVE_BIT, true, "MIRROR_ACTIVE", "before the failover start");
+    expect_bit(s, status, STATUS_FAILOVER_DRAINING_BIT, false, "FAILOVER_DRAINING", "before the failover start");
+    expect_bit(s, status, STATUS_HANDED_OVER_BIT, false, "HANDED_OVER", "before the failover start");
+    expect_bit(s, status, STATUS_PROMOTED_BIT, false, "PROMOTED", "before the failover start");
+    ctrl[s] = env.read_reg(s, REG_CTRL);
+  }
+  env.wait_until([&] { return env.apb[0].idle() && env.apb[1].idle(); }, 2000, "both APB ports idle");
+  int pending = (int)slices.size();
+  for (int s : slices) {
+    tb_trace("test: %s writes CTRL.FAILOVER_START", slice_name(s).c_str());
+    env.apb_write(s, REG_CTRL, ctrl[s] | (1u << CTRL_FAILOVER_START_BIT), [&, s](u32, bool) {
+      watch.started[s] = true;
+      watch.start_cycle[s] = tb_cycle;
+      pending--;
+    });
+  }
+  env.wait_until([&] { return pending == 0; }, 2000, "the CTRL.FAILOVER_START writes");
+  std::string names;
+  for (int s : slices) names += " " + std::to_string(s);
+  phase("failover start at slice" + names);
+}
+
+bool failing_pair(const BothWatch& watch) { return watch.handed_over[0] || watch.handed_over[1]; }
+
+// The failover of the lower slice id completes, and the other start ends as a refused one
+void check_both_outcome(Env& env, BothWatch& watch, BothMode mode, u64 limit) {
+  const int winner = 0, loser = 1;
+  if (!env.wait_until([&] { return failing_pair(watch); }, limit, "a handover after the failover starts at both slices"))
+    return;
+  phase("handover of " + std::string(watch.handed_over[winner] ? "slice 0" : "slice 1"));
+  expect(watch.handed_over[winner] && !watch.handed_over[loser],
+         "slice 1 handed its range over, although slice 0 has the lower id and failed over as well");
+  if (tb_failed()) return;
+  printf("handover of slice 0: %llu cycles after its start; Handover records %d and %d, HandoverRefused sent %d and %d\n",
+         (unsigned long long)(watch.handed_over_cycle[winner] - watch.start_cycle[winner]), watch.handover_out[0],
+         watch.handover_out[1], watch.refused_out[0], watch.refused_out[1]);
+
+  if (!env.wait_until([&] { return watch.irq_count[winner][IRQ_FAILOVER_DONE] > 0; }, 3000,
+                      "IRQ.FAILOVER_DONE of slice 0"))
+    return;
+  if (!env.wait_until([&] { return watch.irq_count[loser][IRQ_MIRROR_OFF_DONE] > 0; }, limit,
+                      "IRQ.MIRROR_OFF_DONE of the promoted slice 1"))
+    return;
+  // The refused start may still be ending if the answer to slice 1's Handover is on its way
+  env.wait_until([&] { return !bit_of(env.read_reg(loser, REG_STATUS), STATUS_FAILOVER_DRAINING_BIT); }, limit,
+                 "slice 1's FAILOVER_DRAINING to clear");
+  env.run(200);
+  watch.off_pending[loser] = false;
+  env.mirror_active[loser] = false;
+  env.mirror_active[winner] = false;
+
+  std::string when = "after the failover at both slices";
+  u32 status = env.read_reg(winner, REG_STATUS);
+  expect_bit(winner, status, STATUS_HANDED_OVER_BIT, true, "HANDED_OVER", when);
+  expect_bit(winner, status, STATUS_PROMOTED_BIT, false, "PROMOTED", when);
+  expect_bit(winner, status, STATUS_FAILOVER_DRAINING_BIT, false, "FAILOVER_DRAINING", when);
+  expect_bit(winner, status, STATUS_MIRROR_ACTIVE_BIT, false, "MIRROR_ACTIVE", when);
+  status = env.read_reg(loser, REG_STATUS);
+  expect_bit(loser, status, STATUS_PROMOTED_BIT, true, "PROMOTED", when);
+  expect_bit(loser, status, STATUS_HANDED_OVER_BIT, false, "HANDED_OVER", when);
+  expect_bit(loser, status, STATUS_FAILOVER_DRAINING_BIT, false, "FAILOVER_DRAINING", when);
+  expect_bit(loser, status, STATUS_MIRROR_ACTIVE_BIT, false, "MIRROR_ACTIVE", when);
+  expect_bit(loser, status, STATUS_MIRROR_DRAINING_BIT, false, "MIRROR_DRAINING", when);
+  for (int s = 0; s < SLICES_IN_TB; ++s)
+    expect((env.read_reg(s, REG_CTRL) & (1u << CTRL_MIRROR_ON_BIT)) == 0, slice_name(s) + " CTRL.MIRROR_ON set " + when);
+  expect(watch.irq_count[winner][IRQ_FAILOVER_DONE] == 1, "IRQ.FAILOVER_DONE of slice 0 raised more than once");
+  expect(watch.irq_count[loser][IRQ_FAILOVER_DONE] == 0, "slice 1 raised IRQ.FAILOVER_DONE");
+  expect(watch.handover_out[winner] == 1, std::to_string(watch.handover_out[winner]) + " Handover records from slice 0");
+  expect(watch.handover_out[loser] <= 1, std::to_string(watch.handover_out[loser]) + " Handover records from slice 1");
+  expect(watch.refused_out[loser] == 0, "slice 1 refused slice 0's Handover");
+  // Every Handover of slice 1 that reached slice 0 was refused there
+  expect(watch.refused_out[winner] == watch.handover_in[winner],
+         std::to_string(watch.handover_in[winner]) + " Handovers of slice 1 reached slice 0 and " +
+             std::to_string(watch.refused_out[winner]) + " were refused");
+  expect(watch.refused_in[loser] == watch.refused_out[winner], "a HandoverRefused did not reach slice 1");
+  expect(tb_range_home[0] == loser && tb_range_home[1] == loser, "the ranges do not both have slice 1 as their home");
+
+  // Slice 1's start ended as a refused one: by slice 0's answer (1) or by yielding before its own Handover (2)
+  expect(watch.irq_count[loser][IRQ_FAILOVER_REFUSED] == 1,
+         "slice 1 raised IRQ.FAILOVER_REFUSED " + std::to_string(watch.irq_count[loser][IRQ_FAILOVER_REFUSED]) + " times");
+  expect(watch.irq_count[winner][IRQ_FAILOVER_REFUSED] == 0, "slice 0 raised IRQ.FAILOVER_REFUSED");
+  expect(watch.refusal_ids[winner].empty(), "slice 0 logged FAILOVER_REFUSED");
+  expect(watch.refusal_bad_fields == 0, "a FAILOVER_REFUSED event does not name the partner with a zero address");
+  if (watch.refusal_ids[loser].size() == 1) {
+    int id = watch.refusal_ids[loser][0];
+    bool answered = watch.refused_in[loser] > 0;
+    printf("slice 1's start ended as a refused one, FAILOVER_REFUSED ID %d, %s\n", id,
+           answered ? "after slice 0 refused its Handover" : "by yielding before its own Handover");
+    expect(id == (answered ? 1 : 2), "slice 1 logged FAILOVER_REFUSED with ID " + std::to_string(id) + " after " +
+                                         (answered ? "a HandoverRefused" : "yielding without a Handover of its own"));
+    expect(answered == (watch.handover_out[loser] == 1), "slice 1 sent a Handover that was never answered");
+    if (mode == BOTH_SKEW_DRAIN || mode == BOTH_CROSSING)
+      expect(answered, "slice 0 did not refuse slice 1's Handover, which reached it while slice 0 drained");
+    env.cov.hit(answered ? "failover.both_refused_by_answer" : "failover.both_refused_by_yield");
+  } else {
+    expect(false, "slice 1 logged FAILOVER_REFUSED " + std::to_string(watch.refusal_ids[loser].size()) + " times");
+  }
+  env.cov.hit("failover.both_done");
+}
+
+// Each range has one home: slice 0 sends both ranges to slice 1, which serves both
+void probe_homes(Env& env, int agent) {
+  for (int range = 0; range < SLICES_IN_TB; ++range) {
+    u64 line = fresh_line(env, range);
+    env.ref.expect_error(0, ERR_REQ_WRONG_SLICE, 1, 1);
+    env.wait_until([&] { return env.agents[(size_t)agent]->start_faulty(REQ_RD_SHARED, line, 0, RSP_ERR_WRONG_HOME, -1); },
+                   2000, "a request of range " + std::to_string(range) + " to slice 0");
+    wait_agent(env, agent);
+    u64 grants = env.dat_grants_out[1];
+    issue(env, agent, OP_LOAD, line, 8);
+    wait_agent(env, agent);
+    expect(env.dat_grants_out[1] > grants, "slice 1 did not serve a read of range " + std::to_string(range));
+  }
+}
+
+// Random traffic on both ranges while failover is started at both slices
+void test_failover_both(Env& env, BothMode mode) {
+  require_mirror_build(env);
+  BothWatch watch(env);
+  if (tb_failed()) return;
+  u64 limit = 60000;
+  env.ref.expect_error(1, ERR_FAILOVER_REFUSED, 1, 1);
+  random_pool(env, -1);
+  start_random(env, 1 << 30, 0, AGENTS - 2);
+  env.run((u64)env.cfg.get_int("start_at", 2000));
+
+  switch (mode) {
+    case BOTH_SAME_CYCLE:
+      start_both(env, watch, {0, 1});
+      break;
+    case BOTH_SKEW: {
+      // Slice 1, the higher id, starts first
+      int skew = env.cfg.get_int("skew", 300);
+      start_both(env, watch, {1});
+      env.run((u64)skew);
+      start_both(env, watch, {0});
+      printf("starts skewed by %llu cycles\n", (unsigned long long)(watch.start_cycle[0] - watch.start_cycle[1]));
+      break;
+    }
+    case BOTH_SKEW_DRAIN:
+      // Slice 0 starts once slice 1's drain has ended, and its Handover waits until slice 0 drains
+      watch.hold_handover[1] = true;
+      start_both(env, watch, {1});
+      if (!env.wait_until([&] { return watch.handover_out[1] > 0; }, limit, "slice 1's Handover")) return;
+      start_both(env, watch, {0});
+      expect(bit_of(env.read_reg(0, REG_STATUS), STATUS_FAILOVER_DRAINING_BIT),
+             "slice 0 not in its failover drain after its start");
+      env.run((u64)env.cfg.get_int("handover_hold", 40));
+      env.fabric.hold(node_of(1), node_of(0), CH_SNP, false);
+      printf("starts skewed by %llu cycles, slice 1's drain took %llu\n",
+             (unsigned long long)(watch.start_cycle[0] - watch.start_cycle[1]),
+             (unsigned long long)(watch.handover_out_cycle[1] - watch.start_cycle[1]));
+      break;
+    case BOTH_CROSSING:
+      // Both Handovers are held as they leave and released together
+      watch.hold_handover[0] = watch.hold_handover[1] = true;
+      start_both(env, watch, {0, 1});
+      if (!env.wait_until([&] { return watch.handover_out[0] > 0 && watch.handover_out[1] > 0; }, limit,
+                          "both Handover records"))
+        return;
+      expect(watch.handover_in[0] == 0 && watch.handover_in[1] == 0, "a Handover arrived while both were held");
+      env.run(10);
+      env.fabric.hold(node_of(0), node_of(1), CH_SNP, false);
+      env.fabric.hold(node_of(1), node_of(0), CH_SNP, false);
+      printf("Handovers left at %llu and %llu and were released together at %llu\n",
+             (unsigned long long)watch.handover_out_cycle[0], (unsigned long long)watch.handover_out_cycle[1],
+             (unsigned long long)tb_cycle);
+      break;
+  }
+  watch.hold_handover[0] = watch.hold_handover[1] = false;
+
+  check_both_outcome(env, watch, mode, limit);
+  if (tb_failed()) return;
+  env.run((u64)env.cfg.get_int("run_after", 3000));
+  for (auto& agent : env.agents) agent->ops_left = 0;
+  for (int a = 0; a < AGENTS - 1; ++a) wait_agent(env, a, 60000);
+  steady_checks(env, true);
+  probe_homes(env, AGENTS - 1);
+
+  int redirects = 0;
+  for (auto& agent : env.agents) redirects += agent->redirects_seen;
+  printf("drains: %d and %d requests retried, %d WRONG_HOME answers from slice 0, %d redirects, "
+         "%d grants of slice 0's range from slice 1\n",
+         watch.retried_in_drain[0], watch.retried_in_drain[1], watch.wrong_home[0], redirects,
+         watch.grants_of_other_range[1]);
+  expect(watch.retried_in_drain[0] > 0 && watch.retried_in_drain[1] > 0, "no request was retried in one of the drains");
+  expect(watch.grants_of_other_range[1] > 0, "slice 1 served no line of slice 0's range");
+  expect(watch.grants_of_other_range[0] == 0, "slice 0 served a line of slice 1's range");
+  env.cov.require("failover.both_done");
+}
+
 }  // namespace
 
 const std::map<std::string, std::function<void(Env&)>>& failover_tests() {
@@ -1157,6 +1603,10 @@ const std::map<std::string, std::function<void(Env&)>>& failover_tests() {
       {"failover_home_reset", test_failover_home_reset},
       {"failover_refused", test_failover_refused},
       {"failover_random", test_failover_random},
+      {"failover_both_same_cycle", [](Env& env) { test_failover_both(env, BOTH_SAME_CYCLE); }},
+      {"failover_both_skew", [](Env& env) { test_failover_both(env, BOTH_SKEW); }},
+      {"failover_both_skew_drain", [](Env& env) { test_failover_both(env, BOTH_SKEW_DRAIN); }},
+      {"failover_both_crossing", [](Env& env) { test_failover_both(env, BOTH_CROSSING); }},
   };
   return table;
 }
