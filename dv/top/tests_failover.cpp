@@ -1200,6 +1200,7 @@ struct BothWatch {
       handed_over[old_home] = true;
       handed_over_cycle[old_home] = tb_cycle;
       drain_end[old_home] = std::min(drain_end[old_home], tb_cycle);
+      if (old_home != 0) tb_fail("slice 1 handed its range over, although slice 0 has the lower id and failed over as well");
     };
     env.on_handover_refused = [this](int s) {
       refused_in[s]++;
