@@ -157,7 +157,9 @@ also store poison with a line, so that every read returns it until the beat is
 written again, which is how a mirror copy is poisoned in the partner's memory.
 With ``+garble_poison=1`` a poisoned beat returns corrupted bytes, so a slice
 that passed memory data on without its poison would be caught by the data
-check.
+check. A test can also keep ``awready`` low for every mirror-region write
+(``addr[52]`` set) for as long as it likes, which leaves a mirror write
+accepted by the memory master but not yet issued.
 
 The APB driver checks ``ID`` and ``BUILD`` after reset, sets ``PROGRESS_TIMEOUT``
 and ``IRQ_ENABLE``, and waits for ``STATUS.INIT_DONE``. On ``irq`` it reads
@@ -422,6 +424,18 @@ Tests
        reads are open at most and few wait in the retry list. A second
        measurement of the same target.
      - none
+   * - ``throughput_store_mirror``, ``throughput_store``
+     - 32 agents issue stores to random lines of slice 0 that all miss
+       (RdOwn), with 15 % loads so that full agent sets drop Shared lines by
+       CleanEvict as well as dirty lines by VictimWB. Memory at 40 cycles,
+       F = 20, ``def256``, mirroring on at both slices or off. The test prints
+       OwnAck lines per cycle on slice 0's data port over a 10,000-cycle
+       window after 3,000 cycles of warm-up, and the loads' DataAcks besides.
+       The requirements give no store-miss figure, so the test asserts no
+       rate. It requires at least one OwnAck, VictimWB and CleanEvict in the
+       window and records from slice 0 exactly when mirroring is on, and the
+       model checks every value and both images after the drain.
+     - none
 
 Mirroring tests
 ---------------
@@ -538,6 +552,19 @@ of "Design review" that the test covers.
        copies lag. Replaying the records of the set, no Inv or Grant of a line
        may take a way before the OwnerSnoop of the owned line it evicts.
      - 17
+   * - ``mirror_poison_victim_pool``
+     - Agent 3 stores into a line and evicts it while the mirror's memory
+       holds every mirror-region write at AW, so the victim's mirror write is
+       accepted by the memory master but not issued. A poisoned home read of
+       the line then sends a Fetch. In the first round the victim copy is
+       held in the fabric until the Fetch has reached the mirror, so the Fetch
+       must take it. In the second it arrives first and is written on
+       arrival. With the writes held for 400 cycles no mirror read of the line
+       may issue and the read may not be granted. Once they are released, the
+       mirror read of the line must follow the B of the victim's write, the
+       requester gets the victim's data without poison and the home copy is
+       rewritten with it.
+     - closure review, poisoned read behind a pool victim
    * - ``dbuf_poison_recovery_burst``
      - 64 reads of mirrored lines at once, every home read poisoned, while 16
        agents send 32 dirty victims. All 64 are granted without poison and
@@ -1101,6 +1128,16 @@ clear and ``PROMOTED`` still set.
        may get a poisoned line and no ``POISON_FORWARDED`` may be logged. The
        lines are read again at the new home after the handover.
      - ``mirror.recovery_data``
+   * - ``failover_poison_victim_pool``
+     - As ``mirror_poison_victim_pool`` in the failover drain. Agent 4's victim
+       copy is held on its way to slice 1 and slice 1 holds its mirror writes
+       at AW. A read of the line with the home's memory at 600 cycles is open
+       when the failover starts, its home read comes back poisoned, and the
+       Fetch must wait for the victim copy and then for the victim's write.
+       The read gets the victim's data without poison, the old home's copy is
+       rewritten with it, the handover finds it in the new home's image, and
+       a later read at the new home returns it.
+     - ``mirror.recovery_data``
    * - ``failover_threshold``
      - ``ERR_THRESHOLD`` is 3 at the home. A read with both beats poisoned
        must count ``MEM_POISON`` 2, and a SLVERR read and a DECERR read one or
@@ -1148,6 +1185,82 @@ clear and ``PROMOTED`` still set.
        (``_s1``), a jittery fabric with fills (``_s2``) and a 16-line hot pool
        with IO and AMOs (``_s3``).
      - ``failover.done``
+
+Failover at both slices
+-----------------------
+
+Slice 0 has strap id 0 and slice 1 strap id 1, so slice 0 is the one whose
+failover must complete. Agents 0 to 30 run random traffic on a 64-line pool of
+both ranges from 2,000 cycles before the first start until 3,000 cycles after
+the outcome. A watch on both slices' ports fails the test when:
+
+* slice 1 hands its range over, or a slice grants, forwards or fills a line of
+  its own range after handing it over, or of its partner's range before it has
+  taken the partner's Handover and while it has refused none since;
+* a request that reaches a slice 3 or more cycles after its start and before
+  the end of its drain gets anything but Retry first, or a RetryGrant leaves
+  a draining slice more than 64 cycles after its start;
+* a slice sends a second Handover, one after a refusal or outside its own
+  failover, or HandoverRefused with no Handover to answer;
+* a HandoverRefused reaches a home with an ``RSP_CREDITS`` other than its
+  count of unretired records, or leaves records of the home unretired at the
+  mirror;
+* ``STATUS.FAILOVER_DRAINING`` of the refused home still reads set more than
+  40 cycles after the HandoverRefused reached its port (read back to back
+  over APB until it clears);
+* ``IRQ.MIRROR_TIMEOUT`` is raised, or ``IRQ.FAILOVER_DONE`` by a slice that
+  has not handed over.
+
+The drain of slice 1 ends, when it yields, in the cycle in which slice 0's
+Handover retires there, which the ports do not show. The watch therefore
+applies the drain rule at slice 1 only to requests that arrive before slice
+0's Handover does.
+
+After the outcome the test reads slice 0 ``HANDED_OVER`` set with
+``PROMOTED``, ``FAILOVER_DRAINING`` and ``MIRROR_ACTIVE`` clear, and slice 1
+``PROMOTED`` set with ``HANDED_OVER``, ``FAILOVER_DRAINING``,
+``MIRROR_ACTIVE`` and ``MIRROR_DRAINING`` clear once its own mirroring drain
+has raised ``IRQ.MIRROR_OFF_DONE``. ``CTRL.MIRROR_ON`` reads zero at both.
+Slice 0 raises ``IRQ.FAILOVER_DONE`` once and logs no ``FAILOVER_REFUSED``.
+Slice 1 raises ``IRQ.FAILOVER_REFUSED`` once and logs exactly one
+``FAILOVER_REFUSED`` naming slice 0 with a zero address, with ``ID`` 1 when
+slice 0 answered its Handover with HandoverRefused and ``ID`` 2 when it
+yielded before sending one. Every Handover of slice 1 that reached slice 0
+must have been refused. Both ranges must then have slice 1 as their home: a
+RdShared of a line of each range sent to slice 0 is answered ``WRONG_HOME``
+naming slice 1, and a read of each range is granted by slice 1. The handover
+check and the final check of the reference model read every line of slice 0's
+range in slice 1's mirror region.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 54 24
+
+   * - Test
+     - Stimulus and check
+     - Cover points required
+   * - ``failover_both_same_cycle``
+     - ``CTRL.FAILOVER_START`` is written to both slices in the same cycle.
+     - none
+   * - ``failover_both_skew``, ``failover_both_skew_low_first``
+     - Slice 1 starts 300 cycles before slice 0, or slice 0 starts 250 cycles
+       before slice 1.
+     - none
+   * - ``failover_both_skew_drain``
+     - Slice 1 starts alone. Its Handover is held in the fabric as it
+       leaves, slice 0 starts then, and the Handover is released 40 cycles
+       after slice 0's start has been read back as ``FAILOVER_DRAINING``.
+       Slice 1 must log ``ID`` 1.
+     - none
+   * - ``failover_both_crossing``
+     - Both slices start in the same cycle and each Handover is held in the
+       fabric as it leaves. When both have left, they are released in the
+       same cycle, so both are in flight at once. Slice 1 must log ``ID`` 1.
+     - none
+
+Each of these tests requires the point ``failover.both_done`` itself. It is
+not listed as a required point of the coverage run, because the tests fail on
+the current RTL (see the known issues).
 
 Cover points
 ============
@@ -1212,6 +1325,11 @@ test fails. A directed test fails when one of its required points was not hit.
    * - ``failover.retry_grant_after_handover``, ``failover.done``
      - A RetryGrant leaves the old home after the handover, and a failover
        ended with both slices' status and interrupts checked
+   * - ``failover.handover_refused``, ``failover.both_done``,
+       ``failover.both_refused_by_answer``, ``failover.both_refused_by_yield``
+     - A HandoverRefused leaves a slice, a failover at both slices ended with
+       both slices' status, interrupts and log checked, and the higher id's
+       start ended by the partner's answer or by yielding
    * - ``agent.redirect``, ``agent.redirect_after_retry``
      - An agent sends a request again to the new home after ``WRONG_HOME``,
        for a new request or for a resend after Retry

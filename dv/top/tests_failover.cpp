@@ -1531,12 +1531,13 @@ void test_failover_both(Env& env, BothMode mode) {
       start_both(env, watch, {0, 1});
       break;
     case BOTH_SKEW: {
-      // Slice 1, the higher id, starts first
+      int first = env.cfg.get_int("first", 1);
       int skew = env.cfg.get_int("skew", 300);
-      start_both(env, watch, {1});
+      start_both(env, watch, {first});
       env.run((u64)skew);
-      start_both(env, watch, {0});
-      printf("starts skewed by %llu cycles\n", (unsigned long long)(watch.start_cycle[0] - watch.start_cycle[1]));
+      start_both(env, watch, {1 - first});
+      printf("slice %d started %llu cycles after slice %d\n", 1 - first,
+             (unsigned long long)(watch.start_cycle[1 - first] - watch.start_cycle[first]), first);
       break;
     }
     case BOTH_SKEW_DRAIN:
