@@ -1246,11 +1246,13 @@ range in slice 1's mirror region.
      - Slice 1 starts 300 cycles before slice 0, or slice 0 starts 250 cycles
        before slice 1.
      - none
-   * - ``failover_both_skew_drain``
-     - Slice 1 starts alone. Its Handover is held in the fabric as it
-       leaves, slice 0 starts then, and the Handover is released 40 cycles
-       after slice 0's start has been read back as ``FAILOVER_DRAINING``.
-       Slice 1 must log ``ID`` 1.
+   * - ``failover_both_skew_drain``, ``failover_both_skew_drain_low_first``
+     - One slice starts alone (slice 1, or slice 0 in ``_low_first``). Its
+       Handover is held in the fabric as it leaves, the other slice starts
+       then, and the Handover is released 40 cycles after that start has been
+       read back as ``FAILOVER_DRAINING``. Slice 1 must log ``ID`` 1 when it
+       started first, and ``ID`` 2 with no Handover of its own when slice 0
+       did.
      - none
    * - ``failover_both_crossing``
      - Both slices start in the same cycle and each Handover is held in the

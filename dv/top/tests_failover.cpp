@@ -1491,8 +1491,11 @@ void check_both_outcome(Env& env, BothWatch& watch, BothMode mode, u64 limit) {
     expect(id == (answered ? 1 : 2), "slice 1 logged FAILOVER_REFUSED with ID " + std::to_string(id) + " after " +
                                          (answered ? "a HandoverRefused" : "yielding without a Handover of its own"));
     expect(answered == (watch.handover_out[loser] == 1), "slice 1 sent a Handover that was never answered");
-    if (mode == BOTH_SKEW_DRAIN || mode == BOTH_CROSSING)
-      expect(answered, "slice 0 did not refuse slice 1's Handover, which reached it while slice 0 drained");
+    // Slice 1 refused by slice 0 when its Handover came first, and yielding before its own when slice 0's did
+    bool slice1_first = mode == BOTH_CROSSING || (mode == BOTH_SKEW_DRAIN && env.cfg.get_int("first", 1) == 1);
+    bool slice0_first = mode == BOTH_SKEW_DRAIN && env.cfg.get_int("first", 1) == 0;
+    if (slice1_first) expect(answered, "slice 0 did not refuse slice 1's Handover, which reached it while slice 0 drained");
+    if (slice0_first) expect(!answered, "slice 1 sent a Handover after slice 0's had reached it");
     env.cov.hit(answered ? "failover.both_refused_by_answer" : "failover.both_refused_by_yield");
   } else {
     expect(false, "slice 1 logged FAILOVER_REFUSED " + std::to_string(watch.refusal_ids[loser].size()) + " times");
@@ -1540,20 +1543,24 @@ void test_failover_both(Env& env, BothMode mode) {
              (unsigned long long)(watch.start_cycle[1 - first] - watch.start_cycle[first]), first);
       break;
     }
-    case BOTH_SKEW_DRAIN:
-      // Slice 0 starts once slice 1's drain has ended, and its Handover waits until slice 0 drains
-      watch.hold_handover[1] = true;
-      start_both(env, watch, {1});
-      if (!env.wait_until([&] { return watch.handover_out[1] > 0; }, limit, "slice 1's Handover")) return;
-      start_both(env, watch, {0});
-      expect(bit_of(env.read_reg(0, REG_STATUS), STATUS_FAILOVER_DRAINING_BIT),
-             "slice 0 not in its failover drain after its start");
+    case BOTH_SKEW_DRAIN: {
+      // The second slice starts once the first one's drain has ended, and the first one's Handover
+      // waits in the fabric until the second slice drains
+      int first = env.cfg.get_int("first", 1);
+      int second = 1 - first;
+      watch.hold_handover[first] = true;
+      start_both(env, watch, {first});
+      if (!env.wait_until([&] { return watch.handover_out[first] > 0; }, limit, "the first slice's Handover")) return;
+      start_both(env, watch, {second});
+      expect(bit_of(env.read_reg(second, REG_STATUS), STATUS_FAILOVER_DRAINING_BIT),
+             slice_name(second) + " not in its failover drain after its start");
       env.run((u64)env.cfg.get_int("handover_hold", 40));
-      env.fabric.hold(node_of(1), node_of(0), CH_SNP, false);
-      printf("starts skewed by %llu cycles, slice 1's drain took %llu\n",
-             (unsigned long long)(watch.start_cycle[0] - watch.start_cycle[1]),
-             (unsigned long long)(watch.handover_out_cycle[1] - watch.start_cycle[1]));
+      env.fabric.hold(node_of(first), node_of(second), CH_SNP, false);
+      printf("slice %d started %llu cycles after slice %d, whose drain took %llu\n", second,
+             (unsigned long long)(watch.start_cycle[second] - watch.start_cycle[first]), first,
+             (unsigned long long)(watch.handover_out_cycle[first] - watch.start_cycle[first]));
       break;
+    }
     case BOTH_CROSSING:
       // Both Handovers are held as they leave and released together
       watch.hold_handover[0] = watch.hold_handover[1] = true;
