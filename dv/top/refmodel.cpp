@@ -301,9 +301,13 @@ void RefModel::slice_reset(int slice, const std::function<LineData(u64)>& memory
     LineRecord& line = entry.second;
     line.pending.clear();
     line.holder.fill(ST_I);
-    line.golden = memory_line(entry.first);
+    // An IO write or AMO whose answer the reset dropped may already be in memory
+    LineData restarted = memory_line(entry.first);
+    bool changed = restarted != line.golden;
+    line.golden = restarted;
     line.history.clear();
     line.history.push_back({tb_cycle, line.golden});
+    if (changed && on_change) on_change(entry.first);
   }
 }
 
