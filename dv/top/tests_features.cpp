@@ -311,11 +311,14 @@ void test_throughput_store(Env& env) {
   env.cfg.store_rate = env.cfg.get_int("store_share", 85);
   env.cfg.io_rate = 0;
   env.cfg.evict_rate = 0;
-  u64 store_grants = 0, load_grants = 0, victims = 0, clean_evicts = 0, records = 0;
+  u64 store_grants = 0, load_grants = 0, victims = 0, clean_evicts = 0, records = 0, recalls = 0;
   bool counting = false;
   env.on_slice_out = [&](int slice, int channel, const Flit& flit) {
     if (!counting || slice != 0) return;
     if (channel == CH_SNP && flit.get(SNP_OPC_LSB, SNP_OPC_W) >= (u64)REC_INV) records++;
+    if (channel == CH_SNP && flit.get(SNP_OPC_LSB, SNP_OPC_W) < (u64)REC_INV &&
+        flit.get(SNP_XID_LSB, XID_W) >= (u64)EVICT_XID_BASE)
+      recalls++;
     if (channel != CH_DAT || flit.bit(DAT_BEAT_LSB)) return;
     int opcode = (int)flit.get(DAT_OPC_LSB, DAT_OPC_W);
     if (opcode == DAT_OWN_ACK) store_grants++;
@@ -350,9 +353,11 @@ void test_throughput_store(Env& env) {
   printf("measured: %.3f store-miss lines per cycle (%.3f lines per cycle with the loads) on the data port of slice 0, "
          "mirroring %s, no target\n",
          store_rate, all_rate, env.mirror_active[0] ? "on" : "off");
-  printf("window of %llu cycles: %llu OwnAck, %llu DataAck, %llu VictimWB, %llu CleanEvict, %llu records\n",
+  printf("window of %llu cycles: %llu OwnAck, %llu DataAck, %llu VictimWB, %llu CleanEvict, %llu records, "
+         "%llu SF back-invalidations\n",
          (unsigned long long)window, (unsigned long long)store_grants, (unsigned long long)load_grants,
-         (unsigned long long)victims, (unsigned long long)clean_evicts, (unsigned long long)records);
+         (unsigned long long)victims, (unsigned long long)clean_evicts, (unsigned long long)records,
+         (unsigned long long)recalls);
 
   // Traffic of the kind named, before the drain checks every value and image
   expect(store_grants > 0, "no store miss was granted in the measured window");
