@@ -1264,6 +1264,12 @@ Each of these tests requires the point ``failover.both_done`` itself. It is
 not listed as a required point of the coverage run, because the tests fail on
 the current RTL (see the known issues).
 
+Three rows of the outcomes in "Scilla-HN interface" ("Failover at both
+slices") have no top-level test yet: a start at slice 1 taken in the cycle in
+which slice 0's Handover retires there or while slice 1 still holds it, a
+second start at slice 1 after its refused one, and an abort of slice 0's
+failover after it has refused slice 1's Handover.
+
 Cover points
 ============
 
