@@ -1261,8 +1261,9 @@ range in slice 1's mirror region.
      - none
 
 Each of these tests requires the point ``failover.both_done`` itself. It is
-not listed as a required point of the coverage run, because the tests fail on
-the current RTL (see the known issues).
+not listed as a required point of the coverage run, because two of them
+(``failover_both_skew_low_first`` and ``failover_both_skew_drain_low_first``)
+fail on the current RTL and are listed as known issues.
 
 Three rows of the outcomes in "Scilla-HN interface" ("Failover at both
 slices") have no top-level test yet: a start at slice 1 taken in the cycle in
