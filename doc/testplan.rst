@@ -1687,10 +1687,9 @@ in Verilator.
    * - ``sch_min/random_4``
      - The random test with seed 520 (600 operations).
      - —
-     - fails in the simulator (known issue): agent 10's clean VictimWB of a
-       line it was granted stays held in the pool after every record has
-       retired, also in two-state runs. It passes in Verilator, which draws
-       other traffic from the same seed.
+     - passes. It failed before the pool stopped offering a victim check
+       whose descriptor was taken or dropped in the same cycle: agent 10's
+       clean VictimWB then stayed held after every record had retired.
    * - ``sch_min/replay_early_victim``
      - The opening of ``sch_min/random_short`` cut down and replayed cycle by
        cycle: HomeData of one line and agent 5's VictimWB of another, then
@@ -1698,18 +1697,16 @@ in Verilator.
        and Grant to agent 7 of the second line, one a cycle. The records are
        shifted by -1 to 2 cycles against the copies.
      - —
-     - fails in the simulator's four-state run (known issue): the OwnerSnoop
-       of agent 5 never retires, although agent 5's victim is written. Passes
-       in two-state runs and in Verilator.
+     - passes. It failed in the simulator's four-state run while a victim
+       check compared the HomeData search answer, which an unwritten stream
+       slot left unknown, so the OwnerSnoop of agent 5 never retired.
    * - ``sch_min/random_short``
      - The random test with seed 101 cut to its first 7 operations (12
        records): a grant, a HomeWrite with early HomeData, a Fetch, two
        grants of the Fetch's line whose first owner's VictimWB crosses its
        OwnerSnoop, a Fill and a downgrade.
      - —
-     - fails in the simulator (known issue), as ``replay_early_victim``.
-       Verilator draws other traffic from the same seed, and it passes
-       there.
+     - passes, with the fix of ``replay_early_victim``.
    * - ``sch_min/handover_accept``
      - Failover busy clear: Handover waits for agent 7's
        victim, no yield and no refusal, then promotion and a MirrorAck that
