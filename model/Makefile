@@ -2,6 +2,7 @@
 
 MSG_BUILD ?= ../build/model
 PIPE_BUILD ?= ../build/model_pipe
+PAIR_BUILD ?= ../build/model_pair
 RUMUR ?= rumur
 CC ?= cc
 CFLAGS ?= -O2 -mcx16
@@ -24,12 +25,16 @@ PIPE_RUNS := pipe_core pipe_sets
 pipe_core_SET :=
 pipe_sets_SET := NUM_LINES=3 NUM_SETS=2 NUM_PARK=1 HEADER_MAX=2
 
-RUNS := $(MSG_RUNS) $(PIPE_RUNS)
-folder = $(if $(filter $(MSG_RUNS),$(1)),$(MSG_BUILD),$(PIPE_BUILD))
+PAIR_RUNS := pair_both pair_abort
+pair_both_SET := ABORT_ON=false STARTS=1 REQUEST_BUDGET=3
+pair_abort_SET := ABORT_ON=true STARTS=2 REQUEST_BUDGET=2
+
+RUNS := $(MSG_RUNS) $(PIPE_RUNS) $(PAIR_RUNS)
+folder = $(if $(filter $(MSG_RUNS),$(1)),$(MSG_BUILD),$(if $(filter $(PAIR_RUNS),$(1)),$(PAIR_BUILD),$(PIPE_BUILD)))
 result = $(call folder,$(1))/$(1).result
 binary = $(call folder,$(1))/$(1).bin
 
-.PHONY: all msg pipe $(RUNS) report clean
+.PHONY: all msg pipe pair pair_bugs $(RUNS) report clean
 .SECONDARY:
 
 all:
@@ -40,6 +45,9 @@ msg:
 
 pipe:
 	@$(MAKE) --no-print-directory report LIST="$(PIPE_RUNS)"
+
+pair:
+	@$(MAKE) --no-print-directory report LIST="$(PAIR_RUNS)"
 
 $(RUNS):
 	@$(MAKE) --no-print-directory report LIST="$@"
@@ -61,17 +69,29 @@ report:
 	done; \
 	exit $$failed
 
-$(MSG_BUILD) $(PIPE_BUILD):
+# Deliberate test bugs on copies of each pair run, outside the report. A bug
+# that is not caught is listed, and the target fails only when a bug no longer
+# applies, a copy does not build or a copy leaves no verdict.
+pair_bugs:
+	@status=0; \
+	$(foreach run,$(PAIR_RUNS),python3 pair_bugs.py --model hn_pair.m --build $(PAIR_BUILD)/bugs \
+	  --run $(run) --timeout $(TIMEOUT) --threads $(THREADS) --cflags "$(CFLAGS)" \
+	  --rumur $(RUMUR) --cc $(CC) $($(run)_SET) || status=1;) \
+	exit $$status
+
+$(MSG_BUILD) $(PIPE_BUILD) $(PAIR_BUILD):
 	mkdir -p $@
 
-# copy of the model with the run's constants
+# Copy of the model with the run's constants. The copy is replaced only when
+# it changes, so an edit of this Makefile does not recompile every verifier.
 define configure
-	cp $(1) $@
+	cp $(1) $@.new
 	for setting in $($(notdir $*)_SET); do \
 	  name=$${setting%%=*}; value=$${setting#*=}; \
-	  grep -q "^  $$name: " $@ || { echo "no constant $$name"; exit 1; }; \
-	  sed -i "s/^  $$name: .*;/  $$name: $$value;/" $@; \
+	  grep -q "^  $$name: " $@.new || { echo "no constant $$name"; rm -f $@.new; exit 1; }; \
+	  sed -i "s/^  $$name: .*;/  $$name: $$value;/" $@.new; \
 	done
+	if cmp -s $@.new $@; then rm $@.new; else mv $@.new $@; fi
 endef
 
 $(MSG_BUILD)/%.m: hn_msg.m Makefile | $(MSG_BUILD)
@@ -80,9 +100,15 @@ $(MSG_BUILD)/%.m: hn_msg.m Makefile | $(MSG_BUILD)
 $(PIPE_BUILD)/%.m: hn_pipe.m Makefile | $(PIPE_BUILD)
 	$(call configure,hn_pipe.m)
 
-# The message model checks progress with a liveness property, and the pipe
-# model with rumur's stuck-state search.
+$(PAIR_BUILD)/%.m: hn_pair.m Makefile | $(PAIR_BUILD)
+	$(call configure,hn_pair.m)
+
+# The message and pair models check progress with a liveness property, and
+# the pipe model with rumur's stuck-state search.
 $(MSG_BUILD)/%.c: $(MSG_BUILD)/%.m
+	$(RUMUR) --deadlock-detection off --threads $(THREADS) --output $@ $<
+
+$(PAIR_BUILD)/%.c: $(PAIR_BUILD)/%.m
 	$(RUMUR) --deadlock-detection off --threads $(THREADS) --output $@ $<
 
 $(PIPE_BUILD)/%.c: $(PIPE_BUILD)/%.m
@@ -110,4 +136,4 @@ $(PIPE_BUILD)/%.c: $(PIPE_BUILD)/%.m
 	  grep -a -m 1 -A3 'error trace for\|failed\|error:\|violated\|not hit' $*.log; exit 1; fi
 
 clean:
-	rm -rf $(MSG_BUILD) $(PIPE_BUILD)
+	rm -rf $(MSG_BUILD) $(PIPE_BUILD) $(PAIR_BUILD)
