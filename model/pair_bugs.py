@@ -121,7 +121,13 @@ def main():
             reason = re.search(r'invariant "([^"]*)" failed|Assertion failed: \S+: (.*)|'
                                r'liveness property "([^"]*)" violated|cover "([^"]*)" not hit', log)
             found = next((group for group in reason.groups() if group), None) if reason else None
-            verdict = f"caught, {found}" if found else f"caught, exit {status}, see log"
+            if reason and reason.group(4):
+                # a cover of the scenario that the bug takes away proves nothing
+                verdict = f"not caught by a check, cover \"{found}\" not reached"
+            elif found:
+                verdict = f"caught, {found}"
+            else:
+                verdict = f"caught, exit {status}, see log"
         print(f"{args.run} {name}: {verdict} ({seconds} s) - {description}", flush=True)
     sys.exit(1 if failed else 0)
 
