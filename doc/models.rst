@@ -1,11 +1,13 @@
 Scilla-HN protocol models
 =========================
 
-We check the home's protocol with two Murphi models before and beside the RTL.
-The message model (``model/hn_msg.m``) covers the fabric protocol between the
-home, the mirror and the agents, one message per rule. The pipeline model
-(``model/hn_pipe.m``) covers ``sch_pipe`` cycle by cycle with its tables. Both
-are checked exhaustively by rumur at small sizes. What they found and what we
+We check the home's protocol with three Murphi models before and beside the
+RTL. The message model (``model/hn_msg.m``) covers the fabric protocol between
+the home, the mirror and the agents, one message per rule. The pair model
+(``model/hn_pair.m``) is a smaller model of the same kind for a failover
+started at either slice of a mirrored pair, or at both. The pipeline model
+(``model/hn_pipe.m``) covers ``sch_pipe`` cycle by cycle with its tables. All
+three are checked exhaustively by rumur at small sizes. What they found and what we
 had to decide while writing them is listed at the end of this page, and the
 "Scilla-HN architecture" and "Scilla-HN interface" take those rules.
 
@@ -13,11 +15,13 @@ Running the models
 ------------------
 
 ``make model`` (or ``make -C model``) builds and runs every configuration of
-both models. Each run is a copy of the model with some constants changed by
-the Makefile. The message runs are built in ``build/model`` and the pipeline
-runs in ``build/model_pipe``, each with its log next to it. ``make -C model
-msg`` and ``make -C model pipe`` run one model, and a run can be named alone
-(``make -C model msg_amo``).
+the three models. Each run is a copy of the model with some constants changed
+by the Makefile, and the copy is only rewritten when it changes, so editing
+the Makefile does not recompile every verifier. The message runs are built in
+``build/model``, the pair runs in ``build/model_pair`` and the pipeline runs
+in ``build/model_pipe``, each with its log next to it. ``make -C model msg``,
+``make -C model pair`` and ``make -C model pipe`` run one model, and a run can
+be named alone (``make -C model msg_amo``).
 
 A run passes only when the verifier exits 0 within 300 s of wall time and its
 log says "No error found". A run that times out, crashes, does not build or
@@ -74,6 +78,16 @@ wall time. The target fails if any run failed. The runs are outside CI.
      - message model, direct transfer, RdOwn only, 3 requests
      - 505,882
      - 155 s
+     - pass
+   * - ``pair_both``
+     - pair model, one start per slice, no abort, 3 requests
+     - 168,055
+     - 24 s
+     - pass
+   * - ``pair_abort``
+     - pair model, two starts per slice, abort, 2 requests
+     - 127,608
+     - 18 s
      - pass
    * - ``pipe_core``
      - pipeline model, 2 lines in one set
@@ -404,7 +418,217 @@ Left out of every message run
   would still meet the home's DataAck, so software needs a margin of one
   round trip when it resets the partner.
 * The promoted slice as home of its own range, so neither its own drain nor a
-  failover start refused there is modelled.
+  failover start refused there is modelled. The pair model below has both.
+
+Pair model
+----------
+
+The message model has one home and one mirror, so it cannot say what happens
+when both slices of a pair start a failover. The pair model has both slices.
+Slice 0 has the lower slice id, and each slice is home of its own range and
+mirror of its partner's, with one line per range and two agents. The home
+role of a slice keeps, for every range it serves, a memory value, a
+one-entry snoop filter and one tracker. Its mirror role keeps the copy of the
+partner's line. Records go from each home to its partner's mirror on an
+ordered stream, and MirrorAck and HandoverRefused come back on an ordered
+channel of the pair. Each agent has one ordered channel to each slice and one
+back. A message that the receiving state does not expect is an error.
+
+The model contains:
+
+* RdOwn, granted from memory when the line is not owned, or after the owner
+  has answered an Inv with InvWB. A request for a line whose tracker is busy
+  parks and is woken when the tracker completes. Agents store into a line
+  they own.
+* One Write record, with the value, for every write of home memory while the
+  home mirrors its range. It stands for the owner's writeback copy and the
+  records that order it at the mirror, which the message model checks.
+* MirrorAcks that count several retirements. The mirror sends one whenever
+  it chooses, and the home checks that the count never exceeds the records
+  it awaits.
+* Failover as the "Scilla-HN interface" gives it in "Failover". A start is
+  taken at any time at either slice while its mirroring is on, no failover
+  of its own is under way and it has neither handed over nor been promoted,
+  up to ``STARTS`` times per slice. During the drain the home answers its
+  range with Retry and keeps the request in its retry list, runs its open
+  and parked requests to their end, recalls the line through the walk and
+  then queues Handover. Until the answer arrives it still holds its range
+  and answers Retry.
+* The mirror's answer to its partner's Handover by its own failover, as in
+  "Failover at both slices". With no failover of its own under way it
+  accepts. Slice 0 refuses with one HandoverRefused that counts the
+  unacknowledged retirements, Handover included. Slice 1 holds the Handover
+  at the head of the stream. If its own Handover is not queued yet its drain
+  ends at once as a refused start, and otherwise it waits for slice 0 to
+  refuse its Handover. It then accepts.
+* Promotion. The accepting mirror serves the range from its copy with an
+  empty snoop filter, answers the MirrorAck that counts Handover, and turns
+  its own mirroring off by queuing Stop. The old home hands over on that
+  MirrorAck, grants its retried agents and answers every later request with
+  ``WRONG_HOME``, and the agent sends that request and its later ones for
+  the range to the promoted slice. The old home keeps its mirror role until
+  Stop has retired.
+* The refused start. On HandoverRefused the home retires the credits, serves
+  its range again with mirroring still on, and grants its retried agents.
+  A refused slice may start again (``pair_abort``).
+* The abort of the drain (``pair_abort``), taken only before Handover is
+  queued. Mirroring is off at that slice from then on, the awaited
+  MirrorAcks count as received and the retry list runs. The partner is
+  alive and works through every record that was sent, and the home drops
+  their late MirrorAcks.
+
+The checks:
+
+* A range never has two slices that may grant its line. The old home stops
+  granting when the drain has ended and Handover is queued, and the
+  promoted slice starts when it accepts.
+* Every range always has a slice that may grant it, or an old home that
+  waits for the answer to its Handover. In the short time between the
+  promotion and the MirrorAck of Handover the old home still holds the range
+  but only answers Retry, and we take this as the interface's "exactly one
+  home at every moment".
+* With every channel and stream empty, each range has exactly one slice that
+  may grant it and no Handover waits.
+* When both slices had a start taken before any Handover was accepted, and no
+  abort was taken, every settled state has slice 0 handed over and slice 1
+  promoted with its own failover ended. Settled means quiet, with no
+  failover under way and no request open.
+* The accepting mirror holds the last written value, and no agent still
+  holds the line of the range it takes over.
+* A HandoverRefused arrives only while its home waits for the answer to a
+  Handover, and its count equals the records that home awaits. No record
+  arrives after the mirror role has ended, no Handover reaches a slice that
+  has handed over, and no request reaches a slice that is not home of its
+  range.
+* One writer per line, and every copy holds the last written value. With
+  every channel empty the home memory holds that value for a line that no
+  agent owns, and so does the mirror copy while the home mirrors its range
+  and no failover of its own is under way.
+* Progress. From every reachable state a settled state can be reached (a
+  rumur ``liveness`` property). A deadlock fails this too.
+
+Eight cover properties must be reached in every run: slice 0 refusing slice
+1's Handover, slice 1 ending its drain at once when it holds slice 0's
+Handover, crossing Handovers (both queued before either is answered), slice 0
+starting while slice 1's Handover is already in the stream, slice 0 handing
+over after it refused slice 1, a refused home granting an agent it had
+answered Retry, the promoted slice granting a request that was sent there by
+``WRONG_HOME``, and slice 0 aborted after it refused slice 1. The last one
+holds trivially in ``pair_both``, which has no abort. Each verifier log
+lists how often each cover was hit.
+
+.. list-table:: Pair runs
+   :header-rows: 1
+
+   * - Run
+     - Settings
+     - Scenarios within the bound
+   * - ``pair_both``
+     - ``ABORT_ON=false``, ``STARTS=1``, ``REQUEST_BUDGET=3``
+     - the first three rows of the outcomes table of "Failover at both
+       slices", with starts at any point of the other slice's drain and
+       requests retried across the handover
+   * - ``pair_abort``
+     - ``ABORT_ON=true``, ``STARTS=2``, ``REQUEST_BUDGET=2``
+     - the same with aborts and second starts, so also the last row of that
+       table and a new start at slice 1 after slice 0 was aborted
+
+The scenarios were worked out by hand from the bounds, and only those named by
+a cover property are counted by rumur. The fourth row of the outcomes table, a
+start after the first Handover was accepted, is a start that is ignored, and
+the model has no rule for it.
+
+The settings of both runs together, an abort with two starts per slice and
+three requests, reached 1,236,526 states. Its verifier, run by hand with the
+Makefile's compiler flags, took 210 s of the 300 s limit on the loaded
+machine, so we split it in two.
+
+Deliberate test bugs
+~~~~~~~~~~~~~~~~~~~~
+
+``make -C model pair_bugs`` applies each of the following deliberate test
+bugs to a copy of both pair runs in ``build/model_pair/bugs`` (they are not
+part of the project) and runs the copy. The target fails when a bug no
+longer applies to the model or a copy leaves no verdict, and a bug that is
+not caught is listed here.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Deliberate test bug
+     - ``pair_both``
+     - ``pair_abort``
+   * - The mirror accepts its partner's Handover even while its own failover
+       is under way
+     - caught, "Handover at a slice that has handed over"
+     - caught, same
+   * - Handover is not answered. The old home hands over when Handover
+       leaves, and a mirror whose own failover is under way drops it
+     - caught, "every range has a home or one waiting for its answer"
+     - caught, same
+   * - Slice 1 refuses as well as slice 0
+     - caught, "the lower slice hands over when both started"
+     - caught, same
+   * - HandoverRefused counts only Handover
+     - caught, "HandoverRefused credits differ from the records awaited"
+     - caught, same
+   * - A refused home takes HandoverRefused as a handover
+     - caught, "every range has a home or one waiting for its answer"
+     - caught, same
+   * - Slice 1 keeps draining while it holds slice 0's Handover
+     - not caught by a check (only the cover of the early end is missed)
+     - not caught by a check, same
+   * - Slice 1 accepts slice 0's Handover while its own Handover waits for
+       the answer
+     - caught, "HandoverRefused credits differ from the records awaited"
+     - caught, same
+
+The first bug is the case of the design review that led to the rule, and it
+is also how the mirror receiver behaves as long as it accepts every Handover.
+Its shortest trace has crossing Handovers and nothing to recall:
+
+1. Both slices start, find no line to recall and queue Handover.
+2. Slice 0's mirror takes slice 1's Handover, accepts it, is promoted and
+   queues Stop behind its own Handover.
+3. Slice 1 hands over on the MirrorAck, so it no longer serves its range.
+4. Slice 1's mirror takes slice 0's Handover although slice 1 has handed
+   over, and the model reports the error. A receiver that accepted it would
+   move the range of slice 0 to a slice that has just given up its own.
+
+The sixth bug removes the early end of slice 1's drain (``ID`` 2). Slice 1
+then drains on, queues its own Handover and is refused by slice 0, and only
+then accepts. In both runs the only failure is the missed cover, and a copy
+of ``pair_both`` with that bug and without the cover, run by hand, passed
+with 131,366 states. The early end only shortens the time in which slice 1 answers its own range
+with Retry. The last bug shows why slice 1 must wait once its Handover is
+queued. If it accepts at once, it queues Stop behind its own Handover, and
+the refusal of slice 0 then counts one record less than slice 1 awaits.
+
+Left out of the pair model
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* Shared lines, Upgrade, CleanEvict, VictimWB, AMO, poison with Fetch,
+  Fills and direct transfer. Lines move only by RdOwn and the Inv that
+  recalls them.
+* The mirror's ordering rules, its source lists and shadow directory, and
+  the writeback copies from agents. The home's Write record carries the
+  data instead.
+* CompAck, the eviction buffer (the walk recalls through the tracker),
+  early grant and trackers that wait for their retirements. Handover is
+  queued once the line is recalled, with earlier records possibly still in
+  the stream.
+* Reordering between the REQ, SNP, RSP and DAT channels of one agent and
+  slice, which share one FIFO here. The message model explores those races.
+* The mirroring drain started by software, turning mirroring on, resets,
+  and a partner that really stops answering. The abort is taken with a
+  live partner.
+* Time, so the cycle in which a start counts as under way, the 40-cycle
+  bound on clearing ``FAILOVER_DRAINING`` and ``MIRROR_TIMEOUT`` are not
+  checked. A start in the same cycle as the partner's Handover retires is
+  one of the two interleavings.
+* The event log and interrupts, so the ``ID`` of ``FAILOVER_REFUSED`` is not
+  checked. A start that would be ignored is not a rule.
+* More than two agents and more than one line per range.
 
 Pipeline model
 --------------
@@ -794,3 +1018,14 @@ The other message runs have reported no protocol counterexample. The only
 other traces seen were model artefacts: a deadlock report in a state where
 the request budget was spent and everything had drained (deadlock detection
 is now left to the liveness property).
+
+Failover at both slices (pair model)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Both pair runs passed as first written from "Failover at both slices", and
+the interface gave every rule the model needed, so this model adds no
+decision above. One point is left open by both. A start taken at slice 1
+while it holds slice 0's Handover ends at once (``ID`` 2), and the accept
+follows. Software that starts slice 1 again and again could postpone the
+accept, and neither the interface nor the model bounds how often. The model
+allows two starts per slice, and progress holds within that.
