@@ -82,12 +82,12 @@ wall time. The target fails if any run failed. The runs are outside CI.
    * - ``pair_both``
      - pair model, one start per slice, no abort, 3 requests
      - 168,055
-     - 24 s
+     - 11 s
      - pass
    * - ``pair_abort``
      - pair model, two starts per slice, abort, 2 requests
      - 127,608
-     - 18 s
+     - 7 s
      - pass
    * - ``pipe_core``
      - pipeline model, 2 lines in one set
@@ -115,6 +115,15 @@ states, and its liveness pass did not finish within the limit. ``msg_modes``
 is now the run closest to the limit, at 244 s of 300 s. The
 message runs spend most of their time in the liveness pass that follows the
 exploration.
+
+The last full ``make model``, which added the pair runs, ran at a load
+between about 20 and 34 on 8 cores. ``msg_chain`` and ``msg_modes`` then hit
+the 300 s limit and failed. Both had finished their exploration (about
+390,000 and 530,000 states, after about 145 s and 202 s) and were in the
+liveness pass when they were stopped, so their rows above keep the figures
+of the run before. Every other run passed with the state counts above, and
+the pair rows are from that run. The message and pipeline runs took between
+1.5 and 2.4 times their listed wall times.
 
 Message model
 -------------
