@@ -81,13 +81,13 @@ wall time. The target fails if any run failed. The runs are outside CI.
      - pass
    * - ``pair_both``
      - pair model, one start per slice, no abort, 3 requests
-     - 168,055
-     - 11 s
+     - 227,382
+     - 32 s
      - pass
    * - ``pair_abort``
      - pair model, two starts per slice, abort, 2 requests
-     - 127,608
-     - 7 s
+     - 161,967
+     - 19 s
      - pass
    * - ``pipe_core``
      - pipeline model, 2 lines in one set
@@ -121,9 +121,11 @@ between about 20 and 34 on 8 cores. ``msg_chain`` and ``msg_modes`` then hit
 the 300 s limit and failed. Both had finished their exploration (about
 390,000 and 530,000 states, after about 145 s and 202 s) and were in the
 liveness pass when they were stopped, so their rows above keep the figures
-of the run before. Every other run passed with the state counts above, and
-the pair rows are from that run. The message and pipeline runs took between
-1.5 and 2.4 times their listed wall times.
+of the run before. Every other run passed with the state counts above. The
+message and pipeline runs took between 1.5 and 2.4 times their listed wall
+times. The pair runs passed there with 168,055 and 127,608 states. A cover
+was added to the pair model after that run, and the pair rows are from
+``make -C model pair`` on the model as it is now.
 
 Message model
 -------------
@@ -516,10 +518,11 @@ The checks:
 * Progress. From every reachable state a settled state can be reached (a
   rumur ``liveness`` property). A deadlock fails this too.
 
-Eight cover properties must be reached in every run: slice 0 refusing slice
+Nine cover properties must be reached in every run: slice 0 refusing slice
 1's Handover, slice 1 ending its drain at once when it holds slice 0's
-Handover, crossing Handovers (both queued before either is answered), slice 0
-starting while slice 1's Handover is already in the stream, slice 0 handing
+Handover, crossing Handovers (both queued before either is answered), each
+slice starting while the other's Handover is already in the stream (the two
+rows skewed by a whole drain in the outcomes table), slice 0 handing
 over after it refused slice 1, a refused home granting an agent it had
 answered Retry, the promoted slice granting a request that was sent there by
 ``WRONG_HOME``, and slice 0 aborted after it refused slice 1. The last one
@@ -534,7 +537,7 @@ lists how often each cover was hit.
      - Scenarios within the bound
    * - ``pair_both``
      - ``ABORT_ON=false``, ``STARTS=1``, ``REQUEST_BUDGET=3``
-     - the first three rows of the outcomes table of "Failover at both
+     - the first four rows of the outcomes table of "Failover at both
        slices", with starts at any point of the other slice's drain and
        requests retried across the handover
    * - ``pair_abort``
@@ -543,14 +546,14 @@ lists how often each cover was hit.
        table and a new start at slice 1 after slice 0 was aborted
 
 The scenarios were worked out by hand from the bounds, and only those named by
-a cover property are counted by rumur. The fourth row of the outcomes table, a
+a cover property are counted by rumur. The fifth row of the outcomes table, a
 start after the first Handover was accepted, is a start that is ignored, and
 the model has no rule for it.
 
 The settings of both runs together, an abort with two starts per slice and
-three requests, reached 1,236,526 states. Its verifier, run by hand with the
-Makefile's compiler flags, took 210 s of the 300 s limit on the loaded
-machine, so we split it in two.
+three requests, reached 1,236,526 states before the last cover was added.
+Its verifier, run by hand with the Makefile's compiler flags, took 210 s of
+the 300 s limit on the loaded machine, so we split it in two.
 
 Deliberate test bugs
 ~~~~~~~~~~~~~~~~~~~~
@@ -559,7 +562,8 @@ Deliberate test bugs
 bugs to a copy of both pair runs in ``build/model_pair/bugs`` (they are not
 part of the project) and runs the copy. The target fails when a bug no
 longer applies to the model or a copy leaves no verdict, and a bug that is
-not caught is listed here.
+not caught is listed here. The table below is from the run before the
+cover of slice 1 starting behind slice 0's Handover was added.
 
 .. list-table::
    :header-rows: 1

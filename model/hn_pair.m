@@ -105,7 +105,7 @@ var
   refused_by_partner: array [Slice] of boolean;
   yielded: array [Slice] of boolean;
   crossed: boolean;
-  started_behind_handover: boolean;
+  started_behind_handover: array [Slice] of boolean;
   refused_then_aborted: boolean;
 
 -- channel helpers
@@ -427,9 +427,9 @@ ruleset s: Slice do
     if !accepted then
       early_start[s] := true;
     endif;
-    if s = 0 & exists i: 0..STREAM_DEPTH-1 do
-         i < h2m[1].count & h2m[1].slot[i].mtype = R_HANDOVER endexists then
-      started_behind_handover := true;
+    if exists i: 0..STREAM_DEPTH-1 do
+         i < h2m[1 - s].count & h2m[1 - s].slot[i].mtype = R_HANDOVER endexists then
+      started_behind_handover[s] := true;
     endif;
   end;
 
@@ -639,12 +639,12 @@ begin
     early_start[s] := false;
     refused_by_partner[s] := false;
     yielded[s] := false;
+    started_behind_handover[s] := false;
   endfor;
 
   accepted := false;
   aborted := false;
   crossed := false;
-  started_behind_handover := false;
   refused_then_aborted := false;
 end;
 
@@ -739,7 +739,10 @@ cover "Handovers cross"
   crossed;
 
 cover "the lower slice starts while the higher slice's Handover waits"
-  started_behind_handover;
+  started_behind_handover[0];
+
+cover "the higher slice starts while the lower slice's Handover waits"
+  started_behind_handover[1];
 
 cover "the lower slice hands over after refusing the higher"
   fo[0] = FO_HANDED & refused_by_partner[1];
