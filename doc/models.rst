@@ -121,9 +121,9 @@ between about 20 and 34 on 8 cores. ``msg_chain`` and ``msg_modes`` then hit
 the 300 s limit and failed. Both had finished their exploration (about
 390,000 and 530,000 states, after about 145 s and 202 s) and were in the
 liveness pass when they were stopped, so their rows above keep the figures
-of the run before. A second run of the two alone failed the same way. A
-third, ``make -C model msg_chain msg_modes`` at a load of about 11 to 22,
-passed with the same state counts in 178 s and 297 s, so ``msg_modes`` now
+of the run before. A second run of the two alone (``make -C model report
+LIST="msg_chain msg_modes"``) failed the same way. A third, the same
+command at a load of about 11 to 22, passed with the same state counts in 178 s and 297 s, so ``msg_modes`` now
 fits the limit only on a lightly loaded machine. Every other run passed with the state counts above. The
 message and pipeline runs took between 1.5 and 2.4 times their listed wall
 times. The pair runs passed there with 168,055 and 127,608 states. A cover
