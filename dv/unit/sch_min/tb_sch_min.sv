@@ -1903,6 +1903,48 @@ module tb_sch_min;
     if (axi_get(line_c) !== exp_get(line_c)) fail("promoted before agent 8's victim was written");
   endtask
 
+  task automatic t_handover_lost_owned_field();
+    // Two flipped bits in an invalid way of line c's row, one of them at the owned field's index. The
+    // bad entry reads as empty and its owned bit stays clear, so Handover must still wait for agent
+    // 8's victim of line c when the row is written again.
+    op_grant(line_c, 8);
+    quiesce();
+    exp_ev[ERR_SF_UNCORRECTABLE]++;
+    flip_entry(line_c, SF_WAYS - 1, SHD_OWNED_BIT, 11);
+    op_read_lost(line_c + line_t'(SF_SETS), 1'b0);
+    quiesce();
+    handover_after_agent8();
+  endtask
+
+  task automatic t_handover_lost_valid_bit();
+    data_t stale;
+    line_t later;
+    // The entry naming agent 7 as owner of line b is lost with its valid bit flipped. Its owned bit
+    // must survive later writes of the row, so Handover goes without agent 7's victim and still
+    // waits for agent 8's.
+    later = line_b + line_t'(2 * SF_SETS);
+    op_grant(line_b, 7);
+    op_grant(line_c, 8);
+    quiesce();
+    flip_entry(line_b, way(line_b), SHD_VALID_BIT, 11);
+    exp_ev[ERR_SF_UNCORRECTABLE]++;
+    stale = exp_get(line_b);
+    op_evict(line_b);
+    exp_img[line_b] = stale;
+    exp_psn[line_b] = 1'b0;
+    exp_ev[ERR_DAT_UNEXPECTED]++;
+    while (!dat_empty() && !failed) step();
+    op_read_lost(line_b + line_t'(SF_SETS), 1'b0);
+    quiesce();
+
+    // Write the row again with an entry of another line
+    op_grant(later, 9);
+    quiesce();
+    op_evict(later);
+    quiesce();
+    handover_after_agent8();
+  endtask
+
   task automatic t_owned_bit_scrub();
     line_t other;
     logic [SF_WAYS:0] expect_bits;
@@ -3348,6 +3390,8 @@ module tb_sch_min;
       "random_bursts": t_random_bursts();
       "replay_early_victim": t_replay_early_victim();
       "victim_check_same_set": t_victim_check_same_set();
+      "handover_lost_owned_field": t_handover_lost_owned_field();
+      "handover_lost_valid_bit": t_handover_lost_valid_bit();
       "reads_pool_short": t_reads_pool_short();
       "stop_then_records": t_stop_then_records();
       "stale_drop_burst": t_stale_drop_burst();
