@@ -44,8 +44,10 @@ module sch_pipe_recall (
   wire set_ended = walking && recall_result_valid && recall_result_empty
       && (recall_result_set == current_set);
 
-  // An op is offered only while the buffer has an entry free, so a full buffer costs no S0 slots
-  assign recall_valid = walking && evict_pipe_avail;
+  // An op is offered only while the buffer has an entry free, so a full buffer costs no S0 slots.
+  // The drain can end in any cycle of the walk (a yield or an abort), and walking only falls in the
+  // cycle after, so the offer also follows the drain level itself.
+  assign recall_valid = walking && evict_pipe_avail && mout_fo_draining;
   assign recall_set   = current_set;
 
   always @(posedge clk or negedge rst_n) begin

@@ -1026,6 +1026,12 @@ module tb_sch_pipe;
   int count_recall_pinned;
   longint evict_done_cycle[SF_SETS];
 
+  // An op is judged where it is taken, since one taken in the last cycle of the drain still
+  // reaches S4 after it
+  always @(posedge clk) begin
+    if (u_pipe.u_pick.take_recall && !mout_fo_draining) fail("recall op taken outside the failover drain");
+  end
+
   task automatic observe_recall();
     int set;
     int valid_count;
@@ -1038,7 +1044,6 @@ module tb_sch_pipe;
     logic [SNP_W-1:0] snoop;
     set = int'(u_pipe.line_s4[SET_W-1:0]);
     count_recall_ops++;
-    if (!mout_fo_draining) fail("recall op outside the failover drain");
     if (u_pipe.line_s4[LINE_ADDR_W-1:SET_W] != '0) fail("recall op carries a tag");
     if (pipe_trk_alloc_s4 || u_pipe.u_dispatch.outcome_park || u_pipe.u_dispatch.outcome_retry || pipe_ing_retry_valid ||
         pipe_trk_vic_s4 || pipe_evict_vic_s4 || pipe_trk_vwr_s4 || pipe_snp_valid_s4 || pipe_mem_rd_s4 ||
@@ -2583,6 +2588,43 @@ module tb_sch_pipe;
              count_recall_full, count_recall_room, count_recall_pinned);
   endtask
 
+  // The drain ends in the middle of the walk, as at a yield or an abort, in a cycle in which a
+  // recall op is offered. No op may be taken from the next cycle on, and a later drain walks again.
+  task automatic test_recall_cut();
+    int cuts;
+    int ops_at_cut;
+    set_pool(1, 24);
+    agents_used = 6;
+    mout_mirrored = 1'b1;
+    random_stimulus = 1'b0;
+    stimulus_on = 1'b1;
+    for (int l = 0; l < 24; l++) issue_request(l % 6, l, (l % 3 == 0) ? REQ_RD_OWN : REQ_RD_SHARED);
+    wait_idle(4000);
+    evict_avail_percent = 100;
+    cuts = 0;
+    for (int round = 0; round < 6; round++) begin
+      mout_fo_draining <= 1'b1;
+      repeat (2 + 5 * round) @(posedge clk);
+      while (!u_pipe.recall_valid) @(posedge clk);
+      ops_at_cut = count_recall_ops;
+      mout_fo_draining <= 1'b0;
+      @(negedge clk);
+      if (u_pipe.u_pick.take_recall) fail("recall op taken in the first cycle after the drain");
+      repeat (8) @(posedge clk);
+      if (u_pipe.u_recall.walking || fo_recall_done) fail("walk still running after the drain ended");
+      if (count_recall_ops > ops_at_cut + 4) fail("recall ops went on after the drain ended");
+      wait_idle(2000);
+      cuts++;
+    end
+    mout_fo_draining <= 1'b1;
+    wait_recall_done(30000);
+    check_all_recalled("walk after the cuts");
+    mout_fo_draining <= 1'b0;
+    stimulus_on = 1'b0;
+    $display("%s: %0d cuts, recall ops %0d recalled %0d empty %0d", report_name, cuts, count_recall_ops,
+             count_recalled, count_recall_empty);
+  endtask
+
   // Random traffic, then the failover drain: agents give lines up while the walk runs
   task automatic test_recall_random();
     set_pool(2, 24);
@@ -2747,6 +2789,7 @@ module tb_sch_pipe;
           "pipe_vwr_read": test_vwr_read();
           "pipe_recall": test_recall();
           "pipe_recall_random": test_recall_random();
+          "pipe_recall_cut": test_recall_cut();
           "pipe_mirror": begin
             // A small pool with many agents, so lines are owned, shared and evicted
             set_pool(2, 24);
