@@ -2187,6 +2187,21 @@ Fetch. The drain takes effect in the cycle in which ``FAILOVER_DRAINING`` is
 set, a few cycles after the start, so a request or RetryGrant that the slice
 handled before that cycle is served as usual.
 
+The slice decides about a request when it takes it from its REQ input queue,
+and during the drain that can be well after the request arrived. The requests
+held in the retry list are answered first, one a cycle, and a new request of an
+agent that still has held requests waits at the head of the queue until they
+have been answered, because the list keeps every agent's requests in order.
+A request that arrives during the drain is therefore answered Retry if the
+slice takes it before the drain ends. A drain that ends as a refused start or
+by an abort can leave requests in the queue, and they are served as after the
+drain. Seen at the ports, a request that arrives during the drain and passes
+the request checks is answered Retry, or it is not served (granted, forwarded
+or filled) until ``FAILOVER_DRAINING`` has cleared. For example, with 40
+requests held when the drain starts, a resend that arrives 10 cycles later
+waits behind about 30 Retry answers, and if the partner's Handover makes the
+slice yield within those cycles, the resend is served after the drain instead.
+
 Once its trackers are idle, the home recalls every line it tracks. It walks the
 SF set by set and moves every valid entry into the eviction buffer, which
 back-invalidates the holders and writes the owner's data as for any SF
