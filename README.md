@@ -115,7 +115,7 @@ The `make synth` figures are synthesis estimates with buffering assumed. The who
 - `top/mirror_soak_memory_starved` fails its request bound of 20,000 cycles, after two attempts to meet it. With every mirror-region write held 64 cycles at AW, each slice completes about one request per 50 cycles while up to 256 can be open at it, so the median request takes about 11,000 cycles and about 2% take longer than 20,000, most of that time held in the retry list, which serves agents in turn rather than oldest first. A refused resend waits in its park entry under a resource claim, so no request is answered Retry twice outside a failover drain (`top/mirror_retry_once`).
 - A shadow row's owned bits are under SECDED, so a single fault there is corrected and two are detected ("Scilla-HN interface", "Shadow directory errors"). When two faults in the owned bits meet an uncorrectable owned entry of the same row, the lost way is counted as not owned, and Handover never retires, so the failover hangs with the old home answering Retry until the pair is reset. Three or more faults in the owned bits can let Handover retire early. The owned bits are corrected only when their row is read, so single faults can build up in a row that is not read. No test injects two faults in the owned bits yet.
 - An abort relies on software for two things that the slice cannot see ("Scilla-HN interface", "Fills at an abort" and "Turning mirroring off and abort"). A partner that sends FillData so late that the requester's CompAck reaches the home after the fill wait gives the requester a second answer, so a stopped partner must be reset well within `MIRROR_TIMEOUT` cycles of the abort. A partner that is still running after an abort that dropped its Stop must be reset before mirroring is turned on again.
-- Failover at both slices of a pair ("Scilla-HN interface", "Failover at both slices") is built at the home, but the mirror receiver does not answer Handover by that rule yet. Its yield input to the sender is tied low in `sch_top` and the busy level is left unread, so a Handover is always accepted, as before, and two failovers started at once still leave their outcome open. The home's answers are checked only in the sender's unit testbench (`sch_mout/failover_accept`, `failover_refuse`, `failover_yield`, `failover_yield_late`, `failover_answer_random_s1` and `_s2`), and no top-level test runs failover at both slices.
+- In a failover drain the slice decides about a request when it takes it from its REQ queue, behind the Retry answers of the requests held in its retry list ("Scilla-HN interface", "Failover"). A drain that ends by a yield or a refusal can leave requests that arrived during it in the queue, and they are served after the drain. `top/failover_both_skew_drain_low_first` expects Retry for every request that arrives before the partner's Handover and fails on such a resend (seed 666), so it is listed in `dv/known_issues.txt` until the test judges by the end of the drain.
 - Under load dominated by a few hot lines, their requests fill the 32-entry park list, each further one is refused, granted and resent, and up to 28 trackers sit reserved for RetryGrants in flight. An agent whose oldest request is such a refused one keeps its held misses behind it until a park entry is spare.
 - Direct transfer: an RdOwn whose owner answers InvFwd with "victim already sent" and whose home read is then poisoned is granted with its poison, not repaired from the mirror, as "Scilla-HN interface" ("Poison recovery") gives it. `top/dct_fallback_poison` checks it.
 - Two mutant rows survive and are waived in `dv/known_issues.txt`, the most allowed: m007 (not equivalent at the data buffer port, explained there) and m037 (the reset value of the pool's queued-line flag is never read, but the induction proof at `sch_min` did not finish within the runner's limit). m005, m031 and m047 are proved equivalent by induction proofs in `dv/mutants/proofs`. Rows m040 and m041 left the table because their lines are gone: the receiver's event flag was redundant and the shadow's hit-way encoder became a hit vector.
