@@ -1260,10 +1260,14 @@ range in slice 1's mirror region.
        same cycle, so both are in flight at once. Slice 1 must log ``ID`` 1.
      - none
 
-Each of these tests requires the point ``failover.both_done`` itself. It is
-not listed as a required point of the coverage run, because two of them
-(``failover_both_skew_low_first`` and ``failover_both_skew_drain_low_first``)
-fail on the current RTL and are listed as known issues.
+Every one of these tests checks the drain rule of "Scilla-HN interface"
+("Failover"): a request that arrives in a slice's drain is answered Retry, or
+served only after the drain has ended. A yielding or refused slice ends its
+drain in a cycle that only ``STATUS`` shows, so from the moment the partner's
+Handover or the HandoverRefused reaches it the test reads ``STATUS`` back to
+back, and a serve fails once a later read still shows ``FAILOVER_DRAINING``.
+Each test requires the point ``failover.both_done`` itself, so it is not
+repeated among the required points of the coverage run.
 
 Three rows of the outcomes in "Scilla-HN interface" ("Failover at both
 slices") have no top-level test yet: a start at slice 1 taken in the cycle in

@@ -1186,6 +1186,16 @@ struct BothWatch {
   std::vector<int> refusal_ids[SLICES_IN_TB];
   int refusal_bad_fields = 0;
   int late_drain_clears = 0;
+  // A request that arrived in a drain may be served once the drain has ended, which the ports show
+  // only through STATUS. Such serves after the Handover or HandoverRefused reached the slice wait
+  // here until a STATUS read settles them: one read with FAILOVER_DRAINING still set after the serve
+  // fails it, and the first read with it clear lets the rest go.
+  struct Serve {
+    u64 cycle;
+    std::string text;
+  };
+  std::vector<Serve> unsettled[SLICES_IN_TB];
+  bool drain_seen_clear[SLICES_IN_TB] = {};
 
   explicit BothWatch(Env& environment) : env(environment) {
     env.on_log_entry = [this](int s, int code, int node, int id, u64 addr) {
@@ -1219,8 +1229,30 @@ struct BothWatch {
 
   // FAILOVER_DRAINING must read clear within 40 cycles of the HandoverRefused at the port. A
   // read returns what the register held in its access cycle, which is the cycle it completes.
+  void settle(int s, bool still_draining) {
+    if (!still_draining) {
+      drain_seen_clear[s] = true;
+      unsettled[s].clear();
+      return;
+    }
+    for (const Serve& serve : unsettled[s])
+      if (serve.cycle <= tb_cycle) tb_fail(serve.text + " while STATUS.FAILOVER_DRAINING was still set");
+    unsettled[s].clear();
+  }
+
+  // A yielding slice ends its drain before it takes the partner's Handover, in a cycle that only
+  // STATUS shows
+  void poll_yield(int s) {
+    env.apb_read(s, REG_STATUS, [this, s](u32 status, bool) {
+      bool still_draining = bit_of(status, STATUS_FAILOVER_DRAINING_BIT);
+      settle(s, still_draining);
+      if (still_draining) poll_yield(s);
+    });
+  }
+
   void poll_drain(int s, u64 refused) {
     env.apb_read(s, REG_STATUS, [this, s, refused](u32 status, bool) {
+      settle(s, bit_of(status, STATUS_FAILOVER_DRAINING_BIT));
       if (!bit_of(status, STATUS_FAILOVER_DRAINING_BIT)) return;
       if (tb_cycle > refused + 40) {
         late_drain_clears++;
@@ -1254,6 +1286,7 @@ struct BothWatch {
         handover_in_cycle[s] = tb_cycle;
         // The drain of a yielding mirror ends before it retires the Handover, in a cycle the ports do not
         // show, so requests that arrive from here on are not held to the drain rule
+        if (started[s] && tb_cycle < drain_end[s]) poll_yield(s);
         drain_end[s] = std::min(drain_end[s], tb_cycle);
         steady_checks(env, false);
         env.cov.hit("failover.handover_at_partner");
@@ -1302,7 +1335,10 @@ struct BothWatch {
       snprintf(text, sizeof text,
                "agent %d txn %d (opcode %d, line 0x%llx) arrived in the drain of slice %d and got %s without Retry",
                agent, txn, request.opcode, (unsigned long long)request.line, s, what);
-      tb_fail(text);
+      if (tb_cycle < drain_end[s])
+        tb_fail(text);
+      else if (!drain_seen_clear[s])
+        unsettled[s].push_back({tb_cycle, text});
     }
     request.answered = true;
   }

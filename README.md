@@ -115,7 +115,6 @@ The `make synth` figures are synthesis estimates with buffering assumed. The who
 - `top/mirror_soak_memory_starved` fails its request bound of 20,000 cycles, after two attempts to meet it. With every mirror-region write held 64 cycles at AW, each slice completes about one request per 50 cycles while up to 256 can be open at it, so the median request takes about 11,000 cycles and about 2% take longer than 20,000, most of that time held in the retry list, which serves agents in turn rather than oldest first. A refused resend waits in its park entry under a resource claim, so no request is answered Retry twice outside a failover drain (`top/mirror_retry_once`).
 - A shadow row's owned bits are under SECDED, so a single fault there is corrected and two are detected ("Scilla-HN interface", "Shadow directory errors"). When two faults in the owned bits meet an uncorrectable owned entry of the same row, the lost way is counted as not owned, and Handover never retires, so the failover hangs with the old home answering Retry until the pair is reset. Three or more faults in the owned bits can let Handover retire early. The owned bits are corrected only when their row is read, so single faults can build up in a row that is not read. No test injects two faults in the owned bits yet.
 - An abort relies on software for two things that the slice cannot see ("Scilla-HN interface", "Fills at an abort" and "Turning mirroring off and abort"). A partner that sends FillData so late that the requester's CompAck reaches the home after the fill wait gives the requester a second answer, so a stopped partner must be reset well within `MIRROR_TIMEOUT` cycles of the abort. A partner that is still running after an abort that dropped its Stop must be reset before mirroring is turned on again.
-- In a failover drain the slice decides about a request when it takes it from its REQ queue, behind the Retry answers of the requests held in its retry list ("Scilla-HN interface", "Failover"). A drain that ends by a yield or a refusal can leave requests that arrived during it in the queue, and they are served after the drain. `top/failover_both_skew_drain_low_first` expects Retry for every request that arrives before the partner's Handover and fails on such a resend (seed 666), so it is listed in `dv/known_issues.txt` until the test judges by the end of the drain.
 - Under load dominated by a few hot lines, their requests fill the 32-entry park list, each further one is refused, granted and resent, and up to 28 trackers sit reserved for RetryGrants in flight. An agent whose oldest request is such a refused one keeps its held misses behind it until a park entry is spare.
 - Direct transfer: an RdOwn whose owner answers InvFwd with "victim already sent" and whose home read is then poisoned is granted with its poison, not repaired from the mirror, as "Scilla-HN interface" ("Poison recovery") gives it. `top/dct_fallback_poison` checks it.
 - Three mutant rows survive every test of their unit. m007 and m037 are waived in `dv/known_issues.txt`, the most allowed. m007 is not equivalent at the data buffer port (explained there). m037 only changes the reset value of the pool's queued-line flag, but its equivalence proof has to be made at `sch_min` and does not finish within the runner's limit. m072 has no waiver left, so `make mutants` fails on it. It rebuilds a shadow row's owned bit from the entry's owned field without its valid bit, and none of the 61 `sch_min` tests fails with it. Two of them were written for it (`handover_lost_owned_field` and `handover_lost_valid_bit`, lost ways whose owned field or valid bit is flipped) and pass with and without it. m005, m031 and m047 are proved equivalent by induction proofs in `dv/mutants/proofs`. Rows m040, m041, m042, m045, m046 and m067 left the table because their lines are gone. The receiver's event flag was redundant, the shadow's hit-way encoder became a hit vector, the ordering engine was rewritten, and the memory master's read-side stale check changed with its new issue order.
