@@ -2048,7 +2048,8 @@ the same Hamming code and overall parity as the entries. In the shadow RAM row
 the entries' code words come first (way 0 lowest), followed by the 5 Hamming
 check bits of the owned bits, the owned bits in way order and their parity bit
 on top, 22 bits in all. The owned bits are rebuilt from the entries whenever
-the row is written. When an entry is lost, its owned bit tells Handover whether
+the row is written. An entry whose valid bit is clear is empty, whatever its
+other fields hold, and its owned bit is rebuilt clear. When an entry is lost, its owned bit tells Handover whether
 the lost way named an owner. A lost way whose owned bit is set is counted as
 owned, so Handover goes without that owner's victim, and a lost way whose bit
 is clear is not counted. For example, if agent 8 owns line C and an invalid way
