@@ -1945,6 +1945,87 @@ module tb_sch_min;
     handover_after_agent8();
   endtask
 
+  // One way's code word in a line's shadow row
+  function automatic logic [127:0] entry_word(line_t line, int way_index);
+    int code_w;
+    logic [127:0] word;
+    code_w = owned_lsb() / SF_WAYS;
+    if (code_w > 128) fail($sformatf("shadow code word of %0d bits is wider than the bench's", code_w));
+    word = '0;
+    for (int b = 0; b < code_w && b < 128; b++)
+      word[b] = u_min.u_shadow.u_ram.mem[line[SET_W-1:0]][way_index*code_w+b];
+    return word;
+  endfunction
+
+  task automatic put_entry_word(line_t line, int way_index, logic [127:0] word);
+    int code_w;
+    code_w = owned_lsb() / SF_WAYS;
+    for (int b = 0; b < code_w && b < 128; b++)
+      u_min.u_shadow.u_ram.mem[line[SET_W-1:0]][way_index*code_w+b] = word[b];
+  endtask
+
+  localparam ENTRY_BITS = SHD_TAG_LSB + LINE_ADDR_W - SET_W;
+
+  // The engine checker keeps its own copy of every row written, which a planted word must match
+  function automatic logic [ENTRY_BITS-1:0] model_entry(line_t line, int way_index);
+    return u_min.u_engine.u_min_engine_chk.model_row[line[SET_W-1:0]][way_index*ENTRY_BITS+:ENTRY_BITS];
+  endfunction
+
+  task automatic put_model_entry(line_t line, int way_index, logic [ENTRY_BITS-1:0] entry);
+    u_min.u_engine.u_min_engine_chk.model_row[line[SET_W-1:0]][way_index*ENTRY_BITS+:ENTRY_BITS] = entry;
+  endtask
+
+  task automatic t_handover_invalid_owned();
+    line_t later;
+    int spare;
+    logic [127:0] empty_word;
+    logic [127:0] inv_word;
+    logic [127:0] grant_word;
+    logic [SF_WAYS:0] bits;
+    logic [ENTRY_BITS-1:0] empty_entry;
+    logic [ENTRY_BITS-1:0] inv_entry;
+    logic [ENTRY_BITS-1:0] planted;
+    // SECDED is linear, so the sum of an empty way's word and the Inv and Grant words of line c is
+    // itself a good code word, of an entry with its valid bit clear and its owned field and owner
+    // set. We plant it in a spare way of the row, as a fault the decoder cannot see would leave it.
+    later = line_c + line_t'(SF_SETS);
+    spare = SF_WAYS - 1;
+    empty_word = entry_word(line_c, spare);
+    empty_entry = model_entry(line_c, spare);
+    rec(REC_INV, line_c);
+    quiesce();
+    inv_word = entry_word(line_c, way(line_c));
+    inv_entry = model_entry(line_c, way(line_c));
+    rec(REC_GRANT, line_c, 9);
+    owner[line_c] = 9;
+    owner_dirty[line_c] = 1'b1;
+    owner_val[line_c] = rand_line();
+    quiesce();
+    grant_word = entry_word(line_c, way(line_c));
+    planted = empty_entry ^ inv_entry ^ model_entry(line_c, way(line_c));
+    if (planted[SHD_VALID_BIT] || !planted[SHD_OWNED_BIT] || planted[SHD_OWNER_LSB+:AGENT_W] == '0 ||
+        planted[SHD_LOST_BIT])
+      fail($sformatf("planted entry %h is not an invalid entry with an owner", planted));
+    op_evict(line_c);
+    quiesce();
+    put_entry_word(line_c, spare, empty_word ^ inv_word ^ grant_word);
+    put_model_entry(line_c, spare, planted);
+
+    // Another line of the set takes the row
+    op_grant(later, 11);
+    quiesce();
+    bits = owned_bits(later);
+    if (bits[SF_WAYS-1:0] != (1 << way(later)))
+      fail($sformatf("owned bits %b with one owned entry and an invalid one", bits[SF_WAYS-1:0]));
+    op_evict(later);
+    quiesce();
+
+    // Nothing is owned, so Handover retires without waiting
+    send_handover();
+    handover_done(2000);
+    check_image();
+  endtask
+
   task automatic t_owned_bit_scrub();
     line_t other;
     logic [SF_WAYS:0] expect_bits;
@@ -3392,6 +3473,7 @@ module tb_sch_min;
       "victim_check_same_set": t_victim_check_same_set();
       "handover_lost_owned_field": t_handover_lost_owned_field();
       "handover_lost_valid_bit": t_handover_lost_valid_bit();
+      "handover_invalid_owned": t_handover_invalid_owned();
       "reads_pool_short": t_reads_pool_short();
       "stop_then_records": t_stop_then_records();
       "stale_drop_burst": t_stale_drop_burst();
