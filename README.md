@@ -112,7 +112,7 @@ The `make synth` figures are synthesis estimates with buffering assumed. The who
 ## Known issues
 
 - The whole slice does not yet meet 400 MHz as one layout (`make pnr`). After extraction of the routed wires, setup at WC misses by up to 69.7 ps on 4,363 endpoints. The static strap `strap_slice_id` reaches logic in the data buffer, ingress, tracker and APB read data through the full port budget and a wire across the die. The ingress request queue's head and count also miss into the retry-list RAM read address and the tracker credit logic, and `apb_paddr` into `apb_prdata`. The paths are listed in `syn/README.rst` ("Layout").
-- `top/mirror_soak_memory_starved` fails its request bound of 20,000 cycles, after two attempts to meet it. With every mirror-region write held 64 cycles at AW, each slice completes about one request per 50 cycles while up to 256 can be open at it, so the median request takes about 11,500 cycles. Run again on the release RTL with the bound lifted (seed 514, 88,600 cycles), 5 of 3,514 requests took longer than 20,000 cycles, the worst 26,543 and the 99th percentile 17,869, most of that time held in the retry list, which serves agents in turn rather than oldest first. A refused resend waits in its park entry under a resource claim, so no request is answered Retry twice outside a failover drain (`top/mirror_retry_once`).
+- `top/mirror_soak_memory_starved` fails its request bound of 20,000 cycles, after two attempts to meet it. With every mirror-region write held 64 cycles at AW, each slice completes about one request per 50 cycles while up to 256 can be open at it, so the median request takes about 11,500 cycles. Run again on the release RTL with the bound lifted (seed 514, 88,600 cycles, with a per-request latency print added to a local copy of the agent model, which the repository does not hold), 5 of 3,514 requests took longer than 20,000 cycles, the worst 26,543 and the 99th percentile 17,869, most of that time held in the retry list, which serves agents in turn rather than oldest first. A refused resend waits in its park entry under a resource claim, so no request is answered Retry twice outside a failover drain (`top/mirror_retry_once`).
 - A shadow row's owned bits are under SECDED, so a single fault there is corrected and two are detected ("Scilla-HN interface", "Shadow directory errors"). When two faults in the owned bits meet an uncorrectable owned entry of the same row, the lost way is counted as not owned, and Handover never retires, so the failover hangs with the old home answering Retry until the pair is reset. Three or more faults in the owned bits can let Handover retire early. The owned bits are corrected only when their row is read, so single faults can build up in a row that is not read. No test injects two faults in the owned bits yet.
 - An abort relies on software for two things that the slice cannot see ("Scilla-HN interface", "Fills at an abort" and "Turning mirroring off and abort"). A partner that sends FillData so late that the requester's CompAck reaches the home after the fill wait gives the requester a second answer, so a stopped partner must be reset well within `MIRROR_TIMEOUT` cycles of the abort. A partner that is still running after an abort that dropped its Stop must be reset before mirroring is turned on again.
 - Under load dominated by a few hot lines, their requests fill the 32-entry park list, each further one is refused, granted and resent, and up to 28 trackers sit reserved for RetryGrants in flight. An agent whose oldest request is such a refused one keeps its held misses behind it until a park entry is spare.
