@@ -16,6 +16,8 @@ The specification is in `doc/`: "Scilla-HN interface" (`doc/interface.rst`, ever
 
 ## Features
 
+This is release 1.0. Every feature below is built and exercised by top-level tests in the build that ships it, and the figures under "Results" were measured on this RTL unless a row says otherwise.
+
 Built and tested in the minimal build (`MIRROR_EN=0 AMO_EN=0 DCT_EN=0`):
 
 - Four credited fabric channels (REQ, SNP, RSP, DAT) with 52-bit addresses, 64-byte lines and a 256-bit data path, credits returned after reset and after the snoop filter clear walk
@@ -24,12 +26,12 @@ Built and tested in the minimal build (`MIRROR_EN=0 AMO_EN=0 DCT_EN=0`):
 - 64 trackers with ack counters, owner-writeback capture, a parked-victim slot and a programmable progress timeout
 - Snoop filter of 16 ways by `SF_SETS` sets (2,048 by default, 32,768 entries) with full sharer vectors, SECDED per entry, class-then-pseudo-LRU victim choice, taint after an uncorrectable error, and an 8-entry eviction buffer that back-invalidates a victim's holders
 - RdShared, RdOwn, Upgrade, CleanEvict, VictimWB (clean and dirty, crossing a snoop), RdIO, WrIO (full and partial), CompAck closing every cacheable grant
-- 64-line data buffer with byte-mask merge and per-line poison, AXI4 master with 32 reads and 16 writes open, same-line write order, poison on RUSER and error responses
+- 64-line data buffer with byte-mask merge and per-line poison, AXI4 master with 32 reads and 16 writes open, same-line write order, poison on RUSER and error responses. Each class (home, mirror) issues its oldest request whose line has no open write, and a write is open from its acceptance until its B in either class
 - APB registers, error log, counters, interrupts and ECC injection
 
 Built and tested in the default build besides (`MIRROR_EN=1 AMO_EN=1 DCT_EN=1`):
 
-- Mirroring into the partner slice. `sch_mout` sends a numbered record for every Inv, OwnerSnoop, Grant, Fill, Fetch and HomeWrite of a mirrored line, with a window of 32 unretired records and a 16-record queue, keeps the line Busy until its MirrorAck, grants early when the mirror is the only copy to invalidate, and runs turn-on, the drain with its Stop record, the abort and the MirrorAck timeout. `sch_min` keeps the stream queue, per-source queues of writeback copies in a 64-entry descriptor pool and a 64-line data pool, and a shadow directory with the SF's geometry under SECDED, orders writebacks under the three rules of "Scilla-HN interface", serves mirror fills to nearby requesters, answers Fetches for poison recovery, and writes the mirror region through `sch_mem` at mirror priority under the starvation bound
+- Mirroring into the partner slice. `sch_mout` sends a numbered record for every Inv, OwnerSnoop, Grant, Fill, Fetch and HomeWrite of a mirrored line, with a window of 32 unretired records and a 16-record queue, keeps the line Busy until its MirrorAck, grants early when the mirror is the only copy to invalidate, and runs turn-on, the drain with its Stop record, the abort and the MirrorAck timeout. `sch_min` keeps the stream queue, per-source queues of writeback copies in a 64-entry descriptor pool and a 64-line data pool, and a shadow directory with the SF's geometry under SECDED, with each row's owned bits under SECDED of their own. Its ordering engine is a four-stage pipeline that starts one job a cycle (a record in sequence order or a victim check), forwards a row to the same-set job behind it, and sends the records behind a waiting record back while victim checks go on. It orders writebacks under the three rules of "Scilla-HN interface", serves mirror fills to nearby requesters, answers Fetches for poison recovery, and writes the mirror region through `sch_mem` at mirror priority under the starvation bound
 - Poison recovery: a poisoned home read of a mirrored line is served from the mirror copy and the home copy is rewritten
 - Fills at an abort: a Fill whose record had not left is served from home memory at once, and one whose record had left waits for the requester's CompAck, a FillFail or the fill wait of `MIRROR_TIMEOUT` cycles, so the requester gets exactly one answer
 - Far atomics in the slice: the ten 64-bit operations in `sch_amo`, fed by the trackers through `sch_trk_amo` after every copy of the line is recalled, written back with the word's strobes, answered with AMO_RESP, and sent to the mirror as a HomeWrite on a mirrored line
@@ -111,9 +113,9 @@ The `make synth` figures are synthesis estimates with buffering assumed. The who
 
 ## Known issues
 
-- The whole slice does not yet meet 400 MHz as one layout (`make pnr`). After extraction of the routed wires, setup at WC misses by up to 69.7 ps on 4,363 endpoints. The static strap `strap_slice_id` reaches logic in the data buffer, ingress, tracker and APB read data through the full port budget and a wire across the die. The ingress request queue's head and count also miss into the retry-list RAM read address and the tracker credit logic, and `apb_paddr` into `apb_prdata`. The paths are listed in `syn/README.rst` ("Layout").
+- The whole slice does not meet 400 MHz as one layout (`make pnr`), after two attempts. The first run (commit 337031b) routed every net with no router DRC violation and met hold at both corners, but missed setup at WC by 69.7 ps on 4,363 endpoints, on paths from the straps, the ingress request queue and `apb_paddr` that cross the die. The RTL was mended for each of them (straps sampled into flops, APB address registered in the setup phase, the retry list's pick taken off the request queue head, the memory master's write compare moved ahead of its pick). The second run (commit 401b167, with the pipelined mirror receiver) met setup and hold at WC after global route (+4.2 ps), but the detailed router left 1,310 spacing and short violations on M4 and nearby layers, clustered in a few spots, and unrouted nets, so it gives no figures after extraction. The macros' distance from the M5 tracks was not tuned again for the receiver's new register-file macros. Figures and paths are in `syn/README.rst` ("Layout"). Each unit is laid out alone by `make pnr-units`.
 - `top/mirror_soak_memory_starved` fails its request bound of 20,000 cycles, after two attempts to meet it. With every mirror-region write held 64 cycles at AW, each slice completes about one request per 50 cycles while up to 256 can be open at it, so the median request takes about 11,500 cycles. Run again on the release RTL with the bound lifted (seed 514, 88,600 cycles, with a per-request latency print added to a local copy of the agent model, which the repository does not hold), 5 of 3,514 requests took longer than 20,000 cycles, the worst 26,543 and the 99th percentile 17,869, most of that time held in the retry list, which serves agents in turn rather than oldest first. A refused resend waits in its park entry under a resource claim, so no request is answered Retry twice outside a failover drain (`top/mirror_retry_once`).
-- A shadow row's owned bits are under SECDED, so a single fault there is corrected and two are detected ("Scilla-HN interface", "Shadow directory errors"). When two faults in the owned bits meet an uncorrectable owned entry of the same row, the lost way is counted as not owned, and Handover never retires, so the failover hangs with the old home answering Retry until the pair is reset. Three or more faults in the owned bits can let Handover retire early. The owned bits are corrected only when their row is read, so single faults can build up in a row that is not read. No test injects two faults in the owned bits yet.
+- A shadow row's owned bits are under SECDED, so a single fault there is corrected and two are detected ("Scilla-HN interface", "Shadow directory errors"). When two faults in the owned bits meet an uncorrectable owned entry of the same row, the lost way is counted as not owned, and Handover never retires, so the failover hangs with the old home answering Retry until the pair is reset. Three or more faults in the owned bits can let Handover retire early. The owned bits are corrected only when their row is read, so single faults can build up in a row that is not read. `sch_min/owned_two_faults` and `sch_min/owned_double_lost_owner` run the two-fault cases.
 - An abort relies on software for two things that the slice cannot see ("Scilla-HN interface", "Fills at an abort" and "Turning mirroring off and abort"). A partner that sends FillData so late that the requester's CompAck reaches the home after the fill wait gives the requester a second answer, so a stopped partner must be reset well within `MIRROR_TIMEOUT` cycles of the abort. A partner that is still running after an abort that dropped its Stop must be reset before mirroring is turned on again.
 - Under load dominated by a few hot lines, their requests fill the 32-entry park list, each further one is refused, granted and resent, and up to 28 trackers sit reserved for RetryGrants in flight. An agent whose oldest request is such a refused one keeps its held misses behind it until a park entry is spare.
 - Direct transfer: an RdOwn whose owner answers InvFwd with "victim already sent" and whose home read is then poisoned is granted with its poison, not repaired from the mirror, as "Scilla-HN interface" ("Poison recovery") gives it. `top/dct_fallback_poison` checks it.
