@@ -159,7 +159,7 @@ module sch_trk_mem (
       .clk(clk),
       .rst_n(rst_n),
       .req(rd_req & ~rd_vwr_wait),
-      .advance(!rd_hold),
+      .advance(mem_trk_rd_ready && !rd_hold),
       .grant(rd_arb_grant),
       .grant_id(rd_arb_id),
       .any(rd_any)
@@ -202,9 +202,7 @@ module sch_trk_mem (
   wire [WR_CLIENTS-1:0] wr_client_arb;
   wire wr_any = |wr_client_req;
 
-  // A refused write keeps its client and tracker until taken. The arbiters move on in the cycle
-  // their pick is taken or held, so a memory that refuses most cycles still sees every requester in
-  // turn.
+  // A refused write keeps its client and tracker until taken
   reg wr_hold;
   reg [WR_CLIENTS-1:0] wr_hold_client;
   reg [TRK_W-1:0] wr_hold_id;
@@ -217,7 +215,7 @@ module sch_trk_mem (
       .clk(clk),
       .rst_n(rst_n),
       .req(wr_client_req),
-      .advance(!wr_hold),
+      .advance(mem_trk_wr_ready && !wr_hold),
       .grant(wr_client_arb)
   );
 
@@ -225,7 +223,7 @@ module sch_trk_mem (
       .clk(clk),
       .rst_n(rst_n),
       .req(wr_req),
-      .advance(wr_client_arb[WR_TRK] && !wr_hold),
+      .advance(mem_trk_wr_ready && wr_client_arb[WR_TRK] && !wr_hold),
       .grant(wr_arb_grant),
       .grant_id(wr_arb_id),
       .any(wr_trk_any)
