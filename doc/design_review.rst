@@ -5,8 +5,10 @@ Design review
 The architecture was reviewed before design work by reviewers who had only the
 requirements and the plan. They worked concrete cases through it and reported
 the faults they could show. Rows 1 to 15 come from the first review, rows 16 to
-21 from a second review of the revised plan, and rows 22 to 24 from a review of
-the retry-list change below. Every fix is in "Scilla-HN architecture" and, where
+21 from a second review of the revised plan, rows 22 to 24 from a review of
+the retry-list change below, and rows 25 to 28 from a review of the changes
+that closed the release (see `Review of the closure changes`_). Every fix is
+in "Scilla-HN architecture" and, where
 it can be seen at the ports, in "Scilla-HN interface".
 
 The retry-list change came from a measurement. With every agent keeping 8
@@ -351,6 +353,101 @@ says so. Failing tests are listed in ``dv/known_issues.txt``.
        ``failover_retry_list_s1``, ``failover_mid_traffic``, its ``_s1`` and
        ``failover_random_s1`` to ``_s3`` pass, with 108 to 155 requests that
        arrived before the start answered Retry in the drain
+
+Review of the closure changes
+=============================
+
+Before the release the mirror receiver ran one job every four cycles, one
+blocked mirror request held up the requests behind it in the memory master, a
+failover started at both slices of a pair was left undefined, and a shadow
+row's owned bits sat under one parity bit. The plan was changed for each: a
+pipelined ordering engine in the receiver, each memory class issuing its oldest
+request whose line is free, a rule for failover at both slices, and SECDED over
+the owned bits. One reviewer read the requirements and the changed plan and
+reported rows 25 to 28. The status column was filled in the same way as above,
+on the release RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 10 28 16 12
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+     - Status
+   * - 25
+     - A poisoned home read of a mirrored line sends Fetch. Under ordering
+       rule 3 the Fetch takes the old owner's VictimWB, whose mirror write is
+       queued in the memory master but not yet on AW, and the mirror read goes
+       at home priority. If only a write on AXI counted as open, the read
+       would reach memory first and return the copy from before the victim,
+       so the requester and the home copy would get stale data.
+     - data corruption
+     - A write is open from the cycle the memory master accepts it until its
+       B, in either class, and a read of its line waits for it. The receiver
+       issues a Fill or Fetch only once every write of its line taken from
+       the pool has been accepted.
+     - top-level ``mirror_poison_victim_pool`` and
+       ``failover_poison_victim_pool`` (mirror writes held at AW, in normal
+       operation and in a failover drain); unit tests
+       ``sch_mem/mem_read_unissued_write`` and ``sch_min/read_behind_write``
+     - all four pass. The requester and the home copy get the victim's data
+   * - 26
+     - Slice B starts failover 300 cycles before slice A, whose id is lower.
+       B's drain ends, B sends Handover and redirects its range to A. The
+       Handover reaches A while A's own failover runs, so A completes and
+       does not promote B's range, and B's range is left with no home.
+       Crossing Handovers fail the same way.
+     - lost range
+     - Handover is answered: the mirror accepts it with its MirrorAck once
+       promoted, or refuses it with HandoverRefused while its own failover
+       runs and its id is the lower. The old home keeps its range, answering
+       Retry, until the answer, and a refused home serves its range again. A
+       slice that accepts its partner's Handover during its own failover
+       ends its own as a refused start first.
+     - top-level ``failover_both_same_cycle``, ``failover_both_skew``,
+       ``failover_both_skew_low_first``, ``failover_both_skew_drain``,
+       ``failover_both_skew_drain_low_first`` and ``failover_both_crossing``;
+       unit tests ``sch_mout/failover_accept``, ``failover_refuse``,
+       ``failover_yield``, ``failover_yield_late``,
+       ``sch_min/handover_accept``, ``handover_refuse``,
+       ``handover_yield``; pair model runs ``pair_both`` and ``pair_abort``
+     - all six pass: slice 0's failover is done, slice 1 ends its own as a
+       refused start and is home for both ranges, and every load value and
+       both ranges' final images match the reference model. The unit tests pass, and ``pair_both`` and
+       ``pair_abort`` pass (``make model``)
+   * - 27
+     - In a pipelined engine, job 1 takes descriptor d1 of a source in its
+       action while job 2, on another line of the same source, searches the
+       pool in the same cycle and sees the list as it was. Job 2 then writes
+       through the freed d1, the list breaks and the stream later waits for a
+       copy it cannot find. Read slots and free-line counts have the same gap.
+     - hang
+     - A job whose search found the copy taken by the job just ahead starts
+       again in order. Read slots, free lines and the write state are read in
+       the action stage, and a read treats the line of the last take as
+       still queued.
+     - unit tests ``sch_min/same_source_takes`` and
+       ``sch_min/reads_pool_short``; checker assertion ``a_take_fresh``
+     - both pass
+   * - 28
+     - The budget assumed one record a cycle, but Inv and Grant of one
+       dispatch share a set, and holding a same-set job until the one ahead
+       has left gives 5 to 6 cycles a pair, about 0.17 store misses a cycle.
+       An OwnerSnoop also waits at the head for the owner's writeback and
+       stops the stream.
+     - throughput
+     - The row written by the job ahead is forwarded to a same-set job, so
+       Inv and Grant go through on consecutive cycles. The OwnerSnoop wait is
+       inherent in replaying the home's stream in order and stays.
+     - unit tests ``sch_min/stream_rate`` and ``sch_min/inv_grant_pairs``;
+       top-level ``throughput_store_mirror`` and ``throughput_store``
+     - both unit tests pass: 448 records of different sets retire in 448
+       cycles and 416 Inv and Grant records in 416. Random store misses give
+       STORE_FIGURES lines per cycle with mirroring on and off
+
 
 Corner cases
 ============
