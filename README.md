@@ -16,7 +16,7 @@ The specification is in `doc/`: "Scilla-HN interface" (`doc/interface.rst`, ever
 
 ## Features
 
-This is release 1.0. Every feature below is built and exercised by top-level tests in the build that ships it, and the figures under "Results" were measured on this RTL unless a row says otherwise.
+Every feature below is built and exercised by top-level tests in the build that ships it. The figures under "Results" were measured on this RTL unless a row says otherwise. Two known issues (the tracker memory port's starved write and the write order that rests on it) still stand between this RTL and a release.
 
 Built and tested in the minimal build (`MIRROR_EN=0 AMO_EN=0 DCT_EN=0`):
 
