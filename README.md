@@ -102,14 +102,14 @@ Figures from the top-level tests at the harness fabric's nominal latency of 20 c
 | First data beat leaves within 3 cycles of the last memory beat | 3 cycles | `make test` (`top/mirror_latency`, `top/latency`) |
 | Mirror-on upgrade from the sole sharer at most 2 cycles slower | 9 cycles with mirroring on and 9 with it off, after the first MirrorAck that follows turn-on | `make test` (`top/mirror_upgrade_delta`) |
 | Poisoned read of a mirrored line corrected within 150 cycles, home copy rewritten | 116 cycles from the poisoned beat to beat 1 of the corrected grant, home copy rewritten | `make test` (`top/mirror_poison_time`) |
-| Each routed netlist proved equal to its RTL | The synthesized netlists of all 13 units that layout takes are proved equal (default build, 256 sets). The routed netlists of all 13 layouts of `make pnr-units` are proved equal too | `make equiv`, `make equiv EQ_NETLISTS=routed` |
-| The synthesized netlist passes one top-level test and leaves reset from X with every control output known | `top/mirror_fill` passes on two netlist slices (default build, 64 sets). From X, all 16 control outputs are known from the second cycle of reset through the 400 cycles after it and a STATUS read | `make gate-sim` |
-| 400 MHz at the slow corner on ASAP7 | met by the synthesis tool's layout estimate on commit 337031b, both builds at 2,048 sets: default +29.3 ps (535,379 cells, 97 macros), minimal +47.2 ps (382,397 cells, 54 macros). Both worst paths end at the read address of the ingress retry-list RAM | `make synth` |
-| 400 MHz at the slow corner on ASAP7, laid out as one block | not met. The first whole-slice run (commit 337031b, 528,538 cells, 77 macros) routes every net with no router DRC violation and meets hold at WC and BC and setup at BC, but misses setup at WC by 69.7 ps on 4,363 endpoints, mostly on paths from `strap_slice_id` into the data buffer, ingress and tracker. It took 2 hours of wall time and 8.1 GB (table in `syn/README.rst`, "Layout") | `make pnr` |
-| 400 MHz at the slow corner on ASAP7, laid out unit by unit | All 13 units at 256 sets have every net routed, no router DRC violation and setup and hold met at WC and BC, with a 30% budget at every unit port. The least setup slack is +10.2 ps at WC (tracker, input port to output port) and the least hold slack +3.4 ps (pipeline, BC) | `make pnr-units` |
+| Each routed netlist proved equal to its RTL | Not met for this RTL, because no routed netlist of it exists (the whole slice did not route, and the units were not laid out again). The synthesized netlists of all 13 units that layout takes are proved equal to their RTL (default build, 256 sets) on commit 401b167, and `sch_pipe`, the only unit whose RTL changed after it, again on this RTL. The routed netlists of the 13 unit layouts of `make pnr-units` were proved equal on the RTL they were laid out from | `make equiv`, `make equiv EQ_NETLISTS=routed` |
+| The synthesized netlist passes one top-level test and leaves reset from X with every control output known | `top/mirror_fill` passes on two netlist slices (default build, 64 sets, 560,850 cells, commit 401b167, whose RTL differs from this one only by one gate in the recall walk). From X, all control outputs are known from the second cycle of reset through the 421 cycles checked, with a STATUS read | `make gate-sim` |
+| 400 MHz at the slow corner on ASAP7 | met by the synthesis tool's layout estimate, both builds at 2,048 sets: default +25.0 ps (555,954 cells, 273 macros), minimal +17.8 ps (392,905 cells, 54 macros). Both worst paths run from the tracker into the memory master's AR address. Run on commit 18595a4, whose tracker memory port arbiters moved on when their pick was held, which this RTL takes back | `make synth` |
+| 400 MHz at the slow corner on ASAP7, laid out as one block | not met after two attempts (known issues). Commit 337031b: 528,538 cells and 77 macros, every net routed with no router DRC violation, hold met at WC and BC, setup met at BC and missed at WC by 69.7 ps on 4,363 endpoints (2 hours, 8.1 GB). Commit 401b167, with the failing paths mended in the RTL: 563,252 cells and 101 macros, setup and hold met at WC after global route (+4.2 ps), but the detailed router left 1,310 violations and unrouted nets (36 minutes, 9.3 GB). Figures in `syn/README.rst`, "Layout" | `make pnr` |
+| 400 MHz at the slow corner on ASAP7, laid out unit by unit | All 13 units at 256 sets had every net routed, no router DRC violation and setup and hold met at WC and BC, with a 30% budget at every unit port, on the RTL of commit 1384722. The least setup slack was +10.2 ps at WC (tracker) and the least hold slack +3.4 ps (pipeline, BC). `sch_mout`, `sch_ras` and `sch_ingress` passed again with the failover change (+375.6, +356.3 and +88.6 ps at WC). The mirror receiver, memory master, ingress, registers, pipeline and tracker changed after their last layout and were not laid out again | `make pnr-units` |
 | 90% of the RTL's lines and branches in each shipped build | default build 98.8% of lines and 97.8% of branches, minimal build 95.4% and 92.5% (exclusions in `dv/coverage_waivers.txt`) | `make coverage` |
 
-The `make synth` figures are synthesis estimates with buffering assumed. The whole slice is laid out as one block by `make pnr`, and its first run misses setup at WC by 69.7 ps, far more than the estimate suggests, on paths that cross the die between units and ports (table in `syn/README.rst`, "Layout"). Each unit on its own still passes (`make pnr-units`), laid out on the RTL of commit 1384722, which differs from 337031b by one response opcode. The tracker has the least margin there, +10.2 ps at the slow corner, on a path from an input port to an output port.
+The `make synth` figures are synthesis estimates with buffering assumed. Laid out as one block by `make pnr`, the slice first missed setup at WC by 69.7 ps on paths that cross the die between units and ports. Those paths were mended in the RTL, and the second run met setup and hold after global route but did not finish detailed routing (table and paths in `syn/README.rst`, "Layout").
 
 ## Known issues
 
