@@ -76,28 +76,18 @@ A top-level test has 300 s of wall clock on the team simulator and 900 s in the 
 
 ### CI time
 
-The CI command took 72 minutes on 8 cores before the top-level tests ran once, most of it in those tests, which ran two at a time on the team simulator and then again under coverage. Now every top-level test runs once and `make test` keeps every core busy, so the CI time is about the sum of the targets' own times. `.ci/run` prints the time of day on every line, which shows where a run spends it.
-
-The figures below were taken with `JOBS=8` under `nice` while other jobs kept the 8-core machine at a load average of about 29, so a process got between an eighth and a half of a core. They are upper bounds, and `.ci/run` itself was not timed on a quiet machine, so the target of 30 minutes is not yet shown to be met.
-
-| Measured by | Wall clock under load |
-|---|---|
-| `make test` | Not finished after 35 minutes, when the run was stopped with 59 of the 137 top-level tests of the coverage builds done. The team simulator's testbench builds took 77 s (`min256`, `def256`) and the coverage builds 645 s (`min64`) and 852 s (`def64`), all four side by side. The longest top-level test in the coverage build took 570 s (`top/random_hot`) |
-| `make mutants` | 198 s with `JOBS=2` at a load average of about 25 |
-| `make formal` | About 3.5 minutes for its script run with two proofs at a time instead of three, at a load average of about 25. The longest proof (`park_order`) took 81 s |
-| `make lint`, `make elab`, `make coverage` | Not timed |
-
-Under that load `top/throughput_mirror` and `top/throughput_mirror_two_open` ran past their 300 s on the team simulator in `make test`. Run alone under the same load, `top/throughput_mirror` used 69 s of processor time and passed in 132 s.
+`.ci/run` took 15.6 minutes (935 s) from a clean clone with an empty HOME on an 8-core machine with nothing else running, against 72 minutes before each top-level test ran once. Its own timestamps give lint and elab 25 s, `make mutants` 86 s, `make test` 12.4 minutes (566 passed, 0 failed, and the 12 `sch_sf` unit tests that Verilator does not run listed as skipped), `make coverage` 6 s on the data that `make test` left, and `make formal` 76 s.
 
 A unit testbench lives in `dv/unit/<unit>/` as `tb_<unit>.sv`, `files.f` and `tests.txt`, and the runner finds it by itself. A failing test that may land is listed in `dv/known_issues.txt` with its reason. Mutants are drawn once with `python3 scripts/mutants.py draw`, and a unit's rows are enabled when its own tests pass.
 
 ## Results
 
-Figures from the top-level tests at the harness fabric's nominal latency of 20 cycles and memory at 40 cycles.
+Figures from the top-level tests at the harness fabric's nominal latency of 20 cycles and memory at 40 cycles, taken from one run of `.ci/run` on this RTL.
 
 | Target (from the requirements) | Result | Measured by |
 |---|---|---|
 | Random read misses from 32 agents, memory at 40 cycles, mirroring on: at least 0.45 lines per cycle | 0.496 with 8 requests open per agent, 0.493 with 2 open (mirroring off: 0.497 and 0.494) | `make test` (`top/throughput_mirror`, `top/throughput_mirror_two_open`, `top/throughput`, `top/throughput_two_open`) |
+| Random store misses from 32 agents (RdOwn with their victims and CleanEvicts), memory at 40 cycles: no figure in the requirements, measured only | 0.211 store-miss lines per cycle with mirroring on, 0.235 with it off (0.249 and 0.278 counting the loads) | `make test` (`top/throughput_store_mirror`, `top/throughput_store`) |
 | Unloaded read miss reaches AXI AR within 6 cycles | 6 cycles with mirroring on, fills on and nearby requesters, and 6 with mirroring off | `make test` (`top/mirror_latency`, `top/latency`) |
 | First data beat leaves within 3 cycles of the last memory beat | 3 cycles | `make test` (`top/mirror_latency`, `top/latency`) |
 | Mirror-on upgrade from the sole sharer at most 2 cycles slower | 9 cycles with mirroring on and 9 with it off, after the first MirrorAck that follows turn-on | `make test` (`top/mirror_upgrade_delta`) |
@@ -107,7 +97,7 @@ Figures from the top-level tests at the harness fabric's nominal latency of 20 c
 | 400 MHz at the slow corner on ASAP7 | met by the synthesis tool's layout estimate, both builds at 2,048 sets: default +25.0 ps (555,954 cells, 273 macros), minimal +17.8 ps (392,905 cells, 54 macros). Both worst paths run from the tracker into the memory master's AR address. Run on commit 18595a4, whose tracker memory port arbiters moved on when their pick was held, which this RTL takes back | `make synth` |
 | 400 MHz at the slow corner on ASAP7, laid out as one block | not met after two attempts (known issues). Commit 337031b: 528,538 cells and 77 macros, every net routed with no router DRC violation, hold met at WC and BC, setup met at BC and missed at WC by 69.7 ps on 4,363 endpoints (2 hours, 8.1 GB). Commit 401b167, with the failing paths mended in the RTL: 563,252 cells and 101 macros, setup and hold met at WC after global route (+4.2 ps), but the detailed router left 1,310 violations and unrouted nets (36 minutes, 9.3 GB). Figures in `syn/README.rst`, "Layout" | `make pnr` |
 | 400 MHz at the slow corner on ASAP7, laid out unit by unit | All 13 units at 256 sets had every net routed, no router DRC violation and setup and hold met at WC and BC, with a 30% budget at every unit port, on the RTL of commit 1384722. The least setup slack was +10.2 ps at WC (tracker) and the least hold slack +3.4 ps (pipeline, BC). `sch_mout`, `sch_ras` and `sch_ingress` passed again with the failover change (+375.6, +356.3 and +88.6 ps at WC). The mirror receiver, memory master, ingress, registers, pipeline and tracker changed after their last layout and were not laid out again | `make pnr-units` |
-| 90% of the RTL's lines and branches in each shipped build | default build 98.8% of lines and 97.8% of branches, minimal build 95.4% and 92.5% (exclusions in `dv/coverage_waivers.txt`) | `make coverage` |
+| 90% of the RTL's lines and branches in each shipped build | default build 98.9% of lines and 98.4% of branches, minimal build 95.3% and 93.6%, 54 of 54 required cover points hit (exclusions in `dv/coverage_waivers.txt`) | `make coverage` |
 
 The `make synth` figures are synthesis estimates with buffering assumed. Laid out as one block by `make pnr`, the slice first missed setup at WC by 69.7 ps on paths that cross the die between units and ports. Those paths were mended in the RTL, and the second run met setup and hold after global route but did not finish detailed routing (table and paths in `syn/README.rst`, "Layout").
 
