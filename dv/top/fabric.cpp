@@ -83,7 +83,10 @@ Fabric::SliceDrive Fabric::drive_slice(int slice, bool in_reset, u64 cycles_out_
     }
     u64& run = credit_wait_run[slice][channel];
     run = !ready.empty() && in_credits[slice][channel] == 0 ? run + 1 : 0;
-    credit_wait_longest[slice][channel] = std::max(credit_wait_longest[slice][channel], run);
+    if (run > credit_wait_longest[slice][channel]) {
+      credit_wait_longest[slice][channel] = run;
+      credit_wait_longest_from[slice][channel] = tb_cycle + 1 - run;
+    }
     if (run) credit_wait[slice][channel]++;
     if (in_credits[slice][channel] > 0) {
       if (!ready.empty()) {

@@ -50,6 +50,9 @@ class Fabric {
   // Cycles in which a flit was ready for a slice port that had no credit out
   u64 credit_wait[SLICES_IN_TB][CHANNELS] = {};
   u64 credit_wait_longest[SLICES_IN_TB][CHANNELS] = {};
+  u64 credit_wait_longest_from[SLICES_IN_TB][CHANNELS] = {};
+  // Length of the wait that is still running, zero when the port took a flit or had none waiting
+  u64 credit_wait_now(int slice, int channel) const { return credit_wait_run[slice][channel]; }
 
  private:
   Queue& queue(int src, int dst, int channel);
