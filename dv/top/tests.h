@@ -25,5 +25,9 @@ const std::map<std::string, std::function<void(Env&)>>& order_tests();
 int check_mirror_region(Env& env, int home, const std::set<u64>& exempt, const std::string& when,
                         const std::vector<u64>& settled);
 
+// Waits of a slice's DAT input for a credit, as the fabric saw them: prints the longest stretch, the
+// one still running and the total, and returns the longest (tests_mirror.cpp)
+u64 report_dat_refusal(Env& env, int slice, const std::string& when);
+
 // Retry list, atomics and direct transfer (tests_features.cpp)
 void add_feature_tests(std::map<std::string, std::function<void(Env&)>>& table);

@@ -1,4 +1,6 @@
 // Directed mirroring tests and measured mirroring figures of the default build
+#include <algorithm>
+
 #include "tests.h"
 
 namespace {
@@ -1177,7 +1179,197 @@ void test_upgrade_delta(Env& env) {
   env.cov.require("mirror.rec.grant");
 }
 
+
+// Owners of many dirty lines write them back at once while the mirror's memory
+// holds every mirror-region write at AW, so the pool fills with copies that wait
+// on memory and DAT in stops. AMOs and IO writes started then need HomeData that
+// queues behind the copies. The second round slows the mirror's writes instead.
+void test_pool_full_home_write(Env& env) {
+  int owners = env.cfg.get_int("pool_owners", 24);
+  int per_owner = env.cfg.get_int("pool_lines", 4);
+  u64 hold = (u64)env.cfg.get_int("aw_hold", 3000);
+  int slowed = env.cfg.get_int("slow_stall", 96);
+  const int first_writer = 26, writers = 4;
+  StreamLog log;
+  log.attach(env);
+  int home_data_in = 0;
+  log.also_in = [&](int slice, int channel, const Flit& flit) {
+    if (slice == MIRROR && channel == CH_DAT && flit.get(DAT_OPC_LSB, DAT_OPC_W) == (u64)DAT_HOME_DATA &&
+        flit.bit(DAT_BEAT_LSB))
+      home_data_in++;
+  };
+
+  std::vector<std::pair<int, u64>> dirty;
+  for (int a = 0; a < owners; ++a)
+    for (int k = 0; k < per_owner; ++k) dirty.push_back({a, env.random_line(HOME)});
+
+  for (int round = 0; round < 2 && !tb_failed(); ++round) {
+    bool refused = round == 0;
+    std::string what = refused ? "mirror writes held" : "mirror writes slowed";
+    for (size_t i = 0; i < dirty.size(); ++i)
+      issue(env, dirty[i].first, OP_STORE, dirty[i].second, 8 * (int)(i % 8), value_of(dirty[i].first, 40 + 8 * round + (int)(i % 8)));
+    settle(env, 40000);
+    if (tb_failed()) return;
+
+    // Every owner writes back at once
+    AxiMem& mirror_memory = *env.mem[MIRROR];
+    if (refused)
+      mirror_memory.hold_mirror_writes = true;
+    else
+      mirror_memory.mirror_stall = slowed;
+    u64 refused_before = env.fabric.credit_wait[MIRROR][CH_DAT];
+    for (auto& entry : dirty) issue(env, entry.first, OP_EVICT, entry.second);
+    if (!wait_for(env, [&] { return env.fabric.credit_wait_now(MIRROR, CH_DAT) >= 64; }, 6000)) {
+      tb_fail(what + ": the mirror's DAT input never went 64 cycles without a credit, so its pool did not fill");
+      return;
+    }
+    u64 full_at = tb_cycle;
+
+    // HomeWrite records whose HomeData waits behind the copies
+    int home_data_before = home_data_in;
+    size_t records_before = log.sent.size();
+    for (int w = 0; w < writers; ++w) {
+      int id = first_writer + w;
+      issue(env, id, OP_AMO, env.random_line(HOME), 8 * w, 0x11ULL * (u64)(w + 1), AMO_ADD);
+      issue(env, id, OP_WRIO, env.random_line(HOME), 0, 0, (w & 1) ? ~0ULL : 0x00ff00000000ff00ULL);
+    }
+    if (refused) {
+      env.run(hold);
+      printf("%s: %d HomeData reached the mirror in the %llu cycles of the hold after its pool filled\n", what.c_str(),
+             home_data_in - home_data_before, (unsigned long long)(tb_cycle - full_at));
+      mirror_memory.hold_mirror_writes = false;
+    }
+    for (int w = 0; w < writers; ++w) finish(env, first_writer + w, what + ": AMO and IO write", 40000);
+    settle(env, 60000);
+    mirror_memory.mirror_stall = 0;
+    if (tb_failed()) return;
+
+    int home_writes = 0;
+    for (size_t i = records_before; i < log.sent.size(); ++i)
+      if (log.sent[i].opcode == REC_HOME_WRITE) home_writes++;
+    u64 refused_cycles = env.fabric.credit_wait[MIRROR][CH_DAT] - refused_before;
+    report_dat_refusal(env, MIRROR, what);
+    printf("%s: pool full from cycle %llu, %d HomeWrite records, %d HomeData at the mirror, %llu cycles without a DAT credit\n",
+           what.c_str(), (unsigned long long)full_at, home_writes, home_data_in - home_data_before,
+           (unsigned long long)refused_cycles);
+    expect(home_writes == 2 * writers, what + ": " + std::to_string(home_writes) + " HomeWrite records for " +
+                                           std::to_string(writers) + " AMOs and as many IO writes");
+    expect(home_data_in - home_data_before == home_writes, what + ": HomeData at the mirror does not match the HomeWrite records");
+    expect(env.stream[HOME].unretired == 0, what + ": " + std::to_string(env.stream[HOME].unretired) + " records never retired");
+    expect(env.stream[HOME].open.empty(), what + ": a HomeWrite record never sent its HomeData");
+    expect(refused_cycles >= (refused ? hold / 2 : 1000), what + ": the mirror's DAT input was refused for only " +
+                                                              std::to_string(refused_cycles) + " cycles");
+    check_mirror_copies(env, "after the pool drained, " + what);
+  }
+  env.cov.require("mirror.home_data");
+}
+
+// Records to the mirror lag while owners take fresh lines and write them back at
+// once, so their victim copies wait in the pool for Grant records still in the
+// fabric, and AMOs add HomeData that waits for its HomeWrite. Mirror writes are
+// held at AW meanwhile, so the copies that can be written wait as well.
+void test_pool_full_early_copies(Env& env) {
+  int lag = env.cfg.get_int("pool_lag", 1500);
+  u64 hold = (u64)env.cfg.get_int("aw_hold", 2500);
+  int owners = env.cfg.get_int("pool_owners", 24);
+  const int first_writer = 26, writers = 4;
+  int home = slice_node(HOME), mirror = slice_node(MIRROR);
+  StreamLog log;
+  log.attach(env);
+
+  // Dirty lines whose copies can be written at once, and a first MirrorAck so that grants go early
+  std::vector<std::pair<int, u64>> settled;
+  for (int a = 0; a < owners; ++a)
+    for (int k = 0; k < 2; ++k) {
+      settled.push_back({a, env.random_line(HOME)});
+      issue(env, a, OP_STORE, settled.back().second, 16 * k, value_of(a, 70 + k));
+    }
+  settle(env, 40000);
+  if (tb_failed()) return;
+
+  env.fabric.lag(home, mirror, CH_SNP, lag);
+  env.mem[MIRROR]->hold_mirror_writes = true;
+  for (auto& entry : settled) issue(env, entry.first, OP_EVICT, entry.second);
+
+  // Fresh lines, each written back as soon as its owner holds it
+  std::vector<std::pair<int, u64>> fresh;
+  for (int k = 0; k < 3; ++k)
+    for (int a = 0; a < owners; ++a) {
+      fresh.push_back({a, env.random_line(HOME)});
+      issue(env, a, OP_STORE, fresh.back().second, 8 * k, value_of(a, 80 + k));
+    }
+  for (int w = 0; w < writers; ++w)
+    issue(env, first_writer + w, OP_AMO, env.random_line(HOME), 8 * w, 0x21ULL * (u64)(w + 1), AMO_ADD);
+  std::vector<bool> evicted(fresh.size(), false);
+  size_t left = fresh.size();
+  u64 full_at = 0;
+  wait_for(env,
+           [&] {
+             for (size_t i = 0; i < fresh.size(); ++i) {
+               if (evicted[i] || agent(env, fresh[i].first).state(fresh[i].second) != ST_M) continue;
+               if (agent(env, fresh[i].first).start(OP_EVICT, fresh[i].second)) {
+                 evicted[i] = true;
+                 left--;
+               }
+             }
+             if (!full_at && env.fabric.credit_wait_now(MIRROR, CH_DAT) >= 64) full_at = tb_cycle;
+             return left == 0 && full_at;
+           },
+           (u64)lag * 6);
+  printf("early copies: %zu of %zu fresh lines written back while records lagged, pool full from cycle %llu\n",
+         fresh.size() - left, fresh.size(), (unsigned long long)full_at);
+  if (!full_at) {
+    tb_fail("the mirror's DAT input never went 64 cycles without a credit, so its pool did not fill");
+    return;
+  }
+  env.run(hold);
+  env.mem[MIRROR]->hold_mirror_writes = false;
+  env.fabric.lag(home, mirror, CH_SNP, 0);
+  if (!wait_for(env,
+                [&] {
+                  for (size_t i = 0; i < fresh.size(); ++i)
+                    if (!evicted[i] && agent(env, fresh[i].first).state(fresh[i].second) == ST_M &&
+                        agent(env, fresh[i].first).start(OP_EVICT, fresh[i].second))
+                      evicted[i] = true;
+                  return std::all_of(evicted.begin(), evicted.end(), [](bool done) { return done; });
+                },
+                40000)) {
+    tb_fail("a fresh line was never granted after the pool drained");
+    return;
+  }
+  for (int w = 0; w < writers; ++w) finish(env, first_writer + w, "AMO behind the early copies", 40000);
+  settle(env, 60000);
+  if (tb_failed()) return;
+
+  // Copies that reached the mirror ahead of the Grant record naming their sender
+  int ahead = 0;
+  for (auto& copy : log.copies) {
+    if (copy.opcode != DAT_VICTIM_WB) continue;
+    for (auto& record : log.received)
+      if (record.opcode == REC_GRANT && record.line == copy.line && record.owner == copy.src) {
+        if (record.cycle > copy.cycle) ahead++;
+        break;
+      }
+  }
+  report_dat_refusal(env, MIRROR, "early copies");
+  printf("early copies: %d victim copies reached the mirror ahead of their Grant record\n", ahead);
+  expect(ahead >= 16, "only " + std::to_string(ahead) + " victim copies reached the mirror ahead of their Grant record");
+  expect(env.stream[HOME].unretired == 0, std::to_string(env.stream[HOME].unretired) + " records never retired");
+  expect(env.stream[HOME].open.empty(), "a HomeWrite record never sent its HomeData");
+  check_mirror_copies(env, "after the early copies drained");
+}
+
 }  // namespace
+
+u64 report_dat_refusal(Env& env, int slice, const std::string& when) {
+  const Fabric& fabric = env.fabric;
+  printf("cycle %llu, %s: DAT in of slice %d went %llu cycles in a row without a credit for a waiting flit (from cycle %llu), "
+         "%llu cycles now, %llu cycles in all\n",
+         (unsigned long long)tb_cycle, when.c_str(), slice, (unsigned long long)fabric.credit_wait_longest[slice][CH_DAT],
+         (unsigned long long)fabric.credit_wait_longest_from[slice][CH_DAT],
+         (unsigned long long)fabric.credit_wait_now(slice, CH_DAT), (unsigned long long)fabric.credit_wait[slice][CH_DAT]);
+  return fabric.credit_wait_longest[slice][CH_DAT];
+}
 
 const std::map<std::string, std::function<void(Env&)>>& mirror_test_table() {
   static const std::map<std::string, std::function<void(Env&)>> table = {
@@ -1202,6 +1394,8 @@ const std::map<std::string, std::function<void(Env&)>>& mirror_test_table() {
       {"mirror_first_cycle", test_first_cycle},
       {"mirror_latency", test_latency},
       {"mirror_upgrade_delta", test_upgrade_delta},
+      {"mirror_pool_full_home_write", test_pool_full_home_write},
+      {"mirror_pool_full_early_copies", test_pool_full_early_copies},
   };
   return table;
 }
