@@ -1669,6 +1669,262 @@ void test_failover_both(Env& env, BothMode mode) {
   env.cov.require("failover.both_done");
 }
 
+
+// ------------------------------------------------------- mirror data pool
+
+// An AMO of a fresh line whose memory read is slowed, so that its HomeWrite comes late
+void slow_amo(Env& env, int slice, int agent, u64 line, int latency) {
+  AxiMem& memory = *env.mem[slice];
+  bool read = false;
+  memory.on_ar = [&](u64 axi_line, u64) {
+    if (axi_line == line || axi_line == mirror_line(line)) read = true;
+  };
+  int before = memory.latency;
+  memory.latency = latency;
+  issue(env, agent, OP_AMO, line, 16, 0x7777, AMO_ADD);
+  env.wait_until([&] { return read; }, 4000, "the memory read of the slowed AMO");
+  memory.latency = before;
+  memory.on_ar = nullptr;
+}
+
+// Dirty lines of one range, `per_owner` for each agent from 0 to `owners` - 1
+std::vector<std::pair<int, u64>> own_dirty(Env& env, int range, int owners, int per_owner) {
+  std::vector<std::pair<int, u64>> owned;
+  for (int a = 0; a < owners; ++a)
+    for (int k = 0; k < per_owner; ++k) {
+      owned.push_back({a, fresh_line(env, range)});
+      issue(env, a, OP_STORE, owned.back().second, 8 * k, 0x0100010001000100ULL * (u64)(a + 1) + (u64)k);
+    }
+  for (int a = 0; a < owners; ++a) wait_agent(env, a);
+  return owned;
+}
+
+// Writebacks with the mirrored mark at a home port. Each one has a copy on its way to the mirror.
+struct CopyCount {
+  int slice;
+  bool counting = false;
+  int copies = 0;
+  void in(int s, int channel, const Flit& flit) {
+    if (!counting || s != slice || channel != CH_DAT || flit.bit(DAT_BEAT_LSB) || !flit.bit(DAT_MIRRORED_LSB)) return;
+    int opcode = (int)flit.get(DAT_OPC_LSB, DAT_OPC_W);
+    if (opcode == DAT_VICTIM_WB || opcode == DAT_INV_WB || opcode == DAT_DGD_WB) copies++;
+  }
+};
+
+// False when the slice's DAT input has not gone `cycles` in a row without a credit by the limit
+bool wait_dat_refused(Env& env, int slice, u64 cycles, u64 limit) {
+  u64 end = tb_cycle + limit;
+  while (env.fabric.credit_wait_now(slice, CH_DAT) < cycles && tb_cycle < end && !tb_failed()) env.step();
+  return env.fabric.credit_wait_now(slice, CH_DAT) >= cycles;
+}
+
+// Mirroring of a home is turned off while an AMO of its range still reads memory,
+// so Stop waits for the AMO's HomeWrite. Readers then snoop lines that agents own
+// with the mirrored mark, and each DgdWB copy reaches the mirror with no record to
+// match, while the HomeData is held in the fabric. The drain must end, and
+// mirroring must come back on and fill the pool once more.
+void test_mirror_off_late_copies(Env& env) {
+  require_mirror_build(env);
+  int home = env.cfg.get_int("mirror_slice", 0);
+  int mirror = 1 - home;
+  FailoverWatch watch(env, home);
+  if (tb_failed()) return;
+  const int owners = 24, first_reader = 24, readers = 6, amo_agent = 30, io_agent = 31;
+  u64 limit = (u64)env.cfg.get_int("drain_limit", 20000);
+  u64 data_hold = (u64)env.cfg.get_int("data_hold", 1500);
+  CopyCount count{home};
+  env.on_slice_in = [&](int s, int channel, const Flit& flit) {
+    watch.in(s, channel, flit);
+    count.in(s, channel, flit);
+  };
+
+  std::vector<std::pair<int, u64>> owned = own_dirty(env, home, owners, 4);
+  env.run(300);
+  if (tb_failed()) return;
+
+  slow_amo(env, home, amo_agent, fresh_line(env, home), env.cfg.get_int("slow_latency", 2500));
+  int off_before = watch.irq_count[home][IRQ_MIRROR_OFF_DONE];
+  phase("mirroring of slice " + std::to_string(home) + " turned off behind a slow AMO");
+  begin_mirror_drain(env, watch, home);
+  env.fabric.hold(node_of(home), node_of(mirror), CH_DAT, true);
+  count.counting = true;
+  u64 held_at = tb_cycle;
+  for (size_t i = 0; i < owned.size(); ++i) issue(env, first_reader + (int)(i % readers), OP_LOAD, owned[i].second, 8);
+  bool full = wait_dat_refused(env, mirror, 200, 4000);
+  wait_agent(env, amo_agent);
+  env.run(held_at + data_hold > tb_cycle ? held_at + data_hold - tb_cycle : 0);
+  count.counting = false;
+  printf("drain: %d writebacks with a copy to the mirror while the HomeData was held for %llu cycles; "
+         "mirror DAT in refused 200 cycles in a row: %s\n",
+         count.copies, (unsigned long long)(tb_cycle - held_at), full ? "yes" : "no");
+  report_dat_refusal(env, mirror, "HomeData released");
+  env.fabric.hold(node_of(home), node_of(mirror), CH_DAT, false);
+  wait_mirror_off(env, watch, home, off_before, limit);
+  report_dat_refusal(env, mirror, tb_failed() ? "drain did not end" : "mirroring off");
+  if (tb_failed()) return;
+  for (int r = 0; r < readers; ++r) wait_agent(env, first_reader + r);
+  expect(count.copies >= 72, "only " + std::to_string(count.copies) + " copies went to the mirror behind the held HomeData");
+  expect(watch.stops[home] == 1, std::to_string(watch.stops[home]) + " Stop records for one drain");
+  expect(env.stream[home].unretired == 0, "records of the drain left unretired");
+  if (tb_failed()) return;
+
+  // Mirroring on again once the copies are identical
+  if (!env.drain()) return;
+  phase("traffic drained");
+  env.copy_to_mirror(home);
+  env.mirror_on(home);
+  watch.stops[home] = 0;
+  watch.copies_may_log[mirror] = false;
+  steady_checks(env, true);
+
+  // The pool fills again with mirroring on, this time with copies that wait on memory
+  owned = own_dirty(env, home, owners, 4);
+  env.run(300);
+  env.mem[mirror]->hold_mirror_writes = true;
+  for (auto& entry : owned) issue(env, entry.first, OP_EVICT, entry.second);
+  if (!wait_dat_refused(env, mirror, 64, 6000)) {
+    report_dat_refusal(env, mirror, "mirroring on again");
+    tb_fail("the mirror's DAT input never went 64 cycles without a credit after mirroring came back on");
+    return;
+  }
+  issue(env, amo_agent, OP_AMO, fresh_line(env, home), 24, 0x55, AMO_ADD);
+  issue(env, io_agent, OP_WRIO, fresh_line(env, home), 0, 0, 0x0000ffff0000ffffULL);
+  env.run((u64)env.cfg.get_int("aw_hold", 2000));
+  env.mem[mirror]->hold_mirror_writes = false;
+  wait_agent(env, amo_agent);
+  wait_agent(env, io_agent);
+  for (int a = 0; a < owners; ++a) wait_agent(env, a);
+  env.wait_until([&] { return env.all_idle() && env.stream[home].unretired == 0; }, 40000,
+                 "the records of the refilled pool to retire");
+  report_dat_refusal(env, mirror, "mirroring on again");
+  if (tb_failed()) return;
+  expect(env.stream[home].open.empty(), "a HomeWrite record never sent its HomeData after mirroring came back on");
+  env.run(200);
+  check_mirror_region(env, home, {}, "after the pool filled again", {});
+}
+
+// The promoted slice's last HomeWrite, with Stop behind it, goes to the old home,
+// whose mirror role lasts until that Stop retires. Agents' DgdWB copies of the
+// promoted slice's lines reach the old home there with no record to match, ahead
+// of the HomeData held in the fabric. The promoted slice's drain must end.
+void test_failover_late_copies(Env& env) {
+  require_mirror_build(env);
+  int home = env.cfg.get_int("failover_slice", 0);
+  FailoverWatch watch(env, home);
+  if (tb_failed()) return;
+  int partner = 1 - home;
+  const int owners = 24, first_reader = 24, readers = 6, amo_agent = 30;
+  u64 data_hold = (u64)env.cfg.get_int("data_hold", 1500);
+  CopyCount count{partner};
+  env.on_slice_in = [&](int s, int channel, const Flit& flit) {
+    watch.in(s, channel, flit);
+    count.in(s, channel, flit);
+  };
+
+  // Partner lines mirrored into the failing home, and a few of the home's own for the walk
+  std::vector<std::pair<int, u64>> owned = own_dirty(env, partner, owners, 4);
+  for (int a = first_reader; a < first_reader + 4; ++a) {
+    issue(env, a, OP_STORE, fresh_line(env, home), 8, 0x2424ULL * (u64)a);
+    wait_agent(env, a);
+  }
+  env.run(300);
+  if (tb_failed()) return;
+
+  // Handover is held as it leaves, so that the slow AMO is decided while the partner still mirrors
+  bool handover_out = false;
+  watch.extra_out = [&](int s, int channel, const Flit& flit) {
+    if (s != home || channel != CH_SNP || flit.get(SNP_OPC_LSB, SNP_OPC_W) != (u64)REC_HANDOVER) return;
+    env.fabric.hold(node_of(home), node_of(partner), CH_SNP, true);
+    handover_out = true;
+  };
+  start_failover(env, watch);
+  if (!env.wait_until([&] { return handover_out; }, 40000, "the Handover record")) return;
+  slow_amo(env, partner, amo_agent, fresh_line(env, partner), env.cfg.get_int("slow_latency", 2500));
+  env.fabric.hold(node_of(partner), node_of(home), CH_DAT, true);
+  env.fabric.hold(node_of(home), node_of(partner), CH_SNP, false);
+  u64 held_at = tb_cycle;
+  if (!env.wait_until([&] { return bit_of(env.read_reg(partner, REG_STATUS), STATUS_PROMOTED_BIT); }, 5000,
+                      "STATUS.PROMOTED of " + slice_name(partner)))
+    return;
+  phase(slice_name(partner) + " promoted, its AMO still reading memory");
+  count.counting = true;
+  for (size_t i = 0; i < owned.size(); ++i) issue(env, first_reader + (int)(i % readers), OP_LOAD, owned[i].second, 8);
+  bool full = wait_dat_refused(env, home, 200, 4000);
+  wait_agent(env, amo_agent);
+  env.run(held_at + data_hold > tb_cycle ? held_at + data_hold - tb_cycle : 0);
+  count.counting = false;
+  printf("promoted slice %d: %d writebacks with a copy to slice %d while its HomeData was held for %llu cycles; "
+         "DAT in of slice %d refused 200 cycles in a row: %s\n",
+         partner, count.copies, home, (unsigned long long)(tb_cycle - held_at), home, full ? "yes" : "no");
+  report_dat_refusal(env, home, "HomeData released");
+  env.fabric.hold(node_of(partner), node_of(home), CH_DAT, false);
+  watch.extra_out = nullptr;
+
+  wait_handover(env, watch, (u64)env.cfg.get_int("drain_limit", 20000));
+  report_dat_refusal(env, home, tb_failed() ? "promoted slice's drain did not end" : "promoted slice's drain ended");
+  if (tb_failed()) return;
+  for (int r = 0; r < readers; ++r) wait_agent(env, first_reader + r);
+  expect(count.copies >= 72, "only " + std::to_string(count.copies) + " copies went to the old home behind the held HomeData");
+  expect(env.stream[partner].unretired == 0, "records of the promoted slice's drain left unretired");
+
+  // Both ranges at the promoted slice afterwards
+  random_pool(env, -1);
+  start_random(env, env.cfg.get_int("ops_after", 60), 0, AGENTS - 1);
+  wait_random(env);
+  expect_still_failed_over(env, watch);
+  check_redirects(env, watch, 0);
+  env.cov.require("failover.done");
+}
+
+// The recall walk of a failover back-invalidates many dirty lines while the
+// partner's memory holds its mirror-region writes, so the InvWB copies fill the
+// partner's pool. Owners drop some lines as the walk starts, so that victims
+// cross its snoops, and the HomeData of an AMO decided before the start waits in
+// the fabric behind the copies. Handover waits for the writes and then completes.
+void test_failover_recall_pool_held(Env& env) {
+  require_mirror_build(env);
+  int home = env.cfg.get_int("failover_slice", 0);
+  FailoverWatch watch(env, home);
+  if (tb_failed()) return;
+  int partner = 1 - home;
+  const int owners = 28, amo_agent = 30;
+  u64 hold = (u64)env.cfg.get_int("aw_hold", 3000);
+
+  std::vector<std::pair<int, u64>> owned = own_dirty(env, home, owners, 3);
+  env.run(300);
+  if (tb_failed()) return;
+
+  env.mem[partner]->hold_mirror_writes = true;
+  slow_amo(env, home, amo_agent, fresh_line(env, home), env.cfg.get_int("slow_latency", 1500));
+  env.fabric.hold(node_of(home), node_of(partner), CH_DAT, true);
+  start_failover(env, watch);
+  for (size_t i = 0; i < owned.size(); i += 6) issue(env, owned[i].first, OP_EVICT, owned[i].second);
+  bool full = wait_dat_refused(env, partner, 200, 20000);
+  report_dat_refusal(env, partner, "recall walk into held mirror writes");
+  if (!full) {
+    tb_fail("the partner's DAT input never went 200 cycles without a credit during the recall walk");
+    return;
+  }
+  env.run(hold);
+  expect(!watch.handed_over, "handover while the partner's mirror writes were held");
+  expect(!bit_of(env.read_reg(partner, REG_STATUS), STATUS_PROMOTED_BIT), "the partner promoted with its mirror writes held");
+  env.fabric.hold(node_of(home), node_of(partner), CH_DAT, false);
+  env.mem[partner]->hold_mirror_writes = false;
+  phase("mirror writes and HomeData released");
+  wait_handover(env, watch, (u64)env.cfg.get_int("drain_limit", 30000));
+  report_dat_refusal(env, partner, tb_failed() ? "handover did not complete" : "handover complete");
+  if (tb_failed()) return;
+  expect(watch.recalls >= (int)owned.size() / 2, "only " + std::to_string(watch.recalls) + " back-invalidations in the walk");
+  expect(env.stream[home].unretired == 0, "records of the failing home left unretired");
+  for (int a = 0; a < owners; ++a) wait_agent(env, a);
+
+  // The old range is read back at the new home
+  for (size_t i = 0; i < owned.size(); i += 4) issue(env, 29, OP_LOAD, owned[i].second, 8);
+  wait_agent(env, 29);
+  check_redirects(env, watch, 1);
+  env.cov.require("failover.done");
+}
+
 }  // namespace
 
 const std::map<std::string, std::function<void(Env&)>>& failover_tests() {
@@ -1686,6 +1942,9 @@ const std::map<std::string, std::function<void(Env&)>>& failover_tests() {
       {"failover_both_skew", [](Env& env) { test_failover_both(env, BOTH_SKEW); }},
       {"failover_both_skew_drain", [](Env& env) { test_failover_both(env, BOTH_SKEW_DRAIN); }},
       {"failover_both_crossing", [](Env& env) { test_failover_both(env, BOTH_CROSSING); }},
+      {"mirror_off_late_copies", test_mirror_off_late_copies},
+      {"failover_late_copies", test_failover_late_copies},
+      {"failover_recall_pool_held", test_failover_recall_pool_held},
   };
   return table;
 }
