@@ -68,6 +68,13 @@ size_t Fabric::in_flight_to(int node) const {
   return total;
 }
 
+std::vector<const Fabric::Message*> Fabric::waiting_for(int node, int channel) const {
+  std::vector<const Message*> found;
+  for (const Queue* candidate : by_dst[node][channel])
+    for (const Message& message : candidate->messages) found.push_back(&message);
+  return found;
+}
+
 Fabric::SliceDrive Fabric::drive_slice(int slice, bool in_reset, u64 cycles_out_of_reset) {
   SliceDrive out;
   if (in_reset) return out;

@@ -34,6 +34,8 @@ class Fabric {
   bool empty() const;
   size_t in_flight() const;
   size_t in_flight_to(int node) const;
+  // Messages still in the fabric for one node and channel
+  std::vector<const Message*> waiting_for(int node, int channel) const;
 
   // Per cycle, before the clock edge
   SliceDrive drive_slice(int slice, bool in_reset, u64 cycles_out_of_reset);

@@ -1368,6 +1368,29 @@ u64 report_dat_refusal(Env& env, int slice, const std::string& when) {
          (unsigned long long)tb_cycle, when.c_str(), slice, (unsigned long long)fabric.credit_wait_longest[slice][CH_DAT],
          (unsigned long long)fabric.credit_wait_longest_from[slice][CH_DAT],
          (unsigned long long)fabric.credit_wait_now(slice, CH_DAT), (unsigned long long)fabric.credit_wait[slice][CH_DAT]);
+
+  // What waits in the fabric for that port
+  int waiting = 0, copies = 0;
+  u64 oldest = ~0ULL;
+  std::string home_data;
+  for (const Fabric::Message* message : fabric.waiting_for(slice_node(slice), CH_DAT)) {
+    const Flit& flit = message->flit;
+    int opcode = (int)flit.get(DAT_OPC_LSB, DAT_OPC_W);
+    waiting++;
+    oldest = std::min(oldest, message->sent);
+    if (opcode == DAT_VICTIM_WB || opcode == DAT_INV_WB || opcode == DAT_DGD_WB) copies++;
+    if (opcode == DAT_HOME_DATA && !flit.bit(DAT_BEAT_LSB)) {
+      char text[120];
+      snprintf(text, sizeof text, " HomeData of line 0x%llx from node %d sent at cycle %llu;",
+               (unsigned long long)(flit.get(DAT_ADDR_LSB, ADDR_W) >> LINE_OFS_W), (int)flit.get(DAT_SRC_LSB, NODE_W),
+               (unsigned long long)message->sent);
+      home_data += text;
+    }
+  }
+  if (waiting)
+    printf("cycle %llu, %s: %d DAT flits wait in the fabric for slice %d, %d of them writeback beats, the oldest sent at "
+           "cycle %llu;%s\n",
+           (unsigned long long)tb_cycle, when.c_str(), waiting, slice, copies, (unsigned long long)oldest, home_data.c_str());
   return fabric.credit_wait_longest[slice][CH_DAT];
 }
 
