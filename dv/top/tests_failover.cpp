@@ -386,11 +386,12 @@ void start_failover(Env& env, FailoverWatch& watch) {
   expect(env.read_reg(s, REG_CTRL) == ctrl, "CTRL changed by the failover start, or FAILOVER_START reads as one");
 }
 
-// The handover at the old home, then the promoted partner's own mirroring drain
-void wait_handover(Env& env, FailoverWatch& watch, u64 limit) {
+// The handover at the old home, then the promoted partner's own mirroring drain. A caller that
+// lets the handover happen before the wait passes the interrupt counts it took beforehand.
+void wait_handover(Env& env, FailoverWatch& watch, u64 limit, int done_before = -1, int off_before = -1) {
   int home = watch.home, partner = watch.partner;
-  int done_before = watch.irq_count[home][IRQ_FAILOVER_DONE];
-  int off_before = watch.irq_count[partner][IRQ_MIRROR_OFF_DONE];
+  if (done_before < 0) done_before = watch.irq_count[home][IRQ_FAILOVER_DONE];
+  if (off_before < 0) off_before = watch.irq_count[partner][IRQ_MIRROR_OFF_DONE];
   u64 began = tb_cycle;
   if (!env.wait_until([&] { return watch.handed_over; }, limit, "the handover of " + slice_name(home))) return;
   phase("handover of " + slice_name(home));
@@ -1841,6 +1842,8 @@ void test_failover_late_copies(Env& env) {
   if (!env.wait_until([&] { return handover_out; }, 40000, "the Handover record")) return;
   slow_amo(env, partner, amo_agent, fresh_line(env, partner), env.cfg.get_int("slow_latency", 2500));
   env.fabric.hold(node_of(partner), node_of(home), CH_DAT, true);
+  int done_before = watch.irq_count[home][IRQ_FAILOVER_DONE];
+  int off_before = watch.irq_count[partner][IRQ_MIRROR_OFF_DONE];
   env.fabric.hold(node_of(home), node_of(partner), CH_SNP, false);
   u64 held_at = tb_cycle;
   if (!env.wait_until([&] { return bit_of(env.read_reg(partner, REG_STATUS), STATUS_PROMOTED_BIT); }, 5000,
@@ -1860,7 +1863,7 @@ void test_failover_late_copies(Env& env) {
   env.fabric.hold(node_of(partner), node_of(home), CH_DAT, false);
   watch.extra_out = nullptr;
 
-  wait_handover(env, watch, (u64)env.cfg.get_int("drain_limit", 20000));
+  wait_handover(env, watch, (u64)env.cfg.get_int("drain_limit", 20000), done_before, off_before);
   report_dat_refusal(env, home, tb_failed() ? "promoted slice's drain did not end" : "promoted slice's drain ended");
   if (tb_failed()) return;
   for (int r = 0; r < readers; ++r) wait_agent(env, first_reader + r);
@@ -1906,12 +1909,14 @@ void test_failover_recall_pool_held(Env& env) {
     return;
   }
   env.run(hold);
+  int done_before = watch.irq_count[home][IRQ_FAILOVER_DONE];
+  int off_before = watch.irq_count[partner][IRQ_MIRROR_OFF_DONE];
   expect(!watch.handed_over, "handover while the partner's mirror writes were held");
   expect(!bit_of(env.read_reg(partner, REG_STATUS), STATUS_PROMOTED_BIT), "the partner promoted with its mirror writes held");
   env.fabric.hold(node_of(home), node_of(partner), CH_DAT, false);
   env.mem[partner]->hold_mirror_writes = false;
   phase("mirror writes and HomeData released");
-  wait_handover(env, watch, (u64)env.cfg.get_int("drain_limit", 30000));
+  wait_handover(env, watch, (u64)env.cfg.get_int("drain_limit", 30000), done_before, off_before);
   report_dat_refusal(env, partner, tb_failed() ? "handover did not complete" : "handover complete");
   if (tb_failed()) return;
   expect(watch.recalls >= (int)owned.size() / 2, "only " + std::to_string(watch.recalls) + " back-invalidations in the walk");
