@@ -140,7 +140,11 @@ the traffic of one source, destination and channel, which is how a victim is
 made to cross a snoop, and can add a fixed delay to every later message of one
 source, destination and channel (``Fabric::lag``). The mirroring tests use the
 delay to make the record stream from a home to its partner lag, or one agent's
-writeback copies to the mirror. A slice reset drops every message to or from
+writeback copies to the mirror. The fabric also counts, per slice port and
+channel, the cycles in which a flit was ready and the slice had returned no
+credit, the longest run of such cycles with the cycle it began, and the run
+still going on. At a mirror's DAT input a long run means that its data pool
+was full. A slice reset drops every message to or from
 the slice, except FillData already sent to an agent, which answers a request
 of the other slice and still arrives.
 
@@ -1636,6 +1640,80 @@ The failures fall into these groups:
 
 No seed showed a record after Stop, the signature of
 ``failover_random_mirror_stall``.
+
+Mirror data pool
+----------------
+
+The mirror's 64 descriptors take every writeback copy and every HomeData, and
+"Scilla-HN architecture" ("Ordering engine") says that the pool never blocks
+DAT in for good. These tests fill the pool with more copies than it has
+descriptors while a HomeWrite record waits for HomeData that is queued on DAT
+behind them. Each prints how long the mirror's DAT input went without a credit.
+The first three keep a steady stream, so the pool drains once memory takes the
+writes again. The others bring copies that no record will take, because the
+snoop that caused them was decided after a drain had started, while Stop waits
+behind the last HomeWrite.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 54 24
+
+   * - Test
+     - Stimulus and check
+     - Cover points required
+   * - ``mirror_pool_full_home_write``
+     - Agents 0 to 23 each write back four dirty lines of slice 0 at once while
+       slice 1 holds every mirror-region write at AW. Once slice 1's DAT input
+       has gone 64 cycles without a credit, four agents each start an AMO and
+       a WrIO of slice 0, and the hold lasts 3,000 cycles more. A second round
+       slows the mirror writes to 96 cycles each instead. Every request must
+       end, the eight HomeWrite records must each get their HomeData at the
+       mirror and every record must retire, and the mirror copies must match
+       the model. The DAT input must have been refused for half the hold in
+       the first round and 1,000 cycles in the second.
+     - ``mirror.home_data``
+   * - ``mirror_pool_full_early_copies``
+     - The record stream to slice 1 lags 1,500 cycles while agents take 72
+       fresh lines and write each back as soon as they hold it, so the victim
+       copies wait for their Grant records. AMOs add HomeData that waits for
+       its HomeWrite, and 48 more copies wait at the held AW. At least 16
+       victim copies must reach the mirror ahead of their Grant record, every
+       line must be granted and every record retired after the release, and
+       the mirror copies must match the model.
+     - none
+   * - ``failover_recall_pool_held``
+     - Agents 0 to 27 hold 112 dirty lines of slice 0. Slice 1 holds its
+       mirror-region writes, an AMO of slice 0 reads memory for 1,500 cycles,
+       and slice 0 fails over while the owners drop 84 of the lines, so the
+       AMO's HomeData comes behind their copies and the recall walk takes the
+       other 28. Slice 1's DAT input must go 200 cycles without a credit,
+       there must be no handover in the 3,000 cycles of the hold, and after
+       the release the handover and the promoted slice's drain must complete
+       and the old range must read back at the new home.
+     - ``failover.done``
+   * - ``mirror_off_late_copies``
+     - Agents 0 to 23 hold 96 dirty lines of slice 0 with the mirrored mark.
+       An AMO of slice 0 reads memory for 2,500 cycles when mirroring of slice
+       0 is turned off, so Stop waits for its HomeWrite, and its HomeData is
+       held in the fabric until the AMO has been answered and 1,500 cycles
+       have passed. Six readers then read the 96
+       lines, and each owner's DgdWB copy goes to slice 1 with no record to
+       match. At least 72 such copies must be sent, the drain must end with
+       one Stop and every record retired, and mirroring must come back on,
+       fill the pool again against held mirror writes with an AMO and a WrIO
+       behind it, and leave the mirror copies matching the model.
+     - none
+   * - ``failover_late_copies`` and ``_s1``
+     - As ``mirror_off_late_copies`` at a handover, in both directions. The
+       failing slice's Handover is held in the fabric while the partner
+       starts an AMO whose read takes 2,500 cycles, so the partner's drain
+       after its promotion sends that AMO's HomeWrite and then Stop to the
+       old home. Readers then read 96 lines of the partner's range that
+       agents hold dirty, and the DgdWB copies go to the old home with no
+       record to match. The handover and the promoted slice's drain must
+       complete, and traffic on both ranges must then run at the promoted
+       slice.
+     - ``failover.done``
 
 Random sweeps of the minimal build and with mirroring off
 ---------------------------------------------------------
