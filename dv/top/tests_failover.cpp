@@ -1879,11 +1879,11 @@ void test_failover_late_copies(Env& env) {
   env.cov.require("failover.done");
 }
 
-// The recall walk of a failover back-invalidates many dirty lines while the
-// partner's memory holds its mirror-region writes, so the InvWB copies fill the
-// partner's pool. Owners drop some lines as the walk starts, so that victims
-// cross its snoops, and the HomeData of an AMO decided before the start waits in
-// the fabric behind the copies. Handover waits for the writes and then completes.
+// Owners drop most of their dirty lines as a failover starts while the partner's
+// memory holds its mirror-region writes, so the victim copies fill the partner's
+// pool. An AMO decided before the start reads memory slowly, so its HomeData
+// comes behind the copies, and the recall walk then adds the InvWB copies of the
+// lines still held. Handover waits for the writes and then completes.
 void test_failover_recall_pool_held(Env& env) {
   require_mirror_build(env);
   int home = env.cfg.get_int("failover_slice", 0);
@@ -1893,19 +1893,19 @@ void test_failover_recall_pool_held(Env& env) {
   const int owners = 28, amo_agent = 30;
   u64 hold = (u64)env.cfg.get_int("aw_hold", 3000);
 
-  std::vector<std::pair<int, u64>> owned = own_dirty(env, home, owners, 3);
+  std::vector<std::pair<int, u64>> owned = own_dirty(env, home, owners, 4);
   env.run(300);
   if (tb_failed()) return;
 
   env.mem[partner]->hold_mirror_writes = true;
   slow_amo(env, home, amo_agent, fresh_line(env, home), env.cfg.get_int("slow_latency", 1500));
-  env.fabric.hold(node_of(home), node_of(partner), CH_DAT, true);
   start_failover(env, watch);
-  for (size_t i = 0; i < owned.size(); i += 6) issue(env, owned[i].first, OP_EVICT, owned[i].second);
-  bool full = wait_dat_refused(env, partner, 200, 20000);
-  report_dat_refusal(env, partner, "recall walk into held mirror writes");
+  for (size_t i = 0; i < owned.size(); ++i)
+    if (i % 4 != 3) issue(env, owned[i].first, OP_EVICT, owned[i].second);
+  bool full = wait_dat_refused(env, partner, 200, 8000);
+  report_dat_refusal(env, partner, "failover into held mirror writes");
   if (!full) {
-    tb_fail("the partner's DAT input never went 200 cycles without a credit during the recall walk");
+    tb_fail("the partner's DAT input never went 200 cycles without a credit in the failover drain");
     return;
   }
   env.run(hold);
@@ -1913,13 +1913,12 @@ void test_failover_recall_pool_held(Env& env) {
   int off_before = watch.irq_count[partner][IRQ_MIRROR_OFF_DONE];
   expect(!watch.handed_over, "handover while the partner's mirror writes were held");
   expect(!bit_of(env.read_reg(partner, REG_STATUS), STATUS_PROMOTED_BIT), "the partner promoted with its mirror writes held");
-  env.fabric.hold(node_of(home), node_of(partner), CH_DAT, false);
   env.mem[partner]->hold_mirror_writes = false;
-  phase("mirror writes and HomeData released");
+  phase("mirror writes released");
   wait_handover(env, watch, (u64)env.cfg.get_int("drain_limit", 30000), done_before, off_before);
   report_dat_refusal(env, partner, tb_failed() ? "handover did not complete" : "handover complete");
   if (tb_failed()) return;
-  expect(watch.recalls >= (int)owned.size() / 2, "only " + std::to_string(watch.recalls) + " back-invalidations in the walk");
+  expect(watch.recalls >= owners / 2, "only " + std::to_string(watch.recalls) + " back-invalidations in the walk");
   expect(env.stream[home].unretired == 0, "records of the failing home left unretired");
   for (int a = 0; a < owners; ++a) wait_agent(env, a);
 
