@@ -1670,7 +1670,6 @@ void test_failover_both(Env& env, BothMode mode) {
   env.cov.require("failover.both_done");
 }
 
-
 // ------------------------------------------------------- mirror data pool
 
 // An AMO of a fresh line whose memory read is slowed, so that its HomeWrite comes late
@@ -1739,7 +1738,8 @@ void test_mirror_off_late_copies(Env& env) {
     count.in(s, channel, flit);
   };
 
-  std::vector<std::pair<int, u64>> owned = own_dirty(env, home, owners, 4);
+  int per_owner = env.cfg.get_int("late_lines", 4);
+  std::vector<std::pair<int, u64>> owned = own_dirty(env, home, owners, per_owner);
   env.run(300);
   if (tb_failed()) return;
 
@@ -1823,7 +1823,7 @@ void test_failover_late_copies(Env& env) {
   };
 
   // Partner lines mirrored into the failing home, and a few of the home's own for the walk
-  std::vector<std::pair<int, u64>> owned = own_dirty(env, partner, owners, 4);
+  std::vector<std::pair<int, u64>> owned = own_dirty(env, partner, owners, env.cfg.get_int("late_lines", 4));
   for (int a = first_reader; a < first_reader + 4; ++a) {
     issue(env, a, OP_STORE, fresh_line(env, home), 8, 0x2424ULL * (u64)a);
     wait_agent(env, a);
