@@ -1679,7 +1679,10 @@ behind the last HomeWrite.
        its HomeWrite, and 48 more copies wait at the held AW. At least 16
        victim copies must reach the mirror ahead of their Grant record, every
        line must be granted and every record retired after the release, and
-       the mirror copies must match the model.
+       the mirror copies must match the model. The count of early copies
+       depends on the seed. With seed 3102 on the command line only 15 came
+       ahead of their Grant record and the run fails that check, although
+       every request ended and the DAT input was refused for 7,235 cycles.
      - none
    * - ``failover_recall_pool_held``
      - Agents 0 to 27 hold 112 dirty lines of slice 0. Slice 1 holds its
