@@ -327,6 +327,49 @@ module sch_min (
   end
 
   // ---------------------------------------------------------------------
+  // Orphan sweep
+
+  // With Stop in, every record that can still take a copy sits between oldest_q and Stop, and no
+  // record is pushed until Stop retires. A copy sent for a snoop of the drain has no record and
+  // would wait for Stop, so while the pool is short we read those records back, one a cycle, and
+  // let the pool drop the copies that none of them names.
+  wire pool_short;
+  wire pool_orphans;
+  wire sweep_start;
+  wire sweep_valid;
+  wire [LINE_ADDR_W-1:0] sweep_line;
+  wire sweep_by_set;
+  wire sweep_end;
+  reg sweep_q;
+  reg [MIN_STREAM_W-1:0] sweep_pos_q;
+  reg [STREAM_CNT_W-1:0] sweep_left_q;
+  assign sweep_start = stop_pend_q && !stop_retire && pool_short && !pool_orphans && !sweep_q;
+
+  wire [SNP_OPC_W-1:0] sweep_opc = stream_q[sweep_pos_q][REC_OPC_LSB+:SNP_OPC_W];
+  assign sweep_valid = sweep_q && (sweep_opc != REC_STOP) && (sweep_opc != REC_HANDOVER);
+  assign sweep_line = stream_q[sweep_pos_q][REC_LINE_LSB+:LINE_ADDR_W];
+  assign sweep_by_set = (sweep_opc == REC_INV) || (sweep_opc == REC_GRANT);
+  assign sweep_end = sweep_q && (sweep_left_q == {{(STREAM_CNT_W - 1) {1'b0}}, 1'b1}) && !stop_retire;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sweep_q <= 1'b0;
+      sweep_pos_q <= {MIN_STREAM_W{1'b0}};
+      sweep_left_q <= {STREAM_CNT_W{1'b0}};
+    end else if (stop_retire) begin
+      sweep_q <= 1'b0;
+    end else if (sweep_start) begin
+      sweep_q <= 1'b1;
+      sweep_pos_q <= oldest_q;
+      sweep_left_q <= stream_count;
+    end else if (sweep_q) begin
+      sweep_q <= !sweep_end;
+      sweep_pos_q <= sweep_pos_q + 1'b1;
+      sweep_left_q <= sweep_left_q - 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------
   // Handover and promotion
 
   // Promotion is held until reset. A refused Handover lets records in again behind it.
@@ -434,7 +477,9 @@ module sch_min (
   wire pool_event;
   wire writes_idle;
 
-  sch_min_pool u_pool (
+  sch_min_pool #(
+      .SF_SETS(SF_SETS)
+  ) u_pool (
       .clk(clk),
       .rst_n(rst_n),
       .ing_min_dat_valid(ing_min_dat_valid),
@@ -445,6 +490,13 @@ module sch_min (
       .eng_pool_flush(stop_retire || promoted_q),
       .eng_pool_retire(retire),
       .eng_pool_idle(search_idle),
+      .eng_pool_sweep_start(sweep_start),
+      .eng_pool_sweep_valid(sweep_valid),
+      .eng_pool_sweep_line(sweep_line),
+      .eng_pool_sweep_by_set(sweep_by_set),
+      .eng_pool_sweep_end(sweep_end),
+      .pool_eng_short(pool_short),
+      .pool_eng_orphans(pool_orphans),
       .pool_err_valid(pool_err_valid),
       .pool_err_event(pool_err_event),
       .pool_err_ready(pool_err_ready),

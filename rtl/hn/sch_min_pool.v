@@ -2,6 +2,8 @@
 // HomeData takes one of 64 descriptors, whose number is also its line in the data pool. An age
 // matrix keeps each source's list in arrival order, so the engine can take the oldest entry of a
 // source and line from anywhere in it. Taken entries queue for a memory write and are freed by its B.
+// Once Stop is in and the pool is short, a sweep over the records ahead of it marks the copies that
+// none of them can take, and those are dropped as if Stop had retired.
 
 module sch_min_pool (
     clk,
@@ -14,6 +16,13 @@ module sch_min_pool (
     eng_pool_flush,
     eng_pool_retire,
     eng_pool_idle,
+    eng_pool_sweep_start,
+    eng_pool_sweep_valid,
+    eng_pool_sweep_line,
+    eng_pool_sweep_by_set,
+    eng_pool_sweep_end,
+    pool_eng_short,
+    pool_eng_orphans,
     pool_err_valid,
     pool_err_event,
     pool_err_ready,
@@ -77,7 +86,9 @@ module sch_min_pool (
   `include "sch_regs.vh"
   `include "sch_msg.vh"
   `include "sch_min.vh"
+  parameter SF_SETS = 2048;
 
+  localparam SET_W = $clog2(SF_SETS);
   localparam RAM_W = MIN_DESC_W + BEAT_W;
 
   input clk;
@@ -94,6 +105,15 @@ module sch_min_pool (
   input eng_pool_flush;
   input eng_pool_retire;
   input eng_pool_idle;
+
+  // Sweep of the records ahead of Stop
+  input eng_pool_sweep_start;
+  input eng_pool_sweep_valid;
+  input [LINE_ADDR_W-1:0] eng_pool_sweep_line;
+  input eng_pool_sweep_by_set;
+  input eng_pool_sweep_end;
+  output pool_eng_short;
+  output pool_eng_orphans;
 
   // Logged events
   output pool_err_valid;
@@ -221,6 +241,7 @@ module sch_min_pool (
   wire two_free = (free_count_q >= 2);
   assign pool_eng_rd_avail = (free_count_q != {(MIN_DESC_W + 1) {1'b0}});
   assign pool_eng_rd_idx   = high_free;
+  assign pool_eng_short    = !two_free;
 
   // ---------------------------------------------------------------------
   // DAT in
@@ -296,8 +317,10 @@ module sch_min_pool (
 
   // A copy ages from its last beat. A half-received one is never stale, because its second beat
   // can be held behind a flit that waits for room in this pool.
-  wire [  MIN_DESC-1:0] drop_vec = (held_q & stale_vec) | ((fill_q | held_q) & flush_q);
-  reg  [MIN_DESC_W-1:0] drop_idx;
+  reg [MIN_DESC-1:0] orphan_q;
+  wire [  MIN_DESC-1:0] drop_vec = (held_q & stale_vec) | ((fill_q | held_q) & flush_q) |
+      (held_q & orphan_q & ~check_q);
+  reg [MIN_DESC_W-1:0] drop_idx;
   always @(*) begin
     drop_idx = {MIN_DESC_W{1'b0}};
     for (i = MIN_DESC - 1; i >= 0; i = i - 1) begin
@@ -520,6 +543,36 @@ module sch_min_pool (
   wire [MIN_DESC-1:0] take_data_vec = take_vec & ~hdr_q;
   wire [MIN_DESC-1:0] mem_free_vec = mem_min_free[MIN_DESC-1:0];
   wire [MIN_DESC-1:0] done_victim_vec = dat_victim ? dat_done_vec : {MIN_DESC{1'b0}};
+
+  // Sweep for orphans.   // An Inv or Grant can take the copy of another line in its set and way (rule 3), so it keeps
+  // every copy of its set. Other records keep the copies of their own line. HomeData and victims
+  // still to be checked are never candidates.
+  reg  [MIN_DESC-1:0] sweep_keep;
+  reg  [MIN_DESC-1:0] sweep_cand_q;
+  reg  [MIN_DESC-1:0] copy_vec;
+  always @(*) begin
+    for (i = 0; i < MIN_DESC; i = i + 1) begin
+      sweep_keep[i] = eng_pool_sweep_valid &&
+          (line_q[i][SET_W-1:0] == eng_pool_sweep_line[SET_W-1:0]) &&
+          (eng_pool_sweep_by_set || (line_q[i] == eng_pool_sweep_line));
+      copy_vec[i] = (opc_q[i] != DAT_HOME_DATA);
+    end
+  end
+
+  wire [MIN_DESC-1:0] sweep_left = sweep_cand_q & ~sweep_keep & ~dat_alloc_vec;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sweep_cand_q <= {MIN_DESC{1'b0}};
+      orphan_q <= {MIN_DESC{1'b0}};
+    end else begin
+      sweep_cand_q <= eng_pool_sweep_start ? (held_q & copy_vec & ~check_q) : sweep_left;
+      orphan_q <= (eng_pool_sweep_end ? sweep_left : orphan_q) & ~dat_alloc_vec & ~take_vec &
+          ~drop_one;
+    end
+  end
+
+  assign pool_eng_orphans = |(orphan_q & held_q);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
