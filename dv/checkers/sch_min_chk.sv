@@ -48,7 +48,8 @@ module sch_min_chk (
     done_index,
     unissued_count,
     mout_min_failover_busy,
-    min_mout_failover_yield
+    min_mout_failover_yield,
+    stream_q
 );
   `include "sch_params.vh"
   `include "sch_dir.vh"
@@ -105,6 +106,7 @@ module sch_min_chk (
   input [5:0] unissued_count;
   input mout_min_failover_busy;
   input min_mout_failover_yield;
+  input [REC_W-1:0] stream_q[0:MIN_STREAM_QUEUE-1];
 
   // Handshakes hold their payload
   a_rsp_hold :
@@ -265,6 +267,31 @@ module sch_min_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       min_ras_promoted |-> !snp_push && !min_mem_wr_valid && !min_mem_rd_valid &&
       !min_egr_dat_valid && state_q == '0);
+
+  // A copy that the sweep drops is not named by any record still ahead of Stop: no record of its
+  // line, and no Inv or Grant of its set. HomeData and victims still to be checked are kept.
+  localparam SET_W = $clog2(SF_SETS);
+  function automatic bit named_ahead(input [LINE_ADDR_W-1:0] line);
+    logic [MIN_STREAM_W-1:0] index;
+    logic [SNP_OPC_W-1:0] opc;
+    logic [LINE_ADDR_W-1:0] rec_line;
+    for (int k = 0; k < MIN_STREAM_QUEUE; k++) begin
+      index = oldest_q + MIN_STREAM_W'(k);
+      opc = stream_q[index][REC_OPC_LSB+:SNP_OPC_W];
+      rec_line = stream_q[index][REC_LINE_LSB+:LINE_ADDR_W];
+      if (k < int'(stream_count) && opc != REC_STOP && opc != REC_HANDOVER &&
+          rec_line[SET_W-1:0] == line[SET_W-1:0] &&
+          (rec_line == line || opc == REC_INV || opc == REC_GRANT))
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+  wire orphan_drop = u_pool.drop_go && u_pool.orphan_q[u_pool.drop_idx] &&
+      !u_pool.flush_q[u_pool.drop_idx] && !u_pool.stale_vec[u_pool.drop_idx];
+  a_orphan_unnamed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      orphan_drop |-> stop_pend_q && !named_ahead(u_pool.line_q[u_pool.drop_idx]) &&
+      u_pool.opc_q[u_pool.drop_idx] != DAT_HOME_DATA && !u_pool.check_q[u_pool.drop_idx]);
 
 endmodule
 

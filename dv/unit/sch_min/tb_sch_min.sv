@@ -3193,6 +3193,44 @@ module tb_sch_min;
     all_owners_evict();
   endtask
 
+  // A drain's snoops send copies that no record names. They fill the pool while a HomeWrite
+  // waits for its HomeData, which then sits in DAT in behind the next such copy. Once Stop is in,
+  // the copies that no record ahead of it names must go, and the copy that the OwnerSnoop behind
+  // the HomeWrite needs must stay.
+  task automatic t_drain_orphans();
+    int start;
+    cross_pct = 0;
+    op_grant(line_b, 5);
+    quiesce();
+
+    src_hold[HOME_SRC] = 1'b1;
+    op_home_write(line_a, 1'b0);
+    op_downgrade(line_b);
+    wait_taken();
+    for (int n = 0; n < MIN_DESC - 1; n++) begin
+      copy(n % AGENTS, (n % 2) ? DAT_DGD_WB : DAT_INV_WB, line_c + line_t'(n * 7), rand_line(),
+           n % 3 == 0, 1'b0);
+    end
+    start = cyc;
+    while (!(dat_valid && !dat_ready && pool_used() == MIN_DESC - 1) && !failed) begin
+      step();
+      if (cyc - start > 5000) fail($sformatf("DAT in never waited, %0d pool lines in use", pool_used()));
+    end
+
+    // Without Stop every copy may still be named by a record to come
+    step(2000);
+    if (held_count() != MIN_DESC - 1) fail($sformatf("%0d copies held before Stop", held_count()));
+    if (acked != rec_gen - 2) fail("the stream moved without the HomeData");
+    no_events("before Stop");
+
+    exp_ev[ERR_DAT_UNEXPECTED] += MIN_DESC - 1;
+    rec(REC_STOP, line_a);
+    src_hold[HOME_SRC] = 1'b0;
+    wait_acked(rec_gen, 20000);
+    step(SF_SETS + 20);
+    if (axi_get(line_b) !== exp_get(line_b)) fail("the OwnerSnoop's copy of line b was not written");
+  endtask
+
   // Memory takes no writes and victims fill the data pool to two free lines, then six Fills and
   // Fetches arrive back to back and must share what is left
   task automatic t_reads_pool_short();
@@ -3478,6 +3516,7 @@ module tb_sch_min;
       "reads_pool_short": t_reads_pool_short();
       "stop_then_records": t_stop_then_records();
       "stale_drop_burst": t_stale_drop_burst();
+      "drain_orphans": t_drain_orphans();
       "sendback_early_victim": t_sendback_early_victim();
       "ecc_same_set": t_ecc_same_set();
       "handover_accept": t_handover_accept();
