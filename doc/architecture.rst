@@ -980,6 +980,33 @@ records retired since it arrived and is dropped (and logged) at 48, and Stop
 drops every held one. While mirroring is stopped, copies are dropped without a
 log, but HomeData is kept because its HomeWrite can still be in flight.
 
+A drain needs one more way out. Once mirroring is being turned off, the home
+decides transactions without records, but the agents still copy every
+writeback of a line they hold marked, so each snoop of such a line sends us a
+copy that no record names. Hardly any record retires in a drain, so these
+copies do not age. In ``top/failover_refused`` the promoted slice started its
+own drain, and within 400 cycles 63 such copies (InvWB and DgdWB of its own
+range) filled our pool, while its last HomeWrite waited for HomeData queued in
+DAT in behind the next one.
+
+Once Stop is in the stream queue, no record is taken behind it, so every record
+that can still take a copy lies between the oldest record and Stop. Whenever
+the pool is short (fewer than two free lines) while Stop waits, ``sch_min``
+reads those records back, one a cycle, and the pool marks every held copy that
+none of them names. A record names the copies of its own line, and an Inv or
+Grant also names every copy of its set, because under rule 3 it can take the
+copy of whatever line holds its way. HomeData and victims still to be checked
+are never marked. The marked copies are logged as ``DAT_UNEXPECTED`` and
+dropped one a cycle, which is what the retirement of Stop would have done to
+them, because no record before Stop can take them. If the pool is still short
+once they are gone, the sweep runs again. For example, with a HomeWrite and
+Stop in the queue and 63 copies of other lines held, the sweep takes two
+cycles, the drops 63 more, and then DAT in moves and the HomeData gets in.
+
+The sweep runs only behind Stop. Handover ends a failover drain, in which the
+home answers new requests with Retry, so it decides no transaction without a
+record.
+
 The shadow directory has the SF's geometry, and the home's records name the
 set and way, so it never overflows. It is one RAM with a row per set and a
 read and a write port (``sch_ram_1r1w``), because the engine reads a row and
@@ -1071,10 +1098,31 @@ The ordering engine takes records in sequence order under three rules.
    the victim's copy is on its way to the mirror as well.
 
 Rule 3 is what keeps a Fill or Fetch from reading a copy made stale by a victim
-copy still in the fabric. The data pool never blocks DAT in for good. A
-writeback waits only for a record that is queued at the home, in flight or in
-the stream queue (at most 16 + 32 = 48), and every other writeback is written at
-once and drains through ``sch_mem`` without needing DAT in.
+copy still in the fabric.
+
+The data pool must never block DAT in for good, because the HomeData and
+copies that the first record waits for may be queued behind a copy that finds
+no room. Copies take a line only while two are free, so at most 63 lines hold
+copies and HomeData. A victim whose entry names its sender is written at once
+and drains through ``sch_mem`` without DAT in. Every other copy waits for a
+record, and while mirroring is on that record was queued at the home, in
+flight or in the stream queue when the copy was sent (at most 16 + 32 = 48
+records), so a copy that none of them takes is dropped once 48 records have
+retired. The stream only stops retiring for good in a drain, when copies
+without records keep coming. A snoop that the home decides in a drain is of a
+line whose records have all retired, because the home keeps a line Busy until
+its MirrorAck, and no record follows Stop. The sweep behind Stop (see "Mirror
+receiver") therefore finds no record of that line and drops the copy. What
+stays held is what the at most 31 records ahead of Stop name, and the first of
+them waits only for flits still in the fabric or in DAT in.
+
+That leaves room for the first record as long as what the records behind it
+name takes no more than 61 lines. This holds while each of the 30 names at
+most two (a copy and its HomeData), but we have not proved a bound for every
+mix of records. A copy of the drain whose line shares its set with an Inv or
+Grant ahead of Stop is also kept, because the sweep matches those records by
+set. No test has shown either case, and both are listed among the known
+issues.
 
 The engine is a pipeline of four stages and starts one job per cycle, the next
 record in sequence order or a victim check (a VictimWB that has arrived, to be
@@ -1118,7 +1166,7 @@ that found it starts again (job 1 takes d1 while job 2, same source, searches;
 job 2 never acts on d1). A Fill or Fetch also treats the line of that take as
 having a queued write. It waits until every write of its line taken from the
 pool has been accepted by ``sch_mem``, which holds the read behind that write.
-Drops of stale copies wait until S2 and S3 are empty.
+Drops of stale and swept copies wait until S2 and S3 are empty.
 
 A record that has to wait (rules 2 and 3, a HomeWrite without its data, a read
 with no slot or with a write of its line still queued, or Handover) is sent

@@ -1871,7 +1871,7 @@ mirror keeps such early copies until their record arrives. HomeData leaves the
 home after its HomeWrite record, but it can overtake the record in the same
 way, and the mirror keeps it until the record arrives. At most 48 records
 (16 queued at the home and 32 in the window) can be ahead of any copy, which
-bounds what the mirror holds.
+bounds how long the mirror holds a copy that a record names.
 
 Right after turn-on the mirror may still be dropping late copies of the last
 drain (see `Turning mirroring off and abort`_), and it tells a new copy from a
@@ -2164,6 +2164,15 @@ this way. Its HomeWrite may be the first record of the new period and still be
 on its way, while no HomeData of the last period can be late, because Stop
 retires only after every HomeWrite before it has taken its data. A copy flit out of beat
 order for its sender is logged as ``DAT_UNEXPECTED`` and dropped.
+
+Transactions that the home decides in a drain send no records, but an agent
+still copies the writebacks of lines it holds marked, so their snoops send the
+mirror copies that no record names, and few records retire to age them. Once the mirror has taken Stop and
+fewer than two lines of its data pool are free, it may therefore log and drop
+earlier any held copy that no record before Stop names, as Stop's retirement
+would. A record names the copies of its own line, and an Inv or Grant also
+names every copy of a line in its set. HomeData is never dropped this way, and
+neither is a VictimWB whose check against the shadow directory is still due.
 
 ``IRQ.MIRROR_TIMEOUT`` is raised once when records have been unretired and no
 MirrorAck has arrived for ``MIRROR_TIMEOUT`` cycles. It is raised again only

@@ -2085,6 +2085,17 @@ in Verilator.
        written.
      - —
      - passes
+   * - ``sch_min/drain_orphans``
+     - A HomeWrite waits for its HomeData, held at the home, with an
+       OwnerSnoop of agent 5 behind it. 63 copies of lines that no record
+       names fill the pool, and the next one holds DAT in with the HomeData
+       behind it. For 2,000 cycles nothing may be dropped and the stream must
+       wait. Then Stop arrives and the HomeData is let go: both records must
+       retire, the OwnerSnoop's copy must be written and the 63 others logged
+       as ``DAT_UNEXPECTED``. Fails on the RTL before the sweep behind Stop
+       (3 of 6 records acknowledged at the watchdog).
+     - —
+     - passes
    * - ``sch_min/stop_then_records``
      - The next period's records arrive right behind the
        MirrorAck of Stop, while the walk still clears entries that name agents
