@@ -108,7 +108,6 @@ The `make synth` figures are synthesis estimates with buffering assumed. Laid ou
 - `top/mirror_soak_memory_starved` fails its request bound of 20,000 cycles, after two attempts to meet it. With every mirror-region write held 64 cycles at AW, each slice completes about one request per 50 cycles while up to 256 can be open at it, so the median request takes about 11,500 cycles. Run on commit 84baee3 with the bound lifted (`+request_bound`, seed 514, 88,697 cycles) and a per-request latency print in a local copy of the agent model, which the repository does not hold, 5 of 3,514 requests took longer than 20,000 cycles, the worst 26,543, the 99th percentile 17,869 and the median 11,533. These are the figures of the RTL before the data buffer's AR hold as well. The print gives each request's times at the slice's ports. About a third of the five late requests' time passed before a Retry, which three of them got 11,700 to 13,100 cycles after they reached the slice with no message in between, so they had been held in the retry list and then refused in the pipeline. The other two got no Retry, and the first memory read of their line came 8,900 and 16,500 cycles after they arrived. While it was open, each late request saw two other requests for its line answered before its own, and its own answer left 4,200 to 5,000 cycles after the one before it. A refused resend waits in its park entry under a resource claim, so no request is answered Retry twice outside a failover drain (`top/mirror_retry_once`).
 - The mirror receiver's sweep behind Stop ("Scilla-HN architecture", "Mirror receiver" and "Ordering engine") drops the copies that a mirroring drain's snoops send, but it keeps every copy of a line in the set of an Inv or Grant still ahead of Stop, and no bound has been proved on the pool lines that the records behind the first one can hold. Either could in principle still fill the data pool while Stop waits. It was found by reasoning, and no test shows it. `sch_min/drain_orphans` and `top/failover_refused` check the case that the sweep covers.
 - `top/failover_refused` run with seeds 609 or 610 on the command line (the test list uses 607) fails in its first phase at cycle 2,086, long before the handover: slice 0 grants nothing in the 420 cycles after a refused start while its mirroring drain waits for MirrorAcks that the test holds. The RTL from before the sweep behind Stop fails both seeds in the same way at the same cycle. The cause has not been looked into.
-- `top/mirror_off_late_copies`, `top/failover_late_copies` and `top/failover_late_copies_s1` hang by the route of `top/failover_refused`, which they build on purpose, and the first needs no failover. A home's drain sends an AMO's HomeWrite record, then Stop, then the HomeData, while readers snoop 96 lines that agents hold dirty with the mirrored mark. The snoops were decided after the drain began, so no record will take the owners' DgdWB copies at the mirror. They fill its data pool, its DAT input takes no flit from then on (from cycle 1,183 in `top/mirror_off_late_copies`, seed 1103), the HomeData never enters and the home logs `TRK_TIMEOUT` for the AMO's tracker about 17,500 cycles after the HomeWrite. Held copies age only as records retire, and the stream waits at that HomeWrite. With 48 such copies instead of 96 the drain ends, so the pool's 64 descriptors decide it. "Scilla-HN architecture" ("Ordering engine") says that the data pool never blocks DAT in for good. `top/mirror_pool_full_home_write`, `top/mirror_pool_full_early_copies` and `top/failover_recall_pool_held` fill the pool with copies that memory or a record will take, and pass.
 - `top/failover_random_mirror_stall` fails its request bound of 20,000 cycles from load, not from a hang. Home memory traffic now waits for at most one starved mirror write at a time, because the two classes take turns at the memory ("Scilla-HN interface", "Memory interface"), and slice 1 now hands over 3,977 to 6,612 cycles after its failover starts (seed 759664 took 19,214 cycles before). Seeds 759663 to 759666 still leave one request each open past the bound, at about cycle 20,120, and all four pass with the bound lifted, the longest run ending at 28,854 cycles (seed 759665). What holds those requests was not traced.
 - A shadow row's owned bits are under SECDED, so a single fault there is corrected and two are detected ("Scilla-HN interface", "Shadow directory errors"). When two faults in the owned bits meet an uncorrectable owned entry of the same row, the lost way is counted as not owned, and Handover never retires, so the failover hangs with the old home answering Retry until the pair is reset. Three or more faults in the owned bits can let Handover retire early. The owned bits are corrected only when their row is read, so single faults can build up in a row that is not read. `sch_min/owned_two_faults` and `sch_min/owned_double_lost_owner` run the two-fault cases.
 - An abort relies on software for two things that the slice cannot see ("Scilla-HN interface", "Fills at an abort" and "Turning mirroring off and abort"). A partner that sends FillData so late that the requester's CompAck reaches the home after the fill wait gives the requester a second answer, so a stopped partner must be reset well within `MIRROR_TIMEOUT` cycles of the abort. A partner that is still running after an abort that dropped its Stop must be reset before mirroring is turned on again.
