@@ -505,8 +505,9 @@ void test_failover_mid_traffic(Env& env) {
   int partner = 1 - home;
   int ops = env.cfg.ops;
 
+  const int crowded_set = 5;
   random_pool(env, -1);
-  for (int i = 0; i < 24; ++i) env.pool.push_back(env.line_in_set(home, 5, i));
+  for (int i = 0; i < 24; ++i) env.pool.push_back(env.line_in_set(home, crowded_set, i));
   for (int i = 0; i < 4; ++i) {
     u64 hot = env.random_line(home);
     for (int copy = 0; copy < 8; ++copy) env.pool.push_back(hot);
@@ -514,10 +515,14 @@ void test_failover_mid_traffic(Env& env) {
   start_random(env, ops, 0, AGENTS - 2);
   env.run(2000);
 
-  // Agent 31 keeps four dirty lines of the home to drop during the drain
+  // Agent 31 keeps four dirty lines of the home to drop during the drain. They stay
+  // out of the crowded set, whose SF evictions would back-invalidate them before the drain.
   const int holder = AGENTS - 1;
   std::vector<u64> held;
-  for (int i = 0; i < 4; ++i) held.push_back(fresh_line(env, home));
+  while (held.size() < 4) {
+    u64 line = fresh_line(env, home);
+    if ((int)(line & (u64)(env.sf_sets - 1)) != crowded_set) held.push_back(line);
+  }
   for (size_t i = 0; i < held.size(); ++i) issue(env, holder, OP_STORE, held[i], 8 * (int)i, 0x3131 * (i + 1));
   wait_agent(env, holder);
 
@@ -545,7 +550,17 @@ void test_failover_mid_traffic(Env& env) {
   env.run(200);
   start_failover(env, watch);
   expect(evictions_before > 0, "no SF eviction before the failover start");
-  for (u64 line : held) issue(env, holder, OP_EVICT, line);
+  // An SF eviction in another set may still have taken a held line, which leaves nothing to drop
+  int dropped = 0;
+  for (u64 line : held) {
+    if (env.agents[(size_t)holder]->state(line) == ST_I) {
+      printf("agent 31 no longer holds 0x%llx at the failover start\n", (unsigned long long)line);
+      continue;
+    }
+    issue(env, holder, OP_EVICT, line);
+    dropped++;
+  }
+  expect(dropped > 0, "agent 31 had lost every held line to SF evictions before the failover start");
   env.run(400);
   env.mem[home]->latency = env.cfg.mem_latency;
   u32 status = env.read_reg(home, REG_STATUS);
