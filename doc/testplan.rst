@@ -1270,6 +1270,10 @@ clear and ``PROMOTED`` still set.
        home's memory at 3,000 cycles, take all 64 trackers. It then resumes, and the
        failover starts 200 cycles later with requests held in the retry list.
        Agent 31 evicts four dirty lines of the home right after the start.
+       They are picked outside the crowded SF set, because an SF eviction
+       there would take them away before the start. A held line that an SF
+       eviction of another set has already taken is skipped, and the test
+       fails if none is left to evict.
        An SF eviction must have been sent before the start, records must
        leave during the drain and the walk must back-invalidate. At least one
        request that arrived before the start must be answered Retry, and at
