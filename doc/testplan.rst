@@ -1350,7 +1350,8 @@ clear and ``PROMOTED`` still set.
        ``CTRL.MIRROR_ON`` in the failover drain must not start a mirroring
        drain, and after the handover neither slice may take
        ``CTRL.MIRROR_ON``. A slice that still serves must keep granting after
-       a refused start. Five refusals in all.
+       a refused start. Five refusals in all. ``failover_refused_s2607`` runs
+       the same row with seed 2607, which fails (known issues).
      - none
    * - ``failover_random_s1`` to ``_s3``
      - Random traffic on both ranges and a failover at a random cycle between
