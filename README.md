@@ -16,7 +16,7 @@ The specification is in `doc/`: "Scilla-HN interface" (`doc/interface.rst`, ever
 
 ## Features
 
-Every feature below is built and exercised by top-level tests in the build that ships it. The figures under "Results" were measured on this RTL unless a row says otherwise. This RTL holds every feature of the requirements' three releases, but it is not release 1.0, because `top/failover_refused` hangs after a handover (known issues) and a release may have no known hang. The other known issues are missed figures and limits that software must respect. The one other hang listed follows two faults in one shadow row's owned bits together with an uncorrectable entry of the same row, which is past what the owned bits' SECDED corrects, and the requests that `top/mirror_soak_memory_starved`, `top/failover_random_mirror_stall` and `top/stress_def_retry_grant_wait` leave open past their bound of 20,000 cycles all complete when the bound is lifted.
+Every feature below is built and exercised by top-level tests in the build that ships it. The figures under "Results" were measured on this RTL unless a row says otherwise. This RTL holds every feature of the requirements' three releases, but it is not release 1.0, because `top/failover_refused` hangs after a handover (known issues) and a release may have no known hang. The other known issues are missed figures and limits that software must respect, apart from `top/failover_refused_s2607`, a stall of slice 0 whose cause is not yet found and which ends when its partner's MirrorAcks come back. The one other hang listed follows two faults in one shadow row's owned bits together with an uncorrectable entry of the same row, which is past what the owned bits' SECDED corrects, and the requests that `top/mirror_soak_memory_starved`, `top/failover_random_mirror_stall` and `top/stress_def_retry_grant_wait` leave open past their bound of 20,000 cycles all complete when the bound is lifted.
 
 Built and tested in the minimal build (`MIRROR_EN=0 AMO_EN=0 DCT_EN=0`):
 
