@@ -1121,7 +1121,14 @@ name takes no more than 61 lines. This holds while each of the 30 names at
 most two (a copy and its HomeData), but we have not proved a bound for every
 mix of records. A copy of the drain whose line shares its set with an Inv or
 Grant ahead of Stop is also kept, because the sweep matches those records by
-set. No test has shown either case, and both are listed among the known
+set. The sweep also needs Stop in the stream queue. The copies of a drain can
+fill the pool while the window still has room, and the window can then fill
+with records of transactions decided before the drain that finish late (the
+HomeWrites of slow AMOs, for example). If more than 31 records then follow the
+first one, Stop waits at the home for window room and never reaches us, so the
+sweep does not start. Holding every transaction of a drain that snoops an owner
+until Stop has left the home would close this gap, and it is not built. No test
+has shown any of these three cases, and they are listed among the known
 issues.
 
 The engine is a pipeline of four stages and starts one job per cycle, the next
