@@ -1124,7 +1124,7 @@ Grant ahead of Stop is also kept, because the sweep matches those records by
 set. The sweep also needs Stop in the stream queue. The copies of a drain can
 fill the pool while the window still has room, and the window can then fill
 with records of transactions decided before the drain that finish late (the
-HomeWrites of slow AMOs, for example). If more than 31 records then follow the
+HomeWrites of slow AMOs, for example). If 31 or more records then follow the
 first one, Stop waits at the home for window room and never reaches us, so the
 sweep does not start. Holding every transaction of a drain that snoops an owner
 until Stop has left the home would close this gap, and it is not built. No test
