@@ -5,21 +5,6 @@
 
 namespace {
 
-void expect(bool condition, const std::string& what) {
-  if (!condition) tb_fail(what);
-}
-
-// Repeat until the agent takes the operation (line busy, no free id, full set)
-void issue(Env& env, int agent, int op, u64 line, int offset = 0, u64 value = 0, u64 mask = 0) {
-  env.wait_until([&] { return env.agents[(size_t)agent]->start(op, line, offset, value, mask); }, 20000,
-                 "agent " + std::to_string(agent) + " to take an operation");
-}
-
-void settle(Env& env, u64 limit = 20000) {
-  env.wait_until([&] { return env.all_idle(); }, limit, "the traffic to settle");
-  env.run(20);
-}
-
 int state(Env& env, int agent, u64 line) { return env.agents[(size_t)agent]->state(line); }
 
 void expect_state(Env& env, int agent, u64 line, int wanted) {

@@ -1,4 +1,4 @@
-// Test table of the top-level testbench
+// Test tables and shared helpers of the top-level testbench
 #pragma once
 
 #include <set>
@@ -27,3 +27,9 @@ int check_mirror_region(Env& env, int home, const std::set<u64>& exempt, const s
 
 // Retry list, atomics and direct transfer (tests_features.cpp)
 void add_feature_tests(std::map<std::string, std::function<void(Env&)>>& table);
+
+// Shared helpers (tests_common.cpp)
+void expect(bool condition, const std::string& what);
+Agent& agent(Env& env, int id);
+void issue(Env& env, int id, int op, u64 line, int offset = 0, u64 value = 0, u64 mask = 0);
+void settle(Env& env, u64 limit = 20000);

@@ -6,15 +6,6 @@
 
 namespace {
 
-void expect(bool condition, const std::string& what) {
-  if (!condition) tb_fail(what);
-}
-
-void issue(Env& env, int agent, int op, u64 line, int offset = 0, u64 value = 0, u64 mask = 0) {
-  env.wait_until([&] { return env.agents[(size_t)agent]->start(op, line, offset, value, mask); }, 20000,
-                 "agent " + std::to_string(agent) + " to take an operation");
-}
-
 void wait_agent(Env& env, int agent, u64 limit = 40000) {
   env.wait_until([&] { return env.agents[(size_t)agent]->idle() && env.agents[(size_t)agent]->tx_empty(); }, limit,
                  "agent " + std::to_string(agent) + " to finish");

@@ -5,15 +5,6 @@
 
 namespace {
 
-void expect(bool condition, const std::string& what) {
-  if (!condition) tb_fail(what);
-}
-
-void issue(Env& env, int agent, int op, u64 line, int offset = 0, u64 value = 0, u64 mask = 0) {
-  env.wait_until([&] { return env.agents[(size_t)agent]->start(op, line, offset, value, mask); }, 20000,
-                 "agent " + std::to_string(agent) + " to take an operation");
-}
-
 void issue_amo(Env& env, int agent, u64 line, int offset, int op, u64 opa, u64 opb = 0, int expect_error = 0,
                bool force_opb = false) {
   env.wait_until(
@@ -21,17 +12,10 @@ void issue_amo(Env& env, int agent, u64 line, int offset, int op, u64 opa, u64 o
       "agent " + std::to_string(agent) + " to take an AMO");
 }
 
-void settle(Env& env, u64 limit = 20000) {
-  env.wait_until([&] { return env.all_idle(); }, limit, "the traffic to settle");
-  env.run(20);
-}
-
-Agent& agent_of(Env& env, int agent) { return *env.agents[(size_t)agent]; }
-
-void expect_state(Env& env, int agent, u64 line, int wanted) {
-  int seen = agent_of(env, agent).state(line);
+void expect_state(Env& env, int id, u64 line, int wanted) {
+  int seen = agent(env, id).state(line);
   if (seen != wanted)
-    tb_fail("agent " + std::to_string(agent) + " holds line 0x" + std::to_string(line) + " in " + state_name(seen) +
+    tb_fail("agent " + std::to_string(id) + " holds line 0x" + std::to_string(line) + " in " + state_name(seen) +
             ", expected " + state_name(wanted));
 }
 
@@ -56,10 +40,10 @@ void expect_memory_current(Env& env, u64 line, const std::string& when) {
             ", seen " + hex_line(seen));
 }
 
-void expect_grant(Env& env, int agent, int opcode, int state, const std::string& what) {
-  Agent& requester = agent_of(env, agent);
+void expect_grant(Env& env, int id, int opcode, int state, const std::string& what) {
+  Agent& requester = agent(env, id);
   if (requester.last_grant_opcode != opcode || requester.last_grant_state != state)
-    tb_fail(what + ": agent " + std::to_string(agent) + " got DAT opcode " +
+    tb_fail(what + ": agent " + std::to_string(id) + " got DAT opcode " +
             std::to_string(requester.last_grant_opcode) + " in " + state_name(requester.last_grant_state) +
             ", expected opcode " + std::to_string(opcode) + " in " + state_name(state));
 }
@@ -106,7 +90,7 @@ void test_retry_mix(Env& env) {
 
   for (int round = 0; round < MAX_OPEN_PER_AGENT - 2; ++round)
     for (int a = 0; a < blocker; ++a) issue(env, a, OP_LOAD, env.random_line(0), 8 * round);
-  expect(agent_of(env, 0).open_count() == MAX_OPEN_PER_AGENT, "agent 0 is not at its limit of 8 open requests");
+  expect(agent(env, 0).open_count() == MAX_OPEN_PER_AGENT, "agent 0 is not at its limit of 8 open requests");
 
   // Every tracker taken while headers wait
   u64 most = 0;
@@ -143,7 +127,7 @@ void test_retry_mix(Env& env) {
   printf("retry_mix: %d resends after the release, at most %llu trackers open at one of them\n", probes,
          (unsigned long long)busiest);
   for (int s = 0; s < SLICES_IN_TB; ++s) env.mem[s]->latency = env.cfg.mem_latency;
-  expect(agent_of(env, 0).idle(), "agent 0 still has requests open");
+  expect(agent(env, 0).idle(), "agent 0 still has requests open");
 
   env.cov.require("port.retry");
   env.cov.require("port.retry_grant");
@@ -499,7 +483,7 @@ void run_amo_case(Env& env, const AmoCase& amo, int holding, u64 line, int offse
              strobes.empty() ? 0u : strobes[0].second, wanted_strobes.first, wanted_strobes.second);
     tb_fail(text);
   }
-  Agent& requester = agent_of(env, 0);
+  Agent& requester = agent(env, 0);
   u64 wanted = amo_expected(amo.op, amo.old, amo.a, amo.b);
   if (requester.last_amo_poison) tb_fail(label + ": AMO_RESP poisoned");
   if (requester.last_amo_value != amo.old) {
@@ -555,18 +539,18 @@ void test_amo_contend(Env& env) {
           int step = next[(size_t)a];
           int round = step / 3;
           u64 line = lines[(size_t)((a + round) % line_count)];
-          Agent& agent = agent_of(env, a);
+          Agent& each = agent(env, a);
           bool taken;
           if (step % 3 == 0) {
-            taken = agent.start_amo(line, 0, AMO_ADD, operand(a, round), 0);
+            taken = each.start_amo(line, 0, AMO_ADD, operand(a, round), 0);
             if (taken) expected[{line, 0}] += operand(a, round);
           } else if (step % 3 == 1) {
-            taken = agent.start_amo(line, 24, AMO_XOR, operand(a, round) >> 3, 0);
+            taken = each.start_amo(line, 24, AMO_XOR, operand(a, round) >> 3, 0);
             if (taken) expected[{line, 24}] ^= operand(a, round) >> 3;
           } else if (a % 4 == 0) {
-            taken = agent.start(OP_STORE, line, 40, 0x0102030405060708ULL * (u64)(a + 1));
+            taken = each.start(OP_STORE, line, 40, 0x0102030405060708ULL * (u64)(a + 1));
           } else {
-            taken = agent.start(OP_LOAD, line, 8 * (a % 8));
+            taken = each.start(OP_LOAD, line, 8 * (a % 8));
           }
           if (taken) next[(size_t)a]++;
         }
@@ -585,7 +569,7 @@ void test_amo_contend(Env& env) {
     }
   }
   for (int a = 0; a < AGENTS; ++a)
-    for (u64 line : lines) agent_of(env, a).start(OP_EVICT, line);
+    for (u64 line : lines) agent(env, a).start(OP_EVICT, line);
   settle(env, 20000);
   for (u64 line : lines) expect_memory_current(env, line, "after the contending AMOs");
 }
@@ -652,8 +636,8 @@ void test_amo_errors(Env& env) {
   u64 writes_before = env.mem[home]->writes;
   issue_amo(env, 0, poisoned, 16, AMO_ADD, 5);
   settle(env);
-  expect(agent_of(env, 0).last_amo_poison, "AMO on a poisoned line answered without RSP_POISON");
-  expect(agent_of(env, 0).last_amo_value == word_at(env.ref.golden(poisoned), 16),
+  expect(agent(env, 0).last_amo_poison, "AMO on a poisoned line answered without RSP_POISON");
+  expect(agent(env, 0).last_amo_value == word_at(env.ref.golden(poisoned), 16),
          "poisoned AMO_RESP does not carry the word read from memory");
   expect(env.mem[home]->writes == writes_before, "AMO on a poisoned line wrote memory");
   expect_memory_current(env, poisoned, "after a poisoned AMO");
@@ -666,8 +650,8 @@ void test_amo_errors(Env& env) {
   env.mem[home]->poison_next_read(clean, 3);
   issue_amo(env, 0, clean, 24, AMO_OR, 0x100);
   settle(env);
-  expect(agent_of(env, 0).last_amo_poison, "AMO over a clean owner and poisoned memory answered without RSP_POISON");
-  expect(agent_of(env, 0).last_amo_value == word_at(env.ref.golden(clean), 24),
+  expect(agent(env, 0).last_amo_poison, "AMO over a clean owner and poisoned memory answered without RSP_POISON");
+  expect(agent(env, 0).last_amo_value == word_at(env.ref.golden(clean), 24),
          "poisoned AMO_RESP over a clean owner does not carry the word read from memory");
   expect_state(env, 1, clean, ST_I);
 
@@ -678,7 +662,7 @@ void test_amo_errors(Env& env) {
   env.mem[home]->poison_next_read(dirty, 3);
   issue_amo(env, 0, dirty, 32, AMO_ADD, 0x10);
   settle(env);
-  expect(!agent_of(env, 0).last_amo_poison, "AMO over a dirty owner answered with poison");
+  expect(!agent(env, 0).last_amo_poison, "AMO over a dirty owner answered with poison");
   expect_memory_current(env, dirty, "after an AMO over a dirty owner");
   env.mem[home]->poison_next_read(dirty, 0);
   env.mem[home]->poison_next_read(poisoned, 0);
@@ -692,10 +676,10 @@ void test_amo_errors(Env& env) {
   issue(env, 1, OP_EVICT, crossing);
   issue_amo(env, 0, crossing, 0, AMO_SMAX, 0x10);
   env.run(300);
-  expect(!agent_of(env, 0).idle(), "AMO completed without the crossing victim");
+  expect(!agent(env, 0).idle(), "AMO completed without the crossing victim");
   env.fabric.hold(1, slice_node(home), CH_DAT, false);
   settle(env);
-  expect(agent_of(env, 0).last_amo_value == 0x0706050403020100ULL, "AMO did not see the crossing victim's data");
+  expect(agent(env, 0).last_amo_value == 0x0706050403020100ULL, "AMO did not see the crossing victim's data");
   expect_memory_current(env, crossing, "after an AMO crossing a victim");
   env.cov.require("snoop.victim_sent_answer");
   env.cov.require("poison.amo_response");
@@ -709,7 +693,7 @@ void test_amo_from_owner(Env& env) {
   settle(env);
   issue_amo(env, 0, line, 8, AMO_ADD, 0x10);
   settle(env);
-  expect(agent_of(env, 0).last_amo_value == 0x0102030405060708ULL, "AMO from the owner did not see its own store");
+  expect(agent(env, 0).last_amo_value == 0x0102030405060708ULL, "AMO from the owner did not see its own store");
   expect_state(env, 0, line, ST_I);
   expect_memory_current(env, line, "after an AMO from the owner");
 
@@ -722,7 +706,7 @@ void test_amo_from_owner(Env& env) {
   env.run(300);
   env.fabric.hold(0, slice_node(1), CH_DAT, false);
   settle(env);
-  expect(agent_of(env, 0).last_amo_value == 0x0a0b0c0d0e0f0102ULL, "AMO from an owner whose victim crossed lost its data");
+  expect(agent(env, 0).last_amo_value == 0x0a0b0c0d0e0f0102ULL, "AMO from an owner whose victim crossed lost its data");
   expect_memory_current(env, second, "after an AMO from an owner whose victim crossed");
   env.cov.require("snoop.victim_sent_answer");
 }
@@ -738,13 +722,13 @@ void test_tainted_amo(Env& env) {
   settle(env);
   env.ref.expect_error(0, ERR_SF_UNCORRECTABLE, 1, 4);
   std::vector<int> seen(AGENTS);
-  for (int a = 0; a < AGENTS; ++a) seen[(size_t)a] = agent_of(env, a).snoops_seen;
+  for (int a = 0; a < AGENTS; ++a) seen[(size_t)a] = agent(env, a).snoops_seen;
   issue_amo(env, 1, line, 8, AMO_ADD, 0x10);
   settle(env);
   for (int a = 0; a < AGENTS; ++a)
-    expect(agent_of(env, a).snoops_seen > seen[(size_t)a],
+    expect(agent(env, a).snoops_seen > seen[(size_t)a],
            "agent " + std::to_string(a) + " got no Inv from an AMO miss in a tainted set");
-  expect(agent_of(env, 1).last_amo_value == 0x0102030405060708ULL, "AMO in a tainted set did not see the owner's store");
+  expect(agent(env, 1).last_amo_value == 0x0102030405060708ULL, "AMO in a tainted set did not see the owner's store");
   expect_state(env, 0, line, ST_I);
   expect_memory_current(env, line, "after an AMO in a tainted set");
   issue(env, 2, OP_LOAD, line, 8);
@@ -820,10 +804,10 @@ void test_dct_victim_cross(Env& env) {
   issue(env, 1, OP_EVICT, line);
   issue(env, 0, OP_STORE, line, 8, 0x1112131415161718ULL);
   env.run(300);
-  expect(!agent_of(env, 0).idle(), "RdOwn completed without the crossing victim");
+  expect(!agent(env, 0).idle(), "RdOwn completed without the crossing victim");
   env.fabric.hold(1, home, CH_DAT, false);
   settle(env);
-  expect(agent_of(env, 0).last_grant_opcode == DAT_OWN_ACK, "RdOwn over a crossed victim not granted by OwnAck");
+  expect(agent(env, 0).last_grant_opcode == DAT_OWN_ACK, "RdOwn over a crossed victim not granted by OwnAck");
   expect_state(env, 0, line, ST_M);
 
   u64 second = env.random_line(0);
@@ -850,7 +834,7 @@ void test_dct_owner_lost(Env& env) {
   issue(env, 1, OP_STORE, line, 32, 0x3132333435363738ULL);
   settle(env);
   issue(env, 0, OP_RDOWN, line);
-  env.wait_until([&] { return agent_of(env, 0).idle(); }, 5000, "the forward to agent 0");
+  env.wait_until([&] { return agent(env, 0).idle(); }, 5000, "the forward to agent 0");
   expect_grant(env, 0, DAT_FWD_DATA, GRANT_M, "first forward");
   env.fabric.hold(0, home, CH_DAT, true);
   issue(env, 0, OP_EVICT, line);
@@ -859,7 +843,7 @@ void test_dct_owner_lost(Env& env) {
   env.fabric.hold(0, home, CH_DAT, false);
   settle(env);
   expect_state(env, 2, line, ST_M);
-  expect(agent_of(env, 2).last_grant_opcode == DAT_OWN_ACK, "second requester not granted from the victim");
+  expect(agent(env, 2).last_grant_opcode == DAT_OWN_ACK, "second requester not granted from the victim");
 
   // Same again with the requester's CompAck late, so the victim reaches the home first
   u64 second = env.random_line(1);
@@ -867,7 +851,7 @@ void test_dct_owner_lost(Env& env) {
   settle(env);
   env.fabric.hold(0, home, CH_RSP, true);
   issue(env, 0, OP_RDOWN, second);
-  env.wait_until([&] { return agent_of(env, 0).idle(); }, 5000, "the forward to agent 0");
+  env.wait_until([&] { return agent(env, 0).idle(); }, 5000, "the forward to agent 0");
   issue(env, 0, OP_EVICT, second);
   issue(env, 3, OP_LOAD, second, 0);
   env.run(300);
@@ -890,7 +874,7 @@ void test_dct_upgrade_lost(Env& env) {
   issue(env, 0, OP_STORE, line, 0, 0x0101010101010101ULL);
   env.run(5);
   issue(env, 1, OP_STORE, line, 8, 0x0202020202020202ULL);
-  env.wait_until([&] { return agent_of(env, 1).idle(); }, 5000, "agent 1 upgrade");
+  env.wait_until([&] { return agent(env, 1).idle(); }, 5000, "agent 1 upgrade");
   env.fabric.hold(0, home, CH_REQ, false);
   settle(env);
   expect_grant(env, 0, DAT_FWD_DATA, GRANT_M, "Upgrade served as RdOwn over an owner");
@@ -922,7 +906,7 @@ void test_dct_mirrored(Env& env) {
   settle(env);
   env.run(300);
   for (u64 checked : {line, second}) {
-    if (agent_of(env, 0).state(checked) == ST_M || agent_of(env, 4).state(checked) == ST_M) continue;
+    if (agent(env, 0).state(checked) == ST_M || agent(env, 4).state(checked) == ST_M) continue;
     LineData mirror = memory_line(env, checked, 1ULL << LINE_ADDR_W);
     if (mirror != env.ref.golden(checked))
       tb_fail("mirror copy of line 0x" + std::to_string(checked) + " differs from the model after a forward");

@@ -18,18 +18,8 @@ const u64 WAIT_MARGIN = 200;
 // An unsent Fill turned into a home read is answered within this many cycles of the abort
 const u64 UNSENT_BOUND = 500;
 
-void expect(bool condition, const std::string& what) {
-  if (!condition) tb_fail(what);
-}
-
 bool bit_of(u32 word, int bit) { return (word >> bit) & 1; }
 int node_of(int slice) { return slice_node(slice); }
-Agent& agent(Env& env, int id) { return *env.agents[(size_t)id]; }
-
-void issue(Env& env, int id, int op, u64 line, int offset = 0, u64 value = 0) {
-  env.wait_until([&] { return agent(env, id).start(op, line, offset, value); }, 20000,
-                 "agent " + std::to_string(id) + " to take an operation");
-}
 
 void wait_agent(Env& env, int id, u64 limit = 20000) {
   env.wait_until([&] { return agent(env, id).idle() && agent(env, id).tx_empty(); }, limit,

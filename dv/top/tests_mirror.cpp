@@ -6,22 +6,6 @@ namespace {
 const int HOME = 0;
 const int MIRROR = 1;
 
-void expect(bool condition, const std::string& what) {
-  if (!condition) tb_fail(what);
-}
-
-Agent& agent(Env& env, int id) { return *env.agents[(size_t)id]; }
-
-void issue(Env& env, int id, int op, u64 line, int offset = 0, u64 value = 0, u64 mask = 0) {
-  env.wait_until([&] { return agent(env, id).start(op, line, offset, value, mask); }, 20000,
-                 "agent " + std::to_string(id) + " to take an operation");
-}
-
-void settle(Env& env, u64 limit = 20000) {
-  env.wait_until([&] { return env.all_idle(); }, limit, "the traffic to settle");
-  env.run(20);
-}
-
 void finish(Env& env, int id, const std::string& what, u64 limit = 20000) {
   env.wait_until([&] { return agent(env, id).idle(); }, limit, what);
 }

@@ -7,22 +7,6 @@ namespace {
 const int HOME = 0;
 const int READS_TO_FILL = TRACKERS - 1;
 
-void expect(bool condition, const std::string& what) {
-  if (!condition) tb_fail(what);
-}
-
-Agent& agent(Env& env, int id) { return *env.agents[(size_t)id]; }
-
-void issue(Env& env, int id, int op, u64 line, int offset = 0, u64 value = 0, u64 mask = 0) {
-  env.wait_until([&] { return agent(env, id).start(op, line, offset, value, mask); }, 20000,
-                 "agent " + std::to_string(id) + " to take an operation");
-}
-
-void settle(Env& env, u64 limit = 40000) {
-  env.wait_until([&] { return env.all_idle(); }, limit, "the traffic to settle");
-  env.run(20);
-}
-
 // A write that the slice still holds is not seen at the ports, so before a memory image is compared
 // the ports must stay quiet for longer than the slice takes to issue its queued writes
 void quiesce(Env& env) {
@@ -47,7 +31,7 @@ void flush_all(Env& env) {
         return empty;
       },
       40000, "agents to flush");
-  settle(env);
+  settle(env, 40000);
 }
 
 int open_trackers(Env& env, int slice) {
@@ -125,7 +109,7 @@ void test_evict_dbuf_full(Env& env) {
       issue(env, j, OP_LOAD, lines[(size_t)j]);
       issue(env, j % (SF_WAYS - 1) + 1, OP_LOAD, lines[(size_t)j]);
     }
-    settle(env);
+    settle(env, 40000);
     env.fabric.hold(owner, home_node, CH_DAT, true);
     issue(env, owner, OP_EVICT, lines[0]);
 
@@ -177,7 +161,7 @@ void test_evict_dbuf_full(Env& env) {
       if (tb_cycle == victim_at) env.fabric.hold(owner, home_node, CH_DAT, false);
       env.step();
     }
-    settle(env);
+    settle(env, 40000);
     agent(env, owner).on_back_invalidate = nullptr;
     env.on_slice_in = nullptr;
     env.on_slice_out = nullptr;
@@ -198,7 +182,7 @@ void test_evict_dbuf_full(Env& env) {
     quiesce(env);
     expect_image(env, lines[0], "after its eviction crossed the owner's victim (round " + std::to_string(round) + ")");
     issue(env, 17, OP_LOAD, lines[0], 8);
-    settle(env);
+    settle(env, 40000);
     flush_all(env);
 
     // Every buffer line came back: 64 held reads open 64 trackers
@@ -209,7 +193,7 @@ void test_evict_dbuf_full(Env& env) {
     env.mem[HOME]->hold_reads = false;
     expect(all_open, "round " + std::to_string(round) + ": 64 held reads opened " + std::to_string(opened) +
                          " trackers, so data buffer lines were lost");
-    settle(env);
+    settle(env, 40000);
     flush_all(env);
   }
   expect(victims_seen == round, "the owner's victim was not seen at the home port in every round");
@@ -292,7 +276,7 @@ void test_queued_victim(Env& env, LaterKind kind) {
     issue(env, VICTIM_AGENT, OP_STORE, line, 0, value_of(round, VICTIM_AGENT));
     for (int i = 0; i < 16; ++i) issue(env, 16 + i, OP_STORE, fillers[(size_t)i], 8, value_of(round, 16 + i));
     for (int i = 0; i < ahead; ++i) issue(env, 1 + i, OP_STORE, ahead_lines[(size_t)i], 8, value_of(round, 1 + i));
-    settle(env);
+    settle(env, 40000);
 
     // Memory stalls every channel, so sixteen victims take every write slot and the rest wait in the queue
     env.mem[HOME]->ready_bp = refusing;
@@ -345,13 +329,13 @@ void test_queued_victim(Env& env, LaterKind kind) {
            round, (unsigned long long)line, ahead, refusing, (long long)later_at - (long long)evict_at,
            (unsigned long long)(victim_in - evict_at), owner_at ? (long long)owner_at - (long long)evict_at : 0LL,
            (unsigned long long)(release_at - evict_at));
-    settle(env);
+    settle(env, 40000);
     quiesce(env);
     expect_image(env, line, "after round " + std::to_string(round));
     issue(env, READER, OP_LOAD, line, 0);
     issue(env, READER + 1, OP_LOAD, line, 16);
     issue(env, READER + 2, OP_LOAD, line, 24);
-    settle(env);
+    settle(env, 40000);
     flush_all(env);
   }
   expect(victims_seen == rounds, "the victim did not reach the home in every round");
@@ -444,7 +428,7 @@ void issue_order_at_mirror(Env& env, PortLog* log) {
 
     issue(env, VICTIM_AGENT, OP_STORE, line, 8, value_of(round + 100, VICTIM_AGENT));
     if (at_aw) issue(env, BLOCKING_OWNER, OP_STORE, blocker, 8, value_of(round + 100, BLOCKING_OWNER));
-    settle(env);
+    settle(env, 40000);
 
     AxiMem& mirror_memory = *env.mem[partner];
     if (at_aw) {
@@ -482,7 +466,7 @@ void issue_order_at_mirror(Env& env, PortLog* log) {
                " while its write was held");
     if (at_aw) mirror_memory.hold_aw = false;
     else mirror_memory.hold_b = false;
-    settle(env);
+    settle(env, 40000);
     quiesce(env);
     if (tb_failed()) return;
 
@@ -500,7 +484,7 @@ void issue_order_at_mirror(Env& env, PortLog* log) {
 
     expect_image(env, line, "after " + where);
     issue(env, LATE_READER, OP_LOAD, line, 8);
-    settle(env);
+    settle(env, 40000);
     flush_all(env);
   }
   env.cov.require("mirror.recovery_data");
@@ -530,7 +514,7 @@ void test_issue_order(Env& env) {
 
     issue(env, VICTIM_AGENT, OP_STORE, line, 8, value_of(round, VICTIM_AGENT));
     if (at_aw) issue(env, BLOCKING_OWNER, OP_STORE, blocker, 8, value_of(round, BLOCKING_OWNER));
-    settle(env);
+    settle(env, 40000);
 
     // Writes held, and with AW held a write of another line waiting in front
     hold_writes(env, at_aw, true);
@@ -576,7 +560,7 @@ void test_issue_order(Env& env) {
     expect(count_after(home.aw[line], evict_at) <= 1, where + ": second write of the line issued while its victim "
                                                               "write was open");
     hold_writes(env, at_aw, false);
-    settle(env);
+    settle(env, 40000);
     quiesce(env);
     if (tb_failed()) return;
 
@@ -607,7 +591,7 @@ void test_issue_order(Env& env) {
 
     expect_image(env, line, "after " + where);
     issue(env, LATE_READER, OP_LOAD, line, 8);
-    settle(env);
+    settle(env, 40000);
     flush_all(env);
   }
   if (env.mirror_active[HOME]) issue_order_at_mirror(env, log);

@@ -5,19 +5,10 @@
 
 namespace {
 
-void expect(bool condition, const std::string& what) {
-  if (!condition) tb_fail(what);
-}
-
 bool bit_of(u32 word, int bit) { return (word >> bit) & 1; }
 int partner_of(int slice) { return 1 - slice; }
 int node_of(int slice) { return slice_node(slice); }
 std::string slice_name(int slice) { return "slice " + std::to_string(slice); }
-
-void issue(Env& env, int agent, int op, u64 line, int offset = 0, u64 value = 0) {
-  env.wait_until([&] { return env.agents[(size_t)agent]->start(op, line, offset, value); }, 20000,
-                 "agent " + std::to_string(agent) + " to take an operation");
-}
 
 u64 fresh_line(Env& env, int slice) {
   for (;;) {
