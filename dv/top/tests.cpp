@@ -259,16 +259,6 @@ void start_random(Env& env, int slice) {
   }
 }
 
-void wait_random(Env& env) {
-  env.wait_until(
-      [&] {
-        for (auto& agent : env.agents)
-          if (agent->generating && agent->ops_left > 0) return false;
-        return true;
-      },
-      env.cfg.max_cycles, "random operations to finish");
-}
-
 // 256 reads against 64 trackers while memory is slow, plus stores to two hot lines
 void test_retry_storm(Env& env) {
   for (int s = 0; s < SLICES_IN_TB; ++s) env.mem[s]->latency = 1200;

@@ -33,3 +33,20 @@ void expect(bool condition, const std::string& what);
 Agent& agent(Env& env, int id);
 void issue(Env& env, int id, int op, u64 line, int offset = 0, u64 value = 0, u64 mask = 0);
 void settle(Env& env, u64 limit = 20000);
+// Until the agent has no request open and nothing left to send
+void wait_agent(Env& env, int id, u64 limit = 20000);
+// Until every generating agent has used up its operations
+void wait_random(Env& env);
+
+bool bit_of(u32 word, int bit);
+int node_of(int slice);
+int partner_of(int slice);
+std::string slice_name(int slice);
+std::string hex(u64 value);
+u32 err_count(Env& env, int slice, int code);
+
+// A line of a slice's range that no test or pool has used
+u64 fresh_line(Env& env, int slice);
+void pool_to_slice(Env& env, int slice);
+// The environment's mirrored-bit and record-order checks assume a steady mode
+void steady_checks(Env& env, bool on);

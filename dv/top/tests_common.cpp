@@ -17,3 +17,56 @@ void settle(Env& env, u64 limit) {
   env.wait_until([&] { return env.all_idle(); }, limit, "the traffic to settle");
   env.run(20);
 }
+
+void wait_agent(Env& env, int id, u64 limit) {
+  env.wait_until([&] { return agent(env, id).idle() && agent(env, id).tx_empty(); }, limit,
+                 "agent " + std::to_string(id) + " to finish");
+}
+
+void wait_random(Env& env) {
+  env.wait_until(
+      [&] {
+        for (auto& each : env.agents)
+          if (each->generating && each->ops_left > 0) return false;
+        return true;
+      },
+      env.cfg.max_cycles, "random operations to finish");
+}
+
+bool bit_of(u32 word, int bit) { return (word >> bit) & 1; }
+int node_of(int slice) { return slice_node(slice); }
+int partner_of(int slice) { return 1 - slice; }
+std::string slice_name(int slice) { return "slice " + std::to_string(slice); }
+
+std::string hex(u64 value) {
+  char text[24];
+  snprintf(text, sizeof text, "0x%llx", (unsigned long long)value);
+  return text;
+}
+
+u32 err_count(Env& env, int slice, int code) {
+  return env.read_reg(slice, (u32)(REG_ERR_COUNT_BASE + 4 * code)) & 0xffff;
+}
+
+u64 fresh_line(Env& env, int slice) {
+  for (;;) {
+    u64 line = env.random_line(slice);
+    bool used = env.ref.touched.count(line) != 0;
+    for (u64 pooled : env.pool) used = used || pooled == line;
+    if (!used) return line;
+  }
+}
+
+// The pool is shared by pointer, so this moves every later random operation
+void pool_to_slice(Env& env, int slice) {
+  std::vector<u64> kept;
+  for (u64 line : env.pool)
+    if (home_slice_of(line) == slice) kept.push_back(line);
+  while ((int)kept.size() < env.cfg.lines) kept.push_back(env.random_line(slice));
+  env.pool = kept;
+}
+
+void steady_checks(Env& env, bool on) {
+  env.check_mirrored_bits = on && env.cfg.get_int("check_mirrored", 1) != 0;
+  env.check_record_order = on && env.cfg.get_int("check_record_order", 1) != 0;
+}

@@ -6,15 +6,6 @@
 
 namespace {
 
-void wait_agent(Env& env, int agent, u64 limit = 40000) {
-  env.wait_until([&] { return env.agents[(size_t)agent]->idle() && env.agents[(size_t)agent]->tx_empty(); }, limit,
-                 "agent " + std::to_string(agent) + " to finish");
-}
-
-bool bit_of(u32 word, int bit) { return (word >> bit) & 1; }
-int node_of(int slice) { return slice_node(slice); }
-std::string slice_name(int slice) { return "slice " + std::to_string(slice); }
-
 // Progress lines, so that a run stopped by the wall clock still shows how far it got
 void phase(const std::string& what) {
   static const auto began = std::chrono::steady_clock::now();
@@ -23,21 +14,7 @@ void phase(const std::string& what) {
   fflush(stdout);
 }
 
-u32 err_count(Env& env, int slice, int code) {
-  return env.read_reg(slice, (u32)(REG_ERR_COUNT_BASE + 4 * code)) & 0xffff;
-}
-
 u64 open_trackers(Env& env, int slice) { return (env.read_reg(slice, REG_STATUS) >> STATUS_OPEN_TRACKERS_LSB) & 0x7f; }
-
-// A line of a slice's range that no test or pool has used
-u64 fresh_line(Env& env, int slice) {
-  for (;;) {
-    u64 line = env.random_line(slice);
-    bool used = env.ref.touched.count(line) != 0;
-    for (u64 pooled : env.pool) used = used || pooled == line;
-    if (!used) return line;
-  }
-}
 
 void start_random(Env& env, int ops, int first_agent = 0, int last_agent = AGENTS - 1) {
   for (int a = first_agent; a <= last_agent && a < env.cfg.active_agents; ++a) {
@@ -53,34 +30,9 @@ void random_pool(Env& env, int slice) {
   for (int i = 0; i < env.cfg.lines; ++i) env.pool.push_back(env.random_line(slice));
 }
 
-// The pool is shared by pointer, so this moves every later random operation
-void pool_to_slice(Env& env, int slice) {
-  std::vector<u64> kept;
-  for (u64 line : env.pool)
-    if (home_slice_of(line) == slice) kept.push_back(line);
-  while ((int)kept.size() < env.cfg.lines) kept.push_back(env.random_line(slice));
-  env.pool = kept;
-}
-
-void wait_random(Env& env) {
-  env.wait_until(
-      [&] {
-        for (auto& agent : env.agents)
-          if (agent->generating && agent->ops_left > 0) return false;
-        return true;
-      },
-      env.cfg.max_cycles, "random operations to finish");
-}
-
 void require_mirror_build(Env& env) {
   if (!env.cfg.mirror_en || !env.cfg.mirror_on || env.cfg.mirror_slices != 3)
     tb_fail("test needs the default build with mirroring on at both slices");
-}
-
-// The environment's mirrored-bit and record-order checks assume a steady mode
-void steady_checks(Env& env, bool on) {
-  env.check_mirrored_bits = on && env.cfg.get_int("check_mirrored", 1) != 0;
-  env.check_record_order = on && env.cfg.get_int("check_record_order", 1) != 0;
 }
 
 // An outbound SNP, RSP or DAT flit as the failover watches read it. A message serves a
@@ -510,7 +462,7 @@ void test_failover_mid_traffic(Env& env) {
   std::vector<u64> held;
   for (int i = 0; i < 4; ++i) held.push_back(fresh_line(env, home));
   for (size_t i = 0; i < held.size(); ++i) issue(env, holder, OP_STORE, held[i], 8 * (int)i, 0x3131 * (i + 1));
-  wait_agent(env, holder);
+  wait_agent(env, holder, 40000);
 
   // Slow memory until every tracker is taken and requests wait without a message
   int slow = env.cfg.get_int("slow_latency", 3000);
@@ -547,7 +499,7 @@ void test_failover_mid_traffic(Env& env) {
   // Agent 31 has not heard of the handover, so its next request goes to the old home
   u64 after = fresh_line(env, home);
   issue(env, holder, OP_LOAD, after, 8);
-  wait_agent(env, holder);
+  wait_agent(env, holder, 40000);
   expect(env.agents[(size_t)holder]->mapped_home(home) == partner, "agent 31 did not move the old range to the new home");
   // The pool keeps lines of the old range, so traffic goes on at the new home for a while
   env.run((u64)env.cfg.get_int("run_after", 3000));
@@ -583,9 +535,9 @@ void test_failover_retry_list(Env& env) {
   u64 target = fresh_line(env, home);
   const u64 value = 0x1818181818181818ULL;
   issue(env, writer, OP_STORE, target, 16, value);
-  wait_agent(env, writer);
+  wait_agent(env, writer, 40000);
   issue(env, writer, OP_EVICT, target);
-  wait_agent(env, writer);
+  wait_agent(env, writer, 40000);
   env.run(300);
 
   // Messages to the owner's request, in order, from either slice
@@ -669,11 +621,11 @@ void test_failover_retry_list(Env& env) {
   // The new home is the only home: a second writer takes the line from the owner
   issue(env, owner, OP_STORE, target, 24, 0x2424242424242424ULL);
   issue(env, later, OP_STORE, target, 32, 0x2525252525252525ULL);
-  wait_agent(env, later);
+  wait_agent(env, later, 40000);
   expect(env.agents[(size_t)owner]->state(target) == ST_I, "the first owner kept the line after the second RdOwn");
   issue(env, later, OP_LOAD, target, 16);
   issue(env, later, OP_LOAD, target, 24);
-  wait_agent(env, later);
+  wait_agent(env, later, 40000);
   for (int a = 0; a < later; ++a) wait_agent(env, a, 60000);
   check_redirects(env, watch, 1);
   env.mem[home]->on_ar = nullptr;
@@ -694,9 +646,9 @@ void test_failover_poison(Env& env) {
   std::vector<u64> lines;
   for (int i = 0; i < 6; ++i) lines.push_back(fresh_line(env, home));
   for (size_t i = 0; i < lines.size(); ++i) issue(env, writer, OP_STORE, lines[i], 8 * (int)i, 0x0a0a0a0a0a0a0a0aULL + i);
-  wait_agent(env, writer);
+  wait_agent(env, writer, 40000);
   for (u64 line : lines) issue(env, writer, OP_EVICT, line);
-  wait_agent(env, writer);
+  wait_agent(env, writer, 40000);
   env.run(400);
 
   int fetches = 0, recoveries = 0;
@@ -722,7 +674,7 @@ void test_failover_poison(Env& env) {
   env.run(100);
   start_failover(env, watch);
   env.mem[home]->latency = env.cfg.mem_latency;
-  for (size_t i = 0; i < lines.size(); ++i) wait_agent(env, 10 + (int)i);
+  for (size_t i = 0; i < lines.size(); ++i) wait_agent(env, 10 + (int)i, 40000);
   if (tb_failed()) return;
   for (size_t i = 0; i < lines.size(); ++i) {
     int agent = 10 + (int)i;
@@ -739,7 +691,7 @@ void test_failover_poison(Env& env) {
 
   // Read again at the new home
   for (size_t i = 0; i < lines.size(); ++i) issue(env, writer, OP_LOAD, lines[i], 8 * (int)i);
-  wait_agent(env, writer);
+  wait_agent(env, writer, 40000);
   for (u64 line : lines)
     expect(!env.agents[(size_t)writer]->line_poison(line, 0) && !env.agents[(size_t)writer]->line_poison(line, 1),
            "a repaired line reads poisoned at the new home");
@@ -762,7 +714,7 @@ void test_failover_poison_victim_pool(Env& env) {
 
   u64 line = fresh_line(env, home);
   issue(env, owner, OP_STORE, line, 32, 0x1919191919191919ULL);
-  wait_agent(env, owner);
+  wait_agent(env, owner, 40000);
   env.run(300);
   LineData victim = env.ref.golden(line);
 
@@ -809,7 +761,7 @@ void test_failover_poison_victim_pool(Env& env) {
   expect(!ar, "mirror read of the line issued while the victim's write waited at AW");
   expect(!env.agents[(size_t)requester]->idle(), "the read was granted while the victim's mirror write waited at AW");
   mirror_memory.hold_mirror_writes = false;
-  wait_agent(env, requester);
+  wait_agent(env, requester, 40000);
   if (tb_failed()) return;
   printf("failover drain: mirror AW at %llu, B at %llu, mirror AR at %llu\n", (unsigned long long)aw,
          (unsigned long long)b, (unsigned long long)ar);
@@ -827,7 +779,7 @@ void test_failover_poison_victim_pool(Env& env) {
   wait_handover(env, watch, 50000);
   if (tb_failed()) return;
   issue(env, later, OP_LOAD, line, 32);
-  wait_agent(env, later);
+  wait_agent(env, later, 40000);
   expect(env.agents[(size_t)later]->mapped_home(home) == partner, "the later read did not move to the new home");
   mirror_memory.on_aw = nullptr;
   mirror_memory.on_b = nullptr;
@@ -851,7 +803,7 @@ void test_failover_threshold(Env& env) {
 
   auto load = [&](int agent, u64 line) {
     issue(env, agent, OP_LOAD, line, 0);
-    wait_agent(env, agent);
+    wait_agent(env, agent, 40000);
   };
   auto quiet = [&](const std::string& when) {
     env.run(200);
@@ -895,7 +847,7 @@ void test_failover_threshold(Env& env) {
                  400, "STATUS.FAILOVER_DRAINING after the error count reached ERR_THRESHOLD");
   printf("failover started %llu cycles after the poisoned beat\n", (unsigned long long)(tb_cycle - beat_cycle));
   env.mem[home]->on_r_beat = nullptr;
-  wait_agent(env, 31);
+  wait_agent(env, 31, 40000);
   expect(!env.agents[31]->line_poison(last, 0) && !env.agents[31]->line_poison(last, 1),
          "the read that reached the threshold was not repaired");
   wait_handover(env, watch, 40000);
@@ -1571,10 +1523,10 @@ void probe_homes(Env& env, int agent) {
     env.ref.expect_error(0, ERR_REQ_WRONG_SLICE, 1, 1);
     env.wait_until([&] { return env.agents[(size_t)agent]->start_faulty(REQ_RD_SHARED, line, 0, RSP_ERR_WRONG_HOME, -1); },
                    2000, "a request of range " + std::to_string(range) + " to slice 0");
-    wait_agent(env, agent);
+    wait_agent(env, agent, 40000);
     u64 grants = env.dat_grants_out[1];
     issue(env, agent, OP_LOAD, line, 8);
-    wait_agent(env, agent);
+    wait_agent(env, agent, 40000);
     expect(env.dat_grants_out[1] > grants, "slice 1 did not serve a read of range " + std::to_string(range));
   }
 }

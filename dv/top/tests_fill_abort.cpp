@@ -18,33 +18,6 @@ const u64 WAIT_MARGIN = 200;
 // An unsent Fill turned into a home read is answered within this many cycles of the abort
 const u64 UNSENT_BOUND = 500;
 
-bool bit_of(u32 word, int bit) { return (word >> bit) & 1; }
-int node_of(int slice) { return slice_node(slice); }
-
-void wait_agent(Env& env, int id, u64 limit = 20000) {
-  env.wait_until([&] { return agent(env, id).idle() && agent(env, id).tx_empty(); }, limit,
-                 "agent " + std::to_string(id) + " to finish");
-}
-
-u64 fresh_line(Env& env, int slice) {
-  for (;;) {
-    u64 line = env.random_line(slice);
-    if (!env.ref.touched.count(line) && std::find(env.pool.begin(), env.pool.end(), line) == env.pool.end()) return line;
-  }
-}
-
-std::string hex(u64 value) {
-  char text[24];
-  snprintf(text, sizeof text, "0x%llx", (unsigned long long)value);
-  return text;
-}
-
-// The mirrored-bit and record-order checks assume a steady mode
-void steady_checks(Env& env, bool on) {
-  env.check_mirrored_bits = on && env.cfg.get_int("check_mirrored", 1) != 0;
-  env.check_record_order = on && env.cfg.get_int("check_record_order", 1) != 0;
-}
-
 // Every RdShared of the home's range as the ports see it: its Fill record, the
 // answers that leave for it, FillFails, and the MirrorAcks that come after an abort
 struct FillWatch {

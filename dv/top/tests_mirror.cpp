@@ -1037,16 +1037,6 @@ void start_random(Env& env, int slice, int ops) {
   }
 }
 
-void wait_random(Env& env) {
-  env.wait_until(
-      [&] {
-        for (auto& each : env.agents)
-          if (each->generating && each->ops_left > 0) return false;
-        return true;
-      },
-      env.cfg.max_cycles, "random operations to finish");
-}
-
 // Traffic from the first cycles of mirroring, then mirroring off, a reset of
 // slice 1 with credits and an APB access in its first cycle, and mirroring on again
 void test_first_cycle(Env& env) {

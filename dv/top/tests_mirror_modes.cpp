@@ -7,25 +7,6 @@
 
 namespace {
 
-void wait_agent(Env& env, int agent, u64 limit = 20000) {
-  env.wait_until([&] { return env.agents[(size_t)agent]->idle() && env.agents[(size_t)agent]->tx_empty(); }, limit,
-                 "agent " + std::to_string(agent) + " to finish");
-}
-
-bool bit_of(u32 word, int bit) { return (word >> bit) & 1; }
-int partner_of(int slice) { return 1 - slice; }
-int node_of(int slice) { return slice_node(slice); }
-
-// A fresh line of a slice that the random pool does not use
-u64 fresh_line(Env& env, int slice) {
-  for (;;) {
-    u64 line = env.random_line(slice);
-    bool used = env.ref.touched.count(line) != 0;
-    for (u64 pooled : env.pool) used = used || pooled == line;
-    if (!used) return line;
-  }
-}
-
 void start_random(Env& env, int slice, int ops) {
   env.pool.clear();
   for (int i = 0; i < env.cfg.lines; ++i) env.pool.push_back(env.random_line(slice));
@@ -37,30 +18,11 @@ void start_random(Env& env, int slice, int ops) {
   }
 }
 
-// The pool is shared by pointer, so this moves every later random operation
-void pool_to_slice(Env& env, int slice) {
-  std::vector<u64> kept;
-  for (u64 line : env.pool)
-    if (home_slice_of(line) == slice) kept.push_back(line);
-  while ((int)kept.size() < env.cfg.lines) kept.push_back(env.random_line(slice));
-  env.pool = kept;
-}
-
 // Fresh lines for one home (or both), so that the lines used so far keep a mirror
 // copy that the check can still compare after mirroring was turned off
 void rotate_pool(Env& env, int slice) {
   for (u64& line : env.pool)
     if (slice < 0 || home_slice_of(line) == slice) line = fresh_line(env, home_slice_of(line));
-}
-
-void wait_random(Env& env) {
-  env.wait_until(
-      [&] {
-        for (auto& agent : env.agents)
-          if (agent->generating && agent->ops_left > 0) return false;
-        return true;
-      },
-      env.cfg.max_cycles, "random operations to finish");
 }
 
 // Forged flits, sent into the fabric as if from another node
@@ -112,8 +74,6 @@ void forge_victim_copy(Env& env, int agent, u64 line) {
     env.fabric.send(agent, node_of(partner_of(home)), CH_DAT, flit);
   }
 }
-
-u32 err_count(Env& env, int slice, int code) { return env.read_reg(slice, (u32)(REG_ERR_COUNT_BASE + 4 * code)) & 0xffff; }
 
 // Interrupts, Stop records, the timeout timer, late mirror answers and the lines
 // whose mirror copy may lag, as seen at the ports during a mode change
@@ -291,13 +251,6 @@ void require_mirror_build(Env& env) {
 void set_mirror_timeout(Env& env, ModeWatch& watch, int cycles) {
   watch.mirror_timeout = (u32)cycles;
   for (int s = 0; s < SLICES_IN_TB; ++s) env.write_reg(s, REG_MIRROR_TIMEOUT, (u32)cycles);
-}
-
-// The environment's mirrored-bit and record-order checks assume a steady mode, so they
-// are off from a drain start until mirroring is off everywhere it was turned off
-void steady_checks(Env& env, bool on) {
-  env.check_mirrored_bits = on && env.cfg.get_int("check_mirrored", 1) != 0;
-  env.check_record_order = on && env.cfg.get_int("check_record_order", 1) != 0;
 }
 
 // Clear CTRL.MIRROR_ON, so the home stops making records and drains. With abort,

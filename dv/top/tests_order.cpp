@@ -47,12 +47,6 @@ bool wait_trackers(Env& env, int slice, int wanted, u64 limit) {
 
 u64 value_of(int round, int agent_id) { return 0x0123456789000000ULL + ((u64)round << 8) + (u64)agent_id; }
 
-std::string hex(u64 value) {
-  char text[24];
-  snprintf(text, sizeof text, "0x%llx", (unsigned long long)value);
-  return text;
-}
-
 // Home memory and, when mirrored, the partner's copy must hold the model's value of the line
 void expect_image(Env& env, u64 line, const std::string& when) {
   const LineData& expected = env.ref.golden(line);

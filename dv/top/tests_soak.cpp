@@ -5,20 +5,6 @@
 
 namespace {
 
-bool bit_of(u32 word, int bit) { return (word >> bit) & 1; }
-int partner_of(int slice) { return 1 - slice; }
-int node_of(int slice) { return slice_node(slice); }
-std::string slice_name(int slice) { return "slice " + std::to_string(slice); }
-
-u64 fresh_line(Env& env, int slice) {
-  for (;;) {
-    u64 line = env.random_line(slice);
-    bool used = env.ref.touched.count(line) != 0;
-    for (u64 pooled : env.pool) used = used || pooled == line;
-    if (!used) return line;
-  }
-}
-
 // Every agent issues random operations over a pool of both ranges until stopped
 void start_traffic(Env& env) {
   env.pool.clear();
@@ -68,11 +54,6 @@ std::vector<u64> settled_lines(Env& env, int home, int count) {
   finish();
   agent.generating = generating;
   return lines;
-}
-
-void steady_checks(Env& env, bool on) {
-  env.check_mirrored_bits = on && env.cfg.get_int("check_mirrored", 1) != 0;
-  env.check_record_order = on && env.cfg.get_int("check_record_order", 1) != 0;
 }
 
 void require_mirror_build(Env& env) {
