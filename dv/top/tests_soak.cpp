@@ -5,29 +5,6 @@
 
 namespace {
 
-void expect(bool condition, const std::string& what) {
-  if (!condition) tb_fail(what);
-}
-
-bool bit_of(u32 word, int bit) { return (word >> bit) & 1; }
-int partner_of(int slice) { return 1 - slice; }
-int node_of(int slice) { return slice_node(slice); }
-std::string slice_name(int slice) { return "slice " + std::to_string(slice); }
-
-void issue(Env& env, int agent, int op, u64 line, int offset = 0, u64 value = 0) {
-  env.wait_until([&] { return env.agents[(size_t)agent]->start(op, line, offset, value); }, 20000,
-                 "agent " + std::to_string(agent) + " to take an operation");
-}
-
-u64 fresh_line(Env& env, int slice) {
-  for (;;) {
-    u64 line = env.random_line(slice);
-    bool used = env.ref.touched.count(line) != 0;
-    for (u64 pooled : env.pool) used = used || pooled == line;
-    if (!used) return line;
-  }
-}
-
 // Every agent issues random operations over a pool of both ranges until stopped
 void start_traffic(Env& env) {
   env.pool.clear();
@@ -77,11 +54,6 @@ std::vector<u64> settled_lines(Env& env, int home, int count) {
   finish();
   agent.generating = generating;
   return lines;
-}
-
-void steady_checks(Env& env, bool on) {
-  env.check_mirrored_bits = on && env.cfg.get_int("check_mirrored", 1) != 0;
-  env.check_record_order = on && env.cfg.get_int("check_record_order", 1) != 0;
 }
 
 void require_mirror_build(Env& env) {
