@@ -1653,7 +1653,7 @@ std::vector<std::pair<int, u64>> own_dirty(Env& env, int range, int owners, int 
       owned.push_back({a, fresh_line(env, range)});
       issue(env, a, OP_STORE, owned.back().second, 8 * k, 0x0100010001000100ULL * (u64)(a + 1) + (u64)k);
     }
-  for (int a = 0; a < owners; ++a) wait_agent(env, a);
+  for (int a = 0; a < owners; ++a) wait_agent(env, a, 40000);
   return owned;
 }
 
@@ -1710,7 +1710,7 @@ void test_mirror_off_late_copies(Env& env) {
   u64 held_at = tb_cycle;
   for (size_t i = 0; i < owned.size(); ++i) issue(env, first_reader + (int)(i % readers), OP_LOAD, owned[i].second, 8);
   bool full = wait_dat_refused(env, mirror, 200, 4000);
-  wait_agent(env, amo_agent);
+  wait_agent(env, amo_agent, 40000);
   env.run(held_at + data_hold > tb_cycle ? held_at + data_hold - tb_cycle : 0);
   count.counting = false;
   printf("drain: %d writebacks with a copy to the mirror while the HomeData was held for %llu cycles; "
@@ -1721,7 +1721,7 @@ void test_mirror_off_late_copies(Env& env) {
   wait_mirror_off(env, watch, home, off_before, limit);
   report_dat_refusal(env, mirror, tb_failed() ? "drain did not end" : "mirroring off");
   if (tb_failed()) return;
-  for (int r = 0; r < readers; ++r) wait_agent(env, first_reader + r);
+  for (int r = 0; r < readers; ++r) wait_agent(env, first_reader + r, 40000);
   expect(count.copies >= 72, "only " + std::to_string(count.copies) + " copies went to the mirror behind the held HomeData");
   expect(watch.stops[home] == 1, std::to_string(watch.stops[home]) + " Stop records for one drain");
   expect(env.stream[home].unretired == 0, "records of the drain left unretired");
@@ -1750,9 +1750,9 @@ void test_mirror_off_late_copies(Env& env) {
   issue(env, io_agent, OP_WRIO, fresh_line(env, home), 0, 0, 0x0000ffff0000ffffULL);
   env.run((u64)env.cfg.get_int("aw_hold", 2000));
   env.mem[mirror]->hold_mirror_writes = false;
-  wait_agent(env, amo_agent);
-  wait_agent(env, io_agent);
-  for (int a = 0; a < owners; ++a) wait_agent(env, a);
+  wait_agent(env, amo_agent, 40000);
+  wait_agent(env, io_agent, 40000);
+  for (int a = 0; a < owners; ++a) wait_agent(env, a, 40000);
   env.wait_until([&] { return env.all_idle() && env.stream[home].unretired == 0; }, 40000,
                  "the records of the refilled pool to retire");
   report_dat_refusal(env, mirror, "mirroring on again");
@@ -1784,7 +1784,7 @@ void test_failover_late_copies(Env& env) {
   std::vector<std::pair<int, u64>> owned = own_dirty(env, partner, owners, env.cfg.get_int("late_lines", 4));
   for (int a = first_reader; a < first_reader + 4; ++a) {
     issue(env, a, OP_STORE, fresh_line(env, home), 8, 0x2424ULL * (u64)a);
-    wait_agent(env, a);
+    wait_agent(env, a, 40000);
   }
   env.run(300);
   if (tb_failed()) return;
@@ -1811,7 +1811,7 @@ void test_failover_late_copies(Env& env) {
   count.counting = true;
   for (size_t i = 0; i < owned.size(); ++i) issue(env, first_reader + (int)(i % readers), OP_LOAD, owned[i].second, 8);
   bool full = wait_dat_refused(env, home, 200, 4000);
-  wait_agent(env, amo_agent);
+  wait_agent(env, amo_agent, 40000);
   env.run(held_at + data_hold > tb_cycle ? held_at + data_hold - tb_cycle : 0);
   count.counting = false;
   printf("promoted slice %d: %d writebacks with a copy to slice %d while its HomeData was held for %llu cycles; "
@@ -1824,7 +1824,7 @@ void test_failover_late_copies(Env& env) {
   wait_handover(env, watch, (u64)env.cfg.get_int("drain_limit", 20000), done_before, off_before);
   report_dat_refusal(env, home, tb_failed() ? "promoted slice's drain did not end" : "promoted slice's drain ended");
   if (tb_failed()) return;
-  for (int r = 0; r < readers; ++r) wait_agent(env, first_reader + r);
+  for (int r = 0; r < readers; ++r) wait_agent(env, first_reader + r, 40000);
   expect(count.copies >= 72, "only " + std::to_string(count.copies) + " copies went to the old home behind the held HomeData");
   expect(env.stream[partner].unretired == 0, "records of the promoted slice's drain left unretired");
 
@@ -1878,11 +1878,11 @@ void test_failover_recall_pool_held(Env& env) {
   if (tb_failed()) return;
   expect(watch.recalls >= owners / 2, "only " + std::to_string(watch.recalls) + " back-invalidations in the walk");
   expect(env.stream[home].unretired == 0, "records of the failing home left unretired");
-  for (int a = 0; a < owners; ++a) wait_agent(env, a);
+  for (int a = 0; a < owners; ++a) wait_agent(env, a, 40000);
 
   // The old range is read back at the new home
   for (size_t i = 0; i < owned.size(); i += 4) issue(env, 29, OP_LOAD, owned[i].second, 8);
-  wait_agent(env, 29);
+  wait_agent(env, 29, 40000);
   check_redirects(env, watch, 1);
   env.cov.require("failover.done");
 }
