@@ -57,6 +57,15 @@ export MACRO_PIN_GAPS = 2 2
 export POST_MACRO_PLACE_TCL = $(PNR_ROOT)/syn/pnr/macro_grid.tcl
 export POST_PDN_TCL = $(PNR_ROOT)/syn/pnr/strap_check.tcl
 
+# The M4 supply stripes of fakeregfile_128x64 begin 24 nm inside its pins, a third of the spacing that the
+# stripes' width asks for. The router put vias from M5 tracks over the macro onto the pins, and in the
+# mirror receiver it left violations at the stripes with the pins at 24 nm and at 32 nm from the tracks.
+# So M5 is blocked for 0.1 um inside the pins of that macro and the pins are reached from outside it. The
+# strap clearance above keeps the straps out of the blockage.
+export MACRO_PIN_KEEPOUT = 0.1
+export MACRO_PIN_KEEPOUT_MASTERS = fakeregfile_128x64
+export PRE_DETAIL_ROUTE_TCL = $(PNR_ROOT)/syn/pnr/pin_keepout.tcl
+
 # Wide ports, so pins take every track on two layers each way
 export IO_PLACER_H = M4 M6
 export IO_PLACER_V = M5 M7
