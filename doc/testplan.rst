@@ -2182,6 +2182,26 @@ in Verilator.
        (3 of 6 records acknowledged at the watchdog).
      - —
      - passes
+   * - ``sch_min/drain_orphans_same_set``
+     - As ``sch_min/drain_orphans``, but an Inv and a Grant of line b
+       follow the HomeWrite, and the 64 drain copies are of other lines in
+       line b's set. Once Stop is in and the HomeData is let go, every record
+       must retire within 20,000 cycles and 63 or 64 copies be logged as
+       ``DAT_UNEXPECTED``. The sweep keeps every copy of the set, so it
+       restarts every five cycles and the pool stays full.
+     - —
+     - fails (1 of 5 records acknowledged, 4,000 sweeps, 63 copies held),
+       known issue
+   * - ``sch_min/drain_orphans_queue_full``
+     - A HomeWrite waiting for its HomeData and 31 Invs fill the stream
+       queue, then 64 drain copies of a set that no record names fill the
+       pool and hold DAT in. Stop must stay at the home while the queue is
+       full, and once the HomeData is let go every record must retire
+       within 20,000 cycles. No sweep starts, because Stop never reaches
+       the mirror.
+     - —
+     - fails (1 of 34 records acknowledged, no sweep, 63 copies held),
+       known issue
    * - ``sch_min/stop_then_records``
      - The next period's records arrive right behind the
        MirrorAck of Stop, while the walk still clears entries that name agents

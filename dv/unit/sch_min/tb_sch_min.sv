@@ -3231,6 +3231,76 @@ module tb_sch_min;
     if (axi_get(line_b) !== exp_get(line_b)) fail("the OwnerSnoop's copy of line b was not written");
   endtask
 
+  // Fill the pool with drain copies of the given lines until DAT in waits, with the HomeData of
+  // the HomeWrite ahead held at the home's source
+  task automatic drain_fill(line_t first, int stride);
+    int start;
+    for (int n = 0; n < MIN_DESC; n++) begin
+      copy(n % AGENTS, (n % 2) ? DAT_DGD_WB : DAT_INV_WB, first + line_t'(n * stride), rand_line(),
+           n % 3 == 0, 1'b0);
+    end
+    start = cyc;
+    while (!(dat_valid && !dat_ready && pool_used() == MIN_DESC - 1) && !failed) begin
+      step();
+      if (cyc - start > 5000) fail($sformatf("DAT in never waited, %0d pool lines in use", pool_used()));
+    end
+  endtask
+
+  // Once the stream has moved, every copy that got a line was logged and dropped, and the last
+  // one may have arrived after Stop had retired
+  task automatic drain_end(string why);
+    int logged;
+    int start;
+    int sweeps;
+    start = cyc;
+    sweeps = 0;
+    while (acked < rec_gen && !failed) begin
+      step();
+      if (u_min.sweep_start) sweeps++;
+      if (cyc - start > 20000)
+        fail($sformatf("%s: %0d of %0d records acknowledged after %0d cycles, %0d sweeps, %0d copies held, %0d pool lines in use",
+                       why, acked, rec_gen, cyc - start, sweeps, held_count(), pool_used()));
+    end
+    if (failed) return;
+    step(SF_SETS + 20);
+    logged = got_ev[ERR_DAT_UNEXPECTED] - exp_ev[ERR_DAT_UNEXPECTED];
+    if (logged < MIN_DESC - 1 || logged > MIN_DESC)
+      fail($sformatf("%0d drain copies logged, expected %0d or %0d", logged, MIN_DESC - 1, MIN_DESC));
+    exp_ev[ERR_DAT_UNEXPECTED] += logged;
+  endtask
+
+  // The drain copies are all of lines in the set of an Inv and a Grant behind the HomeWrite. The
+  // sweep keeps every copy of that set, so the HomeData must still find a line some other way.
+  task automatic t_drain_orphans_same_set();
+    cross_pct = 0;
+    src_hold[HOME_SRC] = 1'b1;
+    op_home_write(line_a, 1'b0);
+    op_grant(line_b, 7);
+    wait_taken();
+    drain_fill(line_b + line_t'(SF_SETS), SF_SETS);
+
+    rec(REC_STOP, line_a);
+    src_hold[HOME_SRC] = 1'b0;
+    drain_end("HomeData kept out by drain copies of the Grant's set");
+  endtask
+
+  // The HomeWrite and 31 Invs fill the stream queue, so Stop stays at the home and no sweep can
+  // start. The drain copies are all of line c's set, which no record names.
+  task automatic t_drain_orphans_queue_full();
+    cross_pct = 0;
+    src_hold[HOME_SRC] = 1'b1;
+    op_home_write(line_a, 1'b0);
+    for (int n = 0; n < MIN_STREAM_QUEUE - 1; n++) rec(REC_INV, line_b + line_t'(n * SF_SETS));
+    wait_taken();
+    drain_fill(line_c, SF_SETS);
+
+    rec(REC_STOP, line_a);
+    src_hold[HOME_SRC] = 1'b0;
+    step(2000);
+    if (rec_taken != rec_gen - 1) fail("Stop was taken into a full stream queue");
+    drain_end("Stop held at the home by a full stream queue");
+  endtask
+
   // Memory takes no writes and victims fill the data pool to two free lines, then six Fills and
   // Fetches arrive back to back and must share what is left
   task automatic t_reads_pool_short();
@@ -3517,6 +3587,8 @@ module tb_sch_min;
       "stop_then_records": t_stop_then_records();
       "stale_drop_burst": t_stale_drop_burst();
       "drain_orphans": t_drain_orphans();
+      "drain_orphans_same_set": t_drain_orphans_same_set();
+      "drain_orphans_queue_full": t_drain_orphans_queue_full();
       "sendback_early_victim": t_sendback_early_victim();
       "ecc_same_set": t_ecc_same_set();
       "handover_accept": t_handover_accept();
