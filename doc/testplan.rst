@@ -2198,7 +2198,9 @@ in Verilator.
        pool and hold DAT in. Stop must stay at the home while the queue is
        full, and once the HomeData is let go every record must retire
        within 20,000 cycles. No sweep starts, because Stop never reaches
-       the mirror.
+       the mirror. The stimulus is a home that lets drain copies go before
+       Stop has left it, which the home-side fix named in "Scilla-HN
+       architecture" ("Ordering engine") would rule out.
      - —
      - fails (1 of 34 records acknowledged, no sweep, 63 copies held),
        known issue
