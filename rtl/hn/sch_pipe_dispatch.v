@@ -482,7 +482,9 @@ module sch_pipe_dispatch (
     claim_block_s4 = (park_claim_valid && !claim_own_s4) ? park_claim_short : {SHORT_W{1'b0}};
     claim_block_s4[SHORT_WAY] = claim_block_s4[SHORT_WAY] && claim_set == line_s4[SET_W-1:0];
     resource_free = {SHORT_W{1'b1}};
-    resource_free[SHORT_REC] = mout_pipe_room;
+    // Room stays low in a drain while a tracker record waits on a full window, but no decision
+    // after turn-off makes a record, so a claim for room must not outlive mirroring
+    resource_free[SHORT_REC] = mout_pipe_room || !mirrored_s4;
     resource_free[SHORT_BUF] = dbuf_pipe_avail;
     resource_free[SHORT_BUF_CAP] = dbuf_pipe_avail_dat_wait;
     resource_free[SHORT_EVICT] = evict_pipe_avail;
