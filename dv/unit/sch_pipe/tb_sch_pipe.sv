@@ -2686,6 +2686,65 @@ module tb_sch_pipe;
              count_claim_alloc, count_retry_s4);
   endtask
 
+  // A woken head waits for record room and holds the claim when mirroring starts to drain. The
+  // mirror sender keeps its room low through the drain, as it does while a tracker record waits
+  // on a full window. Decisions in the drain make no record, so the claim must end, the head
+  // must allocate and the retry list must get reservations again.
+  task automatic test_drain_claim();
+    int waited;
+    int alloc_mark;
+    no_resource_retry();
+    set_pool(2, 6);
+    agents_used = 4;
+    mout_mirrored = 1'b1;
+    random_stimulus = 1'b0;
+    stimulus_on = 1'b1;
+
+    // Agent 0 owns line 0 through a slow tracker, agent 1's RdOwn parks behind it
+    trk_delay_max = 600;
+    watch_line = 0;
+    watch_parks = 0;
+    issue_request(0, 0, REQ_RD_OWN);
+    run_cycles(10);
+    issue_request(1, 0, REQ_RD_OWN);
+    run_cycles(10);
+    if (watch_parks != 1) fail("RdOwn did not park behind the open tracker of its line");
+    trk_delay_max = 6;
+
+    // No record room: the woken head needs an OwnerSnoop record and waits with the claim
+    mout_room = 1'b0;
+    waited = 0;
+    while (!(u_pipe.u_dispatch.park_claim_valid && u_pipe.u_dispatch.park_claim_short[SHORT_REC]) &&
+           waited < 2000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!u_pipe.u_dispatch.park_claim_valid || !u_pipe.u_dispatch.park_claim_short[SHORT_REC])
+      fail("woken head did not take the claim for record room");
+    run_cycles(40);
+    if (!agent_open[1][0]) fail("head allocated with no record room while mirroring was on");
+    if (pipe_trk_rsv_open) fail("reservations opened while a claim was held");
+
+    // Drain with the room still low
+    alloc_mark = count_alloc;
+    mout_mirrored = 1'b0;
+    issue_request(2, 1, REQ_RD_OWN);
+    waited = 0;
+    while ((agent_open[1][0] || u_pipe.u_dispatch.park_claim_valid || !pipe_trk_rsv_open) && waited < 200) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (u_pipe.u_dispatch.park_claim_valid)
+      fail($sformatf("claim for record room still held %0d cycles into the drain", waited));
+    if (agent_open[1][0]) fail("waiting head not served in the drain");
+    if (!pipe_trk_rsv_open) fail("no reservation opened for the retry list in the drain");
+    wait_line_free(2, 1);
+    if (count_alloc < alloc_mark + 2) fail("drain allocations missing");
+
+    mout_room = 1'b1;
+    $display("%s: claim ended %0d cycles into the drain, %0d waits", report_name, waited, count_wait);
+  endtask
+
   // ---------------------------------------------------------------------------------------------
 
   initial begin
@@ -2782,6 +2841,7 @@ module tb_sch_pipe;
           "pipe_park_full": test_park_full();
           "pipe_park_reserved": test_park_reserved();
           "pipe_claim": test_claim();
+          "pipe_drain_claim": test_drain_claim();
           "pipe_tainted": test_tainted();
           "pipe_ecc_scrub": test_ecc_scrub();
           "model_pipe_victim_forward": test_victim_forward();
