@@ -163,6 +163,15 @@ since victims are not held back. A new request for the line of a waiting entry
 finds the entry in the S1 search and parks behind it, so it can not overtake
 on the line either.
 
+Record room counts as free for the claim whenever ``mout_pipe_mirrored`` is
+low, since S4 then makes no record. We need this for the mirroring drain. A
+claim for room taken just before ``CTRL.MIRROR_ON`` is cleared would otherwise
+last until the partner answers, because a tracker record that waits on a full
+window keeps ``mout_pipe_room`` low through the drain. The list would be held
+with it, and the slice would serve no new request although its decisions no
+longer need room. With the MirrorAcks held in ``top/failover_refused`` (seed
+2607) that stopped every grant of the slice for about 500 cycles.
+
 Without the claim a resend could lose this race on every visit. In a soak
 with slow mirror-region writes, requests of other agents took each data buffer
 line or record slot as it freed during the Retry round trip, and one RdOwn was
@@ -894,7 +903,8 @@ were queued with it, which ``sch_snp`` does not keep yet.
 Turning mirroring on clears the sequence number and sets
 ``mout_pipe_mirrored`` in the next cycle. Clearing ``CTRL.MIRROR_ON`` drops
 ``mout_pipe_mirrored`` and ``mout_pipe_fill_en`` at once, so S4 makes no more
-records. The trackers raise ``trk_mout_rec_owed`` while any tracker or eviction
+records, and a request that waits in its park entry for record room is offered
+again. The trackers raise ``trk_mout_rec_owed`` while any tracker or eviction
 entry decided as mirrored may still queue a record (a Grant after good data, a
 Fetch, a HomeWrite or an OwnerSnoop). Stop is queued once that is low, no
 tracker record is offered and three cycles have passed since the drain started,

@@ -1190,7 +1190,9 @@ behind it. The bound that follows is:
 * Outside a failover drain, a request is answered Retry at most once,
   provided the agent resends within ``RSV_TIMEOUT`` of the RetryGrant.
 * A waiting request gets the claim after at most 31 other claims, and a claim
-  ends when the open transactions have freed what it lacked.
+  ends when the open transactions have freed what it lacked. Record room
+  counts as free while mirroring is off or draining, so a claim for it ends
+  when a drain starts (``STATUS.MIRROR_DRAINING`` set).
 
 While a claim is held, or no data buffer line or (with mirroring active) no
 record room is free, the slice reserves no tracker for the retry list. Held
@@ -2142,9 +2144,11 @@ set in the next cycle and the first record carries ``SNP_SEQ`` 0. Clearing
 ``CTRL.MIRROR_ON`` starts a drain and sets ``STATUS.MIRROR_DRAINING``. The home
 stops making new records and Fills at once, waits until no transaction decided
 before the drain still has a record to send, and then sends Stop behind every
-earlier record. When Stop is retired the window is empty, every tracker has had
-its MirrorAck, ``MIRROR_ACTIVE`` and ``MIRROR_DRAINING`` clear and
-``IRQ.MIRROR_OFF_DONE`` is set. The mirror drops writeback copies that arrive
+earlier record. Requests decided in the drain need no record, so they are
+served while the partner holds its MirrorAcks and the window is full. When
+Stop is retired the window is empty, every tracker has had its MirrorAck,
+``MIRROR_ACTIVE`` and ``MIRROR_DRAINING`` clear and ``IRQ.MIRROR_OFF_DONE`` is
+set. The mirror drops writeback copies that arrive
 after Stop. If ``CTRL.MIRROR_ON`` is set again during a drain, mirroring turns
 on again once the drain has ended.
 
