@@ -16,7 +16,7 @@ The specification is in `doc/`: "Scilla-HN interface" (`doc/interface.rst`, ever
 
 ## Features
 
-Every feature below is built and exercised by top-level tests in the build that ships it. The figures under "Results" were measured on this RTL unless a row says otherwise. This RTL holds every feature of the requirements' three releases, but it is not release 1.0, because `top/failover_refused` hangs after a handover (known issues) and a release may have no known hang. The other known issues are missed figures and limits that software must respect, apart from `top/failover_refused_s2607`, a stall of slice 0 whose cause is not yet found and which ends when its partner's MirrorAcks come back. The one other hang listed follows two faults in one shadow row's owned bits together with an uncorrectable entry of the same row, which is past what the owned bits' SECDED corrects, and the requests that `top/mirror_soak_memory_starved`, `top/failover_random_mirror_stall` and `top/stress_def_retry_grant_wait` leave open past their bound of 20,000 cycles all complete when the bound is lifted.
+Every feature below is built and exercised by top-level tests in the build that ships it. The figures under "Results" were measured on this RTL unless a row says otherwise. This RTL holds every feature of the requirements' three releases, but it is not release 1.0, because `top/failover_refused` hangs after a handover (known issues) and a release may have no known hang. The other known issues are missed figures and limits that software must respect, apart from `top/failover_refused_s2607`, which now ends in the same hang after the handover. The one other hang listed follows two faults in one shadow row's owned bits together with an uncorrectable entry of the same row, which is past what the owned bits' SECDED corrects, and the requests that `top/mirror_soak_memory_starved`, `top/failover_random_mirror_stall` and `top/stress_def_retry_grant_wait` leave open past their bound of 20,000 cycles all complete when the bound is lifted.
 
 Built and tested in the minimal build (`MIRROR_EN=0 AMO_EN=0 DCT_EN=0`):
 
@@ -107,7 +107,7 @@ The `make synth` figures are synthesis estimates with buffering assumed. Laid ou
 - `sch_min` does not pass its unit layout (`make pnr-units`), after two attempts. With its register-file macros 24 nm from the M5 tracks the detailed router stopped after 18 rounds with 6 violations on M4 at the pins of two of the shadow directory's register files, one of them a short to VSS, and with them at 32 nm it left 504. Extraction refused both layouts, so there is no routed netlist of the unit to prove equal to its RTL. The other 12 units pass. The cause is pin access at those macros, not the RTL. Figures are in `syn/README.rst` ("Unit by unit").
 - `top/mirror_soak_memory_starved` fails its request bound of 20,000 cycles, after two attempts to meet it. With every mirror-region write held 64 cycles at AW, each slice completes about one request per 50 cycles while up to 256 can be open at it, so the median request takes about 11,500 cycles. Run on commit 84baee3 with the bound lifted (`+request_bound`, seed 514, 88,697 cycles) and a per-request latency print in a local copy of the agent model, which the repository does not hold, 5 of 3,514 requests took longer than 20,000 cycles, the worst 26,543, the 99th percentile 17,869 and the median 11,533. These are the figures of the RTL before the data buffer's AR hold as well. The print gives each request's times at the slice's ports. About a third of the five late requests' time passed before a Retry, which three of them got 11,700 to 13,100 cycles after they reached the slice with no message in between, so they had been held in the retry list and then refused in the pipeline. The other two got no Retry, and the first memory read of their line came 8,900 and 16,500 cycles after they arrived. While it was open, each late request saw two other requests for its line answered before its own, and its own answer left 4,200 to 5,000 cycles after the one before it. A refused resend waits in its park entry under a resource claim, so no request is answered Retry twice outside a failover drain (`top/mirror_retry_once`).
 - `top/failover_refused` hangs after the handover (seed 607), which keeps this RTL from release 1.0. After slice 0 hands over, the promoted slice 1 sends an AMO's HomeWrite record, then Stop, then the HomeData to slice 0, whose mirror role lasts until that Stop retires. Slice 0 takes the record and Stop but its DAT input takes no flit after cycle 8,004, so the HomeData never arrives, nothing is acknowledged and slice 1 logs `TRK_TIMEOUT` at cycle 27,538. The head of slice 0's DAT input from cycle 8,000 on is a DgdWB copy from agent 31 of a line of slice 1's range, which slice 0's mirror role refuses (its data pool takes no copy), and slice 0's memory master issues nothing after cycle 7,640, so the pool does not drain. "Scilla-HN architecture" says that the data pool never blocks DAT in for good, and this run breaks that. A likely mechanism, not confirmed, is that held copies age only as records retire, while the record stream waits at the HomeWrite whose HomeData is queued behind them. The test passes on commit 647de6c, before the data buffer's AR hold and the tracker's owed HomeWrite, and with the AR hold tied off in a local copy, whose traffic takes another course.
-- `top/failover_refused_s2607` (the same row with seed 2607) fails at cycle 2,086, because slice 0 sends no message to any agent between cycles 1,609 and 2,103 while the test holds its partner's MirrorAcks in the mirroring drain. It had 41 trackers free and room in its record queue, which "Scilla-HN interface" ("Retry") does not allow the retry list to leave unused unless a claim is held or no data buffer line is free, and neither can be seen at the ports. The slice grants again 15 cycles after the MirrorAcks pass, so this is a stall for as long as the partner is silent, not a hang. Seed 5607 fails in the same way. The cause is not identified, and the facts are in `dv/known_issues.txt`.
+- `top/failover_refused_s2607` (the same row with seed 2607) hangs after the handover with the signature of `top/failover_refused`. Slice 0 takes slice 1's HomeWrite record and Stop but its DAT input takes no flit after cycle 7,896, so the HomeData behind them never arrives, and slice 1 logs `TRK_TIMEOUT` at cycle 27,453. This seed used to fail much earlier, with slice 0 serving no request while its partner held the MirrorAcks in the mirroring drain. A waiting request held the claim for record room, which stayed low through the drain with the window full, and the claim held the retry list although no decision in the drain makes a record. Record room now counts as free for the claim while mirroring is off or draining, and that stall is gone. Seeds 1607, 4607 and 5607 pass.
 - `top/failover_random_mirror_stall` fails its request bound of 20,000 cycles from load, not from a hang. Home memory traffic now waits for at most one starved mirror write at a time, because the two classes take turns at the memory ("Scilla-HN interface", "Memory interface"), and slice 1 now hands over 3,977 to 6,612 cycles after its failover starts (seed 759664 took 19,214 cycles before). Seeds 759663 to 759666 still leave one request each open past the bound, at about cycle 20,120, and all four pass with the bound lifted, the longest run ending at 28,854 cycles (seed 759665). What holds those requests was not traced.
 - A shadow row's owned bits are under SECDED, so a single fault there is corrected and two are detected ("Scilla-HN interface", "Shadow directory errors"). When two faults in the owned bits meet an uncorrectable owned entry of the same row, the lost way is counted as not owned, and Handover never retires, so the failover hangs with the old home answering Retry until the pair is reset. Three or more faults in the owned bits can let Handover retire early. The owned bits are corrected only when their row is read, so single faults can build up in a row that is not read. `sch_min/owned_two_faults` and `sch_min/owned_double_lost_owner` run the two-fault cases.
 - An abort relies on software for two things that the slice cannot see ("Scilla-HN interface", "Fills at an abort" and "Turning mirroring off and abort"). A partner that sends FillData so late that the requester's CompAck reaches the home after the fill wait gives the requester a second answer, so a stopped partner must be reset well within `MIRROR_TIMEOUT` cycles of the abort. A partner that is still running after an abort that dropped its Stop must be reset before mirroring is turned on again.
