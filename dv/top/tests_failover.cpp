@@ -1887,6 +1887,137 @@ void test_failover_recall_pool_held(Env& env) {
   env.cov.require("failover.done");
 }
 
+// Records of a home's stream as they leave, and the window they fill
+struct StreamWatch {
+  int slice;
+  int home_writes = 0;
+  u64 first_home_write = 0, last_home_write = 0;
+  bool stop_out = false;
+  u64 stop_cycle = 0;
+  int most_unretired = 0;
+  u64 window_full_at = 0;
+  void out(int s, int channel, const Flit& flit) {
+    if (s != slice || channel != CH_SNP) return;
+    int opcode = (int)flit.get(SNP_OPC_LSB, SNP_OPC_W);
+    if (opcode == REC_HOME_WRITE) {
+      if (home_writes++ == 0) first_home_write = tb_cycle;
+      last_home_write = tb_cycle;
+    }
+    if (opcode == REC_STOP && !stop_out) {
+      stop_out = true;
+      stop_cycle = tb_cycle;
+    }
+  }
+  void sample(Env& env) {
+    int unretired = env.stream[slice].unretired;
+    most_unretired = std::max(most_unretired, unretired);
+    if (unretired >= 32 && window_full_at == 0) window_full_at = tb_cycle;
+  }
+  void report(Env& env, const std::string& when) {
+    char text[120];
+    snprintf(text, sizeof text, "left at cycle %llu", (unsigned long long)stop_cycle);
+    printf("cycle %llu, %s: %d HomeWrite records left slice %d (cycles %llu to %llu), %d unretired now and %d at most "
+           "(32 first at cycle %llu), %d unretired by the MirrorAcks at the home, Stop %s\n",
+           (unsigned long long)tb_cycle, when.c_str(), home_writes, slice, (unsigned long long)first_home_write,
+           (unsigned long long)last_home_write, env.stream[slice].unretired, most_unretired,
+           (unsigned long long)window_full_at, env.stream[slice].unretired_at_home, stop_out ? text : "has not left");
+  }
+};
+
+// Many AMOs of mirrored lines read memory slowly as mirroring of their home is
+// turned off. Readers then snoop lines that agents own with the mirrored mark,
+// and the copies fill the mirror's data pool while the window is still empty.
+// The AMOs' HomeWrite records come later and fill the window, and their HomeData
+// queues behind the copies, so Stop waits at the home for window room. The drain
+// must still end with Stop retired.
+void test_mirror_off_window_full(Env& env) {
+  require_mirror_build(env);
+  int home = env.cfg.get_int("mirror_slice", 0);
+  int mirror = 1 - home;
+  FailoverWatch watch(env, home);
+  if (tb_failed()) return;
+  const int owners = 20, first_reader = 20, readers = 6, first_amo_agent = 26, amo_agents = 6;
+  int amos = std::min(env.cfg.get_int("late_amos", 40), amo_agents * env.cfg.max_open);
+  u64 limit = (u64)env.cfg.get_int("drain_limit", 20000);
+  CopyCount count{home};
+  StreamWatch stream{home};
+  env.on_slice_in = [&](int s, int channel, const Flit& flit) {
+    watch.in(s, channel, flit);
+    count.in(s, channel, flit);
+  };
+  watch.extra_out = [&](int s, int channel, const Flit& flit) { stream.out(s, channel, flit); };
+
+  std::vector<std::pair<int, u64>> owned = own_dirty(env, home, owners, env.cfg.get_int("late_lines", 4));
+  env.run(300);
+  if (tb_failed()) return;
+
+  // Slow AMOs, each decided and reading memory before the drain starts
+  AxiMem& memory = *env.mem[home];
+  std::set<u64> amo_lines;
+  int slow_reads = 0;
+  memory.on_ar = [&](u64 axi_line, u64) {
+    for (u64 line : amo_lines)
+      if (axi_line == line || axi_line == mirror_line(line)) slow_reads++;
+  };
+  int latency = memory.latency;
+  memory.latency = env.cfg.get_int("slow_latency", 3000);
+  u64 amos_from = tb_cycle;
+  for (int i = 0; i < amos; ++i) {
+    u64 line = fresh_line(env, home);
+    amo_lines.insert(line);
+    issue(env, first_amo_agent + i % amo_agents, OP_AMO, line, 8 * (i % 8), 0x101ULL * (u64)(i + 1), AMO_ADD);
+  }
+  env.wait_until([&] { return slow_reads >= amos; }, 8000, "the memory reads of the slow AMOs");
+  memory.latency = latency;
+  memory.on_ar = nullptr;
+  if (tb_failed()) return;
+  printf("%d AMOs read memory from cycles %llu to %llu with a read latency of %d cycles\n", slow_reads,
+         (unsigned long long)amos_from, (unsigned long long)tb_cycle, env.cfg.get_int("slow_latency", 3000));
+
+  int off_before = watch.irq_count[home][IRQ_MIRROR_OFF_DONE];
+  phase("mirroring of slice " + std::to_string(home) + " turned off behind " + std::to_string(amos) + " slow AMOs");
+  begin_mirror_drain(env, watch, home);
+  env.fabric.hold(node_of(home), node_of(mirror), CH_DAT, true);
+  count.counting = true;
+  u64 drain_at = tb_cycle;
+  for (size_t i = 0; i < owned.size(); ++i) issue(env, first_reader + (int)(i % readers), OP_LOAD, owned[i].second, 8);
+
+  // HomeData is let go once the copies hold DAT in and the first HomeWrite record has left
+  bool full = wait_dat_refused(env, mirror, 200, 6000);
+  u64 full_at = tb_cycle;
+  printf("drain: %d writebacks with a copy to the mirror by cycle %llu, mirror DAT in refused 200 cycles in a row: %s, "
+         "%d unretired records\n",
+         count.copies, (unsigned long long)tb_cycle, full ? "yes" : "no", env.stream[home].unretired);
+  env.wait_until([&] { return stream.home_writes > 0; }, (u64)env.cfg.get_int("slow_latency", 3000) + 4000,
+                 "the first HomeWrite record");
+  if (tb_failed()) return;
+  env.fabric.hold(node_of(home), node_of(mirror), CH_DAT, false);
+  phase("HomeData released");
+  report_dat_refusal(env, mirror, "HomeData released");
+
+  bool ended = env.wait_until(
+      [&] {
+        stream.sample(env);
+        return watch.irq_count[home][IRQ_MIRROR_OFF_DONE] > off_before;
+      },
+      limit, "IRQ.MIRROR_OFF_DONE of " + slice_name(home));
+  count.counting = false;
+  stream.report(env, ended ? "mirroring off" : "drain did not end");
+  report_dat_refusal(env, mirror, ended ? "mirroring off" : "drain did not end");
+  printf("drain began at cycle %llu, copies held DAT in from cycle %llu\n", (unsigned long long)drain_at,
+         (unsigned long long)full_at);
+  if (!ended) return;
+  wait_mirror_off(env, watch, home, off_before, limit);
+  if (tb_failed()) return;
+
+  for (int r = 0; r < readers; ++r) wait_agent(env, first_reader + r, 40000);
+  for (int a = 0; a < amo_agents; ++a) wait_agent(env, first_amo_agent + a, 40000);
+  expect(count.copies >= 64, "only " + std::to_string(count.copies) + " copies went to the mirror in the drain");
+  expect(stream.home_writes == amos, std::to_string(stream.home_writes) + " HomeWrite records for " + std::to_string(amos) + " AMOs");
+  expect(watch.stops[home] == 1, std::to_string(watch.stops[home]) + " Stop records for one drain");
+  expect(env.stream[home].unretired == 0, "records of the drain left unretired");
+}
+
 }  // namespace
 
 const std::map<std::string, std::function<void(Env&)>>& failover_tests() {
@@ -1907,6 +2038,7 @@ const std::map<std::string, std::function<void(Env&)>>& failover_tests() {
       {"mirror_off_late_copies", test_mirror_off_late_copies},
       {"failover_late_copies", test_failover_late_copies},
       {"failover_recall_pool_held", test_failover_recall_pool_held},
+      {"mirror_off_window_full", test_mirror_off_window_full},
   };
   return table;
 }
