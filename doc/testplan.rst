@@ -1657,7 +1657,9 @@ behind them. Each prints how long the mirror's DAT input went without a credit.
 The first three keep a steady stream, so the pool drains once memory takes the
 writes again. The others bring copies that no record will take, because the
 snoop that caused them was decided after a drain had started, while Stop waits
-behind the last HomeWrite.
+behind the last HomeWrite. No test yet crowds one SF set with such copies
+behind an Inv or Grant that is ahead of Stop, so the sweep's keeping of a
+whole set is not exercised at the top level.
 
 .. list-table::
    :header-rows: 1
@@ -1722,6 +1724,22 @@ behind the last HomeWrite.
        complete, and traffic on both ranges must then run at the promoted
        slice.
      - ``failover.done``
+   * - ``mirror_off_window_full`` and ``_32``
+     - AMOs of fresh lines of the home (40, or 32 in ``_32``) read memory for
+       3,000 cycles, and mirroring of the home is turned off once every read
+       has been issued. Six readers then read 80 lines that agents 0 to 19
+       hold Modified with the mirrored mark, so the DgdWB copies fill the
+       mirror's pool. The AMOs' HomeWrite records come later and fill the
+       window, and their HomeData waits behind the copies. In the 40-AMO row
+       the home's DAT flits to the mirror are held in the fabric until the
+       mirror's DAT input has taken nothing for 200 cycles. The run prints
+       the HomeWrite records sent, the records unretired and when the window
+       first held 32, when Stop left, and what waits for the mirror's DAT
+       input. At least 64 copies must be sent, the drain must end with one
+       Stop and every record retired, and every AMO must get its HomeWrite
+       record. Both rows fail (known issues). Stop never leaves, and an AMO's
+       tracker logs ``TRK_TIMEOUT``.
+     - none
 
 Random sweeps of the minimal build and with mirroring off
 ---------------------------------------------------------
