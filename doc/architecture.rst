@@ -1126,10 +1126,11 @@ fill the pool while the window still has room, and the window can then fill
 with records of transactions decided before the drain that finish late (the
 HomeWrites of slow AMOs, for example). If 31 or more records then follow the
 first one, Stop waits at the home for window room and never reaches us, so the
-sweep does not start. Holding every transaction of a drain that snoops an owner
-until Stop has left the home would close this gap, and it is not built. No test
-has shown any of these three cases, and they are listed among the known
-issues.
+sweep does not start. ``top/mirror_off_window_full`` builds this case with 32
+and with 40 slow AMOs, and the drain hangs. Holding every transaction of a
+drain that snoops an owner until Stop has left the home would close this gap,
+and it is not built. No test has shown the first two cases. All three are
+listed among the known issues.
 
 The engine is a pipeline of four stages and starts one job per cycle, the next
 record in sequence order or a victim check (a VictimWB that has arrived, to be
