@@ -1892,6 +1892,8 @@ struct StreamWatch {
   int slice;
   int home_writes = 0;
   u64 first_home_write = 0, last_home_write = 0;
+  int grants = 0;
+  u64 last_grant = 0;
   bool stop_out = false;
   u64 stop_cycle = 0;
   int most_unretired = 0;
@@ -1902,6 +1904,10 @@ struct StreamWatch {
     if (opcode == REC_HOME_WRITE) {
       if (home_writes++ == 0) first_home_write = tb_cycle;
       last_home_write = tb_cycle;
+    }
+    if (opcode == REC_GRANT) {
+      grants++;
+      last_grant = tb_cycle;
     }
     if (opcode == REC_STOP && !stop_out) {
       stop_out = true;
@@ -1914,13 +1920,14 @@ struct StreamWatch {
     if (unretired >= 32 && window_full_at == 0) window_full_at = tb_cycle;
   }
   void report(Env& env, const std::string& when) {
-    char text[120];
-    snprintf(text, sizeof text, "left at cycle %llu", (unsigned long long)stop_cycle);
+    char stop[60], full[60];
+    snprintf(stop, sizeof stop, "left at cycle %llu", (unsigned long long)stop_cycle);
+    snprintf(full, sizeof full, "32 first at cycle %llu", (unsigned long long)window_full_at);
     printf("cycle %llu, %s: %d HomeWrite records left slice %d (cycles %llu to %llu), %d unretired now and %d at most "
-           "(32 first at cycle %llu), %d unretired by the MirrorAcks at the home, Stop %s\n",
+           "(%s), %d unretired by the MirrorAcks at the home, Stop %s\n",
            (unsigned long long)tb_cycle, when.c_str(), home_writes, slice, (unsigned long long)first_home_write,
            (unsigned long long)last_home_write, env.stream[slice].unretired, most_unretired,
-           (unsigned long long)window_full_at, env.stream[slice].unretired_at_home, stop_out ? text : "has not left");
+           window_full_at ? full : "window never full", env.stream[slice].unretired_at_home, stop_out ? stop : "has not left");
   }
 };
 
@@ -2018,6 +2025,115 @@ void test_mirror_off_window_full(Env& env) {
   expect(env.stream[home].unretired == 0, "records of the drain left unretired");
 }
 
+// Mirroring of a home is turned off behind a slow AMO and, after it in the stream,
+// the Grant records of slow RdOwns in a few SF sets. Agents hold 14 lines of
+// each of those sets dirty with the mirrored mark, and readers snoop them in the
+// drain. Stop reaches the mirror, but the sweep keeps every copy in the set of a
+// Grant ahead of it, and the copies fill the pool while the AMO's HomeData waits
+// behind them. The drain must still end.
+void test_mirror_off_set_kept(Env& env) {
+  require_mirror_build(env);
+  int home = env.cfg.get_int("mirror_slice", 0);
+  int mirror = 1 - home;
+  FailoverWatch watch(env, home);
+  if (tb_failed()) return;
+  const int owners = 20, first_reader = 20, readers = 6, first_owner_agent = 26, amo_agent = 31;
+  int sets = std::min(env.cfg.get_int("crowded_sets", 5), 5);
+  int per_set = SF_WAYS - 2;
+  int latency = env.cfg.get_int("slow_latency", 2500);
+  u64 limit = (u64)env.cfg.get_int("drain_limit", 20000);
+  CopyCount count{home};
+  StreamWatch stream{home};
+  env.on_slice_in = [&](int s, int channel, const Flit& flit) {
+    watch.in(s, channel, flit);
+    count.in(s, channel, flit);
+  };
+  watch.extra_out = [&](int s, int channel, const Flit& flit) { stream.out(s, channel, flit); };
+
+  // Crowded sets, spread over the owners so that no agent cache set overflows
+  int first_set = (int)env.rng.range(0, env.sf_sets - sets);
+  std::vector<std::pair<int, u64>> owned;
+  for (int k = 0; k < sets; ++k)
+    for (int j = 0; j < per_set; ++j) {
+      int owner = (k * per_set + j) % owners;
+      u64 line = env.line_in_set(home, first_set + k, j);
+      owned.push_back({owner, line});
+      issue(env, owner, OP_STORE, line, 8 * (j % 8), 0x0200020002000200ULL * (u64)(owner + 1) + (u64)j);
+    }
+  for (int a = 0; a < owners; ++a) wait_agent(env, a, 40000);
+  env.run(300);
+  if (tb_failed()) return;
+
+  // The AMO's read goes first, so its HomeWrite is ahead of the Grants
+  slow_amo(env, home, amo_agent, fresh_line(env, home), latency);
+  AxiMem& memory = *env.mem[home];
+  std::set<u64> own_lines;
+  int slow_reads = 0;
+  memory.on_ar = [&](u64 axi_line, u64) {
+    for (u64 line : own_lines)
+      if (axi_line == line || axi_line == mirror_line(line)) slow_reads++;
+  };
+  int before = memory.latency;
+  memory.latency = latency;
+  // With grant_apart the Grants name sets that hold no copy, so the sweep must drop every copy
+  bool apart = env.cfg.get_int("grant_apart", 0) != 0;
+  for (int k = 0; k < sets; ++k) {
+    int set = apart ? (first_set + sets + k) % env.sf_sets : first_set + k;
+    u64 line = env.line_in_set(home, set, per_set);
+    own_lines.insert(line);
+    issue(env, first_owner_agent + k, OP_STORE, line, 16, 0x3131ULL * (u64)(k + 1));
+  }
+  env.wait_until([&] { return slow_reads >= sets; }, 4000, "the memory reads of the slow RdOwns");
+  memory.latency = before;
+  memory.on_ar = nullptr;
+  if (tb_failed()) return;
+  printf("%d copies to come in SF sets %d to %d, an AMO and %d RdOwns %s reading memory for %d cycles\n",
+         (int)owned.size(), first_set, first_set + sets - 1, sets, apart ? "of other sets" : "of those sets", latency);
+  int grants_before = stream.grants;
+
+  int off_before = watch.irq_count[home][IRQ_MIRROR_OFF_DONE];
+  phase("mirroring of slice " + std::to_string(home) + " turned off behind a slow AMO and " + std::to_string(sets) +
+        " slow RdOwns");
+  begin_mirror_drain(env, watch, home);
+  env.fabric.hold(node_of(home), node_of(mirror), CH_DAT, true);
+  count.counting = true;
+  for (size_t i = 0; i < owned.size(); ++i) issue(env, first_reader + (int)(i % readers), OP_LOAD, owned[i].second, 8);
+  bool full = wait_dat_refused(env, mirror, 200, 6000);
+  printf("drain: %d writebacks with a copy to the mirror by cycle %llu, mirror DAT in refused 200 cycles in a row: %s\n",
+         count.copies, (unsigned long long)tb_cycle, full ? "yes" : "no");
+
+  // HomeData is let go once Stop has left behind the Grants
+  env.wait_until([&] { return stream.stop_out; }, (u64)latency + 6000, "Stop to leave the home");
+  if (tb_failed()) return;
+  env.fabric.hold(node_of(home), node_of(mirror), CH_DAT, false);
+  stream.report(env, "HomeData released");
+  report_dat_refusal(env, mirror, "HomeData released");
+
+  bool ended = env.wait_until(
+      [&] {
+        stream.sample(env);
+        return watch.irq_count[home][IRQ_MIRROR_OFF_DONE] > off_before;
+      },
+      limit, "IRQ.MIRROR_OFF_DONE of " + slice_name(home));
+  count.counting = false;
+  printf("%d Grant records left after the RdOwns were issued, the last at cycle %llu\n", stream.grants - grants_before,
+         (unsigned long long)stream.last_grant);
+  stream.report(env, ended ? "mirroring off" : "drain did not end");
+  report_dat_refusal(env, mirror, ended ? "mirroring off" : "drain did not end");
+  if (!ended) return;
+  wait_mirror_off(env, watch, home, off_before, limit);
+  if (tb_failed()) return;
+
+  for (int r = 0; r < readers; ++r) wait_agent(env, first_reader + r, 40000);
+  for (int k = 0; k < sets; ++k) wait_agent(env, first_owner_agent + k, 40000);
+  wait_agent(env, amo_agent, 40000);
+  expect(count.copies >= 64, "only " + std::to_string(count.copies) + " copies went to the mirror in the drain");
+  expect(stream.grants - grants_before == sets,
+         std::to_string(stream.grants - grants_before) + " Grant records for " + std::to_string(sets) + " RdOwns");
+  expect(watch.stops[home] == 1, std::to_string(watch.stops[home]) + " Stop records for one drain");
+  expect(env.stream[home].unretired == 0, "records of the drain left unretired");
+}
+
 }  // namespace
 
 const std::map<std::string, std::function<void(Env&)>>& failover_tests() {
@@ -2039,6 +2155,7 @@ const std::map<std::string, std::function<void(Env&)>>& failover_tests() {
       {"failover_late_copies", test_failover_late_copies},
       {"failover_recall_pool_held", test_failover_recall_pool_held},
       {"mirror_off_window_full", test_mirror_off_window_full},
+      {"mirror_off_set_kept", test_mirror_off_set_kept},
   };
   return table;
 }
