@@ -1129,8 +1129,10 @@ first one, Stop waits at the home for window room and never reaches us, so the
 sweep does not start. ``top/mirror_off_window_full`` builds this case with 32
 and with 40 slow AMOs, and the drain hangs. Holding every transaction of a
 drain that snoops an owner until Stop has left the home would close this gap,
-and it is not built. No test has shown the first two cases. All three are
-listed among the known issues.
+and it is not built. ``top/mirror_off_set_kept`` builds the set case with
+five Grants ahead of Stop and 70 copies in their sets, and that drain hangs
+as well, while the same drain with the Grants in other sets ends. No test has
+shown the unproved bound. All three are listed among the known issues.
 
 The engine is a pipeline of four stages and starts one job per cycle, the next
 record in sequence order or a victim check (a VictimWB that has arrived, to be
