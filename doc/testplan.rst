@@ -1657,9 +1657,7 @@ behind them. Each prints how long the mirror's DAT input went without a credit.
 The first three keep a steady stream, so the pool drains once memory takes the
 writes again. The others bring copies that no record will take, because the
 snoop that caused them was decided after a drain had started, while Stop waits
-behind the last HomeWrite. No test yet crowds one SF set with such copies
-behind an Inv or Grant that is ahead of Stop, so the sweep's keeping of a
-whole set is not exercised at the top level.
+behind the last HomeWrite.
 
 .. list-table::
    :header-rows: 1
@@ -1739,6 +1737,25 @@ whole set is not exercised at the top level.
        Stop and every record retired, and every AMO must get its HomeWrite
        record. Both rows fail (known issues). Stop never leaves, and an AMO's
        tracker logs ``TRK_TIMEOUT``.
+     - none
+   * - ``mirror_off_set_kept``
+     - Agents 0 to 19 hold 14 lines in each of five SF sets of the home
+       Modified with the mirrored mark (70 lines). An AMO and then five
+       RdOwns of fresh lines, one in each crowded set, read memory for 2,500
+       cycles, and mirroring of the home is turned off. Six readers read the
+       70 lines, so the DgdWB copies fill the mirror's pool, and the home's
+       DAT flits to the mirror are held in the fabric until Stop has left
+       behind the HomeWrite and the five Grant records. The checks are those
+       of ``mirror_off_window_full``, with exactly five Grant records after
+       the RdOwns. The row fails (known issues), because the sweep keeps
+       every copy in the set of a Grant ahead of Stop. An AMO's tracker logs
+       ``TRK_TIMEOUT`` with 7 records unretired.
+     - none
+   * - ``mirror_off_set_apart``
+     - As ``mirror_off_set_kept`` with the RdOwns in five other sets, so that
+       no record ahead of Stop names a set of the copies. The sweep must drop
+       the copies and the drain must end. It serves as the control for
+       ``mirror_off_set_kept``.
      - none
 
 Random sweeps of the minimal build and with mirroring off
