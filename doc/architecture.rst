@@ -1136,11 +1136,15 @@ fill the pool while the window still has room, and the window can then fill
 with records of transactions decided before the drain that finish late (the
 HomeWrites of slow AMOs, for example). If 31 or more records then follow the
 first one, Stop waits at the home for window room and never reaches us, so the
-sweep does not start. Holding every transaction of a drain that snoops an owner
-until Stop has left the home would close this gap, and it is not built. The
-unit cases ``sch_min/drain_orphans_same_set`` and
-``sch_min/drain_orphans_queue_full`` hang in the first and the third case, and
-all three are listed among the known issues.
+sweep does not start. ``top/mirror_off_window_full`` builds this case with 32
+and with 40 slow AMOs, and the drain hangs. Holding every transaction of a
+drain that snoops an owner until Stop has left the home would close this gap,
+and it is not built. ``top/mirror_off_set_kept`` builds the set case with
+five Grants ahead of Stop and 70 copies in their sets, and that drain hangs
+as well, while the same drain with the Grants in other sets ends. The unit cases
+``sch_min/drain_orphans_same_set`` and ``sch_min/drain_orphans_queue_full``
+build the same two cases at the receiver alone. No test has shown the
+unproved bound. All three are listed among the known issues.
 
 The engine is a pipeline of four stages and starts one job per cycle, the next
 record in sequence order or a victim check (a VictimWB that has arrived, to be

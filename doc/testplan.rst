@@ -1722,6 +1722,41 @@ behind the last HomeWrite.
        complete, and traffic on both ranges must then run at the promoted
        slice.
      - ``failover.done``
+   * - ``mirror_off_window_full`` and ``_32``
+     - AMOs of fresh lines of the home (40, or 32 in ``_32``) read memory for
+       3,000 cycles, and mirroring of the home is turned off once every read
+       has been issued. Six readers then read 80 lines that agents 0 to 19
+       hold Modified with the mirrored mark, so the DgdWB copies fill the
+       mirror's pool. The AMOs' HomeWrite records come later and fill the
+       window, and their HomeData waits behind the copies. In the 40-AMO row
+       the home's DAT flits to the mirror are held in the fabric until the
+       mirror's DAT input has taken nothing for 200 cycles. The run prints
+       the HomeWrite records sent, the records unretired and when the window
+       first held 32, when Stop left, and what waits for the mirror's DAT
+       input. At least 64 copies must be sent, the drain must end with one
+       Stop and every record retired, and every AMO must get its HomeWrite
+       record. Both rows fail (known issues). Stop never leaves, and an AMO's
+       tracker logs ``TRK_TIMEOUT``.
+     - none
+   * - ``mirror_off_set_kept``
+     - Agents 0 to 19 hold 14 lines in each of five SF sets of the home
+       Modified with the mirrored mark (70 lines). An AMO and then five
+       RdOwns of fresh lines, one in each crowded set, read memory for 2,500
+       cycles, and mirroring of the home is turned off. Six readers read the
+       70 lines, so the DgdWB copies fill the mirror's pool, and the home's
+       DAT flits to the mirror are held in the fabric until Stop has left
+       behind the HomeWrite and the five Grant records. The checks are those
+       of ``mirror_off_window_full``, with exactly five Grant records after
+       the RdOwns. The row fails (known issues), because the sweep keeps
+       every copy in the set of a Grant ahead of Stop. An AMO's tracker logs
+       ``TRK_TIMEOUT`` with 7 records unretired.
+     - none
+   * - ``mirror_off_set_apart``
+     - As ``mirror_off_set_kept`` with the RdOwns in five other sets, so that
+       no record ahead of Stop names a set of the copies. The sweep must drop
+       the copies and the drain must end. It serves as the control for
+       ``mirror_off_set_kept``.
+     - none
 
 Random sweeps of the minimal build and with mirroring off
 ---------------------------------------------------------
