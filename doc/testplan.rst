@@ -1359,7 +1359,8 @@ clear and ``PROMOTED`` still set.
        drain, and after the handover neither slice may take
        ``CTRL.MIRROR_ON``. A slice that still serves must keep granting after
        a refused start. Five refusals in all. ``failover_refused_s2607`` runs
-       the same row with seed 2607, which fails (known issues).
+       the same row with seed 2607, in which the MirrorAcks are held with the
+       window full while a parked request holds the claim for record room.
      - none
    * - ``failover_random_s1`` to ``_s3``
      - Random traffic on both ranges and a failover at a random cycle between
