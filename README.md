@@ -31,7 +31,7 @@ Built and tested in the minimal build (`MIRROR_EN=0 AMO_EN=0 DCT_EN=0`):
 
 Built and tested in the default build besides (`MIRROR_EN=1 AMO_EN=1 DCT_EN=1`):
 
-- Mirroring into the partner slice. `sch_mout` sends a numbered record for every Inv, OwnerSnoop, Grant, Fill, Fetch and HomeWrite of a mirrored line, with a window of 32 unretired records and a 16-record queue, keeps the line Busy until its MirrorAck, grants early when the mirror is the only copy to invalidate, and runs turn-on, the drain with its Stop record, the abort and the MirrorAck timeout. `sch_min` keeps the stream queue, per-source queues of writeback copies in a 64-entry descriptor pool and a 64-line data pool, and a shadow directory with the SF's geometry under SECDED, with each row's owned bits under SECDED of their own. Its ordering engine is a four-stage pipeline that starts one job a cycle (a record in sequence order or a victim check), forwards a row to the same-set job behind it, and sends the records behind a waiting record back while victim checks go on. It orders writebacks under the three rules of "Scilla-HN interface", serves mirror fills to nearby requesters, answers Fetches for poison recovery, and writes the mirror region through `sch_mem` at mirror priority under the starvation bound
+- Mirroring into the partner slice. `sch_mout` sends a numbered record for every Inv, OwnerSnoop, Grant, Fill, Fetch and HomeWrite of a mirrored line, with a window of 32 unretired records and a 16-record queue, keeps the line Busy until its MirrorAck, grants early when the mirror is the only copy to invalidate, and runs turn-on, the drain with its Stop record, the abort and the MirrorAck timeout. `sch_min` keeps the stream queue, per-source queues of writeback copies in a 64-entry descriptor pool and a 64-line data pool, and a shadow directory with the SF's geometry under SECDED, with each row's owned bits under SECDED of their own. Its ordering engine is a four-stage pipeline that starts one job a cycle (a record in sequence order or a victim check), forwards a row to the same-set job behind it, and sends the records behind a waiting record back while victim checks go on. Once Stop is in and its data pool is short, it drops the held copies that no record ahead of Stop names. It orders writebacks under the three rules of "Scilla-HN interface", serves mirror fills to nearby requesters, answers Fetches for poison recovery, and writes the mirror region through `sch_mem` at mirror priority under the starvation bound
 - Poison recovery: a poisoned home read of a mirrored line is served from the mirror copy and the home copy is rewritten
 - Fills at an abort: a Fill whose record had not left is served from home memory at once, and one whose record had left waits for the requester's CompAck, a FillFail or the fill wait of `MIRROR_TIMEOUT` cycles, so the requester gets exactly one answer
 - Far atomics in the slice: the ten 64-bit operations in `sch_amo`, fed by the trackers through `sch_trk_amo` after every copy of the line is recalled, written back with the word's strobes, answered with AMO_RESP, and sent to the mirror as a HomeWrite on a mirrored line
