@@ -92,18 +92,18 @@ Figures from the top-level tests at the harness fabric's nominal latency of 20 c
 | First data beat leaves within 3 cycles of the last memory beat | 3 cycles | `make test` (`top/mirror_latency`, `top/latency`) |
 | Mirror-on upgrade from the sole sharer at most 2 cycles slower | 9 cycles with mirroring on and 9 with it off, after the first MirrorAck that follows turn-on | `make test` (`top/mirror_upgrade_delta`) |
 | Poisoned read of a mirrored line corrected within 150 cycles, home copy rewritten | 116 cycles from the poisoned beat to beat 1 of the corrected grant, home copy rewritten | `make test` (`top/mirror_poison_time`) |
-| Each routed netlist proved equal to its RTL | Not met. The routed netlists of all 13 unit layouts of `make pnr-units` are proved equal to their RTL (default build, 256 sets), `sch_min`, `sch_ingress` and `sch_dbuf` on commit dfa40ff, and the synthesized netlists of all 13 units are too: `sch_mem` on this RTL (commit 850bcb4) and the others on commit 84baee3, whose RTL for them is the same. The whole slice has none, because it did not route as one block. Figures in `syn/README.rst`, "Equivalence" | `make equiv`, `make equiv EQ_NETLISTS=routed` |
+| Each routed netlist proved equal to its RTL | Not met. The routed netlists of all 13 unit layouts of `make pnr-units` are proved equal to their RTL (default build, 256 sets), `sch_min`, `sch_ingress` and `sch_dbuf` on commit dfa40ff, and the synthesized netlists of all 13 units are too: `sch_mem` on this RTL (commit 850bcb4) and the others on commit 84baee3, whose RTL for them is the same. The whole slice has none, because its layout misses hold at WC (known issues), and no netlist of the whole slice is proved. Figures in `syn/README.rst`, "Equivalence" | `make equiv`, `make equiv EQ_NETLISTS=routed` |
 | The synthesized netlist passes one top-level test and leaves reset from X with every control output known | `top/mirror_fill` passes on two netlist slices (default build, 64 sets, 555,294 cells and 88 macros a slice, commit 850bcb4). From X, all control outputs are known from the second cycle of reset through the 421 cycles checked, with a STATUS read. On the netlist of commit 84baee3, which lacks the memory master's home turns, `top/mirror_worked_timeline`, `top/dbuf_poison_recovery_burst` and `top/mirror_first_cycle` passed as well | `make gate-sim` |
 | 400 MHz at the slow corner on ASAP7 | met by the synthesis tool's layout estimate, both builds at 2,048 sets: default +4.6 ps (561,338 cells, 273 macros), minimal +14.2 ps (396,061 cells, 54 macros). Both worst paths end at the memory master's AR address, the default build's from the mirror receiver's write queue and the minimal build's from a tracker. Run on commit 850bcb4 | `make synth` |
-| 400 MHz at the slow corner on ASAP7, laid out as one block | not met after three attempts (known issues). Commit 337031b: 528,538 cells and 77 macros, every net routed with no router DRC violation, hold met at WC and BC, setup met at BC and missed at WC by 69.7 ps on 4,363 endpoints (2 hours, 8.1 GB). Commit 401b167, with the failing paths mended in the RTL: 563,252 cells and 101 macros, setup and hold met at WC after global route (+4.2 ps), but the detailed router left 1,310 violations and unrouted nets (36 minutes, 9.3 GB). Commit ebf8fa5, with every macro moved clear of the M5 straps: 556,416 cells and 101 macros, setup met at WC after global route (+25.7 ps, hold +4.2 ps), but the detailed router left 1,300 violations, 1,289 of them at the pins of the register-file macros (1,100 at the data buffer's four), and extraction refused the layout for its shorts (1 hour 15 minutes, 9.5 GB). Figures in `syn/README.rst`, "Layout" | `make pnr` |
+| 400 MHz at the slow corner on ASAP7, laid out as one block | not met after four attempts (known issues). Commit 337031b: 528,538 cells and 77 macros, every net routed with no router DRC violation, hold met at WC and BC, setup met at BC and missed at WC by 69.7 ps on 4,363 endpoints (2 hours, 8.1 GB). Commit 401b167, with the failing paths mended in the RTL: 563,252 cells and 101 macros, setup and hold met at WC after global route (+4.2 ps), but the detailed router left 1,310 violations and unrouted nets (36 minutes, 9.3 GB). Commit ebf8fa5, with every macro moved clear of the M5 straps: 556,416 cells and 101 macros, setup met at WC after global route (+25.7 ps, hold +4.2 ps), but the detailed router left 1,300 violations, 1,289 of them at the pins of the register-file macros (1,100 at the data buffer's four), and extraction refused the layout for its shorts (1 hour 15 minutes, 9.5 GB). Commit dfa40ff, with M5 blocked just inside the pins of the 46 register-file macros of `fakeregfile_128x64`: 565,734 cells and 101 macros, every net routed with no router DRC violation and no wiring fault, setup met at WC (+86.0 ps) and BC, hold met at BC (+0.3 ps) and missed at WC by 0.7 ps on two input ports into the ingress's registers (1 hour 32 minutes, 8.9 GB). Figures in `syn/README.rst`, "Layout" | `make pnr` |
 | 400 MHz at the slow corner on ASAP7, laid out unit by unit | Met. All 13 units at 256 sets have every net routed, no router DRC violation and setup and hold met at WC and BC, with a 30% budget at every unit port: `sch_min`, `sch_ingress` and `sch_dbuf` laid out on commit dfa40ff, `sch_mem` on 850bcb4, `sch_trk` on 84baee3 and the others on 647de6c, whose RTL for them is that of 850bcb4. The least setup slack is +21.9 ps at WC (tracker) and the least hold slack +3.7 ps (mirror receiver, BC). `sch_min` passes since M5 is blocked just inside the pins of its register-file macros. Before that the router left 6 violations there with the macros 24 nm from the M5 tracks, and 504 with them at 32 nm. Figures in `syn/README.rst`, "Unit by unit" | `make pnr-units` |
 | 90% of the RTL's lines and branches in each shipped build | default build 99.0% of lines (3,604 of 3,642) and 98.4% of branches (2,323 of 2,361), minimal build 95.2% (2,475 of 2,600) and 93.6% (1,626 of 1,738), 57 of 57 required cover points hit over 173 runs (exclusions in `dv/coverage_waivers.txt`) | `make coverage` |
 
-The `make synth` figures are synthesis estimates with buffering assumed. Laid out as one block by `make pnr`, the slice first missed setup at WC by 69.7 ps on paths that cross the die between units and ports. Those paths were mended in the RTL, and the second and third runs met setup after global route but did not finish detailed routing at the pins of the register-file macros (table and paths in `syn/README.rst`, "Layout").
+The `make synth` figures are synthesis estimates with buffering assumed. Laid out as one block by `make pnr`, the slice first missed setup at WC by 69.7 ps on paths that cross the die between units and ports. Those paths were mended in the RTL, and the second and third runs met setup after global route but did not finish detailed routing at the pins of the register-file macros. The fourth run routed clean and met setup at both corners, and missed hold at WC by 0.7 ps (table and paths in `syn/README.rst`, "Layout").
 
 ## Known issues
 
-- The whole slice does not meet 400 MHz as one layout (`make pnr`), after three attempts, so the slice is laid out unit by unit (`make pnr-units`), which the requirements allow for a block of this size. The first run (commit 337031b) routed every net with no router DRC violation and met hold at both corners, but missed setup at WC by 69.7 ps on 4,363 endpoints, on paths from the straps, the ingress request queue and `apb_paddr` that cross the die. The RTL was mended for each of them (straps sampled into flops, APB address registered in the setup phase, the retry list's pick taken off the request queue head, the memory master's write compare moved ahead of its pick). The second run (commit 401b167, with the pipelined mirror receiver) met setup and hold at WC after global route (+4.2 ps), but the detailed router left 1,310 spacing and short violations on M4 and nearby layers and unrouted nets. The third run (commit ebf8fa5) moved every macro clear of the M5 straps and met setup at WC after global route (+25.7 ps), but the router again stopped at 1,300 violations, and extraction refused the layout for its 325 shorts, so no run gives figures after extraction. 1,289 of those violations lie at the pins of `fakeregfile_128x64` register files: 1,100 at the data buffer's four macros, which sat where an M5 track crosses every pin, 138 at the mirror receiver's and 51 at the ingress's. The data buffer alone with its macros moved to 24 nm from the tracks routes clean (`make pnr-units PNR_UNITS=sch_dbuf`), but the whole slice was not laid out again with that setting, and the violations at the receiver's and ingress's macros are not explained. Figures and paths are in `syn/README.rst` ("Layout").
+- The whole slice does not meet 400 MHz as one layout (`make pnr`), after four attempts, so the slice is laid out unit by unit (`make pnr-units`), which the requirements allow for a block of this size. The first run (commit 337031b) routed every net with no router DRC violation and met hold at both corners, but missed setup at WC by 69.7 ps on 4,363 endpoints, on paths from the straps, the ingress request queue and `apb_paddr` that cross the die. The RTL was mended for each of them (straps sampled into flops, APB address registered in the setup phase, the retry list's pick taken off the request queue head, the memory master's write compare moved ahead of its pick). The second run (commit 401b167, with the pipelined mirror receiver) and the third (commit ebf8fa5, every macro moved clear of the M5 straps) met setup at WC after global route, but the detailed router stopped at about 1,300 violations, 1,289 of them in the third run at the pins of `fakeregfile_128x64` register files, and extraction refused the layout. Those macros' M4 supply stripes begin 24 nm inside their pins, and the router put vias from M5 onto the pins that came too near the stripes. The fourth run (commit dfa40ff) blocks M5 just inside the pins of those macros and has the data buffer's macros 24 nm from the M5 tracks. It routed every net with no router DRC violation and no wiring fault and met setup at both corners (+86.0 ps at WC) and hold at BC, but missed hold at WC by 0.7 ps on two endpoints, `req_in_flit[71]` to `u_ingress.req_q_flit[71]` and `rsp_in_flit[7]` to `u_ingress.rsp_q_flit[7]` (-0.5 ps). Those registers see the clock 40 ps after the register that the port delays count from, and the hold repair left them too little margin for extraction. A hold margin in the repair was not tried. Figures and paths are in `syn/README.rst` ("Layout").
 - `top/mirror_soak_memory_starved` fails its request bound of 20,000 cycles, after two attempts to meet it. With every mirror-region write held 64 cycles at AW, each slice completes about one request per 50 cycles while up to 256 can be open at it, so the median request takes about 11,500 cycles. Run on commit 84baee3 with the bound lifted (`+request_bound`, seed 514, 88,697 cycles) and a per-request latency print in a local copy of the agent model, which the repository does not hold, 5 of 3,514 requests took longer than 20,000 cycles, the worst 26,543, the 99th percentile 17,869 and the median 11,533. These are the figures of the RTL before the data buffer's AR hold as well. The print gives each request's times at the slice's ports. About a third of the five late requests' time passed before a Retry, which three of them got 11,700 to 13,100 cycles after they reached the slice with no message in between, so they had been held in the retry list and then refused in the pipeline. The other two got no Retry, and the first memory read of their line came 8,900 and 16,500 cycles after they arrived. While it was open, each late request saw two other requests for its line answered before its own, and its own answer left 4,200 to 5,000 cycles after the one before it. A refused resend waits in its park entry under a resource claim, so no request is answered Retry twice outside a failover drain (`top/mirror_retry_once`).
 - `top/failover_refused` hangs after the handover (seed 607), which keeps this RTL from release 1.0. After slice 0 hands over, the promoted slice 1 sends an AMO's HomeWrite record, then Stop, then the HomeData to slice 0, whose mirror role lasts until that Stop retires. Slice 0 takes the record and Stop but its DAT input takes no flit after cycle 8,004, so the HomeData never arrives, nothing is acknowledged and slice 1 logs `TRK_TIMEOUT` at cycle 27,538. The head of slice 0's DAT input from cycle 8,000 on is a DgdWB copy from agent 31 of a line of slice 1's range, which slice 0's mirror role refuses (its data pool takes no copy), and slice 0's memory master issues nothing after cycle 7,640, so the pool does not drain. "Scilla-HN architecture" says that the data pool never blocks DAT in for good, and this run breaks that. A likely mechanism, not confirmed, is that held copies age only as records retire, while the record stream waits at the HomeWrite whose HomeData is queued behind them. The test passes on commit 647de6c, before the data buffer's AR hold and the tracker's owed HomeWrite, and with the AR hold tied off in a local copy, whose traffic takes another course.
 - `top/failover_random_mirror_stall` fails its request bound of 20,000 cycles from load, not from a hang. Home memory traffic now waits for at most one starved mirror write at a time, because the two classes take turns at the memory ("Scilla-HN interface", "Memory interface"), and slice 1 now hands over 3,977 to 6,612 cycles after its failover starts (seed 759664 took 19,214 cycles before). Seeds 759663 to 759666 still leave one request each open past the bound, at about cycle 20,120, and all four pass with the bound lifted, the longest run ending at 28,854 cycles (seed 759665). What holds those requests was not traced.
