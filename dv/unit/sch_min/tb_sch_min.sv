@@ -3198,7 +3198,6 @@ module tb_sch_min;
   // the copies that no record ahead of it names must go, and the copy that the OwnerSnoop behind
   // the HomeWrite needs must stay.
   task automatic t_drain_orphans();
-    int start;
     cross_pct = 0;
     op_grant(line_b, 5);
     quiesce();
@@ -3207,15 +3206,7 @@ module tb_sch_min;
     op_home_write(line_a, 1'b0);
     op_downgrade(line_b);
     wait_taken();
-    for (int n = 0; n < MIN_DESC - 1; n++) begin
-      copy(n % AGENTS, (n % 2) ? DAT_DGD_WB : DAT_INV_WB, line_c + line_t'(n * 7), rand_line(),
-           n % 3 == 0, 1'b0);
-    end
-    start = cyc;
-    while (!(dat_valid && !dat_ready && pool_used() == MIN_DESC - 1) && !failed) begin
-      step();
-      if (cyc - start > 5000) fail($sformatf("DAT in never waited, %0d pool lines in use", pool_used()));
-    end
+    drain_fill(line_c, 7, MIN_DESC - 1);
 
     // Without Stop every copy may still be named by a record to come
     step(2000);
@@ -3233,9 +3224,9 @@ module tb_sch_min;
 
   // Fill the pool with drain copies of the given lines until DAT in waits, with the HomeData of
   // the HomeWrite ahead held at the home's source
-  task automatic drain_fill(line_t first, int stride);
+  task automatic drain_fill(line_t first, int stride, int count);
     int start;
-    for (int n = 0; n < MIN_DESC; n++) begin
+    for (int n = 0; n < count; n++) begin
       copy(n % AGENTS, (n % 2) ? DAT_DGD_WB : DAT_INV_WB, first + line_t'(n * stride), rand_line(),
            n % 3 == 0, 1'b0);
     end
@@ -3277,7 +3268,7 @@ module tb_sch_min;
     op_home_write(line_a, 1'b0);
     op_grant(line_b, 7);
     wait_taken();
-    drain_fill(line_b + line_t'(SF_SETS), SF_SETS);
+    drain_fill(line_b + line_t'(SF_SETS), SF_SETS, MIN_DESC);
 
     rec(REC_STOP, line_a);
     src_hold[HOME_SRC] = 1'b0;
@@ -3292,7 +3283,7 @@ module tb_sch_min;
     op_home_write(line_a, 1'b0);
     for (int n = 0; n < MIN_STREAM_QUEUE - 1; n++) rec(REC_INV, line_b + line_t'(n * SF_SETS));
     wait_taken();
-    drain_fill(line_c, SF_SETS);
+    drain_fill(line_c, SF_SETS, MIN_DESC);
 
     rec(REC_STOP, line_a);
     src_hold[HOME_SRC] = 1'b0;
