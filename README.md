@@ -92,11 +92,11 @@ Figures from the top-level tests at the harness fabric's nominal latency of 20 c
 | First data beat leaves within 3 cycles of the last memory beat | 3 cycles | `make test` (`top/mirror_latency`, `top/latency`) |
 | Mirror-on upgrade from the sole sharer at most 2 cycles slower | 9 cycles with mirroring on and 9 with it off, after the first MirrorAck that follows turn-on | `make test` (`top/mirror_upgrade_delta`) |
 | Poisoned read of a mirrored line corrected within 150 cycles, home copy rewritten | 116 cycles from the poisoned beat to beat 1 of the corrected grant, home copy rewritten | `make test` (`top/mirror_poison_time`) |
-| Each routed netlist proved equal to its RTL | Not met. The routed netlists of all 13 unit layouts of `make pnr-units` are proved equal to their RTL (default build, 256 sets), `sch_min` on commit ad51c91 and `sch_ingress` and `sch_dbuf` on commit dfa40ff, and the synthesized netlists of all 13 units are too: `sch_min` on commit ad51c91, `sch_mem` on 850bcb4 and the others on 84baee3, whose RTL for them is that of ad51c91. The whole slice has none, because its layout misses hold at WC (known issues), and no netlist of the whole slice is proved. Figures in `syn/README.rst`, "Equivalence" | `make equiv`, `make equiv EQ_NETLISTS=routed` |
+| Each routed netlist proved equal to its RTL | Not met. The routed netlists of all 13 unit layouts of `make pnr-units` are proved equal to their RTL (default build, 256 sets), `sch_min` on commit ad51c91, `sch_pipe` on commit a0ff132 and `sch_ingress` and `sch_dbuf` on commit dfa40ff, and the synthesized netlists of all 13 units are too: `sch_min` on commit ad51c91, `sch_pipe` on a0ff132, `sch_mem` on 850bcb4 and the others on 84baee3, whose RTL for them is that of ad51c91. The whole slice has none, because its layout misses hold at WC (known issues), and no netlist of the whole slice is proved. Figures in `syn/README.rst`, "Equivalence" | `make equiv`, `make equiv EQ_NETLISTS=routed` |
 | The synthesized netlist passes one top-level test and leaves reset from X with every control output known | `top/mirror_fill` passes on two netlist slices (default build, 64 sets, 570,176 cells and 88 macros a slice, commit ad51c91). From X, all control outputs are known from the second cycle of reset through the 421 cycles checked, with a STATUS read. `top/mirror_worked_timeline`, `top/dbuf_poison_recovery_burst` and `top/mirror_first_cycle` passed on the same netlist as well | `make gate-sim` |
 | 400 MHz at the slow corner on ASAP7 | met by the synthesis tool's layout estimate, both builds at 2,048 sets: default +65.3 ps (570,331 cells, 273 macros), minimal +14.2 ps (396,061 cells, 54 macros). The default build's worst path runs from the request pipeline's park list to the tracker pool's next free tracker, and the minimal build's from a tracker to the memory master's AR address. Run on commit ad51c91 | `make synth` |
 | 400 MHz at the slow corner on ASAP7, laid out as one block | not met after four attempts (known issues). Commit 337031b: 528,538 cells and 77 macros, every net routed with no router DRC violation, hold met at WC and BC, setup met at BC and missed at WC by 69.7 ps on 4,363 endpoints (2 hours, 8.1 GB). Commit 401b167, with the failing paths mended in the RTL: 563,252 cells and 101 macros, setup and hold met at WC after global route (+4.2 ps), but the detailed router left 1,310 violations and unrouted nets (36 minutes, 9.3 GB). Commit ebf8fa5, with every macro moved clear of the M5 straps: 556,416 cells and 101 macros, setup met at WC after global route (+25.7 ps, hold +4.2 ps), but the detailed router left 1,300 violations, 1,289 of them at the pins of the register-file macros (1,100 at the data buffer's four), and extraction refused the layout for its shorts (1 hour 15 minutes, 9.5 GB). Commit dfa40ff, with M5 blocked just inside the pins of the 46 register-file macros of `fakeregfile_128x64`: 565,734 cells and 101 macros, every net routed with no router DRC violation and no wiring fault, setup met at WC (+86.0 ps) and BC, hold met at BC (+0.3 ps) and missed at WC by 0.7 ps on two input ports into the ingress's registers (1 hour 32 minutes, 8.9 GB). Figures in `syn/README.rst`, "Layout" | `make pnr` |
-| 400 MHz at the slow corner on ASAP7, laid out unit by unit | Met. All 13 units at 256 sets have every net routed, no router DRC violation and setup and hold met at WC and BC, with a 30% budget at every unit port: `sch_min` laid out on commit ad51c91 (96,226 cells, +218.9 ps setup at WC and +4.2 ps hold at BC), `sch_ingress` and `sch_dbuf` on dfa40ff, `sch_mem` on 850bcb4, `sch_trk` on 84baee3 and the others on 647de6c, whose RTL for them is that of ad51c91. The least setup slack is +21.9 ps at WC (tracker) and the least hold slack +4.1 ps (request pipeline, BC). `sch_min` passes since M5 is blocked just inside the pins of its register-file macros. Before that the router left 6 violations there with the macros 24 nm from the M5 tracks, and 504 with them at 32 nm. Figures in `syn/README.rst`, "Unit by unit" | `make pnr-units` |
+| 400 MHz at the slow corner on ASAP7, laid out unit by unit | Met. All 13 units at 256 sets have every net routed, no router DRC violation and setup and hold met at WC and BC, with a 30% budget at every unit port: `sch_min` laid out on commit ad51c91 (96,226 cells, +218.9 ps setup at WC and +4.2 ps hold at BC), `sch_pipe` on a0ff132 (58,482 cells, +191.7 ps setup at WC and +4.2 ps hold at BC), `sch_ingress` and `sch_dbuf` on dfa40ff, `sch_mem` on 850bcb4, `sch_trk` on 84baee3 and the others on 647de6c, whose RTL for them is that of ad51c91. The least setup slack is +21.9 ps at WC (tracker) and the least hold slack +4.2 ps (request pipeline and mirror receiver, BC). `sch_min` passes since M5 is blocked just inside the pins of its register-file macros. Before that the router left 6 violations there with the macros 24 nm from the M5 tracks, and 504 with them at 32 nm. Figures in `syn/README.rst`, "Unit by unit" | `make pnr-units` |
 | 90% of the RTL's lines and branches in each shipped build | default build 99.0% of lines (3,604 of 3,642) and 98.4% of branches (2,323 of 2,361), minimal build 95.2% (2,475 of 2,600) and 93.6% (1,626 of 1,738), 57 of 57 required cover points hit over 173 runs (exclusions in `dv/coverage_waivers.txt`) | `make coverage` |
 
 The `make synth` figures are synthesis estimates with buffering assumed. Laid out as one block by `make pnr`, the slice first missed setup at WC by 69.7 ps on paths that cross the die between units and ports. Those paths were mended in the RTL, and the second and third runs met setup after global route but did not finish detailed routing at the pins of the register-file macros. The fourth run routed clean and met setup at both corners, and missed hold at WC by 0.7 ps (table and paths in `syn/README.rst`, "Layout").
