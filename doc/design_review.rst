@@ -365,7 +365,7 @@ pipelined ordering engine in the receiver, each memory class issuing its oldest
 request whose line is free, a rule for failover at both slices, and SECDED over
 the owned bits. One reviewer read the requirements and the changed plan and
 reported rows 25 to 28. The status column was filled in the same way as above,
-on the release RTL.
+on the RTL as it landed with those changes.
 
 .. list-table::
    :header-rows: 1
