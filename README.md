@@ -76,13 +76,13 @@ A top-level test has 300 s of wall clock on the team simulator and 900 s in the 
 
 ### CI time
 
-`.ci/run` took 17.4 minutes (1,043 s) from a clean clone with an empty HOME on an 8-core machine with nothing else running, against 72 minutes before each top-level test ran once. Its own timestamps give lint and elab 28 s, `make mutants` 91 s, `make test` 14.6 minutes (600 passed, 0 failed, and the 12 `sch_sf` unit tests that Verilator does not run listed as skipped), `make coverage` 6 s on the data that `make test` left, and `make formal` 42 s.
+`.ci/run` took 16.1 minutes (966 s) from a clean clone of commit 28fe27e with an empty HOME on an 8-core machine with little else running, against 72 minutes before each top-level test ran once. Its own timestamps give lint and elab 29 s, `make mutants` 90 s, `make test` 13.4 minutes (613 passed, 0 failed, the 12 `sch_sf` unit tests that Verilator does not run listed as skipped, and the ten listed known issues failing as listed), `make coverage` 6 s on the data that `make test` left, and `make formal` 37 s. An earlier run of the same tree on a machine that other layout and simulation jobs kept busy failed `top/throughput_store` and `top/throughput_store_mirror` on the team simulator's wall clock of 300 s. Run alone on a quiet machine, each took 75 s.
 
 A unit testbench lives in `dv/unit/<unit>/` as `tb_<unit>.sv`, `files.f` and `tests.txt`, and the runner finds it by itself. A failing test that may land is listed in `dv/known_issues.txt` with its reason. Mutants are drawn once with `python3 scripts/mutants.py draw`, and a unit's rows are enabled when its own tests pass.
 
 ## Results
 
-Figures from the top-level tests at the harness fabric's nominal latency of 20 cycles and memory at 40 cycles, from one run of `.ci/run` on commit cf32b23, whose RTL is that of 850bcb4 (`make test`: 600 passed, 0 failed, 12 skipped, and the four listed known issues failing as listed). The settled throughput figures were measured on commit 84baee3, whose RTL lacks only the memory master's home turns, by running those tests alone with a longer warm-up on the command line. With the test list's warm-up, 84baee3 gave the same figures as cf32b23 in every row of `make test`. The coverage row is from `make coverage` in the same run of `.ci/run`.
+Figures from the top-level tests at the harness fabric's nominal latency of 20 cycles and memory at 40 cycles, from one run of `.ci/run` on commit 28fe27e (`make test`: 613 passed, 0 failed, 12 skipped, and the ten listed known issues failing as listed). The settled throughput figures were measured on commit 84baee3, whose RTL lacks the memory master's home turns, the sweep behind Stop and the pipe's change to the claim for record room, by running those tests alone with a longer warm-up on the command line. With the test list's warm-up, 84baee3 gave the same figures as 28fe27e in every row of `make test`. The coverage row is from `make coverage` in the same run of `.ci/run`.
 
 | Target (from the requirements) | Result | Measured by |
 |---|---|---|
@@ -97,7 +97,7 @@ Figures from the top-level tests at the harness fabric's nominal latency of 20 c
 | 400 MHz at the slow corner on ASAP7 | met by the synthesis tool's layout estimate, both builds at 2,048 sets: default +65.3 ps (570,331 cells, 273 macros), minimal +14.2 ps (396,061 cells, 54 macros). The default build's worst path runs from the request pipeline's park list to the tracker pool's next free tracker, and the minimal build's from a tracker to the memory master's AR address. Run on commit ad51c91 | `make synth` |
 | 400 MHz at the slow corner on ASAP7, laid out as one block | not met after four attempts (known issues). Commit 337031b: 528,538 cells and 77 macros, every net routed with no router DRC violation, hold met at WC and BC, setup met at BC and missed at WC by 69.7 ps on 4,363 endpoints (2 hours, 8.1 GB). Commit 401b167, with the failing paths mended in the RTL: 563,252 cells and 101 macros, setup and hold met at WC after global route (+4.2 ps), but the detailed router left 1,310 violations and unrouted nets (36 minutes, 9.3 GB). Commit ebf8fa5, with every macro moved clear of the M5 straps: 556,416 cells and 101 macros, setup met at WC after global route (+25.7 ps, hold +4.2 ps), but the detailed router left 1,300 violations, 1,289 of them at the pins of the register-file macros (1,100 at the data buffer's four), and extraction refused the layout for its shorts (1 hour 15 minutes, 9.5 GB). Commit dfa40ff, with M5 blocked just inside the pins of the 46 register-file macros of `fakeregfile_128x64`: 565,734 cells and 101 macros, every net routed with no router DRC violation and no wiring fault, setup met at WC (+86.0 ps) and BC, hold met at BC (+0.3 ps) and missed at WC by 0.7 ps on two input ports into the ingress's registers (1 hour 32 minutes, 8.9 GB). Figures in `syn/README.rst`, "Layout" | `make pnr` |
 | 400 MHz at the slow corner on ASAP7, laid out unit by unit | Met. All 13 units at 256 sets have every net routed, no router DRC violation and setup and hold met at WC and BC, with a 30% budget at every unit port: `sch_min` laid out on commit ad51c91 (96,226 cells, +218.9 ps setup at WC and +4.2 ps hold at BC), `sch_pipe` on a0ff132 (58,482 cells, +191.7 ps setup at WC and +4.2 ps hold at BC), `sch_ingress` and `sch_dbuf` on dfa40ff, `sch_mem` on 850bcb4, `sch_trk` on 84baee3 and the others on 647de6c, whose RTL for them is that of ad51c91. The least setup slack is +21.9 ps at WC (tracker) and the least hold slack +4.2 ps (request pipeline and mirror receiver, BC). `sch_min` passes since M5 is blocked just inside the pins of its register-file macros. Before that the router left 6 violations there with the macros 24 nm from the M5 tracks, and 504 with them at 32 nm. Figures in `syn/README.rst`, "Unit by unit" | `make pnr-units` |
-| 90% of the RTL's lines and branches in each shipped build | default build 99.0% of lines (3,604 of 3,642) and 98.4% of branches (2,323 of 2,361), minimal build 95.2% (2,475 of 2,600) and 93.6% (1,626 of 1,738), 57 of 57 required cover points hit over 173 runs (exclusions in `dv/coverage_waivers.txt`) | `make coverage` |
+| 90% of the RTL's lines and branches in each shipped build | default build 99.0% of lines (3,631 of 3,669) and 98.4% of branches (2,332 of 2,370), minimal build 95.2% (2,475 of 2,600) and 93.6% (1,626 of 1,738), 58 of 58 required cover points hit over 184 runs (exclusions in `dv/coverage_waivers.txt`) | `make coverage` |
 
 The `make synth` figures are synthesis estimates with buffering assumed. Laid out as one block by `make pnr`, the slice first missed setup at WC by 69.7 ps on paths that cross the die between units and ports. Those paths were mended in the RTL, and the second and third runs met setup after global route but did not finish detailed routing at the pins of the register-file macros. The fourth run routed clean and met setup at both corners, and missed hold at WC by 0.7 ps (table and paths in `syn/README.rst`, "Layout").
 
