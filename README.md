@@ -76,13 +76,13 @@ A top-level test has 300 s of wall clock on the team simulator and 900 s in the 
 
 ### CI time
 
-`.ci/run` took 16.1 minutes (966 s) from a clean clone of commit 28fe27e with an empty HOME on an 8-core machine with little else running, against 72 minutes before each top-level test ran once. Its own timestamps give lint and elab 29 s, `make mutants` 90 s, `make test` 13.4 minutes (613 passed, 0 failed, the 12 `sch_sf` unit tests that Verilator does not run listed as skipped, and the eight listed failing tests failing as listed, two of them on both simulators), `make coverage` 6 s on the data that `make test` left, and `make formal` 37 s. An earlier run of the same tree on a machine that other layout and simulation jobs kept busy failed `top/throughput_store` and `top/throughput_store_mirror` on the team simulator's wall clock of 300 s. Run alone on a quiet machine, each took 75 s.
+`.ci/run` took 16.1 minutes (966 s) from a clean clone of commit 28fe27e with an empty HOME on an 8-core machine with little else running, against 72 minutes before each top-level test ran once. Its own timestamps give lint and elab 29 s, `make mutants` 90 s, `make test` 13.4 minutes (613 passed, 0 failed, the 12 `sch_sf` unit tests that Verilator does not run listed as skipped, and the eight tests listed as known issues failing as listed, two of them on both simulators), `make coverage` 6 s on the data that `make test` left, and `make formal` 37 s. An earlier run of the same tree on a machine that other layout and simulation jobs kept busy failed `top/throughput_store` and `top/throughput_store_mirror` on the team simulator's wall clock of 300 s. Run alone on a quiet machine, each took 75 s.
 
 A unit testbench lives in `dv/unit/<unit>/` as `tb_<unit>.sv`, `files.f` and `tests.txt`, and the runner finds it by itself. A failing test that may land is listed in `dv/known_issues.txt` with its reason. Mutants are drawn once with `python3 scripts/mutants.py draw`, and a unit's rows are enabled when its own tests pass.
 
 ## Results
 
-Figures from the top-level tests at the harness fabric's nominal latency of 20 cycles and memory at 40 cycles, from one run of `.ci/run` on commit 28fe27e (`make test`: 613 passed, 0 failed, 12 skipped, and the eight listed failing tests failing as listed, two of them on both simulators). The settled throughput figures were measured on commit 84baee3, whose RTL lacks the memory master's home turns, the sweep behind Stop and the pipe's change to the claim for record room, by running those tests alone with a longer warm-up on the command line. With the test list's warm-up, 84baee3 gave the same figures as 28fe27e in every row of `make test`. The coverage row is from `make coverage` in the same run of `.ci/run`.
+Figures from the top-level tests at the harness fabric's nominal latency of 20 cycles and memory at 40 cycles, from one run of `.ci/run` on commit 28fe27e (`make test`: 613 passed, 0 failed, 12 skipped, and the eight tests listed as known issues failing as listed, two of them on both simulators). The settled throughput figures were measured on commit 84baee3, whose RTL lacks the memory master's home turns, the sweep behind Stop and the pipe's change to the claim for record room, by running those tests alone with a longer warm-up on the command line. With the test list's warm-up, 84baee3 gave the same figures as 28fe27e in every row of `make test`. The coverage row is from `make coverage` in the same run of `.ci/run`.
 
 | Target (from the requirements) | Result | Measured by |
 |---|---|---|
