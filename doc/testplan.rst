@@ -815,8 +815,9 @@ stream must start at ``SNP_SEQ`` 0.
        is raised and both status bits are clear afterwards, and no grant or
        snoop carries a mirrored bit once mirroring is off. Agent 31 holds four
        lines Modified from mirrored grants across the drain and evicts them
-       afterwards. Their VictimWB copies must reach the mirror and must not be
-       written to its memory.
+       afterwards, skipping any that an SF eviction has taken since. Their
+       VictimWB copies must reach the mirror and must not be written to its
+       memory.
      - ``irq.bit7``, ``mirror.stop_sent``
    * - ``mirror_abort_answers_held``
      - The fabric holds the partner's RSP to slice 0 (MirrorAck and FillFail)

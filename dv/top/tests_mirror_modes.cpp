@@ -350,10 +350,20 @@ void test_mirror_off_mid_traffic(Env& env) {
       copies_sent++;
     if (before_in) before_in(s, channel, flit);
   };
-  for (u64 line : held) issue(env, holder, OP_EVICT, line);
+  // An SF eviction may have taken a held line since, which leaves nothing to drop
+  int dropped = 0;
+  for (u64 line : held) {
+    if (env.agents[(size_t)holder]->state(line) == ST_I) {
+      printf("agent %d no longer holds 0x%llx after Stop\n", holder, (unsigned long long)line);
+      continue;
+    }
+    issue(env, holder, OP_EVICT, line);
+    dropped++;
+  }
+  expect(dropped > 0, "agent " + std::to_string(holder) + " had lost every held line to SF evictions");
   wait_random(env);
   env.run(500);
-  expect(copies_sent >= (int)held.size(), "agent " + std::to_string(holder) + " sent no writeback copies after Stop");
+  expect(copies_sent >= dropped, "agent " + std::to_string(holder) + " sent no writeback copies after Stop");
   if (!env.drain()) return;
   env.mem[1]->on_write = nullptr;
   env.on_slice_in = before_in;
