@@ -544,9 +544,9 @@ module sch_min_pool (
   wire [MIN_DESC-1:0] mem_free_vec = mem_min_free[MIN_DESC-1:0];
   wire [MIN_DESC-1:0] done_victim_vec = dat_victim ? dat_done_vec : {MIN_DESC{1'b0}};
 
-  // Sweep for orphans. An Inv or Grant can take the copy of another line in its set and way (rule 3), so it keeps
-  // every copy of its set. Other records keep the copies of their own line. HomeData and victims
-  // still to be checked are never candidates.
+  // Sweep for orphans. An Inv or Grant can take the copy of another line in its set and way
+  // (rule 3), so it keeps every copy of its set. Other records keep the copies of their own
+  // line. HomeData and victims still to be checked are never candidates.
   reg  [MIN_DESC-1:0] sweep_keep;
   reg  [MIN_DESC-1:0] sweep_cand_q;
   reg  [MIN_DESC-1:0] copy_vec;
