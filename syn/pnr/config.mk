@@ -26,6 +26,14 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60
 
+# Hold repair of the whole slice aims 10 ps past zero. Its ingress input registers see the clock about 40 ps
+# after the reference register, and with no margin the repair on global-route parasitics left two port paths
+# that extraction then put 0.7 ps short.
+HOLD_MARGIN = sch_top:10
+ifneq ($(filter $(PNR_UNIT):%,$(HOLD_MARGIN)),)
+export HOLD_SLACK_MARGIN = $(patsubst $(PNR_UNIT):%,%,$(filter $(PNR_UNIT):%,$(HOLD_MARGIN)))
+endif
+
 # The RAM macros have all their pins along one long edge on M4, between the macro's own supply stripes.
 # With a halo of 2 or 5 um the router left hundreds of violations at those pins in the data buffer, with
 # 10 um (the platform's own value) none.
