@@ -1220,13 +1220,13 @@ tracker whose Fill had left (``mout_fill_sent_valid`` seen, or seen in the
 cycle of ``mout_abort``) keeps waiting after the abort. Its CompAck ends the
 transaction as usual. A FillFail, or the end of the fill wait in ``sch_mout``,
 makes it read home memory and send a DataAck that closes nothing, and the
-CompAck for that DataAck ends it. A second abort while it waits leaves it
-waiting and restarts the shared wait. A Fill still queued at the abort never
-reached the partner, so its tracker reads home memory at once. For example,
-with ``MIRROR_TIMEOUT`` at 4,096, a Fill that left ten cycles before the abort
-and that the partner never serves gets its DataAck a little over 4,096 cycles
-after the abort (the memory read comes on top). The line stays Busy all that
-time, and other requests for it park behind the tracker.
+CompAck for that DataAck ends it. An abort after mirroring has turned on again
+leaves it waiting and restarts the shared wait. A Fill still queued at the
+abort never reached the partner, so its tracker reads home memory at once. For
+example, with ``MIRROR_TIMEOUT`` at 4,096, a Fill that left ten cycles before
+the abort and that the partner never serves gets its DataAck a little over
+4,096 cycles after the abort (the memory read comes on top). The line stays
+Busy all that time, and other requests for it park behind the tracker.
 
 Ingress sends a FillFail from the partner to the trackers and logs nothing for
 it, unless its id is not a tracker's. The trackers decide alone whether one was

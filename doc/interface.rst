@@ -67,7 +67,8 @@ The two shipped builds are all three options on and all three off.
    * - ``clk``
      - in
      - 1
-     - Core clock, 400 MHz nominal
+     - Core clock, 400 MHz nominal. Every port but ``rst_n`` is synchronous
+       to it.
    * - ``rst_n``
      - in
      - 1
@@ -173,7 +174,8 @@ The two shipped builds are all three options on and all three off.
    * - ``irq``
      - out
      - 1
-     - Level interrupt, the OR of ``IRQ_STATUS & IRQ_ENABLE``
+     - Level interrupt, the OR of ``IRQ_STATUS & IRQ_ENABLE``, registered, so
+       it follows the two registers one cycle later
 
 Fabric channels and credits
 ===========================
@@ -195,7 +197,8 @@ violation with undefined results.
 
 Outbound, the slice starts every channel with zero credits and sends only with a
 credit in hand. The slice counts up to 63 credits per channel, so the fabric must
-never return more than 63.
+never return more than 63. A credit pulse that comes before the slice has left
+reset is lost (see `Reset`_).
 
 The slice relies on the fabric to keep order only between flits of one source,
 one destination and one channel. Flits on different channels, or from different
@@ -784,7 +787,8 @@ failure is logged with the code given and counted.
        its partner), and this slice has not handed its range over
      - ERR_RESP ``WRONG_HOME``
      - ``REQ_WRONG_SLICE``
-   * - The agent has fewer than 8 requests open at this slice
+   * - The agent has fewer than 8 requests open at this slice. CleanEvict is
+       neither counted nor checked.
      - ERR_RESP ``TOO_MANY``
      - ``REQ_TOO_MANY``
 
@@ -1372,8 +1376,12 @@ every SF set (and, with ``MIRROR_EN``, every shadow directory set) invalid. The
 walk takes at most ``SF_SETS`` cycles. While ``rst_n`` is asserted and until its
 deassertion has passed the synchronizer, no valid is asserted on any output
 channel or AXI channel, no credit is returned, ``m_axi_rready`` and
-``m_axi_bready`` are low, and ``irq`` is low. After reset, RSP and DAT credits
-are returned at once. REQ and SNP credits are returned when the walk ends,
+``m_axi_bready`` are low, and ``irq`` is low. The slice leaves reset at the
+second rising edge of ``clk`` after ``rst_n`` rises and counts outbound credit
+pulses from the cycle after that edge. The fabric returns no outbound credit
+before then. After reset, RSP and DAT credits are returned at once. The slice's
+first RSP credit pulse, in the second cycle after that edge, shows that it is
+out of reset. REQ and SNP credits are returned when the walk ends,
 because the SF and the shadow directory behind them are being cleared. No port
 accepts a transfer while the logic behind it is in reset or in the clear walk,
 because no credit is outstanding for it. APB accesses work from the first cycle after
@@ -1453,7 +1461,7 @@ access cycle. ``PRDATA`` is zero outside the access phase of a read.
      - 0x020
      - RW
      - 65536
-     - Cycles without a MirrorAck, with records unretired, before
+     - Cycles without a MirrorAck, with records sent and unretired, before
        ``IRQ.MIRROR_TIMEOUT``, bits 19:0
    * - ``ERR_THRESHOLD``
      - 0x024
@@ -1647,8 +1655,8 @@ them are ignored.
      - A memory read returned poison, SLVERR or DECERR
    * - ``MIRROR_TIMEOUT``
      - 5
-     - No MirrorAck for ``MIRROR_TIMEOUT`` cycles while records were
-       unretired
+     - No MirrorAck for ``MIRROR_TIMEOUT`` cycles while records were sent
+       and unretired
    * - ``FAILOVER_DONE``
      - 6
      - The failover drain ended and the Handover record was retired
@@ -1702,11 +1710,11 @@ The first event after ``FIRST_CLEAR`` (or reset) is also kept in the
      - Error code, zero when the entry is empty
    * - ``NODE``
      - 13:8
-     - Node involved (requester, sender of the message or partner)
+     - Node involved, as the error code table below gives for each code
    * - ``ID``
      - 23:16
-     - Tracker or eviction id, the offending opcode for a message error, or
-       the reason of a ``FAILOVER_REFUSED`` (table below)
+     - Tracker, opcode, way, ``XID`` or reason, as the error code table below
+       gives for each code
 
 .. list-table:: ``ECC_INJECT`` fields
    :header-rows: 1
@@ -1720,7 +1728,8 @@ The first event after ``FIRST_CLEAR`` (or reset) is also kept in the
      - Flip bits in the next SF entry written. Clears itself when applied.
    * - ``DOUBLE``
      - 1
-     - Flip bit B as well as bit A
+     - Flip bit B as well as bit A. With ``BIT_B`` equal to ``BIT_A`` the two
+       flips cancel and nothing is flipped.
    * - ``BIT_A``
      - 8:2
      - Index of the first bit to flip in the entry's code word
@@ -1732,69 +1741,98 @@ The code word of an entry is {tag, state, class, sharers} with the SECDED check
 bits above them. Its width depends on ``SF_SETS`` (79 bits at 2048 sets, with a
 35-bit tag). An index at or above the width flips nothing.
 
+Each SF lookup that corrects an entry logs ``SF_CORRECTED`` and writes the
+entry back corrected. A lookup logs one event for its row, so a row that also
+holds an uncorrectable entry logs only ``SF_UNCORRECTABLE``.
+
 .. list-table:: Error codes
    :header-rows: 1
-   :widths: 26 8 66
+   :widths: 22 7 32 39
 
    * - Code
      - Value
      - Event
+     - ``NODE``, ``ID`` and address
    * - ``REQ_MALFORMED``
      - 1
      - Request failed a field check
+     - ``NODE`` the ``REQ_SRC``, ``ID`` the opcode, address the ``REQ_ADDR`` as
+       received
    * - ``REQ_WRONG_SLICE``
      - 2
      - Request address not homed here
+     - As for ``REQ_MALFORMED``
    * - ``REQ_TOO_MANY``
      - 3
      - Ninth open request from one agent
+     - ``NODE`` the ``REQ_SRC``, address the ``REQ_ADDR`` as received
    * - ``RSP_UNEXPECTED``
      - 4
      - RSP flit not expected
+     - ``NODE`` the sender, ``ID`` the opcode, address the flit's address. An
+       InvAck, DgdAck, CompAck or FillFail whose ``XID`` names no tracker or
+       eviction entry waiting for it carries that ``XID`` in ``ID``.
    * - ``DAT_UNEXPECTED``
      - 5
      - DAT flit not expected
+     - ``NODE`` the sender, address the flit's address
    * - ``SNP_UNEXPECTED``
      - 6
      - SNP flit not expected
+     - ``NODE`` the sender, ``ID`` the opcode, address the flit's address
    * - ``SF_CORRECTED``
      - 7
      - Single-bit SF or shadow directory error corrected
+     - Set and tag of the reported entry in the address, ``NODE`` 0, ``ID`` the
+       way, with bit 4 set when more than one way of the row had an error
    * - ``SF_UNCORRECTABLE``
      - 8
      - Double-bit SF error, way taken out of use and set tainted, or
        double-bit shadow directory error, set lost (see `Shadow directory
        errors`_)
+     - As for ``SF_CORRECTED``. The tag of an uncorrectable SF entry is its
+       stored tag bits, uncorrected, and that of a shadow entry reads zero.
    * - ``TRK_TIMEOUT``
      - 9
      - Tracker passed the progress bound
+     - ``NODE`` the requester, ``ID`` the tracker, address the line
    * - ``RSV_TIMEOUT``
      - 10
      - Reserved tracker not claimed in time
+     - ``NODE`` the agent, ``ID`` the reserved tracker, address zero
    * - ``MEM_POISON``
      - 11
      - Memory read beat with ``ruser`` set
+     - ``NODE`` 0, address the line without bit 52, ``ID`` undefined
    * - ``MEM_SLVERR``
      - 12
      - Memory read with SLVERR
+     - As for ``MEM_POISON``
    * - ``MEM_DECERR``
      - 13
      - Memory read with DECERR
+     - As for ``MEM_POISON``
    * - ``POISON_FORWARDED``
      - 14
      - Poisoned data sent to an agent or left in an AMO
+     - As for ``TRK_TIMEOUT``
    * - ``MIRROR_ABORT``
      - 15
      - Mirroring drain aborted
+     - ``NODE`` the partner, ``ID`` and address zero
    * - ``MIRROR_FILL_FAIL``
      - 16
      - FillFail sent by the mirror
+     - ``NODE`` the Fill's requester (the partner for a Fetch), ``ID`` the home
+       tracker, address the line
    * - ``MEM_WRITE_ERROR``
      - 17
      - Memory write response not OKAY
+     - As for ``MEM_POISON``
    * - ``FAILOVER_REFUSED``
      - 18
      - Failover start ignored, or failover drain ended as a refused start
+     - ``NODE`` the partner, ``ID`` the reason (table below), address zero
 
 .. list-table:: Error response codes (``RSP_ERR``)
    :header-rows: 1
@@ -1819,9 +1857,8 @@ bits above them. Its width depends on ``SF_SETS`` (79 bits at 2048 sets, with a
      - 4
      - AMO sent to a build without atomics
 
-A ``FAILOVER_REFUSED`` event names the partner in ``NODE`` and carries a zero
-address. Its ``ID`` tells a start that never ran from a drain that ended
-without a handover.
+The ``ID`` of a ``FAILOVER_REFUSED`` event tells a start that never ran from a
+drain that ended without a handover.
 
 .. list-table:: ``FAILOVER_REFUSED`` reasons
    :header-rows: 1
@@ -2178,7 +2215,7 @@ would. A record names the copies of its own line, and an Inv or Grant also
 names every copy of a line in its set. HomeData is never dropped this way, and
 neither is a VictimWB whose check against the shadow directory is still due.
 
-``IRQ.MIRROR_TIMEOUT`` is raised once when records have been unretired and no
+``IRQ.MIRROR_TIMEOUT`` is raised once when sent records are unretired and no
 MirrorAck has arrived for ``MIRROR_TIMEOUT`` cycles. It is raised again only
 after a MirrorAck, or after the window has been empty. If the partner does not
 answer, software may write ``CTRL.MIRROR_ABORT``. The write takes effect while
@@ -2216,7 +2253,9 @@ get exactly one answer. An open Fill is therefore ended by where its record is:
   the transaction.
 
 The line stays Busy until the transaction ends. The drain itself ends at the
-abort as above, and a second abort during the wait starts the wait again.
+abort as above. A ``MIRROR_ABORT`` write during the wait is ignored while
+mirroring is off, and an abort after mirroring has turned on again starts the
+wait again.
 Software must make sure that a partner it aborts sends no FillData so late
 that R's CompAck for it could reach the home after the wait has ended, for
 example by resetting the partner well within ``MIRROR_TIMEOUT`` cycles of the
@@ -2475,13 +2514,13 @@ results are kept in the README, each with the make target that measured it.
    * - Target
      - Measured
    * - AR within 6 cycles
-     - Unloaded read miss. From the cycle in which ``req_in_valid`` carries the
-       request to the cycle in which ``m_axi_arvalid`` is first asserted for
-       it, at most 6 cycles.
+     - Unloaded RdShared or RdIO miss. From the cycle in which ``req_in_valid``
+       carries the request to the cycle in which ``m_axi_arvalid`` is first
+       asserted for it, at most 6 cycles.
    * - First DAT beat within 3 cycles
-     - From the cycle of the handshake of the last R beat of the line to the
-       cycle in which ``dat_out_valid`` first carries beat 0 of its grant, at
-       most 3 cycles.
+     - Unloaded RdShared or RdIO miss. From the cycle of the handshake of the
+       last R beat of the line to the cycle in which ``dat_out_valid`` first
+       carries beat 0 of its grant, at most 3 cycles.
    * - 0.45 lines per cycle
      - 32 agents issuing random-address reads that all miss the SF, memory
        latency 40 cycles, mirroring on. Lines granted on ``dat_out`` per cycle
