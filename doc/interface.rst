@@ -1765,7 +1765,8 @@ holds an uncorrectable entry logs only ``SF_UNCORRECTABLE``.
    * - ``REQ_TOO_MANY``
      - 3
      - Ninth open request from one agent
-     - ``NODE`` the ``REQ_SRC``, address the ``REQ_ADDR`` as received
+     - As for ``REQ_MALFORMED``, except that a request refused because its
+       agent's retry list is full carries its ``TXN`` in ``ID``
    * - ``RSP_UNEXPECTED``
      - 4
      - RSP flit not expected
@@ -1775,7 +1776,9 @@ holds an uncorrectable entry logs only ``SF_UNCORRECTABLE``.
    * - ``DAT_UNEXPECTED``
      - 5
      - DAT flit not expected
-     - ``NODE`` the sender, address the flit's address
+     - ``NODE`` the sender, ``ID`` the opcode, address the flit's address. A
+       VictimWB from an agent that the SF does not name as owner carries
+       ``ID`` zero.
    * - ``SNP_UNEXPECTED``
      - 6
      - SNP flit not expected
