@@ -488,9 +488,10 @@ Tests
        and the first APB access comes in the first cycle after release.
      - ``reset.apb_first_cycle``, ``reset.mid_traffic``
    * - ``first_cycle``
-     - The fabric returns its credits in the first cycle after reset release,
-       at start and after a reset of slice 1 in mid-traffic, together with an
-       APB access in that cycle.
+     - The fabric returns its outbound credits in the cycle after the slice's
+       first credit pulse, the earliest that "Scilla-HN interface" ("Reset")
+       allows, at start and after a reset of slice 1 in mid-traffic, with an
+       APB access in the first cycle after reset release.
      - ``reset.apb_first_cycle``
    * - ``latency``
      - Eight unloaded read misses. Request on ``req_in_valid`` to
@@ -750,8 +751,9 @@ of "Design review" that the test covers.
        all 64 home copies are rewritten.
      - 20
    * - ``mirror_first_cycle``
-     - The fabric returns credits in the first cycle after release and the
-       first APB access comes in that cycle. Random traffic with mirroring on
+     - The fabric returns outbound credits in the cycle after the slice's
+       first credit pulse and the first APB access comes in the first cycle
+       after release. Random traffic with mirroring on
        and fills for half of the agents, then mirroring is turned off, slice 1
        is reset (again with credits and APB in the first cycle), mirroring is
        turned on again and the traffic runs once more.

@@ -109,7 +109,8 @@ Fabric::SliceDrive Fabric::drive_slice(int slice, bool in_reset, u64 cycles_out_
 
     // Outbound credit return, at most one pulse per cycle
     if (channel == CH_REQ) continue;
-    if (out_initial_pending[slice] && cycles_out_of_reset >= (u64)out_credit_delay) {
+    // A slice counts outbound credits only once it is out of reset, which its first credit pulse shows
+    if (out_initial_pending[slice] && out_of_reset[slice] && cycles_out_of_reset >= (u64)out_credit_delay) {
       for (int c = 0; c < CHANNELS; ++c) out_to_return[slice][c] = c == CH_REQ ? 0 : out_depth;
       out_initial_pending[slice] = false;
     }
@@ -148,7 +149,10 @@ void Fabric::slice_sent(int slice, int channel, const Flit& flit) {
   send(node, target, channel, flit);
 }
 
-void Fabric::slice_credit(int slice, int channel) { in_credits[slice][channel]++; }
+void Fabric::slice_credit(int slice, int channel) {
+  in_credits[slice][channel]++;
+  out_of_reset[slice] = true;
+}
 
 void Fabric::deliver_agents(const AgentSink& sink) {
   for (int agent = 0; agent < AGENTS; ++agent) {
@@ -199,4 +203,5 @@ void Fabric::reset_slice(int slice) {
     out_release[slice][channel].clear();
   }
   out_initial_pending[slice] = true;
+  out_of_reset[slice] = false;
 }

@@ -71,5 +71,6 @@ class Fabric {
   int out_to_return[SLICES_IN_TB][CHANNELS] = {};
   std::multiset<u64> out_release[SLICES_IN_TB][CHANNELS];
   bool out_initial_pending[SLICES_IN_TB] = {true, true};
+  bool out_of_reset[SLICES_IN_TB] = {};
   u64 credit_wait_run[SLICES_IN_TB][CHANNELS] = {};
 };
