@@ -1977,9 +1977,10 @@ line and branch figures must each reach 90% for both builds.
 
 The target fails when a build is under either figure, when a test of the build
 ends without its own verdict or without its data file, when a test fails that
-is not listed in ``dv/known_issues.txt`` (a listed one still counts), or when a
-cover point named in a "Cover points required" column of this plan was not hit
-in any run of either build. The throughput tests run in ``min256`` and
+is not listed in ``dv/known_issues.txt`` or whose failure line lacks the text
+of its row there (a listed test that fails with that text still counts), or
+when a cover point named in a "Cover points required" column of this plan was
+not hit in any run of either build. The throughput tests run in ``min256`` and
 ``def256`` only and are not part of the figures. The unit tests are not counted
 either.
 

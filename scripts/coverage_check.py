@@ -9,6 +9,9 @@ import re
 import shlex
 import sys
 
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import run_tests  # noqa: E402
+
 RESULT = re.compile(r"^TEST (PASSED|FAILED) (\S+?)(?::\s*(.*))?\s*$")
 COUNT = re.compile(r"^  (\S+)\s+(\d+|NOT HIT)$")
 POINT = re.compile(r"``([^`]+)``")
@@ -32,21 +35,15 @@ def test_build(args):
     return "min64"
 
 
-def load_known(path):
-    known = set()
-    if os.path.isfile(path):
-        with open(path) as handle:
-            for line in handle:
-                if line.strip() and not line.startswith("#"):
-                    known.add(line.split("\t")[0].strip())
-    return known
-
-
 # Test runs
 
 def check_run(options):
     names = [name for name, args in read_tests(options.tests) if test_build(args) == options.build]
-    known = load_known(options.known)
+    try:
+        known = run_tests.load_known_issues(options.known)
+    except ValueError as exc:
+        print(f"coverage {options.build}: {exc}")
+        return 1
     verdicts = {}
     with open(os.path.join(options.out, "tests.log"), errors="replace") as handle:
         for line in handle:
@@ -62,12 +59,13 @@ def check_run(options):
         verdict, reason = verdicts[name]
         log_path = os.path.join(options.out, "logs", name + ".log")
         if verdict == "FAILED":
-            # A known failure still counts, as long as the test ran to its own verdict
-            listed = f"top/{name}" in known or f"top/{name}@verilator" in known
+            # A listed failure still counts, when the test ran to its own verdict with the listed text
+            row = run_tests.known_row(known, f"top/{name}", "verilator")
             with open(log_path, errors="replace") as log:
                 own_verdict = any(RESULT.match(line.strip()) for line in log)
-            if not listed or not own_verdict:
-                problems.append(f"{name}: failed: {reason}")
+            if not own_verdict or not run_tests.listed_failure(row, reason):
+                listed = f", not the listed '{row.failure}'" if row and row.failure else ""
+                problems.append(f"{name}: failed: {reason}{listed}")
                 continue
             print(f"{name}: fails as listed in {options.known}, its coverage is counted")
         data = os.path.join(options.out, "covdata", name + ".dat")

@@ -847,7 +847,7 @@ def command_run(args):
         listed = known.get(f"mutant/{row['id']}")
         if status not in ("KILLED", "EQUIVALENT") and not listed:
             bad += 1
-        note = f" (known issue: {listed})" if listed and status != "KILLED" else ""
+        note = f" (known issue: {listed.reason})" if listed and status != "KILLED" else ""
         print(f"{status:13s} {row['id']} {row['unit']} {row['file']}:{row['line']}: {detail}{note}")
         if status == "BUILD-ERROR":
             print(f"              {row['id']} does not build and should leave the table")

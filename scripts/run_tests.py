@@ -2,6 +2,7 @@
 """Unit and top-level test runner."""
 
 import argparse
+import collections
 import fnmatch
 import heapq
 import itertools
@@ -22,7 +23,12 @@ RESULT_RE = re.compile(r"^TEST (PASSED|FAILED) (\S+?)(?::\s*(.*))?\s*$")
 
 # Known issues
 
+KnownIssue = collections.namedtuple("KnownIssue", "failure reason")
+
+
 def load_known_issues(path):
+    """Rows by name. A test row gives the text that its failure line must contain, a mutant row only
+    its reason, because a surviving mutant is not a test failure."""
     known = {}
     if not os.path.isfile(path):
         return known
@@ -31,15 +37,25 @@ def load_known_issues(path):
             line = raw.rstrip("\n")
             if not line.strip() or line.lstrip().startswith("#"):
                 continue
-            key, sep, reason = line.partition("\t")
-            if not sep or not reason.strip():
-                raise ValueError(f"{path}:{number}: expected '<test>\\t<reason>'")
-            known[key.strip()] = reason.strip()
+            fields = [field.strip() for field in line.split("\t")]
+            if fields[0].startswith("mutant/"):
+                if len(fields) != 2 or not fields[1]:
+                    raise ValueError(f"{path}:{number}: expected 'mutant/<id>\\t<reason>'")
+                known[fields[0]] = KnownIssue(None, fields[1])
+                continue
+            if len(fields) != 3 or not all(fields):
+                raise ValueError(f"{path}:{number}: expected '<test>\\t<failure text>\\t<reason>'")
+            known[fields[0]] = KnownIssue(fields[1], fields[2])
     return known
 
 
-def known_reason(known, key, sim):
+def known_row(known, key, sim):
     return known.get(f"{key}@{sim}") or known.get(key)
+
+
+def listed_failure(row, reason):
+    """True when a failure is the one its row lists, by the row's text in the failure line."""
+    return bool(row and reason and row.failure and row.failure in reason)
 
 
 # Unit discovery
@@ -244,16 +260,19 @@ class Results:
             print(f"SKIP  {sim:9s} {key}: {why}", flush=True)
 
     def add(self, sim, key, reason, seconds, log_path):
-        known = known_reason(self.known, key, sim)
-        if reason is None and known:
+        row = known_row(self.known, key, sim)
+        if reason is None and row:
             status = "FIXED"
             text = f"{sim:9s} {key} now passing, remove from dv/known_issues.txt"
         elif reason is None:
             status = "PASS"
             text = f"{sim:9s} {key} ({seconds:.1f} s)"
-        elif known:
+        elif listed_failure(row, reason):
             status = "KNOWN"
-            text = f"{sim:9s} {key}: {reason} (known issue: {known})"
+            text = f"{sim:9s} {key}: {reason} (known issue: {row.reason})"
+        elif row:
+            status = "FAIL"
+            text = f"{sim:9s} {key}: {reason}, not the listed '{row.failure}' (see {log_path})"
         else:
             status = "FAIL"
             text = f"{sim:9s} {key}: {reason} (see {log_path})"

@@ -53,7 +53,7 @@ make -k lint elab mutants test coverage formal
 | `make elab` | The synthesis tool's elaboration check on each shipped build, which fails on a latch, a combinational loop, or an undriven or multiply driven net. |
 | `make test` | Every unit test in `dv/unit/*/tests.txt` on the team simulator and the subset in `dv/verilator_tests.txt` on Verilator, every top-level test of `dv/top/tests.txt` once, and the register header check. Builds and tests share one pool of `JOBS` workers, `nproc` by default. Prints `N passed, N failed`. |
 | `make mutants` | The enabled rows of the mutant table `dv/mutants/table.tsv`. A row that names `proof/<name>` is proved equal by induction instead of being run against a test. The proof file `dv/mutants/proofs/<name>` names the module the proof is made at (the mutated module or its parent) and the registers that may differ, each with its condition. It may also name inputs that are idle during reset and the cycle after it, which are then proved of the parent, once with the module and once with its mutant inside. |
-| `make coverage` | Line and branch coverage of the RTL in the default and minimal builds (`def64`, `min64`) over their top-level tests, counted by Verilator and checked by lcov. It takes the data that `make test` left, and runs the tests of a build itself only when its data are missing or older than the RTL, the testbench, the test list or the exclusions. Fails under 90% of lines or branches, on a test that failed (unless listed as a known issue) or ran without a verdict or data, or on a required cover point of the test plan that was never hit. Exclusions and their reasons are in `dv/coverage_waivers.txt`. |
+| `make coverage` | Line and branch coverage of the RTL in the default and minimal builds (`def64`, `min64`) over their top-level tests, counted by Verilator and checked by lcov. It takes the data that `make test` left, and runs the tests of a build itself only when its data are missing or older than the RTL, the testbench, the test list or the exclusions. Fails under 90% of lines or branches, on a failed test whose failure is not the one listed for it in `dv/known_issues.txt` (a listed failure's data are counted), on a test that ran without a verdict or data, or on a required cover point of the test plan that was never hit. Exclusions and their reasons are in `dv/coverage_waivers.txt`. |
 | `make formal` | The SymbiYosys proofs under `dv/formal`, three at a time, one line each with result, engine, depth and time. A fail, a time-out (240 s a proof) or an undecided proof fails the target. The proofs and what they leave out are listed in the test plan ("Formal proofs"). |
 | `make synth` | Synthesis of `sch_top` at 2,048 sets in both shipped builds at the slow corner, with each build's cells, macros, worst slack and worst path (`make synth-units` does each unit). See `syn/README.rst`. Outside CI. |
 | `make pnr` | Layout of the whole slice (`sch_top`, default build, 256 snoop-filter sets, all 64 trackers) as one block at the slow and fast corners, from one configuration and one constraints file at 400 MHz, on 4 cores (`PNR_CORES`). Fails on negative setup or hold slack, a router DRC violation, an unrouted net or a report it cannot read. See `syn/README.rst`. Outside CI. |
@@ -76,13 +76,13 @@ A top-level test has 300 s of wall clock on the team simulator and 900 s in the 
 
 ### CI time
 
-`.ci/run` took 16.1 minutes (966 s) from a clean clone of commit 28fe27e with an empty HOME on an 8-core machine with little else running, against 72 minutes before each top-level test ran once. Its own timestamps give lint and elab 29 s, `make mutants` 90 s, `make test` 13.4 minutes (613 passed, 0 failed, the 12 `sch_sf` unit tests that Verilator does not run listed as skipped, and the eight tests listed as known issues failing as listed, two of them on both simulators), `make coverage` 6 s on the data that `make test` left, and `make formal` 37 s. An earlier run of the same tree on a machine that other layout and simulation jobs kept busy failed `top/throughput_store` and `top/throughput_store_mirror` on the team simulator's wall clock of 300 s. Run alone on a quiet machine, each took 75 s.
+`.ci/run` took 16.1 minutes (966 s) from a clean clone of commit 28fe27e with an empty HOME on an 8-core machine with little else running, against 72 minutes before each top-level test ran once. Its own timestamps give lint and elab 29 s, `make mutants` 90 s, `make test` 13.4 minutes (613 passed, 0 failed, the 12 `sch_sf` unit tests that Verilator does not run listed as skipped, and the eight tests listed as known issues taken as known failures, two of them on both simulators), `make coverage` 6 s on the data that `make test` left, and `make formal` 37 s. An earlier run of the same tree on a machine that other layout and simulation jobs kept busy failed `top/throughput_store` and `top/throughput_store_mirror` on the team simulator's wall clock of 300 s. Run alone on a quiet machine, each took 75 s.
 
-A unit testbench lives in `dv/unit/<unit>/` as `tb_<unit>.sv`, `files.f` and `tests.txt`, and the runner finds it by itself. A failing test that may land is listed in `dv/known_issues.txt` with its reason. Mutants are drawn once with `python3 scripts/mutants.py draw`, and a unit's rows are enabled when its own tests pass.
+A unit testbench lives in `dv/unit/<unit>/` as `tb_<unit>.sv`, `files.f` and `tests.txt`, and the runner finds it by itself. A failing test that may land is listed in `dv/known_issues.txt` with the text that its failure line gives (for example `open past the bound of 20000 cycles`) and its reason. The runner takes a listed test as a known failure only when its failure line contains that text, and any other failure of it fails the run. A listed test that passes is reported as now passing and does not fail the run. Mutants are drawn once with `python3 scripts/mutants.py draw`, and a unit's rows are enabled when its own tests pass.
 
 ## Results
 
-Figures from the top-level tests at the harness fabric's nominal latency of 20 cycles and memory at 40 cycles, from one run of `.ci/run` on commit 28fe27e (`make test`: 613 passed, 0 failed, 12 skipped, and the eight tests listed as known issues failing as listed, two of them on both simulators). The settled throughput figures were measured on commit 84baee3, whose RTL lacks the memory master's home turns, the sweep behind Stop and the pipe's change to the claim for record room, by running those tests alone with a longer warm-up on the command line. With the test list's warm-up, 84baee3 gave the same figures as 28fe27e in every row of `make test`. The coverage row is from `make coverage` in the same run of `.ci/run`.
+Figures from the top-level tests at the harness fabric's nominal latency of 20 cycles and memory at 40 cycles, from one run of `.ci/run` on commit 28fe27e (`make test`: 613 passed, 0 failed, 12 skipped, and the eight tests listed as known issues taken as known failures, two of them on both simulators). The settled throughput figures were measured on commit 84baee3, whose RTL lacks the memory master's home turns, the sweep behind Stop and the pipe's change to the claim for record room, by running those tests alone with a longer warm-up on the command line. With the test list's warm-up, 84baee3 gave the same figures as 28fe27e in every row of `make test`. The coverage row is from `make coverage` in the same run of `.ci/run`.
 
 | Target (from the requirements) | Result | Measured by |
 |---|---|---|
