@@ -890,7 +890,9 @@ stream must start at ``SNP_SEQ`` 0.
        cycles, and small agent caches over 512 lines evict lines granted long
        ago at a high rate, so that the mirror's data pool fills with
        writebacks. Neither role may stall for good, and every mirror copy is
-       checked.
+       checked. The row misses the request bound of 20,000 cycles by load
+       and is listed in ``dv/known_issues.txt``.
+       ``mirror_soak_memory_starved_long`` runs it with the bound at 60,000.
      - none
    * - ``mirror_retry_once``
      - The traffic of ``mirror_soak_memory_starved`` with 60 operations per
@@ -1487,7 +1489,10 @@ about two minutes.
        30 % IO share, agent caches of 8 sets of 2 ways, fills on, every
        mirror-region AR and AW held for 64 cycles and ``STARVE_BOUND`` at 4.
        After the handover the promoted slice 0 turns its own mirroring off and
-       must send no record behind its Stop. Listed in ``dv/known_issues.txt``.
+       must send no record behind its Stop. The row misses the request bound
+       of 20,000 cycles by load and is listed in ``dv/known_issues.txt``.
+       ``failover_random_mirror_stall_long`` runs it with the bound at
+       60,000, so that its end-of-run checks run.
      - ``failover.done``
    * - ``failover_mirror_backlog``
      - Failover of slice 1 under the default random traffic, with every
@@ -1862,9 +1867,9 @@ a test.
        later, so it completes after 20,937 cycles, past the bound of 20,000.
        "Scilla-HN interface" ("Retry") sends a RetryGrant only while a park
        entry is spare and bounds that wait nowhere. No request is answered
-       Retry twice, and with the bound at 60,000 the run passes. It passes
-       with reads at a fixed 80 cycles or with no IO share. Listed in
-       ``dv/known_issues.txt``.
+       Retry twice. It passes with reads at a fixed 80 cycles or with no IO
+       share. Listed in ``dv/known_issues.txt``.
+       ``stress_def_retry_grant_wait_long`` runs it with the bound at 60,000.
      - none
 
 Cover points

@@ -16,7 +16,7 @@ The specification is in `doc/`: "Scilla-HN interface" (`doc/interface.rst`, ever
 
 ## Features
 
-Every feature below is built and exercised by top-level tests in the build that ships it. The figures under "Results" were measured on this RTL unless a row says otherwise. This RTL holds every feature of the requirements' three releases, but it is not release 1.0, because a release may have no known hang, and a mirroring drain still hangs in the cases that `top/mirror_off_window_full`, `top/mirror_off_window_full_32` and `top/mirror_off_set_kept` build (known issues). In each of them the copies that agents send for the drain's snoops fill the mirror's data pool, and the receiver's sweep behind Stop either never starts or keeps them. The other known issues are missed figures and limits that software must respect. The one other hang listed follows two faults in one shadow row's owned bits together with an uncorrectable entry of the same row, which is past what the owned bits' SECDED corrects, and the requests that `top/mirror_soak_memory_starved`, `top/failover_random_mirror_stall` and `top/stress_def_retry_grant_wait` leave open past their bound of 20,000 cycles all complete when the bound is lifted.
+Every feature below is built and exercised by top-level tests in the build that ships it. The figures under "Results" were measured on this RTL unless a row says otherwise. This RTL holds every feature of the requirements' three releases, but it is not release 1.0, because a release may have no known hang, and a mirroring drain still hangs in the cases that `top/mirror_off_window_full`, `top/mirror_off_window_full_32` and `top/mirror_off_set_kept` build (known issues). In each of them the copies that agents send for the drain's snoops fill the mirror's data pool, and the receiver's sweep behind Stop either never starts or keeps them. The other known issues are missed figures and limits that software must respect. The one other hang listed follows two faults in one shadow row's owned bits together with an uncorrectable entry of the same row, which is past what the owned bits' SECDED corrects, and the requests that `top/mirror_soak_memory_starved`, `top/failover_random_mirror_stall` and `top/stress_def_retry_grant_wait` leave open past their bound of 20,000 cycles all complete when the bound is lifted. Each of the three also runs with the bound at 60,000 cycles (the same name with `_long`), so that its end-of-run checks run on that load.
 
 Built and tested in the minimal build (`MIRROR_EN=0 AMO_EN=0 DCT_EN=0`):
 
