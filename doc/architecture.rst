@@ -132,7 +132,11 @@ list's RAM read address.
 When its turn comes the reservation sends RetryGrant instead of a replay, and
 the agent resends. The reservation belongs to that agent and transaction. It is
 released when the header on it leaves S4 without allocating, or when the resend
-has not reached S1 within ``RSV_TIMEOUT`` cycles, which is logged. A header
+has not reached S1 within ``RSV_TIMEOUT`` cycles of the RetryGrant, which is
+logged. The timer starts in the cycle the RetryGrant leaves on RSP, which egress
+reports to the tracker. Before that the RetryGrant may wait behind Retry answers
+for RSP credit for longer than ``RSV_TIMEOUT``, and the agent can only count
+from the RetryGrant it receives. A header
 claims its reservation as it enters S1, and a claimed reservation can no longer
 time out, so a late resend can not share its tracker with a new request. A
 replay's reservation is claimed from the start.

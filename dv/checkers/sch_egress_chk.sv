@@ -17,6 +17,8 @@ module sch_egress_chk (
     input logic trk_egr_dat_valid,
     input logic egr_trk_dat_ready,
     input logic egr_trk_dat_sent,
+    input logic egr_trk_retry_grant_sent,
+    input logic [5:0] egr_trk_retry_grant_trk,
     input logic egr_dbuf_rd_valid,
     input logic dbuf_egr_rd_ready,
     input logic [164:0] rsp_out_flit,
@@ -91,6 +93,14 @@ module sch_egress_chk (
   a_sent_on_last_flit :
   assert property (@(posedge clk) disable iff (!rst_n) egr_trk_dat_sent |-> dat_out_valid
       && (dat_out_flit[DAT_BEAT_LSB] || dat_out_flit[DAT_HDR_ONLY_LSB]));
+  // Every RetryGrant is reported to its tracker in the cycle it leaves
+  a_retry_grant_reported :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      egr_trk_retry_grant_sent == (rsp_out_valid &&
+      rsp_out_flit[RSP_OPC_LSB+:RSP_OPC_W] == RSP_RETRY_GRANT));
+  a_retry_grant_tracker :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      egr_trk_retry_grant_sent |-> rsp_out_flit[RSP_XID_LSB+:7] == {1'b0, egr_trk_retry_grant_trk});
   // A final answer is reported with its flit, for the agent it goes to
   a_rsp_close_with_flit :
   assert property (@(posedge clk) disable iff (!rst_n) egr_ing_close_rsp_valid |-> rsp_out_valid

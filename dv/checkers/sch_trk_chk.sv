@@ -28,6 +28,8 @@ module sch_trk_chk (
     trk_mem_rd_valid,
     mem_trk_rd_ready,
     egr_trk_dat_sent,
+    egr_trk_retry_grant_sent,
+    egr_trk_retry_grant_trk,
     active,
     rsv,
     wake_req,
@@ -79,6 +81,8 @@ module sch_trk_chk (
   input logic trk_mem_rd_valid;
   input logic mem_trk_rd_ready;
   input logic egr_trk_dat_sent;
+  input logic egr_trk_retry_grant_sent;
+  input logic [TRK_W-1:0] egr_trk_retry_grant_trk;
   input logic [TRACKERS-1:0] active;
   input logic [TRACKERS-1:0] rsv;
   input logic [TRACKERS-1:0] wake_req;
@@ -177,6 +181,10 @@ module sch_trk_chk (
   a_rsv_not_allocated :
   assert property (@(posedge clk) disable iff (!rst_n)
       ing_trk_rsv_valid && trk_ing_rsv_ready |-> !(pipe_trk_alloc_s4 && pipe_trk_id_s4 == trk_ing_rsv_trk));
+  // Nothing gives a reservation back while its RetryGrant waits to leave
+  a_retry_grant_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      egr_trk_retry_grant_sent |-> rsv[egr_trk_retry_grant_trk]);
   a_free_count :
   assert property (@(posedge clk) disable iff (!rst_n) trk_pipe_free_count <= $countones(free_now));
   a_alloc_new_id :

@@ -26,6 +26,10 @@ module sch_trk_entry_chk (
     input logic rsv_claimed,
     input logic rsv_claim,
     input logic rsv_expired,
+    input logic rsv_sent,
+    input logic rsv_grant_out,
+    input logic [19:0] timer,
+    input logic [19:0] rsv_timeout,
     input logic free_valid,
     input logic dat_req,
     input logic dat_taken,
@@ -112,6 +116,17 @@ module sch_trk_entry_chk (
   assert property (@(posedge clk) disable iff (!rst_n) rsv && (rsv_claimed || rsv_claim) |=> !rsv_expired);
   a_rsv_idle :
   assert property (@(posedge clk) disable iff (!rst_n) rsv |-> !active);
+  // The timer starts when the RetryGrant leaves on RSP, and expires only RSV_TIMEOUT later
+  a_rsv_timer_held :
+  assert property (@(posedge clk) disable iff (!rst_n) rsv && !rsv_grant_out |-> timer == 0);
+  a_rsv_unsent_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rsv && !rsv_grant_out && !reserve |=> !rsv_expired);
+  a_rsv_expiry_late :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rsv_expired |-> $past(rsv_grant_out && (timer >= rsv_timeout)));
+  a_rsv_sent_once :
+  assert property (@(posedge clk) disable iff (!rst_n) rsv_sent |-> rsv && !rsv_grant_out);
 
   // Requests are taken only when raised
   a_dat_taken :

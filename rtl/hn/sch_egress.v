@@ -3,7 +3,8 @@
 // sends lines read from the data buffer (two beats back to back, started
 // only with two credits) and flits passed whole by the mirror receiver.
 // Every final answer to an agent is reported to ingress, which keeps the
-// agents' open request counts.
+// agents' open request counts, and the trackers learn when each RetryGrant
+// leaves.
 
 module sch_egress (
     clk,
@@ -27,6 +28,8 @@ module sch_egress (
     ing_egr_rsp_flit,
     ing_egr_rsp_final,
     egr_ing_rsp_ready,
+    egr_trk_retry_grant_sent,
+    egr_trk_retry_grant_trk,
     egr_ing_close_rsp_valid,
     egr_ing_close_rsp_agent,
     egr_ing_close_dat_valid,
@@ -99,6 +102,8 @@ module sch_egress (
   input [RSP_W-1:0] ing_egr_rsp_flit;
   input ing_egr_rsp_final;
   output egr_ing_rsp_ready;
+  output reg egr_trk_retry_grant_sent;
+  output reg [TRK_W-1:0] egr_trk_retry_grant_trk;
   output reg egr_ing_close_rsp_valid;
   output reg [AGENT_W-1:0] egr_ing_close_rsp_agent;
   output reg egr_ing_close_dat_valid;
@@ -252,11 +257,16 @@ module sch_egress (
   wire [AGENT_W-1:0] rsp_agent = rsp_grant[0] ? ing_egr_rsp_flit[RSP_TGT_LSB+:AGENT_W] :
       trk_egr_rsp_flit[RSP_TGT_LSB+:AGENT_W];
 
+  // A RetryGrant is reported to its tracker with the flit, which starts the reservation timer
+  wire retry_grant_send = egr_ing_rsp_ready &&
+      (ing_egr_rsp_flit[RSP_OPC_LSB+:RSP_OPC_W] == RSP_RETRY_GRANT);
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rsp_credits <= {CREDIT_W{1'b0}};
       rsp_out_valid <= 1'b0;
       egr_ing_close_rsp_valid <= 1'b0;
+      egr_trk_retry_grant_sent <= 1'b0;
     end else begin
       if (!rsp_credit_overflow) begin
         rsp_credits <= rsp_credits + {{(CREDIT_W - 1) {1'b0}}, rsp_out_credit}
@@ -264,6 +274,7 @@ module sch_egress (
       end
       rsp_out_valid <= rsp_send;
       egr_ing_close_rsp_valid <= rsp_closes;
+      egr_trk_retry_grant_sent <= retry_grant_send;
     end
   end
 
@@ -272,6 +283,9 @@ module sch_egress (
       rsp_out_flit <= rsp_grant[0] ? ing_egr_rsp_flit :
           (rsp_grant[1] ? trk_egr_rsp_flit : min_egr_rsp_flit);
       egr_ing_close_rsp_agent <= rsp_agent;
+    end
+    if (retry_grant_send) begin
+      egr_trk_retry_grant_trk <= ing_egr_rsp_flit[RSP_XID_LSB+:TRK_W];
     end
   end
 

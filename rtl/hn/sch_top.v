@@ -745,6 +745,8 @@ module sch_top (
   wire trk_egr_dat_fwd;
   wire egr_trk_dat_ready;
   wire egr_trk_dat_sent;
+  wire egr_trk_retry_grant_sent;
+  wire [TRK_W-1:0] egr_trk_retry_grant_trk;
   wire trk_egr_rsp_valid;
   wire [RSP_W-1:0] trk_egr_rsp_flit;
   wire egr_trk_rsp_ready;
@@ -880,6 +882,8 @@ module sch_top (
       .ing_trk_rsv_release_trk(ing_trk_rsv_release_trk),
       .trk_ing_rsv_ready(trk_ing_rsv_ready),
       .trk_ing_rsv_trk(trk_ing_rsv_trk),
+      .egr_trk_retry_grant_sent(egr_trk_retry_grant_sent),
+      .egr_trk_retry_grant_trk(egr_trk_retry_grant_trk),
       .snp_trk_rsp_valid(snp_trk_rsp_valid),
       .snp_trk_rsp_flit(snp_trk_rsp_flit),
       .snp_trk_dat_valid(snp_trk_dat_valid),
@@ -1436,6 +1440,8 @@ module sch_top (
       .ing_egr_rsp_flit(ing_egr_rsp_flit),
       .ing_egr_rsp_final(ing_egr_rsp_final),
       .egr_ing_rsp_ready(egr_ing_rsp_ready),
+      .egr_trk_retry_grant_sent(egr_trk_retry_grant_sent),
+      .egr_trk_retry_grant_trk(egr_trk_retry_grant_trk),
       .egr_ing_close_rsp_valid(egr_ing_close_rsp_valid),
       .egr_ing_close_rsp_agent(egr_ing_close_rsp_agent),
       .egr_ing_close_dat_valid(egr_ing_close_dat_valid),

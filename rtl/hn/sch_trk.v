@@ -90,6 +90,8 @@ module sch_trk (
     pipe_trk_rsv_open,
     trk_ing_rsv_ready,
     trk_ing_rsv_trk,
+    egr_trk_retry_grant_sent,
+    egr_trk_retry_grant_trk,
     snp_trk_rsp_valid,
     snp_trk_rsp_flit,
     snp_trk_dat_valid,
@@ -280,6 +282,8 @@ module sch_trk (
   input pipe_trk_rsv_open;
   output trk_ing_rsv_ready;
   output [TRK_W-1:0] trk_ing_rsv_trk;
+  input egr_trk_retry_grant_sent;
+  input [TRK_W-1:0] egr_trk_retry_grant_trk;
   input snp_trk_rsp_valid;
   input [RSP_W-1:0] snp_trk_rsp_flit;
   input snp_trk_dat_valid;
@@ -584,6 +588,7 @@ module sch_trk (
           .rsv_claim(pipe_trk_rsv_claim && (pipe_trk_rsv_id == ID)),
           .rsv_release(pipe_trk_rsv_release_s4 && (pipe_trk_rsv_release_id_s4 == ID)),
           .rsv_drop(ing_trk_rsv_release && (ing_trk_rsv_release_trk == ID)),
+          .rsv_sent(egr_trk_retry_grant_sent && (egr_trk_retry_grant_trk == ID)),
           .retire(retire_valid && (retire_id == ID)),
           .mirror_abort(mirror_abort),
           .early_ok(mout_early_ok),

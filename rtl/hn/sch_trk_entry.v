@@ -70,6 +70,7 @@ module sch_trk_entry (
     rsv_claim,
     rsv_release,
     rsv_drop,
+    rsv_sent,
     retire,
     mirror_abort,
     early_ok,
@@ -203,6 +204,7 @@ module sch_trk_entry (
   input rsv_claim;
   input rsv_release;
   input rsv_drop;
+  input rsv_sent;
   input retire;
   input mirror_abort;
   input early_ok;
@@ -288,6 +290,7 @@ module sch_trk_entry (
   reg rsv_claimed;
   reg rsv_replay;
   reg rsv_entered;
+  reg rsv_grant_out;
   reg [TIMER_W-1:0] timer;
 
   // Mirror state
@@ -475,6 +478,7 @@ module sch_trk_entry (
       rsv_claimed <= 1'b0;
       rsv_replay <= 1'b0;
       rsv_entered <= 1'b0;
+      rsv_grant_out <= 1'b0;
       rsp_opcode <= RSP_WR_PULL;
       timeout_hit <= 1'b0;
       rsv_expired <= 1'b0;
@@ -823,25 +827,33 @@ module sch_trk_entry (
         // Reservation for a held or retried request
         // Once its header is in the pipe, only S4 may release it. Ingress gives back a
         // reservation whose header it answered itself, which is dropped only if no header
-        // entered the pipe on it.
+        // entered the pipe on it. The timer stays at zero until the RetryGrant has left on
+        // RSP, because the agent can only count from the RetryGrant it receives, and that can
+        // wait in the answer queue for RSP credit longer than RSV_TIMEOUT.
         if (reserve) begin
           rsv <= 1'b1;
           rsv_claimed <= reserve_claimed;
           rsv_replay <= reserve_claimed;
           rsv_entered <= 1'b0;
+          rsv_grant_out <= 1'b0;
           timer <= {TIMER_W{1'b0}};
         end else if (rsv) begin
           if (rsv_claim) begin
             rsv_claimed <= 1'b1;
             rsv_entered <= 1'b1;
           end
+          if (rsv_sent) begin
+            rsv_grant_out <= 1'b1;
+          end
           if (rsv_release || (rsv_drop && !rsv_entered && !rsv_claim)) begin
             rsv <= 1'b0;
-          end else if (timer >= rsv_timeout && !rsv_claimed && !rsv_claim) begin
+          end else if (rsv_grant_out && (timer >= rsv_timeout) && !rsv_claimed && !rsv_claim) begin
             rsv <= 1'b0;
             rsv_expired <= 1'b1;
           end
-          timer <= timer + 1'b1;
+          if (rsv_grant_out) begin
+            timer <= timer + 1'b1;
+          end
         end
       end
     end

@@ -117,6 +117,8 @@ module egress_credits (
       .ing_egr_rsp_flit(ing_egr_rsp_flit),
       .ing_egr_rsp_final(ing_egr_rsp_final),
       .egr_ing_rsp_ready(egr_ing_rsp_ready),
+      .egr_trk_retry_grant_sent(),
+      .egr_trk_retry_grant_trk(),
       .egr_ing_close_rsp_valid(egr_ing_close_rsp_valid),
       .egr_ing_close_rsp_agent(egr_ing_close_rsp_agent),
       .egr_ing_close_dat_valid(egr_ing_close_dat_valid),

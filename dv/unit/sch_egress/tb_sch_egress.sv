@@ -36,6 +36,8 @@ module tb_sch_egress;
   dat_t trk_egr_dat_hdr;
   logic [DBUF_W-1:0] trk_egr_dat_buf;
   logic egr_trk_dat_ready, egr_trk_dat_sent;
+  logic egr_trk_retry_grant_sent;
+  logic [TRK_W-1:0] egr_trk_retry_grant_trk;
   logic mout_egr_dat_valid = 1'b0, mout_egr_dat_hdr_only;
   dat_t mout_egr_dat_hdr;
   logic [DBUF_W-1:0] mout_egr_dat_buf;
@@ -73,6 +75,8 @@ module tb_sch_egress;
       .ing_egr_rsp_flit(ing_egr_rsp_flit),
       .ing_egr_rsp_final(ing_egr_rsp_final),
       .egr_ing_rsp_ready(egr_ing_rsp_ready),
+      .egr_trk_retry_grant_sent(egr_trk_retry_grant_sent),
+      .egr_trk_retry_grant_trk(egr_trk_retry_grant_trk),
       .egr_ing_close_rsp_valid(egr_ing_close_rsp_valid),
       .egr_ing_close_rsp_agent(egr_ing_close_rsp_agent),
       .egr_ing_close_dat_valid(egr_ing_close_dat_valid),
@@ -138,6 +142,8 @@ module tb_sch_egress;
       .ing_egr_rsp_flit({RSP_W{1'b0}}),
       .ing_egr_rsp_final(1'b0),
       .egr_ing_rsp_ready(),
+      .egr_trk_retry_grant_sent(),
+      .egr_trk_retry_grant_trk(),
       .egr_ing_close_rsp_valid(),
       .egr_ing_close_rsp_agent(),
       .egr_ing_close_dat_valid(),
@@ -294,6 +300,20 @@ module tb_sch_egress;
       if (egr_ing_close_snp_agent != snp_out_flit[SNP_FWD_NODE_LSB+:AGENT_W])
         fail("SNP close names another agent than the forward requester");
       snp_closed_addr.push_back(snp_out_flit[SNP_ADDR_LSB+:ADDR_W]);
+    end
+  end
+
+  // Reports to the trackers: each RetryGrant in the cycle it leaves
+  int retry_grants_reported = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && (egr_trk_retry_grant_sent !== (rsp_out_valid &&
+        rsp_out_flit[RSP_OPC_LSB+:RSP_OPC_W] == RSP_RETRY_GRANT)))
+      fail("RetryGrant not reported in the cycle it left");
+    if (rst_n && egr_trk_retry_grant_sent) begin
+      if ({1'b0, egr_trk_retry_grant_trk} != rsp_out_flit[RSP_XID_LSB+:XID_W])
+        fail("RetryGrant reported for another tracker");
+      retry_grants_reported++;
     end
   end
 
@@ -631,6 +651,7 @@ module tb_sch_egress;
     int rsp_closes = 0;
     int dat_closes = 0;
     int seq = 1;
+    int retry_grants = 0;
     int rsp_opcs[6] = '{RSP_UPGRADE_ACK, RSP_WR_DONE, RSP_AMO_RESP, RSP_ERR_RESP, RSP_WR_PULL,
                         RSP_RETRY};
     int dat_opcs[4] = '{DAT_DATA_ACK, DAT_OWN_ACK, DAT_IO_RD_DATA, DAT_HOME_DATA};
@@ -651,9 +672,21 @@ module tb_sch_egress;
       bit closes;
       line_req_t r;
       // Ingress answers close only when marked
-      opc = ($urandom_range(2) == 0) ? RSP_RETRY : RSP_ERR_RESP;
+      case ($urandom_range(3))
+        0: opc = RSP_RETRY;
+        1: opc = RSP_RETRY_GRANT;
+        default: opc = RSP_ERR_RESP;
+      endcase
       fin = (opc == RSP_ERR_RESP) && $urandom_range(1);
-      ing_q.push_back(rsp_answer(opc, $urandom_range(31), seq));
+      begin
+        rsp_t f;
+        f = rsp_answer(opc, $urandom_range(31), seq);
+        if (opc == RSP_RETRY_GRANT) begin
+          f[RSP_XID_LSB+:XID_W] = XID_W'($urandom_range(TRACKERS - 1));
+          retry_grants++;
+        end
+        ing_q.push_back(f);
+      end
       ing_final_q.push_back(fin);
       rsp_expect[seq] = fin;
       rsp_closes += fin;
@@ -749,6 +782,8 @@ module tb_sch_egress;
     if (snp_closed_addr.size() != snp_closes)
       fail($sformatf("%0d SNP closes, expected %0d", snp_closed_addr.size(), snp_closes));
     if (rsp_closes == 0 || dat_closes == 0 || snp_closes == 0) fail("no final answers were generated");
+    if (retry_grants == 0 || retry_grants_reported != retry_grants)
+      fail($sformatf("%0d RetryGrants reported, %0d sent", retry_grants_reported, retry_grants));
   endtask
 
   initial begin

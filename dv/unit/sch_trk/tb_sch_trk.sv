@@ -118,6 +118,8 @@ module tb_sch_trk;
 
   logic rsv_valid = 1'b0;
   logic rsv_replay = 1'b0;
+  logic retry_grant_sent = 1'b0;
+  logic [TRK_W-1:0] retry_grant_trk = '0;
   logic rsv_claim = 1'b0;
   logic rsv_open = 1'b1;
   logic [AGENT_W-1:0] rsv_agent = '0;
@@ -405,6 +407,8 @@ module tb_sch_trk;
       .pipe_trk_rsv_open(rsv_open),
       .trk_ing_rsv_ready(rsv_ready),
       .trk_ing_rsv_trk(rsv_trk),
+      .egr_trk_retry_grant_sent(retry_grant_sent),
+      .egr_trk_retry_grant_trk(retry_grant_trk),
       .snp_trk_rsp_valid(snp_trk_rsp_valid),
       .snp_trk_rsp_flit(snp_trk_rsp_flit),
       .snp_trk_dat_valid(snp_trk_dat_valid),
@@ -1375,6 +1379,7 @@ module tb_sch_trk;
       rsv_query_id = t;
       @(posedge clk);
       if (!rsv_q_valid) fail("second reservation not taken");
+      send_retry_grant(t);
       idle(60);
       if (rsv_q_valid) fail("reservation did not time out");
       expect_err(ERR_RSV_TIMEOUT, ERR_ID_W'(t));
@@ -1429,6 +1434,78 @@ module tb_sch_trk;
       rsv_open = 1'b1;
       idle(2);
       if (err_log.size() != 0) fail("claimed reservation logged a timeout");
+      rsv_timeout = 20'd1000;
+    end
+  endtask
+
+  // Egress reports a RetryGrant in the cycle it leaves on RSP
+  task automatic send_retry_grant(input logic [TRK_W-1:0] id);
+    begin
+      @(negedge clk);
+      retry_grant_sent = 1'b1;
+      retry_grant_trk  = id;
+      @(negedge clk);
+      retry_grant_sent = 1'b0;
+    end
+  endtask
+
+  task automatic take_reservation(input logic [AGENT_W-1:0] agent, input logic [TXN_W-1:0] txn,
+                                  output logic [TRK_W-1:0] id);
+    begin
+      @(negedge clk);
+      rsv_valid = 1'b1;
+      rsv_agent = agent;
+      rsv_txn = txn;
+      if (!rsv_ready) fail("no reservation offered");
+      id = rsv_trk;
+      @(negedge clk);
+      rsv_valid = 1'b0;
+      rsv_query_id = id;
+    end
+  endtask
+
+  // A RetryGrant that waits for RSP credit far longer than RSV_TIMEOUT keeps its reservation.
+  // The timer starts when the RetryGrant leaves, so a resend soon after it is in time, and
+  // with no resend the reservation expires RSV_TIMEOUT cycles after the RetryGrant left.
+  task automatic case_rsv_grant_wait;
+    logic [TRK_W-1:0] t;
+    int lived;
+    begin
+      rsv_timeout = 20'd40;
+      take_reservation(5'd11, 8'h21, t);
+      repeat (150) begin
+        @(posedge clk);
+        if (!rsv_q_valid) fail("reservation released while its RetryGrant waited");
+      end
+      send_retry_grant(t);
+      idle(16);
+      @(posedge clk);
+      if (!rsv_q_valid) fail("reservation gone before the resend");
+      @(negedge clk);
+      rsv_claim = 1'b1;
+      @(negedge clk);
+      rsv_claim = 1'b0;
+      idle(80);
+      @(posedge clk);
+      if (!rsv_q_valid) fail("claimed reservation timed out");
+      @(negedge clk);
+      rsv_release = 1'b1;
+      rsv_release_id = t;
+      @(negedge clk);
+      rsv_release = 1'b0;
+      if (err_log.size() != 0) fail("RSV_TIMEOUT logged for a resend in time");
+
+      take_reservation(5'd12, 8'h22, t);
+      idle(100);
+      send_retry_grant(t);
+      lived = 0;
+      while (rsv_q_valid) begin
+        @(negedge clk);
+        if (++lived > 100) fail("reservation did not time out after its RetryGrant left");
+      end
+      if (lived < 40 || lived > 42)
+        fail($sformatf("reservation expired %0d cycles after its RetryGrant left", lived));
+      expect_err(ERR_RSV_TIMEOUT, ERR_ID_W'(t));
       rsv_timeout = 20'd1000;
     end
   endtask
@@ -3494,6 +3571,7 @@ module tb_sch_trk;
         case_timeout_and_poison();
         case_unexpected_rsp();
       end
+      "rsv_grant_wait": case_rsv_grant_wait();
       "eviction": case_eviction();
       "wait_release": case_wait_release();
       "wrio_victim": begin
