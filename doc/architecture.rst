@@ -566,6 +566,13 @@ PDK's register-file macro), with a 64-bit byte mask and a poison bit per line
 in flops. The macro has no write mask, so a byte merge is a read, a merge and a
 write back.
 
+Egress sets ``DAT_POISON`` on a beat from the poison bit of its line, whatever
+set the bit (a memory beat or an owner's writeback). It reports the bit with
+each tracker line it has sent, and the tracker logs ``POISON_FORWARDED`` for a
+DataAck, OwnAck or IoRdData that left poisoned, once per grant. A line repaired
+from the mirror is a fresh line and leaves clean. An AMO reads the same bit and
+logs the event with its poisoned AMO_RESP.
+
 DAT in must never deadlock behind the buffer. At most 56 lines may wait on
 DAT-in data (snoop writebacks, pulled IO data and recovery data). The other
 eight can always be taken by memory reads and victims, which drain without DAT

@@ -17,6 +17,7 @@ module sch_egress_chk (
     input logic trk_egr_dat_valid,
     input logic egr_trk_dat_ready,
     input logic egr_trk_dat_sent,
+    input logic egr_trk_dat_poison,
     input logic egr_trk_retry_grant_sent,
     input logic [5:0] egr_trk_retry_grant_trk,
     input logic egr_dbuf_rd_valid,
@@ -93,6 +94,16 @@ module sch_egress_chk (
   a_sent_on_last_flit :
   assert property (@(posedge clk) disable iff (!rst_n) egr_trk_dat_sent |-> dat_out_valid
       && (dat_out_flit[DAT_BEAT_LSB] || dat_out_flit[DAT_HDR_ONLY_LSB]));
+  // A tracker line is reported poisoned when either of its beats carried DAT_POISON
+  a_sent_poison :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      egr_trk_dat_sent && !dat_out_flit[DAT_HDR_ONLY_LSB] |-> egr_trk_dat_poison ==
+      (dat_out_flit[DAT_POISON_LSB] || $past(
+      dat_out_flit[DAT_POISON_LSB]
+  )));
+  a_sent_poison_with_line :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      egr_trk_dat_poison |-> egr_trk_dat_sent && !dat_out_flit[DAT_HDR_ONLY_LSB]);
   // Every RetryGrant is reported to its tracker in the cycle it leaves
   a_retry_grant_reported :
   assert property (@(posedge clk) disable iff (!rst_n)

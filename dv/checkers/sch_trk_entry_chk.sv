@@ -30,6 +30,11 @@ module sch_trk_entry_chk (
     input logic rsv_grant_out,
     input logic [19:0] timer,
     input logic [19:0] rsv_timeout,
+    input logic dat_sent,
+    input logic dat_sent_poison,
+    input logic hw_dat,
+    input logic rsp_taken,
+    input logic poison_sent,
     input logic free_valid,
     input logic dat_req,
     input logic dat_taken,
@@ -127,6 +132,15 @@ module sch_trk_entry_chk (
       rsv_expired |-> $past(rsv_grant_out && (timer >= rsv_timeout)));
   a_rsv_sent_once :
   assert property (@(posedge clk) disable iff (!rst_n) rsv_sent |-> rsv && !rsv_grant_out);
+
+  // One POISON_FORWARDED for each poisoned grant or AMO_RESP that leaves, and none otherwise
+  a_poison_logged :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      active && dat_sent && dat_sent_poison && !hw_dat |=> poison_sent);
+  a_poison_sent_cause :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      poison_sent |-> $past(active && ((dat_sent && dat_sent_poison && !hw_dat) ||
+      (rsp_taken && rsp_poison))));
 
   // Requests are taken only when raised
   a_dat_taken :

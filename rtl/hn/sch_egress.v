@@ -4,7 +4,7 @@
 // only with two credits) and flits passed whole by the mirror receiver.
 // Every final answer to an agent is reported to ingress, which keeps the
 // agents' open request counts, and the trackers learn when each RetryGrant
-// leaves.
+// leaves and whether a line left poisoned.
 
 module sch_egress (
     clk,
@@ -49,6 +49,7 @@ module sch_egress (
     trk_egr_dat_fwd,
     egr_trk_dat_ready,
     egr_trk_dat_sent,
+    egr_trk_dat_poison,
     mout_egr_dat_valid,
     mout_egr_dat_hdr,
     mout_egr_dat_buf,
@@ -126,6 +127,7 @@ module sch_egress (
   input trk_egr_dat_fwd;
   output egr_trk_dat_ready;
   output reg egr_trk_dat_sent;
+  output reg egr_trk_dat_poison;
   input mout_egr_dat_valid;
   /* verilator lint_off UNUSEDSIGNAL */
   input [DAT_W-1:0] mout_egr_dat_hdr;
@@ -406,6 +408,7 @@ module sch_egress (
       line_client <= 1'b0;
       min_locked <= 1'b0;
       egr_trk_dat_sent <= 1'b0;
+      egr_trk_dat_poison <= 1'b0;
       egr_mout_dat_sent <= 1'b0;
       egr_ing_close_dat_valid <= 1'b0;
     end else begin
@@ -423,6 +426,7 @@ module sch_egress (
         min_locked <= !min_locked && !min_hdr_only;
       end
       egr_trk_dat_sent <= (line_rd1 && !line_client) || (accept_hdr_only && egr_trk_dat_ready);
+      egr_trk_dat_poison <= line_rd1 && !line_client && (hold_poison || dbuf_egr_rd_poison);
       egr_mout_dat_sent <= (line_rd1 && line_client) || (accept_hdr_only && egr_mout_dat_ready);
       egr_ing_close_dat_valid <= dat_closes;
     end

@@ -745,6 +745,7 @@ module sch_top (
   wire trk_egr_dat_fwd;
   wire egr_trk_dat_ready;
   wire egr_trk_dat_sent;
+  wire egr_trk_dat_poison;
   wire egr_trk_retry_grant_sent;
   wire [TRK_W-1:0] egr_trk_retry_grant_trk;
   wire trk_egr_rsp_valid;
@@ -899,6 +900,7 @@ module sch_top (
       .trk_egr_dat_fwd(trk_egr_dat_fwd),
       .egr_trk_dat_ready(egr_trk_dat_ready),
       .egr_trk_dat_sent(egr_trk_dat_sent),
+      .egr_trk_dat_poison(egr_trk_dat_poison),
       .trk_egr_rsp_valid(trk_egr_rsp_valid),
       .trk_egr_rsp_flit(trk_egr_rsp_flit),
       .egr_trk_rsp_ready(egr_trk_rsp_ready),
@@ -1461,6 +1463,7 @@ module sch_top (
       .trk_egr_dat_fwd(trk_egr_dat_fwd),
       .egr_trk_dat_ready(egr_trk_dat_ready),
       .egr_trk_dat_sent(egr_trk_dat_sent),
+      .egr_trk_dat_poison(egr_trk_dat_poison),
       .mout_egr_dat_valid(1'b0),
       .mout_egr_dat_hdr({DAT_W{1'b0}}),
       .mout_egr_dat_buf({DBUF_W{1'b0}}),

@@ -107,6 +107,7 @@ module sch_trk (
     trk_egr_dat_fwd,
     egr_trk_dat_ready,
     egr_trk_dat_sent,
+    egr_trk_dat_poison,
     trk_egr_rsp_valid,
     trk_egr_rsp_flit,
     egr_trk_rsp_ready,
@@ -302,6 +303,7 @@ module sch_trk (
   output trk_egr_dat_fwd;
   input egr_trk_dat_ready;
   input egr_trk_dat_sent;
+  input egr_trk_dat_poison;
   output trk_egr_rsp_valid;
   output [RSP_W-1:0] trk_egr_rsp_flit;
   input egr_trk_rsp_ready;
@@ -575,6 +577,7 @@ module sch_trk (
           .wr_done(mem_wr_home && (mem_wr_id == ID)),
           .dat_taken(dat_taken[g]),
           .dat_sent(dat_sent[g]),
+          .dat_sent_poison(egr_trk_dat_poison),
           .rsp_taken(rsp_taken[g]),
           .amo_taken(amo_taken[g]),
           .amo_done(amo_done[g]),

@@ -57,6 +57,7 @@ module sch_trk_entry (
     wr_done,
     dat_taken,
     dat_sent,
+    dat_sent_poison,
     rsp_taken,
     amo_taken,
     amo_done,
@@ -191,6 +192,7 @@ module sch_trk_entry (
   input wr_done;
   input dat_taken;
   input dat_sent;
+  input dat_sent_poison;
   input rsp_taken;
   input amo_taken;
   input amo_done;
@@ -275,7 +277,6 @@ module sch_trk_entry (
   reg buf_valid;
   reg rd_need;
   reg rd_pend;
-  reg rd_poison;
   reg wr_pend;
   reg vic_wr_req;
   reg vic_wr_pend;
@@ -387,7 +388,6 @@ module sch_trk_entry (
   // because the owner's copy waits at the mirror for a record that takes it
   wire hw_read = any_owner && ((grant == GRANT_IO_READ) || (grant == GRANT_DATA_ACK));
   wire hw_need = mirrored && ((grant == GRANT_IO_WRITE) || (grant == GRANT_AMO) || hw_read);
-  wire poison_now = rd_poison || (rd_done && rd_poisoned);
 
   assign rec_req = fetch_rec || grant_rec_req || hw_rec;
   assign rec_opcode = fetch_rec ? REC_FETCH : (hw_rec ? REC_HOME_WRITE : REC_GRANT);
@@ -454,7 +454,6 @@ module sch_trk_entry (
       buf_valid <= 1'b0;
       rd_need <= 1'b0;
       rd_pend <= 1'b0;
-      rd_poison <= 1'b0;
       wr_req <= 1'b0;
       wr_pend <= 1'b0;
       vic_wr_req <= 1'b0;
@@ -525,7 +524,6 @@ module sch_trk_entry (
         buf_valid <= alloc_buf_valid;
         rd_need <= alloc_read_after || ((alloc_grant == GRANT_IO_WRITE) && !alloc_mem_read);
         rd_pend <= alloc_mem_read;
-        rd_poison <= 1'b0;
         wr_req <= 1'b0;
         wr_pend <= 1'b0;
         vic_wr_req <= 1'b0;
@@ -609,8 +607,7 @@ module sch_trk_entry (
           rd_need <= 1'b0;
         end
         if (rd_done) begin
-          rd_pend   <= 1'b0;
-          rd_poison <= rd_poison || (rd_poisoned && !fetch_start);
+          rd_pend <= 1'b0;
         end
 
         // DAT in no longer awaited
@@ -641,11 +638,11 @@ module sch_trk_entry (
         end
         if (dat_taken) begin
           dat_req <= 1'b0;
-          poison_sent <= poison_now && !hw_dat;
         end
         if (dat_sent) begin
           dat_done <= 1'b1;
-          hw_dat   <= 1'b0;
+          hw_dat <= 1'b0;
+          poison_sent <= dat_sent_poison && !hw_dat;
         end
         // a read's HomeWrite waits until its DataAck or IoRdData has left, as both use our DAT port
         if (dat_sent && !hw_dat && hw_read) begin

@@ -138,6 +138,7 @@ module egress_credits (
       .trk_egr_dat_fwd(trk_egr_dat_fwd),
       .egr_trk_dat_ready(egr_trk_dat_ready),
       .egr_trk_dat_sent(egr_trk_dat_sent),
+      .egr_trk_dat_poison(),
       .mout_egr_dat_valid(mout_egr_dat_valid),
       .mout_egr_dat_hdr(mout_egr_dat_hdr),
       .mout_egr_dat_buf(mout_egr_dat_buf),

@@ -35,7 +35,7 @@ module tb_sch_egress;
   logic trk_egr_dat_valid = 1'b0, trk_egr_dat_hdr_only, trk_egr_dat_fwd = 1'b0;
   dat_t trk_egr_dat_hdr;
   logic [DBUF_W-1:0] trk_egr_dat_buf;
-  logic egr_trk_dat_ready, egr_trk_dat_sent;
+  logic egr_trk_dat_ready, egr_trk_dat_sent, egr_trk_dat_poison;
   logic egr_trk_retry_grant_sent;
   logic [TRK_W-1:0] egr_trk_retry_grant_trk;
   logic mout_egr_dat_valid = 1'b0, mout_egr_dat_hdr_only;
@@ -96,6 +96,7 @@ module tb_sch_egress;
       .trk_egr_dat_fwd(trk_egr_dat_fwd),
       .egr_trk_dat_ready(egr_trk_dat_ready),
       .egr_trk_dat_sent(egr_trk_dat_sent),
+      .egr_trk_dat_poison(egr_trk_dat_poison),
       .mout_egr_dat_valid(mout_egr_dat_valid),
       .mout_egr_dat_hdr(mout_egr_dat_hdr),
       .mout_egr_dat_buf(mout_egr_dat_buf),
@@ -163,6 +164,7 @@ module tb_sch_egress;
       .trk_egr_dat_fwd(1'b0),
       .egr_trk_dat_ready(),
       .egr_trk_dat_sent(),
+      .egr_trk_dat_poison(),
       .mout_egr_dat_valid(1'b1),
       .mout_egr_dat_hdr({DAT_W{1'b0}}),
       .mout_egr_dat_buf({DBUF_W{1'b0}}),
@@ -200,7 +202,7 @@ module tb_sch_egress;
   // Data buffer model: data one cycle after an accepted read
 
   logic [DATA_W-1:0] line_data[DBUF_LINES][2];
-  logic line_poison[DBUF_LINES];
+  logic line_poison[DBUF_LINES] = '{default: 1'b0};
   int rd_ready_percent = 100;
 
   always @(negedge clk) dbuf_egr_rd_ready <= ($urandom_range(99) < rd_ready_percent);
@@ -303,10 +305,28 @@ module tb_sch_egress;
     end
   end
 
-  // Reports to the trackers: each RetryGrant in the cycle it leaves
+  // Reports to the trackers: each RetryGrant in the cycle it leaves, and the poison of each
+  // tracker line as the data buffer held it
+  logic [DBUF_W-1:0] trk_accept_line[$];
+  bit trk_accept_hdr_only[$];
   int retry_grants_reported = 0;
+  int poisoned_lines_reported = 0;
 
   always @(posedge clk) begin
+    if (rst_n && egr_trk_dat_ready) begin
+      trk_accept_line.push_back(trk_egr_dat_buf);
+      trk_accept_hdr_only.push_back(trk_egr_dat_hdr_only);
+    end
+    if (rst_n && egr_trk_dat_sent) begin
+      logic [DBUF_W-1:0] line;
+      bit hdr_only;
+      line = trk_accept_line.pop_front();
+      hdr_only = trk_accept_hdr_only.pop_front();
+      if (egr_trk_dat_poison !== (!hdr_only && line_poison[line]))
+        fail($sformatf("tracker line %0d sent with poison reported %0d", line, egr_trk_dat_poison));
+      poisoned_lines_reported += egr_trk_dat_poison;
+    end
+    if (rst_n && egr_trk_dat_poison && !egr_trk_dat_sent) fail("poison reported without a line");
     if (rst_n && (egr_trk_retry_grant_sent !== (rsp_out_valid &&
         rsp_out_flit[RSP_OPC_LSB+:RSP_OPC_W] == RSP_RETRY_GRANT)))
       fail("RetryGrant not reported in the cycle it left");
@@ -549,6 +569,7 @@ module tb_sch_egress;
     dat_t min_sent[$];
     int   pos = 0;
     int   seq = 0;
+    int   poisoned = 0;
     start();
     rd_ready_percent = 60;
     // The fabric holds three flits and returns a credit for each it passes on
@@ -561,6 +582,7 @@ module tb_sch_egress;
       seq++;
       trk_line_q.push_back(r);
       trk_sent.push_back(r);
+      poisoned += !r.hdr_only && line_poison[r.buf_line];
       r = '{dat_header(DAT_HOME_DATA, seq, n), 6'($urandom_range(63)), ($urandom_range(4) == 0), 1'b0};
       seq++;
       mout_line_q.push_back(r);
@@ -601,6 +623,8 @@ module tb_sch_egress;
     end
     if (trk_sent.size() || mout_sent.size() || min_sent.size()) fail("flits lost");
     if (trk_sent_cycle.size() != 40 || mout_sent_cycle.size() != 40) fail("sent pulses");
+    if (poisoned == 0 || poisoned_lines_reported != poisoned)
+      fail($sformatf("%0d poisoned tracker lines reported, %0d sent", poisoned_lines_reported, poisoned));
   endtask
 
   task automatic test_dat_latency();

@@ -186,6 +186,7 @@ module tb_sch_trk;
   wire dat_fwd;
   wire dat_ready = dat_valid && egr_dat_ok;
   logic dat_sent = 1'b0;
+  logic dat_sent_poison = 1'b0;
   wire rsp_valid;
   wire [RSP_W-1:0] rsp_flit;
   wire rsp_ready = rsp_valid && egr_rsp_ok;
@@ -275,6 +276,12 @@ module tb_sch_trk;
   logic [DBUF_LINES-1:0] dbuf_poison = '0;
   int amo_jobs = 0;
   int amo_job_cycle[$];
+
+  // A line taken for a tracker starts clean
+  always @(posedge clk) begin
+    if (rst_n && alloc && alloc_buf_valid) dbuf_poison[alloc_buf] <= 1'b0;
+    if (rst_n && buf_gnt) dbuf_poison[buf_gnt_line] <= 1'b0;
+  end
 
   always @(posedge clk) begin
     if (amo_rd_valid && dbuf_rd_ok) begin
@@ -424,6 +431,7 @@ module tb_sch_trk;
       .trk_egr_dat_fwd(dat_fwd),
       .egr_trk_dat_ready(dat_ready),
       .egr_trk_dat_sent(dat_sent),
+      .egr_trk_dat_poison(dat_sent_poison),
       .trk_egr_rsp_valid(rsp_valid),
       .trk_egr_rsp_flit(rsp_flit),
       .egr_trk_rsp_ready(rsp_ready),
@@ -600,7 +608,8 @@ module tb_sch_trk;
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Egress model: records every message, reports lines sent in order
+  // Egress model: records every message, reports lines sent in order with the poison bit that
+  // the data buffer line had when its beats were read
 
   typedef struct {
     int cycle;
@@ -613,6 +622,7 @@ module tb_sch_trk;
   logic [SNP_W-1:0] snp_log[$];
   logic [SNP_W-1:0] last_snp;
   int sent_due[$];
+  logic sent_poison[$];
   int fast_hits = 0;
 
   always @(posedge clk) begin
@@ -620,6 +630,7 @@ module tb_sch_trk;
       if (dat_ready) begin
         dat_log.push_back('{cycle, dat_hdr, dat_buf, dat_fwd});
         sent_due.push_back(cycle + SENT_LATENCY);
+        sent_poison.push_back(dbuf_poison[dat_buf]);
         if (dat_hdr_only) fail("tracker grant without data");
       end
       if (rd_done && dat_valid) fast_hits++;
@@ -643,9 +654,11 @@ module tb_sch_trk;
 
   always @(negedge clk) begin
     dat_sent <= 1'b0;
+    dat_sent_poison <= 1'b0;
     if (sent_due.size() > 0 && sent_due[0] <= cycle) begin
       void'(sent_due.pop_front());
       dat_sent <= 1'b1;
+      dat_sent_poison <= sent_poison.pop_front();
     end
   end
 
@@ -699,6 +712,7 @@ module tb_sch_trk;
       rd_done_tag <= op.tag;
       rd_done_buf <= op.buf_line;
       rd_done_poisoned <= poison_tag[op.tag[TRK_W-1:0]];
+      if (poison_tag[op.tag[TRK_W-1:0]]) dbuf_poison[op.buf_line] <= 1'b1;
     end
     if (wr_pending.size() > 0 && wr_pending[0].due <= cycle) begin
       mem_op_t op;
@@ -1532,6 +1546,61 @@ module tb_sch_trk;
     end
   endtask
 
+  // Poison that an owner's writeback left in the line is logged with the grant that carries it,
+  // once for each DataAck, OwnAck and IoRdData, and an AMO on such a line is answered poisoned.
+  // Ingress marks the line poisoned as it writes the beats, before the notice.
+  task automatic case_poison_owner;
+    logic [ADDR_W-1:0] a;
+    begin
+      a = line_addr(60);
+      start(6'd40, G_DATA, 6'd6, 8'h61, a, K_DGD, 32'h0000_0100, 1, 5'd8, 1, 6'd20, 0, 1, '1);
+      expect_snp(SNP_DGD, 32'h0000_0100, 7'd40, a);
+      dbuf_poison[20] = 1'b1;
+      send_dat(DAT_DGD_WB, 6'd8, 7'd40, 0, 6'd20);
+      expect_dat(DAT_DATA_ACK, GRANT_S, 6'd6, 8'h61, 7'd40, a, 6'd20);
+      expect_write(a, 6'd20, 8'd40, 0);
+      expect_err(ERR_POISON_FORWARDED, 8'd40);
+      send_rsp(RSP_COMP_ACK, 6'd6, 7'd40, 0);
+      expect_done(6'd40, 1);
+
+      a = line_addr(61);
+      start(6'd41, G_OWN, 6'd7, 8'h62, a, K_INV, 32'h0000_0100, 1, 5'd8, 1, 6'd21, 0, 1, '1);
+      expect_snp(SNP_INV, 32'h0000_0100, 7'd41, a);
+      dbuf_poison[21] = 1'b1;
+      send_dat(DAT_INV_WB, 6'd8, 7'd41, 0, 6'd21);
+      expect_dat(DAT_OWN_ACK, GRANT_M, 6'd7, 8'h62, 7'd41, a, 6'd21);
+      expect_err(ERR_POISON_FORWARDED, 8'd41);
+      send_rsp(RSP_COMP_ACK, 6'd7, 7'd41, 0);
+      expect_done(6'd41, 1);
+
+      a = line_addr(62);
+      start(6'd42, G_IO_READ, 6'd5, 8'h63, a, K_DGD, 32'h0001_0000, 1, 5'd16, 1, 6'd26, 0, 1, '1);
+      expect_snp(SNP_DGD, 32'h0001_0000, 7'd42, a);
+      dbuf_poison[26] = 1'b1;
+      send_dat(DAT_DGD_WB, 6'd16, 7'd42, 0, 6'd26);
+      expect_dat(DAT_IO_RD_DATA, GRANT_I, 6'd5, 8'h63, 7'd0, a, 6'd26);
+      expect_write(a, 6'd26, 8'd42, 0);
+      expect_err(ERR_POISON_FORWARDED, 8'd42);
+      expect_done(6'd42, 1);
+
+      a = line_addr(63);
+      amo_operands(AMO_ADD, 64'h1, 64'h0);
+      start(6'd43, G_AMO, 6'd4, 8'h64, a, K_INV, 32'h0000_0200, 1, 5'd9, 1, 6'd33, 0, 1, '0);
+      expect_snp(SNP_INV, 32'h0000_0200, 7'd43, a);
+      fill_line(6'd33, 64'h7);
+      dbuf_poison[33] = 1'b1;
+      send_dat(DAT_INV_WB, 6'd9, 7'd43, 0, 6'd33);
+      expect_amo_resp(6'd4, 8'h64, a, word_of(6'd33, 0), 1);
+      expect_done(6'd43, 1);
+      expect_err(ERR_POISON_FORWARDED, 8'd43);
+      if (wr_log.size() != 0) fail("poisoned AMO wrote memory");
+
+      idle(20);
+      if (err_log.size() != 0) fail("a poisoned grant was logged twice");
+      for (int l = 0; l < DBUF_LINES; l++) dbuf_poison[l] = 1'b0;
+    end
+  endtask
+
   task automatic case_unexpected_rsp;
     begin
       send_rsp(RSP_COMP_ACK, 6'd2, 7'd33, 0);
@@ -1988,9 +2057,9 @@ module tb_sch_trk;
       a = line_addr(45) + 2 * 8;
       fill_line(6'd36, 64'h4242);
       old = word_of(6'd36, 2);
-      dbuf_poison[36] = 1'b1;
       amo_operands(AMO_XOR, '1, 64'h0);
       start(6'd36, G_AMO, 6'd4, 8'h86, a, K_NONE, '0, 0, 0, 1, 6'd36, 1, 0, '0);
+      dbuf_poison[36] = 1'b1;
       expect_amo_resp(6'd4, 8'h86, a, old, 1);
       expect_done(6'd36, 1);
       expect_err(ERR_POISON_FORWARDED, 6'd36);
@@ -2920,7 +2989,6 @@ module tb_sch_trk;
     begin
       a = line_addr(55);
       fill_line(6'd22, 64'h1);
-      dbuf_poison[22] = 1'b1;
       amo_operands(AMO_ADD, 64'h1, 64'h0);
       mirror_next(2'd0, 0, 0);
       start(6'd36, G_AMO, 6'd7, 8'h51, a, K_NONE, '0, 0, 0, 1, 6'd22, 0, 0, '0);
@@ -3074,8 +3142,9 @@ module tb_sch_trk;
       if (rd_q_log.size() != 3) fail("abort did not turn the fill and the fetches into home reads");
       rd_q_log.delete();
       rd_q_buf_log.delete();
-      // Both failed recoveries forward their poison, in either order
-      idle(5);
+      // Both failed recoveries forward their poison, in either order, logged once the lines
+      // have left
+      idle(5 + SENT_LATENCY);
       if (err_log.size() != 2 || err_code(err_log[0]) != ERR_POISON_FORWARDED ||
           err_code(err_log[1]) != ERR_POISON_FORWARDED ||
           (err_id(err_log[0]) + err_id(err_log[1])) != 8'd66 || err_id(err_log[0]) == err_id(err_log[1]))
@@ -3572,6 +3641,7 @@ module tb_sch_trk;
         case_unexpected_rsp();
       end
       "rsv_grant_wait": case_rsv_grant_wait();
+      "poison_owner": case_poison_owner();
       "eviction": case_eviction();
       "wait_release": case_wait_release();
       "wrio_victim": begin
