@@ -139,7 +139,7 @@ void Agent::send_request(Request& request) {
 }
 
 bool Agent::start(int op, u64 line, int offset, u64 value, u64 mask) {
-  if (busy_lines.count(line)) return false;
+  if (busy_lines.count(line) && !(op == OP_RDIO && repeat_rdio)) return false;
   int home = home_for(line);
   int current = state(line);
   if (op == OP_LOAD && current != ST_I) {
@@ -265,6 +265,16 @@ bool Agent::start_amo(u64 line, int byte_offset, int amo_op, u64 opa, u64 opb, i
   return true;
 }
 
+u64 Agent::resend_delay() { return cfg.resend_delay >= 0 ? (u64)cfg.resend_delay : (u64)rng.range(0, 4); }
+
+void Agent::make_dirty(u64 line) {
+  if (state(line) != ST_E) {
+    tb_fail("agent " + std::to_string(id) + " asked to dirty a line that it does not hold in E");
+    return;
+  }
+  set_state(line, ST_M);
+}
+
 void Agent::do_load(u64 line, int offset) {
   CacheLine& entry = cache[line];
   if (entry.poison[offset / BEAT_BYTES_TB]) {
@@ -296,7 +306,8 @@ void Agent::finish(Request& request, bool error_answer) {
             " for opcode " + std::to_string(done.opcode) + " and got another answer");
   open.erase(done.txn);
   closed[done.txn] = {done.line, tb_cycle};
-  busy_lines.erase(done.line);
+  auto busy = busy_lines.find(done.line);
+  if (busy != busy_lines.end()) busy_lines.erase(busy);
   open_at[done.home]--;
   if (done.op == OP_LOAD || done.op == OP_STORE) {
     int current = state(done.line);
@@ -549,6 +560,8 @@ void Agent::response(const Flit& flit) {
     }
     case RSP_RETRY:
       retries_seen++;
+      request.retries++;
+      if (on_retry) on_retry(id, txn, line, request.retries);
       cov.hit("port.retry");
       if (request.waiting_grant) tb_fail("agent " + std::to_string(id) + " got a second Retry for txn " +
                                          std::to_string(txn) + " before a RetryGrant");
@@ -556,7 +569,7 @@ void Agent::response(const Flit& flit) {
       if (request.early_grant) {
         request.early_grant = false;
         request.resend_due = true;
-        request.resend_at = tb_cycle + (u64)rng.range(0, 4);
+        request.resend_at = tb_cycle + resend_delay();
         return;
       }
       request.retried = true;
@@ -575,7 +588,7 @@ void Agent::response(const Flit& flit) {
       }
       request.waiting_grant = false;
       request.resend_due = true;
-      request.resend_at = tb_cycle + (u64)rng.range(0, 4);
+      request.resend_at = tb_cycle + resend_delay();
       return;
     case RSP_WR_PULL: {
       if (request.opcode != REQ_WR_IO) {
@@ -780,7 +793,8 @@ void Agent::drop_slice(int slice) {
   for (auto& entry : open)
     if (entry.second.home == slice) dropped.push_back(entry.first);
   for (int txn : dropped) {
-    busy_lines.erase(open[txn].line);
+    auto busy = busy_lines.find(open[txn].line);
+    if (busy != busy_lines.end()) busy_lines.erase(busy);
     open.erase(txn);
   }
   open_at[slice] = 0;

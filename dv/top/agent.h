@@ -46,6 +46,7 @@ class Agent {
     int stray_bit = -1;
     bool early_grant = false;
     bool waiting_grant = false;
+    int retries = 0;
     bool force_opb = false;
     // Answered WRONG_HOME, to be sent again as new once the new home has room
     bool redirect_due = false;
@@ -93,6 +94,12 @@ class Agent {
     return found != cache.end() && found->second.poison[beat];
   }
   void set_no_resend(bool on) { suppress_resend = on; }
+  // A second RdIO of a line that already has a request open, which the agent rules allow
+  bool repeat_rdio = false;
+  // Called for every Retry, with the count of Retries that request has had
+  std::function<void(int agent, int txn, u64 line, int retries)> on_retry;
+  // An Exclusive copy goes Modified without a store, keeping its data and poison
+  void make_dirty(u64 line);
   // Home of a line as this agent knows it: the hashed slice until a WRONG_HOME moves its range
   int home_for(u64 line) const { return home_map[home_slice_of(line)]; }
   int mapped_home(int range) const { return home_map[range]; }
@@ -121,6 +128,7 @@ class Agent {
 
  private:
   int resends_pending() const;
+  u64 resend_delay();
   int redirects_waiting(int home) const;
   void redirect(Request& request, int new_home);
   int free_txn();
@@ -153,7 +161,7 @@ class Agent {
   // Line and cycle of the last final answer of each txn, to name a second answer
   std::map<int, std::pair<u64, u64>> closed;
   std::set<u64> victim_sent;
-  std::set<u64> busy_lines;
+  std::multiset<u64> busy_lines;
   int open_at[SLICES_IN_TB] = {0, 0};
   int home_map[SLICES_IN_TB] = {0, 1};
   std::deque<std::pair<int, Flit>> txq[CHANNELS];

@@ -57,6 +57,7 @@ AxiMem::Drive AxiMem::drive(bool in_reset) {
   // The address is known only from the cycle after valid rises, so a held write waits at least that long
   if (hold_mirror_writes) out.awready = out.awready && aw_waiting.seen && !aw_waiting.mirror;
   if (hold_aw) out.awready = false;
+  if (hold_ar) out.arready = false;
 
   // A beat stays on the bus until taken
   if (current_read < 0 && !hold_reads) {

@@ -57,8 +57,9 @@ class AxiMem {
   int mirror_stall = 0;  // cycles a mirror-region AR or AW waits for ready
   // Mirror-region writes wait at AW for as long as this is set
   bool hold_mirror_writes = false;
-  // Every AW waits for ready, or every B stays back, for as long as these are set
+  // Every AW or AR waits for ready, or every B stays back, for as long as these are set
   bool hold_aw = false;
+  bool hold_ar = false;
   bool hold_b = false;
 
   u64 reads = 0, writes = 0;

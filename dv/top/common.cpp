@@ -151,6 +151,7 @@ void Config::parse(int argc, char** argv) {
   number("evict", evict_rate);
   number("max_open", max_open);
   number("progress_timeout", progress_timeout);
+  number("resend_delay", resend_delay);
   number("request_bound", request_bound);
   number("slice", only_slice);
   number("sf_sets", sf_sets);

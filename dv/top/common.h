@@ -114,6 +114,7 @@ struct Config {
   int evict_rate = 3;
   int max_open = MAX_OPEN_PER_AGENT;
   int progress_timeout = 20000;
+  int resend_delay = -1;       // cycles from RetryGrant to resend, random 0..4 when negative
   int request_bound = 20000;
   int only_slice = -1;         // -1: both slices
   int sf_sets = 64;

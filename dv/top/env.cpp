@@ -106,7 +106,7 @@ void Env::drive_slice(int s) {
 
   // APB
   Apb& bus = apb[s];
-  if (reset) {
+  if (reset && !bus.drive_in_reset) {
     bus.phase = 0;
   } else if (bus.phase == 0 && !bus.ops.empty()) {
     bus.phase = 1;
@@ -726,6 +726,24 @@ void Env::copy_to_mirror(int s) {
 }
 
 void Env::reset_slice(int s, int cycles, bool apb_in_first_cycle) {
+  reset_assert(s);
+  run((u64)cycles);
+  reset_release(s);
+  if (apb_in_first_cycle) {
+    bool finished = false;
+    u64 started = tb_cycle;
+    apb_read(s, REG_ID, [&](u32 value, bool error) {
+      finished = true;
+      if (value != (u32)REG_ID_VALUE || error) tb_fail("APB read in the first cycle after reset failed");
+    });
+    wait_until([&] { return finished; }, 50, "first APB access after reset");
+    if (tb_cycle - started > 3) tb_fail("first APB access after reset took wait states");
+    cov.hit("reset.apb_first_cycle");
+  }
+  setup_registers(s);
+}
+
+void Env::reset_assert(int s) {
   tb_trace("reset of slice %d", s);
   int open = 0;
   for (auto& agent : agents) open += agent->open_count();
@@ -744,21 +762,11 @@ void Env::reset_slice(int s, int cycles, bool apb_in_first_cycle) {
   if (tb_range_home[1 - s] == s) tb_range_home[1 - s] = 1 - s;
   ref.slice_reset(s, [this, s](u64 line) { return mem[s]->line_or_initial(line); });
   ref.reset_errors(s);
-  run((u64)cycles);
+}
+
+void Env::reset_release(int s) {
   in_reset[s] = false;
   release_cycle[s] = tb_cycle;
-  if (apb_in_first_cycle) {
-    bool finished = false;
-    u64 started = tb_cycle;
-    apb_read(s, REG_ID, [&](u32 value, bool error) {
-      finished = true;
-      if (value != (u32)REG_ID_VALUE || error) tb_fail("APB read in the first cycle after reset failed");
-    });
-    wait_until([&] { return finished; }, 50, "first APB access after reset");
-    if (tb_cycle - started > 3) tb_fail("first APB access after reset took wait states");
-    cov.hit("reset.apb_first_cycle");
-  }
-  setup_registers(s);
 }
 
 bool Env::drain() {

@@ -23,6 +23,8 @@ class Apb {
   };
   std::deque<Op> ops;
   int phase = 0;  // 0 idle, 1 setup, 2 access
+  // Accesses go on while rst_n is low instead of waiting for its release
+  bool drive_in_reset = false;
   bool idle() const { return ops.empty() && phase == 0; }
 };
 
@@ -45,6 +47,11 @@ class Env {
   void start(bool check_build = true);
   void setup_registers(int slice);
   void reset_slice(int slice, int cycles, bool apb_in_first_cycle);
+  // The two edges of a slice reset, for tests that act between them. rst_n rises between two
+  // clock edges, so the first step after reset_release() is the first cycle out of reset.
+  void reset_assert(int slice);
+  void reset_release(int slice);
+  bool slice_in_reset(int slice) const { return in_reset[slice]; }
   // CTRL.MIRROR_ON, CTRL.FILL_EN and NEARBY_MASK from the configuration, then STATUS.MIRROR_ACTIVE
   void mirror_on(int slice);
   // Software copy of every touched line of a slice's range into its partner's mirror region

@@ -3,7 +3,13 @@
 static u32 queue_key(int src, int dst, int channel) { return (u32)((src * NODES + dst) * CHANNELS + channel); }
 
 Fabric::Fabric(const Config& config, Rng& random)
-    : out_depth(config.out_depth), out_credit_delay(config.slice_out_credit_delay), cfg(config), rng(random) {}
+    : out_depth(config.out_depth), out_credit_delay(config.slice_out_credit_delay), cfg(config), rng(random) {
+  static const char* names[CHANNELS] = {"req", "snp", "rsp", "dat"};
+  for (int channel = 0; channel < CHANNELS; ++channel) {
+    out_credits[channel] = config.get_int(std::string(names[channel]) + "_credits", -1);
+    out_return_lag[channel] = config.get_int(std::string(names[channel]) + "_credit_return", 1);
+  }
+}
 
 Fabric::Queue& Fabric::queue(int src, int dst, int channel) {
   u32 key = queue_key(src, dst, channel);
@@ -110,7 +116,8 @@ Fabric::SliceDrive Fabric::drive_slice(int slice, bool in_reset, u64 cycles_out_
     // Outbound credit return, at most one pulse per cycle
     if (channel == CH_REQ) continue;
     if (out_initial_pending[slice] && cycles_out_of_reset >= (u64)out_credit_delay) {
-      for (int c = 0; c < CHANNELS; ++c) out_to_return[slice][c] = c == CH_REQ ? 0 : out_depth;
+      for (int c = 0; c < CHANNELS; ++c)
+        out_to_return[slice][c] = c == CH_REQ ? 0 : out_credits[c] >= 0 ? out_credits[c] : out_depth;
       out_initial_pending[slice] = false;
     }
     auto& releases = out_release[slice][channel];
@@ -129,7 +136,7 @@ Fabric::SliceDrive Fabric::drive_slice(int slice, bool in_reset, u64 cycles_out_
 void Fabric::slice_sent(int slice, int channel, const Flit& flit) {
   int node = slice_node(slice);
   // The buffer the flit took is freed later, sometimes much later
-  u64 release = tb_cycle + 1;
+  u64 release = tb_cycle + (u64)out_return_lag[channel];
   if (rng.percent(cfg.slice_out_credit_bp)) release += (u64)rng.range(1, 30);
   out_release[slice][channel].insert(release);
 

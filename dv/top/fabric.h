@@ -48,6 +48,9 @@ class Fabric {
   Observer on_deliver_slice;  // flit entering a slice port
   int out_depth;
   int out_credit_delay;
+  // Per outbound channel: credits given after reset, and cycles from a flit to the return of its credit
+  int out_credits[CHANNELS];
+  int out_return_lag[CHANNELS];
   u64 delivered[CHANNELS] = {};
   // Cycles in which a flit was ready for a slice port that had no credit out
   u64 credit_wait[SLICES_IN_TB][CHANNELS] = {};

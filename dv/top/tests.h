@@ -17,6 +17,9 @@ const std::map<std::string, std::function<void(Env&)>>& fill_abort_tests();
 const std::map<std::string, std::function<void(Env&)>>& failover_tests();
 const std::map<std::string, std::function<void(Env&)>>& soak_tests();
 
+// Poison, reservation timeout and reset release (tests_errors.cpp)
+const std::map<std::string, std::function<void(Env&)>>& error_tests();
+
 // Write order of one line at the home (tests_order.cpp)
 const std::map<std::string, std::function<void(Env&)>>& order_tests();
 
