@@ -373,6 +373,22 @@ Tests
        miss may get a second Retry, and every reader holds its line Shared
        once the answers are released.
      - ``snoop.back_invalidate``, ``port.retry``, ``port.retry_grant``
+   * - ``rsv_timer_grant_wait``
+     - ``RSV_TIMEOUT`` is 150 and the fabric gives slice 0 one RSP credit,
+       returned 100 cycles after each flit. Memory holds AR, so a line stays
+       Busy behind agent 1's RdIO, and 45 RdIOs of the line from agents 2 to
+       31 follow, one a cycle. 31 park and 14 are answered Retry, and the
+       answers queue for the RSP credit. Every agent resends one cycle after
+       its RetryGrant arrives, so every resend reaches the slice well within
+       150 cycles of its RetryGrant leaving. No ``RSV_TIMEOUT`` may be logged
+       or counted, and no request may be answered Retry twice.
+     - ``port.retry``, ``port.retry_grant``
+   * - ``rsv_timer_grant_wait_random``, ``_def`` (mirroring off)
+     - Random traffic on 8 hot lines with two RSP credits returned 80 cycles
+       after each flit, ``RSV_TIMEOUT`` at its reset value and every resend
+       one cycle after its RetryGrant. The checks are those of
+       ``rsv_timer_grant_wait``, over the whole run.
+     - ``port.retry``, ``port.retry_grant``
    * - ``order_evict_dbuf_full_tight``, ``_tight_unmirrored``, ``_tight_min``
      - Agent 0 owns one line of an SF set and fifteen other lines of the set
        have two sharers each, so the owned line is the only way of the lowest
@@ -457,6 +473,33 @@ Tests
        the owner's victim held in the fabric. The grant must carry the owner's
        data without poison.
      - none
+   * - ``wrio_full_poison``, ``_def`` (mirroring off)
+     - WrIOs over a memory read that returns beat 0, beat 1 or both
+       poisoned, with the IoWrData reaching the slice before the poisoned
+       beat (memory at 400 cycles) or after it (IoWrData held in the fabric
+       until the read is back). With every byte selected, or with the
+       poisoned beat wholly selected, no poisoned byte stays in the merged
+       line, so the line must be written with ``m_axi_wuser`` clear on both
+       beats and a later read must get the WrIO data without
+       ``DAT_POISON``. With one byte of the poisoned beat left out of the
+       mask, or poison on beat 1 and only beat 0 selected, the line must be
+       written poisoned and the later read poisoned. The log must hold one
+       ``MEM_POISON`` per poisoned beat and ``POISON_FORWARDED`` only for a
+       poisoned grant.
+     - ``poison.memory_beat``, ``poison.memory_write``
+   * - ``poison_forwarded_owner``, ``_def`` (mirroring off)
+     - Eight agents take a line each from a poisoned memory read with RdOwn
+       and make it Modified. Another agent then reads each line with
+       RdShared, RdOwn or RdIO, so the home snoops the owner, gets its
+       poisoned DgdWB or InvWB and sends DataAck, OwnAck or IoRdData with
+       ``DAT_POISON``. Every such message that leaves the home must have one
+       ``POISON_FORWARDED`` entry naming the requester, the tracker
+       (``DAT_XID``) and the line, and ``ERR_COUNT`` of the code must equal
+       their number. A line whose poisoned read is replaced by its owner's
+       dirty data is granted clean and must not be counted. In the default
+       build RdShared and RdOwn are forwarded by the owner and do not reach
+       the count.
+     - none
    * - ``ecc_double_excl``
      - ``ECC_INJECT`` flips two bits of the entry written by an RdOwn. The next
        RdOwn of the line must snoop all 32 agents and get the first owner's
@@ -492,6 +535,18 @@ Tests
        at start and after a reset of slice 1 in mid-traffic, together with an
        APB access in that cycle.
      - ``reset.apb_first_cycle``
+   * - ``apb_reset_release``, ``_def`` (mirroring off)
+     - Each slice is reset, and rst_n rises between two clock edges. A write
+       of 0x100 to ``NEARBY_MASK`` has its setup cycle end at the first rising
+       edge after that and its access cycle in the next one, and must take
+       effect (or be held with ``PREADY`` low and take effect when it
+       completes) without ``PSLVERR``. A write whose setup and access cycles
+       both lie while rst_n is low must not see ``PREADY`` until rst_n has
+       risen, and must take effect when it completes. A ``STATUS`` read at the
+       release, and one issued while rst_n is low, must return the slice and
+       partner ids with every other field zero (``INIT_DONE`` is left out when
+       the read ends more than 8 cycles after the release).
+     - none
    * - ``latency``
      - Eight unloaded read misses. Request on ``req_in_valid`` to
        ``m_axi_arvalid`` at most 6 cycles, last R beat to the first DAT beat at

@@ -212,10 +212,10 @@ void reset_release_write(Env& env, int slice) {
   env.apb_write(slice, REG_NEARBY_MASK, MASK_VALUE, keep(env, slice, write));
   env.wait_until([&] { return write.done; }, 500, "the APB write at the reset release");
   if (tb_failed()) return;
-  printf("%s: completed %llu cycles after the release\n", where.c_str(), (unsigned long long)(write.cycle - release));
-  expect(!write.error, where + ": PSLVERR set");
+  printf("%s: completed %lld cycles after the release\n", where.c_str(), (long long)write.cycle - (long long)release);
+  check(!write.error, where + ": PSLVERR set");
   u32 seen = env.read_reg(slice, REG_NEARBY_MASK);
-  expect(seen == MASK_VALUE, where + ": NEARBY_MASK reads " + hex(seen) + ", expected " + hex(MASK_VALUE));
+  check(seen == MASK_VALUE, where + ": NEARBY_MASK reads " + hex(seen) + ", expected " + hex(MASK_VALUE));
   finish_reset(env, slice);
 }
 
@@ -228,15 +228,15 @@ void write_in_reset(Env& env, int slice) {
   ApbResult write;
   env.apb_write(slice, REG_NEARBY_MASK, MASK_VALUE << 1, keep(env, slice, write));
   env.run(16);
-  expect(!write.done, where + ": acknowledged with PREADY while rst_n is low");
+  check(!write.done, where + ": acknowledged with PREADY while rst_n is low");
   u64 release = tb_cycle;
   env.reset_release(slice);
   env.wait_until([&] { return write.done; }, 500, "the APB write held over the reset release");
   if (tb_failed()) return;
-  printf("%s: completed %llu cycles after the release\n", where.c_str(), (unsigned long long)(write.cycle - release));
-  expect(!write.error, where + ": PSLVERR set");
+  printf("%s: completed %lld cycles after the release\n", where.c_str(), (long long)write.cycle - (long long)release);
+  check(!write.error, where + ": PSLVERR set");
   u32 seen = env.read_reg(slice, REG_NEARBY_MASK);
-  expect(seen == MASK_VALUE << 1, where + ": NEARBY_MASK reads " + hex(seen) + ", expected " + hex(MASK_VALUE << 1));
+  check(seen == MASK_VALUE << 1, where + ": NEARBY_MASK reads " + hex(seen) + ", expected " + hex(MASK_VALUE << 1));
   finish_reset(env, slice);
 }
 
@@ -251,22 +251,21 @@ void status_at_release(Env& env, int slice, bool from_reset) {
   if (from_reset) {
     env.apb_read(slice, REG_STATUS, keep(env, slice, read));
     env.run(10);
-    expect(!read.done, where + ": acknowledged with PREADY while rst_n is low");
+    check(!read.done, where + ": acknowledged with PREADY while rst_n is low");
   }
   u64 release = tb_cycle;
   env.reset_release(slice);
   if (!from_reset) env.apb_read(slice, REG_STATUS, keep(env, slice, read));
   env.wait_until([&] { return read.done; }, 500, "the STATUS read at the reset release");
   if (tb_failed()) return;
-  u64 after = read.cycle - release;
-  printf("%s: completed %llu cycles after the release, STATUS %s\n", where.c_str(), (unsigned long long)after,
-         hex(read.data).c_str());
-  expect(!read.error, where + ": PSLVERR set");
+  long long after = (long long)read.cycle - (long long)release;
+  printf("%s: completed %lld cycles after the release, STATUS %s\n", where.c_str(), after, hex(read.data).c_str());
+  check(!read.error, where + ": PSLVERR set");
   u32 wanted = status_after_reset(slice);
   u32 seen = read.data;
   // Past a few cycles the walk may have ended
   if (after > 8) seen &= ~(1u << STATUS_INIT_DONE_BIT);
-  expect(seen == wanted, where + ": STATUS reads " + hex(read.data) + ", expected " + hex(wanted));
+  check(seen == wanted, where + ": STATUS reads " + hex(read.data) + ", expected " + hex(wanted));
   finish_reset(env, slice);
 }
 
@@ -347,6 +346,8 @@ void check_retries(Env& env, int home, const RetryWatch& watch, const std::vecto
   expect(timeouts == 0 && counted == 0, std::to_string(timeouts) + " RSV_TIMEOUT logged and ERR_COUNT " +
                                             std::to_string(counted) + " for resends sent at once");
   expect(watch.twice == 0, std::to_string(watch.twice) + " requests answered Retry twice");
+  env.cov.require("port.retry");
+  env.cov.require("port.retry_grant");
   env.on_slice_out = nullptr;
   env.on_slice_in = nullptr;
   env.on_log_entry = nullptr;
