@@ -132,7 +132,11 @@ list's RAM read address.
 When its turn comes the reservation sends RetryGrant instead of a replay, and
 the agent resends. The reservation belongs to that agent and transaction. It is
 released when the header on it leaves S4 without allocating, or when the resend
-has not reached S1 within ``RSV_TIMEOUT`` cycles, which is logged. A header
+has not reached S1 within ``RSV_TIMEOUT`` cycles of the RetryGrant, which is
+logged. The timer starts in the cycle the RetryGrant leaves on RSP, which egress
+reports to the tracker. Before that the RetryGrant may wait behind Retry answers
+for RSP credit for longer than ``RSV_TIMEOUT``, and the agent can only count
+from the RetryGrant it receives. A header
 claims its reservation as it enters S1, and a claimed reservation can no longer
 time out, so a late resend can not share its tracker with a new request. A
 replay's reservation is claimed from the start.
@@ -561,6 +565,13 @@ Data buffer
 PDK's register-file macro), with a 64-bit byte mask and a poison bit per line
 in flops. The macro has no write mask, so a byte merge is a read, a merge and a
 write back.
+
+Egress sets ``DAT_POISON`` on a beat from the poison bit of its line, whatever
+set the bit (a memory beat or an owner's writeback). It reports the bit with
+each tracker line it has sent, and the tracker logs ``POISON_FORWARDED`` for a
+DataAck, OwnAck or IoRdData that left poisoned, once per grant. A line repaired
+from the mirror is a fresh line and leaves clean. An AMO reads the same bit and
+logs the event with its poisoned AMO_RESP.
 
 DAT in must never deadlock behind the buffer. At most 56 lines may wait on
 DAT-in data (snoop writebacks, pulled IO data and recovery data). The other

@@ -745,6 +745,9 @@ module sch_top (
   wire trk_egr_dat_fwd;
   wire egr_trk_dat_ready;
   wire egr_trk_dat_sent;
+  wire egr_trk_dat_poison;
+  wire egr_trk_retry_grant_sent;
+  wire [TRK_W-1:0] egr_trk_retry_grant_trk;
   wire trk_egr_rsp_valid;
   wire [RSP_W-1:0] trk_egr_rsp_flit;
   wire egr_trk_rsp_ready;
@@ -880,6 +883,8 @@ module sch_top (
       .ing_trk_rsv_release_trk(ing_trk_rsv_release_trk),
       .trk_ing_rsv_ready(trk_ing_rsv_ready),
       .trk_ing_rsv_trk(trk_ing_rsv_trk),
+      .egr_trk_retry_grant_sent(egr_trk_retry_grant_sent),
+      .egr_trk_retry_grant_trk(egr_trk_retry_grant_trk),
       .snp_trk_rsp_valid(snp_trk_rsp_valid),
       .snp_trk_rsp_flit(snp_trk_rsp_flit),
       .snp_trk_dat_valid(snp_trk_dat_valid),
@@ -895,6 +900,7 @@ module sch_top (
       .trk_egr_dat_fwd(trk_egr_dat_fwd),
       .egr_trk_dat_ready(egr_trk_dat_ready),
       .egr_trk_dat_sent(egr_trk_dat_sent),
+      .egr_trk_dat_poison(egr_trk_dat_poison),
       .trk_egr_rsp_valid(trk_egr_rsp_valid),
       .trk_egr_rsp_flit(trk_egr_rsp_flit),
       .egr_trk_rsp_ready(egr_trk_rsp_ready),
@@ -1436,6 +1442,8 @@ module sch_top (
       .ing_egr_rsp_flit(ing_egr_rsp_flit),
       .ing_egr_rsp_final(ing_egr_rsp_final),
       .egr_ing_rsp_ready(egr_ing_rsp_ready),
+      .egr_trk_retry_grant_sent(egr_trk_retry_grant_sent),
+      .egr_trk_retry_grant_trk(egr_trk_retry_grant_trk),
       .egr_ing_close_rsp_valid(egr_ing_close_rsp_valid),
       .egr_ing_close_rsp_agent(egr_ing_close_rsp_agent),
       .egr_ing_close_dat_valid(egr_ing_close_dat_valid),
@@ -1455,6 +1463,7 @@ module sch_top (
       .trk_egr_dat_fwd(trk_egr_dat_fwd),
       .egr_trk_dat_ready(egr_trk_dat_ready),
       .egr_trk_dat_sent(egr_trk_dat_sent),
+      .egr_trk_dat_poison(egr_trk_dat_poison),
       .mout_egr_dat_valid(1'b0),
       .mout_egr_dat_hdr({DAT_W{1'b0}}),
       .mout_egr_dat_buf({DBUF_W{1'b0}}),

@@ -90,6 +90,8 @@ module sch_trk (
     pipe_trk_rsv_open,
     trk_ing_rsv_ready,
     trk_ing_rsv_trk,
+    egr_trk_retry_grant_sent,
+    egr_trk_retry_grant_trk,
     snp_trk_rsp_valid,
     snp_trk_rsp_flit,
     snp_trk_dat_valid,
@@ -105,6 +107,7 @@ module sch_trk (
     trk_egr_dat_fwd,
     egr_trk_dat_ready,
     egr_trk_dat_sent,
+    egr_trk_dat_poison,
     trk_egr_rsp_valid,
     trk_egr_rsp_flit,
     egr_trk_rsp_ready,
@@ -280,6 +283,8 @@ module sch_trk (
   input pipe_trk_rsv_open;
   output trk_ing_rsv_ready;
   output [TRK_W-1:0] trk_ing_rsv_trk;
+  input egr_trk_retry_grant_sent;
+  input [TRK_W-1:0] egr_trk_retry_grant_trk;
   input snp_trk_rsp_valid;
   input [RSP_W-1:0] snp_trk_rsp_flit;
   input snp_trk_dat_valid;
@@ -298,6 +303,7 @@ module sch_trk (
   output trk_egr_dat_fwd;
   input egr_trk_dat_ready;
   input egr_trk_dat_sent;
+  input egr_trk_dat_poison;
   output trk_egr_rsp_valid;
   output [RSP_W-1:0] trk_egr_rsp_flit;
   input egr_trk_rsp_ready;
@@ -571,6 +577,7 @@ module sch_trk (
           .wr_done(mem_wr_home && (mem_wr_id == ID)),
           .dat_taken(dat_taken[g]),
           .dat_sent(dat_sent[g]),
+          .dat_sent_poison(egr_trk_dat_poison),
           .rsp_taken(rsp_taken[g]),
           .amo_taken(amo_taken[g]),
           .amo_done(amo_done[g]),
@@ -584,6 +591,7 @@ module sch_trk (
           .rsv_claim(pipe_trk_rsv_claim && (pipe_trk_rsv_id == ID)),
           .rsv_release(pipe_trk_rsv_release_s4 && (pipe_trk_rsv_release_id_s4 == ID)),
           .rsv_drop(ing_trk_rsv_release && (ing_trk_rsv_release_trk == ID)),
+          .rsv_sent(egr_trk_retry_grant_sent && (egr_trk_retry_grant_trk == ID)),
           .retire(retire_valid && (retire_id == ID)),
           .mirror_abort(mirror_abort),
           .early_ok(mout_early_ok),

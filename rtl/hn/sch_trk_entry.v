@@ -57,6 +57,7 @@ module sch_trk_entry (
     wr_done,
     dat_taken,
     dat_sent,
+    dat_sent_poison,
     rsp_taken,
     amo_taken,
     amo_done,
@@ -70,6 +71,7 @@ module sch_trk_entry (
     rsv_claim,
     rsv_release,
     rsv_drop,
+    rsv_sent,
     retire,
     mirror_abort,
     early_ok,
@@ -190,6 +192,7 @@ module sch_trk_entry (
   input wr_done;
   input dat_taken;
   input dat_sent;
+  input dat_sent_poison;
   input rsp_taken;
   input amo_taken;
   input amo_done;
@@ -203,6 +206,7 @@ module sch_trk_entry (
   input rsv_claim;
   input rsv_release;
   input rsv_drop;
+  input rsv_sent;
   input retire;
   input mirror_abort;
   input early_ok;
@@ -273,7 +277,6 @@ module sch_trk_entry (
   reg buf_valid;
   reg rd_need;
   reg rd_pend;
-  reg rd_poison;
   reg wr_pend;
   reg vic_wr_req;
   reg vic_wr_pend;
@@ -288,6 +291,7 @@ module sch_trk_entry (
   reg rsv_claimed;
   reg rsv_replay;
   reg rsv_entered;
+  reg rsv_grant_out;
   reg [TIMER_W-1:0] timer;
 
   // Mirror state
@@ -384,7 +388,6 @@ module sch_trk_entry (
   // because the owner's copy waits at the mirror for a record that takes it
   wire hw_read = any_owner && ((grant == GRANT_IO_READ) || (grant == GRANT_DATA_ACK));
   wire hw_need = mirrored && ((grant == GRANT_IO_WRITE) || (grant == GRANT_AMO) || hw_read);
-  wire poison_now = rd_poison || (rd_done && rd_poisoned);
 
   assign rec_req = fetch_rec || grant_rec_req || hw_rec;
   assign rec_opcode = fetch_rec ? REC_FETCH : (hw_rec ? REC_HOME_WRITE : REC_GRANT);
@@ -451,7 +454,6 @@ module sch_trk_entry (
       buf_valid <= 1'b0;
       rd_need <= 1'b0;
       rd_pend <= 1'b0;
-      rd_poison <= 1'b0;
       wr_req <= 1'b0;
       wr_pend <= 1'b0;
       vic_wr_req <= 1'b0;
@@ -475,6 +477,7 @@ module sch_trk_entry (
       rsv_claimed <= 1'b0;
       rsv_replay <= 1'b0;
       rsv_entered <= 1'b0;
+      rsv_grant_out <= 1'b0;
       rsp_opcode <= RSP_WR_PULL;
       timeout_hit <= 1'b0;
       rsv_expired <= 1'b0;
@@ -521,7 +524,6 @@ module sch_trk_entry (
         buf_valid <= alloc_buf_valid;
         rd_need <= alloc_read_after || ((alloc_grant == GRANT_IO_WRITE) && !alloc_mem_read);
         rd_pend <= alloc_mem_read;
-        rd_poison <= 1'b0;
         wr_req <= 1'b0;
         wr_pend <= 1'b0;
         vic_wr_req <= 1'b0;
@@ -605,8 +607,7 @@ module sch_trk_entry (
           rd_need <= 1'b0;
         end
         if (rd_done) begin
-          rd_pend   <= 1'b0;
-          rd_poison <= rd_poison || (rd_poisoned && !fetch_start);
+          rd_pend <= 1'b0;
         end
 
         // DAT in no longer awaited
@@ -637,11 +638,11 @@ module sch_trk_entry (
         end
         if (dat_taken) begin
           dat_req <= 1'b0;
-          poison_sent <= poison_now && !hw_dat;
         end
         if (dat_sent) begin
           dat_done <= 1'b1;
-          hw_dat   <= 1'b0;
+          hw_dat <= 1'b0;
+          poison_sent <= dat_sent_poison && !hw_dat;
         end
         // a read's HomeWrite waits until its DataAck or IoRdData has left, as both use our DAT port
         if (dat_sent && !hw_dat && hw_read) begin
@@ -823,25 +824,33 @@ module sch_trk_entry (
         // Reservation for a held or retried request
         // Once its header is in the pipe, only S4 may release it. Ingress gives back a
         // reservation whose header it answered itself, which is dropped only if no header
-        // entered the pipe on it.
+        // entered the pipe on it. The timer stays at zero until the RetryGrant has left on
+        // RSP, because the agent can only count from the RetryGrant it receives, and that can
+        // wait in the answer queue for RSP credit longer than RSV_TIMEOUT.
         if (reserve) begin
           rsv <= 1'b1;
           rsv_claimed <= reserve_claimed;
           rsv_replay <= reserve_claimed;
           rsv_entered <= 1'b0;
+          rsv_grant_out <= 1'b0;
           timer <= {TIMER_W{1'b0}};
         end else if (rsv) begin
           if (rsv_claim) begin
             rsv_claimed <= 1'b1;
             rsv_entered <= 1'b1;
           end
+          if (rsv_sent) begin
+            rsv_grant_out <= 1'b1;
+          end
           if (rsv_release || (rsv_drop && !rsv_entered && !rsv_claim)) begin
             rsv <= 1'b0;
-          end else if (timer >= rsv_timeout && !rsv_claimed && !rsv_claim) begin
+          end else if (rsv_grant_out && (timer >= rsv_timeout) && !rsv_claimed && !rsv_claim) begin
             rsv <= 1'b0;
             rsv_expired <= 1'b1;
           end
-          timer <= timer + 1'b1;
+          if (rsv_grant_out) begin
+            timer <= timer + 1'b1;
+          end
         end
       end
     end
