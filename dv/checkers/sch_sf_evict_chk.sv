@@ -7,7 +7,6 @@ module sch_sf_evict_chk (
     input logic evict_pipe_avail,
     input logic [7:0] active,
     input logic [7:0] finish,
-    input logic [7:0] acks_loaded,
     input logic [7:0] owner_pend,
     input logic [7:0] snoop_req,
     input logic [7:0] buf_wait,
@@ -18,7 +17,14 @@ module sch_sf_evict_chk (
     input logic [5:0] pipe_evict_vic_buf_s4,
     input logic pipe_evict_vic_has_data_s4,
     input logic [2:0] next_id,
-    input logic [5:0] acks[8],
+    input logic [31:0] pending[8],
+    input logic [7:0] alloc_vec,
+    input logic [7:0] ack_take,
+    input logic [7:0] wb_take,
+    input logic [4:0] rsp_src,
+    input logic [4:0] dat_src,
+    input logic snp_evict_rsp_valid,
+    input logic evict_trk_rsp_bad,
     input logic evict_dbuf_alloc_req,
     input logic evict_dbuf_alloc_gnt,
     input logic evict_trk_wr_valid,
@@ -62,11 +68,25 @@ module sch_sf_evict_chk (
       for (int e = 0; e < 8; e++) begin
         if (finish[e]) begin
           a_done_acks :
-          assert (acks_loaded[e] && acks[e] == 0 && !owner_pend[e] && !snoop_req[e])
+          assert (pending[e] == 0 && !owner_pend[e] && !snoop_req[e])
           else $error("eviction entry %0d completes with answers outstanding", e);
           a_done_retired :
           assert (!rec_pend[e] || abort || (retire_evict && retire_id == 3'(e)))
           else $error("eviction entry %0d completes with its OwnerSnoop unretired", e);
+        end
+      end
+      for (int e = 0; e < 8; e++) begin
+        if (ack_take[e]) begin
+          a_ack_from_pending :
+          assert (active[e] && !snoop_req[e] && pending[e][rsp_src])
+          else $error("eviction entry %0d took an ack from agent %0d it is not waiting for", e,
+                      rsp_src);
+        end
+        if (wb_take[e]) begin
+          a_wb_from_pending :
+          assert (active[e] && !snoop_req[e] && pending[e][dat_src])
+          else $error("eviction entry %0d took a writeback from agent %0d it is not waiting for",
+                      e, dat_src);
         end
       end
       if (retire_evict && !abort) begin
@@ -76,6 +96,16 @@ module sch_sf_evict_chk (
       end
     end
   end
+
+  // A pending bit is set only at allocation, and every RSP is either taken or reported
+  for (genvar e = 0; e < 8; e++) begin : g_pending
+    a_pending_set_at_alloc :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (pending[e] & ~$past(pending[e])) != 0 |-> $past(alloc_vec[e]));
+  end
+  a_rsp_taken_or_bad :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      snp_evict_rsp_valid |-> ($onehot0(ack_take) && (ack_take == 0) == evict_trk_rsp_bad));
 
 endmodule
 

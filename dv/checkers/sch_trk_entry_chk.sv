@@ -10,11 +10,22 @@ module sch_trk_entry_chk (
     input logic launched,
     input logic early_wait,
     input logic acks_loaded,
-    input logic [5:0] acks,
+    input logic [31:0] pending,
+    input logic [31:0] pending_base,
+    input logic [31:0] ack_load_vec,
     input logic ack_unexpected,
+    input logic ack_taken,
+    input logic owner_wb,
     input logic snoop_ack,
+    input logic [4:0] rsp_src,
     input logic dat_notice,
     input logic [4:0] dat_notice_opcode,
+    input logic [4:0] dat_notice_src,
+    input logic io_wait,
+    input logic io_data_in,
+    input logic [5:0] requester,
+    input logic comp_in_now,
+    input logic comp_unexpected,
     input logic complete,
     input logic comp_owed,
     input logic comp_in,
@@ -71,24 +82,36 @@ module sch_trk_entry_chk (
   `include "sch_params.vh"
   `include "sch_msg.vh"
 
-  wire writeback_in = dat_notice && ((dat_notice_opcode == DAT_INV_WB) ||
-      (dat_notice_opcode == DAT_DGD_WB));
-  wire [5:0] answers_in = 6'(snoop_ack) + 6'(writeback_in);
+  // Pending snoop answers: set only by the snoop load, cleared only by a taken answer
+  a_pending_load_only :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !ack_load |=> (pending & ~$past(pending)) == 0);
+  a_pending_loaded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      active && !alloc && ack_load && !snoop_ack && !dat_notice |=> pending == $past(ack_load_vec));
+  a_pending_alloc_clear :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc |=> pending == 0);
+  a_ack_from_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) ack_taken |-> pending_base[rsp_src]);
+  a_wb_from_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) owner_wb |-> pending_base[dat_notice_src]);
+  a_ack_clears :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      active && !alloc && ack_taken |=> !pending[$past(rsp_src)]);
+  a_ack_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      snoop_ack && !ack_taken |-> ack_unexpected);
+  a_pending_only_loaded :
+  assert property (@(posedge clk) disable iff (!rst_n) !acks_loaded |-> pending == 0);
 
-  // Ack counter
-  a_ack_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) acks <= AGENTS);
-  a_ack_no_underflow :
+  // CompAck and IO data only from the requester
+  a_comp_from_requester :
+  assert property (@(posedge clk) disable iff (!rst_n) comp_in_now |-> requester == {1'b0, rsp_src});
+  a_comp_once :
+  assert property (@(posedge clk) disable iff (!rst_n) comp_in_now |-> !comp_in && !comp_unexpected);
+  a_io_from_requester :
   assert property (@(posedge clk) disable iff (!rst_n)
-      active && !alloc && !ack_load && acks_loaded && (acks == 0) |=> (acks == 0));
-  a_ack_every_answer :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      active && !alloc && !ack_load && acks_loaded && !ack_unexpected |=>
-      (acks == $past(
-      acks
-  ) - $past(
-      answers_in
-  )));
+      io_data_in |-> io_wait && requester == {1'b0, dat_notice_src});
 
   // Completion
   a_comp_ack_first :

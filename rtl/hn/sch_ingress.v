@@ -63,6 +63,8 @@ module sch_ingress (
     ing_min_snp_flit,
     min_ing_snp_ready,
     ing_trk_xid,
+    ing_trk_src,
+    ing_trk_opcode,
     trk_ing_buf,
     trk_ing_buf_ok,
     trk_ing_mask,
@@ -170,6 +172,8 @@ module sch_ingress (
   output [SNP_W-1:0] ing_min_snp_flit;
   input min_ing_snp_ready;
   output [XID_W-1:0] ing_trk_xid;
+  output [AGENT_W-1:0] ing_trk_src;
+  output [DAT_OPC_W-1:0] ing_trk_opcode;
   input [DBUF_W-1:0] trk_ing_buf;
   input trk_ing_buf_ok;
   input [MASK_W-1:0] trk_ing_mask;
@@ -699,6 +703,8 @@ module sch_ingress (
       .dat_drop(dat_drop),
       .hold_busy(hold_valid[CH_DAT]),
       .ing_trk_xid(ing_trk_xid),
+      .ing_trk_src(ing_trk_src),
+      .ing_trk_opcode(ing_trk_opcode),
       .trk_ing_buf(trk_ing_buf),
       .trk_ing_buf_ok(trk_ing_buf_ok),
       .trk_ing_mask(trk_ing_mask),

@@ -19,6 +19,8 @@ module sch_ingress_dat (
     dat_drop,
     hold_busy,
     ing_trk_xid,
+    ing_trk_src,
+    ing_trk_opcode,
     trk_ing_buf,
     trk_ing_buf_ok,
     trk_ing_mask,
@@ -64,6 +66,8 @@ module sch_ingress_dat (
   output dat_drop;
   input hold_busy;
   output [XID_W-1:0] ing_trk_xid;
+  output [AGENT_W-1:0] ing_trk_src;
+  output [DAT_OPC_W-1:0] ing_trk_opcode;
   input [DBUF_W-1:0] trk_ing_buf;
   input trk_ing_buf_ok;
   input [MASK_W-1:0] trk_ing_mask;
@@ -156,6 +160,8 @@ module sch_ingress_dat (
   wire vic_filled = vic_fill_valid && dbuf_ing_wr_ready;
 
   assign ing_trk_xid = dat_xid;
+  assign ing_trk_src = dat_agent;
+  assign ing_trk_opcode = dat_opc;
   assign ing_dbuf_want = vic_close && vic_out_free && !vic_line_held;
   assign ing_dbuf_alloc = ing_dbuf_want && dbuf_ing_avail;
   assign ing_dbuf_wr_valid = vic_fill_valid || dat_wr_valid;

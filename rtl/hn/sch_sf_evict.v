@@ -4,7 +4,9 @@
 // An entry whose victim was Exclusive first takes a data buffer line so that
 // the owner's writeback has somewhere to land. On a mirrored line the entry
 // marks its snoop mirrored and, for an owned victim, stays open until the
-// mirror retires the OwnerSnoop record that S4 queued for it.
+// mirror retires the OwnerSnoop record that S4 queued for it. Each entry keeps
+// the holders it has not heard from, and an answer from anyone else, or to an
+// idle entry, is dropped and reported to the trackers' error source.
 
 module sch_sf_evict (
     clk,
@@ -44,8 +46,10 @@ module sch_sf_evict (
     snp_evict_dat_valid,
     snp_evict_dat_flit,
     snp_evict_xid,
+    snp_evict_src,
     evict_snp_buf,
     evict_snp_buf_ok,
+    evict_trk_rsp_bad,
     evict_trk_wr_valid,
     evict_trk_wr_id,
     evict_trk_wr_line_addr,
@@ -59,8 +63,6 @@ module sch_sf_evict (
   `include "sch_dir.vh"
 
   parameter MIRROR_EN = 1;
-
-  localparam ACK_W = AGENT_W + 1;
 
   input clk;
   input rst_n;
@@ -105,8 +107,10 @@ module sch_sf_evict (
   input [DAT_W-1:0] snp_evict_dat_flit;
   /* verilator lint_on UNUSEDSIGNAL */
   input [EVICT_W-1:0] snp_evict_xid;
+  input [AGENT_W-1:0] snp_evict_src;
   output [DBUF_W-1:0] evict_snp_buf;
   output evict_snp_buf_ok;
+  output evict_trk_rsp_bad;
   output evict_trk_wr_valid;
   output [EVICT_W-1:0] evict_trk_wr_id;
   output [LINE_ADDR_W-1:0] evict_trk_wr_line_addr;
@@ -123,7 +127,6 @@ module sch_sf_evict (
   reg [EVICT_ENTRIES-1:0] buf_wait;
   reg [EVICT_ENTRIES-1:0] buf_valid;
   reg [EVICT_ENTRIES-1:0] snoop_req;
-  reg [EVICT_ENTRIES-1:0] acks_loaded;
   reg [EVICT_ENTRIES-1:0] owner_pend;
   reg [EVICT_ENTRIES-1:0] dirty;
   reg [EVICT_ENTRIES-1:0] wr_req;
@@ -131,11 +134,10 @@ module sch_sf_evict (
   reg [EVICT_ENTRIES-1:0] written;
   reg [EVICT_ENTRIES-1:0] mirrored;
   reg [EVICT_ENTRIES-1:0] rec_pend;
-  reg [ACK_W-1:0] acks[0:EVICT_ENTRIES-1];
+  reg [AGENTS-1:0] pending[0:EVICT_ENTRIES-1];
   reg [LINE_ADDR_W-1:0] line[0:EVICT_ENTRIES-1];
   reg [SF_SET_W_MAX-1:0] set[0:EVICT_ENTRIES-1];
   reg [WAY_W-1:0] way[0:EVICT_ENTRIES-1];
-  reg [AGENTS-1:0] sharers[0:EVICT_ENTRIES-1];
   reg [DBUF_W-1:0] data_line[0:EVICT_ENTRIES-1];
 
   generate
@@ -159,17 +161,6 @@ module sch_sf_evict (
       if (free_cand[i]) begin
         free_low = i[EVICT_W-1:0];
       end
-    end
-  end
-
-  // Sharer count of the new entry, loaded a cycle after allocation
-  reg [ACK_W-1:0] load_count;
-  reg [EVICT_W-1:0] load_id;
-  reg load_q;
-  always @(*) begin
-    load_count = {ACK_W{1'b0}};
-    for (i = 0; i < AGENTS; i = i + 1) begin
-      load_count = load_count + {{(ACK_W - 1) {1'b0}}, sharers[load_id][i]};
     end
   end
 
@@ -202,7 +193,8 @@ module sch_sf_evict (
   assign evict_dbuf_alloc_req = |buf_need;
   assign evict_snp_valid = |snoop_need;
   assign evict_snp_id = snoop_pick;
-  assign evict_snp_vec = sharers[snoop_pick];
+  // Until its snoop has gone the pending set is the snoop vector
+  assign evict_snp_vec = pending[snoop_pick];
   assign evict_snp_line = line[snoop_pick];
   assign evict_snp_mirrored = mirrored[snoop_pick];
   assign evict_trk_wr_valid = |wr_req;
@@ -211,18 +203,36 @@ module sch_sf_evict (
   assign evict_trk_wr_buf = data_line[wr_pick];
 
   // Answers
+  // Answers, taken only from a holder that was snooped and has not answered yet. Should one
+  // holder send InvAck and InvWB in the same cycle, the writeback is its answer.
   wire [RSP_OPC_W-1:0] rsp_opc = snp_evict_rsp_flit[RSP_OPC_LSB+:RSP_OPC_W];
   wire [EVICT_W-1:0] rsp_id = snp_evict_rsp_flit[RSP_XID_LSB+:EVICT_W];
+  wire [AGENT_W-1:0] rsp_src = snp_evict_rsp_flit[RSP_SRC_LSB+:AGENT_W];
   wire rsp_victim_sent = snp_evict_rsp_flit[RSP_VICTIM_SENT_LSB];
   wire rsp_ack = snp_evict_rsp_valid && ((rsp_opc == RSP_INV_ACK) || (rsp_opc == RSP_DGD_ACK));
   wire [DAT_OPC_W-1:0] dat_opc = snp_evict_dat_flit[DAT_OPC_LSB+:DAT_OPC_W];
   wire [EVICT_W-1:0] dat_id = snp_evict_dat_flit[DAT_XID_LSB+:EVICT_W];
+  wire [AGENT_W-1:0] dat_src = snp_evict_dat_flit[DAT_SRC_LSB+:AGENT_W];
   wire dat_hdr_only = snp_evict_dat_flit[DAT_HDR_ONLY_LSB];
   wire dat_wb = snp_evict_dat_valid && ((dat_opc == DAT_INV_WB) || (dat_opc == DAT_DGD_WB));
 
+  reg [EVICT_ENTRIES-1:0] wb_take;
+  reg [EVICT_ENTRIES-1:0] ack_take;
+  always @(*) begin
+    for (i = 0; i < EVICT_ENTRIES; i = i + 1) begin
+      wb_take[i] = dat_wb && (dat_id == i[EVICT_W-1:0]) && active[i] && !snoop_req[i] &&
+          pending[i][dat_src];
+      ack_take[i] = rsp_ack && (rsp_id == i[EVICT_W-1:0]) && active[i] && !snoop_req[i] &&
+          pending[i][rsp_src] && !(wb_take[i] && (dat_src == rsp_src));
+    end
+  end
+  assign evict_trk_rsp_bad = snp_evict_rsp_valid && !(|ack_take);
+
+  // Only the owner of an Exclusive victim has a line to write into
   assign evict_snp_buf = data_line[snp_evict_xid];
   assign evict_snp_buf_ok = active[snp_evict_xid] && buf_valid[snp_evict_xid] &&
-      owner_pend[snp_evict_xid];
+      owner_pend[snp_evict_xid] && !snoop_req[snp_evict_xid] &&
+      pending[snp_evict_xid][snp_evict_src];
 
   // Mirror record retirements
   wire retire_evict = (MIRROR_EN != 0) && mout_retire_valid &&
@@ -236,8 +246,7 @@ module sch_sf_evict (
   reg [EVICT_ENTRIES-1:0] finish;
   always @(*) begin
     for (i = 0; i < EVICT_ENTRIES; i = i + 1) begin
-      resolved[i] = active[i] && acks_loaded[i] && (acks[i] == {ACK_W{1'b0}}) && !owner_pend[i]
-          && !snoop_req[i];
+      resolved[i] = active[i] && (pending[i] == {AGENTS{1'b0}}) && !owner_pend[i] && !snoop_req[i];
       wr_go[i] = wr_req[i] && trk_evict_wr_ready && (wr_pick == i[EVICT_W-1:0]);
       finish[i] = resolved[i] && (dirty[i] ? (wr_go[i] || written[i]) : 1'b1) &&
           !(rec_pend[i] && !abort && !(retire_evict && retire_id == i[EVICT_W-1:0]));
@@ -250,7 +259,6 @@ module sch_sf_evict (
       buf_wait <= {EVICT_ENTRIES{1'b0}};
       buf_valid <= {EVICT_ENTRIES{1'b0}};
       snoop_req <= {EVICT_ENTRIES{1'b0}};
-      acks_loaded <= {EVICT_ENTRIES{1'b0}};
       owner_pend <= {EVICT_ENTRIES{1'b0}};
       dirty <= {EVICT_ENTRIES{1'b0}};
       wr_req <= {EVICT_ENTRIES{1'b0}};
@@ -263,20 +271,16 @@ module sch_sf_evict (
       wr_hold <= 1'b0;
       wr_hold_id <= {EVICT_W{1'b0}};
       next_id <= {EVICT_W{1'b0}};
-      load_q <= 1'b0;
-      load_id <= {EVICT_W{1'b0}};
       evict_dbuf_free <= {DBUF_LINES{1'b0}};
       evict_dbuf_dat_wait_done <= {DBUF_LINES{1'b0}};
       for (i = 0; i < EVICT_ENTRIES; i = i + 1) begin
-        acks[i] <= {ACK_W{1'b0}};
+        pending[i] <= {AGENTS{1'b0}};
       end
     end else begin
       evict_pipe_avail <= |free_cand;
       wr_hold <= evict_trk_wr_valid && !trk_evict_wr_ready;
       wr_hold_id <= wr_pick;
       next_id <= free_low;
-      load_q <= pipe_evict_alloc_s4;
-      load_id <= next_id;
       evict_pipe_done <= finish;
       evict_dbuf_free <= {DBUF_LINES{1'b0}};
       evict_dbuf_dat_wait_done <= {DBUF_LINES{1'b0}};
@@ -287,7 +291,7 @@ module sch_sf_evict (
           buf_wait[i] <= (pipe_evict_state_s4 == SF_EXCL);
           buf_valid[i] <= 1'b0;
           snoop_req[i] <= 1'b1;
-          acks_loaded[i] <= 1'b0;
+          pending[i] <= pipe_evict_sharers_s4;
           owner_pend[i] <= (pipe_evict_state_s4 == SF_EXCL);
           dirty[i] <= 1'b0;
           wr_req[i] <= 1'b0;
@@ -296,15 +300,8 @@ module sch_sf_evict (
           mirrored[i] <= (MIRROR_EN != 0) && pipe_evict_mirrored_s4;
           rec_pend[i] <= (MIRROR_EN != 0) && pipe_evict_rec_s4;
         end else if (active[i]) begin
-          if (load_q && (load_id == i[EVICT_W-1:0])) begin
-            acks_loaded[i] <= 1'b1;
-            acks[i] <= load_count;
-          end else if ((rsp_ack && (rsp_id == i[EVICT_W-1:0])) ||
-              (dat_wb && (dat_id == i[EVICT_W-1:0]))) begin
-            if (acks[i] != {ACK_W{1'b0}}) begin
-              acks[i] <= acks[i] - 1'b1;
-            end
-          end
+          pending[i] <= pending[i] & ~({{(AGENTS - 1) {1'b0}}, ack_take[i]} << rsp_src) &
+              ~({{(AGENTS - 1) {1'b0}}, wb_take[i]} << dat_src);
           if (evict_dbuf_alloc_gnt && (buf_pick == i[EVICT_W-1:0])) begin
             buf_wait[i]  <= 1'b0;
             buf_valid[i] <= 1'b1;
@@ -314,13 +311,13 @@ module sch_sf_evict (
           end
 
           // The owner is the only holder of an Exclusive victim
-          if (dat_wb && (dat_id == i[EVICT_W-1:0])) begin
+          if (wb_take[i]) begin
             owner_pend[i] <= 1'b0;
             if (!dat_hdr_only) begin
               dirty[i] <= 1'b1;
             end
           end
-          if (rsp_ack && (rsp_id == i[EVICT_W-1:0]) && !rsp_victim_sent) begin
+          if (ack_take[i] && !rsp_victim_sent) begin
             owner_pend[i] <= 1'b0;
           end
           // A victim that lands before our buffer line was granted cancels the request, and a
@@ -377,9 +374,8 @@ module sch_sf_evict (
     for (i = 0; i < EVICT_ENTRIES; i = i + 1) begin
       if (alloc_vec[i]) begin
         line[i] <= pipe_evict_line_s4;
-        set[i] <= pipe_evict_set_s4;
-        way[i] <= pipe_evict_way_s4;
-        sharers[i] <= pipe_evict_sharers_s4;
+        set[i]  <= pipe_evict_set_s4;
+        way[i]  <= pipe_evict_way_s4;
       end else if (pipe_evict_vic_s4 && (pipe_evict_vic_id_s4 == i[EVICT_W-1:0]) &&
           pipe_evict_vic_has_data_s4 && active[i]) begin
         data_line[i] <= pipe_evict_vic_buf_s4;

@@ -3,7 +3,9 @@
 // queues with room for one per tracker and one per eviction entry, so none is
 // refused.
 // Acks, owner data notices and the data buffer lookup of DAT in go to the
-// trackers for ids below 64 and to the eviction entries above.
+// trackers for ids below 64 and to the eviction entries above. The lookup
+// carries the sender and opcode, because a line is found only for the agent
+// that owes that data.
 
 module sch_snp (
     clk,
@@ -31,6 +33,8 @@ module sch_snp (
     ing_trk_dat_valid,
     ing_trk_dat_flit,
     ing_trk_xid,
+    ing_trk_src,
+    ing_trk_opcode,
     trk_ing_buf,
     trk_ing_buf_ok,
     trk_ing_mask,
@@ -39,6 +43,8 @@ module sch_snp (
     snp_trk_dat_valid,
     snp_trk_dat_flit,
     snp_trk_xid,
+    snp_trk_src,
+    snp_trk_opcode,
     trk_snp_buf,
     trk_snp_buf_ok,
     trk_snp_mask,
@@ -47,6 +53,7 @@ module sch_snp (
     snp_evict_dat_valid,
     snp_evict_dat_flit,
     snp_evict_xid,
+    snp_evict_src,
     evict_snp_buf,
     evict_snp_buf_ok
 );
@@ -91,6 +98,8 @@ module sch_snp (
   input ing_trk_dat_valid;
   input [DAT_W-1:0] ing_trk_dat_flit;
   input [XID_W-1:0] ing_trk_xid;
+  input [AGENT_W-1:0] ing_trk_src;
+  input [DAT_OPC_W-1:0] ing_trk_opcode;
   output [DBUF_W-1:0] trk_ing_buf;
   output trk_ing_buf_ok;
   output [MASK_W-1:0] trk_ing_mask;
@@ -99,6 +108,8 @@ module sch_snp (
   output snp_trk_dat_valid;
   output [DAT_W-1:0] snp_trk_dat_flit;
   output [TRK_W-1:0] snp_trk_xid;
+  output [AGENT_W-1:0] snp_trk_src;
+  output [DAT_OPC_W-1:0] snp_trk_opcode;
   input [DBUF_W-1:0] trk_snp_buf;
   input trk_snp_buf_ok;
   input [MASK_W-1:0] trk_snp_mask;
@@ -107,6 +118,7 @@ module sch_snp (
   output snp_evict_dat_valid;
   output [DAT_W-1:0] snp_evict_dat_flit;
   output [EVICT_W-1:0] snp_evict_xid;
+  output [AGENT_W-1:0] snp_evict_src;
   input [DBUF_W-1:0] evict_snp_buf;
   input evict_snp_buf_ok;
 
@@ -284,6 +296,9 @@ module sch_snp (
 
   assign snp_trk_xid = ing_trk_xid[TRK_W-1:0];
   assign snp_evict_xid = ing_trk_xid[EVICT_W-1:0];
+  assign snp_trk_src = ing_trk_src;
+  assign snp_trk_opcode = ing_trk_opcode;
+  assign snp_evict_src = ing_trk_src;
   assign trk_ing_buf = xid_evict ? evict_snp_buf : trk_snp_buf;
   assign trk_ing_buf_ok = xid_evict ? evict_snp_buf_ok : trk_snp_buf_ok;
   assign trk_ing_mask = xid_evict ? {MASK_W{1'b1}} : trk_snp_mask;

@@ -218,6 +218,8 @@ module sch_top (
   wire ing_trk_rsp_valid;
   wire [RSP_W-1:0] ing_trk_rsp_flit;
   wire [XID_W-1:0] ing_trk_xid;
+  wire [AGENT_W-1:0] ing_trk_src;
+  wire [DAT_OPC_W-1:0] ing_trk_opcode;
   wire [DBUF_W-1:0] trk_ing_buf;
   wire trk_ing_buf_ok;
   wire [MASK_W-1:0] trk_ing_mask;
@@ -332,6 +334,8 @@ module sch_top (
       .ing_min_snp_flit(ing_min_snp_flit),
       .min_ing_snp_ready(min_ing_snp_ready),
       .ing_trk_xid(ing_trk_xid),
+      .ing_trk_src(ing_trk_src),
+      .ing_trk_opcode(ing_trk_opcode),
       .trk_ing_buf(trk_ing_buf),
       .trk_ing_buf_ok(trk_ing_buf_ok),
       .trk_ing_mask(trk_ing_mask),
@@ -735,6 +739,8 @@ module sch_top (
   wire snp_trk_dat_valid;
   wire [DAT_W-1:0] snp_trk_dat_flit;
   wire [TRK_W-1:0] snp_trk_xid;
+  wire [AGENT_W-1:0] snp_trk_src;
+  wire [DAT_OPC_W-1:0] snp_trk_opcode;
   wire [DBUF_W-1:0] trk_snp_buf;
   wire trk_snp_buf_ok;
   wire [MASK_W-1:0] trk_snp_mask;
@@ -779,6 +785,7 @@ module sch_top (
   wire trk_evict_wr_ready;
   wire [DBUF_LINES-1:0] evict_dbuf_free;
   wire [DBUF_LINES-1:0] evict_dbuf_dat_wait_done;
+  wire evict_trk_rsp_bad;
   wire [DBUF_LINES-1:0] trk_dbuf_free;
   wire [DBUF_LINES-1:0] trk_dbuf_dat_wait_done;
   // A build without atomics has no reader of the tracker jobs
@@ -885,6 +892,8 @@ module sch_top (
       .snp_trk_dat_valid(snp_trk_dat_valid),
       .snp_trk_dat_flit(snp_trk_dat_flit),
       .snp_trk_xid(snp_trk_xid),
+      .snp_trk_src(snp_trk_src),
+      .snp_trk_opcode(snp_trk_opcode),
       .trk_snp_buf(trk_snp_buf),
       .trk_snp_buf_ok(trk_snp_buf_ok),
       .trk_snp_mask(trk_snp_mask),
@@ -929,6 +938,7 @@ module sch_top (
       .trk_evict_wr_ready(trk_evict_wr_ready),
       .evict_dbuf_free(evict_dbuf_free),
       .evict_dbuf_dat_wait_done(evict_dbuf_dat_wait_done),
+      .evict_trk_rsp_bad(evict_trk_rsp_bad),
       .trk_dbuf_free(trk_dbuf_free),
       .trk_dbuf_dat_wait_done(trk_dbuf_dat_wait_done),
       .trk_amo_valid(trk_amo_valid),
@@ -977,6 +987,7 @@ module sch_top (
   wire snp_evict_dat_valid;
   wire [DAT_W-1:0] snp_evict_dat_flit;
   wire [EVICT_W-1:0] snp_evict_xid;
+  wire [AGENT_W-1:0] snp_evict_src;
   wire [DBUF_W-1:0] evict_snp_buf;
   wire evict_snp_buf_ok;
 
@@ -1006,6 +1017,8 @@ module sch_top (
       .ing_trk_dat_valid(ing_trk_dat_valid),
       .ing_trk_dat_flit(ing_trk_dat_flit),
       .ing_trk_xid(ing_trk_xid),
+      .ing_trk_src(ing_trk_src),
+      .ing_trk_opcode(ing_trk_opcode),
       .trk_ing_buf(trk_ing_buf),
       .trk_ing_buf_ok(trk_ing_buf_ok),
       .trk_ing_mask(trk_ing_mask),
@@ -1014,6 +1027,8 @@ module sch_top (
       .snp_trk_dat_valid(snp_trk_dat_valid),
       .snp_trk_dat_flit(snp_trk_dat_flit),
       .snp_trk_xid(snp_trk_xid),
+      .snp_trk_src(snp_trk_src),
+      .snp_trk_opcode(snp_trk_opcode),
       .trk_snp_buf(trk_snp_buf),
       .trk_snp_buf_ok(trk_snp_buf_ok),
       .trk_snp_mask(trk_snp_mask),
@@ -1022,6 +1037,7 @@ module sch_top (
       .snp_evict_dat_valid(snp_evict_dat_valid),
       .snp_evict_dat_flit(snp_evict_dat_flit),
       .snp_evict_xid(snp_evict_xid),
+      .snp_evict_src(snp_evict_src),
       .evict_snp_buf(evict_snp_buf),
       .evict_snp_buf_ok(evict_snp_buf_ok)
   );
@@ -1069,6 +1085,7 @@ module sch_top (
       .snp_evict_dat_valid(snp_evict_dat_valid),
       .snp_evict_dat_flit(snp_evict_dat_flit),
       .snp_evict_xid(snp_evict_xid),
+      .snp_evict_src(snp_evict_src),
       .evict_snp_buf(evict_snp_buf),
       .evict_snp_buf_ok(evict_snp_buf_ok),
       .evict_trk_wr_valid(evict_trk_wr_valid),
@@ -1078,6 +1095,7 @@ module sch_top (
       .trk_evict_wr_ready(trk_evict_wr_ready),
       .evict_dbuf_free(evict_dbuf_free),
       .evict_dbuf_dat_wait_done(evict_dbuf_dat_wait_done),
+      .evict_trk_rsp_bad(evict_trk_rsp_bad),
       .pipe_evict_mirrored_s4(pipe_evict_mirrored_s4),
       .pipe_evict_rec_s4(pipe_evict_rec_s4),
       .mout_retire_valid(mout_retire_valid),

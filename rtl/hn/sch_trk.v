@@ -95,6 +95,8 @@ module sch_trk (
     snp_trk_dat_valid,
     snp_trk_dat_flit,
     snp_trk_xid,
+    snp_trk_src,
+    snp_trk_opcode,
     trk_snp_buf,
     trk_snp_buf_ok,
     trk_snp_mask,
@@ -139,6 +141,7 @@ module sch_trk (
     trk_evict_wr_ready,
     evict_dbuf_free,
     evict_dbuf_dat_wait_done,
+    evict_trk_rsp_bad,
     trk_dbuf_free,
     trk_dbuf_dat_wait_done,
     trk_amo_valid,
@@ -182,7 +185,6 @@ module sch_trk (
   /* verilator lint_on UNUSEDPARAM */
 
   localparam GRANT_W = 3;
-  localparam ACK_W = AGENT_W + 1;
   localparam HDR_W = DAT_DATA_LSB;
   localparam OPEN_TRK_W = TRK_W + 1;
   localparam COUNT_W = TRK_W + 1;
@@ -288,6 +290,8 @@ module sch_trk (
   input [DAT_W-1:0] snp_trk_dat_flit;
   /* verilator lint_on UNUSEDSIGNAL */
   input [TRK_W-1:0] snp_trk_xid;
+  input [AGENT_W-1:0] snp_trk_src;
+  input [DAT_OPC_W-1:0] snp_trk_opcode;
   output [DBUF_W-1:0] trk_snp_buf;
   output trk_snp_buf_ok;
   output [MASK_W-1:0] trk_snp_mask;
@@ -338,6 +342,7 @@ module sch_trk (
   output trk_evict_wr_ready;
   input [DBUF_LINES-1:0] evict_dbuf_free;
   input [DBUF_LINES-1:0] evict_dbuf_dat_wait_done;
+  input evict_trk_rsp_bad;
   output [DBUF_LINES-1:0] trk_dbuf_free;
   output [DBUF_LINES-1:0] trk_dbuf_dat_wait_done;
   output trk_amo_valid;
@@ -425,10 +430,10 @@ module sch_trk (
   wire [TRACKERS-1:0] rsv_expired;
   wire [TRACKERS-1:0] poison_sent;
   wire [TRACKERS-1:0] ack_unexpected;
-  wire [TRACKERS-1:0] comp_owed;
+  wire [TRACKERS-1:0] comp_unexpected;
   // Read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [ACK_W-1:0] acks[0:TRACKERS-1];
+  wire [AGENTS-1:0] pending[0:TRACKERS-1];
   wire [2:0] recs[0:TRACKERS-1];
   /* verilator lint_on UNUSEDSIGNAL */
   wire [TRACKERS-1:0] mirrored;
@@ -452,17 +457,10 @@ module sch_trk (
   // ---------------------------------------------------------------------
   // Events by id
 
-  // Ack counts are loaded the cycle after allocation, off the S4 path
+  // Snoop vectors are loaded the cycle after allocation, off the S4 path
   reg ack_load_q;
   reg [TRK_W-1:0] ack_load_id_q;
   reg [AGENTS-1:0] ack_load_vec_q;
-  reg [ACK_W-1:0] ack_load_count;
-  always @(*) begin
-    ack_load_count = {ACK_W{1'b0}};
-    for (i = 0; i < AGENTS; i = i + 1) begin
-      ack_load_count = ack_load_count + {{(ACK_W - 1) {1'b0}}, ack_load_vec_q[i]};
-    end
-  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -479,7 +477,8 @@ module sch_trk (
   end
 
   wire [RSP_OPC_W-1:0] rsp_in_opc = snp_trk_rsp_flit[RSP_OPC_LSB+:RSP_OPC_W];
-  wire [TRK_W-1:0] rsp_in_xid = snp_trk_rsp_flit[RSP_XID_LSB+:TRK_W];
+  wire [XID_W-1:0] rsp_in_xid_full = snp_trk_rsp_flit[RSP_XID_LSB+:XID_W];
+  wire [TRK_W-1:0] rsp_in_xid = rsp_in_xid_full[TRK_W-1:0];
   wire [NODE_W-1:0] rsp_in_src = snp_trk_rsp_flit[RSP_SRC_LSB+:NODE_W];
   wire [ADDR_W-1:0] rsp_in_addr = snp_trk_rsp_flit[RSP_ADDR_LSB+:ADDR_W];
   wire rsp_in_victim_sent = snp_trk_rsp_flit[RSP_VICTIM_SENT_LSB];
@@ -550,15 +549,17 @@ module sch_trk (
           .alloc_rec_hold(alloc_mirrored && pipe_trk_rec_hold_s4),
           .alloc_fill(alloc_mirrored && pipe_trk_fill_s4),
           .ack_load(ack_load_q && (ack_load_id_q == ID)),
-          .ack_load_count(ack_load_count),
+          .ack_load_vec(ack_load_vec_q),
           .snoop_ack(rsp_in_snoop_ack && (rsp_in_xid == ID)),
-          .snoop_ack_src(rsp_in_src[AGENT_W-1:0]),
+          .rsp_src(rsp_in_src[AGENT_W-1:0]),
           .snoop_ack_victim_sent(rsp_in_victim_sent),
           .comp_ack(rsp_in_comp_ack && (rsp_in_xid == ID)),
           .dat_notice(snp_trk_dat_valid && (dat_in_xid == ID)),
           .dat_notice_opcode(dat_in_opc),
           .dat_notice_src(dat_in_src),
           .dat_notice_hdr_only(dat_in_hdr_only),
+          .lookup_src(snp_trk_src),
+          .lookup_opcode(snp_trk_opcode),
           .vic(pipe_trk_vic_s4 && (pipe_trk_vic_id_s4 == ID)),
           .vic_capture(pipe_trk_vic_capture_s4),
           .vic_hdr(pipe_trk_vic_flit_s4[HDR_W-1:0]),
@@ -632,8 +633,8 @@ module sch_trk (
           .rsv_expired(rsv_expired[g]),
           .poison_sent(poison_sent[g]),
           .ack_unexpected(ack_unexpected[g]),
-          .comp_owed(comp_owed[g]),
-          .acks(acks[g]),
+          .comp_unexpected(comp_unexpected[g]),
+          .pending(pending[g]),
           .mirrored(mirrored[g]),
           .recs(recs[g]),
           .rec_req(rec_req[g]),
@@ -993,7 +994,7 @@ module sch_trk (
       .timeout_hit(timeout_hit),
       .rsv_expired(rsv_expired),
       .poison_sent(poison_sent),
-      .comp_owed(comp_owed),
+      .comp_unexpected(comp_unexpected),
       .ack_unexpected(ack_unexpected),
       .fail_owed(fail_owed),
       .lines(trk_pipe_line),
@@ -1002,7 +1003,8 @@ module sch_trk (
       .rsp_in_comp_ack(rsp_in_comp_ack),
       .rsp_in_snoop_ack(rsp_in_snoop_ack),
       .rsp_in_fill_fail(rsp_in_fill_fail),
-      .rsp_in_xid(rsp_in_xid),
+      .evict_rsp_bad(evict_trk_rsp_bad),
+      .rsp_in_xid(rsp_in_xid_full),
       .rsp_in_addr(rsp_in_addr),
       .rsp_in_src(rsp_in_src),
       .trk_ras_open_trackers(trk_ras_open_trackers),

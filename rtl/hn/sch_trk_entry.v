@@ -1,7 +1,7 @@
 // One home tracker. It holds a request from its S4 allocation until the grant
-// has left and, for cacheable grants, its CompAck is in. Snoop answers count the
-// ack counter down, owner data lands in the tracker's data buffer line, and a
-// memory read waits until no dirty owner data can come. Between transactions
+// has left and, for cacheable grants, its CompAck is in. Each snoop answer clears
+// its agent's bit in the pending vector, owner data lands in the tracker's data
+// buffer line, and a memory read waits until no dirty owner data can come. Between transactions
 // the same flops hold a reservation for a retried request.
 // On a mirrored line the entry also counts its records until the mirror has
 // retired them, queues the Grant, Fetch and HomeWrite records it owes, and
@@ -36,15 +36,17 @@ module sch_trk_entry (
     alloc_rec_hold,
     alloc_fill,
     ack_load,
-    ack_load_count,
+    ack_load_vec,
     snoop_ack,
-    snoop_ack_src,
+    rsp_src,
     snoop_ack_victim_sent,
     comp_ack,
     dat_notice,
     dat_notice_opcode,
     dat_notice_src,
     dat_notice_hdr_only,
+    lookup_src,
+    lookup_opcode,
     vic,
     vic_capture,
     vic_hdr,
@@ -118,8 +120,8 @@ module sch_trk_entry (
     rsv_expired,
     poison_sent,
     ack_unexpected,
-    comp_owed,
-    acks,
+    comp_unexpected,
+    pending,
     mirrored,
     recs,
     rec_req,
@@ -139,7 +141,6 @@ module sch_trk_entry (
   localparam [GRANT_W-1:0] GRANT_IO_READ = 3'd4;
   localparam [GRANT_W-1:0] GRANT_IO_WRITE = 3'd5;
   localparam [GRANT_W-1:0] GRANT_AMO = 3'd6;
-  localparam ACK_W = AGENT_W + 1;
   localparam HDR_W = DAT_DATA_LSB;
   localparam REC_W = 3;
 
@@ -169,15 +170,17 @@ module sch_trk_entry (
   input alloc_rec_hold;
   input alloc_fill;
   input ack_load;
-  input [ACK_W-1:0] ack_load_count;
+  input [AGENTS-1:0] ack_load_vec;
   input snoop_ack;
-  input [AGENT_W-1:0] snoop_ack_src;
+  input [AGENT_W-1:0] rsp_src;
   input snoop_ack_victim_sent;
   input comp_ack;
   input dat_notice;
   input [DAT_OPC_W-1:0] dat_notice_opcode;
   input [AGENT_W-1:0] dat_notice_src;
   input dat_notice_hdr_only;
+  input [AGENT_W-1:0] lookup_src;
+  input [DAT_OPC_W-1:0] lookup_opcode;
   input vic;
   input vic_capture;
   input [HDR_W-1:0] vic_hdr;
@@ -251,8 +254,8 @@ module sch_trk_entry (
   output reg rsv_expired;
   output reg poison_sent;
   output ack_unexpected;
-  output reg comp_owed;
-  output reg [ACK_W-1:0] acks;
+  output comp_unexpected;
+  output reg [AGENTS-1:0] pending;
   output reg mirrored;
   output reg [REC_W-1:0] recs;
   output rec_req;
@@ -265,6 +268,7 @@ module sch_trk_entry (
   reg fwd;
   reg fwd_done;
   reg acks_loaded;
+  reg comp_owed;
   reg owner_pend;
   reg [AGENT_W-1:0] owner;
   reg any_owner;
@@ -307,18 +311,27 @@ module sch_trk_entry (
   reg hw_dat;
   reg hw_queued;
 
-  // Snoop answers
-  wire owner_wb = dat_notice && ((dat_notice_opcode == DAT_INV_WB) ||
-      (dat_notice_opcode == DAT_DGD_WB));
-  wire io_data_in = dat_notice && (dat_notice_opcode == DAT_IO_WR_DATA);
-  wire answer_in = snoop_ack || owner_wb;
-  // A tainted-set miss snoops every agent, so an InvAck and the owner's InvWB
-  // can land in the same cycle and both must count
-  wire [ACK_W-1:0] answers = {{(ACK_W - 1) {1'b0}}, snoop_ack} + {{(ACK_W - 1) {1'b0}}, owner_wb};
-  assign ack_unexpected = active && answer_in && acks_loaded && (acks < answers);
+  // Snoop answers, taken only from an agent that was snooped and has not answered yet.
+  // A tainted-set miss snoops every agent, so an InvAck and the owner's InvWB can land in
+  // the same cycle and both clear their bits. Should one agent send both, the writeback,
+  // whose data is already in our line, is the answer and the InvAck is logged.
+  wire [AGENTS-1:0] pending_base = ack_load ? ack_load_vec : pending;
+  wire owner_wb = active && dat_notice && ((dat_notice_opcode == DAT_INV_WB) ||
+      (dat_notice_opcode == DAT_DGD_WB)) && pending_base[dat_notice_src];
+  wire ack_taken = active && snoop_ack && pending_base[rsp_src] &&
+      !(owner_wb && (dat_notice_src == rsp_src));
+  assign ack_unexpected = snoop_ack && !ack_taken;
+  wire [AGENTS-1:0] answered = ({{(AGENTS - 1) {1'b0}}, ack_taken} << rsp_src) |
+      ({{(AGENTS - 1) {1'b0}}, owner_wb} << dat_notice_src);
   wire from_owner_wb = owner_wb && (any_owner || (dat_notice_src == owner));
-  wire owner_clear_ack = snoop_ack && !snoop_ack_victim_sent && !any_owner &&
-      (snoop_ack_src == owner);
+  wire owner_clear_ack = ack_taken && !snoop_ack_victim_sent && !any_owner && (rsp_src == owner);
+
+  // IO write data only from the requester, and CompAck only from the agent we granted
+  wire from_requester = ({1'b0, dat_notice_src} == requester);
+  wire io_data_in = dat_notice && (dat_notice_opcode == DAT_IO_WR_DATA) && io_wait &&
+      from_requester;
+  wire comp_in_now = comp_ack && active && comp_owed && !comp_in && ({1'b0, rsp_src} == requester);
+  assign comp_unexpected = comp_ack && !comp_in_now;
   // A victim captured after the grant left would swap the line under egress,
   // so it is parked and handed back instead
   wire capture = vic && vic_capture && !launched;
@@ -334,7 +347,7 @@ module sch_trk_entry (
   wire vic_wr_done = wr_done && vic_wr_pend;
 
   // Waiting
-  wire acks_clear = acks_loaded && (acks == {ACK_W{1'b0}});
+  wire acks_clear = acks_loaded && (pending == {AGENTS{1'b0}});
   wire resolved = active && acks_clear && !owner_pend && !io_wait;
   // An owner that forwarded the line answers with InvWB or DgdWB, and then there is nothing to read
   wire read_wanted = rd_need && !owner_dirty && !fwd_done;
@@ -360,7 +373,7 @@ module sch_trk_entry (
   // A Fill that had left when mirroring was aborted may still be served, so it waits for the
   // CompAck, a FillFail or the end of the shared fill wait. One that had not left is a home read
   // at once.
-  wire fill_open = fill_pend && !comp_in && !comp_ack;
+  wire fill_open = fill_pend && !comp_in && !comp_in_now;
   wire fill_left = fill_closed || fill_sent;
   wire fill_wait_over = fill_wait_end && (fill_held || (mirror_abort && fill_left));
   wire fill_lost = fill_open && (fill_fail || (mirror_abort && !fill_left) || fill_wait_over);
@@ -402,7 +415,12 @@ module sch_trk_entry (
   // no time to spare
   assign dat_fast_ok = resolved && rd_pend && !read_wanted && !launched && is_dat_grant &&
       !hold_pend && !early_wait && !grant_rec_need && !fetching && !(rd_poisoned && fetch_ok);
-  assign buf_ok = active && buf_valid && (!acks_clear || owner_pend || io_wait || fetch_wait);
+  // The DAT-in lookup takes each kind of data only from its sender, before any byte is written
+  wire lookup_wb = (lookup_opcode == DAT_INV_WB) || (lookup_opcode == DAT_DGD_WB);
+  wire lookup_ok = (lookup_wb && pending[lookup_src]) || ((lookup_opcode == DAT_IO_WR_DATA) &&
+      io_wait && ({1'b0, lookup_src} == requester)) ||
+      ((lookup_opcode == DAT_RECOVERY_DATA) && fetch_wait);
+  assign buf_ok = active && buf_valid && lookup_ok;
 
   assign dat_opcode = hw_dat ? DAT_HOME_DATA : ((grant == GRANT_DATA_ACK) ? DAT_DATA_ACK :
       ((grant == GRANT_OWN_ACK) ? DAT_OWN_ACK : DAT_IO_RD_DATA));
@@ -430,10 +448,6 @@ module sch_trk_entry (
   wire buf_spent = active && buf_valid && launched && dat_done && no_write && !complete &&
       !fill_pend && !hw_need;
 
-  wire [ACK_W-1:0] ack_base = ack_load ? ack_load_count : acks;
-  wire ack_dec = answer_in && !ack_unexpected && (acks_loaded || ack_load);
-  wire [ACK_W-1:0] ack_step = ack_dec ? answers : {ACK_W{1'b0}};
-
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       active <= 1'b0;
@@ -442,7 +456,7 @@ module sch_trk_entry (
       fwd_done <= 1'b0;
       amo_req <= 1'b0;
       rsp_poison <= 1'b0;
-      acks <= {ACK_W{1'b0}};
+      pending <= {AGENTS{1'b0}};
       acks_loaded <= 1'b0;
       owner_pend <= 1'b0;
       any_owner <= 1'b0;
@@ -514,6 +528,7 @@ module sch_trk_entry (
         rsp_poison <= 1'b0;
         pinned <= alloc_pinned;
         acks_loaded <= 1'b0;
+        pending <= {AGENTS{1'b0}};
         owner_pend <= alloc_owner_wait;
         any_owner <= alloc_any_owner;
         owner_dirty <= 1'b0;
@@ -558,11 +573,11 @@ module sch_trk_entry (
         hw_dat <= 1'b0;
         hw_queued <= 1'b0;
       end else if (active) begin
-        // Ack counter
+        // Pending snoop answers
         if (ack_load) begin
           acks_loaded <= 1'b1;
         end
-        acks <= ack_base - ack_step;
+        pending <= pending_base & ~answered;
 
         // Owner data
         if (from_owner_wb || owner_clear_ack) begin
@@ -696,7 +711,7 @@ module sch_trk_entry (
           end
         end
 
-        if (comp_ack) begin
+        if (comp_in_now) begin
           comp_in <= 1'b1;
         end
 
@@ -740,7 +755,7 @@ module sch_trk_entry (
 
         // Mirror fill: the grant is the mirror's until a FillFail, an abort or the fill wait
         // makes it a home read
-        if (comp_ack) begin
+        if (comp_in_now) begin
           fill_pend <= 1'b0;
         end
         if (fill_sent) begin
@@ -749,7 +764,7 @@ module sch_trk_entry (
         if (mirror_abort && fill_open && fill_left) begin
           fill_held <= 1'b1;
         end
-        if (comp_ack || fill_lost) begin
+        if (comp_in_now || fill_lost) begin
           fill_held <= 1'b0;
         end
         if (early_ok) begin

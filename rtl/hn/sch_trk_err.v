@@ -1,6 +1,6 @@
 // Open tracker count and the trackers' error events. Time-outs, reservation expiries and
 // forwarded poison wait in per-tracker pending bits, and we report one a cycle, lowest tracker
-// first. An RSP that names no waiting tracker goes ahead of them.
+// first. An RSP that no tracker or eviction entry takes goes ahead of them.
 
 module sch_trk_err (
     clk,
@@ -9,7 +9,7 @@ module sch_trk_err (
     timeout_hit,
     rsv_expired,
     poison_sent,
-    comp_owed,
+    comp_unexpected,
     ack_unexpected,
     fail_owed,
     lines,
@@ -18,6 +18,7 @@ module sch_trk_err (
     rsp_in_comp_ack,
     rsp_in_snoop_ack,
     rsp_in_fill_fail,
+    evict_rsp_bad,
     rsp_in_xid,
     rsp_in_addr,
     rsp_in_src,
@@ -36,7 +37,7 @@ module sch_trk_err (
   input [TRACKERS-1:0] timeout_hit;
   input [TRACKERS-1:0] rsv_expired;
   input [TRACKERS-1:0] poison_sent;
-  input [TRACKERS-1:0] comp_owed;
+  input [TRACKERS-1:0] comp_unexpected;
   input [TRACKERS-1:0] ack_unexpected;
   input [TRACKERS-1:0] fail_owed;
   input [TRACKERS*LINE_ADDR_W-1:0] lines;
@@ -45,7 +46,8 @@ module sch_trk_err (
   input rsp_in_comp_ack;
   input rsp_in_snoop_ack;
   input rsp_in_fill_fail;
-  input [TRK_W-1:0] rsp_in_xid;
+  input evict_rsp_bad;
+  input [XID_W-1:0] rsp_in_xid;
   input [ADDR_W-1:0] rsp_in_addr;
   input [NODE_W-1:0] rsp_in_src;
   output reg [OPEN_TRK_W-1:0] trk_ras_open_trackers;
@@ -62,11 +64,13 @@ module sch_trk_err (
     end
   end
 
-  // An RSP that names no waiting tracker
-  wire comp_ack_bad = rsp_in_comp_ack && !(active[rsp_in_xid] && comp_owed[rsp_in_xid]);
-  wire snoop_ack_bad = rsp_in_snoop_ack && (!active[rsp_in_xid] || ack_unexpected[rsp_in_xid]);
-  wire fill_fail_bad = rsp_in_fill_fail && !fail_owed[rsp_in_xid];
-  wire rsp_bad = comp_ack_bad || snoop_ack_bad || fill_fail_bad;
+  // An RSP that its tracker did not take, or that an eviction entry did not take. The flit
+  // goes to one or the other, so there is at most one a cycle.
+  wire [TRK_W-1:0] rsp_in_trk = rsp_in_xid[TRK_W-1:0];
+  wire comp_ack_bad = rsp_in_comp_ack && comp_unexpected[rsp_in_trk];
+  wire snoop_ack_bad = rsp_in_snoop_ack && ack_unexpected[rsp_in_trk];
+  wire fill_fail_bad = rsp_in_fill_fail && !fail_owed[rsp_in_trk];
+  wire rsp_bad = comp_ack_bad || snoop_ack_bad || fill_fail_bad || evict_rsp_bad;
 
   // Events wait in per-tracker pending bits and leave one per cycle
   reg [TRACKERS-1:0] timeout_pend;
@@ -145,7 +149,7 @@ module sch_trk_err (
   always @(posedge clk) begin
     if (rsp_bad) begin
       rsp_bad_event <= {
-        ERR_RSP_UNEXPECTED, rsp_in_addr, rsp_in_src, {(ERR_ID_W - TRK_W) {1'b0}}, rsp_in_xid
+        ERR_RSP_UNEXPECTED, rsp_in_addr, rsp_in_src, {(ERR_ID_W - XID_W) {1'b0}}, rsp_in_xid
       };
     end
     trk_ras_err_event <= rsp_bad_pend ? rsp_bad_event : pick_event;

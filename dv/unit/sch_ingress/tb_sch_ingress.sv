@@ -66,6 +66,8 @@ module tb_sch_ingress;
   logic ing_min_snp_valid, min_ing_snp_ready;
   snp_t ing_min_snp_flit;
   logic [XID_W-1:0] ing_trk_xid;
+  logic [AGENT_W-1:0] ing_trk_src;
+  logic [DAT_OPC_W-1:0] ing_trk_opcode;
   logic [DBUF_W-1:0] trk_ing_buf;
   logic trk_ing_buf_ok;
   logic [MASK_W-1:0] trk_ing_mask;
@@ -149,6 +151,8 @@ module tb_sch_ingress;
       .ing_min_snp_flit(ing_min_snp_flit),
       .min_ing_snp_ready(min_ing_snp_ready),
       .ing_trk_xid(ing_trk_xid),
+      .ing_trk_src(ing_trk_src),
+      .ing_trk_opcode(ing_trk_opcode),
       .trk_ing_buf(trk_ing_buf),
       .trk_ing_buf_ok(trk_ing_buf_ok),
       .trk_ing_mask(trk_ing_mask),
@@ -253,6 +257,8 @@ module tb_sch_ingress;
       .ing_min_snp_flit(),
       .min_ing_snp_ready(1'b1),
       .ing_trk_xid(),
+      .ing_trk_src(),
+      .ing_trk_opcode(),
       .trk_ing_buf({DBUF_W{1'b0}}),
       .trk_ing_buf_ok(1'b0),
       .trk_ing_mask({MASK_W{1'b0}}),

@@ -128,6 +128,8 @@ module tb_sch_trk;
   logic dat_in_valid = 1'b0;
   logic [DAT_W-1:0] dat_in_flit = '0;
   logic [XID_W-1:0] lookup_xid = '0;
+  logic [AGENT_W-1:0] lookup_src = '0;
+  logic [DAT_OPC_W-1:0] lookup_opcode = '0;
 
   logic egr_dat_ok = 1'b1;
   logic egr_rsp_ok = 1'b1;
@@ -164,6 +166,8 @@ module tb_sch_trk;
   wire snp_trk_dat_valid;
   wire [DAT_W-1:0] snp_trk_dat_flit;
   wire [TRK_W-1:0] snp_trk_xid;
+  wire [AGENT_W-1:0] snp_trk_src;
+  wire [DAT_OPC_W-1:0] snp_trk_opcode;
   wire [DBUF_W-1:0] trk_snp_buf;
   wire trk_snp_buf_ok;
   wire [MASK_W-1:0] trk_snp_mask;
@@ -172,6 +176,8 @@ module tb_sch_trk;
   wire snp_evict_dat_valid;
   wire [DAT_W-1:0] snp_evict_dat_flit;
   wire [EVICT_W-1:0] snp_evict_xid;
+  wire [AGENT_W-1:0] snp_evict_src;
+  wire evict_rsp_bad;
   wire [DBUF_W-1:0] evict_snp_buf;
   wire evict_snp_buf_ok;
   wire [DBUF_W-1:0] ing_buf;
@@ -410,6 +416,8 @@ module tb_sch_trk;
       .snp_trk_dat_valid(snp_trk_dat_valid),
       .snp_trk_dat_flit(snp_trk_dat_flit),
       .snp_trk_xid(snp_trk_xid),
+      .snp_trk_src(snp_trk_src),
+      .snp_trk_opcode(snp_trk_opcode),
       .trk_snp_buf(trk_snp_buf),
       .trk_snp_buf_ok(trk_snp_buf_ok),
       .trk_snp_mask(trk_snp_mask),
@@ -454,6 +462,7 @@ module tb_sch_trk;
       .trk_evict_wr_ready(evict_wr_ready),
       .evict_dbuf_free(evict_free),
       .evict_dbuf_dat_wait_done(evict_wait_done),
+      .evict_trk_rsp_bad(evict_rsp_bad),
       .trk_dbuf_free(trk_free),
       .trk_dbuf_dat_wait_done(trk_wait_done),
       .trk_amo_valid(trk_amo_valid),
@@ -511,6 +520,8 @@ module tb_sch_trk;
       .ing_trk_dat_valid(dat_in_valid),
       .ing_trk_dat_flit(dat_in_flit),
       .ing_trk_xid(lookup_xid),
+      .ing_trk_src(lookup_src),
+      .ing_trk_opcode(lookup_opcode),
       .trk_ing_buf(ing_buf),
       .trk_ing_buf_ok(ing_buf_ok),
       .trk_ing_mask(ing_mask),
@@ -519,6 +530,8 @@ module tb_sch_trk;
       .snp_trk_dat_valid(snp_trk_dat_valid),
       .snp_trk_dat_flit(snp_trk_dat_flit),
       .snp_trk_xid(snp_trk_xid),
+      .snp_trk_src(snp_trk_src),
+      .snp_trk_opcode(snp_trk_opcode),
       .trk_snp_buf(trk_snp_buf),
       .trk_snp_buf_ok(trk_snp_buf_ok),
       .trk_snp_mask(trk_snp_mask),
@@ -527,6 +540,7 @@ module tb_sch_trk;
       .snp_evict_dat_valid(snp_evict_dat_valid),
       .snp_evict_dat_flit(snp_evict_dat_flit),
       .snp_evict_xid(snp_evict_xid),
+      .snp_evict_src(snp_evict_src),
       .evict_snp_buf(evict_snp_buf),
       .evict_snp_buf_ok(evict_snp_buf_ok)
   );
@@ -569,6 +583,7 @@ module tb_sch_trk;
       .snp_evict_dat_valid(snp_evict_dat_valid),
       .snp_evict_dat_flit(snp_evict_dat_flit),
       .snp_evict_xid(snp_evict_xid),
+      .snp_evict_src(snp_evict_src),
       .evict_snp_buf(evict_snp_buf),
       .evict_snp_buf_ok(evict_snp_buf_ok),
       .evict_trk_wr_valid(evict_wr_valid),
@@ -577,7 +592,8 @@ module tb_sch_trk;
       .evict_trk_wr_buf(evict_wr_buf),
       .trk_evict_wr_ready(evict_wr_ready),
       .evict_dbuf_free(evict_free),
-      .evict_dbuf_dat_wait_done(evict_wait_done)
+      .evict_dbuf_dat_wait_done(evict_wait_done),
+      .evict_trk_rsp_bad(evict_rsp_bad)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -822,6 +838,8 @@ module tb_sch_trk;
     begin
       @(negedge clk);
       lookup_xid = xid;
+      lookup_src = src[AGENT_W-1:0];
+      lookup_opcode = opc;
       @(posedge clk);
       if (!ing_buf_ok) fail($sformatf("data buffer lookup refused for id %0d", xid));
       if (!hdr_only && ing_buf != expect_buf)
@@ -1183,6 +1201,8 @@ module tb_sch_trk;
       expect_snp(SNP_INV, 32'h0000_0081, 7'd8, a);
       @(negedge clk);
       lookup_xid = 7'd8;
+      lookup_src = 5'd7;
+      lookup_opcode = DAT_IO_WR_DATA;
       @(posedge clk);
       if (ing_mask != m) fail("ingress mask lookup mismatch");
       send_dat(DAT_IO_WR_DATA, 6'd7, 7'd8, 0, 6'd27);
@@ -1251,6 +1271,8 @@ module tb_sch_trk;
         fail("victim line not offered to memory first");
       @(negedge clk);
       lookup_xid = XID_W'(id);
+      lookup_src = 5'd7;
+      lookup_opcode = DAT_IO_WR_DATA;
       @(posedge clk);
       if (ing_buf != own || (!io_first && !ing_buf_ok))
         fail("tracker gave up its own line on the capture");
@@ -1461,6 +1483,167 @@ module tb_sch_trk;
       expect_err(ERR_RSP_UNEXPECTED, 8'd33);
       send_rsp(RSP_INV_ACK, 6'd2, 7'd34, 0);
       expect_err(ERR_RSP_UNEXPECTED, 8'd34);
+    end
+  endtask
+
+  // Answers from the wrong agent: each is logged with its sender and leaves the transaction as
+  // it was
+  task automatic expect_err_from(input logic [ERR_ID_W-1:0] id, input logic [NODE_W-1:0] node);
+    logic [ERR_EVENT_W-1:0] ev;
+    begin
+      idle(4);
+      if (err_log.size() != 1) fail($sformatf("%0d error events, expected one", err_log.size()));
+      ev = err_log[0];
+      if (ev[ERR_ID_W+:NODE_W] != node)
+        fail($sformatf("error event names node %0d, expected %0d", ev[ERR_ID_W+:NODE_W], node));
+      expect_err(ERR_RSP_UNEXPECTED, id);
+    end
+  endtask
+
+  task automatic expect_lookup(input logic [DAT_OPC_W-1:0] opc, input logic [NODE_W-1:0] src,
+                               input logic [XID_W-1:0] xid, input logic ok);
+    begin
+      @(negedge clk);
+      lookup_xid = xid;
+      lookup_src = src[AGENT_W-1:0];
+      lookup_opcode = opc;
+      @(posedge clk);
+      if (ing_buf_ok !== ok)
+        fail($sformatf("lookup of opcode %0d from %0d for id %0d gave %0d", opc, src, xid, ing_buf_ok
+             ));
+    end
+  endtask
+
+  // RdOwn snooping agents 6 and 7: an ack from an agent never snooped and a second ack from
+  // one that was. With comp_ack set, a CompAck from an agent that was not granted as well.
+  task automatic case_answer_acks(input logic comp_ack);
+    logic [ADDR_W-1:0] a;
+    begin
+      a = line_addr(40);
+      start(6'd20, G_OWN, 6'd8, 8'h40, a, K_INV, 32'h0000_00c0, 0, 0, 1, 6'd30, 1, 0, '1);
+      expect_snp(SNP_INV, 32'h0000_00c0, 7'd20, a);
+      if (!comp_ack) begin
+        send_rsp(RSP_INV_ACK, 6'd9, 7'd20, 0);
+        expect_err_from(8'd20, 6'd9);
+        send_rsp(RSP_INV_ACK, 6'd7, 7'd20, 0);
+        send_rsp(RSP_INV_ACK, 6'd7, 7'd20, 0);
+        expect_err_from(8'd20, 6'd7);
+        idle(MEM_LATENCY + 4);
+        expect_quiet(2);
+      end else begin
+        send_rsp(RSP_INV_ACK, 6'd7, 7'd20, 0);
+      end
+      send_rsp(RSP_INV_ACK, 6'd6, 7'd20, 0);
+      expect_dat(DAT_OWN_ACK, GRANT_E, 6'd8, 8'h40, 7'd20, a, 6'd30);
+      if (!comp_ack) begin
+        send_rsp(RSP_COMP_ACK, 6'd8, 7'd20, 0);
+        expect_done(6'd20, 1);
+        return;
+      end
+      send_rsp(RSP_COMP_ACK, 6'd7, 7'd20, 0);
+      expect_err_from(8'd20, 6'd7);
+      expect_not_done(6'd20, 0, 10);
+      send_rsp(RSP_COMP_ACK, 6'd8, 7'd20, 0);
+      expect_done(6'd20, 1);
+      send_rsp(RSP_COMP_ACK, 6'd8, 7'd20, 0);
+      expect_err_from(8'd20, 6'd8);
+    end
+  endtask
+
+  // RdShared with a dirty owner: its DgdWB is found, a DgdWB from another agent is not
+  task automatic case_answer_owner_data;
+    logic [ADDR_W-1:0] a;
+    begin
+      a = line_addr(41);
+      start(6'd21, G_DATA, 6'd4, 8'h41, a, K_DGD, 32'h0000_0008, 1, 5'd3, 1, 6'd31, 0, 1, '1);
+      expect_snp(SNP_DGD, 32'h0000_0008, 7'd21, a);
+      expect_lookup(DAT_DGD_WB, 6'd11, 7'd21, 0);
+      expect_lookup(DAT_IO_WR_DATA, 6'd4, 7'd21, 0);
+      expect_lookup(DAT_RECOVERY_DATA, PARTNER_NODE, 7'd21, 0);
+      send_rsp(RSP_DGD_ACK, 6'd11, 7'd21, 0);
+      expect_err_from(8'd21, 6'd11);
+      send_dat(DAT_DGD_WB, 6'd3, 7'd21, 0, 6'd31);
+      expect_lookup(DAT_DGD_WB, 6'd3, 7'd21, 0);
+      expect_dat(DAT_DATA_ACK, GRANT_S, 6'd4, 8'h41, 7'd21, a, 6'd31);
+      expect_write(a, 6'd31, 8'd21, 0);
+      send_rsp(RSP_COMP_ACK, 6'd4, 7'd21, 0);
+      expect_done(6'd21, 1);
+      if (err_log.size() != 0) fail("error event for an expected answer");
+    end
+  endtask
+
+  // WrIO: its data is found only for the requester
+  task automatic case_answer_io_data;
+    logic [ADDR_W-1:0] a;
+    begin
+      a = line_addr(42);
+      start(6'd22, G_IO_WRITE, 6'd5, 8'h42, a, K_NONE, '0, 0, 0, 1, 6'd32, 1, 0, '1);
+      expect_rsp(RSP_WR_PULL, 6'd5, 8'h42, 7'd22);
+      expect_lookup(DAT_IO_WR_DATA, 6'd12, 7'd22, 0);
+      expect_lookup(DAT_INV_WB, 6'd5, 7'd22, 0);
+      idle(MEM_LATENCY + 4);
+      expect_quiet(2);
+      if (wr_log.size() != 0) fail("WrIO written before its data");
+      send_dat(DAT_IO_WR_DATA, 6'd5, 7'd22, 0, 6'd32);
+      expect_write(a, 6'd32, 8'd22, 0);
+      expect_rsp(RSP_WR_DONE, 6'd5, 8'h42, 7'd0);
+      expect_done(6'd22, 1);
+      if (err_log.size() != 0) fail("error event for an expected answer");
+    end
+  endtask
+
+  // An idle eviction entry takes no ack
+  task automatic case_evict_idle_ack;
+    begin
+      send_rsp(RSP_INV_ACK, 6'd2, 7'd64, 0);
+      expect_err_from(8'd64, 6'd2);
+      send_rsp(RSP_DGD_ACK, 6'd4, 7'd71, 0);
+      expect_err_from(8'd71, 6'd4);
+    end
+  endtask
+
+  task automatic case_evict_answers;
+    int waited;
+    begin
+      // Shared victim held by agent 3: acks from others and a second ack are logged
+      @(negedge clk);
+      evict_alloc = 1'b1;
+      evict_line = line_addr(43) >> LINE_OFS_W;
+      evict_state = SF_SHARED;
+      evict_sharers = 32'h0000_0008;
+      @(negedge clk);
+      evict_alloc = 1'b0;
+      expect_snp(SNP_INV, 32'h0000_0008, 7'd64, line_addr(43));
+      send_rsp(RSP_INV_ACK, 6'd25, 7'd64, 0);
+      expect_err_from(8'd64, 6'd25);
+      idle(5);
+      if (evict_done_count[0] != 0) fail("eviction completed on an ack from an agent not snooped");
+      send_rsp(RSP_INV_ACK, 6'd3, 7'd64, 0);
+      idle(4);
+      if (evict_done_count[0] != 1) fail("eviction did not complete on its holder's ack");
+      send_rsp(RSP_INV_ACK, 6'd3, 7'd64, 0);
+      expect_err_from(8'd64, 6'd3);
+
+      // Exclusive victim owned by agent 17: only its writeback finds the entry's line
+      @(negedge clk);
+      evict_alloc = 1'b1;
+      evict_line = line_addr(44) >> LINE_OFS_W;
+      evict_state = SF_EXCL;
+      evict_sharers = 32'h0002_0000;
+      @(negedge clk);
+      evict_alloc = 1'b0;
+      expect_snp(SNP_INV, 32'h0002_0000, 7'd64, line_addr(44));
+      expect_lookup(DAT_INV_WB, 6'd18, 7'd64, 0);
+      send_rsp(RSP_INV_ACK, 6'd18, 7'd64, 0);
+      expect_err_from(8'd64, 6'd18);
+      send_dat(DAT_INV_WB, 6'd17, 7'd64, 0, dbuf_line);
+      expect_write(line_addr(44), dbuf_line, 8'd64, 1);
+      waited = 0;
+      while (evict_done_count[0] != 2) begin
+        @(negedge clk);
+        if (++waited > WAIT_LIMIT) fail("exclusive eviction did not complete");
+      end
+      if (err_log.size() != 0) fail("error event for an expected answer");
     end
   endtask
 
@@ -3382,6 +3565,7 @@ module tb_sch_trk;
             end else begin
               @(negedge clk);
               lookup_xid = x;
+              lookup_opcode = DAT_RECOVERY_DATA;
               @(posedge clk);
               if (!ing_buf_ok) fail("recovery data refused");
               send_dat(DAT_RECOVERY_DATA, PARTNER_NODE, x, 0, ing_buf);
@@ -3495,6 +3679,12 @@ module tb_sch_trk;
         case_unexpected_rsp();
       end
       "eviction": case_eviction();
+      "answer_acks": case_answer_acks(0);
+      "answer_comp_ack": case_answer_acks(1);
+      "answer_owner_data": case_answer_owner_data();
+      "answer_io_data": case_answer_io_data();
+      "evict_answers": case_evict_answers();
+      "evict_idle_ack": case_evict_idle_ack();
       "wait_release": case_wait_release();
       "wrio_victim": begin
         wrio_victim_case(6'd16, line_addr(21), 5'd23, 6'd34, 6'd45, 1);
