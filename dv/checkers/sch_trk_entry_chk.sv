@@ -12,6 +12,7 @@ module sch_trk_entry_chk (
     input logic acks_loaded,
     input logic [31:0] pending,
     input logic [31:0] pending_base,
+    input logic pending_none,
     input logic [31:0] ack_load_vec,
     input logic ack_unexpected,
     input logic ack_taken,
@@ -101,6 +102,8 @@ module sch_trk_entry_chk (
   a_ack_once :
   assert property (@(posedge clk) disable iff (!rst_n)
       snoop_ack && !ack_taken |-> ack_unexpected);
+  a_pending_none_exact :
+  assert property (@(posedge clk) disable iff (!rst_n) pending_none == (pending == 0));
   a_pending_only_loaded :
   assert property (@(posedge clk) disable iff (!rst_n) !acks_loaded |-> pending == 0);
 

@@ -268,6 +268,7 @@ module sch_trk_entry (
   reg fwd;
   reg fwd_done;
   reg acks_loaded;
+  reg pending_none;
   reg comp_owed;
   reg owner_pend;
   reg [AGENT_W-1:0] owner;
@@ -323,6 +324,7 @@ module sch_trk_entry (
   assign ack_unexpected = snoop_ack && !ack_taken;
   wire [AGENTS-1:0] answered = ({{(AGENTS - 1) {1'b0}}, ack_taken} << rsp_src) |
       ({{(AGENTS - 1) {1'b0}}, owner_wb} << dat_notice_src);
+  wire [AGENTS-1:0] pending_next = pending_base & ~answered;
   wire from_owner_wb = owner_wb && (any_owner || (dat_notice_src == owner));
   wire owner_clear_ack = ack_taken && !snoop_ack_victim_sent && !any_owner && (rsp_src == owner);
 
@@ -347,7 +349,9 @@ module sch_trk_entry (
   wire vic_wr_done = wr_done && vic_wr_pend;
 
   // Waiting
-  wire acks_clear = acks_loaded && (pending == {AGENTS{1'b0}});
+  // The empty set is kept in a flop of its own, because the fast grant path has no time for a
+  // 32-input reduction
+  wire acks_clear = acks_loaded && pending_none;
   wire resolved = active && acks_clear && !owner_pend && !io_wait;
   // An owner that forwarded the line answers with InvWB or DgdWB, and then there is nothing to read
   wire read_wanted = rd_need && !owner_dirty && !fwd_done;
@@ -457,6 +461,7 @@ module sch_trk_entry (
       amo_req <= 1'b0;
       rsp_poison <= 1'b0;
       pending <= {AGENTS{1'b0}};
+      pending_none <= 1'b1;
       acks_loaded <= 1'b0;
       owner_pend <= 1'b0;
       any_owner <= 1'b0;
@@ -529,6 +534,7 @@ module sch_trk_entry (
         pinned <= alloc_pinned;
         acks_loaded <= 1'b0;
         pending <= {AGENTS{1'b0}};
+        pending_none <= 1'b1;
         owner_pend <= alloc_owner_wait;
         any_owner <= alloc_any_owner;
         owner_dirty <= 1'b0;
@@ -577,7 +583,8 @@ module sch_trk_entry (
         if (ack_load) begin
           acks_loaded <= 1'b1;
         end
-        pending <= pending_base & ~answered;
+        pending <= pending_next;
+        pending_none <= (pending_next == {AGENTS{1'b0}});
 
         // Owner data
         if (from_owner_wb || owner_clear_ack) begin
