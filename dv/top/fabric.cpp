@@ -1,5 +1,7 @@
 #include "fabric.h"
 
+#include <algorithm>
+
 static u32 queue_key(int src, int dst, int channel) { return (u32)((src * NODES + dst) * CHANNELS + channel); }
 
 Fabric::Fabric(const Config& config, Rng& random)
@@ -22,15 +24,51 @@ u64 Fabric::delay() {
   return (u64)(cfg.fabric_latency + jitter);
 }
 
-void Fabric::send(int src, int dst, int channel, const Flit& flit) {
+void Fabric::send(int src, int dst, int channel, const Flit& flit) { push(src, dst, channel, flit, tb_cycle); }
+
+void Fabric::inject(int src, int dst, int channel, const Flit& flit, u64 at) {
+  tb_trace("fabric: %s flit injected from %d to %d, leaving at %llu", channel_name(channel), src, dst,
+           (unsigned long long)std::max(at, tb_cycle));
+  push(src, dst, channel, flit, std::max(at, tb_cycle));
+}
+
+void Fabric::push(int src, int dst, int channel, const Flit& flit, u64 leave) {
   Queue& target = queue(src, dst, channel);
-  u64 ready = tb_cycle + delay();
+  u64 ready = leave + delay();
   auto extra = extra_delay.find(queue_key(src, dst, channel));
   if (extra != extra_delay.end()) ready += (u64)extra->second;
+  int hold = -1;
+  for (size_t id = 0; id < holds.size() && hold < 0; ++id) {
+    Hold& rule = holds[id];
+    if (rule.taken || rule.src != src || rule.channel != channel || (rule.dst >= 0 && rule.dst != dst)) continue;
+    if (!rule.match(flit)) continue;
+    rule.taken = true;
+    rule.to = dst;
+    rule.flit = flit;
+    rule.sent = leave;
+    ready += (u64)rule.cycles;
+    hold = (int)id;
+    tb_trace("fabric: %s flit from %d to %d held %d cycles", channel_name(channel), src, dst, rule.cycles);
+  }
   // Order per pair and channel: never ahead of the previous message
   if (ready < target.last_ready) ready = target.last_ready;
   target.last_ready = ready;
-  target.messages.push_back({ready, tb_cycle, flit});
+  target.messages.push_back({ready, leave, flit, hold});
+}
+
+int Fabric::hold_one(int src, int dst, int channel, std::function<bool(const Flit&)> match, int cycles) {
+  Hold rule;
+  rule.src = src;
+  rule.dst = dst;
+  rule.channel = channel;
+  rule.match = std::move(match);
+  rule.cycles = cycles;
+  holds.push_back(rule);
+  return (int)holds.size() - 1;
+}
+
+void Fabric::popped(const Message& message) {
+  if (message.hold >= 0) holds[(size_t)message.hold].delivered = tb_cycle;
 }
 
 void Fabric::hold(int src, int dst, int channel, bool on) {
@@ -101,6 +139,7 @@ Fabric::SliceDrive Fabric::drive_slice(int slice, bool in_reset, u64 cycles_out_
         out.valid[channel] = true;
         out.flit[channel] = chosen->messages.front().flit;
         if (on_deliver_slice) on_deliver_slice(chosen->src, node, channel, out.flit[channel]);
+        popped(chosen->messages.front());
         chosen->messages.pop_front();
         in_credits[slice][channel]--;
         delivered[channel]++;
@@ -164,6 +203,7 @@ void Fabric::deliver_agents(const AgentSink& sink) {
         if (candidate->messages.front().ready > tb_cycle) continue;
         if (held.count(queue_key(candidate->src, candidate->dst, channel))) continue;
         if (!sink(agent, channel, candidate->messages.front().flit)) break;
+        popped(candidate->messages.front());
         candidate->messages.pop_front();
         delivered[channel]++;
         break;

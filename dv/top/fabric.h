@@ -9,6 +9,18 @@ class Fabric {
     u64 ready;
     u64 sent;
     Flit flit;
+    int hold = -1;
+  };
+  // A single flit kept back, the first one sent that fits the rule
+  struct Hold {
+    int src, dst, channel;
+    std::function<bool(const Flit&)> match;
+    int cycles;
+    bool taken = false;
+    int to = -1;
+    Flit flit;
+    u64 sent = 0;
+    u64 delivered = 0;
   };
   struct Queue {
     int src, dst, channel;
@@ -31,6 +43,12 @@ class Fabric {
   // Extra latency for every later message of one pair and channel
   void lag(int src, int dst, int channel, int cycles);
   void hold_credits(int slice, int channel, bool on);
+  // Keeps back the first later flit of a source and channel, to one destination or any (dst < 0), that
+  // matches. The flits behind it in its queue wait too, because the fabric keeps their order.
+  int hold_one(int src, int dst, int channel, std::function<bool(const Flit&)> match, int cycles);
+  const Hold& held_one(int id) const { return holds[(size_t)id]; }
+  // A flit that no agent model sent, leaving its source at the given cycle or now if that has passed
+  void inject(int src, int dst, int channel, const Flit& flit, u64 at);
   bool empty() const;
   size_t in_flight() const;
   size_t in_flight_to(int node) const;
@@ -59,6 +77,8 @@ class Fabric {
  private:
   Queue& queue(int src, int dst, int channel);
   u64 delay();
+  void push(int src, int dst, int channel, const Flit& flit, u64 leave);
+  void popped(const Message& message);
 
   const Config& cfg;
   Rng& rng;
@@ -66,6 +86,7 @@ class Fabric {
   std::vector<Queue*> by_dst[NODES][CHANNELS];
   std::set<u32> held;
   std::map<u32, int> extra_delay;
+  std::vector<Hold> holds;
   bool credit_held[SLICES_IN_TB][CHANNELS] = {};
   int in_credits[SLICES_IN_TB][CHANNELS] = {};
   int out_to_return[SLICES_IN_TB][CHANNELS] = {};
