@@ -29,6 +29,7 @@ int main(int argc, char** argv) {
   table.insert(failover_tests().begin(), failover_tests().end());
   table.insert(soak_tests().begin(), soak_tests().end());
   table.insert(order_tests().begin(), order_tests().end());
+  table.insert(answer_tests().begin(), answer_tests().end());
   auto found = table.find(cfg.test);
   if (found == table.end()) {
     printf("TEST FAILED %s: no such test %s\n", name.c_str(), cfg.test.c_str());
