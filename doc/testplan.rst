@@ -140,7 +140,13 @@ the traffic of one source, destination and channel, which is how a victim is
 made to cross a snoop, and can add a fixed delay to every later message of one
 source, destination and channel (``Fabric::lag``). The mirroring tests use the
 delay to make the record stream from a home to its partner lag, or one agent's
-writeback copies to the mirror. The fabric also counts, per slice port and
+writeback copies to the mirror. A test can also hold back a single flit, the
+first one of a source and channel that fits a rule it gives
+(``Fabric::hold_one``), by a number of cycles. The flits behind it in its queue
+wait too, and the fabric records when it was sent and delivered. A test can
+send a flit that no agent model made (``Fabric::inject``), from a given cycle
+on, so that a rogue agent breaks the agent rules while its model holds no state
+for the flit. The fabric also counts, per slice port and
 channel, the cycles in which a flit was ready and the slice had returned no
 credit, the longest run of such cycles with the cycle it began, and the run
 still going on. At a mirror's DAT input a long run means that its data pool
@@ -474,6 +480,50 @@ Tests
        real home), one with a reserved bit set (``MALFORMED``), and a ninth
        request while eight are held open by slow memory (``TOO_MANY``).
      - ``port.err_resp_expected``, ``errlog.code2``
+   * - ``answer_wrong_snoop_src``, ``_def``
+     - Agent 1 holds a line Shared and agent 2 sends RdOwn. The Inv to agent 1
+       is held 300 cycles, and agent 9, never snooped, answers it with InvAck.
+       That InvAck must be logged as ``RSP_UNEXPECTED`` (node 9) and dropped,
+       and the OwnAck must leave only after agent 1's InvAck has come in.
+     - none
+   * - ``answer_evict_wrong_src``, ``_def``
+     - Agents 0 to 15 share one line each of an SF set and agent 20 reads a
+       seventeenth. The eviction's Inv to the victim's holder is held 300
+       cycles while agent 25 answers it. The InvAck must be logged and
+       dropped, and a RdOwn of the victim line by agent 21 must park until the
+       holder's InvAck has ended the eviction.
+     - ``snoop.back_invalidate``
+   * - ``answer_comp_ack_wrong_src``, ``_def``
+     - Agent 1's OwnAck is held 300 cycles and agent 7 sends CompAck with its
+       ``RSP_XID``. The CompAck must be logged and dropped, and the line must
+       stay Busy, so that agent 2's RdOwn snoops agent 1 only after agent 1's
+       own CompAck.
+     - none
+   * - ``answer_owner_wb_wrong_src``, ``_def``
+     - Agent 3 holds a line Modified and agent 4 reads it. The Dgd (DgdFwd in
+       ``def64``) is held 300 cycles while agent 11 sends a dirty DgdWB of
+       0xEE. Both beats must be logged as ``DAT_UNEXPECTED`` (node 11, ID the
+       opcode), memory must never be written with 0xEE, and agent 4 and
+       memory must get agent 3's data.
+     - none
+   * - ``answer_io_data_wrong_src``, ``_def``
+     - Agent 5 sends WrIO with ``REQ_MASK`` 0xFFFF and its IoWrData is held
+       200 cycles, while agent 12 sends IoWrData for the WrPull. Both beats
+       must be logged as ``DAT_UNEXPECTED`` (node 12, ID the opcode), WrDone
+       must follow agent 5's data, and memory must hold agent 5's bytes.
+     - none
+   * - ``answer_second_ack``, ``_def``
+     - Agents 6 and 7 share a line and agent 8 sends RdOwn. The Inv to agent 6
+       is held 400 cycles and agent 7 sends its InvAck twice. The second must
+       be logged and dropped, and the OwnAck must wait for agent 6's InvAck.
+     - none
+   * - ``ack_idle_evict``, ``_def``
+     - An idle slice gets InvAck and DgdAck with each ``RSP_XID`` 64 to 71,
+       and two with a tracker's id, 150 cycles apart. Each must be logged as
+       ``RSP_UNEXPECTED`` with its sender as node and its XID as ID. An SF
+       eviction afterwards must still hold its line Busy until the holder has
+       answered.
+     - none
    * - ``random_*``
      - Random loads, stores, evictions, RdIO and WrIO from 32 agents on fixed
        seeds: a 64-line pool, a hot 8-line pool (twice, once without IO),
@@ -2599,3 +2649,10 @@ that the specification can settle them.
   taken by the tests as a start while mirroring drains, because the write
   starts the drain. The tests write ``FAILOVER_START`` with ``MIRROR_ON`` as
   it reads, except in the refused cases.
+* The log entry of a dropped InvAck, DgdAck or CompAck carries its XID when
+  the XID names no tracker or eviction entry waiting for it, and the opcode
+  otherwise. When the named tracker does wait for that message, but from
+  another agent or only once, the rule can be read either way. The
+  ``answer_*`` tests accept either ID there and check it exactly in
+  ``answer_owner_wb_wrong_src``, ``answer_io_data_wrong_src`` and
+  ``ack_idle_evict``.
