@@ -495,14 +495,18 @@ module tb_sch_ingress;
   assign trk_ing_rsv_live_agent = live_agent[live_index];
   assign trk_ing_rsv_live_txn = live_txn[live_index];
 
-  // Tracker lookup of a data buffer line by id
+  // Tracker lookup of a data buffer line by id, and for ids so marked by sender and opcode too
   logic [DBUF_W-1:0] trk_buf_table[XIDS];
   logic trk_ok_table[XIDS];
   logic [MASK_W-1:0] trk_mask_table[XIDS];
+  logic trk_src_check[XIDS];
+  logic [AGENT_W-1:0] trk_src_table[XIDS];
+  logic [DAT_OPC_W-1:0] trk_opc_table[XIDS];
   always @(*) begin
     if (ing_trk_xid < XIDS) begin
       trk_ing_buf = trk_buf_table[ing_trk_xid];
-      trk_ing_buf_ok = trk_ok_table[ing_trk_xid];
+      trk_ing_buf_ok = trk_ok_table[ing_trk_xid] && (!trk_src_check[ing_trk_xid] ||
+          (ing_trk_src == trk_src_table[ing_trk_xid] && ing_trk_opcode == trk_opc_table[ing_trk_xid]));
       trk_ing_mask = trk_mask_table[ing_trk_xid];
     end else begin
       trk_ing_buf = '0;
@@ -710,6 +714,9 @@ module tb_sch_ingress;
       trk_buf_table[x]  = '0;
       trk_ok_table[x]   = 1'b0;
       trk_mask_table[x] = '0;
+      trk_src_check[x]  = 1'b0;
+      trk_src_table[x]  = '0;
+      trk_opc_table[x]  = '0;
     end
     #1 rst_n = 1'b0;
     wait_cycles(5);
@@ -1697,6 +1704,48 @@ module tb_sch_ingress;
     if (err_q.size() != 0) fail("extra error after reset");
   endtask
 
+  // Data from an agent that does not owe it: both beats dropped and logged, nothing written
+  task automatic test_wrong_source();
+    logic [ADDR_W-1:0] a, b;
+    logic [DATA_W-1:0] d0, d1;
+    start(1'b1);
+    ready_percent = 100;
+    trk_buf_table[9] = 6'd33;
+    trk_ok_table[9] = 1'b1;
+    trk_src_check[9] = 1'b1;
+    trk_src_table[9] = 5'd3;
+    trk_opc_table[9] = DAT_DGD_WB;
+    trk_buf_table[12] = 6'd21;
+    trk_ok_table[12] = 1'b1;
+    trk_src_check[12] = 1'b1;
+    trk_src_table[12] = 5'd5;
+    trk_opc_table[12] = DAT_IO_WR_DATA;
+    trk_mask_table[12] = '1;
+    a = line_for(SLICE);
+    b = line_for(SLICE);
+    d0 = random_data();
+    d1 = random_data();
+    send_dat(make_dat(DAT_DGD_WB, 11, 9, a, 0, 1'b0, 1'b0, d0));
+    expect_err(err_q, ERR_DAT_UNEXPECTED, a, 11, DAT_DGD_WB, "DgdWB beat 0 from agent 11");
+    send_dat(make_dat(DAT_DGD_WB, 11, 9, a, 1, 1'b0, 1'b0, d1));
+    expect_err(err_q, ERR_DAT_UNEXPECTED, a, 11, DAT_DGD_WB, "DgdWB beat 1 from agent 11");
+    send_dat(make_dat(DAT_IO_WR_DATA, 12, 12, b, 0, 1'b0, 1'b0, d0));
+    expect_err(err_q, ERR_DAT_UNEXPECTED, b, 12, DAT_IO_WR_DATA, "IoWrData from agent 12");
+    send_dat(make_dat(DAT_INV_WB, 3, 9, a, 0, 1'b0, 1'b0, d0));
+    expect_err(err_q, ERR_DAT_UNEXPECTED, a, 3, DAT_INV_WB, "InvWB where DgdWB is owed");
+    wait_cycles(20);
+    if (wr_q.size() != 0 || trk_dat_q.size() != 0) fail("data from the wrong agent written");
+    send_dat(make_dat(DAT_DGD_WB, 3, 9, a, 0, 1'b0, 1'b0, d0));
+    send_dat(make_dat(DAT_DGD_WB, 3, 9, a, 1, 1'b0, 1'b0, d1));
+    send_dat(make_dat(DAT_IO_WR_DATA, 5, 12, b, 0, 1'b0, 1'b0, d1));
+    wait_cycles(30);
+    if (wr_q.size() != 3 || trk_dat_q.size() != 1) fail("data from the owing agents not taken");
+    check_write(wr_q[0], 33, 0, d0, '1, 1'b1, 1'b0, "owner beat 0");
+    check_write(wr_q[1], 33, 1, d1, '1, 1'b1, 1'b0, "owner beat 1");
+    check_write(wr_q[2], 21, 0, d1, '1, 1'b0, 1'b0, "IO beat 0");
+    if (err_q.size() != 0) fail("error event for data that was owed");
+  endtask
+
   task automatic test_owner_wb();
     logic [ADDR_W-1:0] a, b, c;
     logic [DATA_W-1:0] d0, d1, e0, e1;
@@ -2534,6 +2583,7 @@ module tb_sch_ingress;
       "victim_many": test_victim_many();
       "victim_reset": test_victim_reset();
       "owner_wb": test_owner_wb();
+      "wrong_source": test_wrong_source();
       "rsp_snp": test_rsp_snp();
       "open_limit": test_open_limit();
       "drain_held": test_drain_held();
