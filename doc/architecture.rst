@@ -54,8 +54,8 @@ Units
      - Snoop filter (16 ways, banked, SECDED, pseudo-LRU) and the 8-entry
        eviction buffer
    * - ``sch_trk``
-     - 64 trackers with ack counting, owner-writeback capture and progress
-       timers
+     - 64 trackers with snoop-answer tracking, owner-writeback capture and
+       progress timers
    * - ``sch_snp``
      - Builds multicast snoops and routes acks and owner data back by id
    * - ``sch_dbuf``
@@ -331,7 +331,8 @@ Trackers and ids
 ----------------
 
 ``sch_trk`` holds 64 trackers. Each keeps the line, its set and way, the
-requester and its transaction id, an ack counter, the owner-writeback capture,
+requester and its transaction id, the agents it snooped that have not answered
+yet, the owner-writeback capture,
 a data buffer line, CompAck and MirrorAck flags and a progress timer. Tracker
 ids 0 to 63 and eviction entry ids 64 to 71 form one 7-bit id space, carried by
 snoops and returned by their answers, so ``sch_snp`` routes every answer with a
@@ -413,6 +414,38 @@ Snoops and victim crossing
 data back to the tracker or eviction entry by id. A VictimWB that arrives while
 a tracker of its line waits on that owner is captured as the owner's data,
 whichever of the victim and the "victim already sent" ack arrives first.
+
+Answer matching
+---------------
+
+An answer is matched by its sender as well as by its id. A tracker loads its
+snoop vector as a set of pending agents in the cycle after S4, and an eviction
+entry loads its holders at allocation. An InvAck, DgdAck, InvWB or DgdWB is
+taken only from an agent whose bit is set, and taking it clears the bit. The
+snoops are resolved when the set is empty, so no separate ack count is kept. A
+tainted-set miss snoops every agent, and an InvAck and the owner's InvWB can
+then arrive in the same cycle and clear both bits. Should one agent send both in
+one cycle, the writeback is its answer and the InvAck is refused.
+
+The other answers follow the same rule. A CompAck is taken once, from the
+requester of a cacheable grant. IoWrData is taken from the requester of a WrIO
+while its tracker waits for the data. RecoveryData is taken while the tracker
+waits for it, and FillFail while a fill or a fetch is open. Ingress accepts
+those two only from the partner.
+
+The data buffer lookup of DAT in carries the sender and the opcode with the id,
+so ingress finds a line only for the agent that owes that data. A flit from
+anyone else is dropped and logged as ``DAT_UNEXPECTED`` before it writes a byte,
+on either beat. An RSP that its tracker or eviction entry does not take, an idle
+one included, is dropped and logged by ``sch_trk_err`` as ``RSP_UNEXPECTED``
+with the sender's node and the flit's XID. The eviction buffer reports through
+the same event, because RSP in delivers one flit a cycle to either a tracker or
+an entry, so the two never report in the same cycle.
+
+For example, tracker 5 serves a RdOwn and snoops agents 6 and 7. Agent 9 sends
+InvAck with ``RSP_XID`` 5, which is logged with node 9 and dropped. Agent 7
+answers twice, and its second InvAck is logged the same way. The OwnAck leaves
+only when agent 6 has answered as well.
 
 Direct transfer
 ---------------
@@ -536,7 +569,8 @@ a set-index CAM) and BROKEN ways, and prefers an invalid way, then the lowest
 sharer class, then tree pseudo-LRU. The victim moves into the 8-entry eviction
 buffer, the way takes the new line in the same S4 write, and the buffer
 back-invalidates the victim's holders (writing the owner's data to memory)
-while lookups still find the victim there. An entry whose victim is Exclusive
+while lookups still find the victim there. The entry keeps the holders that
+have not answered yet and takes answers as described under answer matching. An entry whose victim is Exclusive
 asks for a data buffer line before it snoops. If the owner's VictimWB lands
 first, its own line holds the data and the entry's request is dropped, and a
 line granted in that same cycle is freed at once. When the victim is an owned line and
