@@ -23,7 +23,7 @@ Built and tested in the minimal build (`MIRROR_EN=0 AMO_EN=0 DCT_EN=0`):
 - Four credited fabric channels (REQ, SNP, RSP, DAT) with 52-bit addresses, 64-byte lines and a 256-bit data path, credits returned after reset and after the snoop filter clear walk
 - Request checks that log a malformed request and answer it with an error response, the per-agent limit of 8 open requests, and a retry list that holds every request that finds no tracker, whole, and replays it on a tracker reservation, oldest first per agent and round robin over the agents, with Retry and RetryGrant left for refusals in the pipeline
 - Five-stage request pipeline with same-line parking in arrival order, same-set forwarding, posted snoop filter writes and no replay
-- 64 trackers with ack counters, owner-writeback capture, a parked-victim slot and a programmable progress timeout
+- 64 trackers that take each snoop answer, CompAck and IO write data only from the agent that owes it, with owner-writeback capture, a parked-victim slot and a programmable progress timeout
 - Snoop filter of 16 ways by `SF_SETS` sets (2,048 by default, 32,768 entries) with full sharer vectors, SECDED per entry, class-then-pseudo-LRU victim choice, taint after an uncorrectable error, and an 8-entry eviction buffer that back-invalidates a victim's holders
 - RdShared, RdOwn, Upgrade, CleanEvict, VictimWB (clean and dirty, crossing a snoop), RdIO, WrIO (full and partial), CompAck closing every cacheable grant
 - 64-line data buffer with byte-mask merge and per-line poison, AXI4 master with 32 reads and 16 writes open, same-line write order, poison on RUSER and error responses. Each class (home, mirror) issues its oldest request whose line has no open write, and a write is open from its acceptance until its B in either class. Once DAT data has been refused the buffer's write port 64 cycles in a row, no new read is issued until it is written, which bounds its wait to 128 cycles
@@ -115,6 +115,7 @@ The `make synth` figures are synthesis estimates with buffering assumed. Laid ou
 - Direct transfer: an RdOwn whose owner answers InvFwd with "victim already sent" and whose home read is then poisoned is granted with its poison, not repaired from the mirror, as "Scilla-HN interface" ("Poison recovery") gives it. `top/dct_fallback_poison` checks it.
 - Two mutant rows survive and are waived in `dv/known_issues.txt`, the most allowed. m007 is not equivalent at the data buffer port (explained there). m037 only changes the reset value of the pool's queued-line flag, but its equivalence proof has to be made at `sch_min` and does not finish within the runner's limit. m072, which rebuilds a shadow row's owned bit from the entry's owned field without its valid bit, is killed by `sch_min/handover_invalid_owned`. That test plants a good code word with the valid bit clear and the owned field and an owner set, and with the mutant Handover never retires. The two tests written for it earlier (`handover_lost_owned_field` and `handover_lost_valid_bit`) pass with and without it. m005, m031 and m047 are proved equivalent by induction proofs in `dv/mutants/proofs`. Rows m040, m041, m042, m045, m046 and m067 left the table because their lines are gone. The receiver's event flag was redundant, the shadow's hit-way encoder became a hit vector, the ordering engine was rewritten, and the memory master's read-side stale check changed with its new issue order.
 - The message model's runs are cut to fit five minutes, and the models leave features out (listed in "Scilla-HN protocol models"). The Stop and failover run is split into `msg_stop`, `msg_failover_abort` and `msg_failover_handover` with two agents, which took 61 s, 68 s and 19 s of their 300 s at a load of about 20 on 8 cores (`make -C model`). No run in `make model` takes Stop and failover together. `msg_chain` ran out of time on a heavily loaded machine and passed in 178 s alone. The pair model of failover at both slices passes (`pair_both`, `pair_abort`). Tainted sets, turn-on and the resource claim of waiting park entries are not model-checked.
+- An agent that answers one snoop with both an InvAck and an InvWB or DgdWB is not always caught whole. When the InvAck reaches the tracker after the writeback's first beat has been written into the tracker's data buffer line but before ingress has passed on its header, the InvAck is taken. A beat still to come is then dropped and logged, a header that follows both beats is ignored without a log entry, and the bytes already written stay in the line ("Scilla-HN architecture", "Answer matching"). In every other order the second answer is logged and dropped. No test builds these orders.
 - Verilator runs no `sch_sf` unit test, because its bench takes minutes to build there. The team simulator runs all of them.
 - The equivalence checker gave no answer on the whole `sch_top` netlist (one run, 2,400 s budget), so the top's own logic (the reset synchronizer, the build options' tie-offs and the wiring between units) is proved only through the units and checked by `make gate-sim` in simulation.
 - Coverage counts the top-level tests only, not the unit tests.
