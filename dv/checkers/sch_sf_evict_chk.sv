@@ -97,12 +97,24 @@ module sch_sf_evict_chk (
     end
   end
 
-  // A pending bit is set only at allocation, and every RSP is either taken or reported
-  for (genvar e = 0; e < 8; e++) begin : g_pending
-    a_pending_set_at_alloc :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        (pending[e] & ~$past(pending[e])) != 0 |-> $past(alloc_vec[e]));
+  // A pending bit is set only at allocation
+  logic [31:0] pending_q[8];
+  logic [7:0] alloc_q;
+  logic past_valid;
+  always @(posedge clk) begin
+    pending_q <= pending;
+    alloc_q <= alloc_vec;
+    past_valid <= rst_n;
+    if (rst_n && past_valid) begin
+      for (int e = 0; e < 8; e++) begin
+        a_pending_set_at_alloc :
+        assert ((pending[e] & ~pending_q[e]) == 0 || alloc_q[e])
+        else $error("eviction entry %0d set a pending bit outside its allocation", e);
+      end
+    end
   end
+
+  // Every RSP is either taken or reported
   a_rsp_taken_or_bad :
   assert property (@(posedge clk) disable iff (!rst_n)
       snp_evict_rsp_valid |-> ($onehot0(ack_take) && (ack_take == 0) == evict_trk_rsp_bad));
