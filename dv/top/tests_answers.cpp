@@ -171,7 +171,7 @@ bool wait_held(Env& env, int hold, const std::string& what) {
   return false;
 }
 
-// a. Agent 1 holds the line Shared and its Inv for agent 2's RdOwn is held, while agent 9 answers it
+// Agent 1 holds the line Shared and its Inv for agent 2's RdOwn is held, while agent 9 answers it
 void test_wrong_snoop_src(Env& env) {
   Ports ports(env);
   u64 line = fresh_line(env, HOME);
@@ -203,7 +203,7 @@ void test_wrong_snoop_src(Env& env) {
   expect_logged(env, ports, ERR_RSP_UNEXPECTED, 9, line, 1, {RSP_INV_ACK, xid});
 }
 
-// b. An SF eviction's Inv to the victim's holder is held, and agent 25 answers it. A RdOwn of the victim
+// An SF eviction's Inv to the victim's holder is held, and agent 25 answers it. A RdOwn of the victim
 // line must park until the holder's InvAck has ended the eviction.
 void test_evict_wrong_src(Env& env) {
   Ports ports(env);
@@ -250,7 +250,7 @@ void test_evict_wrong_src(Env& env) {
   env.cov.require("snoop.back_invalidate");
 }
 
-// c. Agent 1's OwnAck is held and agent 7 sends its CompAck. The line stays Busy, so agent 2's RdOwn
+// Agent 1's OwnAck is held and agent 7 sends its CompAck. The line stays Busy, so agent 2's RdOwn
 // snoops agent 1 only once agent 1's own CompAck is in.
 void test_comp_ack_wrong_src(Env& env) {
   Ports ports(env);
@@ -292,7 +292,7 @@ void test_comp_ack_wrong_src(Env& env) {
   expect_logged(env, ports, ERR_RSP_UNEXPECTED, 7, line, 1, {RSP_COMP_ACK, xid});
 }
 
-// d. Agent 3 holds the line Modified and its Dgd (DgdFwd with direct transfer) is held, while agent 11
+// Agent 3 holds the line Modified and its Dgd (DgdFwd with direct transfer) is held, while agent 11
 // sends a dirty DgdWB of 0xEE. Memory and agent 4's grant must get agent 3's data.
 void test_owner_wb_wrong_src(Env& env) {
   Ports ports(env);
@@ -336,7 +336,7 @@ void test_owner_wb_wrong_src(Env& env) {
   expect_logged(env, ports, ERR_DAT_UNEXPECTED, 11, line, BEATS, {DAT_DGD_WB});
 }
 
-// e. Agent 5's IoWrData is held and agent 12 sends IoWrData for its WrPull. The merge must take agent 5's
+// Agent 5's IoWrData is held and agent 12 sends IoWrData for its WrPull. The merge must take agent 5's
 // bytes, and WrDone must wait for them.
 void test_io_data_wrong_src(Env& env) {
   Ports ports(env);
@@ -391,7 +391,7 @@ void test_io_data_wrong_src(Env& env) {
   expect_logged(env, ports, ERR_DAT_UNEXPECTED, 12, line, BEATS, {DAT_IO_WR_DATA});
 }
 
-// f. Agents 6 and 7 share the line, agent 6's Inv is held, and agent 7 sends its InvAck twice
+// Agents 6 and 7 share the line, agent 6's Inv is held, and agent 7 sends its InvAck twice
 void test_second_ack(Env& env) {
   Ports ports(env);
   u64 line = fresh_line(env, HOME);
@@ -433,7 +433,7 @@ void test_second_ack(Env& env) {
   expect_logged(env, ports, ERR_RSP_UNEXPECTED, 7, line, 1, {RSP_INV_ACK, xid});
 }
 
-// g. InvAck and DgdAck naming each eviction entry, and two naming trackers, reach an idle slice. Each is
+// InvAck and DgdAck naming each eviction entry, and two naming trackers, reach an idle slice. Each is
 // logged with its sender and XID. An SF eviction afterwards must still wait for its holder.
 void test_ack_idle_evict(Env& env) {
   Ports ports(env);
