@@ -63,6 +63,7 @@ void wrio_case(Env& env, const WrioCase& test, std::vector<LogEntry>& entries) {
   bool written = false;
   bool wuser[2] = {false, false};
   u64 last_r = 0, data_in = 0;
+  int poisoned_beats = 0;
   env.mem[home]->on_write = [&](u64 axi_line, bool, u64) {
     if (axi_line != line) return;
     if (written) tb_fail(where + ": a second memory write of the line");
@@ -72,6 +73,9 @@ void wrio_case(Env& env, const WrioCase& test, std::vector<LogEntry>& entries) {
   };
   env.mem[home]->on_last_r = [&](u64 axi_line, u64 cycle) {
     if (axi_line == line && !last_r) last_r = cycle;
+  };
+  env.mem[home]->on_r_beat = [&](u64 axi_line, int, bool poisoned, u64) {
+    if (axi_line == line && poisoned) poisoned_beats++;
   };
   env.on_slice_in = [&](int slice, int channel, const Flit& flit) {
     if (slice == home && channel == CH_DAT && flit.bit(DAT_BEAT_LSB) &&
@@ -93,7 +97,13 @@ void wrio_case(Env& env, const WrioCase& test, std::vector<LogEntry>& entries) {
   }
   wait_agent(env, writer);
   env.mem[home]->latency = env.cfg.mem_latency;
+  // A slice that reads nothing for a full-line WrIO leaves the poison unused, so it is taken back
+  env.mem[home]->poison_next_read(line, 0);
   settle(env);
+  env.mem[home]->on_write = nullptr;
+  env.mem[home]->on_last_r = nullptr;
+  env.mem[home]->on_r_beat = nullptr;
+  env.on_slice_in = nullptr;
   if (tb_failed()) return;
   printf("%s: memory data back at %llu, IoWrData in at %llu\n", where.c_str(), (unsigned long long)last_r,
          (unsigned long long)data_in);
@@ -102,6 +112,7 @@ void wrio_case(Env& env, const WrioCase& test, std::vector<LogEntry>& entries) {
     check(data_was_first == test.data_first, where + ": the IoWrData and the memory read arrived in the wrong order");
   }
   check(written, where + ": the WrIO wrote nothing to memory");
+  if (test.mask != ~0ULL) check(last_r != 0, where + ": no memory read for the bytes outside the mask");
   bool expect_user = test.poisoned;
   for (int beat = 0; beat < BEATS; ++beat)
     check(wuser[beat] == expect_user, where + ": merged line written with WUSER " + (wuser[beat] ? "set" : "clear") +
@@ -115,9 +126,6 @@ void wrio_case(Env& env, const WrioCase& test, std::vector<LogEntry>& entries) {
                                               hex_line(env.ref.golden(line)));
 
   // A later read gets the WrIO's data, poisoned only when a poisoned byte was kept
-  env.mem[home]->on_write = nullptr;
-  env.mem[home]->on_last_r = nullptr;
-  env.on_slice_in = nullptr;
   u64 installs = env.ref.installs_checked;
   issue(env, reader, OP_LOAD, line, 0);
   settle(env);
@@ -132,7 +140,10 @@ void wrio_case(Env& env, const WrioCase& test, std::vector<LogEntry>& entries) {
   drain_log(env);
 
   // One MEM_POISON for each poisoned beat of the merge read, and none forwarded without a poisoned grant
-  int beats = __builtin_popcount((unsigned)test.poison_beats);
+  int beats = poisoned_beats;
+  if (last_r)
+    check(beats == __builtin_popcount((unsigned)test.poison_beats), where + ": the merge read returned " +
+                                                                         std::to_string(beats) + " poisoned beats");
   int read_events = logged(entries, home, ERR_MEM_POISON, line);
   int forwarded = logged(entries, home, ERR_POISON_FORWARDED, line);
   int later_events = test.poisoned ? BEATS : 0;
