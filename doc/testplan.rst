@@ -107,7 +107,12 @@ a snoop finds the line gone because its victim or CleanEvict was sent. Loads and
 stores are 8-byte words. Store data has bit 7 of every byte clear and IO write
 data has it set, with a per-line tag in the low bits, so that an IO write can
 always be told apart from any other value of the same bytes. An agent never
-stores into a line that arrived poisoned, it only drops it.
+stores into a line that arrived poisoned, it only drops it, but a test can make
+an Exclusive copy Modified without a store, so that a poisoned line comes back
+to the home with its data. An agent resends 0 to 4 cycles after its RetryGrant
+arrives, or a fixed number of cycles with ``+resend_delay``. A test can let an
+agent send a second RdIO of a line that already has a request open, which the
+agent rules allow.
 
 Every final answer (a grant, IoRdData, UpgradeAck, WrDone, AMO_RESP or
 ERR_RESP) must find its request open at the agent, for the same line. An answer
@@ -134,7 +139,10 @@ same pair. A snoop is delivered to every agent of its vector. At the slice ports
 the credit protocol of the interface is kept in both directions. Inbound flits
 go only against credits that the slice returned. Outbound, the fabric returns 8
 credits per channel after reset (from ``+credit_delay`` cycles after release)
-and one for every freed buffer, some of them late (``+credit_bp``). Agents
+and one for every freed buffer, some of them late (``+credit_bp``). The
+credits of one outbound channel after reset (``+rsp_credits``, and likewise
+``snp`` and ``dat``) and the cycles from a flit to the return of its credit
+(``+rsp_credit_return``, 1 by default) can be set apart. Agents
 refuse a channel in a random share of cycles (``+agent_stall``). A test can hold
 the traffic of one source, destination and channel, which is how a victim is
 made to cross a snoop, and can add a fixed delay to every later message of one
@@ -165,7 +173,7 @@ check. A test can also keep ``awready`` low for every mirror-region write
 (``addr[52]`` set) for as long as it likes, which leaves a mirror write
 accepted by the memory master but not yet issued. It can hold every AW, or
 every B response, so that writes wait inside the slice or stay open at the
-port. In any test,
+port, or every AR. In any test,
 ``+mirror_stall=N`` holds every mirror-region AR and AW for N cycles before
 its ready, so that memory refuses most cycles of mirror and promoted-home
 traffic.
@@ -174,7 +182,9 @@ The APB driver checks ``ID`` and ``BUILD`` after reset, sets ``PROGRESS_TIMEOUT`
 and ``IRQ_ENABLE`` (and ``STARVE_BOUND`` with ``+starve_bound``), and waits for
 ``STATUS.INIT_DONE``. On ``irq`` it reads
 ``IRQ_STATUS``, pops every error log entry into the reference model and clears
-the status.
+the status. The driver starts an access in the first cycle after the release of
+rst_n, and a test can also let it drive accesses while rst_n is low, holding
+each access phase until ``PREADY``.
 
 Mirroring
 ---------
