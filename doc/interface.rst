@@ -1192,7 +1192,8 @@ soon as they are free. A new request for the line of a waiting request parks
 behind it. The bound that follows is:
 
 * Outside a failover drain, a request is answered Retry at most once,
-  provided the agent resends within ``RSV_TIMEOUT`` of the RetryGrant.
+  provided the agent resends within ``RSV_TIMEOUT`` of the RetryGrant (as
+  counted below).
 * A waiting request gets the claim after at most 31 other claims, and a claim
   ends when the open transactions have freed what it lacked. Record room
   counts as free while mirroring is off or draining, so a claim for it ends
@@ -1209,7 +1210,8 @@ The reservation is released and the tracker becomes free again when:
   or was retried. A request that is retried goes back to the head of its
   agent's list and gets a Retry.
 * the resend after a RetryGrant has not reached the pipeline within
-  ``RSV_TIMEOUT`` cycles of the RetryGrant. This is logged as ``RSV_TIMEOUT``
+  ``RSV_TIMEOUT`` cycles of the cycle in which the RetryGrant left on
+  ``rsp_out``. This is logged as ``RSV_TIMEOUT``
   and the request leaves the list. A resend that arrives later is handled as a
   new request, and is held if it finds no tracker.
 
@@ -1771,8 +1773,10 @@ holds an uncorrectable entry logs only ``SF_UNCORRECTABLE``.
      - 4
      - RSP flit not expected
      - ``NODE`` the sender, ``ID`` the opcode, address the flit's address. An
-       InvAck, DgdAck, CompAck or FillFail whose ``XID`` names no tracker or
-       eviction entry waiting for it carries that ``XID`` in ``ID``.
+       InvAck or DgdAck whose ``XID`` is a tracker or eviction id, and a
+       CompAck or FillFail whose ``XID`` is a tracker id, carry that ``XID`` in
+       ``ID`` when that tracker or entry is not waiting for that message from
+       that sender.
    * - ``DAT_UNEXPECTED``
      - 5
      - DAT flit not expected
