@@ -1520,9 +1520,10 @@ The register block registers ``PADDR`` and ``PSLVERR`` in the APB setup phase,
 so nothing runs from ``PADDR`` to the APB outputs in one cycle. The read word
 is muxed from the registered address in the access phase, so a read still sees
 a status change made in the cycle before (for example ``MIRROR_DRAINING`` right
-after ``CTRL.MIRROR_ON`` is cleared). These flops have no reset, because a read
-in the first cycle after the slice's reset is served while the synchronized
-reset still holds the block.
+after ``CTRL.MIRROR_ON`` is cleared). ``PREADY`` is the block's synchronized
+reset, so an access set up while the block is still in reset waits until it is
+released. These flops have no reset, because they must hold through those wait
+states.
 
 Build options and sizes
 =======================

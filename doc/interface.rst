@@ -1389,8 +1389,10 @@ reset values.
 Registers
 =========
 
-The registers are 32 bits wide at word-aligned offsets on APB. Accesses
-complete without wait states. An access to an offset that is not in the map
+The registers are 32 bits wide at word-aligned offsets on APB. ``PREADY`` is
+low while ``rst_n`` is low and until the second rising edge of ``clk`` after it
+rises, so an access in that time waits. Every other access completes without
+wait states. An access to an offset that is not in the map
 returns ``PSLVERR`` and reads zero. Writes to read-only registers and fields are
 ignored. Reserved bits read as zero.
 

@@ -88,7 +88,8 @@ Interface checker
    * - Always ready
      - ``rready`` and ``bready`` high from 4 cycles after reset release.
    * - APB
-     - ``pready`` in every access phase (no wait states).
+     - ``pready`` low up to the second clock edge after reset release and
+       high from then on (no other wait states).
 
 The harness adds two checks in C++ on every outbound flit: a build without
 mirroring never sends a record, and every bit outside the fields that the
@@ -1957,7 +1958,7 @@ test fails. A directed test fails when one of its required points was not hit.
        the agent lost its Shared copy first
    * - ``reset.mid_traffic``, ``reset.apb_first_cycle``
      - A slice reset starts with requests open, and the APB read of ``ID`` in
-       the first cycle after reset completes without wait states
+       the first cycle after reset completes after one wait state
    * - ``mirror.stop_sent``, ``mirror.late_answer``
      - A Stop record leaves a home, and a MirrorAck or FillFail enters a home
        after its abort and is logged as ``RSP_UNEXPECTED``

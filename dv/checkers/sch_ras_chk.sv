@@ -31,7 +31,8 @@ module sch_ras_chk (
   assert property (@(posedge clk) disable iff (!rst_n) apb_psel && !apb_penable |=> apb_psel
       && apb_penable);
   a_access_ends :
-  assert property (@(posedge clk) disable iff (!rst_n) apb_psel && apb_penable |=> !apb_penable);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      apb_psel && apb_penable && apb_pready |=> !apb_penable);
   a_no_wait_states :
   assert property (@(posedge clk) disable iff (!rst_n) apb_pready);
   a_error_in_access :
@@ -41,6 +42,10 @@ module sch_ras_chk (
   // random state with reset already low, so the checks below start one edge later
   bit reset_edge_seen = 1'b0;
   always @(posedge clk) if (!rst_n) reset_edge_seen <= 1'b1;
+
+  // No access completes while the registers are held in reset
+  a_not_ready_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !apb_pready);
 
   // Interrupt is the registered OR of the enabled causes
   a_irq_low_in_reset :

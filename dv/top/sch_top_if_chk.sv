@@ -53,6 +53,7 @@ module sch_top_if_chk #(
 
   // Outputs are allowed a few cycles after reset release for the synchronizer
   localparam SETTLE_CYCLES = 4;
+  localparam SYNC_EDGES = 2;
   localparam CNT_W = 8;
 
   logic [CNT_W-1:0] req_in_open;
@@ -207,9 +208,10 @@ module sch_top_if_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       cycles_since_reset >= SETTLE_CYCLES |-> m_axi_rready && m_axi_bready);
 
-  // APB completes without wait states
+  // APB waits until the synchronizer releases the registers, and has no wait states after that
   a_apb_no_wait :
-  assert property (@(posedge clk) disable iff (!rst_n) apb_psel && apb_penable |-> apb_pready);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      apb_pready == (cycles_since_reset >= SYNC_EDGES));
 
 endmodule
 

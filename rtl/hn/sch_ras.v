@@ -134,13 +134,15 @@ module sch_ras (
   end
 
   // PSLVERR and the read address are registered in the setup phase, so no
-  // path runs from PADDR to the APB outputs. PREADY stays high.
+  // path runs from PADDR to the APB outputs. PREADY is the block's own reset,
+  // so an access waits while the registers are held in reset.
   wire apb_setup = apb_psel && !apb_penable;
+  wire apb_held = apb_access && !apb_pready;
   reg apb_pslverr_q;
   reg apb_read_q;
   reg [APB_ADDR_W-1:0] apb_read_addr_q;
 
-  assign apb_pready  = 1'b1;
+  assign apb_pready  = rst_n;
   assign apb_pslverr = apb_pslverr_q;
 
   wire write_ctrl = apb_write && (apb_paddr == REG_CTRL);
@@ -574,14 +576,17 @@ module sch_ras (
   end
 
   // Setup-phase capture
-  // These flops have no reset. A read may start in the first cycle after reset, while the
-  // synchronized reset still holds this block, and it must return the reset values. The first two
-  // reload every cycle, so they are known one edge after the APB inputs are.
+  // These flops have no reset, because an access set up while this block is in reset must keep
+  // them through its wait states. The first two clear in every other cycle, so they are known one
+  // edge after the APB inputs are.
   always @(posedge clk) begin
-    apb_pslverr_q <= apb_setup && !mapped;
-    apb_read_q <= apb_setup && !apb_pwrite;
     if (apb_setup) begin
+      apb_pslverr_q <= !mapped;
+      apb_read_q <= !apb_pwrite;
       apb_read_addr_q <= apb_paddr;
+    end else if (!apb_held) begin
+      apb_pslverr_q <= 1'b0;
+      apb_read_q <= 1'b0;
     end
   end
 

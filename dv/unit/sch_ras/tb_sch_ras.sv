@@ -163,6 +163,17 @@ module tb_sch_ras;
 
   logic last_err;
   logic [APB_DATA_W-1:0] last_off_data;
+  int last_waits;
+
+  // Wait states are allowed only while the block is in reset
+  task automatic apb_wait_ready();
+    last_waits = 0;
+    while (apb_pready !== 1'b1 || off_pready !== 1'b1) begin
+      if (rst_n) fail("wait state out of reset");
+      last_waits++;
+      @(posedge clk);
+    end
+  endtask
 
   task automatic apb_write(int addr, logic [31:0] data);
     apb_psel   = 1'b1;
@@ -172,8 +183,8 @@ module tb_sch_ras;
     @(negedge clk);
     apb_penable = 1'b1;
     @(posedge clk);
+    apb_wait_ready();
     last_err = apb_pslverr;
-    if (apb_pready !== 1'b1) fail("wait state");
     @(negedge clk);
     apb_psel = 1'b0;
     apb_penable = 1'b0;
@@ -187,10 +198,10 @@ module tb_sch_ras;
     @(negedge clk);
     apb_penable = 1'b1;
     @(posedge clk);
+    apb_wait_ready();
     data = apb_prdata;
     last_off_data = off_prdata;
     last_err = apb_pslverr;
-    if (apb_pready !== 1'b1) fail("wait state");
     @(negedge clk);
     apb_psel = 1'b0;
     apb_penable = 1'b0;
@@ -736,19 +747,61 @@ module tb_sch_ras;
     promoted = 1'b0;
   endtask
 
-  // The slice releases this block's reset two cycles after its own, and APB must work from the
-  // first cycle after the slice's reset, so reads are served with the block still in reset
+  // An access set up while the block is in reset waits with PREADY low and completes once the
+  // block is out of reset, with the value the register then holds
   task automatic test_read_in_reset();
     logic [31:0] got;
+    init_done = 1'b1;
+    open_trackers = 7'd37;
     #1 rst_n = 1'b0;
     wait_cycles(2);
-    expect_read(REG_ID, 32'h5C1A_0001, "ID in reset");
-    expect_read(REG_PROGRESS_TIMEOUT, 32'd65536, "PROGRESS_TIMEOUT in reset");
-    if (last_err !== 1'b0) fail("PSLVERR in reset");
-    apb_read(32'h028, got);
-    if (last_err !== 1'b1 || got !== 32'h0) fail("unmapped offset in reset");
-    rst_n = 1'b1;
+    fork
+      apb_read(REG_STATUS, got);
+      begin
+        wait_cycles(3);
+        if (apb_pready !== 1'b0 || off_pready !== 1'b0) fail("PREADY high in reset");
+        rst_n = 1'b1;
+      end
+    join
+    if (last_waits == 0) fail("STATUS read completed in reset");
+    if (last_err !== 1'b0 || got !== 32'h0025_6501) fail($sformatf("STATUS held read %h", got));
+    #1 rst_n = 1'b0;
+    fork
+      apb_read(32'h028, got);
+      begin
+        wait_cycles(2);
+        rst_n = 1'b1;
+      end
+    join
+    if (last_waits == 0) fail("unmapped read completed in reset");
+    if (last_err !== 1'b1 || got !== 32'h0) fail("unmapped held read");
     expect_read(REG_ID, 32'h5C1A_0001, "ID after reset");
+  endtask
+
+  // A write set up in reset takes effect once, after the release
+  task automatic test_write_in_reset();
+    start();
+    #1 rst_n = 1'b0;
+    wait_cycles(1);
+    fork
+      apb_write(REG_NEARBY_MASK, 32'h100);
+      begin
+        wait_cycles(2);
+        rst_n = 1'b1;
+      end
+    join
+    if (last_waits == 0 || last_err !== 1'b0) fail("NEARBY_MASK write not held in reset");
+    expect_read(REG_NEARBY_MASK, 32'h100, "NEARBY_MASK written at the release");
+    #1 rst_n = 1'b0;
+    fork
+      apb_write(REG_CTRL, 32'h3);
+      begin
+        wait_cycles(4);
+        rst_n = 1'b1;
+      end
+    join
+    wait_cycles(2);
+    if (last_waits == 0 || start_pulses != 1 || !ras_mirror_on) fail("CTRL write held in reset");
   endtask
 
   initial begin
@@ -766,6 +819,7 @@ module tb_sch_ras;
       "mirror_fields": test_mirror_fields();
       "failover_ctrl": test_failover_ctrl();
       "read_in_reset": test_read_in_reset();
+      "write_in_reset": test_write_in_reset();
       default: fail("unknown test");
     endcase
     $display("TEST PASSED %s", test_name);
