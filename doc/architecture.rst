@@ -59,7 +59,7 @@ Units
    * - ``sch_snp``
      - Builds multicast snoops and routes acks and owner data back by id
    * - ``sch_dbuf``
-     - 64-line data buffer with byte masks and per-line poison
+     - 64-line data buffer with byte masks and per-beat poison
    * - ``sch_mem``
      - AXI4 master, 32 reads and 16 writes open, home ahead of mirror
    * - ``sch_amo``
@@ -558,9 +558,19 @@ Data buffer
 ===========
 
 ``sch_dbuf`` holds 64 lines as 128 beats of 256 bits in one 1R1W RAM (the
-PDK's register-file macro), with a 64-bit byte mask and a poison bit per line
-in flops. The macro has no write mask, so a byte merge is a read, a merge and a
-write back.
+PDK's register-file macro), with a 64-bit byte mask per line and two poison
+bits per beat in flops. The macro has no write mask, so a byte merge is a read,
+a merge and a write back.
+
+The mask marks the bytes written from DAT in, and memory data only fills the
+bytes not yet marked. An owner's writeback merged under WrIO data fills them
+as well and then marks the whole beat. One poison bit of a beat belongs to the
+filled bytes and is set to the poison of the last fill that wrote a byte. The
+other belongs to the marked bytes. A DAT-in write that leaves the whole beat
+marked clears the fill bit, so a full-line WrIO over a poisoned memory read or
+a poisoned owner writeback is written clean, while a WrIO that leaves one
+memory byte in a poisoned beat is written poisoned. A read reports its line
+poisoned when any bit of either beat is set.
 
 DAT in must never deadlock behind the buffer. At most 56 lines may wait on
 DAT-in data (snoop writebacks, pulled IO data and recovery data). The other
@@ -667,7 +677,8 @@ of mirror requests, and a mirror request that has waited ``STARVE_BOUND``
 cycles is starved and goes ahead of home requests. Starved mirror requests and
 home requests take turns, so neither class can hold the other back for good
 (see "Scilla-HN interface", "Memory interface"). A beat with RUSER poison, or
-an error response, marks the data buffer line poisoned and is logged.
+an error response, poisons the bytes that the beat fills in the data buffer and
+is logged.
 
 A write is open from the cycle ``sch_mem`` takes it on a request port until its
 B, whichever class it belongs to. A read is blocked while any write of its line

@@ -1286,9 +1286,9 @@ is SLVERR or DECERR. Each case is logged (``MEM_POISON``, ``MEM_SLVERR`` or
 ``MEM_DECERR``) and raises ``IRQ.MEM_POISON``. One event is logged for each
 poisoned beat, so a line with both beats poisoned logs two. A poisoned read of
 a line that is not mirrored, or whose mirror copy is also poisoned, is granted with
-``DAT_POISON`` set on both beats and logged as ``POISON_FORWARDED``. The data
-buffer keeps one poison bit per line, so a single poisoned beat poisons the
-whole line. A
+``DAT_POISON`` set on both beats and logged as ``POISON_FORWARDED``. A single
+poisoned beat poisons the whole line, unless data from an agent replaces every
+byte of that beat (for example a WrIO that selects the whole line). A
 mirrored line is repaired from the mirror first (see `Poison recovery`_).
 
 A write response other than OKAY is logged as ``MEM_WRITE_ERROR``. A line

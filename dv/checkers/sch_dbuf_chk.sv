@@ -19,6 +19,9 @@ module sch_dbuf_chk (
     trk_dbuf_dat_wait_done,
     dbuf_mem_ar_hold,
     mem_dbuf_wr_valid,
+    mem_dbuf_wr_line,
+    mem_dbuf_wr_beat,
+    mem_dbuf_wr_poison,
     ing_dbuf_wr_valid,
     dbuf_ing_wr_ready,
     ing_dbuf_wr_line,
@@ -38,16 +41,21 @@ module sch_dbuf_chk (
     egr_dbuf_rd_line,
     egr_dbuf_rd_beat,
     dbuf_egr_rd_data,
+    dbuf_egr_rd_poison,
     mem_dbuf_rd_valid,
     dbuf_mem_rd_ready,
     mem_dbuf_rd_line,
     mem_dbuf_rd_beat,
     dbuf_mem_rd_data,
+    dbuf_mem_rd_poison,
     amo_dbuf_rd_valid,
     dbuf_amo_rd_ready,
     amo_dbuf_rd_line,
     amo_dbuf_rd_beat,
     dbuf_amo_rd_data,
+    dbuf_amo_rd_poison,
+    dbuf_mem_be,
+    dbuf_ing_be,
     dbuf_ram_we,
     dbuf_w1_addr,
     dbuf_ram_wdata,
@@ -77,6 +85,9 @@ module sch_dbuf_chk (
   input [DBUF_LINES-1:0] trk_dbuf_dat_wait_done;
   input dbuf_mem_ar_hold;
   input mem_dbuf_wr_valid;
+  input [DBUF_W-1:0] mem_dbuf_wr_line;
+  input [BEAT_W-1:0] mem_dbuf_wr_beat;
+  input mem_dbuf_wr_poison;
   input ing_dbuf_wr_valid;
   input dbuf_ing_wr_ready;
   input [DBUF_W-1:0] ing_dbuf_wr_line;
@@ -96,16 +107,21 @@ module sch_dbuf_chk (
   input [DBUF_W-1:0] egr_dbuf_rd_line;
   input [BEAT_W-1:0] egr_dbuf_rd_beat;
   input [DATA_W-1:0] dbuf_egr_rd_data;
+  input dbuf_egr_rd_poison;
   input mem_dbuf_rd_valid;
   input dbuf_mem_rd_ready;
   input [DBUF_W-1:0] mem_dbuf_rd_line;
   input [BEAT_W-1:0] mem_dbuf_rd_beat;
   input [DATA_W-1:0] dbuf_mem_rd_data;
+  input dbuf_mem_rd_poison;
   input amo_dbuf_rd_valid;
   input dbuf_amo_rd_ready;
   input [DBUF_W-1:0] amo_dbuf_rd_line;
   input [BEAT_W-1:0] amo_dbuf_rd_beat;
   input [DATA_W-1:0] dbuf_amo_rd_data;
+  input dbuf_amo_rd_poison;
+  input [BEAT_BYTES-1:0] dbuf_mem_be;
+  input [BEAT_BYTES-1:0] dbuf_ing_be;
   input dbuf_ram_we;
   input [BEAT_ADDR_W-1:0] dbuf_w1_addr;
   input [DATA_W-1:0] dbuf_ram_wdata;
@@ -195,6 +211,11 @@ module sch_dbuf_chk (
       {amo_dbuf_rd_line, amo_dbuf_rd_beat}
   ));
 
+  // An owner's merge always offers the whole beat
+  a_merge_whole_beat :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ing_dbuf_wr_valid && ing_dbuf_wr_merge |-> &ing_dbuf_wr_be);
+
   // DAT-in wait on W0
   // The head is refused DBUF_AR_HOLD_WAIT times before AR is held, and after that at most once
   // for each beat of the reads that were already open.
@@ -228,6 +249,71 @@ module sch_dbuf_chk (
        amo_dbuf_rd_valid && dbuf_amo_rd_ready}
   ) <= 1);
 
+  // Poison by byte
+  // A read must report its line poisoned exactly when a byte that stands in the line came from a
+  // poisoned write. The buffer keeps poison per beat, so a beat stays poisoned after an AMO result
+  // or a second partial DAT-in write has replaced its poisoned bytes. Such a beat is loose until a
+  // DAT-in write replaces it in full, and a loose line is only checked not to lose poison.
+  logic [BEAT_BYTES-1:0] byte_poison[DBUF_BEATS];
+  logic [DBUF_BEATS-1:0] beat_marked;
+  logic [DBUF_BEATS-1:0] beat_loose;
+  logic ing_take;
+  logic amo_take;
+  logic [BEAT_ADDR_W-1:0] ing_beat_addr;
+  logic [BEAT_ADDR_W-1:0] mem_beat_addr;
+  logic [BEAT_ADDR_W-1:0] amo_beat_addr;
+  assign ing_take = ing_dbuf_wr_valid && dbuf_ing_wr_ready && !mem_dbuf_wr_valid;
+  assign amo_take = amo_dbuf_wr_valid && dbuf_amo_wr_ready && !mem_dbuf_wr_valid &&
+      !ing_dbuf_wr_valid;
+  assign ing_beat_addr = {ing_dbuf_wr_line, ing_dbuf_wr_beat};
+  assign mem_beat_addr = {mem_dbuf_wr_line, mem_dbuf_wr_beat};
+  assign amo_beat_addr = {amo_dbuf_wr_line, amo_dbuf_wr_beat};
+
+  task automatic clear_line(logic [DBUF_W-1:0] line);
+    for (int b = 0; b < BEATS; b++) begin
+      byte_poison[{line, BEAT_W'(b)}] <= '0;
+      beat_marked[{line, BEAT_W'(b)}] <= 1'b0;
+      beat_loose[{line, BEAT_W'(b)}]  <= 1'b0;
+    end
+  endtask
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int a = 0; a < DBUF_BEATS; a++) byte_poison[a] <= '0;
+      beat_marked <= '0;
+      beat_loose  <= '0;
+    end else begin
+      if (ing_dbuf_alloc) clear_line(dbuf_ing_line);
+      if (mem_dbuf_wr_valid) begin
+        for (int k = 0; k < BEAT_BYTES; k++)
+        if (dbuf_mem_be[k]) byte_poison[mem_beat_addr][k] <= mem_dbuf_wr_poison;
+      end else if (ing_take) begin
+        for (int k = 0; k < BEAT_BYTES; k++)
+        if (dbuf_ing_be[k]) byte_poison[ing_beat_addr][k] <= ing_dbuf_wr_poison;
+        if (ing_dbuf_wr_merge) beat_marked[ing_beat_addr] <= 1'b1;
+        else if (&ing_dbuf_wr_be) beat_loose[ing_beat_addr] <= 1'b0;
+        else if (beat_marked[ing_beat_addr]) beat_loose[ing_beat_addr] <= 1'b1;
+        if (!ing_dbuf_wr_merge) beat_marked[ing_beat_addr] <= 1'b1;
+      end else if (amo_take) begin
+        for (int k = 0; k < BEAT_BYTES; k++) if (amo_dbuf_wr_be[k]) byte_poison[amo_beat_addr][k] <= 1'b0;
+        beat_loose[amo_beat_addr] <= 1'b1;
+      end
+      if (pipe_dbuf_alloc_s4) clear_line(dbuf_pipe_line);
+    end
+  end
+
+  function automatic logic line_poisoned(logic [DBUF_W-1:0] line);
+    logic any = 1'b0;
+    for (int b = 0; b < BEATS; b++) any |= |byte_poison[{line, BEAT_W'(b)}];
+    return any;
+  endfunction
+
+  function automatic logic line_loose(logic [DBUF_W-1:0] line);
+    logic any = 1'b0;
+    for (int b = 0; b < BEATS; b++) any |= beat_loose[{line, BEAT_W'(b)}];
+    return any;
+  endfunction
+
   // Read data one cycle after the accept. A shadow of the RAM write port gives the beat as it
   // stands once every write accepted up to the read's cycle is in.
   logic [DATA_W-1:0] shadow[DBUF_BEATS];
@@ -237,6 +323,7 @@ module sch_dbuf_chk (
   logic [BEAT_ADDR_W-1:0] read_addr;
   logic [DATA_W-1:0] expected;
   logic [DATA_W-1:0] observed;
+  logic observed_poison;
   logic known;
 
   always @(posedge clk or negedge rst_n) begin
@@ -252,6 +339,15 @@ module sch_dbuf_chk (
         a_read_data :
         assert (!known || observed === expected)
         else $error("data buffer read of beat %0d returned the wrong data", read_addr);
+        observed_poison = (read_port == 2'd0) ? dbuf_egr_rd_poison :
+            (read_port == 2'd1) ? dbuf_mem_rd_poison : dbuf_amo_rd_poison;
+        a_read_poison_kept :
+        assert (!line_poisoned(read_addr[BEAT_ADDR_W-1:BEAT_W]) || observed_poison)
+        else $error("data buffer read of beat %0d lost its poison", read_addr);
+        a_read_poison_exact :
+        assert (!observed_poison || line_poisoned(read_addr[BEAT_ADDR_W-1:BEAT_W]) ||
+                line_loose(read_addr[BEAT_ADDR_W-1:BEAT_W]))
+        else $error("data buffer read of beat %0d poisoned with no poisoned byte", read_addr);
       end
       read_pend <= 1'b1;
       if (egr_dbuf_rd_valid && dbuf_egr_rd_ready) begin
@@ -294,6 +390,9 @@ bind sch_dbuf sch_dbuf_chk u_dbuf_chk (
     .trk_dbuf_dat_wait_done(trk_dbuf_dat_wait_done),
     .dbuf_mem_ar_hold(dbuf_mem_ar_hold),
     .mem_dbuf_wr_valid(mem_dbuf_wr_valid),
+    .mem_dbuf_wr_line(mem_dbuf_wr_line),
+    .mem_dbuf_wr_beat(mem_dbuf_wr_beat),
+    .mem_dbuf_wr_poison(mem_dbuf_wr_poison),
     .ing_dbuf_wr_valid(ing_dbuf_wr_valid),
     .dbuf_ing_wr_ready(dbuf_ing_wr_ready),
     .ing_dbuf_wr_line(ing_dbuf_wr_line),
@@ -313,16 +412,21 @@ bind sch_dbuf sch_dbuf_chk u_dbuf_chk (
     .egr_dbuf_rd_line(egr_dbuf_rd_line),
     .egr_dbuf_rd_beat(egr_dbuf_rd_beat),
     .dbuf_egr_rd_data(dbuf_egr_rd_data),
+    .dbuf_egr_rd_poison(dbuf_egr_rd_poison),
     .mem_dbuf_rd_valid(mem_dbuf_rd_valid),
     .dbuf_mem_rd_ready(dbuf_mem_rd_ready),
     .mem_dbuf_rd_line(mem_dbuf_rd_line),
     .mem_dbuf_rd_beat(mem_dbuf_rd_beat),
     .dbuf_mem_rd_data(dbuf_mem_rd_data),
+    .dbuf_mem_rd_poison(dbuf_mem_rd_poison),
     .amo_dbuf_rd_valid(amo_dbuf_rd_valid),
     .dbuf_amo_rd_ready(dbuf_amo_rd_ready),
     .amo_dbuf_rd_line(amo_dbuf_rd_line),
     .amo_dbuf_rd_beat(amo_dbuf_rd_beat),
     .dbuf_amo_rd_data(dbuf_amo_rd_data),
+    .dbuf_amo_rd_poison(dbuf_amo_rd_poison),
+    .dbuf_mem_be(dbuf_mem_be),
+    .dbuf_ing_be(dbuf_ing_be),
     .dbuf_ram_we(dbuf_ram_we),
     .dbuf_w1_addr(dbuf_w1_addr),
     .dbuf_ram_wdata(dbuf_ram_wdata),

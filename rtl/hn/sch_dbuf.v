@@ -1,8 +1,9 @@
-// Data buffer: 64 lines of two 256-bit beats with a byte mask and poison bit per line.
+// Data buffer: 64 lines of two 256-bit beats with a byte mask and poison state per beat.
 // Every write goes through a two-stage pipe: W0 picks a writer and updates the mask, W1 writes
 // the RAM. A write that does not cover the whole beat reads the beat in W0 and merges in W1,
 // because the RAM has no write mask. Reads see every write accepted in W0 up to their own
-// cycle, through a one-entry forward of the RAM write port and of a plain W0 write.
+// cycle, through a one-entry forward of the RAM write port and of a plain W0 write. A read
+// reports the line poisoned when either beat holds a poisoned byte.
 
 module sch_dbuf (
     clk,
@@ -140,8 +141,9 @@ module sch_dbuf (
   // Line state
   reg [DBUF_LINES-1:0] dbuf_free_q;
   reg [DBUF_LINES-1:0] dbuf_dat_wait_q;
-  reg [DBUF_LINES-1:0] dbuf_poison_q;
   reg [BEAT_BYTES-1:0] dbuf_mask_q[0:DBUF_BEATS-1];
+  reg [DBUF_BEATS-1:0] dbuf_fill_poison_q;
+  reg [DBUF_BEATS-1:0] dbuf_mark_poison_q;
 
   // Allocation and release
   wire dbuf_alloc_a = pipe_dbuf_alloc_s4;
@@ -264,8 +266,6 @@ module sch_dbuf (
   wire [BEAT_BYTES-1:0] dbuf_w0_be = mem_dbuf_wr_valid ? dbuf_mem_be :
       dbuf_ing_take ? dbuf_ing_be : amo_dbuf_wr_be;
   wire dbuf_w0_rmw = mem_dbuf_wr_valid ? dbuf_mem_rmw : dbuf_ing_take ? dbuf_ing_rmw : dbuf_amo_rmw;
-  wire dbuf_w0_poison = mem_dbuf_wr_valid ? mem_dbuf_wr_poison :
-      dbuf_ing_take && ing_dbuf_wr_poison;
   wire dbuf_w0_plain = dbuf_w0_valid && (&dbuf_w0_be);
   wire dbuf_w0_line_mark = dbuf_ing_take || dbuf_amo_take;
   wire [BEAT_BYTES-1:0] dbuf_w0_offered = dbuf_ing_take ? ing_dbuf_wr_be : amo_dbuf_wr_be;
@@ -366,37 +366,76 @@ module sch_dbuf (
     end
   end
 
-  // Poison and mask follow W0. A pipe allocation clears them last. Ingress writes beat 1 of a
-  // victim in the cycle it takes the line, so its clear goes ahead of W0 and a W0 mark on that
-  // line starts from an empty mask.
-  reg dbuf_rd_poison_q;
-  wire [DBUF_W-1:0] dbuf_rd_line = dbuf_rd_addr[BEAT_ADDR_W-1:BEAT_W];
+  // Beat poison
+  // Memory data and an owner's merged data fill every byte not yet marked, so a fill that writes a
+  // byte sets the fill poison of its beat to its own. Other DAT-in writes keep their own poison
+  // and clear the fill poison once the beat is marked in full, by the write alone or with the
+  // bytes marked before it. The second case needs a mask that no owner merge has set to all ones.
+  // AMO results leave the poison alone, because an AMO never writes a poisoned beat. The terms
+  // use the W0 mask lookup, so the lookups on the ready paths carry no extra load.
   wire [DBUF_W-1:0] dbuf_w0_line = dbuf_w0_addr[BEAT_ADDR_W-1:BEAT_W];
-  wire dbuf_rd_poison_now = dbuf_poison_q[dbuf_rd_line] ||
-      (dbuf_w0_valid && dbuf_w0_poison && (dbuf_w0_line == dbuf_rd_line));
   wire dbuf_w0_fresh = dbuf_alloc_b && (dbuf_w0_line == dbuf_ing_line);
   wire [BEAT_BYTES-1:0] dbuf_w0_old_mask = dbuf_w0_fresh ? {BEAT_BYTES{1'b0}} :
       dbuf_mask_q[dbuf_w0_addr];
+  wire dbuf_ing_all = &ing_dbuf_wr_be;
+  wire dbuf_w0_covered = dbuf_ing_all ||
+      (!(&dbuf_w0_old_mask) && (&(dbuf_w0_old_mask | ing_dbuf_wr_be)));
+  wire dbuf_w0_fill = mem_dbuf_wr_valid || (dbuf_ing_take && ing_dbuf_wr_merge);
+  wire dbuf_w0_over = dbuf_ing_take && !ing_dbuf_wr_merge;
+  wire dbuf_ing_poison = ing_dbuf_wr_poison && (|ing_dbuf_wr_be);
+  wire dbuf_fill_write = (dbuf_w0_fill && (|dbuf_w0_be)) || (dbuf_w0_over && dbuf_w0_covered);
+  wire dbuf_fill_value = mem_dbuf_wr_valid ? mem_dbuf_wr_poison :
+      ing_dbuf_wr_merge && ing_dbuf_wr_poison;
+  wire dbuf_mark_write = dbuf_w0_over && (dbuf_ing_all || dbuf_ing_poison);
+  wire dbuf_mark_value = dbuf_ing_poison;
 
+  // Read poison sees the W0 write of its cycle
+  reg dbuf_rd_poison_q;
+  reg dbuf_rd_poison_now;
+  reg dbuf_rd_beat_hit;
+  wire [DBUF_W-1:0] dbuf_rd_line = dbuf_rd_addr[BEAT_ADDR_W-1:BEAT_W];
+  wire dbuf_w0_rd_hit = dbuf_w0_valid && (dbuf_w0_line == dbuf_rd_line);
+  always @(*) begin
+    dbuf_rd_poison_now = 1'b0;
+    for (i = 0; i < BEATS; i = i + 1) begin
+      dbuf_rd_beat_hit = dbuf_w0_rd_hit && (dbuf_w0_addr[BEAT_W-1:0] == i[BEAT_W-1:0]);
+      dbuf_rd_poison_now = dbuf_rd_poison_now ||
+          ((dbuf_rd_beat_hit && dbuf_fill_write) ? dbuf_fill_value :
+          dbuf_fill_poison_q[{dbuf_rd_line, i[BEAT_W-1:0]}]) ||
+          ((dbuf_rd_beat_hit && dbuf_mark_write) ? dbuf_mark_value :
+          dbuf_mark_poison_q[{dbuf_rd_line, i[BEAT_W-1:0]}]);
+    end
+  end
+
+  // Poison and mask follow W0. A pipe allocation clears them last. Ingress writes beat 1 of a
+  // victim in the cycle it takes the line, so its clear goes ahead of W0 and a W0 write on that
+  // line starts from an empty mask and no poison.
   always @(posedge clk) begin
     if (dbuf_rd_take) begin
       dbuf_rd_poison_q <= dbuf_rd_poison_now;
     end
     if (dbuf_alloc_b) begin
-      dbuf_poison_q[dbuf_ing_line] <= 1'b0;
-      dbuf_mask_q[{dbuf_ing_line, 1'b0}] <= {BEAT_BYTES{1'b0}};
-      dbuf_mask_q[{dbuf_ing_line, 1'b1}] <= {BEAT_BYTES{1'b0}};
+      for (i = 0; i < BEATS; i = i + 1) begin
+        dbuf_fill_poison_q[{dbuf_ing_line, i[BEAT_W-1:0]}] <= 1'b0;
+        dbuf_mark_poison_q[{dbuf_ing_line, i[BEAT_W-1:0]}] <= 1'b0;
+        dbuf_mask_q[{dbuf_ing_line, i[BEAT_W-1:0]}] <= {BEAT_BYTES{1'b0}};
+      end
     end
-    if (dbuf_w0_valid && dbuf_w0_poison) begin
-      dbuf_poison_q[dbuf_w0_line] <= 1'b1;
+    if (dbuf_fill_write) begin
+      dbuf_fill_poison_q[dbuf_w0_addr] <= dbuf_fill_value;
+    end
+    if (dbuf_mark_write) begin
+      dbuf_mark_poison_q[dbuf_w0_addr] <= dbuf_mark_value;
     end
     if (dbuf_w0_line_mark) begin
       dbuf_mask_q[dbuf_w0_addr] <= dbuf_w0_old_mask | dbuf_w0_offered;
     end
     if (dbuf_alloc_a) begin
-      dbuf_poison_q[dbuf_pipe_line] <= 1'b0;
-      dbuf_mask_q[{dbuf_pipe_line, 1'b0}] <= {BEAT_BYTES{1'b0}};
-      dbuf_mask_q[{dbuf_pipe_line, 1'b1}] <= {BEAT_BYTES{1'b0}};
+      for (i = 0; i < BEATS; i = i + 1) begin
+        dbuf_fill_poison_q[{dbuf_pipe_line, i[BEAT_W-1:0]}] <= 1'b0;
+        dbuf_mark_poison_q[{dbuf_pipe_line, i[BEAT_W-1:0]}] <= 1'b0;
+        dbuf_mask_q[{dbuf_pipe_line, i[BEAT_W-1:0]}] <= {BEAT_BYTES{1'b0}};
+      end
     end
   end
 
