@@ -211,11 +211,6 @@ module sch_dbuf_chk (
       {amo_dbuf_rd_line, amo_dbuf_rd_beat}
   ));
 
-  // An owner's merge always offers the whole beat
-  a_merge_whole_beat :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      ing_dbuf_wr_valid && ing_dbuf_wr_merge |-> &ing_dbuf_wr_be);
-
   // DAT-in wait on W0
   // The head is refused DBUF_AR_HOLD_WAIT times before AR is held, and after that at most once
   // for each beat of the reads that were already open.
@@ -251,9 +246,10 @@ module sch_dbuf_chk (
 
   // Poison by byte
   // A read must report its line poisoned exactly when a byte that stands in the line came from a
-  // poisoned write. The buffer keeps poison per beat, so a beat stays poisoned after an AMO result
-  // or a second partial DAT-in write has replaced its poisoned bytes. Such a beat is loose until a
-  // DAT-in write replaces it in full, and a loose line is only checked not to lose poison.
+  // poisoned write. The buffer keeps poison per beat, so a beat stays poisoned after an AMO result,
+  // a partial merge or a second partial DAT-in write has replaced its poisoned bytes. Such a beat
+  // is loose until a DAT-in write replaces it in full, and a loose line is only checked not to
+  // lose poison.
   logic [BEAT_BYTES-1:0] byte_poison[DBUF_BEATS];
   logic [DBUF_BEATS-1:0] beat_marked;
   logic [DBUF_BEATS-1:0] beat_loose;
@@ -290,10 +286,14 @@ module sch_dbuf_chk (
       end else if (ing_take) begin
         for (int k = 0; k < BEAT_BYTES; k++)
         if (dbuf_ing_be[k]) byte_poison[ing_beat_addr][k] <= ing_dbuf_wr_poison;
-        if (ing_dbuf_wr_merge) beat_marked[ing_beat_addr] <= 1'b1;
-        else if (&ing_dbuf_wr_be) beat_loose[ing_beat_addr] <= 1'b0;
-        else if (beat_marked[ing_beat_addr]) beat_loose[ing_beat_addr] <= 1'b1;
-        if (!ing_dbuf_wr_merge) beat_marked[ing_beat_addr] <= 1'b1;
+        if (ing_dbuf_wr_merge) begin
+          if (!(&ing_dbuf_wr_be)) beat_loose[ing_beat_addr] <= 1'b1;
+        end else if (&ing_dbuf_wr_be) begin
+          beat_loose[ing_beat_addr] <= 1'b0;
+        end else if (beat_marked[ing_beat_addr]) begin
+          beat_loose[ing_beat_addr] <= 1'b1;
+        end
+        beat_marked[ing_beat_addr] <= 1'b1;
       end else if (amo_take) begin
         for (int k = 0; k < BEAT_BYTES; k++) if (amo_dbuf_wr_be[k]) byte_poison[amo_beat_addr][k] <= 1'b0;
         beat_loose[amo_beat_addr] <= 1'b1;

@@ -370,23 +370,27 @@ module sch_dbuf (
   // Memory data and an owner's merged data fill every byte not yet marked, so a fill that writes a
   // byte sets the fill poison of its beat to its own. Other DAT-in writes keep their own poison
   // and clear the fill poison once the beat is marked in full, by the write alone or with the
-  // bytes marked before it. The second case needs a mask that no owner merge has set to all ones.
-  // AMO results leave the poison alone, because an AMO never writes a poisoned beat. The terms
-  // use the W0 mask lookup, so the lookups on the ready paths carry no extra load.
+  // bytes marked before it. The second case needs a mask that no fill has set to all ones, so a
+  // merge that leaves unmarked bytes keeps its poison with the marked bytes instead. AMO results
+  // leave the poison alone, because an AMO never writes a poisoned beat. The terms use the W0
+  // mask lookup, so the lookups on the ready paths carry no extra load.
   wire [DBUF_W-1:0] dbuf_w0_line = dbuf_w0_addr[BEAT_ADDR_W-1:BEAT_W];
   wire dbuf_w0_fresh = dbuf_alloc_b && (dbuf_w0_line == dbuf_ing_line);
   wire [BEAT_BYTES-1:0] dbuf_w0_old_mask = dbuf_w0_fresh ? {BEAT_BYTES{1'b0}} :
       dbuf_mask_q[dbuf_w0_addr];
   wire dbuf_ing_all = &ing_dbuf_wr_be;
-  wire dbuf_w0_covered = dbuf_ing_all ||
-      (!(&dbuf_w0_old_mask) && (&(dbuf_w0_old_mask | ing_dbuf_wr_be)));
-  wire dbuf_w0_fill = mem_dbuf_wr_valid || (dbuf_ing_take && ing_dbuf_wr_merge);
+  wire dbuf_w0_full = &(dbuf_w0_old_mask | ing_dbuf_wr_be);
+  wire dbuf_w0_covered = dbuf_ing_all || (!(&dbuf_w0_old_mask) && dbuf_w0_full);
+  wire dbuf_w0_merge_fill = dbuf_ing_take && ing_dbuf_wr_merge && dbuf_w0_full;
+  wire dbuf_w0_fill = mem_dbuf_wr_valid || dbuf_w0_merge_fill;
   wire dbuf_w0_over = dbuf_ing_take && !ing_dbuf_wr_merge;
-  wire dbuf_ing_poison = ing_dbuf_wr_poison && (|ing_dbuf_wr_be);
+  wire dbuf_w0_merge_mark = dbuf_ing_take && ing_dbuf_wr_merge && !dbuf_w0_full;
+  wire dbuf_ing_poison = ing_dbuf_wr_poison && (|dbuf_w0_be);
   wire dbuf_fill_write = (dbuf_w0_fill && (|dbuf_w0_be)) || (dbuf_w0_over && dbuf_w0_covered);
   wire dbuf_fill_value = mem_dbuf_wr_valid ? mem_dbuf_wr_poison :
       ing_dbuf_wr_merge && ing_dbuf_wr_poison;
-  wire dbuf_mark_write = dbuf_w0_over && (dbuf_ing_all || dbuf_ing_poison);
+  wire dbuf_mark_write = (dbuf_w0_over && (dbuf_ing_all || dbuf_ing_poison)) ||
+      (dbuf_w0_merge_mark && dbuf_ing_poison);
   wire dbuf_mark_value = dbuf_ing_poison;
 
   // Read poison sees the W0 write of its cycle

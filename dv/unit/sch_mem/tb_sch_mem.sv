@@ -421,6 +421,8 @@ module tb_sch_mem;
   int egr_gap_pct, ing_gap_pct;
   int rd_lat_min, rd_lat_max, wr_lat_min, wr_lat_max;
   int poison_pct, slverr_pct, decerr_pct, berr_pct, wpoison_pct, dat_poison_pct;
+  int full_be_pct;
+  int poison_replaced;
   int nkeys;
   int recovery_pct;
   int free_on_done_pct;
@@ -459,6 +461,7 @@ module tb_sch_mem;
   bit check_same_line;
   bit check_merge;
   bit check_poison;
+  bit check_replaced;
 
   // ---------------------------------------------------------------------------------------------
   // Failure reporting
@@ -514,7 +517,8 @@ module tb_sch_mem;
   logic [LINE_BITS-1:0] dm_data[DBUF_LINES];
   logic [LINE_BYTES-1:0] dm_mask[DBUF_LINES];
   logic [LINE_BYTES-1:0] dm_known[DBUF_LINES];
-  bit dm_poison[DBUF_LINES];
+  bit dm_fill_psn[DBUF_LINES][2];
+  bit dm_mark_psn[DBUF_LINES][2];
   bit dm_busy[DBUF_LINES];
   bit dm_dw[DBUF_LINES];
   int dm_owner[DBUF_LINES];
@@ -538,7 +542,8 @@ module tb_sch_mem;
     dm_dw[line] = dw;
     dm_mask[line] = '0;
     dm_known[line] = '0;
-    dm_poison[line] = 1'b0;
+    dm_fill_psn[line] = '{1'b0, 1'b0};
+    dm_mark_psn[line] = '{1'b0, 1'b0};
     dm_owner[line] = tag;
   endtask
 
@@ -549,29 +554,56 @@ module tb_sch_mem;
     dm_owner[line] = -1;
   endtask
 
-  // Memory data fills bytes not yet written and leaves the mask alone
+  // A line reads poisoned when either poison bit of either beat is set
+  function automatic bit dm_line_poison(int line);
+    return dm_fill_psn[line][0] || dm_fill_psn[line][1] || dm_mark_psn[line][0] ||
+        dm_mark_psn[line][1];
+  endfunction
+
+  // Memory data fills bytes not yet written and leaves the mask alone. A fill that writes a byte
+  // sets the beat's fill poison to its own.
   task automatic dm_fill(int line, int beat, logic [DATA_W-1:0] data, bit psn);
+    bit wrote = 1'b0;
     for (int b = 0; b < BEAT_BYTES; b++) begin
       int idx = beat * BEAT_BYTES + b;
       if (!dm_mask[line][idx]) begin
         dm_data[line][idx*8+:8] = data[b*8+:8];
         dm_known[line][idx] = 1'b1;
+        wrote = 1'b1;
       end
     end
-    if (psn) dm_poison[line] = 1'b1;
+    if (wrote) dm_fill_psn[line][beat] = psn;
   endtask
 
   task automatic dm_write(int line, int beat, logic [DATA_W-1:0] data, logic [BEAT_BYTES-1:0] be,
                           bit merge, bit psn);
+    logic [BEAT_BYTES-1:0] old = dm_mask[line][beat*BEAT_BYTES+:BEAT_BYTES];
+    bit wrote = 1'b0;
     for (int b = 0; b < BEAT_BYTES; b++) begin
       int idx = beat * BEAT_BYTES + b;
       if (be[b] && !(merge && dm_mask[line][idx])) begin
         dm_data[line][idx*8+:8] = data[b*8+:8];
         dm_known[line][idx] = 1'b1;
+        wrote = 1'b1;
       end
       if (be[b]) dm_mask[line][idx] = 1'b1;
     end
-    if (psn) dm_poison[line] = 1'b1;
+    // A merge that fills every unmarked byte is a fill, and one that leaves some keeps its poison
+    // with the marked bytes. Other writes clear the fill poison once the beat is marked in full,
+    // alone or, unless a fill marked it in full before, with the bytes marked before.
+    if (merge && (&(old | be))) begin
+      if (wrote) dm_fill_psn[line][beat] = psn;
+    end else if (merge) begin
+      if (wrote && psn) dm_mark_psn[line][beat] = 1'b1;
+    end else if (&be) begin
+      if (dm_fill_psn[line][beat]) poison_replaced++;
+      dm_fill_psn[line][beat] = 1'b0;
+      dm_mark_psn[line][beat] = psn;
+    end else begin
+      if (!(&old) && (&(old | be)) && dm_fill_psn[line][beat]) poison_replaced++;
+      if (!(&old) && (&(old | be))) dm_fill_psn[line][beat] = 1'b0;
+      if (psn && (|be)) dm_mark_psn[line][beat] = 1'b1;
+    end
   endtask
 
   // ---------------------------------------------------------------------------------------------
@@ -1140,7 +1172,7 @@ module tb_sch_mem;
       egr_pend_item = r;
       egr_pend_exp = dm_data[r.line][r.beat*DATA_W+:DATA_W];
       egr_pend_known = dm_known[r.line][r.beat*BEAT_BYTES+:BEAT_BYTES];
-      egr_pend_psn = dm_poison[r.line];
+      egr_pend_psn = dm_line_poison(r.line);
       if (!first_beat_read) op_pending[r.tag]--;
     end else if (first_beat_mode && trk_rd_done) begin
       fail("egress could not read beat 0 in the completion cycle");
@@ -1151,7 +1183,7 @@ module tb_sch_mem;
       amo_pend_item = r;
       amo_pend_exp = dm_data[r.line][r.beat*DATA_W+:DATA_W];
       amo_pend_known = dm_known[r.line][r.beat*BEAT_BYTES+:BEAT_BYTES];
-      amo_pend_psn = dm_poison[r.line];
+      amo_pend_psn = dm_line_poison(r.line);
       op_pending[r.tag]--;
     end
     if (wread_valid && wread_pool && pool_ready) begin
@@ -1296,6 +1328,7 @@ module tb_sch_mem;
         d.beat = chance(50);
         d.data = rnd_beat();
         d.be = rnd();
+        if (full_be_pct > 0 && chance(full_be_pct)) d.be = '1;
         d.merge = 1'b0;
         d.poison = 1'b0;
         q_ing.push_back(d);
@@ -1388,7 +1421,7 @@ module tb_sch_mem;
       src_psn = pool_psn[op_buf[t]];
     end else begin
       src = dm_data[op_buf[t]];
-      src_psn = dm_poison[op_buf[t]];
+      src_psn = dm_line_poison(op_buf[t]);
       for (int i = 0; i < LINE_BYTES; i++)
       if (op_strb[t][i] && !dm_known[op_buf[t]][i]) fail("write of a byte never filled");
     end
@@ -1463,6 +1496,7 @@ module tb_sch_mem;
       d.beat = chance(50);
       d.data = rnd_beat();
       d.be = rnd() | rnd();
+      if (full_be_pct > 0 && chance(full_be_pct)) d.be = '1;
       d.merge = chance(50);
       d.poison = 1'b0;
       q_ing.push_back(d);
@@ -2379,6 +2413,7 @@ module tb_sch_mem;
     berr_pct = 2;
     wpoison_pct = 5;
     dat_poison_pct = 3;
+    full_be_pct = 0;
     nkeys = 48;
     recovery_pct = 10;
     free_on_done_pct = 50;
@@ -2478,6 +2513,18 @@ module tb_sch_mem;
         dat_poison_pct = 15;
         nkeys = 16;
         check_poison = 1'b1;
+      end
+      "mem_poison_cover": begin
+        n_ops = 800;
+        poison_pct = 30;
+        slverr_pct = 0;
+        decerr_pct = 0;
+        dat_poison_pct = 0;
+        pre_pct = 60;
+        post_pct = 60;
+        full_be_pct = 50;
+        nkeys = 16;
+        check_replaced = 1'b1;
       end
       "mem_merge": begin
         n_ops = 800;
@@ -2681,6 +2728,8 @@ module tb_sch_mem;
     check_same_line = 1'b0;
     check_merge = 1'b0;
     check_poison = 1'b0;
+    check_replaced = 1'b0;
+    poison_replaced = 0;
     failed = 1'b0;
     cyc = 0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "mem_basic";
@@ -2868,6 +2917,8 @@ module tb_sch_mem;
       fail($sformatf("reads waited under the hold in only %0d cycles", ar_hold_waits));
     if (!failed && check_merge && rmw_writes < 200)
       fail($sformatf("only %0d merging writes", rmw_writes));
+    if (!failed && check_replaced && poison_replaced == 0)
+      fail("no poisoned fill was replaced by a full DAT-in write");
     if (!failed && check_poison) begin
       if (event_count[ERR_MEM_POISON] == 0 || event_count[ERR_MEM_SLVERR] == 0 ||
           event_count[ERR_MEM_DECERR] == 0 || event_count[ERR_MEM_WRITE_ERROR] == 0)
@@ -2881,6 +2932,7 @@ module tb_sch_mem;
         mirror_waits, mirror_wait_max, mirror_wait_bounded, home_waits,
         home_waits > 0 ? home_wait_sum / home_waits : 0, dw_peak);
     if (ar_hold_pct > 0) $display("stats: hold cycles with a read waiting %0d", ar_hold_waits);
+    if (check_replaced) $display("stats: poisoned fills replaced %0d", poison_replaced);
     $display("stats: data buffer hold cycles %0d", dbuf_hold_cycles);
     if (check_wrap)
       $display("stats: mirror request waited %0d cycles, stamp range %0d", wrap_wait, STAMP_RANGE);
