@@ -1295,7 +1295,10 @@ a line that is not mirrored, or whose mirror copy is also poisoned, is granted w
 ``DAT_POISON`` set on both beats and logged as ``POISON_FORWARDED``. A single
 poisoned beat poisons the whole line, unless data from an agent replaces every
 byte of that beat (for example a WrIO that selects the whole line). A
-mirrored line is repaired from the mirror first (see `Poison recovery`_).
+mirrored line is repaired from the mirror first (see `Poison recovery`_). A line
+that an owner's InvWB or DgdWB brought in with ``DAT_POISON`` is granted with
+``DAT_POISON`` as well. Every DataAck, OwnAck and IoRdData that leaves with
+``DAT_POISON`` is logged once as ``POISON_FORWARDED``, whatever poisoned it.
 
 A write response other than OKAY is logged as ``MEM_WRITE_ERROR``. A line
 written from a poisoned data buffer line carries ``m_axi_wuser`` set on both
