@@ -2,9 +2,8 @@
 // against the snoop filter and hands them to the trackers, which snoop, read
 // memory and grant. Ingress and egress hold the four credited fabric channels,
 // the memory master the AXI4 port and the register block the APB port.
-// With MIRROR_EN the mirror sender and receiver are built as well. Far atomics
-// and direct transfer are not built yet, so their options are accepted but the
-// units are built without them.
+// With MIRROR_EN the mirror sender and receiver are built as well, with AMO_EN
+// the atomics unit, and with DCT_EN the trackers forward lines from an owner.
 
 module sch_top (
     clk,

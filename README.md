@@ -26,7 +26,7 @@ Built and tested in the minimal build (`MIRROR_EN=0 AMO_EN=0 DCT_EN=0`):
 - 64 trackers that take each snoop answer, CompAck and IO write data only from the agent that owes it, with owner-writeback capture, a parked-victim slot and a programmable progress timeout
 - Snoop filter of 16 ways by `SF_SETS` sets (2,048 by default, 32,768 entries) with full sharer vectors, SECDED per entry, class-then-pseudo-LRU victim choice, taint after an uncorrectable error, and an 8-entry eviction buffer that back-invalidates a victim's holders
 - RdShared, RdOwn, Upgrade, CleanEvict, VictimWB (clean and dirty, crossing a snoop), RdIO, WrIO (full and partial), CompAck closing every cacheable grant
-- 64-line data buffer with byte-mask merge and per-line poison, AXI4 master with 32 reads and 16 writes open, same-line write order, poison on RUSER and error responses. Each class (home, mirror) issues its oldest request whose line has no open write, and a write is open from its acceptance until its B in either class. Once DAT data has been refused the buffer's write port 64 cycles in a row, no new read is issued until it is written, which bounds its wait to 128 cycles
+- 64-line data buffer with byte-mask merge and poison per beat, which data from an agent that replaces every byte of the beat clears, AXI4 master with 32 reads and 16 writes open, same-line write order, poison on RUSER and error responses. Each class (home, mirror) issues its oldest request whose line has no open write, and a write is open from its acceptance until its B in either class. Once DAT data has been refused the buffer's write port 64 cycles in a row, no new read is issued until it is written, which bounds its wait to 128 cycles
 - APB registers, error log, counters, interrupts and ECC injection
 
 Built and tested in the default build besides (`MIRROR_EN=1 AMO_EN=1 DCT_EN=1`):
