@@ -5,15 +5,6 @@
 
 namespace {
 
-int state(Env& env, int agent, u64 line) { return env.agents[(size_t)agent]->state(line); }
-
-void expect_state(Env& env, int agent, u64 line, int wanted) {
-  int seen = state(env, agent, line);
-  if (seen != wanted)
-    tb_fail("agent " + std::to_string(agent) + " holds the line in " + state_name(seen) + ", expected " +
-            state_name(wanted));
-}
-
 u64 value_of(int agent, int round) { return 0x0101010101010101ULL * (u64)(agent + 1) + (u64)round; }
 
 // Bring a line to a home state: U (nothing), S (agents 1 and 2 read), E (agent 1 writes)

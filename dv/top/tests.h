@@ -47,6 +47,9 @@ void settle(Env& env, u64 limit = 20000);
 void wait_agent(Env& env, int id, u64 limit = 20000);
 // Until every generating agent has used up its operations
 void wait_random(Env& env);
+// Steps until the condition holds, false when the limit passed first
+bool wait_for(Env& env, const std::function<bool()>& done, u64 limit);
+void expect_state(Env& env, int id, u64 line, int wanted);
 
 bool bit_of(u32 word, int bit);
 int node_of(int slice);

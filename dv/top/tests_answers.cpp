@@ -117,20 +117,6 @@ struct Ports {
   }
 };
 
-// Steps until the condition holds, without failing at the limit
-bool wait_for(Env& env, const std::function<bool()>& done, u64 limit) {
-  u64 end = tb_cycle + limit;
-  while (!done() && !tb_failed() && tb_cycle < end) env.step();
-  return done();
-}
-
-void expect_state(Env& env, int id, u64 line, int wanted) {
-  int seen = agent(env, id).state(line);
-  if (seen != wanted)
-    tb_fail("agent " + std::to_string(id) + " holds line " + hex(line) + " in " + state_name(seen) + ", expected " +
-            state_name(wanted));
-}
-
 // Exactly count log entries of the code, each naming the sender and the line, with an ID from the list, and
 // the same count in ERR_COUNT
 void expect_logged(Env& env, Ports& ports, int code, int node, u64 line, int count, const std::vector<int>& ids) {

@@ -33,6 +33,19 @@ void wait_random(Env& env) {
       env.cfg.max_cycles, "random operations to finish");
 }
 
+bool wait_for(Env& env, const std::function<bool()>& done, u64 limit) {
+  u64 end = tb_cycle + limit;
+  while (!done() && !tb_failed() && tb_cycle < end) env.step();
+  return done();
+}
+
+void expect_state(Env& env, int id, u64 line, int wanted) {
+  int seen = agent(env, id).state(line);
+  if (seen != wanted)
+    tb_fail("agent " + std::to_string(id) + " holds line " + hex(line) + " in " + state_name(seen) + ", expected " +
+            state_name(wanted));
+}
+
 bool bit_of(u32 word, int bit) { return (word >> bit) & 1; }
 int node_of(int slice) { return slice_node(slice); }
 int partner_of(int slice) { return 1 - slice; }

@@ -12,13 +12,6 @@ void issue_amo(Env& env, int agent, u64 line, int offset, int op, u64 opa, u64 o
       "agent " + std::to_string(agent) + " to take an AMO");
 }
 
-void expect_state(Env& env, int id, u64 line, int wanted) {
-  int seen = agent(env, id).state(line);
-  if (seen != wanted)
-    tb_fail("agent " + std::to_string(id) + " holds line 0x" + std::to_string(line) + " in " + state_name(seen) +
-            ", expected " + state_name(wanted));
-}
-
 u64 word_at(const LineData& data, int offset) {
   u64 value = 0;
   for (int i = 0; i < 8; ++i) value |= (u64)data.b[offset + i] << (8 * i);

@@ -12,19 +12,6 @@ void finish(Env& env, int id, const std::string& what, u64 limit = 20000) {
   env.wait_until([&] { return agent(env, id).idle(); }, limit, what);
 }
 
-// Wait without failing, false when the limit passed
-bool wait_for(Env& env, const std::function<bool()>& done, u64 limit) {
-  u64 end = tb_cycle + limit;
-  while (!done() && !tb_failed() && tb_cycle < end) env.step();
-  return done();
-}
-
-void expect_state(Env& env, int id, u64 line, int wanted) {
-  int seen = agent(env, id).state(line);
-  if (seen != wanted)
-    tb_fail("agent " + std::to_string(id) + " holds the line in " + state_name(seen) + ", expected " + state_name(wanted));
-}
-
 bool poisoned(Env& env, int id, u64 line) { return agent(env, id).line_poison(line, 0) || agent(env, id).line_poison(line, 1); }
 
 // Once traffic is quiet, the mirror copy of every touched line of a mirrored home
