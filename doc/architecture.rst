@@ -610,6 +610,15 @@ a poisoned owner writeback is written clean, while a WrIO that leaves one
 memory byte in a poisoned beat is written poisoned. A read reports its line
 poisoned when any bit of either beat is set.
 
+A write passes two stages. W0 picks a writer and updates the mask, and W1
+writes the RAM (merging a partial beat with the beat that W0 read) and the
+poison bits. The poison bits are computed in W1 from the mask that W0 looked
+up, because the DAT-in mask lookup and the full-beat test do not fit into one
+cycle at 400 MHz. A read still sees every write accepted up to its own cycle.
+It takes the bits of its line with the W1 update of that cycle, and the W1
+update of the next cycle, which belongs to the last write it must see, is
+applied to them on the way out to the read port.
+
 Egress sets ``DAT_POISON`` on a beat from the poison bit of its line, whatever
 set the bit (a memory beat or an owner's writeback). It reports the bit with
 each tracker line it has sent, and the tracker logs ``POISON_FORWARDED`` for a

@@ -265,6 +265,20 @@ module sch_dbuf_chk (
   assign mem_beat_addr = {mem_dbuf_wr_line, mem_dbuf_wr_beat};
   assign amo_beat_addr = {amo_dbuf_wr_line, amo_dbuf_wr_beat};
 
+  // Writers hold their line
+  // A pipe allocation never meets a write of its own line, so a poison update that W1 drops for
+  // one is never seen.
+  a_mem_write_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mem_dbuf_wr_valid |-> !dbuf_free_q[mem_dbuf_wr_line]);
+  a_ing_write_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ing_take |-> !dbuf_free_q[ing_dbuf_wr_line] ||
+      (ing_dbuf_alloc && dbuf_ing_line == ing_dbuf_wr_line));
+  a_amo_write_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      amo_take |-> !dbuf_free_q[amo_dbuf_wr_line]);
+
   task automatic clear_line(logic [DBUF_W-1:0] line);
     for (int b = 0; b < BEATS; b++) begin
       byte_poison[{line, BEAT_W'(b)}] <= '0;

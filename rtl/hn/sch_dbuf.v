@@ -2,8 +2,8 @@
 // Every write goes through a two-stage pipe: W0 picks a writer and updates the mask, W1 writes
 // the RAM. A write that does not cover the whole beat reads the beat in W0 and merges in W1,
 // because the RAM has no write mask. Reads see every write accepted in W0 up to their own
-// cycle, through a one-entry forward of the RAM write port and of a plain W0 write. A read
-// reports the line poisoned when either beat holds a poisoned byte.
+// cycle, through a one-entry forward of the RAM write port and of a plain W0 write. Poison is
+// written in W1 too, and a read reports its line poisoned if either beat holds a poisoned byte.
 
 module sch_dbuf (
     clk,
@@ -372,51 +372,115 @@ module sch_dbuf (
   // and clear the fill poison once the beat is marked in full, by the write alone or with the
   // bytes marked before it. The second case needs a mask that no fill has set to all ones, so a
   // merge that leaves unmarked bytes keeps its poison with the marked bytes instead. AMO results
-  // leave the poison alone, because an AMO never writes a poisoned beat. The terms use the W0
-  // mask lookup, so the lookups on the ready paths carry no extra load.
+  // leave the poison alone, because an AMO never writes a poisoned beat.
+  //
+  // The poison bits are written in W1 from the kind, poison and byte enables of the write and the
+  // mask that W0 looked up, which keeps the W0 mask lookup off the poison flops. Writes to one beat
+  // still go in order, because the mask itself is updated in W0.
   wire [DBUF_W-1:0] dbuf_w0_line = dbuf_w0_addr[BEAT_ADDR_W-1:BEAT_W];
   wire dbuf_w0_fresh = dbuf_alloc_b && (dbuf_w0_line == dbuf_ing_line);
   wire [BEAT_BYTES-1:0] dbuf_w0_old_mask = dbuf_w0_fresh ? {BEAT_BYTES{1'b0}} :
       dbuf_mask_q[dbuf_w0_addr];
-  wire dbuf_ing_all = &ing_dbuf_wr_be;
-  wire dbuf_w0_full = &(dbuf_w0_old_mask | ing_dbuf_wr_be);
-  wire dbuf_w0_covered = dbuf_ing_all || (!(&dbuf_w0_old_mask) && dbuf_w0_full);
-  wire dbuf_w0_merge_fill = dbuf_ing_take && ing_dbuf_wr_merge && dbuf_w0_full;
-  wire dbuf_w0_fill = mem_dbuf_wr_valid || dbuf_w0_merge_fill;
-  wire dbuf_w0_over = dbuf_ing_take && !ing_dbuf_wr_merge;
-  wire dbuf_w0_merge_mark = dbuf_ing_take && ing_dbuf_wr_merge && !dbuf_w0_full;
-  wire dbuf_ing_poison = ing_dbuf_wr_poison && (|dbuf_w0_be);
-  wire dbuf_fill_write = (dbuf_w0_fill && (|dbuf_w0_be)) || (dbuf_w0_over && dbuf_w0_covered);
-  wire dbuf_fill_value = mem_dbuf_wr_valid ? mem_dbuf_wr_poison :
-      ing_dbuf_wr_merge && ing_dbuf_wr_poison;
-  wire dbuf_mark_write = (dbuf_w0_over && (dbuf_ing_all || dbuf_ing_poison)) ||
-      (dbuf_w0_merge_mark && dbuf_ing_poison);
-  wire dbuf_mark_value = dbuf_ing_poison;
 
-  // Read poison sees the W0 write of its cycle
-  reg dbuf_rd_poison_q;
-  reg dbuf_rd_poison_now;
-  reg dbuf_rd_beat_hit;
-  wire [DBUF_W-1:0] dbuf_rd_line = dbuf_rd_addr[BEAT_ADDR_W-1:BEAT_W];
-  wire dbuf_w0_rd_hit = dbuf_w0_valid && (dbuf_w0_line == dbuf_rd_line);
-  always @(*) begin
-    dbuf_rd_poison_now = 1'b0;
-    for (i = 0; i < BEATS; i = i + 1) begin
-      dbuf_rd_beat_hit = dbuf_w0_rd_hit && (dbuf_w0_addr[BEAT_W-1:0] == i[BEAT_W-1:0]);
-      dbuf_rd_poison_now = dbuf_rd_poison_now ||
-          ((dbuf_rd_beat_hit && dbuf_fill_write) ? dbuf_fill_value :
-          dbuf_fill_poison_q[{dbuf_rd_line, i[BEAT_W-1:0]}]) ||
-          ((dbuf_rd_beat_hit && dbuf_mark_write) ? dbuf_mark_value :
-          dbuf_mark_poison_q[{dbuf_rd_line, i[BEAT_W-1:0]}]);
+  // W1 poison stage
+  // Nothing writes a free line, so W0 never meets a pipe allocation of its own line. The update is
+  // dropped from the poison bits all the same, because that clear follows every write of its
+  // cycle.
+  wire dbuf_w0_cleared = dbuf_alloc_a && (dbuf_w0_line == dbuf_pipe_line);
+  reg dbuf_w1_mem;
+  reg dbuf_w1_ing;
+  reg dbuf_w1_cleared;
+  reg dbuf_w1_merge;
+  reg dbuf_w1_poison;
+  reg [BEAT_BYTES-1:0] dbuf_w1_old_mask;
+  reg [BEAT_BYTES-1:0] dbuf_w1_offered;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dbuf_w1_mem <= 1'b0;
+      dbuf_w1_ing <= 1'b0;
+      dbuf_w1_cleared <= 1'b0;
+    end else begin
+      dbuf_w1_mem <= mem_dbuf_wr_valid;
+      dbuf_w1_ing <= dbuf_ing_take;
+      dbuf_w1_cleared <= dbuf_w0_cleared;
     end
   end
 
-  // Poison and mask follow W0. A pipe allocation clears them last. Ingress writes beat 1 of a
-  // victim in the cycle it takes the line, so its clear goes ahead of W0 and a W0 write on that
-  // line starts from an empty mask and no poison.
+  always @(posedge clk) begin
+    if (dbuf_w0_valid) begin
+      dbuf_w1_merge <= ing_dbuf_wr_merge;
+      dbuf_w1_poison <= mem_dbuf_wr_valid ? mem_dbuf_wr_poison : ing_dbuf_wr_poison;
+      dbuf_w1_old_mask <= dbuf_w0_old_mask;
+      dbuf_w1_offered <= ing_dbuf_wr_be;
+    end
+  end
+
+  // W1 poison terms
+  wire dbuf_w1_wrote = |dbuf_w1_be;
+  wire dbuf_w1_all = &dbuf_w1_offered;
+  wire dbuf_w1_full = &(dbuf_w1_old_mask | dbuf_w1_offered);
+  wire dbuf_w1_covered = dbuf_w1_all || (!(&dbuf_w1_old_mask) && dbuf_w1_full);
+  wire dbuf_w1_fill = dbuf_w1_mem || (dbuf_w1_ing && dbuf_w1_merge && dbuf_w1_full);
+  wire dbuf_w1_over = dbuf_w1_ing && !dbuf_w1_merge;
+  wire dbuf_w1_merge_mark = dbuf_w1_ing && dbuf_w1_merge && !dbuf_w1_full;
+  wire dbuf_w1_ing_poison = dbuf_w1_poison && dbuf_w1_wrote;
+  wire dbuf_fill_write = (dbuf_w1_fill && dbuf_w1_wrote) || (dbuf_w1_over && dbuf_w1_covered);
+  wire dbuf_fill_value = dbuf_w1_poison && (dbuf_w1_mem || dbuf_w1_merge);
+  wire dbuf_mark_write = (dbuf_w1_over && (dbuf_w1_all || dbuf_w1_ing_poison)) ||
+      (dbuf_w1_merge_mark && dbuf_w1_ing_poison);
+  wire dbuf_mark_value = dbuf_w1_ing_poison;
+  wire dbuf_fill_store = dbuf_fill_write && !dbuf_w1_cleared;
+  wire dbuf_mark_store = dbuf_mark_write && !dbuf_w1_cleared;
+  wire [DBUF_W-1:0] dbuf_w1_line = dbuf_w1_addr[BEAT_ADDR_W-1:BEAT_W];
+
+  // Read poison
+  // A read must see every W0 write up to its own cycle, and the last of them reaches the poison
+  // bits only in the cycle after. The read therefore takes the bits of its beats with the W1
+  // update of its cycle, and the port applies the W1 update of the next cycle to them. Both
+  // steps start from flops, so no W0 mask lookup reaches the read's poison.
+  reg [BEATS-1:0] dbuf_rd_fill_now;
+  reg [BEATS-1:0] dbuf_rd_mark_now;
+  reg [BEATS-1:0] dbuf_rd_fill_q;
+  reg [BEATS-1:0] dbuf_rd_mark_q;
+  reg [DBUF_W-1:0] dbuf_rd_line_q;
+  reg [BEATS-1:0] dbuf_rd_fill_late;
+  reg [BEATS-1:0] dbuf_rd_mark_late;
+  reg dbuf_rd_beat_hit;
+  reg dbuf_rd_late_hit;
+  wire [DBUF_W-1:0] dbuf_rd_line = dbuf_rd_addr[BEAT_ADDR_W-1:BEAT_W];
+  wire dbuf_w1_rd_hit = dbuf_w1_line == dbuf_rd_line;
+  wire dbuf_w1_late_hit = dbuf_w1_line == dbuf_rd_line_q;
+  always @(*) begin
+    for (i = 0; i < BEATS; i = i + 1) begin
+      dbuf_rd_beat_hit = dbuf_w1_rd_hit && (dbuf_w1_addr[BEAT_W-1:0] == i[BEAT_W-1:0]);
+      dbuf_rd_fill_now[i] = (dbuf_rd_beat_hit && dbuf_fill_store) ? dbuf_fill_value :
+          dbuf_fill_poison_q[{dbuf_rd_line, i[BEAT_W-1:0]}];
+      dbuf_rd_mark_now[i] = (dbuf_rd_beat_hit && dbuf_mark_store) ? dbuf_mark_value :
+          dbuf_mark_poison_q[{dbuf_rd_line, i[BEAT_W-1:0]}];
+      dbuf_rd_late_hit = dbuf_w1_late_hit && (dbuf_w1_addr[BEAT_W-1:0] == i[BEAT_W-1:0]);
+      dbuf_rd_fill_late[i] = (dbuf_rd_late_hit && dbuf_fill_write) ? dbuf_fill_value :
+          dbuf_rd_fill_q[i];
+      dbuf_rd_mark_late[i] = (dbuf_rd_late_hit && dbuf_mark_write) ? dbuf_mark_value :
+          dbuf_rd_mark_q[i];
+    end
+  end
+  wire dbuf_rd_poison = (|dbuf_rd_fill_late) || (|dbuf_rd_mark_late);
+
+  // Mask follows W0 and poison follows W1. Allocation clears come after the W1 update, which may
+  // belong to the old use of the line. Ingress writes beat 1 of a victim in the cycle it takes
+  // the line, so that W0 write starts from an empty mask and its poison lands in the next cycle,
+  // after the clear. A pipe allocation clears the mask last.
   always @(posedge clk) begin
     if (dbuf_rd_take) begin
-      dbuf_rd_poison_q <= dbuf_rd_poison_now;
+      dbuf_rd_fill_q <= dbuf_rd_fill_now;
+      dbuf_rd_mark_q <= dbuf_rd_mark_now;
+      dbuf_rd_line_q <= dbuf_rd_line;
+    end
+    if (dbuf_fill_store) begin
+      dbuf_fill_poison_q[dbuf_w1_addr] <= dbuf_fill_value;
+    end
+    if (dbuf_mark_store) begin
+      dbuf_mark_poison_q[dbuf_w1_addr] <= dbuf_mark_value;
     end
     if (dbuf_alloc_b) begin
       for (i = 0; i < BEATS; i = i + 1) begin
@@ -424,12 +488,6 @@ module sch_dbuf (
         dbuf_mark_poison_q[{dbuf_ing_line, i[BEAT_W-1:0]}] <= 1'b0;
         dbuf_mask_q[{dbuf_ing_line, i[BEAT_W-1:0]}] <= {BEAT_BYTES{1'b0}};
       end
-    end
-    if (dbuf_fill_write) begin
-      dbuf_fill_poison_q[dbuf_w0_addr] <= dbuf_fill_value;
-    end
-    if (dbuf_mark_write) begin
-      dbuf_mark_poison_q[dbuf_w0_addr] <= dbuf_mark_value;
     end
     if (dbuf_w0_line_mark) begin
       dbuf_mask_q[dbuf_w0_addr] <= dbuf_w0_old_mask | dbuf_w0_offered;
@@ -447,8 +505,8 @@ module sch_dbuf (
   assign dbuf_egr_rd_data   = dbuf_rd_view;
   assign dbuf_mem_rd_data   = dbuf_rd_view;
   assign dbuf_amo_rd_data   = dbuf_rd_view;
-  assign dbuf_egr_rd_poison = dbuf_rd_poison_q;
-  assign dbuf_mem_rd_poison = dbuf_rd_poison_q;
-  assign dbuf_amo_rd_poison = dbuf_rd_poison_q;
+  assign dbuf_egr_rd_poison = dbuf_rd_poison;
+  assign dbuf_mem_rd_poison = dbuf_rd_poison;
+  assign dbuf_amo_rd_poison = dbuf_rd_poison;
 
 endmodule
