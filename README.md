@@ -92,7 +92,7 @@ Figures from the top-level tests at the harness fabric's nominal latency of 20 c
 | First data beat leaves within 3 cycles of the last memory beat | 3 cycles | `make test` (`top/mirror_latency`, `top/latency`) |
 | Mirror-on upgrade from the sole sharer at most 2 cycles slower | 9 cycles with mirroring on and 9 with it off, after the first MirrorAck that follows turn-on | `make test` (`top/mirror_upgrade_delta`) |
 | Poisoned read of a mirrored line corrected within 150 cycles, home copy rewritten | 116 cycles from the poisoned beat to beat 1 of the corrected grant, home copy rewritten | `make test` (`top/mirror_poison_time`) |
-| Each routed netlist proved equal to its RTL | Not met. The routed netlists of all 13 unit layouts of `make pnr-units` are proved equal to their RTL (default build, 256 sets), `sch_min` on commit ad51c91, `sch_pipe` on commit a0ff132 and `sch_ingress` and `sch_dbuf` on commit dfa40ff, and the synthesized netlists of all 13 units are too: `sch_min` on commit ad51c91, `sch_pipe` on a0ff132, `sch_mem` on 850bcb4 and the others on 84baee3, whose RTL for them is that of ad51c91. The whole slice has none, because its layout misses hold at WC (known issues), and no netlist of the whole slice is proved. Figures in `syn/README.rst`, "Equivalence" | `make equiv`, `make equiv EQ_NETLISTS=routed` |
+| Each routed netlist proved equal to its RTL | Not met. The routed netlists of all 13 unit layouts of `make pnr-units` are proved equal to their RTL (default build, 256 sets), and so are the synthesized netlists of all 13 units. The seven units that changed for this RTL were checked again on commits 4fc6ea1, 5adc52c and ec6d908, whose RTL for them is that of ec6d908, and the other six on earlier commits whose RTL for them is the same. The routed netlist of the whole slice from `make pnr` (692,102 cells) gave no answer in one run with a budget of 2,400 s, so no netlist of the whole slice is proved (known issues). Figures in `syn/README.rst`, "Equivalence" | `make equiv`, `make equiv EQ_NETLISTS=routed` |
 | The synthesized netlist passes one top-level test and leaves reset from X with every control output known | `top/mirror_fill` passes on two netlist slices (default build, 64 sets, 587,207 cells and 88 macros a slice, commit ec6d908). From X, all control outputs are known from the second cycle of reset through the 421 cycles checked, with a STATUS read. `top/apb_reset_release_def`, `top/wrio_full_poison_def`, `top/answer_owner_wb_wrong_src_def`, `top/rsv_timer_grant_wait_random_def`, `top/mirror_worked_timeline`, `top/dbuf_poison_recovery_burst` and `top/mirror_first_cycle` passed on the same netlist as well | `make gate-sim` |
 | 400 MHz at the slow corner on ASAP7 | met by the synthesis tool's layout estimate, both builds at 2,048 sets: default +52.9 ps (594,026 cells, 273 macros), minimal +48.5 ps (418,247 cells, 54 macros). The default build's worst path lies inside the mirror receiver's ordering engine, and the minimal build's runs from the memory master's read beat slot into the data buffer. Run on commit ec6d908 | `make synth` |
 | 400 MHz at the slow corner on ASAP7, laid out as one block | Met on commit ec6d908: 591,078 cells and 101 macros, every net routed with no router DRC violation and no wiring fault, setup met at WC (+66.0 ps) and BC (+1,002.4 ps), hold met at WC (+21.2 ps) and BC (+8.9 ps), every port with a minimum and maximum delay (25.8 minutes, 9.0 GB). The four runs before it missed: setup at WC by 69.7 ps (commit 337031b), detailed routing at the register-file macro pins (401b167 and ebf8fa5), and hold at WC by 0.7 ps on two input ports (dfa40ff), which the hold repair's 10 ps margin closed. A fifth run on commit 5adc52c was stopped after the clock tree at -108.0 ps on the data buffer's beat-poison paths, which were then mended in the RTL. Figures in `syn/README.rst`, "Layout" | `make pnr` |
@@ -117,5 +117,5 @@ The `make synth` figures are synthesis estimates with buffering assumed. Laid ou
 - The message model's runs are cut to fit five minutes, and the models leave features out (listed in "Scilla-HN protocol models"). The Stop and failover run is split into `msg_stop`, `msg_failover_abort` and `msg_failover_handover` with two agents, which took 61 s, 68 s and 19 s of their 300 s at a load of about 20 on 8 cores (`make -C model`). No run in `make model` takes Stop and failover together. `msg_chain` ran out of time on a heavily loaded machine and passed in 178 s alone. The pair model of failover at both slices passes (`pair_both`, `pair_abort`). Tainted sets, turn-on and the resource claim of waiting park entries are not model-checked.
 - An agent that answers one snoop with both an InvAck and an InvWB or DgdWB is not always caught whole. When the InvAck reaches the tracker after the writeback's first beat has been written into the tracker's data buffer line but before ingress has passed on its header, the InvAck is taken. A beat still to come is then dropped and logged, a header that follows both beats is ignored without a log entry, and the bytes already written stay in the line ("Scilla-HN architecture", "Answer matching"). In every other order the second answer is logged and dropped. No test builds these orders.
 - Verilator runs no `sch_sf` unit test, because its bench takes minutes to build there. The team simulator runs all of them.
-- The equivalence checker gave no answer on the whole `sch_top` netlist (one run, 2,400 s budget), so the top's own logic (the reset synchronizer, the build options' tie-offs and the wiring between units) is proved only through the units and checked by `make gate-sim` in simulation.
+- The equivalence checker gave no answer on the whole `sch_top` netlist, synthesized (one run, 2,400 s budget) or routed by `make pnr` on commit ec6d908 (one run, 2,400 s budget), so the top's own logic (the reset synchronizer, the build options' tie-offs and the wiring between units) is proved only through the units and checked by `make gate-sim` in simulation.
 - Coverage counts the top-level tests only, not the unit tests.
