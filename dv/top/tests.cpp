@@ -621,5 +621,7 @@ const std::map<std::string, std::function<void(Env&)>>& test_table() {
   };
   static bool merged = (add_feature_tests(table), true);
   (void)merged;
+  static bool beat_order = (add_beat_order_tests(table), true);
+  (void)beat_order;
   return table;
 }

@@ -26,6 +26,9 @@ const std::map<std::string, std::function<void(Env&)>>& order_tests();
 // Answers from an agent that the home did not snoop, grant or pull from (tests_answers.cpp)
 const std::map<std::string, std::function<void(Env&)>>& answer_tests();
 
+// Beat order of DAT in per sender around dropped and refused beats (tests_beat_order.cpp)
+void add_beat_order_tests(std::map<std::string, std::function<void(Env&)>>& table);
+
 // Mirror copies of one home's lines against the model, all but the exempt lines, after the
 // traffic has drained. A settled line must not be exempt. Returns the number checked.
 int check_mirror_region(Env& env, int home, const std::set<u64>& exempt, const std::string& when,
