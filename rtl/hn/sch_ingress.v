@@ -57,6 +57,7 @@ module sch_ingress (
     egr_ing_close_snp_agent,
     ing_trk_rsp_valid,
     ing_trk_rsp_flit,
+    ing_rsp_wb_open,
     ing_mout_rsp_valid,
     ing_mout_rsp_flit,
     ing_min_snp_valid,
@@ -166,6 +167,7 @@ module sch_ingress (
   input [AGENT_W-1:0] egr_ing_close_snp_agent;
   output reg ing_trk_rsp_valid;
   output reg [RSP_W-1:0] ing_trk_rsp_flit;
+  output ing_rsp_wb_open;
   output reg ing_mout_rsp_valid;
   output reg [RSP_W-1:0] ing_mout_rsp_flit;
   output ing_min_snp_valid;
@@ -729,7 +731,10 @@ module sch_ingress (
       .pipe_ing_vic_ready(pipe_ing_vic_ready),
       .ing_min_dat_valid(ing_min_dat_valid),
       .ing_min_dat_flit(ing_min_dat_flit),
-      .min_ing_dat_ready(min_ing_dat_ready)
+      .min_ing_dat_ready(min_ing_dat_ready),
+      .ack_src(ing_trk_rsp_flit[RSP_SRC_LSB+:NODE_W]),
+      .ack_xid(ing_trk_rsp_flit[RSP_XID_LSB+:XID_W]),
+      .ack_wb_open(ing_rsp_wb_open)
   );
 
   // ---------------------------------------------------------------------

@@ -3,7 +3,9 @@
 // waits in a per-agent staging RAM, and the victim takes a data buffer line only when its beat 1
 // reaches the head. That beat is written at once, the staged beat follows the next cycle, and the
 // line then goes to the pipe. Beats of one message arrive in order per source, and anything else
-// is dropped for logging.
+// is dropped for logging. Once beat 0 of an owner writeback is in its entry's line, the writeback
+// is that agent's answer, and we flag any InvAck or DgdAck of the agent to the same id until the
+// writeback's last beat has gone.
 
 module sch_ingress_dat (
     clk,
@@ -45,7 +47,10 @@ module sch_ingress_dat (
     pipe_ing_vic_ready,
     ing_min_dat_valid,
     ing_min_dat_flit,
-    min_ing_dat_ready
+    min_ing_dat_ready,
+    ack_src,
+    ack_xid,
+    ack_wb_open
 );
   `include "sch_params.vh"
   `include "sch_msg.vh"
@@ -93,6 +98,9 @@ module sch_ingress_dat (
   output ing_min_dat_valid;
   output [DAT_W-1:0] ing_min_dat_flit;
   input min_ing_dat_ready;
+  input [NODE_W-1:0] ack_src;
+  input [XID_W-1:0] ack_xid;
+  output ack_wb_open;
 
   wire [DAT_OPC_W-1:0] dat_opc = dat_head[DAT_OPC_LSB+:DAT_OPC_W];
   wire [NODE_W-1:0] dat_src = dat_head[DAT_SRC_LSB+:NODE_W];
@@ -185,6 +193,23 @@ module sch_ingress_dat (
 
   wire dat_last = dat_trk_header || (dat_written && dat_to_trk && dat_beat);
   wire dat_beat_taken = dat_written || vic_open;
+  // A dropped beat that came in order still moves its sender on, so the next message starts at
+  // beat 0
+  wire dat_beat_dropped = dat_drop && !dat_hdr_only && dat_order_ok &&
+      (dat_from_agent || dat_from_partner);
+  wire dat_beat_moved = dat_beat_taken || dat_beat_dropped;
+
+  // Writebacks whose beat 0 is in the line, per agent
+  reg [AGENTS-1:0] wb_open;
+  reg [XID_W-1:0] wb_xid[0:AGENTS-1];
+  wire wb_begin = dat_trk_write && dbuf_ing_wr_ready && dat_owner_wb && !dat_beat;
+
+  // The beat 0 written in this cycle counts already, because its entry takes the ack in the same
+  // cycle
+  wire ack_from_agent = (ack_src < AGENTS[NODE_W-1:0]);
+  wire [AGENT_W-1:0] ack_agent = ack_src[AGENT_W-1:0];
+  assign ack_wb_open = ack_from_agent && ((wb_open[ack_agent] && (wb_xid[ack_agent] == ack_xid)) ||
+      (wb_begin && (dat_agent == ack_agent) && (dat_xid == ack_xid)));
   wire vic_present = dat_vic_header || vic_filled;
 
   wire [DAT_W-1:0] dat_header = {{DATA_W{1'b0}}, dat_head[DAT_DATA_LSB-1:0]};
@@ -207,16 +232,18 @@ module sch_ingress_dat (
     if (!rst_n) begin
       dat_mid <= {AGENTS{1'b0}};
       dat_mid_partner <= 1'b0;
+      wb_open <= {AGENTS{1'b0}};
       vic_staged <= {AGENTS{1'b0}};
       vic_line_held <= 1'b0;
       vic_fill_valid <= 1'b0;
       ing_trk_dat_valid <= 1'b0;
       ing_pipe_vic_valid <= 1'b0;
     end else begin
-      if (dat_beat_taken) begin
+      if (dat_beat_moved) begin
         if (dat_from_agent) begin
           dat_mid[dat_agent] <= !dat_beat;
           vic_staged[dat_agent] <= vic_open;
+          wb_open[dat_agent] <= wb_begin;
         end else begin
           dat_mid_partner <= !dat_beat;
         end
@@ -246,6 +273,9 @@ module sch_ingress_dat (
     end
     if (vic_open) begin
       stage_poison[dat_agent] <= dat_head[DAT_POISON_LSB];
+    end
+    if (wb_begin) begin
+      wb_xid[dat_agent] <= dat_xid;
     end
     if (vic_closed) begin
       vic_fill_line   <= ing_dbuf_wr_line;

@@ -43,6 +43,7 @@ module sch_sf_evict (
     evict_snp_mirrored,
     snp_evict_rsp_valid,
     snp_evict_rsp_flit,
+    ing_rsp_wb_open,
     snp_evict_dat_valid,
     snp_evict_dat_flit,
     snp_evict_xid,
@@ -101,6 +102,7 @@ module sch_sf_evict (
   output evict_snp_mirrored;
   input snp_evict_rsp_valid;
   input [RSP_W-1:0] snp_evict_rsp_flit;
+  input ing_rsp_wb_open;
   input snp_evict_dat_valid;
   // Only the header fields of a DAT notice are used
   /* verilator lint_off UNUSEDSIGNAL */
@@ -202,9 +204,9 @@ module sch_sf_evict (
   assign evict_trk_wr_line_addr = line[wr_pick];
   assign evict_trk_wr_buf = data_line[wr_pick];
 
-  // Answers
   // Answers, taken only from a holder that was snooped and has not answered yet. Should one
-  // holder send InvAck and InvWB in the same cycle, the writeback is its answer.
+  // holder send InvAck and InvWB in the same cycle, the writeback is its answer, and so it is
+  // once ingress has written the writeback's beat 0 into our line.
   wire [RSP_OPC_W-1:0] rsp_opc = snp_evict_rsp_flit[RSP_OPC_LSB+:RSP_OPC_W];
   wire [EVICT_W-1:0] rsp_id = snp_evict_rsp_flit[RSP_XID_LSB+:EVICT_W];
   wire [AGENT_W-1:0] rsp_src = snp_evict_rsp_flit[RSP_SRC_LSB+:AGENT_W];
@@ -223,7 +225,7 @@ module sch_sf_evict (
       wb_take[i] = dat_wb && (dat_id == i[EVICT_W-1:0]) && active[i] && !snoop_req[i] &&
           pending[i][dat_src];
       ack_take[i] = rsp_ack && (rsp_id == i[EVICT_W-1:0]) && active[i] && !snoop_req[i] &&
-          pending[i][rsp_src] && !(wb_take[i] && (dat_src == rsp_src));
+          pending[i][rsp_src] && !ing_rsp_wb_open && !(wb_take[i] && (dat_src == rsp_src));
     end
   end
   assign evict_trk_rsp_bad = snp_evict_rsp_valid && !(|ack_take);

@@ -216,6 +216,7 @@ module sch_top (
   wire [AGENT_W-1:0] egr_ing_close_snp_agent;
   wire ing_trk_rsp_valid;
   wire [RSP_W-1:0] ing_trk_rsp_flit;
+  wire ing_rsp_wb_open;
   wire [XID_W-1:0] ing_trk_xid;
   wire [AGENT_W-1:0] ing_trk_src;
   wire [DAT_OPC_W-1:0] ing_trk_opcode;
@@ -327,6 +328,7 @@ module sch_top (
       .egr_ing_close_snp_agent(egr_ing_close_snp_agent),
       .ing_trk_rsp_valid(ing_trk_rsp_valid),
       .ing_trk_rsp_flit(ing_trk_rsp_flit),
+      .ing_rsp_wb_open(ing_rsp_wb_open),
       .ing_mout_rsp_valid(ing_mout_rsp_valid),
       .ing_mout_rsp_flit(ing_mout_rsp_flit),
       .ing_min_snp_valid(ing_min_snp_valid),
@@ -893,6 +895,7 @@ module sch_top (
       .egr_trk_retry_grant_trk(egr_trk_retry_grant_trk),
       .snp_trk_rsp_valid(snp_trk_rsp_valid),
       .snp_trk_rsp_flit(snp_trk_rsp_flit),
+      .ing_rsp_wb_open(ing_rsp_wb_open),
       .snp_trk_dat_valid(snp_trk_dat_valid),
       .snp_trk_dat_flit(snp_trk_dat_flit),
       .snp_trk_xid(snp_trk_xid),
@@ -1087,6 +1090,7 @@ module sch_top (
       .evict_snp_line(evict_snp_line),
       .snp_evict_rsp_valid(snp_evict_rsp_valid),
       .snp_evict_rsp_flit(snp_evict_rsp_flit),
+      .ing_rsp_wb_open(ing_rsp_wb_open),
       .snp_evict_dat_valid(snp_evict_dat_valid),
       .snp_evict_dat_flit(snp_evict_dat_flit),
       .snp_evict_xid(snp_evict_xid),

@@ -94,6 +94,7 @@ module sch_trk (
     egr_trk_retry_grant_trk,
     snp_trk_rsp_valid,
     snp_trk_rsp_flit,
+    ing_rsp_wb_open,
     snp_trk_dat_valid,
     snp_trk_dat_flit,
     snp_trk_xid,
@@ -289,6 +290,7 @@ module sch_trk (
   input [TRK_W-1:0] egr_trk_retry_grant_trk;
   input snp_trk_rsp_valid;
   input [RSP_W-1:0] snp_trk_rsp_flit;
+  input ing_rsp_wb_open;
   input snp_trk_dat_valid;
   // Ingress passes DAT headers, the data went to the data buffer
   /* verilator lint_off UNUSEDSIGNAL */
@@ -559,6 +561,7 @@ module sch_trk (
           .snoop_ack(rsp_in_snoop_ack && (rsp_in_xid == ID)),
           .rsp_src(rsp_in_src[AGENT_W-1:0]),
           .snoop_ack_victim_sent(rsp_in_victim_sent),
+          .snoop_ack_after_wb(ing_rsp_wb_open),
           .comp_ack(rsp_in_comp_ack && (rsp_in_xid == ID)),
           .dat_notice(snp_trk_dat_valid && (dat_in_xid == ID)),
           .dat_notice_opcode(dat_in_opc),

@@ -40,6 +40,7 @@ module sch_trk_entry (
     snoop_ack,
     rsp_src,
     snoop_ack_victim_sent,
+    snoop_ack_after_wb,
     comp_ack,
     dat_notice,
     dat_notice_opcode,
@@ -176,6 +177,7 @@ module sch_trk_entry (
   input snoop_ack;
   input [AGENT_W-1:0] rsp_src;
   input snoop_ack_victim_sent;
+  input snoop_ack_after_wb;
   input comp_ack;
   input dat_notice;
   input [DAT_OPC_W-1:0] dat_notice_opcode;
@@ -319,11 +321,13 @@ module sch_trk_entry (
   // Snoop answers, taken only from an agent that was snooped and has not answered yet.
   // A tainted-set miss snoops every agent, so an InvAck and the owner's InvWB can land in
   // the same cycle and both clear their bits. Should one agent send both, the writeback,
-  // whose data is already in our line, is the answer and the InvAck is logged.
+  // whose data is already in our line, is the answer and the InvAck is logged. Its bit stays
+  // set until the header comes after the last beat, so ingress flags an ack that the agent
+  // sends once beat 0 is in the line.
   wire [AGENTS-1:0] pending_base = ack_load ? ack_load_vec : pending;
   wire owner_wb = active && dat_notice && ((dat_notice_opcode == DAT_INV_WB) ||
       (dat_notice_opcode == DAT_DGD_WB)) && pending_base[dat_notice_src];
-  wire ack_taken = active && snoop_ack && pending_base[rsp_src] &&
+  wire ack_taken = active && snoop_ack && !snoop_ack_after_wb && pending_base[rsp_src] &&
       !(owner_wb && (dat_notice_src == rsp_src));
   assign ack_unexpected = snoop_ack && !ack_taken;
   wire [AGENTS-1:0] answered = ({{(AGENTS - 1) {1'b0}}, ack_taken} << rsp_src) |

@@ -1733,6 +1733,8 @@ module tb_sch_ingress;
     expect_err(err_q, ERR_DAT_UNEXPECTED, b, 12, DAT_IO_WR_DATA, "IoWrData from agent 12");
     send_dat(make_dat(DAT_INV_WB, 3, 9, a, 0, 1'b0, 1'b0, d0));
     expect_err(err_q, ERR_DAT_UNEXPECTED, a, 3, DAT_INV_WB, "InvWB where DgdWB is owed");
+    send_dat(make_dat(DAT_INV_WB, 3, 9, a, 1, 1'b0, 1'b0, d1));
+    expect_err(err_q, ERR_DAT_UNEXPECTED, a, 3, DAT_INV_WB, "InvWB beat 1 where DgdWB is owed");
     wait_cycles(20);
     if (wr_q.size() != 0 || trk_dat_q.size() != 0) fail("data from the wrong agent written");
     send_dat(make_dat(DAT_DGD_WB, 3, 9, a, 0, 1'b0, 1'b0, d0));

@@ -126,6 +126,7 @@ module tb_sch_trk;
   logic [TXN_W-1:0] rsv_txn = '0;
 
   logic rsp_in_valid = 1'b0;
+  logic rsp_wb_open = 1'b0;
   logic [RSP_W-1:0] rsp_in_flit = '0;
   logic dat_in_valid = 1'b0;
   logic [DAT_W-1:0] dat_in_flit = '0;
@@ -424,6 +425,7 @@ module tb_sch_trk;
       .egr_trk_retry_grant_trk(retry_grant_trk),
       .snp_trk_rsp_valid(snp_trk_rsp_valid),
       .snp_trk_rsp_flit(snp_trk_rsp_flit),
+      .ing_rsp_wb_open(rsp_wb_open),
       .snp_trk_dat_valid(snp_trk_dat_valid),
       .snp_trk_dat_flit(snp_trk_dat_flit),
       .snp_trk_xid(snp_trk_xid),
@@ -592,6 +594,7 @@ module tb_sch_trk;
       .evict_snp_mirrored(evict_snp_mirrored),
       .snp_evict_rsp_valid(snp_evict_rsp_valid),
       .snp_evict_rsp_flit(snp_evict_rsp_flit),
+      .ing_rsp_wb_open(rsp_wb_open),
       .snp_evict_dat_valid(snp_evict_dat_valid),
       .snp_evict_dat_flit(snp_evict_dat_flit),
       .snp_evict_xid(snp_evict_xid),
