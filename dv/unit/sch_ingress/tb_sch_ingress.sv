@@ -63,6 +63,7 @@ module tb_sch_ingress;
   logic [AGENT_W-1:0] close_dat_agent = '0;
   logic ing_trk_rsp_valid, ing_mout_rsp_valid;
   rsp_t ing_trk_rsp_flit, ing_mout_rsp_flit;
+  logic ing_rsp_wb_open;
   logic ing_min_snp_valid, min_ing_snp_ready;
   snp_t ing_min_snp_flit;
   logic [XID_W-1:0] ing_trk_xid;
@@ -145,6 +146,7 @@ module tb_sch_ingress;
       .egr_ing_close_snp_agent({AGENT_W{1'b0}}),
       .ing_trk_rsp_valid(ing_trk_rsp_valid),
       .ing_trk_rsp_flit(ing_trk_rsp_flit),
+      .ing_rsp_wb_open(ing_rsp_wb_open),
       .ing_mout_rsp_valid(ing_mout_rsp_valid),
       .ing_mout_rsp_flit(ing_mout_rsp_flit),
       .ing_min_snp_valid(ing_min_snp_valid),
@@ -251,6 +253,7 @@ module tb_sch_ingress;
       .egr_ing_close_snp_agent({AGENT_W{1'b0}}),
       .ing_trk_rsp_valid(),
       .ing_trk_rsp_flit(),
+      .ing_rsp_wb_open(),
       .ing_mout_rsp_valid(),
       .ing_mout_rsp_flit(),
       .ing_min_snp_valid(),
@@ -619,6 +622,21 @@ module tb_sch_ingress;
       if (off_rsp_valid) off_rsp_q.push_back(off_rsp_flit);
       if (off_err_valid) off_err_q.push_back(off_err_event);
       if (off_req_valid) off_req_count++;
+    end
+  end
+
+  // Acks passed to the trackers, each with the writeback flag of its cycle
+  typedef struct packed {
+    rsp_t flit;
+    logic wb_open;
+  } ack_t;
+  ack_t ack_q[$];
+  int ack_cycle_q[$];
+
+  always @(posedge clk) begin
+    if (rst_n && ing_trk_rsp_valid) begin
+      ack_q.push_back('{ing_trk_rsp_flit, ing_rsp_wb_open});
+      ack_cycle_q.push_back(cycle);
     end
   end
 
@@ -1809,6 +1827,303 @@ module tb_sch_ingress;
     if (dat_credit_pulses != DAT_IN_DEPTH + 9) fail("dropped flits kept their credit");
   endtask
 
+  // ---------------------------------------------------------------------
+  // Writeback flag for the trackers' acks, and the beat state after a dropped beat
+
+  task automatic expect_ack(int src, int xid, bit flagged, string what);
+    ack_t ack;
+    int   waited = 0;
+    while (ack_q.size() == 0 && waited < 50) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (ack_q.size() == 0) fail({what, ": ack not passed to the trackers"});
+    ack = ack_q.pop_front();
+    void'(ack_cycle_q.pop_front());
+    if (ack.flit[RSP_SRC_LSB+:6] != src[5:0] || ack.flit[RSP_XID_LSB+:7] != xid[6:0])
+      fail($sformatf("%s: ack from %0d to id %0d passed", what, ack.flit[RSP_SRC_LSB+:6],
+                     ack.flit[RSP_XID_LSB+:7]));
+    if (ack.wb_open !== flagged)
+      fail($sformatf("%s: writeback flag %0d, expected %0d", what, ack.wb_open, flagged));
+  endtask
+
+  task automatic send_ack(int opc, int src, int xid, bit flagged, string what);
+    send_rsp(make_rsp(opc, src, xid, '0));
+    expect_ack(src, xid, flagged, what);
+  endtask
+
+  task automatic owner_tables();
+    trk_buf_table[9] = 6'd33;
+    trk_ok_table[9] = 1'b1;
+    trk_buf_table[70] = 6'd40;
+    trk_ok_table[70] = 1'b1;
+    trk_buf_table[12] = 6'd21;
+    trk_ok_table[12] = 1'b1;
+    trk_mask_table[12] = '1;
+    trk_buf_table[10] = 6'd34;
+    trk_ok_table[10] = 1'b1;
+    trk_src_check[10] = 1'b1;
+    trk_src_table[10] = 5'd3;
+    trk_opc_table[10] = DAT_DGD_WB;
+  endtask
+
+  // Agent 3 writes back to tracker 9 or eviction entry 70 while its ack to the same id moves from
+  // before beat 0 to after beat 1. The flag must be up from the cycle in which beat 0 is written
+  // to the cycle in which beat 1 is written, both included, whatever comes between the beats.
+  task automatic test_wb_open_timing();
+    logic [ADDR_W-1:0] a, b;
+    bit hit_before = 1'b0, hit_first = 1'b0, hit_last = 1'b0, hit_after = 1'b0;
+    start(1'b1);
+    owner_tables();
+    a = line_for(SLICE);
+    b = line_for(SLICE);
+    for (int round = 0; round < 80; round++) begin
+      int id = (round % 2) ? 70 : 9;
+      int buf_line = (round % 2) ? 40 : 33;
+      int opc = (round % 4 < 2) ? DAT_DGD_WB : DAT_INV_WB;
+      int ack = (opc == DAT_DGD_WB) ? RSP_DGD_ACK : RSP_INV_ACK;
+      int shift0, shift1;
+      int first = -1, last = -1;
+      // Sweeps of the ack around beat 0 and then around beat 1 with every ready up, then random
+      if (round < 64) begin
+        ready_percent = 100;
+        shift0 = (round < 32) ? round / 2 : 15;
+        shift1 = (round < 32) ? 0 : (round - 32) / 2;
+      end else begin
+        ready_percent = 60;
+        shift0 = $urandom_range(15);
+        shift1 = $urandom_range(15);
+      end
+      wait_cycles(1 + round % 2);
+      wr_q.delete();
+      wr_cycle_q.delete();
+      ack_q.delete();
+      ack_cycle_q.delete();
+      fork
+        begin
+          wait_cycles(7);
+          send_dat(make_dat(opc, 3, id, a, 0, 1'b0, 1'b0, random_data()));
+        end
+        begin
+          wait_cycles(shift0);
+          send_rsp(make_rsp(ack, 3, id, a));
+        end
+      join
+      send_dat(make_dat(DAT_IO_WR_DATA, 8, 12, b, 0, 1'b0, 1'b0, random_data()));
+      send_rsp(make_rsp(RSP_INV_ACK, 3, id, a));
+      send_rsp(make_rsp(RSP_DGD_ACK, 8, id, a));
+      wait_cycles($urandom_range(6));
+      send_dat(make_dat(DAT_IO_WR_DATA, 8, 12, b, 1, 1'b0, 1'b0, random_data()));
+      fork
+        begin
+          wait_cycles(7);
+          send_dat(make_dat(opc, 3, id, a, 1, 1'b0, 1'b0, random_data()));
+        end
+        begin
+          wait_cycles(shift1);
+          send_rsp(make_rsp(ack, 3, id, a));
+        end
+      join
+      wait_cycles(20);
+      if (wr_q.size() != 4) fail($sformatf("round %0d: %0d beats written", round, wr_q.size()));
+      foreach (wr_q[k]) begin
+        if (wr_q[k].line == buf_line[DBUF_W-1:0]) begin
+          if (wr_q[k].beat) last = wr_cycle_q[k];
+          else first = wr_cycle_q[k];
+        end
+      end
+      if (first < 0 || last < 0) fail($sformatf("round %0d: writeback not written", round));
+      if (ack_q.size() != 4) fail($sformatf("round %0d: %0d acks passed", round, ack_q.size()));
+      foreach (ack_q[k]) begin
+        int src = int'(ack_q[k].flit[RSP_SRC_LSB+:6]);
+        int xid = int'(ack_q[k].flit[RSP_XID_LSB+:7]);
+        int when = ack_cycle_q[k];
+        bit owed = (src == 3) && (xid == id);
+        bit flagged = owed && (when >= first) && (when <= last);
+        if (ack_q[k].wb_open !== flagged)
+          fail($sformatf(
+               "round %0d: ack from %0d to id %0d in cycle %0d flagged %0d, beats in %0d and %0d",
+               round,
+               src,
+               xid,
+               when,
+               ack_q[k].wb_open,
+               first,
+               last
+               ));
+        if (owed && when == first - 1) hit_before = 1'b1;
+        if (owed && when == first) hit_first = 1'b1;
+        if (owed && when == last) hit_last = 1'b1;
+        if (owed && when == last + 1) hit_after = 1'b1;
+      end
+    end
+    if (!(hit_before && hit_first && hit_last && hit_after))
+      fail($sformatf("edges not reached: before %0d first %0d last %0d after %0d", hit_before,
+                     hit_first, hit_last, hit_after));
+    if (err_q.size() != 0) fail("error event for owed data");
+  endtask
+
+  // Only an ack from the writing agent to the writeback's own id is flagged. Beats 0 that are
+  // no owner writeback in the line raise no flag.
+  task automatic test_wb_open_other();
+    logic [ADDR_W-1:0] a, p;
+    logic [DATA_W-1:0] d0, d1;
+    start(1'b1);
+    owner_tables();
+    a = line_for(SLICE);
+    p = line_for(PARTNER);
+    d0 = random_data();
+    d1 = random_data();
+
+    // Beat 0 waiting for the write port
+    ready_percent = 0;
+    wait_cycles(2);
+    send_dat(make_dat(DAT_DGD_WB, 3, 9, a, 0, 1'b0, 1'b0, d0));
+    wait_cycles(6);
+    send_ack(RSP_DGD_ACK, 3, 9, 1'b0, "beat 0 not written yet");
+    ready_percent = 100;
+    wait_cycles(6);
+    if (wr_q.size() != 1) fail("beat 0 not written");
+    send_ack(RSP_DGD_ACK, 3, 9, 1'b1, "beat 0 written");
+
+    send_dat(make_dat(DAT_INV_WB, 6, 9, a, 0, 1'b0, 1'b0, d0));
+    send_dat(make_dat(DAT_INV_WB, 13, 70, a, 0, 1'b0, 1'b0, d0));
+    send_dat(make_dat(DAT_DGD_WB, 5, 9, a, 0, 1'b1, 1'b0, '0));
+    send_dat(make_dat(DAT_IO_WR_DATA, 4, 12, a, 0, 1'b0, 1'b0, d0));
+    send_dat(make_dat(DAT_VICTIM_WB, 7, 9, a, 0, 1'b0, 1'b0, d0));
+    send_dat(make_dat(DAT_INV_WB, 2, 9, p, 0, 1'b0, 1'b0, d0));
+    send_dat(make_dat(DAT_DGD_WB, 11, 10, a, 0, 1'b0, 1'b0, d0));
+    expect_err(err_q, ERR_DAT_UNEXPECTED, a, 11, DAT_DGD_WB, "beat 0 for another agent's id");
+    wait_cycles(10);
+    if (wr_q.size() != 4 || trk_dat_q.size() != 1 || min_dat_q.size() != 1)
+      fail("beats 0 not taken");
+
+    send_ack(RSP_INV_ACK, 6, 9, 1'b1, "second owner to the same id");
+    send_ack(RSP_INV_ACK, 13, 70, 1'b1, "owner to its eviction id");
+    send_ack(RSP_DGD_ACK, 3, 9, 1'b1, "owner again");
+    send_ack(RSP_INV_ACK, 4, 9, 1'b0, "another agent");
+    send_ack(RSP_DGD_ACK, 3, 10, 1'b0, "another tracker id");
+    send_ack(RSP_INV_ACK, 3, 70, 1'b0, "an eviction id");
+    send_ack(RSP_INV_ACK, 13, 9, 1'b0, "eviction owner to a tracker id");
+    send_ack(RSP_FILL_FAIL, PARTNER_NODE, 9, 1'b0, "the partner, whose low bits name agent 6");
+    send_ack(RSP_DGD_ACK, 5, 9, 1'b0, "header-only writeback");
+    send_ack(RSP_INV_ACK, 4, 12, 1'b0, "IoWrData");
+    send_ack(RSP_INV_ACK, 7, 9, 1'b0, "victim");
+    send_ack(RSP_INV_ACK, 7, 0, 1'b0, "victim, id 0");
+    send_ack(RSP_INV_ACK, 2, 9, 1'b0, "copy for the mirror");
+    send_ack(RSP_DGD_ACK, 11, 10, 1'b0, "refused beat 0");
+
+    send_dat(make_dat(DAT_DGD_WB, 3, 9, a, 1, 1'b0, 1'b0, d1));
+    send_dat(make_dat(DAT_INV_WB, 6, 9, a, 1, 1'b0, 1'b0, d1));
+    send_dat(make_dat(DAT_INV_WB, 13, 70, a, 1, 1'b0, 1'b0, d1));
+    send_dat(make_dat(DAT_IO_WR_DATA, 4, 12, a, 1, 1'b0, 1'b0, d1));
+    send_dat(make_dat(DAT_VICTIM_WB, 7, 9, a, 1, 1'b0, 1'b0, d1));
+    send_dat(make_dat(DAT_INV_WB, 2, 9, p, 1, 1'b0, 1'b0, d1));
+    send_dat(make_dat(DAT_DGD_WB, 11, 10, a, 1, 1'b0, 1'b0, d1));
+    expect_err(err_q, ERR_DAT_UNEXPECTED, a, 11, DAT_DGD_WB, "beat 1 for another agent's id");
+    wait_cycles(20);
+    if (wr_q.size() != 10 || trk_dat_q.size() != 5 || vic_q.size() != 1 || min_dat_q.size() != 2)
+      fail($sformatf("beats 1: %0d writes, %0d notices, %0d victims, %0d copies", wr_q.size(),
+                     trk_dat_q.size(), vic_q.size(), min_dat_q.size()));
+    send_ack(RSP_DGD_ACK, 3, 9, 1'b0, "owner after its beat 1");
+    send_ack(RSP_INV_ACK, 6, 9, 1'b0, "second owner after its beat 1");
+    send_ack(RSP_INV_ACK, 13, 70, 1'b0, "eviction owner after its beat 1");
+    if (err_q.size() != 0) fail("extra error event");
+
+    // A beat 1 that is dropped ends the flag too
+    send_dat(make_dat(DAT_DGD_WB, 3, 9, a, 0, 1'b0, 1'b0, d0));
+    wait_cycles(10);
+    send_ack(RSP_DGD_ACK, 3, 9, 1'b1, "owner before its beat 1 is dropped");
+    send_dat(make_dat(DAT_DGD_WB, 3, 50, a, 1, 1'b0, 1'b0, d1));
+    expect_err(err_q, ERR_DAT_UNEXPECTED, a, 3, DAT_DGD_WB, "beat 1 to an unknown id");
+    send_ack(RSP_DGD_ACK, 3, 9, 1'b0, "owner after its beat 1 was dropped");
+  endtask
+
+  function automatic dat_t to_node(dat_t f, int node);
+    dat_t g;
+    g = f;
+    g[DAT_TGT_LSB+:6] = node[5:0];
+    return g;
+  endfunction
+
+  task automatic expect_whole(int src, int opc, int id, logic [ADDR_W-1:0] addr, int buf_line,
+                              bit merge, string what);
+    logic [DATA_W-1:0] d0, d1;
+    d0 = random_data();
+    d1 = random_data();
+    wr_q.delete();
+    trk_dat_q.delete();
+    send_dat(make_dat(opc, src, id, addr, 0, 1'b0, 1'b0, d0));
+    send_dat(make_dat(opc, src, id, addr, 1, 1'b0, 1'b0, d1));
+    wait_cycles(20);
+    if (wr_q.size() != 2 || trk_dat_q.size() != 1)
+      fail($sformatf("%s: %0d beats written, %0d notices", what, wr_q.size(), trk_dat_q.size()));
+    check_write(wr_q[0], buf_line, 0, d0, '1, merge, 1'b0, {what, ", beat 0"});
+    check_write(wr_q[1], buf_line, 1, d1, '1, merge, 1'b0, {what, ", beat 1"});
+    if (err_q.size() != 0) fail({what, ": error event"});
+  endtask
+
+  // A beat 1 that comes in order is dropped for its id or target. Its sender's next message
+  // starts at beat 0 and is taken whole.
+  task automatic test_beat_after_drop();
+    logic [ADDR_W-1:0] a;
+    logic [DATA_W-1:0] e0, e1;
+    start(1'b1);
+    owner_tables();
+    trk_buf_table[5] = 6'd44;
+    trk_ok_table[5]  = 1'b1;
+    ready_percent = 80;
+    a = line_for(SLICE);
+
+    // Owner writeback whose beat 1 names an id with no tracker
+    send_dat(make_dat(DAT_DGD_WB, 3, 9, a, 0, 1'b0, 1'b0, random_data()));
+    send_dat(make_dat(DAT_DGD_WB, 3, 50, a, 1, 1'b0, 1'b0, random_data()));
+    expect_err(err_q, ERR_DAT_UNEXPECTED, a, 3, DAT_DGD_WB, "beat 1 to an unknown id");
+    expect_whole(3, DAT_DGD_WB, 9, a, 33, 1'b1, "DgdWB after a beat 1 to an unknown id");
+
+    // Owner writeback to an eviction entry whose beat 1 goes to another node
+    send_dat(make_dat(DAT_INV_WB, 3, 70, a, 0, 1'b0, 1'b0, random_data()));
+    send_dat(to_node(make_dat(DAT_INV_WB, 3, 70, a, 1, 1'b0, 1'b0, random_data()), 40));
+    expect_err(err_q, ERR_DAT_UNEXPECTED, a, 3, DAT_INV_WB, "beat 1 to another node");
+    expect_whole(3, DAT_INV_WB, 70, a, 40, 1'b1, "InvWB after a beat 1 to another node");
+
+    // IO write data
+    send_dat(make_dat(DAT_IO_WR_DATA, 4, 12, a, 0, 1'b0, 1'b0, random_data()));
+    send_dat(make_dat(DAT_IO_WR_DATA, 4, 13, a, 1, 1'b0, 1'b0, random_data()));
+    expect_err(err_q, ERR_DAT_UNEXPECTED, a, 4, DAT_IO_WR_DATA, "IO beat 1 to an unknown id");
+    expect_whole(4, DAT_IO_WR_DATA, 12, a, 21, 1'b0, "IoWrData after a dropped beat 1");
+
+    // Victim: the staged beat is abandoned
+    wr_q.delete();
+    vic_q.delete();
+    send_dat(make_dat(DAT_VICTIM_WB, 7, 0, a, 0, 1'b0, 1'b0, random_data()));
+    send_dat(to_node(make_dat(DAT_VICTIM_WB, 7, 0, a, 1, 1'b0, 1'b0, random_data()), 40));
+    expect_err(err_q, ERR_DAT_UNEXPECTED, a, 7, DAT_VICTIM_WB, "victim beat 1 to another node");
+    e0 = random_data();
+    e1 = random_data();
+    send_dat(make_dat(DAT_VICTIM_WB, 7, 0, a, 0, 1'b0, 1'b0, e0));
+    send_dat(make_dat(DAT_VICTIM_WB, 7, 0, a, 1, 1'b0, 1'b0, e1));
+    wait_cycles(20);
+    if (wr_q.size() != 2 || vic_q.size() != 1) fail("victim after a dropped beat 1");
+    check_write(wr_q[0], vic_q[0].buf_line, 1, e1, '1, 1'b0, 1'b0, "victim beat 1");
+    check_write(wr_q[1], vic_q[0].buf_line, 0, e0, '1, 1'b0, 1'b0, "victim staged beat 0");
+    if (err_q.size() != 0) fail("victim after a dropped beat 1 logged");
+
+    // The partner's recovery data, with beat 1 to an unknown id and then a HomeData beat 1
+    send_dat(make_dat(DAT_RECOVERY_DATA, PARTNER_NODE, 5, a, 0, 1'b0, 1'b0, random_data()));
+    send_dat(make_dat(DAT_RECOVERY_DATA, PARTNER_NODE, 6, a, 1, 1'b0, 1'b0, random_data()));
+    expect_err(err_q, ERR_DAT_UNEXPECTED, a, PARTNER_NODE, DAT_RECOVERY_DATA,
+               "recovery beat 1 to an unknown id");
+    expect_whole(PARTNER_NODE, DAT_RECOVERY_DATA, 5, a, 44, 1'b0,
+                 "RecoveryData after a dropped beat 1");
+    send_dat(make_dat(DAT_RECOVERY_DATA, PARTNER_NODE, 5, a, 0, 1'b0, 1'b0, random_data()));
+    send_dat(make_dat(DAT_HOME_DATA, PARTNER_NODE, 5, a, 1, 1'b0, 1'b0, random_data()));
+    expect_err(err_q, ERR_DAT_UNEXPECTED, a, PARTNER_NODE, DAT_HOME_DATA,
+               "HomeData beat 1 of a home line");
+    expect_whole(PARTNER_NODE, DAT_RECOVERY_DATA, 5, a, 44, 1'b0,
+                 "RecoveryData after a dropped HomeData beat");
+  endtask
+
   task automatic test_rsp_snp();
     logic [ADDR_W-1:0] a, p;
     rsp_t r;
@@ -2596,6 +2911,9 @@ module tb_sch_ingress;
       "handover_held": test_handover_held();
       "promoted": test_promoted();
       "drain_reset": test_drain_reset();
+      "wb_open_timing": test_wb_open_timing();
+      "wb_open_other": test_wb_open_other();
+      "beat_after_drop": test_beat_after_drop();
       default: fail("unknown test");
     endcase
     $display("TEST PASSED %s", test_name);

@@ -126,7 +126,7 @@ module tb_sch_trk;
   logic [TXN_W-1:0] rsv_txn = '0;
 
   logic rsp_in_valid = 1'b0;
-  logic rsp_wb_open = 1'b0;
+  wire rsp_wb_open;
   logic [RSP_W-1:0] rsp_in_flit = '0;
   logic dat_in_valid = 1'b0;
   logic [DAT_W-1:0] dat_in_flit = '0;
@@ -252,6 +252,19 @@ module tb_sch_trk;
   wire rec_owed;
   wire buf_req;
   wire buf_gnt = buf_req && buf_gnt_ok;
+
+  // Ingress's writeback flag: an ack from an agent whose owner writeback to the same id has its
+  // beat 0 in the line, a beat 0 written in the ack's own cycle included
+  logic [AGENTS-1:0] wb_open_model = '0;
+  logic [XID_W-1:0] wb_xid_model[AGENTS];
+  logic beat0_write = 1'b0;
+  wire [NODE_W-1:0] ack_node = rsp_in_flit[RSP_SRC_LSB+:NODE_W];
+  wire [XID_W-1:0] ack_xid = rsp_in_flit[RSP_XID_LSB+:XID_W];
+  wire ack_from_agent = ack_node < NODE_W'(AGENTS);
+  wire [AGENT_W-1:0] ack_agent = ack_node[AGENT_W-1:0];
+  assign rsp_wb_open = ack_from_agent && ((wb_open_model[ack_agent] &&
+      wb_xid_model[ack_agent] == ack_xid) || (beat0_write && ing_buf_ok &&
+      lookup_src == ack_agent && lookup_xid == ack_xid));
 
   // Atomics unit and a data buffer model behind it
   wire trk_amo_valid;
@@ -1793,6 +1806,207 @@ module tb_sch_trk;
         if (++waited > WAIT_LIMIT) fail("exclusive eviction did not complete");
       end
       if (err_log.size() != 0) fail("error event for an expected answer");
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
+  // Second answers of an owner that writes back
+
+  // One beat of an owner writeback as ingress takes it: the lookup in the beat's cycle, the flag
+  // from beat 0 on, and the header in the cycle after beat 1. With with_ack set, the agent's ack
+  // to the same id comes on RSP in the beat's cycle.
+  task automatic send_wb_beat(input logic [DAT_OPC_W-1:0] opc, input logic [NODE_W-1:0] src,
+                              input logic [XID_W-1:0] xid, input logic beat,
+                              input logic [DBUF_W-1:0] expect_buf, input logic with_ack);
+    begin
+      @(negedge clk);
+      lookup_xid = xid;
+      lookup_src = src[AGENT_W-1:0];
+      lookup_opcode = opc;
+      beat0_write = !beat;
+      if (with_ack) begin
+        rsp_in_valid = 1'b1;
+        rsp_in_flit = '0;
+        rsp_in_flit[RSP_OPC_LSB+:RSP_OPC_W] = (opc == DAT_DGD_WB) ? RSP_DGD_ACK : RSP_INV_ACK;
+        rsp_in_flit[RSP_SRC_LSB+:NODE_W] = src;
+        rsp_in_flit[RSP_TGT_LSB+:NODE_W] = OWN_NODE;
+        rsp_in_flit[RSP_XID_LSB+:XID_W] = xid;
+      end
+      @(posedge clk);
+      if (!ing_buf_ok) fail($sformatf("lookup of beat %0d refused for id %0d", beat, xid));
+      if (ing_buf != expect_buf)
+        fail($sformatf("lookup for id %0d gave line %0d, expected %0d", xid, ing_buf, expect_buf));
+      wb_open_model[src[AGENT_W-1:0]] <= !beat;
+      if (!beat) wb_xid_model[src[AGENT_W-1:0]] <= xid;
+      @(negedge clk);
+      beat0_write = 1'b0;
+      rsp_in_valid = 1'b0;
+      if (beat) begin
+        dat_in_valid = 1'b1;
+        dat_in_flit = '0;
+        dat_in_flit[DAT_OPC_LSB+:DAT_OPC_W] = opc;
+        dat_in_flit[DAT_SRC_LSB+:NODE_W] = src;
+        dat_in_flit[DAT_TGT_LSB+:NODE_W] = OWN_NODE;
+        dat_in_flit[DAT_XID_LSB+:XID_W] = xid;
+        dat_in_flit[DAT_STATE_LSB+:DAT_STATE_W] = GRANT_M;
+        @(negedge clk);
+        dat_in_valid = 1'b0;
+      end
+    end
+  endtask
+
+  function automatic bit read_for(input logic [TRK_W-1:0] id);
+    foreach (rd_q_log[k]) if (rd_q_log[k] == MEM_TAG_W'(id)) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // Agent 5 answers a Dgd with a DgdWB and sends a DgdAck once beat 0 is in the line. The ack is
+  // logged, and the requester's DataAck and the memory write come from agent 5's data.
+  task automatic case_second_answer_dgd;
+    logic [ADDR_W-1:0] a;
+    begin
+      a = line_addr(45);
+      start(6'd25, G_DATA, 6'd14, 8'h45, a, K_DGD, 32'h0000_0020, 1, 5'd5, 1, 6'd35, 0, 1, '1);
+      expect_snp(SNP_DGD, 32'h0000_0020, 7'd25, a);
+      send_wb_beat(DAT_DGD_WB, 6'd5, 7'd25, 0, 6'd35, 0);
+      send_rsp(RSP_DGD_ACK, 6'd5, 7'd25, 0);
+      expect_err_from(8'd25, 6'd5);
+      idle(MEM_LATENCY + 4);
+      expect_quiet(2);
+      send_wb_beat(DAT_DGD_WB, 6'd5, 7'd25, 1, 6'd35, 0);
+      expect_dat(DAT_DATA_ACK, GRANT_S, 6'd14, 8'h45, 7'd25, a, 6'd35);
+      expect_write(a, 6'd35, 8'd25, 0);
+      send_rsp(RSP_COMP_ACK, 6'd14, 7'd25, 0);
+      expect_done(6'd25, 1);
+      expect_freed(6'd35, 1);
+      if (read_for(6'd25)) fail("memory read although the owner's writeback was its answer");
+    end
+  endtask
+
+  // RdOwn with owner 9 and sharer 10. The owner's InvAck comes in the cycle in which beat 0 of
+  // its InvWB is written, and the sharer's ack between the beats is taken as before.
+  task automatic case_second_answer_same_cycle;
+    logic [ADDR_W-1:0] a;
+    begin
+      a = line_addr(46);
+      start(6'd26, G_OWN, 6'd1, 8'h46, a, K_INV, 32'h0000_0600, 1, 5'd9, 1, 6'd36, 0, 1, '1);
+      expect_snp(SNP_INV, 32'h0000_0600, 7'd26, a);
+      send_wb_beat(DAT_INV_WB, 6'd9, 7'd26, 0, 6'd36, 1);
+      expect_err_from(8'd26, 6'd9);
+      send_rsp(RSP_INV_ACK, 6'd10, 7'd26, 0);
+      idle(MEM_LATENCY + 4);
+      expect_quiet(2);
+      if (err_log.size() != 0) fail("sharer's ack refused");
+      send_wb_beat(DAT_INV_WB, 6'd9, 7'd26, 1, 6'd36, 0);
+      expect_dat(DAT_OWN_ACK, GRANT_M, 6'd1, 8'h46, 7'd26, a, 6'd36);
+      send_rsp(RSP_COMP_ACK, 6'd1, 7'd26, 0);
+      expect_done(6'd26, 1);
+      expect_freed(6'd36, 1);
+      if (wr_log.size() != 0) fail("dirty data handed on as M was also written to memory");
+      if (read_for(6'd26)) fail("memory read although the owner's writeback was its answer");
+    end
+  endtask
+
+  // With a forward, the owner's second answer must not make us grant from memory as well
+  task automatic case_second_answer_fwd;
+    logic [ADDR_W-1:0] a;
+    begin
+      a = line_addr(47);
+      next_fwd = 1'b1;
+      start(6'd27, G_DATA, 6'd14, 8'h47, a, K_DGD, 32'h0000_0020, 1, 5'd5, 1, 6'd37, 0, 1, '1);
+      next_fwd = 1'b0;
+      expect_fwd_snp(SNP_DGD_FWD, 32'h0000_0020, 7'd27, a, 6'd14, 8'h47, GRANT_S);
+      send_wb_beat(DAT_DGD_WB, 6'd5, 7'd27, 0, 6'd37, 0);
+      send_rsp(RSP_DGD_ACK, 6'd5, 7'd27, 0);
+      expect_err_from(8'd27, 6'd5);
+      send_wb_beat(DAT_DGD_WB, 6'd5, 7'd27, 1, 6'd37, 0);
+      expect_write(a, 6'd37, 8'd27, 0);
+      send_rsp(RSP_COMP_ACK, 6'd14, 7'd27, 0);
+      expect_done(6'd27, 1);
+      expect_freed(6'd37, 1);
+      if (dat_log.size() != 0) fail("home grant after a forward");
+      if (read_for(6'd27)) fail("memory read after a forward");
+    end
+  endtask
+
+  // Agent 5 writes back to tracker 28 and is a sharer of tracker 29's line. Its ack to 29 while
+  // its writeback to 28 is between the beats is not flagged and is taken.
+  task automatic case_ack_to_other_id;
+    logic [ADDR_W-1:0] a, b;
+    begin
+      a = line_addr(48);
+      b = line_addr(49);
+      start(6'd28, G_DATA, 6'd14, 8'h48, a, K_DGD, 32'h0000_0020, 1, 5'd5, 1, 6'd38, 0, 1, '1);
+      expect_snp(SNP_DGD, 32'h0000_0020, 7'd28, a);
+      start(6'd29, G_OWN, 6'd2, 8'h49, b, K_INV, 32'h0000_0020, 0, 0, 1, 6'd39, 1, 0, '1);
+      expect_snp(SNP_INV, 32'h0000_0020, 7'd29, b);
+      send_wb_beat(DAT_DGD_WB, 6'd5, 7'd28, 0, 6'd38, 0);
+      send_rsp(RSP_INV_ACK, 6'd5, 7'd29, 0);
+      expect_dat(DAT_OWN_ACK, GRANT_E, 6'd2, 8'h49, 7'd29, b, 6'd39);
+      send_rsp(RSP_COMP_ACK, 6'd2, 7'd29, 0);
+      expect_done(6'd29, 1);
+      send_wb_beat(DAT_DGD_WB, 6'd5, 7'd28, 1, 6'd38, 0);
+      expect_dat(DAT_DATA_ACK, GRANT_S, 6'd14, 8'h48, 7'd28, a, 6'd38);
+      expect_write(a, 6'd38, 8'd28, 0);
+      send_rsp(RSP_COMP_ACK, 6'd14, 7'd28, 0);
+      expect_done(6'd28, 1);
+    end
+  endtask
+
+  task automatic evict_start(input logic [ADDR_W-1:0] a, input logic [SF_STATE_W-1:0] state,
+                             input logic [AGENTS-1:0] sharers);
+    begin
+      @(negedge clk);
+      evict_alloc = 1'b1;
+      evict_line = a >> LINE_OFS_W;
+      evict_state = state;
+      evict_sharers = sharers;
+      @(negedge clk);
+      evict_alloc = 1'b0;
+    end
+  endtask
+
+  task automatic wait_evict_done(input int entry, input int count);
+    int waited;
+    begin
+      waited = 0;
+      while (evict_done_count[entry] != count) begin
+        @(negedge clk);
+        if (++waited > WAIT_LIMIT) fail($sformatf("eviction entry %0d did not complete", entry));
+      end
+    end
+  endtask
+
+  // Exclusive victims whose owner sends its InvAck after beat 0 of its InvWB and in the cycle of
+  // beat 0. Each ack is logged and the eviction writes the owner's data. A shared victim of
+  // the same agent takes its ack while the writeback is open.
+  task automatic case_evict_second_answer;
+    begin
+      evict_start(line_addr(50), SF_EXCL, 32'h0000_0008);
+      expect_snp(SNP_INV, 32'h0000_0008, 7'd64, line_addr(50));
+      send_wb_beat(DAT_INV_WB, 6'd3, 7'd64, 0, dbuf_line, 0);
+      send_rsp(RSP_INV_ACK, 6'd3, 7'd64, 0);
+      expect_err_from(8'd64, 6'd3);
+      evict_start(line_addr(51), SF_SHARED, 32'h0000_0008);
+      expect_snp(SNP_INV, 32'h0000_0008, 7'd65, line_addr(51));
+      send_rsp(RSP_INV_ACK, 6'd3, 7'd65, 0);
+      wait_evict_done(1, 1);
+      idle(5);
+      if (evict_done_count[0] != 0) fail("eviction completed on the owner's second answer");
+      send_wb_beat(DAT_INV_WB, 6'd3, 7'd64, 1, dbuf_line, 0);
+      expect_write(line_addr(50), dbuf_line, 8'd64, 1);
+      wait_evict_done(0, 1);
+
+      evict_start(line_addr(52), SF_EXCL, 32'h0002_0000);
+      expect_snp(SNP_INV, 32'h0002_0000, 7'd64, line_addr(52));
+      send_wb_beat(DAT_INV_WB, 6'd17, 7'd64, 0, dbuf_line, 1);
+      expect_err_from(8'd64, 6'd17);
+      idle(5);
+      if (evict_done_count[0] != 1) fail("eviction completed on the owner's second answer");
+      send_wb_beat(DAT_INV_WB, 6'd17, 7'd64, 1, dbuf_line, 0);
+      expect_write(line_addr(52), dbuf_line, 8'd64, 1);
+      wait_evict_done(0, 2);
+      if (wr_log.size() != 0) fail("memory written for a shared eviction");
     end
   endtask
 
@@ -3836,6 +4050,13 @@ module tb_sch_trk;
       "answer_io_data": case_answer_io_data();
       "evict_answers": case_evict_answers();
       "evict_idle_ack": case_evict_idle_ack();
+      "second_answer": begin
+        case_second_answer_dgd();
+        case_second_answer_same_cycle();
+        case_second_answer_fwd();
+        case_ack_to_other_id();
+      end
+      "evict_second_answer": case_evict_second_answer();
       "wait_release": case_wait_release();
       "wrio_victim": begin
         wrio_victim_case(6'd16, line_addr(21), 5'd23, 6'd34, 6'd45, 1);
