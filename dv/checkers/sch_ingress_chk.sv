@@ -418,6 +418,7 @@ module sch_ingress_dat_chk (
     vic_closed,
     vic_staged,
     dat_mid,
+    wb_open,
     vic_line_held,
     vic_fill_valid,
     ing_dbuf_alloc,
@@ -440,6 +441,7 @@ module sch_ingress_dat_chk (
   input vic_closed;
   input [AGENTS-1:0] vic_staged;
   input [AGENTS-1:0] dat_mid;
+  input [AGENTS-1:0] wb_open;
   input vic_line_held;
   input vic_fill_valid;
   input ing_dbuf_alloc;
@@ -465,6 +467,12 @@ module sch_ingress_dat_chk (
   assert property (@(posedge clk) disable iff (!rst_n) vic_open |-> !vic_staged[dat_agent]);
   a_staged_in_msg :
   assert property (@(posedge clk) disable iff (!rst_n) (vic_staged & ~dat_mid) == '0);
+
+  // An open writeback is the agent's message in progress, and never a victim
+  a_wb_open_in_msg :
+  assert property (@(posedge clk) disable iff (!rst_n) (wb_open & ~dat_mid) == '0);
+  a_wb_open_not_victim :
+  assert property (@(posedge clk) disable iff (!rst_n) (wb_open & vic_staged) == '0);
 
   // A line only for a whole victim, written from the cycle it is taken
   a_alloc_at_close :

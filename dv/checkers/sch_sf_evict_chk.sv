@@ -24,6 +24,7 @@ module sch_sf_evict_chk (
     input logic [4:0] rsp_src,
     input logic [4:0] dat_src,
     input logic snp_evict_rsp_valid,
+    input logic ing_rsp_wb_open,
     input logic evict_trk_rsp_bad,
     input logic evict_dbuf_alloc_req,
     input logic evict_dbuf_alloc_gnt,
@@ -118,6 +119,10 @@ module sch_sf_evict_chk (
   a_rsp_taken_or_bad :
   assert property (@(posedge clk) disable iff (!rst_n)
       snp_evict_rsp_valid |-> ($onehot0(ack_take) && (ack_take == 0) == evict_trk_rsp_bad));
+  // An owner whose writeback has beat 0 in the line has answered already
+  a_ack_after_wb_refused :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      snp_evict_rsp_valid && ing_rsp_wb_open |-> ack_take == 0 && evict_trk_rsp_bad);
 
 endmodule
 

@@ -18,6 +18,7 @@ module sch_trk_entry_chk (
     input logic ack_taken,
     input logic owner_wb,
     input logic snoop_ack,
+    input logic snoop_ack_after_wb,
     input logic [4:0] rsp_src,
     input logic dat_notice,
     input logic [4:0] dat_notice_opcode,
@@ -111,6 +112,10 @@ module sch_trk_entry_chk (
   a_ack_once :
   assert property (@(posedge clk) disable iff (!rst_n)
       snoop_ack && !ack_taken |-> ack_unexpected);
+  // An agent whose writeback has beat 0 in the line has answered already
+  a_ack_after_wb_refused :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      snoop_ack && snoop_ack_after_wb |-> !ack_taken && ack_unexpected);
   a_pending_none_exact :
   assert property (@(posedge clk) disable iff (!rst_n) pending_none == (pending == 0));
   a_pending_only_loaded :
