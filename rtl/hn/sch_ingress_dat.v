@@ -119,12 +119,17 @@ module sch_ingress_dat (
   wire dat_from_partner = (MIRROR_EN != 0) && (dat_src == partner_node);
   wire [AGENT_W-1:0] dat_agent = dat_src[AGENT_W-1:0];
 
-  // Per source: beat 0 taken and beat 1 awaited
+  // Per source: beat 0 in and beat 1 awaited, and beat 0 dropped
   reg [AGENTS-1:0] dat_mid;
   reg dat_mid_partner;
+  reg [AGENTS-1:0] dat_skip;
+  reg dat_skip_partner;
 
   wire dat_in_msg = dat_from_agent ? dat_mid[dat_agent] : dat_mid_partner;
   wire dat_order_ok = dat_hdr_only ? (!dat_beat && !dat_in_msg) : (dat_beat == dat_in_msg);
+  // The beat 1 of a dropped beat 0 goes too, so that no line takes half a message
+  wire dat_in_skip = dat_from_agent ? dat_skip[dat_agent] : dat_skip_partner;
+  wire dat_take_ok = dat_order_ok && !(dat_beat && dat_in_skip);
 
   // Victim staging state: beat 0 held per agent, the line taken for the victim at the head, and
   // the staged beat still to be written
@@ -144,9 +149,9 @@ module sch_ingress_dat (
       && (dat_xid < TRACKERS[XID_W-1:0]);
   wire dat_recovery = (dat_opc == DAT_RECOVERY_DATA) && dat_from_partner && !dat_hdr_only
       && (dat_xid < TRACKERS[XID_W-1:0]);
-  wire dat_to_trk = dat_home && dat_tgt_ok && dat_order_ok && trk_ing_buf_ok
+  wire dat_to_trk = dat_home && dat_tgt_ok && dat_take_ok && trk_ing_buf_ok
       && (dat_owner_wb || dat_io_wr || dat_recovery);
-  wire dat_victim = dat_home && dat_tgt_ok && dat_order_ok && (dat_opc == DAT_VICTIM_WB)
+  wire dat_victim = dat_home && dat_tgt_ok && dat_take_ok && (dat_opc == DAT_VICTIM_WB)
       && dat_from_agent;
   wire dat_copy = dat_mirror && dat_tgt_ok && ((dat_from_agent && ((dat_opc == DAT_VICTIM_WB)
       || (dat_opc == DAT_INV_WB) || (dat_opc == DAT_DGD_WB))) || (dat_from_partner
@@ -232,6 +237,8 @@ module sch_ingress_dat (
     if (!rst_n) begin
       dat_mid <= {AGENTS{1'b0}};
       dat_mid_partner <= 1'b0;
+      dat_skip <= {AGENTS{1'b0}};
+      dat_skip_partner <= 1'b0;
       wb_open <= {AGENTS{1'b0}};
       vic_staged <= {AGENTS{1'b0}};
       vic_line_held <= 1'b0;
@@ -242,10 +249,12 @@ module sch_ingress_dat (
       if (dat_beat_moved) begin
         if (dat_from_agent) begin
           dat_mid[dat_agent] <= !dat_beat;
+          dat_skip[dat_agent] <= dat_beat_dropped && !dat_beat;
           vic_staged[dat_agent] <= vic_open;
           wb_open[dat_agent] <= wb_begin;
         end else begin
-          dat_mid_partner <= !dat_beat;
+          dat_mid_partner  <= !dat_beat;
+          dat_skip_partner <= dat_beat_dropped && !dat_beat;
         end
       end
       if (ing_dbuf_alloc && !dbuf_ing_wr_ready) begin

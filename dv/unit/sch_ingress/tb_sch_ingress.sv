@@ -2124,6 +2124,67 @@ module tb_sch_ingress;
                  "RecoveryData after a dropped HomeData beat");
   endtask
 
+  // A beat 0 that is dropped takes its beat 1 with it, even where beat 1 alone would pass the
+  // lookup, so that no line is written with half a message
+  task automatic test_beat0_dropped();
+    logic [ADDR_W-1:0] a;
+    logic [DATA_W-1:0] e0, e1;
+    start(1'b1);
+    owner_tables();
+    ready_percent = 80;
+    a = line_for(SLICE);
+
+    // Owner writeback whose beat 0 names an id with no tracker
+    wr_q.delete();
+    trk_dat_q.delete();
+    send_dat(make_dat(DAT_DGD_WB, 3, 50, a, 0, 1'b0, 1'b0, random_data()));
+    expect_err(err_q, ERR_DAT_UNEXPECTED, a, 3, DAT_DGD_WB, "beat 0 to an unknown id");
+    send_dat(make_dat(DAT_DGD_WB, 3, 9, a, 1, 1'b0, 1'b0, random_data()));
+    expect_err(err_q, ERR_DAT_UNEXPECTED, a, 3, DAT_DGD_WB, "beat 1 after a dropped beat 0");
+    wait_cycles(10);
+    if (wr_q.size() != 0 || trk_dat_q.size() != 0) fail("beat 1 of a dropped beat 0 written");
+    expect_whole(3, DAT_DGD_WB, 9, a, 33, 1'b1, "DgdWB after a dropped beat 0");
+
+    // Eviction writeback whose beat 0 goes to another node
+    wr_q.delete();
+    trk_dat_q.delete();
+    send_dat(to_node(make_dat(DAT_INV_WB, 3, 70, a, 0, 1'b0, 1'b0, random_data()), 40));
+    expect_err(err_q, ERR_DAT_UNEXPECTED, a, 3, DAT_INV_WB, "beat 0 to another node");
+    send_dat(make_dat(DAT_INV_WB, 3, 70, a, 1, 1'b0, 1'b0, random_data()));
+    expect_err(err_q, ERR_DAT_UNEXPECTED, a, 3, DAT_INV_WB, "eviction beat 1 after a dropped beat 0");
+    wait_cycles(10);
+    if (wr_q.size() != 0 || trk_dat_q.size() != 0) fail("eviction beat 1 of a dropped beat 0 written");
+    expect_whole(3, DAT_INV_WB, 70, a, 40, 1'b1, "InvWB after a dropped beat 0");
+
+    // IO write data whose beat 0 names an id with no tracker
+    wr_q.delete();
+    trk_dat_q.delete();
+    send_dat(make_dat(DAT_IO_WR_DATA, 4, 13, a, 0, 1'b0, 1'b0, random_data()));
+    expect_err(err_q, ERR_DAT_UNEXPECTED, a, 4, DAT_IO_WR_DATA, "IO beat 0 to an unknown id");
+    send_dat(make_dat(DAT_IO_WR_DATA, 4, 12, a, 1, 1'b0, 1'b0, random_data()));
+    expect_err(err_q, ERR_DAT_UNEXPECTED, a, 4, DAT_IO_WR_DATA, "IO beat 1 after a dropped beat 0");
+    wait_cycles(10);
+    if (wr_q.size() != 0 || trk_dat_q.size() != 0) fail("IO beat 1 of a dropped beat 0 written");
+    expect_whole(4, DAT_IO_WR_DATA, 12, a, 21, 1'b0, "IoWrData after a dropped beat 0");
+
+    // Victim whose beat 0 goes to another node
+    wr_q.delete();
+    vic_q.delete();
+    send_dat(to_node(make_dat(DAT_VICTIM_WB, 7, 0, a, 0, 1'b0, 1'b0, random_data()), 40));
+    expect_err(err_q, ERR_DAT_UNEXPECTED, a, 7, DAT_VICTIM_WB, "victim beat 0 to another node");
+    send_dat(make_dat(DAT_VICTIM_WB, 7, 0, a, 1, 1'b0, 1'b0, random_data()));
+    expect_err(err_q, ERR_DAT_UNEXPECTED, a, 7, DAT_VICTIM_WB, "victim beat 1 after a dropped beat 0");
+    e0 = random_data();
+    e1 = random_data();
+    send_dat(make_dat(DAT_VICTIM_WB, 7, 0, a, 0, 1'b0, 1'b0, e0));
+    send_dat(make_dat(DAT_VICTIM_WB, 7, 0, a, 1, 1'b0, 1'b0, e1));
+    wait_cycles(20);
+    if (wr_q.size() != 2 || vic_q.size() != 1) fail("victim after a dropped beat 0");
+    check_write(wr_q[0], vic_q[0].buf_line, 1, e1, '1, 1'b0, 1'b0, "victim beat 1");
+    check_write(wr_q[1], vic_q[0].buf_line, 0, e0, '1, 1'b0, 1'b0, "victim staged beat 0");
+    if (err_q.size() != 0) fail("victim after a dropped beat 0 logged");
+  endtask
+
   task automatic test_rsp_snp();
     logic [ADDR_W-1:0] a, p;
     rsp_t r;
@@ -2914,6 +2975,7 @@ module tb_sch_ingress;
       "wb_open_timing": test_wb_open_timing();
       "wb_open_other": test_wb_open_other();
       "beat_after_drop": test_beat_after_drop();
+      "beat0_dropped": test_beat0_dropped();
       default: fail("unknown test");
     endcase
     $display("TEST PASSED %s", test_name);

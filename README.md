@@ -115,7 +115,6 @@ The `make synth` figures are synthesis estimates with buffering assumed. Laid ou
 - Direct transfer: an RdOwn whose owner answers InvFwd with "victim already sent" and whose home read is then poisoned is granted with its poison, not repaired from the mirror, as "Scilla-HN interface" ("Poison recovery") gives it. `top/dct_fallback_poison` checks it.
 - Two mutant rows survive and are waived in `dv/known_issues.txt`, the most allowed. m007 is not equivalent at the data buffer port (explained there). m037 only changes the reset value of the pool's queued-line flag, but its equivalence proof has to be made at `sch_min` and does not finish within the runner's limit. m072, which rebuilds a shadow row's owned bit from the entry's owned field without its valid bit, is killed by `sch_min/handover_invalid_owned`. That test plants a good code word with the valid bit clear and the owned field and an owner set, and with the mutant Handover never retires. The two tests written for it earlier (`handover_lost_owned_field` and `handover_lost_valid_bit`) pass with and without it. m005, m031 and m047 are proved equivalent by induction proofs in `dv/mutants/proofs`. Rows m040, m041, m042, m045, m046 and m067 left the table because their lines are gone. The receiver's event flag was redundant, the shadow's hit-way encoder became a hit vector, the ordering engine was rewritten, and the memory master's read-side stale check changed with its new issue order.
 - The message model's runs are cut to fit five minutes, and the models leave features out (listed in "Scilla-HN protocol models"). The Stop and failover run is split into `msg_stop`, `msg_failover_abort` and `msg_failover_handover` with two agents, which took 61 s, 68 s and 19 s of their 300 s at a load of about 20 on 8 cores (`make -C model`). No run in `make model` takes Stop and failover together. `msg_chain` ran out of time on a heavily loaded machine and passed in 178 s alone. The pair model of failover at both slices passes (`pair_both`, `pair_abort`). Tainted sets, turn-on and the resource claim of waiting park entries are not model-checked.
-- An agent that answers one snoop with both an InvAck and an InvWB or DgdWB is not always caught whole. When the InvAck reaches the tracker after the writeback's first beat has been written into the tracker's data buffer line but before ingress has passed on its header, the InvAck is taken. A beat still to come is then dropped and logged, a header that follows both beats is ignored without a log entry, and the bytes already written stay in the line ("Scilla-HN architecture", "Answer matching"). In every other order the second answer is logged and dropped. No test builds these orders.
 - Verilator runs no `sch_sf` unit test, because its bench takes minutes to build there. The team simulator runs all of them.
 - The equivalence checker gave no answer on the whole `sch_top` netlist, synthesized (one run, 2,400 s budget) or routed by `make pnr` on commit ec6d908 (one run, 2,400 s budget), so the top's own logic (the reset synchronizer, the build options' tie-offs and the wiring between units) is proved only through the units and checked by `make gate-sim` in simulation.
 - Coverage counts the top-level tests only, not the unit tests.
