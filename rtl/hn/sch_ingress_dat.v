@@ -3,7 +3,9 @@
 // waits in a per-agent staging RAM, and the victim takes a data buffer line only when its beat 1
 // reaches the head. That beat is written at once, the staged beat follows the next cycle, and the
 // line then goes to the pipe. Beats of one message arrive in order per source, and anything else
-// is dropped for logging.
+// is dropped for logging. Once beat 0 of an owner writeback is in its entry's line, the writeback
+// is that agent's answer, and we flag any InvAck or DgdAck of the agent to the same id until the
+// writeback's last beat has gone.
 
 module sch_ingress_dat (
     clk,
@@ -45,7 +47,10 @@ module sch_ingress_dat (
     pipe_ing_vic_ready,
     ing_min_dat_valid,
     ing_min_dat_flit,
-    min_ing_dat_ready
+    min_ing_dat_ready,
+    ack_src,
+    ack_xid,
+    ack_wb_open
 );
   `include "sch_params.vh"
   `include "sch_msg.vh"
@@ -93,6 +98,9 @@ module sch_ingress_dat (
   output ing_min_dat_valid;
   output [DAT_W-1:0] ing_min_dat_flit;
   input min_ing_dat_ready;
+  input [NODE_W-1:0] ack_src;
+  input [XID_W-1:0] ack_xid;
+  output ack_wb_open;
 
   wire [DAT_OPC_W-1:0] dat_opc = dat_head[DAT_OPC_LSB+:DAT_OPC_W];
   wire [NODE_W-1:0] dat_src = dat_head[DAT_SRC_LSB+:NODE_W];
@@ -111,12 +119,17 @@ module sch_ingress_dat (
   wire dat_from_partner = (MIRROR_EN != 0) && (dat_src == partner_node);
   wire [AGENT_W-1:0] dat_agent = dat_src[AGENT_W-1:0];
 
-  // Per source: beat 0 taken and beat 1 awaited
+  // Per source: beat 0 in and beat 1 awaited, and beat 0 dropped
   reg [AGENTS-1:0] dat_mid;
   reg dat_mid_partner;
+  reg [AGENTS-1:0] dat_skip;
+  reg dat_skip_partner;
 
   wire dat_in_msg = dat_from_agent ? dat_mid[dat_agent] : dat_mid_partner;
   wire dat_order_ok = dat_hdr_only ? (!dat_beat && !dat_in_msg) : (dat_beat == dat_in_msg);
+  // The beat 1 of a dropped beat 0 goes too, so that no line takes half a message
+  wire dat_in_skip = dat_from_agent ? dat_skip[dat_agent] : dat_skip_partner;
+  wire dat_take_ok = dat_order_ok && !(dat_beat && dat_in_skip);
 
   // Victim staging state: beat 0 held per agent, the line taken for the victim at the head, and
   // the staged beat still to be written
@@ -136,9 +149,9 @@ module sch_ingress_dat (
       && (dat_xid < TRACKERS[XID_W-1:0]);
   wire dat_recovery = (dat_opc == DAT_RECOVERY_DATA) && dat_from_partner && !dat_hdr_only
       && (dat_xid < TRACKERS[XID_W-1:0]);
-  wire dat_to_trk = dat_home && dat_tgt_ok && dat_order_ok && trk_ing_buf_ok
+  wire dat_to_trk = dat_home && dat_tgt_ok && dat_take_ok && trk_ing_buf_ok
       && (dat_owner_wb || dat_io_wr || dat_recovery);
-  wire dat_victim = dat_home && dat_tgt_ok && dat_order_ok && (dat_opc == DAT_VICTIM_WB)
+  wire dat_victim = dat_home && dat_tgt_ok && dat_take_ok && (dat_opc == DAT_VICTIM_WB)
       && dat_from_agent;
   wire dat_copy = dat_mirror && dat_tgt_ok && ((dat_from_agent && ((dat_opc == DAT_VICTIM_WB)
       || (dat_opc == DAT_INV_WB) || (dat_opc == DAT_DGD_WB))) || (dat_from_partner
@@ -185,6 +198,23 @@ module sch_ingress_dat (
 
   wire dat_last = dat_trk_header || (dat_written && dat_to_trk && dat_beat);
   wire dat_beat_taken = dat_written || vic_open;
+  // A dropped beat that came in order still moves its sender on, so the next message starts at
+  // beat 0
+  wire dat_beat_dropped = dat_drop && !dat_hdr_only && dat_order_ok &&
+      (dat_from_agent || dat_from_partner);
+  wire dat_beat_moved = dat_beat_taken || dat_beat_dropped;
+
+  // Writebacks whose beat 0 is in the line, per agent
+  reg [AGENTS-1:0] wb_open;
+  reg [XID_W-1:0] wb_xid[0:AGENTS-1];
+  wire wb_begin = dat_trk_write && dbuf_ing_wr_ready && dat_owner_wb && !dat_beat;
+
+  // The beat 0 written in this cycle counts already, because its entry takes the ack in the same
+  // cycle
+  wire ack_from_agent = (ack_src < AGENTS[NODE_W-1:0]);
+  wire [AGENT_W-1:0] ack_agent = ack_src[AGENT_W-1:0];
+  assign ack_wb_open = ack_from_agent && ((wb_open[ack_agent] && (wb_xid[ack_agent] == ack_xid)) ||
+      (wb_begin && (dat_agent == ack_agent) && (dat_xid == ack_xid)));
   wire vic_present = dat_vic_header || vic_filled;
 
   wire [DAT_W-1:0] dat_header = {{DATA_W{1'b0}}, dat_head[DAT_DATA_LSB-1:0]};
@@ -207,18 +237,24 @@ module sch_ingress_dat (
     if (!rst_n) begin
       dat_mid <= {AGENTS{1'b0}};
       dat_mid_partner <= 1'b0;
+      dat_skip <= {AGENTS{1'b0}};
+      dat_skip_partner <= 1'b0;
+      wb_open <= {AGENTS{1'b0}};
       vic_staged <= {AGENTS{1'b0}};
       vic_line_held <= 1'b0;
       vic_fill_valid <= 1'b0;
       ing_trk_dat_valid <= 1'b0;
       ing_pipe_vic_valid <= 1'b0;
     end else begin
-      if (dat_beat_taken) begin
+      if (dat_beat_moved) begin
         if (dat_from_agent) begin
           dat_mid[dat_agent] <= !dat_beat;
+          dat_skip[dat_agent] <= dat_beat_dropped && !dat_beat;
           vic_staged[dat_agent] <= vic_open;
+          wb_open[dat_agent] <= wb_begin;
         end else begin
-          dat_mid_partner <= !dat_beat;
+          dat_mid_partner  <= !dat_beat;
+          dat_skip_partner <= dat_beat_dropped && !dat_beat;
         end
       end
       if (ing_dbuf_alloc && !dbuf_ing_wr_ready) begin
@@ -246,6 +282,9 @@ module sch_ingress_dat (
     end
     if (vic_open) begin
       stage_poison[dat_agent] <= dat_head[DAT_POISON_LSB];
+    end
+    if (wb_begin) begin
+      wb_xid[dat_agent] <= dat_xid;
     end
     if (vic_closed) begin
       vic_fill_line   <= ing_dbuf_wr_line;
