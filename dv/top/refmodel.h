@@ -49,6 +49,9 @@ class RefModel {
   void amo_done(int agent, int txn, u64 line, u64 old_value, bool poisoned);
   LineData io_write_pattern(u64 line);
   const LineData& golden(u64 line) { return record(line).golden; }
+  // The home dropped an owner's dirty data, which it may do when the owner also answered with an ack, so
+  // the line goes back to the value the home kept
+  void owner_data_dropped(u64 line, const LineData& kept) { commit(line, kept); }
   bool writes_pending(u64 line) { return !record(line).pending.empty(); }
 
   // Single writer or many readers, on every state change

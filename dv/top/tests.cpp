@@ -621,5 +621,7 @@ const std::map<std::string, std::function<void(Env&)>>& test_table() {
   };
   static bool merged = (add_feature_tests(table), true);
   (void)merged;
+  static bool second_answers = (table.insert(second_answer_tests().begin(), second_answer_tests().end()), true);
+  (void)second_answers;
   return table;
 }
