@@ -578,6 +578,35 @@ Tests
        eviction afterwards must still hold its line Busy until the holder has
        answered.
      - none
+   * - ``second_answer_dgd``, ``second_answer_dgd_fwd_def`` (mirroring off)
+     - Agent 5 holds a line Modified in both beats and agent 14 reads it. Agent
+       5 answers the Dgd (DgdFwd in ``def64``) with its dirty DgdWB and also
+       sends DgdAck, which the fabric delivers one cycle after beat 0, while
+       beat 1 comes 40 cycles (28 in ``def64``) after beat 0. The DgdAck must be
+       logged once as ``RSP_UNEXPECTED`` (node 5, ID the snoop's XID) and
+       nothing else logged. Agent 14 must get exactly one answer with agent 5's
+       data, the home's DataAck or the FwdData, and every memory write of the
+       line must hold agent 5's data. Agent 5's next writeback of another line
+       must then be taken whole, and the line must serve a store and a read.
+     - none
+   * - ``second_answer_inv``, ``_def``
+     - As ``second_answer_dgd`` with an RdOwn from agent 14, so that agent 5
+       answers Inv (InvFwd of a mirrored line in ``def64``) with its dirty
+       InvWB and InvAck one cycle after beat 0, beat 1 at 40 cycles (30 in
+       ``def64``). No OwnAck may leave after the InvFwd.
+     - none
+   * - ``second_answer_sweep``, ``_def`` (mirroring off), ``_gap40``
+     - Agent 6 answers the Dgd of agent 15's RdIO with its dirty DgdWB and a
+       DgdAck, one line for each offset of the DgdAck from 6 cycles before
+       beat 0 to 4 cycles after beat 1, with beat 1 12, 20 or 40 cycles after
+       beat 0 (``+gap``). ``+first`` and ``+last`` run part of the sweep. Each offset must
+       end in one of the two outcomes that "Scilla-HN architecture" ("Answer
+       matching") allows, the DgdAck logged and the writeback taken, or both
+       beats logged as ``DAT_UNEXPECTED`` and the DgdAck taken. The IoRdData
+       and memory must hold agent 6's data or memory's old data to match, and
+       agent 6's next writeback of another line must be taken whole. The
+       outcome of each offset is printed.
+     - none
    * - ``random_*``
      - Random loads, stores, evictions, RdIO and WrIO from 32 agents on fixed
        seeds: a 64-line pool, a hot 8-line pool (twice, once without IO),
