@@ -49,6 +49,8 @@ class RefModel {
   void amo_done(int agent, int txn, u64 line, u64 old_value, bool poisoned);
   LineData io_write_pattern(u64 line);
   const LineData& golden(u64 line) { return record(line).golden; }
+  // A writeback that the home dropped under the agent rules: the line keeps what memory holds
+  void writeback_refused(u64 line, const LineData& kept) { commit(line, kept); }
   bool writes_pending(u64 line) { return !record(line).pending.empty(); }
 
   // Single writer or many readers, on every state change

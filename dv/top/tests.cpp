@@ -618,6 +618,8 @@ const std::map<std::string, std::function<void(Env&)>>& test_table() {
       {"first_cycle", test_first_cycle},
       {"latency", test_latency},
       {"throughput", test_throughput},
+      {"second_answer_evict", test_second_answer_evict},
+      {"second_answer_evict_sweep", test_second_answer_evict_sweep},
   };
   static bool merged = (add_feature_tests(table), true);
   (void)merged;

@@ -26,6 +26,10 @@ const std::map<std::string, std::function<void(Env&)>>& order_tests();
 // Answers from an agent that the home did not snoop, grant or pull from (tests_answers.cpp)
 const std::map<std::string, std::function<void(Env&)>>& answer_tests();
 
+// Second answers of an SF eviction's owner (tests_second_answer_evict.cpp)
+void test_second_answer_evict(Env& env);
+void test_second_answer_evict_sweep(Env& env);
+
 // Mirror copies of one home's lines against the model, all but the exempt lines, after the
 // traffic has drained. A settled line must not be exempt. Returns the number checked.
 int check_mirror_region(Env& env, int home, const std::set<u64>& exempt, const std::string& when,
