@@ -28,6 +28,9 @@ const std::map<std::string, std::function<void(Env&)>>& answer_tests();
 
 // An owner's writeback and an ack for one tracker snoop (tests_second_answer.cpp)
 const std::map<std::string, std::function<void(Env&)>>& second_answer_tests();
+// Second answers of an SF eviction's owner (tests_second_answer_evict.cpp)
+void test_second_answer_evict(Env& env);
+void test_second_answer_evict_sweep(Env& env);
 
 // Mirror copies of one home's lines against the model, all but the exempt lines, after the
 // traffic has drained. A settled line must not be exempt. Returns the number checked.
