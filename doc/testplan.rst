@@ -607,6 +607,27 @@ Tests
        agent 6's next writeback of another line must be taken whole. The
        outcome of each offset is printed.
      - none
+   * - ``second_answer_evict``, ``_def`` (mirroring off), ``_mirror``
+     - Agent 3 holds the first of 16 lines of one SF set Modified, and the
+       other 15 are Shared by two agents each. Agent 25 reads a seventeenth
+       line of the set, and the eviction sends Inv to agent 3, which answers
+       with its dirty InvWB and also sends InvAck with the eviction entry's
+       XID one cycle after beat 0, beat 1 30 cycles after beat 0. The InvAck
+       must be logged once as ``RSP_UNEXPECTED`` (node 3, ID the entry's XID)
+       and nothing else logged. Every memory write of the victim line must
+       hold agent 3's data, agent 25 must get exactly one grant, a later read
+       of the victim line must return agent 3's data, and agent 3's next
+       writeback of another line must be taken whole. ``_mirror`` also
+       compares the mirror region with home memory.
+     - none
+   * - ``second_answer_evict_sweep``, ``_def`` (mirroring off)
+     - The eviction of ``second_answer_evict`` once for each offset of the
+       InvAck from 6 cycles before beat 0 to 34 cycles after it. Each offset
+       must end in one of the two outcomes that "Scilla-HN architecture"
+       ("Answer matching") allows, and from one cycle after beat 0 on only in
+       the InvWB taken whole and the InvAck logged. The outcome of each offset
+       is printed.
+     - none
    * - ``random_*``
      - Random loads, stores, evictions, RdIO and WrIO from 32 agents on fixed
        seeds: a 64-line pool, a hot 8-line pool (twice, once without IO),
