@@ -618,9 +618,13 @@ const std::map<std::string, std::function<void(Env&)>>& test_table() {
       {"first_cycle", test_first_cycle},
       {"latency", test_latency},
       {"throughput", test_throughput},
+      {"second_answer_evict", test_second_answer_evict},
+      {"second_answer_evict_sweep", test_second_answer_evict_sweep},
   };
   static bool merged = (add_feature_tests(table), true);
   (void)merged;
+  static bool second_answers = (table.insert(second_answer_tests().begin(), second_answer_tests().end()), true);
+  (void)second_answers;
   static bool beat_order = (add_beat_order_tests(table), true);
   (void)beat_order;
   return table;

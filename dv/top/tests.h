@@ -26,6 +26,12 @@ const std::map<std::string, std::function<void(Env&)>>& order_tests();
 // Answers from an agent that the home did not snoop, grant or pull from (tests_answers.cpp)
 const std::map<std::string, std::function<void(Env&)>>& answer_tests();
 
+// An owner's writeback and an ack for one tracker snoop (tests_second_answer.cpp)
+const std::map<std::string, std::function<void(Env&)>>& second_answer_tests();
+// Second answers of an SF eviction's owner (tests_second_answer_evict.cpp)
+void test_second_answer_evict(Env& env);
+void test_second_answer_evict_sweep(Env& env);
+
 // Beat order of DAT in per sender around dropped and refused beats (tests_beat_order.cpp)
 void add_beat_order_tests(std::map<std::string, std::function<void(Env&)>>& table);
 
