@@ -625,5 +625,7 @@ const std::map<std::string, std::function<void(Env&)>>& test_table() {
   (void)merged;
   static bool second_answers = (table.insert(second_answer_tests().begin(), second_answer_tests().end()), true);
   (void)second_answers;
+  static bool beat_order = (add_beat_order_tests(table), true);
+  (void)beat_order;
   return table;
 }
