@@ -628,6 +628,26 @@ Tests
        the InvWB taken whole and the InvAck logged. The outcome of each offset
        is printed.
      - none
+   * - ``beat_state_after_drop``, ``_def``
+     - Agent 6 holds line X Modified and answers the Dgd (DgdFwd in
+       ``def64``) of agent 14's RdShared with its DgdWB, beat 0 in cycle n,
+       DgdAck in n+2 and beat 1 in n+5. The DgdAck must be logged once as
+       ``RSP_UNEXPECTED`` (node 6, ID the XID) and the DgdWB taken whole.
+       2,000 cycles later agent 6 holds line Y Modified and answers agent 15's
+       RdShared with a correct DgdWB, whose every byte must reach agent 15 and
+       memory. Agent 6's VictimWB and IoWrData follow and must be taken whole.
+     - none
+   * - ``beat_state_dropped_beats``, ``_def``
+     - Six cases, one agent each, of beats that arrive in order and are
+       dropped: a whole writeback to an idle tracker, an InvWB to a tracker
+       that did not snoop the sender, IoWrData for another agent's WrIO, a
+       staged VictimWB beat 0 followed by a beat 1 naming an idle tracker, an
+       IoWrData beat 0 taken into the sender's own WrIO line followed by a
+       beat 1 naming an idle tracker, and a lone beat 1. Each must be logged as
+       ``DAT_UNEXPECTED`` once a dropped beat, and the agent's next writeback,
+       VictimWB and IoWrData must each be taken whole, checked byte by byte
+       through the grant and memory. ``+case`` runs one case.
+     - none
    * - ``random_*``
      - Random loads, stores, evictions, RdIO and WrIO from 32 agents on fixed
        seeds: a 64-line pool, a hot 8-line pool (twice, once without IO),
