@@ -431,17 +431,15 @@ tainted-set miss snoops every agent, and an InvAck and the owner's InvWB can
 then arrive in the same cycle and clear both bits. Should one agent send both in
 one cycle, the writeback is its answer and the InvAck is refused.
 
-A writeback is its sender's answer from the cycle its beat 0 is written into
-the entry's line, although the sender's bit clears only when the header
-follows beat 1. Between the two, ingress keeps the writeback's id for that
-agent and flags every RSP from the agent to that id, the cycle of the beat 0
-write included. A tracker or eviction entry refuses a flagged InvAck or DgdAck,
-and the rest of the writeback is taken. An ack that the entry takes before beat
-0 is written is the answer instead, and both beats of the writeback then fail
-the lookup below. Ingress judges beat order per sender and moves the sender on
-with every beat that arrives in order, whether it is written or dropped, so a
-refused beat 1 still ends its message. It also drops the beat 1 of a dropped
-beat 0, so that no line is written with half a message.
+A writeback's beat 0 lands in the entry's line well before its header, which
+clears the sender's bit after beat 1. In between, ingress keeps the
+writeback's id for that agent and flags every RSP from the agent to that id.
+The flag also covers the cycle of the beat 0 write and the cycle in which a
+header-only writeback is taken, whose header reaches the entry a cycle later.
+A tracker or eviction entry refuses a flagged InvAck or DgdAck. For the beat
+rules ingress keeps per source whether beat 1 is awaited, whether its beat 0
+was dropped, and the id and opcode of its beat 0, and moves them on with every
+beat that arrives in order, whether it is written or dropped.
 
 For example, agent 5 owns a dirty line and answers tracker 0's Dgd with DgdWB,
 and sends DgdAck a cycle after beat 0. Beat 0 is in tracker 0's line when the

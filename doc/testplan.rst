@@ -638,15 +638,16 @@ Tests
        memory. Agent 6's VictimWB and IoWrData follow and must be taken whole.
      - none
    * - ``beat_state_dropped_beats``, ``_def``
-     - Six cases, one agent each, of beats that arrive in order and are
-       dropped: a whole writeback to an idle tracker, an InvWB to a tracker
-       that did not snoop the sender, IoWrData for another agent's WrIO, a
-       staged VictimWB beat 0 followed by a beat 1 naming an idle tracker, an
-       IoWrData beat 0 taken into the sender's own WrIO line followed by a
-       beat 1 naming an idle tracker, and a lone beat 1. Each must be logged as
-       ``DAT_UNEXPECTED`` once a dropped beat, and the agent's next writeback,
+     - Six cases, one agent each, of beats that are dropped: a whole writeback
+       to an idle tracker, an InvWB to a tracker that did not snoop the
+       sender, IoWrData for another agent's WrIO, a staged VictimWB beat 0
+       followed by a beat 1 naming an idle tracker, an IoWrData beat 0 taken
+       into the sender's own WrIO line followed by a beat 1 naming an idle
+       tracker, and a lone beat 1 out of order. Each dropped beat must be
+       logged once as ``DAT_UNEXPECTED``, and the agent's next writeback,
        VictimWB and IoWrData must each be taken whole, checked byte by byte
-       through the grant and memory. ``+case`` runs one case.
+       through memory and through the grant where there is one. ``+case``
+       runs one case.
      - none
    * - ``random_*``
      - Random loads, stores, evictions, RdIO and WrIO from 32 agents on fixed

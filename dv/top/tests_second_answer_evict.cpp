@@ -423,7 +423,7 @@ const char* outcome_name(Outcome outcome) {
 
 }  // namespace
 
-// Input c of the issue: InvWB beat 0 in cycle n, InvAck in n + 1, beat 1 in n + 30. With mirroring on,
+// The owner's InvWB beat 0 in cycle n, its InvAck in n + 1, beat 1 in n + 30. With mirroring on,
 // the InvWB goes to the mirror too, and its copy must agree with home memory.
 void test_second_answer_evict(Env& env) {
   Watch watch(env);

@@ -119,17 +119,25 @@ module sch_ingress_dat (
   wire dat_from_partner = (MIRROR_EN != 0) && (dat_src == partner_node);
   wire [AGENT_W-1:0] dat_agent = dat_src[AGENT_W-1:0];
 
-  // Per source: beat 0 in and beat 1 awaited, and beat 0 dropped
+  // Per source: beat 1 awaited, its beat 0 dropped, and the id and opcode of its beat 0
   reg [AGENTS-1:0] dat_mid;
   reg dat_mid_partner;
   reg [AGENTS-1:0] dat_skip;
   reg dat_skip_partner;
+  reg [XID_W-1:0] msg_xid[0:AGENTS-1];
+  reg [XID_W-1:0] msg_xid_partner;
+  reg [DAT_OPC_W-1:0] msg_opc[0:AGENTS-1];
+  reg [DAT_OPC_W-1:0] msg_opc_partner;
 
   wire dat_in_msg = dat_from_agent ? dat_mid[dat_agent] : dat_mid_partner;
   wire dat_order_ok = dat_hdr_only ? (!dat_beat && !dat_in_msg) : (dat_beat == dat_in_msg);
-  // The beat 1 of a dropped beat 0 goes too, so that no line takes half a message
+  // A beat 1 is taken only behind a taken beat 0 of the same message, so that no line gets half
+  // a message
   wire dat_in_skip = dat_from_agent ? dat_skip[dat_agent] : dat_skip_partner;
-  wire dat_take_ok = dat_order_ok && !(dat_beat && dat_in_skip);
+  wire [XID_W-1:0] dat_in_xid = dat_from_agent ? msg_xid[dat_agent] : msg_xid_partner;
+  wire [DAT_OPC_W-1:0] dat_in_opc = dat_from_agent ? msg_opc[dat_agent] : msg_opc_partner;
+  wire dat_same_msg = (dat_xid == dat_in_xid) && (dat_opc == dat_in_opc);
+  wire dat_take_ok = dat_order_ok && !(dat_beat && (dat_in_skip || !dat_same_msg));
 
   // Victim staging state: beat 0 held per agent, the line taken for the victim at the head, and
   // the staged beat still to be written
@@ -198,23 +206,24 @@ module sch_ingress_dat (
 
   wire dat_last = dat_trk_header || (dat_written && dat_to_trk && dat_beat);
   wire dat_beat_taken = dat_written || vic_open;
-  // A dropped beat that came in order still moves its sender on, so the next message starts at
-  // beat 0
+  // A dropped beat that came in order still moves its sender on, and the beat 1 of a dropped
+  // beat 0 then goes as well
   wire dat_beat_dropped = dat_drop && !dat_hdr_only && dat_order_ok &&
       (dat_from_agent || dat_from_partner);
   wire dat_beat_moved = dat_beat_taken || dat_beat_dropped;
 
   // Writebacks whose beat 0 is in the line, per agent
   reg [AGENTS-1:0] wb_open;
-  reg [XID_W-1:0] wb_xid[0:AGENTS-1];
   wire wb_begin = dat_trk_write && dbuf_ing_wr_ready && dat_owner_wb && !dat_beat;
 
   // The beat 0 written in this cycle counts already, because its entry takes the ack in the same
-  // cycle
+  // cycle, and so does a header-only writeback taken in this cycle, whose header reaches the
+  // entry in the next
+  wire wb_now = wb_begin || (dat_trk_header && dat_owner_wb);
   wire ack_from_agent = (ack_src < AGENTS[NODE_W-1:0]);
   wire [AGENT_W-1:0] ack_agent = ack_src[AGENT_W-1:0];
-  assign ack_wb_open = ack_from_agent && ((wb_open[ack_agent] && (wb_xid[ack_agent] == ack_xid)) ||
-      (wb_begin && (dat_agent == ack_agent) && (dat_xid == ack_xid)));
+  assign ack_wb_open = ack_from_agent && ((wb_open[ack_agent] && (msg_xid[ack_agent] == ack_xid)) ||
+      (wb_now && (dat_agent == ack_agent) && (dat_xid == ack_xid)));
   wire vic_present = dat_vic_header || vic_filled;
 
   wire [DAT_W-1:0] dat_header = {{DATA_W{1'b0}}, dat_head[DAT_DATA_LSB-1:0]};
@@ -283,8 +292,14 @@ module sch_ingress_dat (
     if (vic_open) begin
       stage_poison[dat_agent] <= dat_head[DAT_POISON_LSB];
     end
-    if (wb_begin) begin
-      wb_xid[dat_agent] <= dat_xid;
+    if (dat_beat_taken && !dat_beat) begin
+      if (dat_from_agent) begin
+        msg_xid[dat_agent] <= dat_xid;
+        msg_opc[dat_agent] <= dat_opc;
+      end else begin
+        msg_xid_partner <= dat_xid;
+        msg_opc_partner <= dat_opc;
+      end
     end
     if (vic_closed) begin
       vic_fill_line   <= ing_dbuf_wr_line;

@@ -1963,6 +1963,59 @@ module tb_sch_ingress;
     if (err_q.size() != 0) fail("error event for owed data");
   endtask
 
+  // A header-only writeback from agent 3 to tracker 9 or eviction entry 70 while its ack moves
+  // around it. The flag must be up exactly in the cycle in which the header is taken, because the
+  // header reaches the entry one cycle later.
+  task automatic test_wb_open_header();
+    logic [ADDR_W-1:0] a;
+    bit hit_before = 1'b0, hit_taken = 1'b0, hit_after = 1'b0;
+    start(1'b1);
+    owner_tables();
+    ready_percent = 100;
+    a = line_for(SLICE);
+    for (int round = 0; round < 32; round++) begin
+      int id = (round % 2) ? 70 : 9;
+      int opc = (round % 4 < 2) ? DAT_DGD_WB : DAT_INV_WB;
+      int ack = (opc == DAT_DGD_WB) ? RSP_DGD_ACK : RSP_INV_ACK;
+      int taken;
+      wait_cycles(1 + round % 2);
+      trk_dat_q.delete();
+      trk_dat_cycle_q.delete();
+      ack_q.delete();
+      ack_cycle_q.delete();
+      fork
+        begin
+          wait_cycles(7);
+          send_dat(make_dat(opc, 3, id, a, 0, 1'b1, 1'b0, '0));
+        end
+        begin
+          wait_cycles(round / 2);
+          send_rsp(make_rsp(ack, 3, id, a));
+        end
+      join
+      send_rsp(make_rsp(ack, 3, (id == 9) ? 70 : 9, a));
+      wait_cycles(20);
+      if (trk_dat_q.size() != 1) fail($sformatf("round %0d: header not taken", round));
+      taken = trk_dat_cycle_q[0] - 1;
+      if (ack_q.size() != 2) fail($sformatf("round %0d: %0d acks passed", round, ack_q.size()));
+      foreach (ack_q[k]) begin
+        int xid = int'(ack_q[k].flit[RSP_XID_LSB+:7]);
+        int when = ack_cycle_q[k];
+        bit flagged = (xid == id) && (when == taken);
+        if (ack_q[k].wb_open !== flagged)
+          fail($sformatf("round %0d: ack to id %0d in cycle %0d flagged %0d, header taken in %0d",
+                         round, xid, when, ack_q[k].wb_open, taken));
+        if (xid == id && when == taken - 1) hit_before = 1'b1;
+        if (xid == id && when == taken) hit_taken = 1'b1;
+        if (xid == id && when == taken + 1) hit_after = 1'b1;
+      end
+    end
+    if (!(hit_before && hit_taken && hit_after))
+      fail($sformatf("edges not reached: before %0d taken %0d after %0d", hit_before, hit_taken,
+                     hit_after));
+    if (err_q.size() != 0) fail("error event for owed headers");
+  endtask
+
   // Only an ack from the writing agent to the writeback's own id is flagged. Beats 0 that are
   // no owner writeback in the line raise no flag.
   task automatic test_wb_open_other();
@@ -2166,6 +2219,33 @@ module tb_sch_ingress;
     wait_cycles(10);
     if (wr_q.size() != 0 || trk_dat_q.size() != 0) fail("IO beat 1 of a dropped beat 0 written");
     expect_whole(4, DAT_IO_WR_DATA, 12, a, 21, 1'b0, "IoWrData after a dropped beat 0");
+
+    // IO write data whose beat 1 never comes, then a writeback of the same agent whose beat 0 is
+    // dropped as out of order and whose beat 1 would pass its own lookup
+    wr_q.delete();
+    trk_dat_q.delete();
+    send_dat(make_dat(DAT_IO_WR_DATA, 3, 12, a, 0, 1'b0, 1'b0, random_data()));
+    wait_cycles(10);
+    if (wr_q.size() != 1) fail("IO beat 0 not taken");
+    send_dat(make_dat(DAT_DGD_WB, 3, 9, a, 0, 1'b0, 1'b0, random_data()));
+    expect_err(err_q, ERR_DAT_UNEXPECTED, a, 3, DAT_DGD_WB, "beat 0 while IO beat 1 is owed");
+    send_dat(make_dat(DAT_DGD_WB, 3, 9, a, 1, 1'b0, 1'b0, random_data()));
+    expect_err(err_q, ERR_DAT_UNEXPECTED, a, 3, DAT_DGD_WB, "beat 1 of another id");
+    wait_cycles(10);
+    if (wr_q.size() != 1 || trk_dat_q.size() != 0) fail("beat 1 of another id written");
+    expect_whole(3, DAT_DGD_WB, 9, a, 33, 1'b1, "DgdWB after a beat 1 of another id");
+
+    // The same with one id and another opcode
+    wr_q.delete();
+    trk_dat_q.delete();
+    send_dat(make_dat(DAT_IO_WR_DATA, 3, 12, a, 0, 1'b0, 1'b0, random_data()));
+    wait_cycles(10);
+    if (wr_q.size() != 1) fail("IO beat 0 not taken, second time");
+    send_dat(make_dat(DAT_INV_WB, 3, 12, a, 1, 1'b0, 1'b0, random_data()));
+    expect_err(err_q, ERR_DAT_UNEXPECTED, a, 3, DAT_INV_WB, "beat 1 of another opcode");
+    wait_cycles(10);
+    if (wr_q.size() != 1 || trk_dat_q.size() != 0) fail("beat 1 of another opcode written");
+    expect_whole(3, DAT_DGD_WB, 9, a, 33, 1'b1, "DgdWB after a beat 1 of another opcode");
 
     // Victim whose beat 0 goes to another node
     wr_q.delete();
@@ -2976,6 +3056,7 @@ module tb_sch_ingress;
       "wb_open_other": test_wb_open_other();
       "beat_after_drop": test_beat_after_drop();
       "beat0_dropped": test_beat0_dropped();
+      "wb_open_header": test_wb_open_header();
       default: fail("unknown test");
     endcase
     $display("TEST PASSED %s", test_name);
