@@ -602,10 +602,26 @@ Tests
        beat 0 (``+gap``). ``+first`` and ``+last`` run part of the sweep. Each offset must
        end in one of the two outcomes that "Scilla-HN architecture" ("Answer
        matching") allows, the DgdAck logged and the writeback taken, or both
-       beats logged as ``DAT_UNEXPECTED`` and the DgdAck taken. The IoRdData
-       and memory must hold agent 6's data or memory's old data to match, and
-       agent 6's next writeback of another line must be taken whole. The
-       outcome of each offset is printed.
+       beats logged as ``DAT_UNEXPECTED`` and the DgdAck taken. From one cycle
+       after beat 0 on, and at every offset after one that gave the
+       writeback, only the writeback may be taken. The IoRdData must be the
+       home's only answer, it and memory must hold agent 6's data or memory's
+       old data to match, and agent 6's next writeback of another line must
+       be taken whole. The outcome of each offset is printed.
+     - none
+   * - ``second_answer_sweep_clean``, ``_def`` (mirroring off)
+     - As ``second_answer_sweep``, but agent 6 holds the line clean (E) and
+       answers with a header-only DgdWB, and the DgdAck is placed from 6
+       cycles before the header to 6 cycles after it. Each offset must end
+       with the header taken and the DgdAck logged as ``RSP_UNEXPECTED``
+       (node 6, ID the XID), or the DgdAck taken and the header logged as
+       ``DAT_UNEXPECTED`` (node 6, ID the DgdWB opcode), and nothing else
+       logged. From one cycle after the header on, and at every offset after
+       one that gave the header, only the header may be taken. Agent 15 must
+       get exactly one IoRdData with memory's data, memory must not change,
+       and a read of the line, agent 6's next header-only DgdWB and its next
+       dirty DgdWB must follow with nothing logged. The outcome of each offset
+       is printed.
      - none
    * - ``second_answer_evict``, ``_def`` (mirroring off), ``_mirror``
      - Agent 3 holds the first of 16 lines of one SF set Modified, and the
@@ -624,9 +640,12 @@ Tests
      - The eviction of ``second_answer_evict`` once for each offset of the
        InvAck from 6 cycles before beat 0 to 34 cycles after it. Each offset
        must end in one of the two outcomes that "Scilla-HN architecture"
-       ("Answer matching") allows, and from one cycle after beat 0 on only in
-       the InvWB taken whole and the InvAck logged. The outcome of each offset
-       is printed.
+       ("Answer matching") allows, with memory holding agent 3's data or the
+       older data to match. From one cycle after beat 0 on, and at every
+       offset after one that gave the InvWB, only the InvWB taken whole and
+       the InvAck logged is accepted. After each offset a read of the victim
+       line and agent 3's next DgdWB must be served with nothing logged. The
+       outcome of each offset is printed.
      - none
    * - ``beat_state_after_drop``, ``_def``
      - Agent 6 holds line X Modified and answers the Dgd (DgdFwd in
@@ -635,19 +654,41 @@ Tests
        ``RSP_UNEXPECTED`` (node 6, ID the XID) and the DgdWB taken whole.
        2,000 cycles later agent 6 holds line Y Modified and answers agent 15's
        RdShared with a correct DgdWB, whose every byte must reach agent 15 and
-       memory. Agent 6's VictimWB and IoWrData follow and must be taken whole.
+       memory. Agent 6's VictimWB and IoWrData follow and must be taken whole,
+       and later requests of both lines must be served with nothing logged.
      - none
    * - ``beat_state_dropped_beats``, ``_def``
-     - Six cases, one agent each, of beats that are dropped: a whole writeback
-       to an idle tracker, an InvWB to a tracker that did not snoop the
-       sender, IoWrData for another agent's WrIO, a staged VictimWB beat 0
+     - Nine cases, one agent each, of beats that are dropped: a whole
+       writeback to an idle tracker, an InvWB to a tracker that did not snoop
+       the sender, IoWrData for another agent's WrIO, a staged VictimWB beat 0
        followed by a beat 1 naming an idle tracker, an IoWrData beat 0 taken
        into the sender's own WrIO line followed by a beat 1 naming an idle
-       tracker, and a lone beat 1 out of order. Each dropped beat must be
-       logged once as ``DAT_UNEXPECTED``, and the agent's next writeback,
-       VictimWB and IoWrData must each be taken whole, checked byte by byte
-       through memory and through the grant where there is one. ``+case``
-       runs one case.
+       tracker, and a lone IoWrData beat 1, which is out of order. In the
+       other three a beat 1 passes its own lookup but has no taken beat 0 of
+       its message ahead of it: a DgdWB beat 0 naming an idle tracker followed
+       by a beat 1 naming the tracker that waits for the sender's DgdWB, an
+       IoWrData beat 0 taken into the sender's WrIO line followed by a DgdWB
+       whose beat 0 is out of order and whose beat 1 names the waiting
+       tracker, and, for a WrIO of a line the sender holds Modified, an
+       IoWrData beat 0 followed by an InvWB beat 1 with the same XID. In
+       these the snoop and the WrPull are held, so the sender's own DgdWB,
+       InvWB and IoWrData come afterwards and must be taken whole, with the
+       grant and memory holding the sender's bytes (merged under the mask for
+       the WrIO). Each dropped beat must be logged once as
+       ``DAT_UNEXPECTED``, nothing else may be logged, and the agent's next
+       writeback, VictimWB and IoWrData must each be taken whole, checked
+       byte by byte through memory and through the grant where there is one.
+       ``+case`` runs one case.
+     - none
+   * - ``beat_state_other_xid``, ``_def``
+     - Agent 5 holds two lines Modified and two readers send RdShared, so
+       that it owes trackers 0 and 1 a DgdWB, and both snoops are held. A
+       DgdWB beat 0 to tracker 0 is taken, and a DgdWB beat 1 to tracker 1
+       follows, which passes its own lookup but must be logged once as
+       ``DAT_UNEXPECTED`` and write no byte. Agent 5's own two DgdWBs then
+       come whole and must both be taken, with each grant (none after a
+       DgdFwd) and memory holding agent 5's bytes and nothing else logged,
+       and its next writeback, VictimWB and IoWrData must be taken whole.
      - none
    * - ``random_*``
      - Random loads, stores, evictions, RdIO and WrIO from 32 agents on fixed

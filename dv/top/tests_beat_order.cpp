@@ -650,6 +650,236 @@ void case_lone_beat1(Bench& bench, int sender, int reader) {
   next_messages(bench, sender, reader, "wvi", "after its lone beat 1");
 }
 
+// The reader's RdShared of a line the sender holds Modified, with the Dgd (DgdFwd with direct transfer) to the
+// sender held, so that beats of our own reach the home ahead of the sender's DgdWB
+struct HeldSnoop {
+  u64 line = 0;
+  LineData data;
+  int xid = -1;
+  int hold = -1;
+};
+
+void dirty_for_snoop(Bench& bench, int sender, HeldSnoop& snoop) {
+  Env& env = bench.env;
+  snoop.line = fresh_line(env, HOME);
+  snoop.data = new_contents(env, snoop.line, 0x3c);
+  store_line(env, sender, snoop.line, snoop.data);
+  wait_written(env);
+}
+
+bool hold_snoop(Bench& bench, int sender, int reader, HeldSnoop& snoop, int cycles) {
+  Env& env = bench.env;
+  u64 line = snoop.line;
+  int opcode = bench.forward ? SNP_DGD_FWD : SNP_DGD;
+  snoop.hold = env.fabric.hold_one(home_node(), sender, CH_SNP, [line, opcode](const Flit& flit) {
+    return snp_opcode(flit) == opcode && snp_line(flit) == line;
+  }, cycles);
+  issue(env, reader, OP_LOAD, line, 16);
+  if (!wait_for(env, [&] { return env.fabric.held_one(snoop.hold).taken; }, 3000)) {
+    tb_fail(std::string("no ") + (bench.forward ? "DgdFwd" : "Dgd") + " to agent " + std::to_string(sender) +
+            " for agent " + std::to_string(reader) + "'s RdShared of line " + hex(line));
+    return false;
+  }
+  snoop.xid = (int)env.fabric.held_one(snoop.hold).flit.get(SNP_XID_LSB, XID_W);
+  return true;
+}
+
+bool snoop_held(Bench& bench, int sender, int reader, HeldSnoop& snoop, int cycles) {
+  dirty_for_snoop(bench, sender, snoop);
+  return !tb_failed() && hold_snoop(bench, sender, reader, snoop, cycles);
+}
+
+// After a held snoop: the sender's own DgdWB came last and whole, and the reader and memory got its data
+void expect_snooped(Bench& bench, int sender, int reader, const HeldSnoop& snoop, size_t from,
+                    const std::string& when) {
+  Env& env = bench.env;
+  wait_agent(env, reader);
+  wait_written(env);
+  if (tb_failed()) return;
+  expect(env.fabric.held_one(snoop.hold).delivered != 0,
+         "the snoop held for line " + hex(snoop.line) + " never reached agent " + std::to_string(sender));
+  auto beats = bench.beats_in(DAT_DGD_WB, sender, snoop.line, from);
+  if (beats.size() < BEATS) {
+    tb_fail("agent " + std::to_string(sender) + "'s DgdWB of line " + hex(snoop.line) + " never reached the home " +
+            when);
+    return;
+  }
+  std::vector<const Watch::Seen*> own(beats.end() - BEATS, beats.end());
+  LineData sent;
+  std::string what = "agent " + std::to_string(sender) + "'s DgdWB of line " + hex(snoop.line);
+  if (!whole(own, sent, what)) return;
+  expect_bytes(sent, snoop.data, what + " (as sent)");
+  auto grants = bench.grants_out(reader, snoop.line, from);
+  if (bench.forward) {
+    expect(grants.empty(), "the home sent agent " + std::to_string(reader) + " " + std::to_string(grants.size()) +
+                               " grant beats of line " + hex(snoop.line) + " after the DgdFwd " + when);
+  } else {
+    LineData granted;
+    std::string grant = "DataAck to agent " + std::to_string(reader) + " of line " + hex(snoop.line) + " " + when;
+    if (whole(grants, granted, grant)) expect_bytes(granted, snoop.data, grant);
+  }
+  expect_bytes(memory_of(env, snoop.line), snoop.data, "memory of line " + hex(snoop.line) + " " + when);
+  expect_state(env, sender, snoop.line, ST_S);
+  expect_state(env, reader, snoop.line, ST_S);
+}
+
+// DgdWB beat 0 naming an idle tracker, then a beat 1 naming the tracker that waits for the sender's DgdWB. The
+// beat 1 passes its own lookup but has no taken beat 0 ahead of it, so both are dropped and logged, and the
+// sender's own DgdWB that follows must be taken whole.
+void case_beat1_after_dropped_beat0(Bench& bench, int sender, int reader) {
+  Env& env = bench.env;
+  HeldSnoop snoop;
+  size_t log_from = bench.watch.log.size();
+  env.ref.expect_error(HOME, ERR_DAT_UNEXPECTED, BEATS, BEATS);
+  if (!snoop_held(bench, sender, reader, snoop, 200)) return;
+  size_t from = bench.watch.seen.size();
+  LineData forged = filled(0xc6);
+  send_beats(env, sender, {beat_flit(DAT_DGD_WB, sender, snoop.line, IDLE_TRACKER, 0, 0, forged),
+                           beat_flit(DAT_DGD_WB, sender, snoop.line, snoop.xid, 0, 1, forged)});
+  const std::string when = "after DgdWB beat 0 of agent " + std::to_string(sender) + " to idle tracker " +
+                           std::to_string(IDLE_TRACKER) + " and a beat 1 to tracker " + std::to_string(snoop.xid);
+  expect_snooped(bench, sender, reader, snoop, from, when);
+  bench.expect_entries(log_from, {{ERR_DAT_UNEXPECTED, sender, DAT_DGD_WB, snoop.line},
+                                  {ERR_DAT_UNEXPECTED, sender, DAT_DGD_WB, snoop.line}},
+                       when);
+  next_messages(bench, sender, reader, "wvi", "after a beat 1 behind its dropped beat 0");
+}
+
+// IoWrData beat 0 taken into the sender's own WrIO line, whose beat 1 never comes. A DgdWB follows, its beat 0
+// out of order and its beat 1 naming the tracker that waits for the sender's writeback. That beat 1 arrives in
+// order but belongs to another message than the taken beat 0, so both DgdWB beats are dropped and logged. The
+// held Dgd and WrPull then let the sender's own DgdWB and IoWrData through, and both must be taken whole.
+void case_beat1_of_other_message(Bench& bench, int sender, int reader) {
+  Env& env = bench.env;
+  HeldSnoop snoop;
+  PulledWrite write;
+  size_t log_from = bench.watch.log.size();
+  env.ref.expect_error(HOME, ERR_DAT_UNEXPECTED, BEATS, BEATS);
+  if (!snoop_held(bench, sender, reader, snoop, 300)) return;
+  if (!pull_held(bench, sender, write, 500)) return;
+  size_t from = bench.watch.seen.size();
+  LineData forged = filled(0xa7);
+  send_beats(env, sender, {beat_flit(DAT_IO_WR_DATA, sender, write.line, write.xid, write.txn, 0, forged),
+                           beat_flit(DAT_DGD_WB, sender, snoop.line, snoop.xid, 0, 0, forged),
+                           beat_flit(DAT_DGD_WB, sender, snoop.line, snoop.xid, 0, 1, forged)});
+  const std::string when = "after IoWrData beat 0 of agent " + std::to_string(sender) + " to tracker " +
+                           std::to_string(write.xid) + " and a DgdWB to tracker " + std::to_string(snoop.xid);
+  expect_snooped(bench, sender, reader, snoop, from, when);
+  expect_pulled(bench, sender, write, from, when);
+  bench.expect_entries(log_from, {{ERR_DAT_UNEXPECTED, sender, DAT_DGD_WB, snoop.line},
+                                  {ERR_DAT_UNEXPECTED, sender, DAT_DGD_WB, snoop.line}},
+                       when);
+  next_messages(bench, sender, reader, "wvi", "after a DgdWB behind its IoWrData beat 0");
+}
+
+// The sender holds a line Modified and sends a partial WrIO of it, so that one tracker waits for both its
+// IoWrData and its InvWB under one XID. IoWrData beat 0 is taken, and a beat 1 with that XID and the InvWB
+// opcode follows, which passes its own lookup but must be dropped. The held Inv and WrPull then let the
+// sender's own InvWB and IoWrData through, and memory must hold the IoWrData's bytes under the mask and the
+// sender's dirty bytes elsewhere.
+void case_beat1_of_other_opcode(Bench& bench, int sender, int reader) {
+  Env& env = bench.env;
+  const u64 mask = 0x00ff00ff00ff00ffULL;
+  u64 line = fresh_line(env, HOME);
+  LineData dirty = new_contents(env, line, 0x47);
+  size_t log_from = bench.watch.log.size();
+  env.ref.expect_error(HOME, ERR_DAT_UNEXPECTED, 1, 1);
+  store_line(env, sender, line, dirty);
+  wait_written(env);
+  if (tb_failed()) return;
+
+  int inv = env.fabric.hold_one(home_node(), sender, CH_SNP, [line](const Flit& flit) {
+    return snp_opcode(flit) == SNP_INV && snp_line(flit) == line;
+  }, 300);
+  int pull = env.fabric.hold_one(home_node(), sender, CH_RSP, [line](const Flit& flit) {
+    return rsp_opcode(flit) == RSP_WR_PULL && rsp_line(flit) == line;
+  }, 500);
+  issue(env, sender, OP_WRIO, line, 0, 0, mask);
+  if (!wait_for(env, [&] { return env.fabric.held_one(inv).taken && env.fabric.held_one(pull).taken; }, 3000)) {
+    tb_fail("no Inv and WrPull to agent " + std::to_string(sender) + " for its WrIO of line " + hex(line) +
+            ", which it holds Modified");
+    return;
+  }
+  const Flit& pulled = env.fabric.held_one(pull).flit;
+  int xid = rsp_xid(pulled);
+  int txn = (int)pulled.get(RSP_TXN_LSB, TXN_W);
+  int snoop_xid = (int)env.fabric.held_one(inv).flit.get(SNP_XID_LSB, XID_W);
+  if (snoop_xid != xid) {
+    tb_fail("case not built: the Inv of agent " + std::to_string(sender) + "'s WrIO names XID " +
+            std::to_string(snoop_xid) + " and its WrPull " + std::to_string(xid));
+    return;
+  }
+  size_t from = bench.watch.seen.size();
+  LineData forged = filled(0x95);
+  send_beats(env, sender, {beat_flit(DAT_IO_WR_DATA, sender, line, xid, txn, 0, forged),
+                           beat_flit(DAT_INV_WB, sender, line, xid, 0, 1, forged)});
+  wait_agent(env, sender);
+  wait_written(env);
+  if (tb_failed()) return;
+
+  const std::string when = "after IoWrData beat 0 of agent " + std::to_string(sender) + " to tracker " +
+                           std::to_string(xid) + " and an InvWB beat 1 to the same tracker";
+  expect(env.fabric.held_one(inv).delivered && env.fabric.held_one(pull).delivered,
+         "the Inv or WrPull held for line " + hex(line) + " never reached agent " + std::to_string(sender));
+  LineData owner_sent, io_sent;
+  auto writeback = bench.beats_in(DAT_INV_WB, sender, line, from);
+  auto io = bench.beats_in(DAT_IO_WR_DATA, sender, line, from);
+  if (writeback.size() < BEATS || io.size() < BEATS) {
+    tb_fail("agent " + std::to_string(sender) + "'s InvWB or IoWrData of line " + hex(line) +
+            " never reached the home " + when);
+    return;
+  }
+  std::string what = "agent " + std::to_string(sender) + "'s InvWB of line " + hex(line);
+  std::vector<const Watch::Seen*> own_writeback(writeback.end() - BEATS, writeback.end());
+  std::vector<const Watch::Seen*> own_io(io.end() - BEATS, io.end());
+  if (!whole(own_writeback, owner_sent, what)) return;
+  expect_bytes(owner_sent, dirty, what + " (as sent)");
+  if (!whole(own_io, io_sent, "agent " + std::to_string(sender) + "'s IoWrData")) return;
+  LineData merged;
+  for (int i = 0; i < LINE_BYTES; ++i)
+    merged.b[(size_t)i] = ((mask >> i) & 1) ? io_sent.b[(size_t)i] : dirty.b[(size_t)i];
+  expect_bytes(memory_of(env, line), merged, "memory of line " + hex(line) + " " + when);
+  expect_bytes(memory_of(env, line), env.ref.golden(line), "memory of line " + hex(line) + " against the model " +
+                                                               when);
+  auto done = bench.watch.all(true, CH_RSP, [&](const Flit& flit) {
+    return rsp_opcode(flit) == RSP_WR_DONE && rsp_tgt(flit) == sender && rsp_line(flit) == line;
+  }, from);
+  expect(done.size() == 1, "WrDone to agent " + std::to_string(sender) + " for line " + hex(line) + " sent " +
+                               std::to_string(done.size()) + " times " + when);
+  expect_state(env, sender, line, ST_I);
+  bench.expect_entries(log_from, {{ERR_DAT_UNEXPECTED, sender, DAT_INV_WB, line}}, when);
+  next_messages(bench, sender, reader, "wvi", "after an InvWB beat 1 behind its IoWrData beat 0");
+}
+
+// Two readers snoop the sender for two lines. A DgdWB beat 0 for the first tracker is taken, and a beat 1 of
+// the same opcode naming the second tracker follows, which passes its own lookup but must be dropped. The
+// sender's own two DgdWBs then come whole and must be taken, the first one's beat 0 over the one taken before.
+void case_beat1_of_other_xid(Bench& bench, int sender, int first_reader, int second_reader) {
+  Env& env = bench.env;
+  HeldSnoop first, second;
+  size_t log_from = bench.watch.log.size();
+  env.ref.expect_error(HOME, ERR_DAT_UNEXPECTED, 1, 1);
+  dirty_for_snoop(bench, sender, first);
+  dirty_for_snoop(bench, sender, second);
+  if (tb_failed() || !hold_snoop(bench, sender, first_reader, first, 300) ||
+      !hold_snoop(bench, sender, second_reader, second, 300))
+    return;
+  if (first.xid == second.xid) {
+    tb_fail("case not built: both snoops of agent " + std::to_string(sender) + " name tracker " +
+            std::to_string(first.xid));
+    return;
+  }
+  size_t from = bench.watch.seen.size();
+  send_beats(env, sender, {beat_flit(DAT_DGD_WB, sender, first.line, first.xid, 0, 0, filled(0xb4)),
+                           beat_flit(DAT_DGD_WB, sender, second.line, second.xid, 0, 1, filled(0xe1))});
+  const std::string when = "after DgdWB beat 0 of agent " + std::to_string(sender) + " to tracker " +
+                           std::to_string(first.xid) + " and a DgdWB beat 1 to tracker " + std::to_string(second.xid);
+  expect_snooped(bench, sender, first_reader, first, from, when);
+  expect_snooped(bench, sender, second_reader, second, from, when);
+  bench.expect_entries(log_from, {{ERR_DAT_UNEXPECTED, sender, DAT_DGD_WB, second.line}}, when);
+  next_messages(bench, sender, first_reader, "wvi", "after a DgdWB beat 1 behind the beat 0 of another tracker");
+}
+
 // Beats dropped for other reasons than the order, each followed by the same agent's next messages.
 // +case=N runs one case alone.
 void test_beat_state_dropped_beats(Env& env) {
@@ -662,6 +892,9 @@ void test_beat_state_dropped_beats(Env& env) {
       [&] { case_victim_beat1_refused(bench, 11, 19); },
       [&] { case_io_beat1_refused(bench, 12, 20); },
       [&] { case_lone_beat1(bench, 13, 21); },
+      [&] { case_beat1_after_dropped_beat0(bench, 2, 27); },
+      [&] { case_beat1_of_other_message(bench, 3, 28); },
+      [&] { case_beat1_of_other_opcode(bench, 4, 29); },
   };
   for (size_t index = 0; index < cases.size() && !tb_failed(); ++index) {
     if (only >= 0 && (size_t)only != index) continue;
@@ -670,9 +903,16 @@ void test_beat_state_dropped_beats(Env& env) {
   }
 }
 
+// A beat 1 naming another tracker than its taken beat 0, alone because it is a listed known issue
+void test_beat_state_other_xid(Env& env) {
+  Bench bench(env);
+  case_beat1_of_other_xid(bench, 5, 30, 31);
+}
+
 }  // namespace
 
 void add_beat_order_tests(std::map<std::string, std::function<void(Env&)>>& table) {
   table["beat_state_after_drop"] = test_beat_state_after_drop;
   table["beat_state_dropped_beats"] = test_beat_state_dropped_beats;
+  table["beat_state_other_xid"] = test_beat_state_other_xid;
 }

@@ -117,6 +117,7 @@ struct Crossing {
   int offset = 1;  // cycle of the ack at the home less that of beat 0
   int gap = 40;    // cycle of beat 1 at the home less that of beat 0
   int answer_hold = 0;
+  bool header_only = false;  // the owner's line is clean, so its writeback is one header flit
 
   int wb_opcode = 0;
   int ack_opcode = 0;
@@ -142,7 +143,8 @@ bool place_ack(Env& env, Monitor& monitor, Crossing& crossing) {
     };
   };
   int hold0 = env.fabric.hold_one(crossing.owner, home_node(), CH_DAT, beat_rule(0), BEAT0_HOLD);
-  env.fabric.hold_one(crossing.owner, home_node(), CH_DAT, beat_rule(1), BEAT0_HOLD + crossing.gap - 1);
+  if (!crossing.header_only)
+    env.fabric.hold_one(crossing.owner, home_node(), CH_DAT, beat_rule(1), BEAT0_HOLD + crossing.gap - 1);
   if (crossing.answer_hold > 0)
     crossing.answer_rule = env.fabric.hold_one(home_node(), crossing.requester, CH_DAT, [line](const Flit& flit) {
       return line_of(CH_DAT, flit) == line;
@@ -154,9 +156,9 @@ bool place_ack(Env& env, Monitor& monitor, Crossing& crossing) {
     return false;
   }
   const Fabric::Hold& first = env.fabric.held_one(hold0);
-  if (first.flit.bit(DAT_HDR_ONLY_LSB)) {
+  if (first.flit.bit(DAT_HDR_ONLY_LSB) != crossing.header_only) {
     tb_fail("case not built: agent " + std::to_string(crossing.owner) + "'s writeback of line " + hex(line) +
-            " is header-only");
+            (crossing.header_only ? " carries data" : " is header-only"));
     return false;
   }
   crossing.xid = (int)first.flit.get(DAT_XID_LSB, XID_W);
@@ -187,13 +189,14 @@ bool place_ack(Env& env, Monitor& monitor, Crossing& crossing) {
       return src_of(CH_RSP, flit) == owner && opcode_of(CH_RSP, flit) == ack_opcode && line_of(CH_RSP, flit) == line;
     });
   };
-  if (!wait_for(env, [&] { return beat_in(1) && ack_in(); }, 3000)) {
-    tb_fail("case not built: the writeback's beat 1 or the ack of agent " + std::to_string(owner) +
+  int last_beat = crossing.header_only ? 0 : 1;
+  if (!wait_for(env, [&] { return beat_in(last_beat) && ack_in(); }, 3000)) {
+    tb_fail("case not built: the writeback's last flit or the ack of agent " + std::to_string(owner) +
             " never reached the home");
     return false;
   }
   crossing.beat0 = beat_in(0);
-  crossing.beat1 = beat_in(1);
+  crossing.beat1 = crossing.header_only ? 0 : beat_in(1);
   crossing.ack = ack_in();
   const Monitor::Seen* snoop = monitor.first(true, CH_SNP, [&](const Flit& flit) {
     return line_of(CH_SNP, flit) == line && ((flit.get(SNP_VEC_LSB, AGENTS) >> owner) & 1);
@@ -201,6 +204,17 @@ bool place_ack(Env& env, Monitor& monitor, Crossing& crossing) {
   crossing.snoop_opcode = snoop ? opcode_of(CH_SNP, snoop->flit) : 0;
 
   char text[300];
+  if (crossing.header_only) {
+    if (crossing.ack != crossing.beat0 + (u64)crossing.offset) {
+      snprintf(text, sizeof text, "case not built: header at cycle %llu and ack at %llu, asked for the ack at %+d",
+               (unsigned long long)crossing.beat0, (unsigned long long)crossing.ack, crossing.offset);
+      tb_fail(text);
+      return false;
+    }
+    tb_trace("owner %d: header of line 0x%llx at %llu, ack at %+d", owner, (unsigned long long)line,
+             (unsigned long long)crossing.beat0, crossing.offset);
+    return true;
+  }
   if (crossing.ack != crossing.beat0 + (u64)crossing.offset || crossing.beat1 != crossing.beat0 + (u64)crossing.gap) {
     snprintf(text, sizeof text,
              "case not built: beat 0 at cycle %llu, ack at %llu and beat 1 at %llu, asked for the ack at %+d and "
@@ -416,7 +430,8 @@ void single_case(Env& env, int op, int wanted_snoop, int gap) {
 }
 
 // The ack is placed at every offset from 6 cycles before beat 0 to a few after beat 1, one line each, for a
-// RdIO, which snoops the owner with Dgd in both builds and is answered by the home alone
+// RdIO, which snoops the owner with Dgd in both builds and is answered by the home alone. Once beat 0 is in,
+// and at every offset after one that gave the writeback, only the writeback may be the answer.
 void test_sweep(Env& env) {
   env.cfg.fabric_jitter = 0;
   Monitor monitor(env);
@@ -479,6 +494,16 @@ void test_sweep(Env& env) {
               " DAT_UNEXPECTED logged, which is neither outcome the rule allows (1 and 0, or 0 and 2)");
       return;
     }
+    printf("offset %+3d: %s\n", offset,
+           whole ? "writeback taken whole, ack logged" : "ack taken, both beats dropped and logged");
+    if (offset >= 1 && !whole) {
+      tb_fail(what + ": the DgdAck reached the home after beat 0, yet it was taken and the writeback dropped");
+      return;
+    }
+    if (taken_whole > 0 && !whole) {
+      tb_fail(what + ": the DgdAck was taken although the writeback was the answer at an earlier offset");
+      return;
+    }
     if (whole) {
       expect_entries(monitor, log_from, ERR_RSP_UNEXPECTED, 1, owner, crossing.xid, line, what);
       env.ref.expect_error(HOME, ERR_RSP_UNEXPECTED, 1, 0);
@@ -524,13 +549,158 @@ void test_sweep(Env& env) {
     issue(env, next, OP_EVICT, other);
     settle(env, 5000);
 
-    const char* outcome = whole ? "writeback taken whole, ack logged" : "ack taken, both beats dropped and logged";
-    printf("offset %+3d: %s\n", offset, outcome);
     outcomes += std::string(outcomes.empty() ? "" : " ") + (whole ? "W" : "A");
     (whole ? taken_whole : ack_taken)++;
   }
   printf("sweep with beat 1 at +%d: %d offsets with the writeback taken, %d with the ack taken (%s, from %+d)\n", gap,
          taken_whole, ack_taken, outcomes.c_str(), first);
+}
+
+// The owner of a clean line answers the Dgd of a RdIO with a header-only DgdWB, and its DgdAck is placed at
+// every offset from 6 cycles before the header to 6 after it, one line each
+void test_sweep_clean(Env& env) {
+  env.cfg.fabric_jitter = 0;
+  Monitor monitor(env);
+  const int owner = 6;
+  const int requester = 15;
+  const int next = 16;
+  int first = env.cfg.get_int("first", -6);
+  int last = env.cfg.get_int("last", 6);
+  if (first + BEAT0_HOLD < 1) {
+    tb_fail("the sweep needs the ack at most " + std::to_string(BEAT0_HOLD - 1) + " cycles before the header");
+    return;
+  }
+  int header_taken = 0;
+  int ack_taken = 0;
+  std::string outcomes;
+
+  for (int offset = first; offset <= last && !tb_failed(); ++offset) {
+    u64 line = fresh_line(env, HOME);
+    LineData old = env.mem[HOME]->line_or_initial(line);
+    issue(env, owner, OP_RDOWN, line);
+    settle(env);
+    if (agent(env, owner).state(line) != ST_E) {
+      tb_fail("case not built: agent " + std::to_string(owner) + " holds line " + hex(line) + " in " +
+              state_name(agent(env, owner).state(line)) + " after its RdOwn, the case needs E");
+      return;
+    }
+    size_t log_from = monitor.log.size();
+    size_t seen_from = monitor.seen.size();
+    int rsp_before = monitor.logged(ERR_RSP_UNEXPECTED);
+    int dat_before = monitor.logged(ERR_DAT_UNEXPECTED);
+    monitor.writes.erase(line);
+    env.ref.expect_error(HOME, ERR_RSP_UNEXPECTED, 0, 1);
+    env.ref.expect_error(HOME, ERR_DAT_UNEXPECTED, 0, 1);
+
+    Crossing crossing;
+    crossing.owner = owner;
+    crossing.requester = requester;
+    crossing.op = OP_RDIO;
+    crossing.line = line;
+    crossing.offset = offset;
+    crossing.header_only = true;
+    crossing.answer_hold = 600;
+    if (!place_ack(env, monitor, crossing)) return;
+    std::string what = "clean line, DgdAck at " + std::string(offset >= 0 ? "+" : "") + std::to_string(offset) +
+                       " from the header";
+    if (crossing.snoop_opcode != SNP_DGD) {
+      tb_fail("case not built: " + what + ": the RdIO snooped agent " + std::to_string(owner) + " with SNP opcode " +
+              std::to_string(crossing.snoop_opcode));
+      return;
+    }
+    env.run(150);
+    wait_log(env, monitor);
+    if (tb_failed()) return;
+
+    // The header taken and the DgdAck logged, or the DgdAck taken and the header logged
+    int rsp = monitor.logged(ERR_RSP_UNEXPECTED) - rsp_before;
+    int dat = monitor.logged(ERR_DAT_UNEXPECTED) - dat_before;
+    bool header = rsp == 1 && dat == 0;
+    bool ack = rsp == 0 && dat == 1;
+    if (!header && !ack) {
+      tb_fail(what + ": " + std::to_string(rsp) + " RSP_UNEXPECTED and " + std::to_string(dat) +
+              " DAT_UNEXPECTED logged, which is neither outcome the rule allows (1 and 0, or 0 and 1)");
+      return;
+    }
+    printf("offset %+3d: %s\n", offset, header ? "header taken, DgdAck logged" : "DgdAck taken, header logged");
+    if (offset >= 1 && !header) {
+      tb_fail(what + ": the DgdAck reached the home after the header, yet it was taken and the header dropped");
+      return;
+    }
+    if (header_taken > 0 && !header) {
+      tb_fail(what + ": the DgdAck was taken although the header was the answer at an earlier offset");
+      return;
+    }
+    if (header) {
+      expect_entries(monitor, log_from, ERR_RSP_UNEXPECTED, 1, owner, crossing.xid, line, what);
+      env.ref.expect_error(HOME, ERR_RSP_UNEXPECTED, 1, 0);
+      env.ref.expect_error(HOME, ERR_DAT_UNEXPECTED, 0, -1);
+    } else {
+      expect_entries(monitor, log_from, ERR_DAT_UNEXPECTED, 1, owner, crossing.wb_opcode, line, what);
+      env.ref.expect_error(HOME, ERR_RSP_UNEXPECTED, 0, -1);
+      env.ref.expect_error(HOME, ERR_DAT_UNEXPECTED, 1, 0);
+    }
+    const Fabric::Hold& held = env.fabric.held_one(crossing.answer_rule);
+    if (held.delivered) {
+      tb_fail(what + ": the answer reached agent " + std::to_string(requester) + " at cycle " +
+              std::to_string(held.delivered) + ", before the outcome was known; the hold is too short");
+      return;
+    }
+    wait_agent(env, requester, 3000);
+    expect_state(env, owner, line, ST_S);
+    issue(env, owner, OP_EVICT, line);
+    settle(env, 5000);
+    env.run(100);
+    if (tb_failed()) return;
+
+    // One IoRdData with memory's data, which the clean owner's copy equals, and no write of the line
+    std::vector<const Monitor::Seen*> answers = home_answers(monitor, requester, line, seen_from);
+    expect(answers.size() == 1, what + ": the home sent agent " + std::to_string(requester) + " " +
+                                    std::to_string(answers.size()) + " answers, expected one IoRdData");
+    if (answers.size() == 1) {
+      expect(answers[0]->channel == CH_DAT && opcode_of(CH_DAT, answers[0]->flit) == DAT_IO_RD_DATA,
+             what + ": the home's answer to agent " + std::to_string(requester) + " is not IoRdData");
+      LineData sent = message_data(monitor, answers[0]);
+      expect(sent == old, what + ": IoRdData carried " + hex_line(sent) + ", memory holds " + hex_line(old));
+    }
+    expect_writes(monitor, line, old, false, what);
+    expect_memory(env, line, old, what);
+    bool unchanged = monitor.logged(ERR_RSP_UNEXPECTED) - rsp_before == rsp;
+    unchanged = monitor.logged(ERR_DAT_UNEXPECTED) - dat_before == dat && unchanged;
+    expect(unchanged, what + ": more entries were logged after the outcome was taken");
+    if (tb_failed()) return;
+
+    // Later traffic: a read of the line, then the owner's next clean and dirty writebacks
+    size_t later = monitor.log.size();
+    issue(env, next, OP_LOAD, line, 16);
+    settle(env);
+    expect_state(env, next, line, ST_S);
+    issue(env, next, OP_EVICT, line);
+    u64 clean = fresh_line(env, HOME);
+    issue(env, owner, OP_RDOWN, clean);
+    settle(env);
+    expect_state(env, owner, clean, ST_E);
+    issue(env, next, OP_LOAD, clean, 40);
+    settle(env);
+    env.run(200);
+    expect_state(env, owner, clean, ST_S);
+    expect_state(env, next, clean, ST_S);
+    expect(monitor.log.size() == later, what + ": " + std::to_string(monitor.log.size() - later) +
+                                            " log entries for a read of the line and agent " +
+                                            std::to_string(owner) + "'s next header-only DgdWB, expected none");
+    issue(env, owner, OP_EVICT, clean);
+    issue(env, next, OP_EVICT, clean);
+    u64 other = next_writeback(env, monitor, owner, next, what);
+    if (tb_failed()) return;
+    issue(env, owner, OP_EVICT, other);
+    issue(env, next, OP_EVICT, other);
+    settle(env, 5000);
+
+    outcomes += std::string(outcomes.empty() ? "" : " ") + (header ? "H" : "A");
+    (header ? header_taken : ack_taken)++;
+  }
+  printf("clean sweep: %d offsets with the header taken, %d with the DgdAck taken (%s, from %+d)\n", header_taken,
+         ack_taken, outcomes.c_str(), first);
 }
 
 }  // namespace
@@ -544,6 +714,7 @@ const std::map<std::string, std::function<void(Env&)>>& second_answer_tests() {
          single_case(env, OP_RDOWN, env.cfg.dct_en ? SNP_INV_FWD : SNP_INV, env.cfg.get_int("gap", 40));
        }},
       {"second_answer_sweep", test_sweep},
+      {"second_answer_sweep_clean", test_sweep_clean},
   };
   return table;
 }
