@@ -131,8 +131,7 @@ module sch_ingress_dat (
 
   wire dat_in_msg = dat_from_agent ? dat_mid[dat_agent] : dat_mid_partner;
   wire dat_order_ok = dat_hdr_only ? (!dat_beat && !dat_in_msg) : (dat_beat == dat_in_msg);
-  // A beat 1 is taken only behind a taken beat 0 of the same message, so that no line gets half
-  // a message
+  // A beat 1 is taken only behind a taken beat 0 of the same message
   wire dat_in_skip = dat_from_agent ? dat_skip[dat_agent] : dat_skip_partner;
   wire [XID_W-1:0] dat_in_xid = dat_from_agent ? msg_xid[dat_agent] : msg_xid_partner;
   wire [DAT_OPC_W-1:0] dat_in_opc = dat_from_agent ? msg_opc[dat_agent] : msg_opc_partner;
