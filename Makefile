@@ -118,7 +118,7 @@ equiv:
 # (def64 tests) on two netlist slices. GATE_REUSE=1 takes the netlist already in $(BUILD)/syn-gate.
 GATE_PARAMS := MIRROR_EN=1 AMO_EN=1 DCT_EN=1 SF_SETS=64
 GATE_TOP_BUILD := def64
-GATE_TEST ?= mirror_fill
+GATE_TEST ?= mirror_fill second_answer_evict_mirror beat_state_after_drop_def
 GATE_REUSE ?= 0
 GATE_CELL_MODELS := $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
   $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
