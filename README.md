@@ -93,8 +93,8 @@ Figures from the top-level tests at the harness fabric's nominal latency of 20 c
 | Mirror-on upgrade from the sole sharer at most 2 cycles slower | 9 cycles with mirroring on and 9 with it off, after the first MirrorAck that follows turn-on | `make test` (`top/mirror_upgrade_delta`) |
 | Poisoned read of a mirrored line corrected within 150 cycles, home copy rewritten | 116 cycles from the poisoned beat to beat 1 of the corrected grant, home copy rewritten | `make test` (`top/mirror_poison_time`) |
 | Each routed netlist proved equal to its RTL | Not met. The routed netlists of all 13 unit layouts of `make pnr-units` are proved equal to their RTL (default build, 256 sets), and so are the synthesized netlists of all 13 units. `sch_trk`, `sch_sf_evict` and `sch_ingress`, which the open-writeback flag changed, were checked again, the first two on commit bfcd349, whose RTL for them has not changed since, and `sch_ingress` on 0da1d47. `sch_snp`, `sch_egress`, `sch_ras` and `sch_dbuf` were checked on commits 4fc6ea1, 5adc52c and ec6d908, and the other six on earlier commits, whose RTL for them is the same. The routed netlist of the whole slice from `make pnr` (692,102 cells) gave no answer in one run with a budget of 2,400 s, so no netlist of the whole slice is proved (known issues). Figures in `syn/README.rst`, "Equivalence" | `make equiv`, `make equiv EQ_NETLISTS=routed` |
-| The synthesized netlist passes one top-level test and leaves reset from X with every control output known | `top/mirror_fill` passes on two netlist slices (default build, 64 sets, 587,207 cells and 88 macros a slice, commit ec6d908). From X, all control outputs are known from the second cycle of reset through the 421 cycles checked, with a STATUS read. `top/apb_reset_release_def`, `top/wrio_full_poison_def`, `top/answer_owner_wb_wrong_src_def`, `top/rsv_timer_grant_wait_random_def`, `top/mirror_worked_timeline`, `top/dbuf_poison_recovery_burst` and `top/mirror_first_cycle` passed on the same netlist as well | `make gate-sim` |
-| 400 MHz at the slow corner on ASAP7 | met by the synthesis tool's layout estimate, both builds at 2,048 sets: default +52.9 ps (594,026 cells, 273 macros), minimal +48.5 ps (418,247 cells, 54 macros). The default build's worst path lies inside the mirror receiver's ordering engine, and the minimal build's runs from the memory master's read beat slot into the data buffer. Run on commit ec6d908 | `make synth` |
+| The synthesized netlist passes one top-level test and leaves reset from X with every control output known | `top/mirror_fill`, `top/second_answer_evict_mirror` and `top/beat_state_after_drop_def` pass on two netlist slices (default build, 64 sets, 587,598 cells and 88 macros a slice, commit bf29951). From X, all control outputs are known from the second cycle of reset through the 421 cycles checked, with a STATUS read. On the netlist of commit ec6d908, whose RTL lacks the open-writeback flag and the beat state changes, `top/apb_reset_release_def`, `top/wrio_full_poison_def`, `top/answer_owner_wb_wrong_src_def`, `top/rsv_timer_grant_wait_random_def`, `top/mirror_worked_timeline`, `top/dbuf_poison_recovery_burst` and `top/mirror_first_cycle` passed as well. Figures in `syn/README.rst`, "Gate-level simulation" | `make gate-sim` |
+| 400 MHz at the slow corner on ASAP7 | met by the synthesis tool's layout estimate, both builds at 2,048 sets: default +20.7 ps (592,480 cells, 273 macros), minimal +19.0 ps (418,134 cells, 54 macros). The default build's worst path runs from the trackers' victim write queue to the memory master's read address, and the minimal build's from the request pipeline's park list to the retry list RAM's read address in ingress. Run on commit bf29951 | `make synth` |
 | 400 MHz at the slow corner on ASAP7, laid out as one block | Met on commit ec6d908: 591,078 cells and 101 macros, every net routed with no router DRC violation and no wiring fault, setup met at WC (+66.0 ps) and BC (+1,002.4 ps), hold met at WC (+21.2 ps) and BC (+8.9 ps), every port with a minimum and maximum delay (25.8 minutes, 9.0 GB). The four runs before it missed: setup at WC by 69.7 ps (commit 337031b), detailed routing at the register-file macro pins (401b167 and ebf8fa5), and hold at WC by 0.7 ps on two input ports (dfa40ff), which the hold repair's 10 ps margin closed. A fifth run on commit 5adc52c was stopped after the clock tree at -108.0 ps on the data buffer's beat-poison paths, which were then mended in the RTL. Figures in `syn/README.rst`, "Layout" | `make pnr` |
 | 400 MHz at the slow corner on ASAP7, laid out unit by unit | 12 of 13 units met. All 13 at 256 sets have every net routed with no router DRC violation, with a 30% budget at every unit port. `sch_trk` and `sch_sf_evict` were laid out again on commit bfcd349, whose RTL for them has not changed since, and `sch_ingress` on 0da1d47. `sch_trk` (178,474 cells) misses setup at WC by 15.2 ps on its port-to-port fast grant path, from `mem_trk_rd_tag` to `trk_egr_dat_hdr` (known issues), against 32.4 ps on commit 4fc6ea1. The other twelve meet setup and hold at WC and BC: `sch_sf_evict` (+274.9 ps setup at WC, down from +308.7 ps) and `sch_ingress` (+99.2 ps, down from +106.0 ps) from these runs, `sch_snp` and `sch_egress` on commit 4fc6ea1, `sch_ras` on 5adc52c, `sch_dbuf` on ec6d908, and `sch_min`, `sch_pipe`, `sch_mem`, `sch_sf`, `sch_amo` and `sch_mout` from earlier runs, each on RTL that is unchanged since. The least setup slack of those is +79.3 ps at WC (data buffer) and the least hold slack +4.2 ps (request pipeline and mirror receiver, BC). Figures in `syn/README.rst`, "Unit by unit" | `make pnr-units` |
 | 90% of the RTL's lines and branches in each shipped build | default build 99.0% of lines (3,661 of 3,698) and 98.5% of branches (2,356 of 2,393), minimal build 95.5% (2,512 of 2,629) and 94.0% (1,656 of 1,761), 60 of 60 required cover points hit over 210 runs (exclusions in `dv/coverage_waivers.txt`) | `make coverage` |
