@@ -675,8 +675,9 @@ Tests
        InvWB and IoWrData come afterwards and must be taken whole, with the
        grant and memory holding the sender's bytes (merged under the mask for
        the WrIO). Each dropped beat must be logged once as
-       ``DAT_UNEXPECTED``, nothing else may be logged, and the agent's next
-       writeback, VictimWB and IoWrData must each be taken whole, checked
+       ``DAT_UNEXPECTED``, except the staged VictimWB beat 0, which is
+       abandoned with no entry. Nothing else may be logged, and the agent's
+       next writeback, VictimWB and IoWrData must each be taken whole, checked
        byte by byte through memory and through the grant where there is one.
        ``+case`` runs one case.
      - none

@@ -280,8 +280,8 @@ void expect_entries(const Monitor& monitor, size_t from, int code, int count, in
                              std::to_string(count));
 }
 
-// Every memory write of the line since the monitor began holds the data, and there was at least one when
-// asked for
+// Every memory write of the line since its record was last cleared holds the data, and there was at least
+// one when asked for
 void expect_writes(const Monitor& monitor, u64 line, const LineData& data, bool needed, const std::string& what) {
   auto found = monitor.writes.find(line);
   size_t count = found == monitor.writes.end() ? 0 : found->second.size();
