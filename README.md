@@ -105,7 +105,7 @@ The `make synth` figures are synthesis estimates with buffering assumed. Laid ou
 
 - A mirroring drain hangs when its window fills with late HomeWrites before Stop leaves, because the sweep behind Stop only starts once Stop has reached the mirror. `top/mirror_off_window_full_32` (seed 1108) turns mirroring of slice 1 off while 32 AMOs of its range read memory for 3,000 cycles. Readers then snoop 80 lines that agents hold Modified with the mirrored mark, and from cycle 1,210 the 80 DgdWB copies keep slice 0's DAT input full with no record unretired. The HomeWrite records leave from cycle 3,970 to 4,153 and fill the window, and every HomeData waits in the fabric behind the copies, so the first record never retires and Stop never leaves. At cycle 20,919 an AMO's tracker logs `TRK_TIMEOUT` after `PROGRESS_TIMEOUT` (20,000 in the testbench) and the run stops, with slice 0's DAT input then 19,710 cycles without a credit. Seeds 2108 and 3108 and the 40-AMO row `top/mirror_off_window_full` (seeds 1107, 2107 and 3107, slice 0 the home, HomeData held in the fabric until the copies fill the pool) end the same way. Holding every transaction of a drain that snoops an owner until Stop has left the home would close this gap, and it is not built. `sch_min/drain_orphans_queue_full` builds the same case at the receiver alone. The case is written up in `dv/tests/cases/mirror_off_window_full.txt`.
 - The mirror receiver's sweep behind Stop ("Scilla-HN architecture", "Mirror receiver" and "Ordering engine") drops the copies that a mirroring drain's snoops send, but it keeps every copy of a line in the set of an Inv or Grant still ahead of Stop, and a drain hangs when such copies fill the data pool. `top/mirror_off_set_kept` (seeds 1109, 2109 and 3109) turns mirroring of slice 0 off behind a slow AMO and five slow RdOwns in five SF sets, while readers snoop 70 lines that agents hold Modified with the mirrored mark in those sets. Stop leaves behind the AMO's HomeWrite and the five Grant records, but the sweep keeps all 70 copies, the HomeData never gets in, and an AMO's tracker logs `TRK_TIMEOUT` at about cycle 20,900 with the 7 records unretired. The same test with the Grants in other sets (`top/mirror_off_set_apart`) passes, the drain ending about 100 cycles after Stop leaves. No bound has been proved either on the pool lines that the records behind the first one can hold, which was found by reasoning, and no test shows it. `sch_min/drain_orphans` and `top/failover_refused` check the case that the sweep covers. `sch_min/drain_orphans_same_set` builds the same case at the receiver alone. The case is written up in `dv/tests/cases/mirror_off_set_kept.txt`.
-- `sch_trk` laid out alone (`make pnr-units`) misses setup at WC by 15.2 ps on its fast grant path, from the port `mem_trk_rd_tag` to the port `trk_egr_dat_hdr` (commit bfcd349, 32.4 ps on commit 4fc6ea1). Alone, the unit gives that path only the 40% of the period that the two 30% port budgets leave, and its answer checks added 16,000 cells and a larger die. The whole slice, where the path runs from the memory master to egress, met setup with +66.0 ps at WC on commit ec6d908 (`make pnr`), and the unit's routed netlist is proved equal to its RTL. Figures in `syn/README.rst`, "Unit by unit".
+- `sch_trk` laid out alone (`make pnr-units`) misses setup at WC by 15.2 ps on its fast grant path, from the port `mem_trk_rd_tag` to the port `trk_egr_dat_hdr` (commit bfcd349, 32.4 ps on commit 4fc6ea1). Alone, the unit gives that path only the 40% of the period that the two 30% port budgets leave, and its answer checks added 16,000 cells and a larger die. The whole slice, where the path runs from the memory master to egress, met setup with +57.1 ps at WC on commit bf29951 (`make pnr`), and the unit's routed netlist is proved equal to its RTL. Figures in `syn/README.rst`, "Unit by unit".
 - `top/mirror_soak_memory_starved` fails its request bound of 20,000 cycles, after two attempts to meet it. With every mirror-region write held 64 cycles at AW, each slice completes about one request per 50 cycles while up to 256 can be open at it, so the median request takes about 11,500 cycles. Run on commit 84baee3 with the bound lifted (`+request_bound`, seed 514, 88,697 cycles) and a per-request latency print in a local copy of the agent model, which the repository does not hold, 5 of 3,514 requests took longer than 20,000 cycles, the worst 26,543, the 99th percentile 17,869 and the median 11,533. These are the figures of the RTL before the data buffer's AR hold as well. The print gives each request's times at the slice's ports. About a third of the five late requests' time passed before a Retry, which three of them got 11,700 to 13,100 cycles after they reached the slice with no message in between, so they had been held in the retry list and then refused in the pipeline. The other two got no Retry, and the first memory read of their line came 8,900 and 16,500 cycles after they arrived. While it was open, each late request saw two other requests for its line answered before its own, and its own answer left 4,200 to 5,000 cycles after the one before it. A refused resend waits in its park entry under a resource claim, so no request is answered Retry twice outside a failover drain (`top/mirror_retry_once`).
 - `top/failover_random_mirror_stall` fails its request bound of 20,000 cycles from load, not from a hang. Home memory traffic now waits for at most one starved mirror write at a time, because the two classes take turns at the memory ("Scilla-HN interface", "Memory interface"), and slice 1 now hands over 3,977 to 6,612 cycles after its failover starts (seed 759664 took 19,214 cycles before). Seeds 759663 to 759666 still leave one request each open past the bound, at about cycle 20,120, and all four pass with the bound lifted, the longest run ending at 28,854 cycles (seed 759665). Seeds 789663 and 790663 fail in the same way, at cycles 20,113 and 20,128, and pass with the bound lifted (26,682 and 29,759 cycles). Traced with seed 789663, the late RdOwn was answered Retry by the new home 3,300 cycles after its redirect and had no RetryGrant by cycle 20,113, while that slice sent 170 RetryGrants to others. The other seeds were not traced.
 - A shadow row's owned bits are under SECDED, so a single fault there is corrected and two are detected ("Scilla-HN interface", "Shadow directory errors"). When two faults in the owned bits meet an uncorrectable owned entry of the same row, the lost way is counted as not owned, and Handover never retires, so the failover hangs with the old home answering Retry until the pair is reset. Three or more faults in the owned bits can let Handover retire early. The owned bits are corrected only when their row is read, so single faults can build up in a row that is not read. `sch_min/owned_two_faults` and `sch_min/owned_double_lost_owner` run the two-fault cases.
