@@ -76,7 +76,7 @@ A top-level test has 300 s of wall clock on the team simulator and 900 s in the 
 
 ### CI time
 
-`.ci/run` took about 12 minutes from a clean clone of commit bf29951 with an empty HOME on an 8-core machine that two other simulations kept busy, lcov installed by the script first. Its own timestamps give lint and elab 10 s, `make mutants` 40 s, `make test` 10.7 minutes (697 passed, 0 failed, the 12 `sch_sf` unit tests that Verilator does not run listed as skipped, and the twelve listed runs of the ten tests listed as known issues each failing with its listed text, two of them on both simulators), `make coverage` 3 s on the data that `make test` left, and `make formal` 33 s. An earlier run on a machine that other layout and simulation jobs kept busy failed `top/throughput_store` and `top/throughput_store_mirror` on the team simulator's wall clock of 300 s. Run alone on a quiet machine, each took 75 s.
+`.ci/run` took about 12 minutes from a clean clone of commit bf29951 with an empty HOME on an 8-core machine that two other simulations kept busy, lcov installed by the script first. Its own timestamps give lint and elab 10 s, `make mutants` 30 s, `make test` 10.7 minutes (697 passed, 0 failed, the 12 `sch_sf` unit tests that Verilator does not run listed as skipped, and the twelve listed runs of the ten tests listed as known issues each failing with its listed text, two of them on both simulators), `make coverage` 3 s on the data that `make test` left, and `make formal` 33 s. An earlier run on a machine that other layout and simulation jobs kept busy failed `top/throughput_store` and `top/throughput_store_mirror` on the team simulator's wall clock of 300 s. Run alone on a quiet machine, each took 75 s.
 
 A unit testbench lives in `dv/unit/<unit>/` as `tb_<unit>.sv`, `files.f` and `tests.txt`, and the runner finds it by itself. A failing test that may land is listed in `dv/known_issues.txt` with the text that its failure line gives (for example `open past the bound of 20000 cycles`) and its reason. The runner takes a listed test as a known failure only when its failure line contains that text, and any other failure of it fails the run. A listed test that passes is reported as now passing and does not fail the run. Mutants are drawn once with `python3 scripts/mutants.py draw`, and a unit's rows are enabled when its own tests pass.
 
