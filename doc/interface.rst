@@ -824,18 +824,25 @@ accepted.
 Ingress also checks RSP and DAT flits. A flit whose opcode is not one an agent
 or the partner may send, whose ``XID`` names no open transaction expecting that
 message from that source, or whose data beats arrive out of order is logged
-(``RSP_UNEXPECTED`` or ``DAT_UNEXPECTED``) and dropped. A snooped agent owes one
-answer, and a writeback counts as that answer once the slice has taken its beat
-0, or its header when it is header-only. An InvAck or DgdAck that the agent
-sends for the same ``XID`` after that is logged and dropped, and the rest of the
-writeback is taken. An ack taken first is the answer, and the writeback that
-follows it is logged and dropped, each beat or its header. Beat order is judged
-per source, and a dropped beat that arrives in order still counts, so a dropped
+(``RSP_UNEXPECTED`` or ``DAT_UNEXPECTED``) and dropped. A snooped agent owes
+one answer, and a writeback counts as that answer once the slice has taken its
+beat 0, or its header when it is header-only. An InvAck or DgdAck that the
+agent sends for the same ``XID`` after that is logged and dropped, and the rest
+of the writeback is taken. The writeback stays the answer until its header
+reaches the transaction or eviction, even when a dropped beat 1 of another
+message has ended it (a rule break). A later InvAck, DgdAck or writeback (its
+beat 0, or its header when it is header-only) that the agent sends for that
+``XID`` is then logged and dropped, and the transaction or eviction keeps
+waiting for the writeback. A waiting tracker logs ``TRK_TIMEOUT`` once its
+progress timer passes ``PROGRESS_TIMEOUT``, and a waiting eviction keeps its
+line Busy. An ack taken first is the answer, and the writeback that follows it
+is logged and dropped, each beat or its header. Beat order is judged per
+source, and a dropped beat that arrives in order still counts, so a dropped
 beat 1 ends its message. A beat 1 is taken only behind the taken beat 0 of the
 same message (same ``XID`` and opcode), so the beat 1 of a dropped beat 0 is
-dropped as well. A SNP flit that is not a record from the partner, or arrives in
-a build without ``MIRROR_EN``, is logged as ``SNP_UNEXPECTED`` and dropped. A
-dropped flit still returns its credit.
+dropped as well. A SNP flit that is not a record from the partner, or arrives
+in a build without ``MIRROR_EN``, is logged as ``SNP_UNEXPECTED`` and dropped.
+A dropped flit still returns its credit.
 
 Home transactions
 =================
