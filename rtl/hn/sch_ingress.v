@@ -58,6 +58,9 @@ module sch_ingress (
     ing_trk_rsp_valid,
     ing_trk_rsp_flit,
     ing_rsp_wb_open,
+    ing_wb_valid,
+    ing_wb_src,
+    ing_wb_xid,
     ing_mout_rsp_valid,
     ing_mout_rsp_flit,
     ing_min_snp_valid,
@@ -66,6 +69,7 @@ module sch_ingress (
     ing_trk_xid,
     ing_trk_src,
     ing_trk_opcode,
+    ing_trk_beat,
     trk_ing_buf,
     trk_ing_buf_ok,
     trk_ing_mask,
@@ -168,6 +172,9 @@ module sch_ingress (
   output reg ing_trk_rsp_valid;
   output reg [RSP_W-1:0] ing_trk_rsp_flit;
   output ing_rsp_wb_open;
+  output ing_wb_valid;
+  output [AGENT_W-1:0] ing_wb_src;
+  output [XID_W-1:0] ing_wb_xid;
   output reg ing_mout_rsp_valid;
   output reg [RSP_W-1:0] ing_mout_rsp_flit;
   output ing_min_snp_valid;
@@ -176,6 +183,7 @@ module sch_ingress (
   output [XID_W-1:0] ing_trk_xid;
   output [AGENT_W-1:0] ing_trk_src;
   output [DAT_OPC_W-1:0] ing_trk_opcode;
+  output ing_trk_beat;
   input [DBUF_W-1:0] trk_ing_buf;
   input trk_ing_buf_ok;
   input [MASK_W-1:0] trk_ing_mask;
@@ -707,6 +715,7 @@ module sch_ingress (
       .ing_trk_xid(ing_trk_xid),
       .ing_trk_src(ing_trk_src),
       .ing_trk_opcode(ing_trk_opcode),
+      .ing_trk_beat(ing_trk_beat),
       .trk_ing_buf(trk_ing_buf),
       .trk_ing_buf_ok(trk_ing_buf_ok),
       .trk_ing_mask(trk_ing_mask),
@@ -734,7 +743,10 @@ module sch_ingress (
       .min_ing_dat_ready(min_ing_dat_ready),
       .ack_src(ing_trk_rsp_flit[RSP_SRC_LSB+:NODE_W]),
       .ack_xid(ing_trk_rsp_flit[RSP_XID_LSB+:XID_W]),
-      .ack_wb_open(ing_rsp_wb_open)
+      .ack_wb_open(ing_rsp_wb_open),
+      .ing_wb_valid(ing_wb_valid),
+      .ing_wb_src(ing_wb_src),
+      .ing_wb_xid(ing_wb_xid)
   );
 
   // ---------------------------------------------------------------------

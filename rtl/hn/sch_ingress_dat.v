@@ -3,9 +3,8 @@
 // waits in a per-agent staging RAM, and the victim takes a data buffer line only when its beat 1
 // reaches the head. That beat is written at once, the staged beat follows the next cycle, and the
 // line then goes to the pipe. Beats of one message arrive in order per source, and anything else
-// is dropped for logging. Once beat 0 of an owner writeback is in its entry's line, the writeback
-// is that agent's answer, and we flag any InvAck or DgdAck of the agent to the same id until the
-// writeback's last beat has gone.
+// is dropped for logging. A taken owner writeback is announced to its tracker or eviction entry a
+// cycle later, and the entry then treats it as the agent's answer until its header arrives.
 
 module sch_ingress_dat (
     clk,
@@ -23,6 +22,7 @@ module sch_ingress_dat (
     ing_trk_xid,
     ing_trk_src,
     ing_trk_opcode,
+    ing_trk_beat,
     trk_ing_buf,
     trk_ing_buf_ok,
     trk_ing_mask,
@@ -50,7 +50,10 @@ module sch_ingress_dat (
     min_ing_dat_ready,
     ack_src,
     ack_xid,
-    ack_wb_open
+    ack_wb_open,
+    ing_wb_valid,
+    ing_wb_src,
+    ing_wb_xid
 );
   `include "sch_params.vh"
   `include "sch_msg.vh"
@@ -73,6 +76,7 @@ module sch_ingress_dat (
   output [XID_W-1:0] ing_trk_xid;
   output [AGENT_W-1:0] ing_trk_src;
   output [DAT_OPC_W-1:0] ing_trk_opcode;
+  output ing_trk_beat;
   input [DBUF_W-1:0] trk_ing_buf;
   input trk_ing_buf_ok;
   input [MASK_W-1:0] trk_ing_mask;
@@ -101,6 +105,9 @@ module sch_ingress_dat (
   input [NODE_W-1:0] ack_src;
   input [XID_W-1:0] ack_xid;
   output ack_wb_open;
+  output reg ing_wb_valid;
+  output reg [AGENT_W-1:0] ing_wb_src;
+  output reg [XID_W-1:0] ing_wb_xid;
 
   wire [DAT_OPC_W-1:0] dat_opc = dat_head[DAT_OPC_LSB+:DAT_OPC_W];
   wire [NODE_W-1:0] dat_src = dat_head[DAT_SRC_LSB+:NODE_W];
@@ -156,7 +163,11 @@ module sch_ingress_dat (
       && (dat_xid < TRACKERS[XID_W-1:0]);
   wire dat_recovery = (dat_opc == DAT_RECOVERY_DATA) && dat_from_partner && !dat_hdr_only
       && (dat_xid < TRACKERS[XID_W-1:0]);
-  wire dat_to_trk = dat_home && dat_tgt_ok && dat_take_ok && trk_ing_buf_ok
+  // The entry learns of a taken writeback a cycle late, and a header-only one reaches it a cycle
+  // late too, so in that cycle we refuse a further beat 0 or header-only writeback here
+  wire dat_wb_again = dat_owner_wb && !dat_beat && ing_wb_valid && (ing_wb_src == dat_agent) &&
+      (ing_wb_xid == dat_xid);
+  wire dat_to_trk = dat_home && dat_tgt_ok && dat_take_ok && trk_ing_buf_ok && !dat_wb_again
       && (dat_owner_wb || dat_io_wr || dat_recovery);
   wire dat_victim = dat_home && dat_tgt_ok && dat_take_ok && (dat_opc == DAT_VICTIM_WB)
       && dat_from_agent;
@@ -182,6 +193,7 @@ module sch_ingress_dat (
   assign ing_trk_xid = dat_xid;
   assign ing_trk_src = dat_agent;
   assign ing_trk_opcode = dat_opc;
+  assign ing_trk_beat = dat_beat;
   assign ing_dbuf_want = vic_close && vic_out_free && !vic_line_held;
   assign ing_dbuf_alloc = ing_dbuf_want && dbuf_ing_avail;
   assign ing_dbuf_wr_valid = vic_fill_valid || dat_wr_valid;
@@ -211,18 +223,16 @@ module sch_ingress_dat (
       (dat_from_agent || dat_from_partner);
   wire dat_beat_moved = dat_beat_taken || dat_beat_dropped;
 
-  // Writebacks whose beat 0 is in the line, per agent
-  reg [AGENTS-1:0] wb_open;
+  // Writeback taken as an answer, its beat 0 written or its header-only flit taken
   wire wb_begin = dat_trk_write && dbuf_ing_wr_ready && dat_owner_wb && !dat_beat;
-
-  // The beat 0 written in this cycle counts already, because its entry takes the ack in the same
-  // cycle, and so does a header-only writeback taken in this cycle, whose header reaches the
-  // entry in the next
   wire wb_now = wb_begin || (dat_trk_header && dat_owner_wb);
+
+  // The entry's own record is visible two cycles after the take, so we flag an ack that meets
+  // the writeback in the take cycle or in the cycle of the event
   wire ack_from_agent = (ack_src < AGENTS[NODE_W-1:0]);
   wire [AGENT_W-1:0] ack_agent = ack_src[AGENT_W-1:0];
-  assign ack_wb_open = ack_from_agent && ((wb_open[ack_agent] && (msg_xid[ack_agent] == ack_xid)) ||
-      (wb_now && (dat_agent == ack_agent) && (dat_xid == ack_xid)));
+  assign ack_wb_open = ack_from_agent && ((ing_wb_valid && (ing_wb_src == ack_agent) &&
+      (ing_wb_xid == ack_xid)) || (wb_now && (dat_agent == ack_agent) && (dat_xid == ack_xid)));
   wire vic_present = dat_vic_header || vic_filled;
 
   wire [DAT_W-1:0] dat_header = {{DATA_W{1'b0}}, dat_head[DAT_DATA_LSB-1:0]};
@@ -247,7 +257,7 @@ module sch_ingress_dat (
       dat_mid_partner <= 1'b0;
       dat_skip <= {AGENTS{1'b0}};
       dat_skip_partner <= 1'b0;
-      wb_open <= {AGENTS{1'b0}};
+      ing_wb_valid <= 1'b0;
       vic_staged <= {AGENTS{1'b0}};
       vic_line_held <= 1'b0;
       vic_fill_valid <= 1'b0;
@@ -259,7 +269,6 @@ module sch_ingress_dat (
           dat_mid[dat_agent] <= !dat_beat;
           dat_skip[dat_agent] <= dat_beat_dropped && !dat_beat;
           vic_staged[dat_agent] <= vic_open;
-          wb_open[dat_agent] <= wb_begin;
         end else begin
           dat_mid_partner  <= !dat_beat;
           dat_skip_partner <= dat_beat_dropped && !dat_beat;
@@ -276,6 +285,7 @@ module sch_ingress_dat (
         vic_fill_valid <= 1'b0;
       end
       ing_trk_dat_valid <= dat_last;
+      ing_wb_valid <= wb_now;
       if (vic_present) begin
         ing_pipe_vic_valid <= 1'b1;
       end else if (pipe_ing_vic_ready) begin
@@ -307,6 +317,10 @@ module sch_ingress_dat (
     end
     if (dat_last) begin
       ing_trk_dat_flit <= dat_header;
+    end
+    if (wb_now) begin
+      ing_wb_src <= dat_agent;
+      ing_wb_xid <= dat_xid;
     end
     if (vic_present) begin
       ing_pipe_vic_flit <= vic_filled ? vic_fill_header : dat_header;

@@ -6,7 +6,9 @@
 // marks its snoop mirrored and, for an owned victim, stays open until the
 // mirror retires the OwnerSnoop record that S4 queued for it. Each entry keeps
 // the holders it has not heard from, and an answer from anyone else, or to an
-// idle entry, is dropped and reported to the trackers' error source.
+// idle entry, is dropped and reported to the trackers' error source. A holder
+// whose writeback beat 0 is in our line owes us that writeback until its
+// header comes, and its acks and further writebacks are refused meanwhile.
 
 module sch_sf_evict (
     clk,
@@ -44,10 +46,14 @@ module sch_sf_evict (
     snp_evict_rsp_valid,
     snp_evict_rsp_flit,
     ing_rsp_wb_open,
+    ing_wb_valid,
+    ing_wb_src,
+    ing_wb_xid,
     snp_evict_dat_valid,
     snp_evict_dat_flit,
     snp_evict_xid,
     snp_evict_src,
+    snp_evict_beat,
     evict_snp_buf,
     evict_snp_buf_ok,
     evict_trk_rsp_bad,
@@ -103,6 +109,9 @@ module sch_sf_evict (
   input snp_evict_rsp_valid;
   input [RSP_W-1:0] snp_evict_rsp_flit;
   input ing_rsp_wb_open;
+  input ing_wb_valid;
+  input [AGENT_W-1:0] ing_wb_src;
+  input [XID_W-1:0] ing_wb_xid;
   input snp_evict_dat_valid;
   // Only the header fields of a DAT notice are used
   /* verilator lint_off UNUSEDSIGNAL */
@@ -110,6 +119,7 @@ module sch_sf_evict (
   /* verilator lint_on UNUSEDSIGNAL */
   input [EVICT_W-1:0] snp_evict_xid;
   input [AGENT_W-1:0] snp_evict_src;
+  input snp_evict_beat;
   output [DBUF_W-1:0] evict_snp_buf;
   output evict_snp_buf_ok;
   output evict_trk_rsp_bad;
@@ -137,6 +147,7 @@ module sch_sf_evict (
   reg [EVICT_ENTRIES-1:0] mirrored;
   reg [EVICT_ENTRIES-1:0] rec_pend;
   reg [AGENTS-1:0] pending[0:EVICT_ENTRIES-1];
+  reg [AGENTS-1:0] wb_owed[0:EVICT_ENTRIES-1];
   reg [LINE_ADDR_W-1:0] line[0:EVICT_ENTRIES-1];
   reg [SF_SET_W_MAX-1:0] set[0:EVICT_ENTRIES-1];
   reg [WAY_W-1:0] way[0:EVICT_ENTRIES-1];
@@ -205,8 +216,8 @@ module sch_sf_evict (
   assign evict_trk_wr_buf = data_line[wr_pick];
 
   // Answers, taken only from a holder that was snooped and has not answered yet. Should one
-  // holder send InvAck and InvWB in the same cycle, the writeback is its answer, and so it is
-  // once ingress has written the writeback's beat 0 into our line.
+  // holder send InvAck and InvWB in the same cycle, the writeback is its answer. Once its beat 0
+  // is in our line it is the answer too, flagged by ingress for two cycles and then by wb_owed.
   wire [RSP_OPC_W-1:0] rsp_opc = snp_evict_rsp_flit[RSP_OPC_LSB+:RSP_OPC_W];
   wire [EVICT_W-1:0] rsp_id = snp_evict_rsp_flit[RSP_XID_LSB+:EVICT_W];
   wire [AGENT_W-1:0] rsp_src = snp_evict_rsp_flit[RSP_SRC_LSB+:AGENT_W];
@@ -218,23 +229,34 @@ module sch_sf_evict (
   wire dat_hdr_only = snp_evict_dat_flit[DAT_HDR_ONLY_LSB];
   wire dat_wb = snp_evict_dat_valid && ((dat_opc == DAT_INV_WB) || (dat_opc == DAT_DGD_WB));
 
+  wire wb_event = ing_wb_valid && ing_wb_xid[XID_W-1];
+  wire [EVICT_W-1:0] wb_event_id = ing_wb_xid[EVICT_W-1:0];
+  wire [AGENTS-1:0] wb_event_vec = {{(AGENTS - 1) {1'b0}}, 1'b1} << ing_wb_src;
+
   reg [EVICT_ENTRIES-1:0] wb_take;
   reg [EVICT_ENTRIES-1:0] ack_take;
+  reg [AGENTS-1:0] ack_open[0:EVICT_ENTRIES-1];
+  reg [AGENTS-1:0] pending_next[0:EVICT_ENTRIES-1];
   always @(*) begin
     for (i = 0; i < EVICT_ENTRIES; i = i + 1) begin
+      ack_open[i] = pending[i] & ~wb_owed[i];
       wb_take[i] = dat_wb && (dat_id == i[EVICT_W-1:0]) && active[i] && !snoop_req[i] &&
           pending[i][dat_src];
       ack_take[i] = rsp_ack && (rsp_id == i[EVICT_W-1:0]) && active[i] && !snoop_req[i] &&
-          pending[i][rsp_src] && !ing_rsp_wb_open && !(wb_take[i] && (dat_src == rsp_src));
+          ack_open[i][rsp_src] && !ing_rsp_wb_open && !(wb_take[i] && (dat_src == rsp_src));
+      pending_next[i] = pending[i] & ~({{(AGENTS - 1) {1'b0}}, ack_take[i]} << rsp_src) &
+          ~({{(AGENTS - 1) {1'b0}}, wb_take[i]} << dat_src);
     end
   end
   assign evict_trk_rsp_bad = snp_evict_rsp_valid && !(|ack_take);
 
-  // Only the owner of an Exclusive victim has a line to write into
+  // Only the owner of an Exclusive victim has a line to write into, and only beat 1 of the
+  // writeback it already owes may follow that writeback's beat 0
   assign evict_snp_buf = data_line[snp_evict_xid];
   assign evict_snp_buf_ok = active[snp_evict_xid] && buf_valid[snp_evict_xid] &&
       owner_pend[snp_evict_xid] && !snoop_req[snp_evict_xid] &&
-      pending[snp_evict_xid][snp_evict_src];
+      pending[snp_evict_xid][snp_evict_src] &&
+      (snp_evict_beat || !wb_owed[snp_evict_xid][snp_evict_src]);
 
   // Mirror record retirements
   wire retire_evict = (MIRROR_EN != 0) && mout_retire_valid &&
@@ -277,6 +299,7 @@ module sch_sf_evict (
       evict_dbuf_dat_wait_done <= {DBUF_LINES{1'b0}};
       for (i = 0; i < EVICT_ENTRIES; i = i + 1) begin
         pending[i] <= {AGENTS{1'b0}};
+        wb_owed[i] <= {AGENTS{1'b0}};
       end
     end else begin
       evict_pipe_avail <= |free_cand;
@@ -294,6 +317,7 @@ module sch_sf_evict (
           buf_valid[i] <= 1'b0;
           snoop_req[i] <= 1'b1;
           pending[i] <= pipe_evict_sharers_s4;
+          wb_owed[i] <= {AGENTS{1'b0}};
           owner_pend[i] <= (pipe_evict_state_s4 == SF_EXCL);
           dirty[i] <= 1'b0;
           wr_req[i] <= 1'b0;
@@ -302,8 +326,12 @@ module sch_sf_evict (
           mirrored[i] <= (MIRROR_EN != 0) && pipe_evict_mirrored_s4;
           rec_pend[i] <= (MIRROR_EN != 0) && pipe_evict_rec_s4;
         end else if (active[i]) begin
-          pending[i] <= pending[i] & ~({{(AGENTS - 1) {1'b0}}, ack_take[i]} << rsp_src) &
-              ~({{(AGENTS - 1) {1'b0}}, wb_take[i]} << dat_src);
+          pending[i] <= pending_next[i];
+          if (wb_event && (wb_event_id == i[EVICT_W-1:0])) begin
+            wb_owed[i] <= (wb_owed[i] | wb_event_vec) & pending_next[i];
+          end else begin
+            wb_owed[i] <= wb_owed[i] & pending_next[i];
+          end
           if (evict_dbuf_alloc_gnt && (buf_pick == i[EVICT_W-1:0])) begin
             buf_wait[i]  <= 1'b0;
             buf_valid[i] <= 1'b1;

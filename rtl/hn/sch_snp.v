@@ -4,8 +4,8 @@
 // refused.
 // Acks, owner data notices and the data buffer lookup of DAT in go to the
 // trackers for ids below 64 and to the eviction entries above. The lookup
-// carries the sender and opcode, because a line is found only for the agent
-// that owes that data.
+// carries the sender, opcode and beat, because a line is found only for the
+// agent that owes that data.
 
 module sch_snp (
     clk,
@@ -35,6 +35,7 @@ module sch_snp (
     ing_trk_xid,
     ing_trk_src,
     ing_trk_opcode,
+    ing_trk_beat,
     trk_ing_buf,
     trk_ing_buf_ok,
     trk_ing_mask,
@@ -45,6 +46,7 @@ module sch_snp (
     snp_trk_xid,
     snp_trk_src,
     snp_trk_opcode,
+    snp_trk_beat,
     trk_snp_buf,
     trk_snp_buf_ok,
     trk_snp_mask,
@@ -54,6 +56,7 @@ module sch_snp (
     snp_evict_dat_flit,
     snp_evict_xid,
     snp_evict_src,
+    snp_evict_beat,
     evict_snp_buf,
     evict_snp_buf_ok
 );
@@ -100,6 +103,7 @@ module sch_snp (
   input [XID_W-1:0] ing_trk_xid;
   input [AGENT_W-1:0] ing_trk_src;
   input [DAT_OPC_W-1:0] ing_trk_opcode;
+  input ing_trk_beat;
   output [DBUF_W-1:0] trk_ing_buf;
   output trk_ing_buf_ok;
   output [MASK_W-1:0] trk_ing_mask;
@@ -110,6 +114,7 @@ module sch_snp (
   output [TRK_W-1:0] snp_trk_xid;
   output [AGENT_W-1:0] snp_trk_src;
   output [DAT_OPC_W-1:0] snp_trk_opcode;
+  output snp_trk_beat;
   input [DBUF_W-1:0] trk_snp_buf;
   input trk_snp_buf_ok;
   input [MASK_W-1:0] trk_snp_mask;
@@ -119,6 +124,7 @@ module sch_snp (
   output [DAT_W-1:0] snp_evict_dat_flit;
   output [EVICT_W-1:0] snp_evict_xid;
   output [AGENT_W-1:0] snp_evict_src;
+  output snp_evict_beat;
   input [DBUF_W-1:0] evict_snp_buf;
   input evict_snp_buf_ok;
 
@@ -299,6 +305,8 @@ module sch_snp (
   assign snp_trk_src = ing_trk_src;
   assign snp_trk_opcode = ing_trk_opcode;
   assign snp_evict_src = ing_trk_src;
+  assign snp_trk_beat = ing_trk_beat;
+  assign snp_evict_beat = ing_trk_beat;
   assign trk_ing_buf = xid_evict ? evict_snp_buf : trk_snp_buf;
   assign trk_ing_buf_ok = xid_evict ? evict_snp_buf_ok : trk_snp_buf_ok;
   assign trk_ing_mask = xid_evict ? {MASK_W{1'b1}} : trk_snp_mask;

@@ -217,6 +217,10 @@ module sch_top (
   wire ing_trk_rsp_valid;
   wire [RSP_W-1:0] ing_trk_rsp_flit;
   wire ing_rsp_wb_open;
+  wire ing_wb_valid;
+  wire [AGENT_W-1:0] ing_wb_src;
+  wire [XID_W-1:0] ing_wb_xid;
+  wire ing_trk_beat;
   wire [XID_W-1:0] ing_trk_xid;
   wire [AGENT_W-1:0] ing_trk_src;
   wire [DAT_OPC_W-1:0] ing_trk_opcode;
@@ -329,6 +333,9 @@ module sch_top (
       .ing_trk_rsp_valid(ing_trk_rsp_valid),
       .ing_trk_rsp_flit(ing_trk_rsp_flit),
       .ing_rsp_wb_open(ing_rsp_wb_open),
+      .ing_wb_valid(ing_wb_valid),
+      .ing_wb_src(ing_wb_src),
+      .ing_wb_xid(ing_wb_xid),
       .ing_mout_rsp_valid(ing_mout_rsp_valid),
       .ing_mout_rsp_flit(ing_mout_rsp_flit),
       .ing_min_snp_valid(ing_min_snp_valid),
@@ -337,6 +344,7 @@ module sch_top (
       .ing_trk_xid(ing_trk_xid),
       .ing_trk_src(ing_trk_src),
       .ing_trk_opcode(ing_trk_opcode),
+      .ing_trk_beat(ing_trk_beat),
       .trk_ing_buf(trk_ing_buf),
       .trk_ing_buf_ok(trk_ing_buf_ok),
       .trk_ing_mask(trk_ing_mask),
@@ -742,6 +750,7 @@ module sch_top (
   wire [TRK_W-1:0] snp_trk_xid;
   wire [AGENT_W-1:0] snp_trk_src;
   wire [DAT_OPC_W-1:0] snp_trk_opcode;
+  wire snp_trk_beat;
   wire [DBUF_W-1:0] trk_snp_buf;
   wire trk_snp_buf_ok;
   wire [MASK_W-1:0] trk_snp_mask;
@@ -896,11 +905,15 @@ module sch_top (
       .snp_trk_rsp_valid(snp_trk_rsp_valid),
       .snp_trk_rsp_flit(snp_trk_rsp_flit),
       .ing_rsp_wb_open(ing_rsp_wb_open),
+      .ing_wb_valid(ing_wb_valid),
+      .ing_wb_src(ing_wb_src),
+      .ing_wb_xid(ing_wb_xid),
       .snp_trk_dat_valid(snp_trk_dat_valid),
       .snp_trk_dat_flit(snp_trk_dat_flit),
       .snp_trk_xid(snp_trk_xid),
       .snp_trk_src(snp_trk_src),
       .snp_trk_opcode(snp_trk_opcode),
+      .snp_trk_beat(snp_trk_beat),
       .trk_snp_buf(trk_snp_buf),
       .trk_snp_buf_ok(trk_snp_buf_ok),
       .trk_snp_mask(trk_snp_mask),
@@ -996,6 +1009,7 @@ module sch_top (
   wire [DAT_W-1:0] snp_evict_dat_flit;
   wire [EVICT_W-1:0] snp_evict_xid;
   wire [AGENT_W-1:0] snp_evict_src;
+  wire snp_evict_beat;
   wire [DBUF_W-1:0] evict_snp_buf;
   wire evict_snp_buf_ok;
 
@@ -1027,6 +1041,7 @@ module sch_top (
       .ing_trk_xid(ing_trk_xid),
       .ing_trk_src(ing_trk_src),
       .ing_trk_opcode(ing_trk_opcode),
+      .ing_trk_beat(ing_trk_beat),
       .trk_ing_buf(trk_ing_buf),
       .trk_ing_buf_ok(trk_ing_buf_ok),
       .trk_ing_mask(trk_ing_mask),
@@ -1037,6 +1052,7 @@ module sch_top (
       .snp_trk_xid(snp_trk_xid),
       .snp_trk_src(snp_trk_src),
       .snp_trk_opcode(snp_trk_opcode),
+      .snp_trk_beat(snp_trk_beat),
       .trk_snp_buf(trk_snp_buf),
       .trk_snp_buf_ok(trk_snp_buf_ok),
       .trk_snp_mask(trk_snp_mask),
@@ -1046,6 +1062,7 @@ module sch_top (
       .snp_evict_dat_flit(snp_evict_dat_flit),
       .snp_evict_xid(snp_evict_xid),
       .snp_evict_src(snp_evict_src),
+      .snp_evict_beat(snp_evict_beat),
       .evict_snp_buf(evict_snp_buf),
       .evict_snp_buf_ok(evict_snp_buf_ok)
   );
@@ -1091,10 +1108,14 @@ module sch_top (
       .snp_evict_rsp_valid(snp_evict_rsp_valid),
       .snp_evict_rsp_flit(snp_evict_rsp_flit),
       .ing_rsp_wb_open(ing_rsp_wb_open),
+      .ing_wb_valid(ing_wb_valid),
+      .ing_wb_src(ing_wb_src),
+      .ing_wb_xid(ing_wb_xid),
       .snp_evict_dat_valid(snp_evict_dat_valid),
       .snp_evict_dat_flit(snp_evict_dat_flit),
       .snp_evict_xid(snp_evict_xid),
       .snp_evict_src(snp_evict_src),
+      .snp_evict_beat(snp_evict_beat),
       .evict_snp_buf(evict_snp_buf),
       .evict_snp_buf_ok(evict_snp_buf_ok),
       .evict_trk_wr_valid(evict_trk_wr_valid),

@@ -95,11 +95,15 @@ module sch_trk (
     snp_trk_rsp_valid,
     snp_trk_rsp_flit,
     ing_rsp_wb_open,
+    ing_wb_valid,
+    ing_wb_src,
+    ing_wb_xid,
     snp_trk_dat_valid,
     snp_trk_dat_flit,
     snp_trk_xid,
     snp_trk_src,
     snp_trk_opcode,
+    snp_trk_beat,
     trk_snp_buf,
     trk_snp_buf_ok,
     trk_snp_mask,
@@ -291,6 +295,9 @@ module sch_trk (
   input snp_trk_rsp_valid;
   input [RSP_W-1:0] snp_trk_rsp_flit;
   input ing_rsp_wb_open;
+  input ing_wb_valid;
+  input [AGENT_W-1:0] ing_wb_src;
+  input [XID_W-1:0] ing_wb_xid;
   input snp_trk_dat_valid;
   // Ingress passes DAT headers, the data went to the data buffer
   /* verilator lint_off UNUSEDSIGNAL */
@@ -299,6 +306,7 @@ module sch_trk (
   input [TRK_W-1:0] snp_trk_xid;
   input [AGENT_W-1:0] snp_trk_src;
   input [DAT_OPC_W-1:0] snp_trk_opcode;
+  input snp_trk_beat;
   output [DBUF_W-1:0] trk_snp_buf;
   output trk_snp_buf_ok;
   output [MASK_W-1:0] trk_snp_mask;
@@ -508,6 +516,8 @@ module sch_trk (
   wire [TRK_W-1:0] dat_in_xid = snp_trk_dat_flit[DAT_XID_LSB+:TRK_W];
   wire [AGENT_W-1:0] dat_in_src = snp_trk_dat_flit[DAT_SRC_LSB+:AGENT_W];
   wire dat_in_hdr_only = snp_trk_dat_flit[DAT_HDR_ONLY_LSB];
+  wire wb_in_valid = ing_wb_valid && !ing_wb_xid[XID_W-1];
+  wire [TRK_W-1:0] wb_in_id = ing_wb_xid[TRK_W-1:0];
 
   wire mem_rd_home = mem_trk_rd_done && (mem_trk_rd_tag < TRACKERS[MEM_TAG_W-1:0]);
   wire [TRK_W-1:0] mem_rd_id = mem_trk_rd_tag[TRK_W-1:0];
@@ -567,8 +577,11 @@ module sch_trk (
           .dat_notice_opcode(dat_in_opc),
           .dat_notice_src(dat_in_src),
           .dat_notice_hdr_only(dat_in_hdr_only),
+          .wb_event(wb_in_valid && (wb_in_id == ID)),
+          .wb_event_src(ing_wb_src),
           .lookup_src(snp_trk_src),
           .lookup_opcode(snp_trk_opcode),
+          .lookup_beat(snp_trk_beat),
           .vic(pipe_trk_vic_s4 && (pipe_trk_vic_id_s4 == ID)),
           .vic_capture(pipe_trk_vic_capture_s4),
           .vic_hdr(pipe_trk_vic_flit_s4[HDR_W-1:0]),

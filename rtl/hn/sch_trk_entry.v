@@ -46,8 +46,11 @@ module sch_trk_entry (
     dat_notice_opcode,
     dat_notice_src,
     dat_notice_hdr_only,
+    wb_event,
+    wb_event_src,
     lookup_src,
     lookup_opcode,
+    lookup_beat,
     vic,
     vic_capture,
     vic_hdr,
@@ -183,8 +186,11 @@ module sch_trk_entry (
   input [DAT_OPC_W-1:0] dat_notice_opcode;
   input [AGENT_W-1:0] dat_notice_src;
   input dat_notice_hdr_only;
+  input wb_event;
+  input [AGENT_W-1:0] wb_event_src;
   input [AGENT_W-1:0] lookup_src;
   input [DAT_OPC_W-1:0] lookup_opcode;
+  input lookup_beat;
   input vic;
   input vic_capture;
   input [HDR_W-1:0] vic_hdr;
@@ -271,6 +277,7 @@ module sch_trk_entry (
   output fail_owed;
 
   reg [GRANT_W-1:0] grant;
+  reg [AGENTS-1:0] wb_owed;
   reg fwd;
   reg fwd_done;
   reg acks_loaded;
@@ -321,18 +328,22 @@ module sch_trk_entry (
   // Snoop answers, taken only from an agent that was snooped and has not answered yet.
   // A tainted-set miss snoops every agent, so an InvAck and the owner's InvWB can land in
   // the same cycle and both clear their bits. Should one agent send both, the writeback,
-  // whose data is already in our line, is the answer and the InvAck is logged. Its bit stays
-  // set until the header comes after the last beat, so ingress flags an ack that the agent
-  // sends once beat 0 is in the line.
+  // whose data is already in our line, is the answer and the InvAck is logged.
+  // A writeback whose beat 0 is in our line sets the agent's wb_owed bit, and the writeback
+  // stays the answer until its header clears pending, even if other beats from the agent end
+  // it early. Ingress flags an ack in the two cycles before the bit is set.
   wire [AGENTS-1:0] pending_base = ack_load ? ack_load_vec : pending;
   wire owner_wb = active && dat_notice && ((dat_notice_opcode == DAT_INV_WB) ||
       (dat_notice_opcode == DAT_DGD_WB)) && pending_base[dat_notice_src];
-  wire ack_taken = active && snoop_ack && !snoop_ack_after_wb && pending_base[rsp_src] &&
+  wire [AGENTS-1:0] ack_open = pending_base & ~wb_owed;
+  wire ack_taken = active && snoop_ack && !snoop_ack_after_wb && ack_open[rsp_src] &&
       !(owner_wb && (dat_notice_src == rsp_src));
   assign ack_unexpected = snoop_ack && !ack_taken;
   wire [AGENTS-1:0] answered = ({{(AGENTS - 1) {1'b0}}, ack_taken} << rsp_src) |
       ({{(AGENTS - 1) {1'b0}}, owner_wb} << dat_notice_src);
   wire [AGENTS-1:0] pending_next = pending_base & ~answered;
+  wire [AGENTS-1:0] wb_owed_next = (wb_owed | ({{(AGENTS - 1) {1'b0}}, wb_event} << wb_event_src))
+      & pending_next;
   wire from_owner_wb = owner_wb && (any_owner || (dat_notice_src == owner));
   wire owner_clear_ack = ack_taken && !snoop_ack_victim_sent && !any_owner && (rsp_src == owner);
 
@@ -426,9 +437,11 @@ module sch_trk_entry (
   // no time to spare
   assign dat_fast_ok = resolved && rd_pend && !read_wanted && !launched && is_dat_grant &&
       !hold_pend && !early_wait && !grant_rec_need && !fetching && !(rd_poisoned && fetch_ok);
-  // The DAT-in lookup takes each kind of data only from its sender, before any byte is written
+  // The DAT-in lookup takes each kind of data only from its sender, before any byte is written.
+  // Only beat 1 of the writeback already owed may follow its beat 0.
   wire lookup_wb = (lookup_opcode == DAT_INV_WB) || (lookup_opcode == DAT_DGD_WB);
-  wire lookup_ok = (lookup_wb && pending[lookup_src]) || ((lookup_opcode == DAT_IO_WR_DATA) &&
+  wire lookup_wb_ok = pending[lookup_src] && (lookup_beat || !wb_owed[lookup_src]);
+  wire lookup_ok = (lookup_wb && lookup_wb_ok) || ((lookup_opcode == DAT_IO_WR_DATA) &&
       io_wait && ({1'b0, lookup_src} == requester)) ||
       ((lookup_opcode == DAT_RECOVERY_DATA) && fetch_wait);
   assign buf_ok = active && buf_valid && lookup_ok;
@@ -468,6 +481,7 @@ module sch_trk_entry (
       amo_req <= 1'b0;
       rsp_poison <= 1'b0;
       pending <= {AGENTS{1'b0}};
+      wb_owed <= {AGENTS{1'b0}};
       pending_none <= 1'b1;
       acks_loaded <= 1'b0;
       owner_pend <= 1'b0;
@@ -541,6 +555,7 @@ module sch_trk_entry (
         pinned <= alloc_pinned;
         acks_loaded <= 1'b0;
         pending <= {AGENTS{1'b0}};
+        wb_owed <= {AGENTS{1'b0}};
         pending_none <= 1'b1;
         owner_pend <= alloc_owner_wait;
         any_owner <= alloc_any_owner;
@@ -590,6 +605,7 @@ module sch_trk_entry (
           acks_loaded <= 1'b1;
         end
         pending <= pending_next;
+        wb_owed <= wb_owed_next;
         pending_none <= (pending_next == {AGENTS{1'b0}});
 
         // Owner data
