@@ -418,7 +418,15 @@ module sch_ingress_dat_chk (
     vic_closed,
     vic_staged,
     dat_mid,
-    wb_open,
+    dat_xid,
+    wb_now,
+    ing_wb_valid,
+    ing_wb_src,
+    ing_wb_xid,
+    ack_from_agent,
+    ack_agent,
+    ack_xid,
+    ack_wb_open,
     vic_line_held,
     vic_fill_valid,
     ing_dbuf_alloc,
@@ -441,7 +449,15 @@ module sch_ingress_dat_chk (
   input vic_closed;
   input [AGENTS-1:0] vic_staged;
   input [AGENTS-1:0] dat_mid;
-  input [AGENTS-1:0] wb_open;
+  input [XID_W-1:0] dat_xid;
+  input wb_now;
+  input ing_wb_valid;
+  input [AGENT_W-1:0] ing_wb_src;
+  input [XID_W-1:0] ing_wb_xid;
+  input ack_from_agent;
+  input [AGENT_W-1:0] ack_agent;
+  input [XID_W-1:0] ack_xid;
+  input ack_wb_open;
   input vic_line_held;
   input vic_fill_valid;
   input ing_dbuf_alloc;
@@ -468,11 +484,23 @@ module sch_ingress_dat_chk (
   a_staged_in_msg :
   assert property (@(posedge clk) disable iff (!rst_n) (vic_staged & ~dat_mid) == '0);
 
-  // An open writeback is the agent's message in progress, and never a victim
-  a_wb_open_in_msg :
-  assert property (@(posedge clk) disable iff (!rst_n) (wb_open & ~dat_mid) == '0);
-  a_wb_open_not_victim :
-  assert property (@(posedge clk) disable iff (!rst_n) (wb_open & vic_staged) == '0);
+  // A taken writeback is announced the next cycle, and a second one for the same agent and id is
+  // never taken in that cycle. Acks to it are flagged in both cycles.
+  a_wb_event :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wb_now |=> ing_wb_valid && ing_wb_src == $past(dat_agent) && ing_wb_xid == $past(dat_xid));
+  a_wb_event_cause :
+  assert property (@(posedge clk) disable iff (!rst_n) !wb_now |=> !ing_wb_valid);
+  a_wb_not_again :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ing_wb_valid && wb_now |-> !(dat_agent == ing_wb_src && dat_xid == ing_wb_xid));
+  a_ack_flag_event :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ing_wb_valid && ack_from_agent && ack_agent == ing_wb_src && ack_xid == ing_wb_xid
+      |-> ack_wb_open);
+  a_ack_flag_now :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wb_now && ack_from_agent && ack_agent == dat_agent && ack_xid == dat_xid |-> ack_wb_open);
 
   // A line only for a whole victim, written from the cycle it is taken
   a_alloc_at_close :

@@ -18,6 +18,17 @@ module sch_sf_evict_chk (
     input logic pipe_evict_vic_has_data_s4,
     input logic [2:0] next_id,
     input logic [31:0] pending[8],
+    input logic [31:0] pending_next[8],
+    input logic [31:0] wb_owed[8],
+    input logic wb_event,
+    input logic [2:0] wb_event_id,
+    input logic [4:0] ing_wb_src,
+    input logic [2:0] snp_evict_xid,
+    input logic [4:0] snp_evict_src,
+    input logic snp_evict_beat,
+    input logic evict_snp_buf_ok,
+    input logic [4:0] rsp_opc,
+    input logic [2:0] rsp_id,
     input logic [7:0] alloc_vec,
     input logic [7:0] ack_take,
     input logic [7:0] wb_take,
@@ -39,6 +50,8 @@ module sch_sf_evict_chk (
     input logic [2:0] retire_id,
     input logic abort
 );
+  `include "sch_params.vh"
+  `include "sch_msg.vh"
 
   a_alloc_avail :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -90,6 +103,26 @@ module sch_sf_evict_chk (
                       e, dat_src);
         end
       end
+      for (int e = 0; e < 8; e++) begin
+        if (active[e]) begin
+          a_wb_owed_pending :
+          assert ((wb_owed[e] & ~pending[e]) == 0)
+          else $error("eviction entry %0d owes a writeback from an agent that has answered", e);
+        end
+      end
+      if (snp_evict_rsp_valid && (rsp_opc == RSP_INV_ACK || rsp_opc == RSP_DGD_ACK) &&
+          wb_owed[rsp_id][rsp_src]) begin
+        a_wb_owed_ack_refused :
+        assert (ack_take == 0 && evict_trk_rsp_bad)
+        else $error("eviction entry %0d took an ack from agent %0d, whose writeback it holds",
+                    rsp_id, rsp_src);
+      end
+      if (!snp_evict_beat && wb_owed[snp_evict_xid][snp_evict_src]) begin
+        a_wb_owed_lookup_refused :
+        assert (!evict_snp_buf_ok)
+        else $error("eviction entry %0d found a line for a second writeback from agent %0d",
+                    snp_evict_xid, snp_evict_src);
+      end
       if (retire_evict && !abort) begin
         a_retire_owed :
         assert (active[retire_id] && rec_pend[retire_id])
@@ -98,19 +131,57 @@ module sch_sf_evict_chk (
     end
   end
 
-  // A pending bit is set only at allocation
+  // A pending bit is set only at allocation. An owed writeback is set only by the event from
+  // ingress and ends only with its header or a new allocation.
   logic [31:0] pending_q[8];
+  logic [31:0] pending_next_q[8];
+  logic [31:0] wb_owed_q[8];
   logic [7:0] alloc_q;
+  logic [7:0] active_q;
+  logic [7:0] wb_take_q;
+  logic [4:0] dat_src_q;
+  logic wb_event_q;
+  logic [2:0] wb_event_id_q;
+  logic [4:0] wb_src_q;
   logic past_valid;
   always @(posedge clk) begin
     pending_q <= pending;
+    pending_next_q <= pending_next;
+    wb_owed_q <= wb_owed;
     alloc_q <= alloc_vec;
+    active_q <= active;
+    wb_take_q <= wb_take;
+    dat_src_q <= dat_src;
+    wb_event_q <= wb_event;
+    wb_event_id_q <= wb_event_id;
+    wb_src_q <= ing_wb_src;
     past_valid <= rst_n;
     if (rst_n && past_valid) begin
       for (int e = 0; e < 8; e++) begin
         a_pending_set_at_alloc :
         assert ((pending[e] & ~pending_q[e]) == 0 || alloc_q[e])
         else $error("eviction entry %0d set a pending bit outside its allocation", e);
+        if (alloc_q[e]) begin
+          a_wb_owed_alloc_clear :
+          assert (wb_owed[e] == 0)
+          else $error("eviction entry %0d allocated with a writeback owed", e);
+        end else begin
+          a_wb_owed_set_by_event :
+          assert ((wb_owed[e] & ~wb_owed_q[e]) == 0 || (wb_event_q && wb_event_id_q == 3'(e)))
+          else $error("eviction entry %0d set wb_owed without a taken writeback", e);
+          if (active_q[e]) begin
+            a_wb_owed_kept :
+            assert ((wb_owed_q[e] & ~wb_owed[e] & ~(wb_take_q[e] ? (32'd1 << dat_src_q) : 32'd0))
+                == 0)
+            else $error("eviction entry %0d dropped an owed writeback before its header", e);
+            if (wb_event_q && wb_event_id_q == 3'(e) && pending_next_q[e][wb_src_q]) begin
+              a_wb_owed_set :
+              assert (wb_owed[e][wb_src_q])
+              else $error("eviction entry %0d did not record the writeback of agent %0d", e,
+                          wb_src_q);
+            end
+          end
+        end
       end
     end
   end

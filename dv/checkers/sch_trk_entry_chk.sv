@@ -12,6 +12,15 @@ module sch_trk_entry_chk (
     input logic acks_loaded,
     input logic [31:0] pending,
     input logic [31:0] pending_base,
+    input logic [31:0] pending_next,
+    input logic [31:0] wb_owed,
+    input logic wb_event,
+    input logic [4:0] wb_event_src,
+    input logic [4:0] lookup_src,
+    input logic [4:0] lookup_opcode,
+    input logic lookup_beat,
+    input logic buf_ok,
+    input logic buf_valid,
     input logic pending_none,
     input logic [31:0] ack_load_vec,
     input logic ack_unexpected,
@@ -116,6 +125,35 @@ module sch_trk_entry_chk (
   a_ack_after_wb_refused :
   assert property (@(posedge clk) disable iff (!rst_n)
       snoop_ack && snoop_ack_after_wb |-> !ack_taken && ack_unexpected);
+  // A writeback whose beat 0 is in the line stays the agent's answer until its header comes.
+  // The bit is set only by the event from ingress and cleared only by the header or allocation.
+  a_wb_owed_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) active |-> (wb_owed & ~pending) == 0);
+  a_wb_owed_ack_refused :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      snoop_ack && wb_owed[rsp_src] |-> !ack_taken && ack_unexpected);
+  a_wb_owed_set :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      active && !alloc && wb_event && pending_next[wb_event_src] |=> wb_owed[$past(wb_event_src)]);
+  a_wb_owed_set_by_event :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !wb_event |=> (wb_owed & ~$past(wb_owed)) == 0);
+  a_wb_owed_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      active && !alloc |=> ($past(wb_owed) & ~wb_owed & ~($past(owner_wb) ? (32'd1 << $past(
+      dat_notice_src
+  )) : 32'd0)) == 0);
+  a_wb_owed_alloc_clear :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc |=> wb_owed == 0);
+  // Beat 0 or a header-only flit of a second writeback finds no line, beat 1 of the owed one does
+  a_wb_owed_lookup_refused :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ((lookup_opcode == DAT_INV_WB) || (lookup_opcode == DAT_DGD_WB)) && !lookup_beat &&
+      wb_owed[lookup_src] |-> !buf_ok);
+  a_wb_owed_beat1_found :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ((lookup_opcode == DAT_INV_WB) || (lookup_opcode == DAT_DGD_WB)) && lookup_beat &&
+      active && buf_valid && wb_owed[lookup_src] |-> buf_ok);
   a_pending_none_exact :
   assert property (@(posedge clk) disable iff (!rst_n) pending_none == (pending == 0));
   a_pending_only_loaded :

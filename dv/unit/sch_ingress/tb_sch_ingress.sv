@@ -64,11 +64,15 @@ module tb_sch_ingress;
   logic ing_trk_rsp_valid, ing_mout_rsp_valid;
   rsp_t ing_trk_rsp_flit, ing_mout_rsp_flit;
   logic ing_rsp_wb_open;
+  logic ing_wb_valid;
+  logic [AGENT_W-1:0] ing_wb_src;
+  logic [XID_W-1:0] ing_wb_xid;
   logic ing_min_snp_valid, min_ing_snp_ready;
   snp_t ing_min_snp_flit;
   logic [XID_W-1:0] ing_trk_xid;
   logic [AGENT_W-1:0] ing_trk_src;
   logic [DAT_OPC_W-1:0] ing_trk_opcode;
+  logic ing_trk_beat;
   logic [DBUF_W-1:0] trk_ing_buf;
   logic trk_ing_buf_ok;
   logic [MASK_W-1:0] trk_ing_mask;
@@ -147,6 +151,9 @@ module tb_sch_ingress;
       .ing_trk_rsp_valid(ing_trk_rsp_valid),
       .ing_trk_rsp_flit(ing_trk_rsp_flit),
       .ing_rsp_wb_open(ing_rsp_wb_open),
+      .ing_wb_valid(ing_wb_valid),
+      .ing_wb_src(ing_wb_src),
+      .ing_wb_xid(ing_wb_xid),
       .ing_mout_rsp_valid(ing_mout_rsp_valid),
       .ing_mout_rsp_flit(ing_mout_rsp_flit),
       .ing_min_snp_valid(ing_min_snp_valid),
@@ -155,6 +162,7 @@ module tb_sch_ingress;
       .ing_trk_xid(ing_trk_xid),
       .ing_trk_src(ing_trk_src),
       .ing_trk_opcode(ing_trk_opcode),
+      .ing_trk_beat(ing_trk_beat),
       .trk_ing_buf(trk_ing_buf),
       .trk_ing_buf_ok(trk_ing_buf_ok),
       .trk_ing_mask(trk_ing_mask),
@@ -254,6 +262,9 @@ module tb_sch_ingress;
       .ing_trk_rsp_valid(),
       .ing_trk_rsp_flit(),
       .ing_rsp_wb_open(),
+      .ing_wb_valid(),
+      .ing_wb_src(),
+      .ing_wb_xid(),
       .ing_mout_rsp_valid(),
       .ing_mout_rsp_flit(),
       .ing_min_snp_valid(),
@@ -262,6 +273,7 @@ module tb_sch_ingress;
       .ing_trk_xid(),
       .ing_trk_src(),
       .ing_trk_opcode(),
+      .ing_trk_beat(),
       .trk_ing_buf({DBUF_W{1'b0}}),
       .trk_ing_buf_ok(1'b0),
       .trk_ing_mask({MASK_W{1'b0}}),
@@ -639,6 +651,36 @@ module tb_sch_ingress;
       ack_cycle_q.push_back(cycle);
     end
   end
+
+  // Taken owner writebacks announced to the entries
+  typedef struct packed {
+    logic [AGENT_W-1:0] src;
+    logic [XID_W-1:0] xid;
+  } wb_event_t;
+  wb_event_t wb_event_q[$];
+  int wb_event_cycle_q[$];
+
+  always @(posedge clk) begin
+    if (rst_n && ing_wb_valid) begin
+      wb_event_q.push_back('{ing_wb_src, ing_wb_xid});
+      wb_event_cycle_q.push_back(cycle);
+    end
+  end
+
+  task automatic clear_wb_events();
+    wb_event_q.delete();
+    wb_event_cycle_q.delete();
+  endtask
+
+  task automatic expect_wb_event(int src, int xid, string what);
+    wb_event_t ev;
+    if (wb_event_q.size() == 0) fail({what, ": no writeback event"});
+    ev = wb_event_q.pop_front();
+    void'(wb_event_cycle_q.pop_front());
+    if (ev.src != src[AGENT_W-1:0] || ev.xid != xid[XID_W-1:0])
+      fail($sformatf("%s: writeback event for agent %0d id %0d, expected %0d and %0d", what,
+                     ev.src, ev.xid, src, xid));
+  endtask
 
   // ---------------------------------------------------------------------
   // Checks against expected messages
@@ -1867,12 +1909,13 @@ module tb_sch_ingress;
     trk_opc_table[10] = DAT_DGD_WB;
   endtask
 
-  // Agent 3 writes back to tracker 9 or eviction entry 70 while its ack to the same id moves from
-  // before beat 0 to after beat 1. The flag must be up from the cycle in which beat 0 is written
-  // to the cycle in which beat 1 is written, both included, whatever comes between the beats.
-  task automatic test_wb_open_timing();
+  // Agent 3 writes back to tracker 9 or eviction entry 70 while its ack to the same id moves
+  // around beat 0 and then around beat 1. The entry holds the writeback from the second cycle
+  // after beat 0 is written, so ingress flags the ack only in the cycle of the write and the one
+  // after it, and announces the writeback once, in that second cycle.
+  task automatic test_wb_flag_timing();
     logic [ADDR_W-1:0] a, b;
-    bit hit_before = 1'b0, hit_first = 1'b0, hit_last = 1'b0, hit_after = 1'b0;
+    bit hit_before = 1'b0, hit_first = 1'b0, hit_next = 1'b0, hit_after = 1'b0;
     start(1'b1);
     owner_tables();
     a = line_for(SLICE);
@@ -1899,6 +1942,7 @@ module tb_sch_ingress;
       wr_cycle_q.delete();
       ack_q.delete();
       ack_cycle_q.delete();
+      clear_wb_events();
       fork
         begin
           wait_cycles(7);
@@ -1933,13 +1977,19 @@ module tb_sch_ingress;
         end
       end
       if (first < 0 || last < 0) fail($sformatf("round %0d: writeback not written", round));
+      if (wb_event_q.size() != 1)
+        fail($sformatf("round %0d: %0d writeback events", round, wb_event_q.size()));
+      if (wb_event_cycle_q[0] != first + 1)
+        fail($sformatf("round %0d: writeback announced in cycle %0d, beat 0 written in %0d", round,
+                       wb_event_cycle_q[0], first));
+      expect_wb_event(3, id, $sformatf("round %0d", round));
       if (ack_q.size() != 4) fail($sformatf("round %0d: %0d acks passed", round, ack_q.size()));
       foreach (ack_q[k]) begin
         int src = int'(ack_q[k].flit[RSP_SRC_LSB+:6]);
         int xid = int'(ack_q[k].flit[RSP_XID_LSB+:7]);
         int when = ack_cycle_q[k];
         bit owed = (src == 3) && (xid == id);
-        bit flagged = owed && (when >= first) && (when <= last);
+        bit flagged = owed && (when == first || when == first + 1);
         if (ack_q[k].wb_open !== flagged)
           fail($sformatf(
                "round %0d: ack from %0d to id %0d in cycle %0d flagged %0d, beats in %0d and %0d",
@@ -1953,22 +2003,22 @@ module tb_sch_ingress;
                ));
         if (owed && when == first - 1) hit_before = 1'b1;
         if (owed && when == first) hit_first = 1'b1;
-        if (owed && when == last) hit_last = 1'b1;
-        if (owed && when == last + 1) hit_after = 1'b1;
+        if (owed && when == first + 1) hit_next = 1'b1;
+        if (owed && when == first + 2) hit_after = 1'b1;
       end
     end
-    if (!(hit_before && hit_first && hit_last && hit_after))
-      fail($sformatf("edges not reached: before %0d first %0d last %0d after %0d", hit_before,
-                     hit_first, hit_last, hit_after));
+    if (!(hit_before && hit_first && hit_next && hit_after))
+      fail($sformatf("edges not reached: before %0d first %0d next %0d after %0d", hit_before,
+                     hit_first, hit_next, hit_after));
     if (err_q.size() != 0) fail("error event for owed data");
   endtask
 
   // A header-only writeback from agent 3 to tracker 9 or eviction entry 70 while its ack moves
-  // around it. The flag must be up exactly in the cycle in which the header is taken, because the
-  // header reaches the entry one cycle later.
-  task automatic test_wb_open_header();
+  // around it. The header reaches the entry one cycle after it is taken, so the flag is up in
+  // the cycle of the take and the next, and the writeback is announced in that next cycle.
+  task automatic test_wb_flag_header();
     logic [ADDR_W-1:0] a;
-    bit hit_before = 1'b0, hit_taken = 1'b0, hit_after = 1'b0;
+    bit hit_before = 1'b0, hit_taken = 1'b0, hit_next = 1'b0, hit_after = 1'b0;
     start(1'b1);
     owner_tables();
     ready_percent = 100;
@@ -1983,6 +2033,7 @@ module tb_sch_ingress;
       trk_dat_cycle_q.delete();
       ack_q.delete();
       ack_cycle_q.delete();
+      clear_wb_events();
       fork
         begin
           wait_cycles(7);
@@ -1997,28 +2048,34 @@ module tb_sch_ingress;
       wait_cycles(20);
       if (trk_dat_q.size() != 1) fail($sformatf("round %0d: header not taken", round));
       taken = trk_dat_cycle_q[0] - 1;
+      if (wb_event_q.size() != 1 || wb_event_cycle_q[0] != taken + 1)
+        fail($sformatf("round %0d: %0d writeback events, header taken in %0d", round,
+                       wb_event_q.size(), taken));
+      expect_wb_event(3, id, $sformatf("round %0d", round));
       if (ack_q.size() != 2) fail($sformatf("round %0d: %0d acks passed", round, ack_q.size()));
       foreach (ack_q[k]) begin
         int xid = int'(ack_q[k].flit[RSP_XID_LSB+:7]);
         int when = ack_cycle_q[k];
-        bit flagged = (xid == id) && (when == taken);
+        bit flagged = (xid == id) && (when == taken || when == taken + 1);
         if (ack_q[k].wb_open !== flagged)
           fail($sformatf("round %0d: ack to id %0d in cycle %0d flagged %0d, header taken in %0d",
                          round, xid, when, ack_q[k].wb_open, taken));
         if (xid == id && when == taken - 1) hit_before = 1'b1;
         if (xid == id && when == taken) hit_taken = 1'b1;
-        if (xid == id && when == taken + 1) hit_after = 1'b1;
+        if (xid == id && when == taken + 1) hit_next = 1'b1;
+        if (xid == id && when == taken + 2) hit_after = 1'b1;
       end
     end
-    if (!(hit_before && hit_taken && hit_after))
-      fail($sformatf("edges not reached: before %0d taken %0d after %0d", hit_before, hit_taken,
-                     hit_after));
+    if (!(hit_before && hit_taken && hit_next && hit_after))
+      fail($sformatf("edges not reached: before %0d taken %0d next %0d after %0d", hit_before,
+                     hit_taken, hit_next, hit_after));
     if (err_q.size() != 0) fail("error event for owed headers");
   endtask
 
-  // Only an ack from the writing agent to the writeback's own id is flagged. Beats 0 that are
-  // no owner writeback in the line raise no flag.
-  task automatic test_wb_open_other();
+  // Only an owner writeback that is taken is announced, with its sender and id: a beat 0 once it
+  // is written, or a header-only flit. IO data, victims, copies for the mirror, beats 1 and
+  // refused flits are not.
+  task automatic test_wb_event_other();
     logic [ADDR_W-1:0] a, p;
     logic [DATA_W-1:0] d0, d1;
     start(1'b1);
@@ -2027,17 +2084,22 @@ module tb_sch_ingress;
     p = line_for(PARTNER);
     d0 = random_data();
     d1 = random_data();
+    wr_q.delete();
+    wr_cycle_q.delete();
+    clear_wb_events();
 
     // Beat 0 waiting for the write port
     ready_percent = 0;
     wait_cycles(2);
     send_dat(make_dat(DAT_DGD_WB, 3, 9, a, 0, 1'b0, 1'b0, d0));
     wait_cycles(6);
-    send_ack(RSP_DGD_ACK, 3, 9, 1'b0, "beat 0 not written yet");
+    if (wb_event_q.size() != 0) fail("writeback announced before its beat 0 was written");
     ready_percent = 100;
     wait_cycles(6);
     if (wr_q.size() != 1) fail("beat 0 not written");
-    send_ack(RSP_DGD_ACK, 3, 9, 1'b1, "beat 0 written");
+    if (wb_event_q.size() != 1 || wb_event_cycle_q[0] != wr_cycle_q[0] + 1)
+      fail("writeback not announced in the cycle after its beat 0 was written");
+    expect_wb_event(3, 9, "beat 0 written");
 
     send_dat(make_dat(DAT_INV_WB, 6, 9, a, 0, 1'b0, 1'b0, d0));
     send_dat(make_dat(DAT_INV_WB, 13, 70, a, 0, 1'b0, 1'b0, d0));
@@ -2050,21 +2112,12 @@ module tb_sch_ingress;
     wait_cycles(10);
     if (wr_q.size() != 4 || trk_dat_q.size() != 1 || min_dat_q.size() != 1)
       fail("beats 0 not taken");
-
-    send_ack(RSP_INV_ACK, 6, 9, 1'b1, "second owner to the same id");
-    send_ack(RSP_INV_ACK, 13, 70, 1'b1, "owner to its eviction id");
-    send_ack(RSP_DGD_ACK, 3, 9, 1'b1, "owner again");
-    send_ack(RSP_INV_ACK, 4, 9, 1'b0, "another agent");
-    send_ack(RSP_DGD_ACK, 3, 10, 1'b0, "another tracker id");
-    send_ack(RSP_INV_ACK, 3, 70, 1'b0, "an eviction id");
-    send_ack(RSP_INV_ACK, 13, 9, 1'b0, "eviction owner to a tracker id");
-    send_ack(RSP_FILL_FAIL, PARTNER_NODE, 9, 1'b0, "the partner, whose low bits name agent 6");
-    send_ack(RSP_DGD_ACK, 5, 9, 1'b0, "header-only writeback");
-    send_ack(RSP_INV_ACK, 4, 12, 1'b0, "IoWrData");
-    send_ack(RSP_INV_ACK, 7, 9, 1'b0, "victim");
-    send_ack(RSP_INV_ACK, 7, 0, 1'b0, "victim, id 0");
-    send_ack(RSP_INV_ACK, 2, 9, 1'b0, "copy for the mirror");
-    send_ack(RSP_DGD_ACK, 11, 10, 1'b0, "refused beat 0");
+    expect_wb_event(6, 9, "second owner to the same id");
+    expect_wb_event(13, 70, "owner to its eviction id");
+    expect_wb_event(5, 9, "header-only writeback");
+    if (wb_event_q.size() != 0)
+      fail($sformatf("writeback event for agent %0d id %0d, which is no taken writeback",
+                     wb_event_q[0].src, wb_event_q[0].xid));
 
     send_dat(make_dat(DAT_DGD_WB, 3, 9, a, 1, 1'b0, 1'b0, d1));
     send_dat(make_dat(DAT_INV_WB, 6, 9, a, 1, 1'b0, 1'b0, d1));
@@ -2078,18 +2131,152 @@ module tb_sch_ingress;
     if (wr_q.size() != 10 || trk_dat_q.size() != 5 || vic_q.size() != 1 || min_dat_q.size() != 2)
       fail($sformatf("beats 1: %0d writes, %0d notices, %0d victims, %0d copies", wr_q.size(),
                      trk_dat_q.size(), vic_q.size(), min_dat_q.size()));
-    send_ack(RSP_DGD_ACK, 3, 9, 1'b0, "owner after its beat 1");
-    send_ack(RSP_INV_ACK, 6, 9, 1'b0, "second owner after its beat 1");
-    send_ack(RSP_INV_ACK, 13, 70, 1'b0, "eviction owner after its beat 1");
-    if (err_q.size() != 0) fail("extra error event");
+    if (wb_event_q.size() != 0) fail("beat 1 announced as a writeback");
 
-    // A beat 1 that is dropped ends the flag too
+    // A writeback whose beat 1 is dropped is announced once, for its beat 0
     send_dat(make_dat(DAT_DGD_WB, 3, 9, a, 0, 1'b0, 1'b0, d0));
-    wait_cycles(10);
-    send_ack(RSP_DGD_ACK, 3, 9, 1'b1, "owner before its beat 1 is dropped");
     send_dat(make_dat(DAT_DGD_WB, 3, 50, a, 1, 1'b0, 1'b0, d1));
     expect_err(err_q, ERR_DAT_UNEXPECTED, a, 3, DAT_DGD_WB, "beat 1 to an unknown id");
-    send_ack(RSP_DGD_ACK, 3, 9, 1'b0, "owner after its beat 1 was dropped");
+    wait_cycles(10);
+    expect_wb_event(3, 9, "beat 0 before a dropped beat 1");
+    if (wb_event_q.size() != 0) fail("dropped beat 1 announced");
+    if (err_q.size() != 0) fail("extra error event");
+  endtask
+
+  // The entry learns of a taken writeback a cycle late, and of a header-only one by its header a
+  // cycle late, so ingress itself refuses a beat 0 or header-only writeback of the same agent and
+  // id that follows a header-only one at once. The lookup model here would find a line for it.
+  task automatic test_wb_again();
+    logic [ADDR_W-1:0] a;
+    logic [DATA_W-1:0] d0, d1;
+    dat_t h;
+    start(1'b1);
+    owner_tables();
+    ready_percent = 100;
+    a = line_for(SLICE);
+    d0 = random_data();
+    d1 = random_data();
+
+    // Header-only, then a writeback with data
+    wr_q.delete();
+    trk_dat_q.delete();
+    clear_wb_events();
+    h = make_dat(DAT_DGD_WB, 3, 9, a, 0, 1'b1, 1'b0, '0);
+    send_dat(h);
+    send_dat(make_dat(DAT_DGD_WB, 3, 9, a, 0, 1'b0, 1'b0, d0));
+    send_dat(make_dat(DAT_DGD_WB, 3, 9, a, 1, 1'b0, 1'b0, d1));
+    expect_err(err_q, ERR_DAT_UNEXPECTED, a, 3, DAT_DGD_WB, "beat 0 right behind a header-only one");
+    expect_err(err_q, ERR_DAT_UNEXPECTED, a, 3, DAT_DGD_WB, "its beat 1");
+    wait_cycles(10);
+    if (wr_q.size() != 0) fail("second writeback written into the line");
+    if (trk_dat_q.size() != 1 || trk_dat_q[0] !== header_of(h)) fail("header-only writeback lost");
+    expect_wb_event(3, 9, "header-only writeback");
+    if (wb_event_q.size() != 0) fail("refused writeback announced");
+
+    // Two header-only ones
+    trk_dat_q.delete();
+    h = make_dat(DAT_INV_WB, 3, 70, a, 0, 1'b1, 1'b0, '0);
+    send_dat(h);
+    send_dat(h);
+    expect_err(err_q, ERR_DAT_UNEXPECTED, a, 3, DAT_INV_WB, "header-only right behind another");
+    wait_cycles(10);
+    if (trk_dat_q.size() != 1) fail($sformatf("%0d headers passed, expected one", trk_dat_q.size()));
+    expect_wb_event(3, 70, "first header-only writeback");
+    if (wb_event_q.size() != 0) fail("refused header announced");
+
+    // Another id, and another agent, right behind are taken
+    wr_q.delete();
+    trk_dat_q.delete();
+    send_dat(make_dat(DAT_DGD_WB, 3, 9, a, 0, 1'b1, 1'b0, '0));
+    send_dat(make_dat(DAT_INV_WB, 3, 70, a, 0, 1'b0, 1'b0, d0));
+    send_dat(make_dat(DAT_INV_WB, 3, 70, a, 1, 1'b0, 1'b0, d1));
+    send_dat(make_dat(DAT_DGD_WB, 6, 9, a, 0, 1'b1, 1'b0, '0));
+    send_dat(make_dat(DAT_DGD_WB, 3, 9, a, 0, 1'b1, 1'b0, '0));
+    wait_cycles(10);
+    if (wr_q.size() != 2 || trk_dat_q.size() != 4)
+      fail($sformatf("%0d beats and %0d headers taken, expected 2 and 4", wr_q.size(),
+                     trk_dat_q.size()));
+    check_write(wr_q[0], 40, 0, d0, '1, 1'b1, 1'b0, "writeback to another id, beat 0");
+    check_write(wr_q[1], 40, 1, d1, '1, 1'b1, 1'b0, "writeback to another id, beat 1");
+    expect_wb_event(3, 9, "header-only");
+    expect_wb_event(3, 70, "another id");
+    expect_wb_event(6, 9, "another agent");
+    expect_wb_event(3, 9, "same agent and id two flits later");
+    if (err_q.size() != 0) fail("writeback to another id or from another agent refused");
+  endtask
+
+  // The defect's orders at ingress: beat 0 is written and announced, a beat 1 of another message
+  // ends it and is dropped, the owner's ack goes on to the entry unflagged, and the owner's own
+  // beat 1 is dropped as out of order. Nothing but beat 0 reaches the line and no header goes to
+  // the entry. A whole writeback to another id in between is taken as usual.
+  task automatic ended_wb(int src, int opc, int id, int other_id, int buf_line, bit legit,
+                          string what);
+    logic [ADDR_W-1:0] a;
+    logic [DATA_W-1:0] d0, d1;
+    int ack;
+    a = line_for(SLICE);
+    d0 = random_data();
+    d1 = random_data();
+    ack = (opc == DAT_DGD_WB) ? RSP_DGD_ACK : RSP_INV_ACK;
+    wr_q.delete();
+    wr_cycle_q.delete();
+    trk_dat_q.delete();
+    ack_q.delete();
+    ack_cycle_q.delete();
+    clear_wb_events();
+    fork
+      begin
+        send_dat(make_dat(opc, src, id, a, 0, 1'b0, 1'b0, d0));
+        send_dat(make_dat(opc, src, other_id, a, 1, 1'b0, 1'b0, random_data()));
+      end
+      begin
+        wait_cycles(4);
+        send_rsp(make_rsp(ack, src, id, a));
+      end
+    join
+    expect_err(err_q, ERR_DAT_UNEXPECTED, a, src, opc, {what, ": beat 1 of another id"});
+    if (legit) begin
+      send_dat(make_dat(DAT_DGD_WB, src, 11, a, 0, 1'b0, 1'b0, random_data()));
+      send_dat(make_dat(DAT_DGD_WB, src, 11, a, 1, 1'b0, 1'b0, random_data()));
+    end
+    wait_cycles(36);
+    send_dat(make_dat(opc, src, id, a, 1, 1'b0, 1'b0, d1));
+    expect_err(err_q, ERR_DAT_UNEXPECTED, a, src, opc, {what, ": own beat 1 after the end"});
+    wait_cycles(10);
+    if (wr_q.size() != (legit ? 3 : 1))
+      fail($sformatf("%s: %0d beats written", what, wr_q.size()));
+    check_write(wr_q[0], buf_line, 0, d0, '1, 1'b1, 1'b0, {what, ": beat 0"});
+    if (legit && (wr_q[1].line != 6'd32 || wr_q[2].line != 6'd32 || trk_dat_q.size() != 1 ||
+        trk_dat_q[0][DAT_XID_LSB+:7] != 7'd11))
+      fail({what, ": writeback to another id not taken whole"});
+    if (!legit && trk_dat_q.size() != 0) fail({what, ": header of an ended writeback passed"});
+    expect_wb_event(src, id, {what, ": beat 0"});
+    if (legit) expect_wb_event(src, 11, {what, ": writeback to another id"});
+    if (wb_event_q.size() != 0) fail({what, ": extra writeback event"});
+    // The entry refuses the ack by its own record, which it holds by then
+    if (ack_q.size() != 1) fail($sformatf("%s: %0d acks passed", what, ack_q.size()));
+    if (ack_cycle_q[0] < wr_cycle_q[0] + 2) fail({what, ": ack came before the entry's record"});
+    if (ack_q[0].wb_open !== 1'b0) fail({what, ": ack flagged after the event"});
+    if (err_q.size() != 0) fail({what, ": extra error event"});
+  endtask
+
+  task automatic test_wb_ended();
+    start(1'b1);
+    owner_tables();
+    ready_percent = 100;
+    trk_buf_table[0] = 6'd30;
+    trk_ok_table[0] = 1'b1;
+    trk_buf_table[1] = 6'd31;
+    trk_ok_table[1] = 1'b1;
+    trk_buf_table[11] = 6'd32;
+    trk_ok_table[11] = 1'b1;
+    trk_buf_table[64] = 6'd41;
+    trk_ok_table[64] = 1'b1;
+    trk_buf_table[65] = 6'd42;
+    trk_ok_table[65] = 1'b1;
+    ended_wb(5, DAT_DGD_WB, 0, 1, 30, 1'b0, "DgdWB");
+    ended_wb(3, DAT_INV_WB, 64, 65, 41, 1'b0, "eviction InvWB");
+    ended_wb(5, DAT_DGD_WB, 0, 1, 30, 1'b1, "DgdWB with another writeback between");
   endtask
 
   function automatic dat_t to_node(dat_t f, int node);
@@ -3052,11 +3239,13 @@ module tb_sch_ingress;
       "handover_held": test_handover_held();
       "promoted": test_promoted();
       "drain_reset": test_drain_reset();
-      "wb_open_timing": test_wb_open_timing();
-      "wb_open_other": test_wb_open_other();
+      "wb_flag_timing": test_wb_flag_timing();
+      "wb_event_other": test_wb_event_other();
       "beat_after_drop": test_beat_after_drop();
       "beat0_dropped": test_beat0_dropped();
-      "wb_open_header": test_wb_open_header();
+      "wb_flag_header": test_wb_flag_header();
+      "wb_again": test_wb_again();
+      "wb_ended": test_wb_ended();
       default: fail("unknown test");
     endcase
     $display("TEST PASSED %s", test_name);

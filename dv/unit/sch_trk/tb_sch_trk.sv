@@ -133,6 +133,7 @@ module tb_sch_trk;
   logic [XID_W-1:0] lookup_xid = '0;
   logic [AGENT_W-1:0] lookup_src = '0;
   logic [DAT_OPC_W-1:0] lookup_opcode = '0;
+  logic lookup_beat = 1'b0;
 
   logic egr_dat_ok = 1'b1;
   logic egr_rsp_ok = 1'b1;
@@ -171,6 +172,7 @@ module tb_sch_trk;
   wire [TRK_W-1:0] snp_trk_xid;
   wire [AGENT_W-1:0] snp_trk_src;
   wire [DAT_OPC_W-1:0] snp_trk_opcode;
+  wire snp_trk_beat;
   wire [DBUF_W-1:0] trk_snp_buf;
   wire trk_snp_buf_ok;
   wire [MASK_W-1:0] trk_snp_mask;
@@ -180,6 +182,7 @@ module tb_sch_trk;
   wire [DAT_W-1:0] snp_evict_dat_flit;
   wire [EVICT_W-1:0] snp_evict_xid;
   wire [AGENT_W-1:0] snp_evict_src;
+  wire snp_evict_beat;
   wire evict_rsp_bad;
   wire [DBUF_W-1:0] evict_snp_buf;
   wire evict_snp_buf_ok;
@@ -253,18 +256,26 @@ module tb_sch_trk;
   wire buf_req;
   wire buf_gnt = buf_req && buf_gnt_ok;
 
-  // Ingress's writeback flag: an ack from an agent whose owner writeback to the same id has its
-  // beat 0 in the line, a beat 0 written in the ack's own cycle included
-  logic [AGENTS-1:0] wb_open_model = '0;
-  logic [XID_W-1:0] wb_xid_model[AGENTS];
-  logic beat0_write = 1'b0;
+  // Ingress model: an owner writeback taken in this cycle (its beat 0 written, or its header-only
+  // flit) is announced in the next, and an ack that meets it in either cycle is flagged
+  logic wb_take = 1'b0;
+  wire wb_taken = wb_take && ing_buf_ok;
+  logic wb_event_valid = 1'b0;
+  logic [AGENT_W-1:0] wb_event_src = '0;
+  logic [XID_W-1:0] wb_event_xid = '0;
+  always @(posedge clk) begin
+    wb_event_valid <= wb_taken;
+    if (wb_taken) begin
+      wb_event_src <= lookup_src;
+      wb_event_xid <= lookup_xid;
+    end
+  end
   wire [NODE_W-1:0] ack_node = rsp_in_flit[RSP_SRC_LSB+:NODE_W];
   wire [XID_W-1:0] ack_xid = rsp_in_flit[RSP_XID_LSB+:XID_W];
   wire ack_from_agent = ack_node < NODE_W'(AGENTS);
   wire [AGENT_W-1:0] ack_agent = ack_node[AGENT_W-1:0];
-  assign rsp_wb_open = ack_from_agent && ((wb_open_model[ack_agent] &&
-      wb_xid_model[ack_agent] == ack_xid) || (beat0_write && ing_buf_ok &&
-      lookup_src == ack_agent && lookup_xid == ack_xid));
+  assign rsp_wb_open = ack_from_agent && ((wb_event_valid && wb_event_src == ack_agent &&
+      wb_event_xid == ack_xid) || (wb_taken && lookup_src == ack_agent && lookup_xid == ack_xid));
 
   // Atomics unit and a data buffer model behind it
   wire trk_amo_valid;
@@ -439,11 +450,15 @@ module tb_sch_trk;
       .snp_trk_rsp_valid(snp_trk_rsp_valid),
       .snp_trk_rsp_flit(snp_trk_rsp_flit),
       .ing_rsp_wb_open(rsp_wb_open),
+      .ing_wb_valid(wb_event_valid),
+      .ing_wb_src(wb_event_src),
+      .ing_wb_xid(wb_event_xid),
       .snp_trk_dat_valid(snp_trk_dat_valid),
       .snp_trk_dat_flit(snp_trk_dat_flit),
       .snp_trk_xid(snp_trk_xid),
       .snp_trk_src(snp_trk_src),
       .snp_trk_opcode(snp_trk_opcode),
+      .snp_trk_beat(snp_trk_beat),
       .trk_snp_buf(trk_snp_buf),
       .trk_snp_buf_ok(trk_snp_buf_ok),
       .trk_snp_mask(trk_snp_mask),
@@ -549,6 +564,7 @@ module tb_sch_trk;
       .ing_trk_xid(lookup_xid),
       .ing_trk_src(lookup_src),
       .ing_trk_opcode(lookup_opcode),
+      .ing_trk_beat(lookup_beat),
       .trk_ing_buf(ing_buf),
       .trk_ing_buf_ok(ing_buf_ok),
       .trk_ing_mask(ing_mask),
@@ -559,6 +575,7 @@ module tb_sch_trk;
       .snp_trk_xid(snp_trk_xid),
       .snp_trk_src(snp_trk_src),
       .snp_trk_opcode(snp_trk_opcode),
+      .snp_trk_beat(snp_trk_beat),
       .trk_snp_buf(trk_snp_buf),
       .trk_snp_buf_ok(trk_snp_buf_ok),
       .trk_snp_mask(trk_snp_mask),
@@ -568,6 +585,7 @@ module tb_sch_trk;
       .snp_evict_dat_flit(snp_evict_dat_flit),
       .snp_evict_xid(snp_evict_xid),
       .snp_evict_src(snp_evict_src),
+      .snp_evict_beat(snp_evict_beat),
       .evict_snp_buf(evict_snp_buf),
       .evict_snp_buf_ok(evict_snp_buf_ok)
   );
@@ -608,10 +626,14 @@ module tb_sch_trk;
       .snp_evict_rsp_valid(snp_evict_rsp_valid),
       .snp_evict_rsp_flit(snp_evict_rsp_flit),
       .ing_rsp_wb_open(rsp_wb_open),
+      .ing_wb_valid(wb_event_valid),
+      .ing_wb_src(wb_event_src),
+      .ing_wb_xid(wb_event_xid),
       .snp_evict_dat_valid(snp_evict_dat_valid),
       .snp_evict_dat_flit(snp_evict_dat_flit),
       .snp_evict_xid(snp_evict_xid),
       .snp_evict_src(snp_evict_src),
+      .snp_evict_beat(snp_evict_beat),
       .evict_snp_buf(evict_snp_buf),
       .evict_snp_buf_ok(evict_snp_buf_ok),
       .evict_trk_wr_valid(evict_wr_valid),
@@ -874,11 +896,13 @@ module tb_sch_trk;
       lookup_xid = xid;
       lookup_src = src[AGENT_W-1:0];
       lookup_opcode = opc;
+      wb_take = hdr_only && ((opc == DAT_INV_WB) || (opc == DAT_DGD_WB));
       @(posedge clk);
       if (!ing_buf_ok) fail($sformatf("data buffer lookup refused for id %0d", xid));
       if (!hdr_only && ing_buf != expect_buf)
         fail($sformatf("lookup for id %0d gave line %0d, expected %0d", xid, ing_buf, expect_buf));
       @(negedge clk);
+      wb_take = 1'b0;
       dat_in_valid = 1'b1;
       dat_in_flit = '0;
       dat_in_flit[DAT_OPC_LSB+:DAT_OPC_W] = opc;
@@ -1823,7 +1847,8 @@ module tb_sch_trk;
       lookup_xid = xid;
       lookup_src = src[AGENT_W-1:0];
       lookup_opcode = opc;
-      beat0_write = !beat;
+      lookup_beat = beat;
+      wb_take = !beat;
       if (with_ack) begin
         rsp_in_valid = 1'b1;
         rsp_in_flit = '0;
@@ -1836,10 +1861,9 @@ module tb_sch_trk;
       if (!ing_buf_ok) fail($sformatf("lookup of beat %0d refused for id %0d", beat, xid));
       if (ing_buf != expect_buf)
         fail($sformatf("lookup for id %0d gave line %0d, expected %0d", xid, ing_buf, expect_buf));
-      wb_open_model[src[AGENT_W-1:0]] <= !beat;
-      if (!beat) wb_xid_model[src[AGENT_W-1:0]] <= xid;
       @(negedge clk);
-      beat0_write = 1'b0;
+      wb_take = 1'b0;
+      lookup_beat = 1'b0;
       rsp_in_valid = 1'b0;
       if (beat) begin
         dat_in_valid = 1'b1;
