@@ -2034,6 +2034,136 @@ module tb_sch_trk;
     end
   endtask
 
+  // ---------------------------------------------------------------------------------------------
+  // Writebacks ended early by a dropped beat 1 of another message. Ingress drops that beat and
+  // the owner's own beat 1, so no header ever comes, and the writeback stays the agent's answer.
+
+  task automatic expect_wb_lookup(input logic [DAT_OPC_W-1:0] opc, input logic [NODE_W-1:0] src,
+                                  input logic [XID_W-1:0] xid, input logic beat, input logic ok,
+                                  input string what);
+    begin
+      @(negedge clk);
+      lookup_xid = xid;
+      lookup_src = src[AGENT_W-1:0];
+      lookup_opcode = opc;
+      lookup_beat = beat;
+      @(posedge clk);
+      if (ing_buf_ok !== ok)
+        fail($sformatf("%s: lookup of beat %0d from %0d for id %0d gave %0d", what, beat, src, xid,
+                       ing_buf_ok));
+      @(negedge clk);
+      lookup_beat = 1'b0;
+    end
+  endtask
+
+  // The tracker waits for the owner's writeback until its progress timer runs out, with no grant
+  // from memory and no memory write. A second writeback finds no line, while beat 1 of the one
+  // owed still would.
+  task automatic expect_stuck(input logic [TRK_W-1:0] id, input logic [DAT_OPC_W-1:0] opc,
+                              input logic [NODE_W-1:0] owner);
+    begin
+      expect_wb_lookup(opc, owner, {1'b0, id}, 0, 0, "second writeback");
+      expect_wb_lookup(opc, owner, {1'b0, id}, 1, 1, "beat 1 of the owed writeback");
+      expect_quiet(MEM_LATENCY + 20);
+      if (done_count[id] != 0) fail("tracker completed without the owner's answer");
+      expect_err(ERR_TRK_TIMEOUT, ERR_ID_W'(id));
+      expect_quiet(20);
+      if (read_for(id)) fail("memory read while the owner's writeback was the answer");
+      if (wr_log.size() != 0) fail("memory written with half a writeback");
+      if (done_count[id] != 0) fail("tracker completed after its timeout");
+    end
+  endtask
+
+  // Agent 5 answers a Dgd with DgdWB beat 0 and sends DgdAck four cycles later, after a beat 1
+  // of another message has ended the writeback at ingress
+  task automatic case_ended_wb_dgd;
+    logic [ADDR_W-1:0] a;
+    begin
+      a = line_addr(60);
+      progress_timeout = 20'd200;
+      start(6'd40, G_DATA, 6'd14, 8'h60, a, K_DGD, 32'h0000_0020, 1, 5'd5, 1, 6'd20, 0, 1, '1);
+      expect_snp(SNP_DGD, 32'h0000_0020, 7'd40, a);
+      send_wb_beat(DAT_DGD_WB, 6'd5, 7'd40, 0, 6'd20, 0);
+      expect_wb_lookup(DAT_DGD_WB, 6'd5, 7'd41, 1, 0, "beat 1 of another id");
+      idle(1);
+      send_rsp(RSP_DGD_ACK, 6'd5, 7'd40, 0);
+      expect_err_from(8'd40, 6'd5);
+      expect_stuck(6'd40, DAT_DGD_WB, 6'd5);
+      progress_timeout = 20'hfffff;
+    end
+  endtask
+
+  // The same with direct transfer: the requester's CompAck is taken, and no DataAck follows
+  task automatic case_ended_wb_fwd;
+    logic [ADDR_W-1:0] a;
+    begin
+      a = line_addr(61);
+      progress_timeout = 20'd200;
+      next_fwd = 1'b1;
+      start(6'd41, G_DATA, 6'd14, 8'h61, a, K_DGD, 32'h0000_0020, 1, 5'd5, 1, 6'd21, 0, 1, '1);
+      next_fwd = 1'b0;
+      expect_fwd_snp(SNP_DGD_FWD, 32'h0000_0020, 7'd41, a, 6'd14, 8'h61, GRANT_S);
+      send_wb_beat(DAT_DGD_WB, 6'd5, 7'd41, 0, 6'd21, 0);
+      idle(2);
+      send_rsp(RSP_DGD_ACK, 6'd5, 7'd41, 0);
+      expect_err_from(8'd41, 6'd5);
+      send_rsp(RSP_COMP_ACK, 6'd14, 7'd41, 0);
+      idle(4);
+      if (err_log.size() != 0) fail("requester's CompAck refused");
+      expect_stuck(6'd41, DAT_DGD_WB, 6'd5);
+      progress_timeout = 20'hfffff;
+    end
+  endtask
+
+  // Agent 5 owes DgdWB to tracker 42 (beat 0 in the line) and InvWB to tracker 43. After the
+  // first writeback was ended, its whole writeback to 43 is taken and 43 completes. Its DgdAck
+  // to 42 after that is still refused, and 42 keeps waiting.
+  task automatic case_ended_wb_other;
+    logic [ADDR_W-1:0] a, b;
+    begin
+      a = line_addr(62);
+      b = line_addr(63);
+      progress_timeout = 20'd400;
+      start(6'd42, G_DATA, 6'd14, 8'h62, a, K_DGD, 32'h0000_0020, 1, 5'd5, 1, 6'd22, 0, 1, '1);
+      expect_snp(SNP_DGD, 32'h0000_0020, 7'd42, a);
+      start(6'd43, G_OWN, 6'd2, 8'h63, b, K_INV, 32'h0000_0020, 1, 5'd5, 1, 6'd23, 0, 1, '1);
+      expect_snp(SNP_INV, 32'h0000_0020, 7'd43, b);
+      send_wb_beat(DAT_DGD_WB, 6'd5, 7'd42, 0, 6'd22, 0);
+      send_wb_beat(DAT_INV_WB, 6'd5, 7'd43, 0, 6'd23, 0);
+      send_wb_beat(DAT_INV_WB, 6'd5, 7'd43, 1, 6'd23, 0);
+      expect_dat(DAT_OWN_ACK, GRANT_M, 6'd2, 8'h63, 7'd43, b, 6'd23);
+      send_rsp(RSP_COMP_ACK, 6'd2, 7'd43, 0);
+      expect_done(6'd43, 1);
+      expect_freed(6'd23, 1);
+      send_rsp(RSP_DGD_ACK, 6'd5, 7'd42, 0);
+      expect_err_from(8'd42, 6'd5);
+      expect_stuck(6'd42, DAT_DGD_WB, 6'd5);
+      progress_timeout = 20'hfffff;
+    end
+  endtask
+
+  // Exclusive victim of agent 3: InvWB beat 0 in the entry's line, then InvAck after the
+  // writeback was ended. The ack is logged, the entry keeps the line Busy and writes nothing.
+  task automatic case_ended_wb_evict;
+    begin
+      evict_start(line_addr(64), SF_EXCL, 32'h0000_0008);
+      expect_snp(SNP_INV, 32'h0000_0008, 7'd64, line_addr(64));
+      send_wb_beat(DAT_INV_WB, 6'd3, 7'd64, 0, dbuf_line, 0);
+      expect_wb_lookup(DAT_INV_WB, 6'd3, 7'd65, 1, 0, "beat 1 of another id");
+      idle(1);
+      send_rsp(RSP_INV_ACK, 6'd3, 7'd64, 0);
+      expect_err_from(8'd64, 6'd3);
+      expect_wb_lookup(DAT_INV_WB, 6'd3, 7'd64, 0, 0, "second writeback");
+      expect_wb_lookup(DAT_INV_WB, 6'd3, 7'd64, 1, 1, "beat 1 of the owed writeback");
+      send_rsp(RSP_INV_ACK, 6'd3, 7'd64, 0);
+      expect_err_from(8'd64, 6'd3);
+      idle(MEM_LATENCY + 200);
+      if (evict_done_count[0] != 0) fail("eviction completed without the owner's writeback");
+      if (!evict_active[0]) fail("eviction entry let its line go");
+      if (wr_log.size() != 0) fail("eviction wrote half a writeback");
+    end
+  endtask
+
   task automatic case_parked_victim;
     logic [ADDR_W-1:0] a;
     begin
@@ -4081,6 +4211,12 @@ module tb_sch_trk;
         case_ack_to_other_id();
       end
       "evict_second_answer": case_evict_second_answer();
+      "ended_wb": begin
+        case_ended_wb_dgd();
+        case_ended_wb_other();
+      end
+      "ended_wb_fwd": case_ended_wb_fwd();
+      "ended_wb_evict": case_ended_wb_evict();
       "wait_release": case_wait_release();
       "wrio_victim": begin
         wrio_victim_case(6'd16, line_addr(21), 5'd23, 6'd34, 6'd45, 1);
