@@ -154,7 +154,8 @@ bool run_plan(Env& env, Watch& watch, std::vector<Step>& plan, u64& start) {
       decided.insert(key);
       if (start + (u64)step.offset <= tb_cycle) open.insert(key);
     }
-    for (const Step& step : plan) env.fabric.hold(step.queue, home_node(), step.channel, !open.count({step.queue, step.channel}));
+    for (const Step& step : plan)
+      env.fabric.hold(step.queue, home_node(), step.channel, !open.count({step.queue, step.channel}));
     env.step();
     for (size_t i = from; i < watch.seen.size(); ++i) {
       const Watch::Seen& each = watch.seen[i];
@@ -180,8 +181,10 @@ bool run_plan(Env& env, Watch& watch, std::vector<Step>& plan, u64& start) {
   }
   for (const Step& step : plan) {
     if (step.arrived == start + (u64)step.offset) continue;
-    tb_fail("case not built: " + step.name + " reached the home at cycle " + std::to_string(step.arrived) +
-            ", planned n+" + std::to_string(step.offset) + " with n " + std::to_string(start));
+    std::string seen =
+        step.arrived ? "reached the home at cycle " + std::to_string(step.arrived) : "never reached the home";
+    tb_fail("case not built: " + step.name + " " + seen + ", planned n+" + std::to_string(step.offset) + " with n " +
+            std::to_string(start));
     return false;
   }
   std::string text;
@@ -381,23 +384,30 @@ struct Bench {
   // Prints every problem and fails the test with the first
   bool report() {
     for (const std::string& what : problems) printf("  %s\n", what.c_str());
-    if (!problems.empty()) tb_fail(problems.front() + (problems.size() > 1 ? " (and " + std::to_string(problems.size() - 1) + " more)" : ""));
+    if (problems.size() > 1)
+      tb_fail(problems.front() + " (and " + std::to_string(problems.size() - 1) + " more)");
+    else if (!problems.empty())
+      tb_fail(problems.front());
     return problems.empty();
   }
 
   // The stuck tracker never closes, so the home is reset to let the drain end. Mirroring goes off first in
-  // both slices, as a reset requires.
+  // both slices, as a reset requires. The home's mirroring is aborted rather than drained, because its Stop
+  // waits for the stuck tracker's writeback, which never completes.
   void close() {
     for (int s = 0; s < SLICES_IN_TB; ++s) {
       if (!env.mirror_active[s]) continue;
       steady_checks(env, false);
-      env.write_reg(s, REG_CTRL, 0);
+      if (s == HOME) env.ref.expect_error(s, ERR_MIRROR_ABORT, 1, 1);
+      env.write_reg(s, REG_CTRL, s == HOME ? 1u << CTRL_MIRROR_ABORT_BIT : 0u);
       env.wait_until([&] {
         u32 status = env.read_reg(s, REG_STATUS);
         return !bit_of(status, STATUS_MIRROR_ACTIVE_BIT) && !bit_of(status, STATUS_MIRROR_DRAINING_BIT);
-      }, 5000, "mirroring of " + slice_name(s) + " to turn off with a tracker of slice 0 open");
+      }, 5000, "mirroring of " + slice_name(s) + " to turn off");
       env.mirror_active[s] = false;
     }
+    env.run(200);
+    env.wait_until([&] { return env.apb[HOME].idle(); }, 3000, "the home's error log to be read");
     if (tb_failed()) return;
     env.reset_slice(HOME, 20, false);
     hold_sources(env, false);
@@ -557,19 +567,20 @@ void legit_between(Env& env) {
                   hex_line(y_data));
   int y_writes = 0;
   for (const auto& write : bench.watch.writes) y_writes += write.first == y && write.second >= n;
-  if (y_writes != 1) bench.problem(std::to_string(y_writes) + " memory writes of line " + hex(y) + " for tracker B, expected 1");
+  if (y_writes != 1)
+    bench.problem(std::to_string(y_writes) + " memory writes of line " + hex(y) + " for tracker B, expected 1");
   int home_grants = 0;
   for (size_t i = answers_from; i < bench.watch.seen.size(); ++i) {
     const Watch::Seen& each = bench.watch.seen[i];
-    if (!each.out || each.channel != CH_DAT || dat_tgt(each.flit) != SECOND_REQUESTER || line_of(CH_DAT, each.flit) != y)
-      continue;
-    if (dat_beat(each.flit)) continue;
+    if (!each.out || each.channel != CH_DAT || dat_beat(each.flit)) continue;
+    if (dat_tgt(each.flit) != SECOND_REQUESTER || line_of(CH_DAT, each.flit) != y) continue;
     home_grants++;
-    if (opcode_of(CH_DAT, each.flit) != DAT_DATA_ACK) bench.problem("the home answered agent 15 with opcode " + std::to_string(opcode_of(CH_DAT, each.flit)));
+    int opcode = opcode_of(CH_DAT, each.flit);
+    if (opcode != DAT_DATA_ACK) bench.problem("the home answered agent 15 with opcode " + std::to_string(opcode));
   }
   if (home_grants != (env.cfg.dct_en ? 0 : 1))
-    bench.problem("the home sent agent 15 " + std::to_string(home_grants) + " grants of line " + hex(y) + ", expected " +
-                  (env.cfg.dct_en ? "none after the DgdFwd" : "one DataAck"));
+    bench.problem("the home sent agent 15 " + std::to_string(home_grants) + " grants of line " + hex(y) +
+                  ", expected " + (env.cfg.dct_en ? "none after the DgdFwd" : "one DataAck"));
 
   // Line Y is free again: a read by agent 16 is served from memory
   issue(env, LATER_READER, OP_LOAD, y, 40);
@@ -604,3 +615,4 @@ void add_ended_wb_tests(std::map<std::string, std::function<void(Env&)>>& table)
   table["ended_wb_inv"] = [](Env& env) { ended_case(env, OP_RDOWN, false); };
   table["ended_wb_legit_between"] = legit_between;
 }
+
