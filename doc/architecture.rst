@@ -432,20 +432,47 @@ then arrive in the same cycle and clear both bits. Should one agent send both in
 one cycle, the writeback is its answer and the InvAck is refused.
 
 A writeback's beat 0 lands in the entry's line well before its header, which
-clears the sender's bit after beat 1. In between, ingress keeps the
-writeback's id for that agent and flags every RSP from the agent to that id.
-The flag also covers the cycle of the beat 0 write and the cycle in which a
-header-only writeback is taken, whose header reaches the entry a cycle later.
-A tracker or eviction entry refuses a flagged InvAck or DgdAck. For the beat
-rules ingress keeps per source whether beat 1 is awaited, whether its beat 0
-was dropped, and the id and opcode of its beat 0, and moves them on with every
-beat that arrives in order, whether it is written or dropped.
+clears the sender's bit after beat 1. In between, the writeback is already the
+agent's answer, so every tracker and eviction entry keeps a second vector,
+``wb_owed``, with a bit for each agent whose beat 0 is in the line and whose
+header has not arrived. Ingress announces each owner writeback it takes (a
+beat 0 written, or a header-only flit) in the next cycle with the sender and
+the XID, and the entry named by the XID sets the sender's bit. The header
+clears it together with the pending bit, and allocation clears the vector.
+While the bit is set the entry refuses the agent's InvAck and DgdAck, and its
+DAT lookup finds no line for a beat 0 or a header-only InvWB or DgdWB from
+that agent, so a second writeback is dropped and logged as
+``DAT_UNEXPECTED``. Beat 1 needs only the pending bit and is still taken.
+
+The bit does not depend on what else the agent sends, which matters when a
+dropped beat 1 of another message ends the writeback at ingress. Its own beat
+1 is then out of order and dropped, no header comes, and the bit stays set
+until the entry is reallocated. A tracker in that state waits until its
+progress timer passes ``PROGRESS_TIMEOUT`` and logs ``TRK_TIMEOUT``, and an
+eviction keeps its line Busy. Neither grants from nor writes a line that holds
+half of a writeback.
+
+The entry's bit is visible two cycles after the take, and ingress covers
+those two cycles itself. It flags an ack from the same agent to the same XID
+in the cycle of the beat 0 write or header-only take and in the cycle of the
+announcement, and the entry refuses a flagged ack. In the cycle after a
+header-only take, whose header reaches the entry only then, ingress also
+refuses a beat 0 or header-only writeback of the same agent and XID. After a
+written beat 0 no such flit can be taken in the next cycle, because beat 1 is
+awaited. For the beat rules ingress keeps per source whether beat 1 is
+awaited, whether its beat 0 was dropped, and the id and opcode of its beat 0,
+and moves them on with every beat that arrives in order, whether it is
+written or dropped.
 
 For example, agent 5 owns a dirty line and answers tracker 0's Dgd with DgdWB,
-and sends DgdAck a cycle after beat 0. Beat 0 is in tracker 0's line when the
-DgdAck arrives, so the DgdAck is logged with node 5 and ID 0 and dropped. Beat
-1 comes 40 cycles later and completes the line, and the tracker writes memory
-and grants from agent 5's data.
+and sends DgdAck a cycle after beat 0. Ingress flags the DgdAck, so it is
+logged with node 5 and ID 0 and dropped. Beat 1 comes 40 cycles later and
+completes the line, and the tracker writes memory and grants from agent 5's
+data. Had agent 5 sent a DgdWB beat 1 with XID 1 right after beat 0, ingress
+would have dropped that beat and ended the message, and the own beat 1 would
+be dropped as well. A DgdAck four cycles after beat 0 then finds bit 5 of
+tracker 0's ``wb_owed`` set and is logged and dropped in the same way, and
+tracker 0 sends no grant, writes no memory and logs ``TRK_TIMEOUT``.
 
 The other answers follow the same rule. A CompAck is taken once, from the
 requester of a cacheable grant. IoWrData is taken from the requester of a WrIO
