@@ -627,5 +627,7 @@ const std::map<std::string, std::function<void(Env&)>>& test_table() {
   (void)second_answers;
   static bool beat_order = (add_beat_order_tests(table), true);
   (void)beat_order;
+  static bool ended_evict = (add_ended_evict_tests(table), true);
+  (void)ended_evict;
   return table;
 }

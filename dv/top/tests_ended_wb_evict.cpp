@@ -1,0 +1,528 @@
+// An SF eviction's owner whose InvWB is ended after beat 0 by a stray beat 1, then answers again
+#include "tests.h"
+
+namespace {
+
+const int HOME = 0;
+const int OWNER = 3;
+const int REQUESTER = 25;
+const int LATE_READER = 21;
+const int SNOOPER = 17;
+const int VICTIM_SET = 13;
+const int OTHER_SET = 40;
+const int BUSY_WINDOW = 1500;
+const int FOREVER = 1 << 30;
+
+// What agent 3 sends after the stray beat 1, ahead of its own InvWB beat 1
+enum Variant { ACK_AFTER, LEGIT_BETWEEN, SECOND_WRITEBACK, SECOND_HEADER };
+
+int home_node() { return node_of(HOME); }
+
+int opcode_of(int channel, const Flit& flit) {
+  if (channel == CH_SNP) return (int)flit.get(SNP_OPC_LSB, SNP_OPC_W);
+  if (channel == CH_RSP) return (int)flit.get(RSP_OPC_LSB, RSP_OPC_W);
+  if (channel == CH_REQ) return (int)flit.get(REQ_OPC_LSB, REQ_OPC_W);
+  return (int)flit.get(DAT_OPC_LSB, DAT_OPC_W);
+}
+
+u64 line_of(int channel, const Flit& flit) {
+  if (channel == CH_SNP) return flit.get(SNP_ADDR_LSB, ADDR_W) >> LINE_OFS_W;
+  if (channel == CH_RSP) return flit.get(RSP_ADDR_LSB, ADDR_W) >> LINE_OFS_W;
+  if (channel == CH_REQ) return flit.get(REQ_ADDR_LSB, ADDR_W) >> LINE_OFS_W;
+  return flit.get(DAT_ADDR_LSB, ADDR_W) >> LINE_OFS_W;
+}
+
+int src_of(int channel, const Flit& flit) {
+  if (channel == CH_REQ) return (int)flit.get(REQ_SRC_LSB, NODE_W);
+  return (int)flit.get(channel == CH_RSP ? RSP_SRC_LSB : DAT_SRC_LSB, NODE_W);
+}
+
+int tgt_of(int channel, const Flit& flit) {
+  return (int)flit.get(channel == CH_RSP ? RSP_TGT_LSB : DAT_TGT_LSB, NODE_W);
+}
+
+LineData filled(u8 value) {
+  LineData data;
+  data.b.fill(value);
+  return data;
+}
+
+// Flits as agent 3 would send them
+Flit writeback_beat(int target, u64 line, int xid, int beat, const LineData& data, bool mirrored) {
+  Flit flit;
+  flit.set(DAT_OPC_LSB, DAT_OPC_W, (u64)DAT_INV_WB);
+  flit.set(DAT_SRC_LSB, NODE_W, (u64)OWNER);
+  flit.set(DAT_TGT_LSB, NODE_W, (u64)target);
+  flit.set(DAT_XID_LSB, XID_W, (u64)xid);
+  flit.set(DAT_ADDR_LSB, ADDR_W, line << LINE_OFS_W);
+  flit.set(DAT_MIRRORED_LSB, 1, mirrored ? 1 : 0);
+  flit.set(DAT_STATE_LSB, DAT_STATE_W, (u64)GRANT_M);
+  flit.set(DAT_BEAT_LSB, 1, (u64)beat);
+  put_beat(flit, data, beat);
+  return flit;
+}
+
+Flit header_only(u64 line, int xid, bool mirrored) {
+  Flit flit;
+  flit.set(DAT_OPC_LSB, DAT_OPC_W, (u64)DAT_INV_WB);
+  flit.set(DAT_SRC_LSB, NODE_W, (u64)OWNER);
+  flit.set(DAT_TGT_LSB, NODE_W, (u64)home_node());
+  flit.set(DAT_XID_LSB, XID_W, (u64)xid);
+  flit.set(DAT_ADDR_LSB, ADDR_W, line << LINE_OFS_W);
+  flit.set(DAT_MIRRORED_LSB, 1, mirrored ? 1 : 0);
+  flit.set(DAT_STATE_LSB, DAT_STATE_W, (u64)GRANT_E);
+  flit.set(DAT_HDR_ONLY_LSB, 1, 1);
+  return flit;
+}
+
+Flit inv_ack(u64 line, int xid) {
+  Flit flit;
+  flit.set(RSP_OPC_LSB, RSP_OPC_W, (u64)RSP_INV_ACK);
+  flit.set(RSP_SRC_LSB, NODE_W, (u64)OWNER);
+  flit.set(RSP_TGT_LSB, NODE_W, (u64)home_node());
+  flit.set(RSP_XID_LSB, XID_W, (u64)xid);
+  flit.set(RSP_ADDR_LSB, ADDR_W, line << LINE_OFS_W);
+  return flit;
+}
+
+// Flits at the home's ports, its log, and memory traffic of the victim line
+struct Watch {
+  struct Seen {
+    u64 cycle;
+    bool out;
+    int channel;
+    Flit flit;
+  };
+  struct Entry {
+    int code, node, id;
+    u64 addr;
+  };
+  Env& env;
+  u64 victim;
+  std::vector<Seen> seen;
+  std::vector<Entry> log;
+  std::vector<u64> home_writes;
+  std::vector<LineData> mirror_writes;
+
+  Watch(Env& environment, u64 victim_line) : env(environment), victim(victim_line) {
+    env.on_slice_in = [this](int s, int channel, const Flit& flit) {
+      if (s == HOME) seen.push_back({tb_cycle, false, channel, flit});
+    };
+    env.on_slice_out = [this](int s, int channel, const Flit& flit) {
+      if (s == HOME) seen.push_back({tb_cycle, true, channel, flit});
+    };
+    env.on_log_entry = [this](int s, int code, int node, int id, u64 addr) {
+      if (s == HOME) log.push_back({code, node, id, addr});
+    };
+    env.mem[HOME]->on_aw = [this](u64 axi_line, u64 cycle) {
+      if (axi_line == victim) home_writes.push_back(cycle);
+    };
+    env.mem[1 - HOME]->on_write = [this](u64 axi_line, bool, u64) {
+      if (axi_line != mirror_line(victim)) return;
+      LineData data;
+      bool poison[2];
+      env.mem[1 - HOME]->read_line(axi_line, data, poison);
+      mirror_writes.push_back(data);
+    };
+  }
+  ~Watch() {
+    env.on_slice_in = nullptr;
+    env.on_slice_out = nullptr;
+    env.on_log_entry = nullptr;
+    env.mem[HOME]->on_aw = nullptr;
+    env.mem[1 - HOME]->on_write = nullptr;
+  }
+
+  std::vector<const Seen*> find(bool out, int channel, const std::function<bool(const Flit&)>& fits,
+                                u64 after = 0) const {
+    std::vector<const Seen*> found;
+    for (const Seen& each : seen)
+      if (each.cycle >= after && each.out == out && each.channel == channel && fits(each.flit))
+        found.push_back(&each);
+    return found;
+  }
+};
+
+struct Expected {
+  int code, node, id;
+  u64 line;
+  std::string what;
+};
+
+std::string entry_text(int code, int node, int id, u64 addr) {
+  std::string name = code == ERR_RSP_UNEXPECTED   ? "RSP_UNEXPECTED"
+                     : code == ERR_DAT_UNEXPECTED ? "DAT_UNEXPECTED"
+                                                  : "code " + std::to_string(code);
+  return name + " (node " + std::to_string(node) + ", ID " + std::to_string(id) + ", address " + hex(addr) + ")";
+}
+
+// Until the interrupt service has read every entry out of the log
+void drain_log(Env& env) {
+  env.run(200);
+  env.wait_until([&] { return env.apb[HOME].idle(); }, 5000, "the error log to drain");
+  env.run(50);
+}
+
+// The log from entry `from` on holds exactly these, and ERR_COUNT grew by as many of each code
+void expect_log(Env& env, const Watch& watch, size_t from, const std::vector<Expected>& wanted,
+                const std::map<int, u32>& counts_before, const std::string& when) {
+  if (tb_failed()) return;
+  for (size_t i = from; i < watch.log.size(); ++i) {
+    const Watch::Entry& entry = watch.log[i];
+    printf("  logged %s\n", entry_text(entry.code, entry.node, entry.id, entry.addr).c_str());
+  }
+  std::vector<bool> used(watch.log.size(), false);
+  for (const Expected& expected : wanted) {
+    bool found = false;
+    for (size_t i = from; i < watch.log.size() && !found; ++i) {
+      const Watch::Entry& entry = watch.log[i];
+      if (used[i] || entry.code != expected.code || entry.node != expected.node || entry.id != expected.id ||
+          entry.addr != expected.line << LINE_OFS_W)
+        continue;
+      used[i] = found = true;
+    }
+    if (!found) {
+      tb_fail("no " + entry_text(expected.code, expected.node, expected.id, expected.line << LINE_OFS_W) + " for " +
+              expected.what + " " + when);
+      return;
+    }
+  }
+  for (size_t i = from; i < watch.log.size(); ++i)
+    if (!used[i]) {
+      const Watch::Entry& entry = watch.log[i];
+      tb_fail(entry_text(entry.code, entry.node, entry.id, entry.addr) + " logged " + when + ", not expected");
+      return;
+    }
+  for (auto& before : counts_before) {
+    u32 wanted_count = 0;
+    for (const Expected& expected : wanted) wanted_count += expected.code == before.first;
+    u32 grown = err_count(env, HOME, before.first) - before.second;
+    expect(grown == wanted_count, "ERR_COUNT[" + std::to_string(before.first) + "] grew by " + std::to_string(grown) +
+                                      " " + when + ", the log gave " + std::to_string(wanted_count));
+  }
+}
+
+// Holds every source but agent 3 off the home's RSP and DAT inputs
+void hold_others(Env& env, bool on) {
+  for (int node = 0; node < NODES; ++node)
+    if (node != OWNER) {
+      env.fabric.hold(node, home_node(), CH_RSP, on);
+      env.fabric.hold(node, home_node(), CH_DAT, on);
+    }
+}
+
+// One flit of agent 3 to the home and the cycle, counted from InvWB beat 0, in which it must arrive
+struct Planned {
+  int channel;
+  int offset;
+  std::string name;
+  u64 arrived = 0;
+};
+
+// S0 Modified by agent 3 in every byte, the other fifteen lines of the set Shared by two agents each
+std::vector<u64> fill_set(Env& env) {
+  std::vector<u64> lines;
+  for (int i = 0; i <= SF_WAYS; ++i) lines.push_back(env.line_in_set(HOME, VICTIM_SET % env.sf_sets, i));
+  std::vector<int> sharers;
+  for (int id = 0; id < AGENTS; ++id)
+    if (id != OWNER && id != REQUESTER) sharers.push_back(id);
+  for (int i = 1; i < SF_WAYS; ++i) {
+    issue(env, sharers[(size_t)(2 * (i - 1))], OP_LOAD, lines[(size_t)i]);
+    issue(env, sharers[(size_t)(2 * (i - 1) + 1)], OP_LOAD, lines[(size_t)i]);
+  }
+  return lines;
+}
+
+void store_line(Env& env, u64 line, u64 pattern) {
+  for (int word = 0; word < LINE_BYTES / 8; ++word)
+    issue(env, OWNER, OP_STORE, line, 8 * word, pattern ^ (0x0101010101010101ULL * (u64)(word + 1)));
+}
+
+void run(Env& env, Variant variant, bool mirrored_run) {
+  if (mirrored_run && !env.mirror_active[HOME]) {
+    tb_fail("this test needs mirroring of slice 0 turned on");
+    return;
+  }
+  std::vector<u64> lines = fill_set(env);
+  u64 victim = lines[0];
+  u64 target = lines[SF_WAYS];
+  u64 other = env.line_in_set(HOME, OTHER_SET % env.sf_sets, 0);
+  store_line(env, victim, 0xc3b3a39383736353ULL);
+  if (variant == LEGIT_BETWEEN) store_line(env, other, 0x4e5e6e7e0e1e2e3eULL);
+  settle(env);
+  expect_state(env, OWNER, victim, ST_M);
+  if (tb_failed()) return;
+
+  Watch watch(env, victim);
+  LineData before;
+  bool poison[2];
+  env.mem[HOME]->read_line(victim, before, poison);
+  LineData owner_data = env.ref.golden(victim);
+  LineData other_data = env.ref.golden(other);
+  LineData mirror_before;
+  env.mem[1 - HOME]->read_line(mirror_line(victim), mirror_before, poison);
+  size_t log_from = watch.log.size();
+  std::map<int, u32> counts_before = {{(int)ERR_RSP_UNEXPECTED, err_count(env, HOME, ERR_RSP_UNEXPECTED)},
+                                      {(int)ERR_DAT_UNEXPECTED, err_count(env, HOME, ERR_DAT_UNEXPECTED)}};
+  // Checked exactly below, so that the model does not stop the run on the first entry
+  env.ref.expect_error(HOME, ERR_RSP_UNEXPECTED, 0, 4);
+  env.ref.expect_error(HOME, ERR_DAT_UNEXPECTED, 0, 8);
+
+  // The eviction's Inv never reaches agent 3, whose answers we send ourselves. Its other snoops queue
+  // behind that Inv in the fabric, so the one it must answer is handed to it directly.
+  env.fabric.hold(OWNER, home_node(), CH_DAT, true);
+  env.fabric.hold(OWNER, home_node(), CH_RSP, true);
+  auto eviction_inv = [victim](const Flit& flit) {
+    return opcode_of(CH_SNP, flit) == SNP_INV && line_of(CH_SNP, flit) == victim &&
+           (int)flit.get(SNP_XID_LSB, XID_W) >= EVICT_XID_BASE;
+  };
+  int inv_hold = env.fabric.hold_one(home_node(), OWNER, CH_SNP, eviction_inv, FOREVER);
+  u64 started = tb_cycle;
+  issue(env, REQUESTER, OP_LOAD, target);
+  if (!wait_for(env, [&] { return env.fabric.held_one(inv_hold).taken; }, 3000)) {
+    tb_fail("no eviction Inv of line " + hex(victim) + " after agent 25's RdShared of " + hex(target));
+    return;
+  }
+  const Flit inv = env.fabric.held_one(inv_hold).flit;
+  int xid = (int)inv.get(SNP_XID_LSB, XID_W);
+  int stray_xid = xid + 1 < EVICT_XID_BASE + EVICT_ENTRIES ? xid + 1 : xid - 1;
+  bool mirrored = inv.bit(SNP_MIRRORED_LSB);
+  if (inv.get(SNP_VEC_LSB, AGENTS) != (1ULL << OWNER)) {
+    tb_fail("the eviction's Inv of line " + hex(victim) + " names vector " + hex(inv.get(SNP_VEC_LSB, AGENTS)));
+    return;
+  }
+  if (mirrored != env.mirror_active[HOME]) {
+    tb_fail(std::string("the eviction's Inv of line ") + hex(victim) + (mirrored ? " has" : " lacks") +
+            " SNP_MIRRORED");
+    return;
+  }
+  if (mirrored_run) {
+    auto owner_snoop = [victim](const Flit& flit) {
+      return opcode_of(CH_SNP, flit) == REC_OWNER_SNOOP && line_of(CH_SNP, flit) == victim &&
+             (int)flit.get(SNP_REC_OWNER_LSB, NODE_W) == OWNER;
+    };
+    expect(!watch.find(true, CH_SNP, owner_snoop, started).empty(),
+           "no OwnerSnoop record of agent 3 for the eviction of mirrored line " + hex(victim));
+  }
+
+  // Agent 3's flits, queued in the order they must arrive
+  LineData stray = filled(0xe5);
+  std::vector<Planned> plan;
+  auto queue = [&](int channel, const Flit& flit, int offset, const std::string& name) {
+    env.fabric.inject(OWNER, home_node(), channel, flit, tb_cycle);
+    plan.push_back({channel, offset, name});
+  };
+  queue(CH_DAT, writeback_beat(home_node(), victim, xid, 0, owner_data, mirrored), 0, "InvWB beat 0");
+  queue(CH_DAT, writeback_beat(home_node(), victim, stray_xid, 1, stray, mirrored), 1,
+        "InvWB beat 1 with XID " + std::to_string(stray_xid));
+  if (mirrored)
+    for (int beat = 0; beat < BEATS; ++beat)
+      env.fabric.inject(OWNER, node_of(1 - HOME), CH_DAT,
+                        writeback_beat(node_of(1 - HOME), victim, xid, beat, owner_data, true), tb_cycle);
+
+  Flit other_snoop;
+  if (variant == LEGIT_BETWEEN) {
+    issue(env, SNOOPER, OP_LOAD, other, 8);
+    auto snoop_of_other = [other](const Flit& flit) {
+      int opcode = opcode_of(CH_SNP, flit);
+      return (opcode == SNP_DGD || opcode == SNP_DGD_FWD) && line_of(CH_SNP, flit) == other &&
+             flit.get(SNP_VEC_LSB, AGENTS) == (1ULL << OWNER);
+    };
+    if (!wait_for(env, [&] { return !watch.find(true, CH_SNP, snoop_of_other, started).empty(); }, 3000)) {
+      tb_fail("no Dgd to agent 3 for agent 17's RdShared of line " + hex(other));
+      return;
+    }
+    other_snoop = watch.find(true, CH_SNP, snoop_of_other, started).front()->flit;
+    agent(env, OWNER).receive(CH_SNP, other_snoop);
+    auto answer_queued = [&] {
+      int beats = 0;
+      for (const Fabric::Message* message : env.fabric.waiting_for(home_node(), CH_DAT))
+        beats += src_of(CH_DAT, message->flit) == OWNER && opcode_of(CH_DAT, message->flit) == DAT_DGD_WB &&
+                 line_of(CH_DAT, message->flit) == other;
+      return beats == BEATS;
+    };
+    if (!wait_for(env, answer_queued, 200)) {
+      tb_fail("agent 3 sent no DgdWB of line " + hex(other));
+      return;
+    }
+    plan.push_back({CH_DAT, 2, "DgdWB beat 0 of line " + hex(other)});
+    plan.push_back({CH_DAT, 3, "DgdWB beat 1 of line " + hex(other)});
+  }
+  if (variant == SECOND_WRITEBACK) {
+    queue(CH_DAT, writeback_beat(home_node(), victim, xid, 0, owner_data, mirrored), 4, "second InvWB beat 0");
+    queue(CH_DAT, writeback_beat(home_node(), victim, xid, 1, owner_data, mirrored), 5, "second InvWB beat 1");
+  }
+  if (variant == SECOND_HEADER) queue(CH_DAT, header_only(victim, xid, mirrored), 4, "header-only InvWB");
+  if (variant == ACK_AFTER || variant == LEGIT_BETWEEN) queue(CH_RSP, inv_ack(victim, xid), 4, "InvAck");
+  queue(CH_DAT, writeback_beat(home_node(), victim, xid, 1, owner_data, mirrored), 41, "own InvWB beat 1");
+
+  auto all_ready = [&] {
+    size_t ready = 0;
+    for (int channel : {(int)CH_DAT, (int)CH_RSP})
+      for (const Fabric::Message* message : env.fabric.waiting_for(home_node(), channel))
+        ready += src_of(channel, message->flit) == OWNER && message->ready <= tb_cycle;
+    return ready == plan.size();
+  };
+  if (!wait_for(env, all_ready, 500)) {
+    tb_fail("stimulus: agent 3's flits never became ready in the fabric");
+    return;
+  }
+
+  // Release agent 3's queues one flit at a time
+  u64 first = tb_cycle + 2;
+  size_t next[CHANNELS] = {};
+  std::vector<size_t> order[CHANNELS];
+  for (size_t i = 0; i < plan.size(); ++i) order[plan[i].channel].push_back(i);
+  u64 limit = first + 41 + 200;
+  auto done = [&] { return next[CH_DAT] == order[CH_DAT].size() && next[CH_RSP] == order[CH_RSP].size(); };
+  while (!tb_failed() && tb_cycle < limit && !done()) {
+    u64 now = tb_cycle;
+    hold_others(env, true);
+    for (int channel : {(int)CH_DAT, (int)CH_RSP}) {
+      bool due = next[channel] < order[channel].size() &&
+                 now >= first + (u64)plan[order[channel][next[channel]]].offset;
+      env.fabric.hold(OWNER, home_node(), channel, !due);
+    }
+    env.step();
+    for (auto each = watch.seen.rbegin(); each != watch.seen.rend() && each->cycle == now; ++each)
+      if (!each->out && (each->channel == CH_DAT || each->channel == CH_RSP) &&
+          src_of(each->channel, each->flit) == OWNER && next[each->channel] < order[each->channel].size())
+        plan[order[each->channel][next[each->channel]++]].arrived = now;
+  }
+  env.fabric.hold(OWNER, home_node(), CH_DAT, false);
+  env.fabric.hold(OWNER, home_node(), CH_RSP, false);
+  hold_others(env, false);
+  if (tb_failed()) return;
+  for (const Planned& item : plan)
+    if (item.arrived != first + (u64)item.offset) {
+      tb_fail("stimulus: agent 3's " + item.name + " reached the home at cycle " + std::to_string(item.arrived) +
+              ", planned " + std::to_string(first + (u64)item.offset));
+      return;
+    }
+  std::string when = "after the stray beat 1 (eviction entry " + std::to_string(xid) + ")";
+  printf("eviction entry %d of line %s: InvWB beat 0 in at cycle %llu, then", xid, hex(victim).c_str(),
+         (unsigned long long)first);
+  for (size_t i = 1; i < plan.size(); ++i) printf("%s %s at +%d", i > 1 ? "," : "", plan[i].name.c_str(), plan[i].offset);
+  printf("\n");
+
+  // Log of the whole exchange
+  drain_log(env);
+  std::vector<Expected> wanted = {{ERR_DAT_UNEXPECTED, OWNER, DAT_INV_WB, victim, "the beat 1 with XID " +
+                                                                                     std::to_string(stray_xid)}};
+  if (variant == ACK_AFTER || variant == LEGIT_BETWEEN)
+    wanted.push_back({ERR_RSP_UNEXPECTED, OWNER, xid, victim, "agent 3's InvAck"});
+  if (variant == SECOND_WRITEBACK) {
+    wanted.push_back({ERR_DAT_UNEXPECTED, OWNER, DAT_INV_WB, victim, "the second InvWB's beat 0"});
+    wanted.push_back({ERR_DAT_UNEXPECTED, OWNER, DAT_INV_WB, victim, "the second InvWB's beat 1"});
+  }
+  if (variant == SECOND_HEADER)
+    wanted.push_back({ERR_DAT_UNEXPECTED, OWNER, DAT_INV_WB, victim, "the header-only InvWB"});
+  wanted.push_back({ERR_DAT_UNEXPECTED, OWNER, DAT_INV_WB, victim, "agent 3's own beat 1"});
+  expect_log(env, watch, log_from, wanted, counts_before, when);
+
+  // Agent 25's RdShared of the seventeenth line took S0's way and is served
+  wait_agent(env, REQUESTER, 5000);
+  if (tb_failed()) return;
+  auto grant_to = [](int id, u64 line) {
+    return [id, line](const Flit& flit) {
+      int opcode = opcode_of(CH_DAT, flit);
+      return (opcode == DAT_DATA_ACK || opcode == DAT_OWN_ACK) && tgt_of(CH_DAT, flit) == id &&
+             line_of(CH_DAT, flit) == line && !flit.bit(DAT_BEAT_LSB);
+    };
+  };
+  size_t grants = watch.find(true, CH_DAT, grant_to(REQUESTER, target), started).size();
+  expect(grants == 1, "agent 25 got " + std::to_string(grants) + " grants of line " + hex(target) + ", expected 1");
+  expect_state(env, REQUESTER, target, ST_S);
+
+  // The writeback between was taken whole and its transaction completed
+  if (variant == LEGIT_BETWEEN) {
+    wait_agent(env, SNOOPER, 5000);
+    if (tb_failed()) return;
+    expect_state(env, OWNER, other, ST_S);
+    expect_state(env, SNOOPER, other, ST_S);
+    size_t to_snooper = watch.find(true, CH_DAT, grant_to(SNOOPER, other), started).size();
+    bool forwarded = opcode_of(CH_SNP, other_snoop) == SNP_DGD_FWD;
+    expect(to_snooper == (forwarded ? 0u : 1u), "agent 17 got " + std::to_string(to_snooper) +
+                                                    " DataAcks of line " + hex(other) + " from the home, expected " +
+                                                    (forwarded ? "none after the DgdFwd" : "1"));
+    LineData memory;
+    bool written = wait_for(env, [&] {
+      env.mem[HOME]->read_line(other, memory, poison);
+      return memory == other_data;
+    }, 3000);
+    expect(written, "memory of line " + hex(other) + " holds " + hex_line(memory) + ", not agent 3's DgdWB data " +
+                        hex_line(other_data));
+  }
+  if (tb_failed()) return;
+
+  // S0 stays Busy: a later RdShared parks and gets nothing
+  size_t quiet_from = watch.log.size();
+  std::map<int, u32> quiet_counts = {{(int)ERR_RSP_UNEXPECTED, err_count(env, HOME, ERR_RSP_UNEXPECTED)},
+                                     {(int)ERR_DAT_UNEXPECTED, err_count(env, HOME, ERR_DAT_UNEXPECTED)}};
+  u64 asked = tb_cycle;
+  issue(env, LATE_READER, OP_LOAD, victim);
+  auto late_request = [victim](const Flit& flit) {
+    return src_of(CH_REQ, flit) == LATE_READER && line_of(CH_REQ, flit) == victim;
+  };
+  if (!wait_for(env, [&] { return !watch.find(false, CH_REQ, late_request, asked).empty(); }, 500)) {
+    tb_fail("agent 21's RdShared of line " + hex(victim) + " never reached the home");
+    return;
+  }
+  u64 arrived = watch.find(false, CH_REQ, late_request, asked).front()->cycle;
+  env.run((u64)BUSY_WINDOW);
+  if (tb_failed()) return;
+  for (int channel : {(int)CH_RSP, (int)CH_DAT}) {
+    auto to_reader = [channel](const Flit& flit) { return tgt_of(channel, flit) == LATE_READER; };
+    auto sent = watch.find(true, channel, to_reader, arrived);
+    expect(sent.empty(), std::string("the home sent agent 21 ") + channel_name(channel) + " opcode " +
+                             (sent.empty() ? "" : std::to_string(opcode_of(channel, sent.front()->flit))) +
+                             " at cycle " + (sent.empty() ? "" : std::to_string(sent.front()->cycle)) +
+                             " for its RdShared of line " + hex(victim) + ", which must park behind the eviction");
+  }
+  auto snoop_of_victim = [victim](const Flit& flit) {
+    return opcode_of(CH_SNP, flit) < REC_INV && line_of(CH_SNP, flit) == victim;
+  };
+  size_t snoops = watch.find(true, CH_SNP, snoop_of_victim, started).size();
+  expect(snoops == 1, "the home sent " + std::to_string(snoops) + " snoops of line " + hex(victim) +
+                          ", the eviction's Inv alone expected");
+  expect(agent(env, LATE_READER).state(victim) == ST_I,
+         "agent 21 holds line " + hex(victim) + " " + std::to_string(BUSY_WINDOW) + " cycles after its RdShared");
+  drain_log(env);
+  expect_log(env, watch, quiet_from, {}, quiet_counts, "while agent 21's RdShared of line " + hex(victim) + " waited");
+
+  // Memory of S0 was never written, at the home or in the mirror with a mixed line
+  expect(watch.home_writes.empty(), "line " + hex(victim) + " was written to home memory at cycle " +
+                                        (watch.home_writes.empty() ? "" : std::to_string(watch.home_writes.front())));
+  LineData memory;
+  env.mem[HOME]->read_line(victim, memory, poison);
+  expect(memory == before, "memory of line " + hex(victim) + " holds " + hex_line(memory) + ", not the older " +
+                               hex_line(before));
+  for (const LineData& copy : watch.mirror_writes)
+    expect(copy == owner_data || copy == mirror_before,
+           "mirror copy of line " + hex(victim) + " written with " + hex_line(copy) + ", neither agent 3's " +
+               hex_line(owner_data) + " nor the older " + hex_line(mirror_before));
+  if (tb_failed()) return;
+  printf("line %s: no grant to agent 21 in %d cycles, no memory write, %zu mirror writes\n", hex(victim).c_str(),
+         BUSY_WINDOW, watch.mirror_writes.size());
+
+  // Only a reset frees the line. Late MirrorAcks would reach a slice that no longer mirrors.
+  if (env.mirror_active[HOME])
+    env.wait_until([&] { return env.stream[HOME].unretired_at_home == 0; }, 3000, "slice 0's records to retire");
+  env.reset_slice(HOME, 20, false);
+  env.wait_until([&] { return bit_of(env.read_reg(HOME, REG_STATUS), STATUS_INIT_DONE_BIT); }, 5000,
+                 "STATUS.INIT_DONE after the reset");
+  if (env.mirror_active[HOME]) {
+    expect(!bit_of(env.read_reg(HOME, REG_STATUS), STATUS_MIRROR_ACTIVE_BIT), "STATUS.MIRROR_ACTIVE set after reset");
+    env.mirror_active[HOME] = false;
+  }
+}
+
+}  // namespace
+
+void add_ended_evict_tests(std::map<std::string, std::function<void(Env&)>>& table) {
+  table["ended_evict"] = [](Env& env) { run(env, ACK_AFTER, false); };
+  table["ended_evict_mirror"] = [](Env& env) { run(env, ACK_AFTER, true); };
+  table["ended_evict_legit_between"] = [](Env& env) { run(env, LEGIT_BETWEEN, false); };
+  table["ended_evict_second_wb"] = [](Env& env) { run(env, SECOND_WRITEBACK, false); };
+  table["ended_evict_second_hdr"] = [](Env& env) { run(env, SECOND_HEADER, false); };
+}
