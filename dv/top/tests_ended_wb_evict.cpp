@@ -219,6 +219,42 @@ struct Planned {
   u64 arrived = 0;
 };
 
+// Lets agent 3's queued flits into the home one at a time, each in its planned cycle, with every other
+// source held off. Returns the cycle of the first, zero when the stimulus did not come as planned.
+u64 release(Env& env, const Watch& watch, std::vector<Planned>& plan) {
+  u64 first = tb_cycle + 2;
+  size_t next[CHANNELS] = {};
+  std::vector<size_t> order[CHANNELS];
+  for (size_t i = 0; i < plan.size(); ++i) order[plan[i].channel].push_back(i);
+  u64 limit = first + (u64)plan.back().offset + 200;
+  auto done = [&] { return next[CH_DAT] == order[CH_DAT].size() && next[CH_RSP] == order[CH_RSP].size(); };
+  while (!tb_failed() && tb_cycle < limit && !done()) {
+    u64 now = tb_cycle;
+    hold_others(env, true);
+    for (int channel : {(int)CH_DAT, (int)CH_RSP}) {
+      bool due = next[channel] < order[channel].size() &&
+                 now >= first + (u64)plan[order[channel][next[channel]]].offset;
+      env.fabric.hold(OWNER, home_node(), channel, !due);
+    }
+    env.step();
+    for (auto each = watch.seen.rbegin(); each != watch.seen.rend() && each->cycle == now; ++each)
+      if (!each->out && (each->channel == CH_DAT || each->channel == CH_RSP) &&
+          src_of(each->channel, each->flit) == OWNER && next[each->channel] < order[each->channel].size())
+        plan[order[each->channel][next[each->channel]++]].arrived = now;
+  }
+  env.fabric.hold(OWNER, home_node(), CH_DAT, false);
+  env.fabric.hold(OWNER, home_node(), CH_RSP, false);
+  hold_others(env, false);
+  if (tb_failed()) return 0;
+  for (const Planned& item : plan)
+    if (item.arrived != first + (u64)item.offset) {
+      tb_fail("stimulus: agent 3's " + item.name + " reached the home at cycle " + std::to_string(item.arrived) +
+              ", planned " + std::to_string(first + (u64)item.offset));
+      return 0;
+    }
+  return first;
+}
+
 // S0 Modified by agent 3 in every byte, the other fifteen lines of the set Shared by two agents each
 std::vector<u64> fill_set(Env& env) {
   std::vector<u64> lines;
@@ -236,6 +272,44 @@ std::vector<u64> fill_set(Env& env) {
 void store_line(Env& env, u64 line, u64 pattern) {
   for (int word = 0; word < LINE_BYTES / 8; ++word)
     issue(env, OWNER, OP_STORE, line, 8 * word, pattern ^ (0x0101010101010101ULL * (u64)(word + 1)));
+}
+
+// S0 stays Busy: agent 21's RdShared of it parks, and for BUSY_WINDOW cycles gets no answer and sends
+// no snoop, and nothing is logged
+void expect_parked(Env& env, Watch& watch, u64 victim, u64 started) {
+  size_t quiet_from = watch.log.size();
+  std::map<int, u32> quiet_counts = {{(int)ERR_RSP_UNEXPECTED, err_count(env, HOME, ERR_RSP_UNEXPECTED)},
+                                     {(int)ERR_DAT_UNEXPECTED, err_count(env, HOME, ERR_DAT_UNEXPECTED)}};
+  u64 asked = tb_cycle;
+  issue(env, LATE_READER, OP_LOAD, victim);
+  auto late_request = [victim](const Flit& flit) {
+    return src_of(CH_REQ, flit) == LATE_READER && line_of(CH_REQ, flit) == victim;
+  };
+  if (!wait_for(env, [&] { return !watch.find(false, CH_REQ, late_request, asked).empty(); }, 500)) {
+    tb_fail("agent 21's RdShared of line " + hex(victim) + " never reached the home");
+    return;
+  }
+  u64 arrived = watch.find(false, CH_REQ, late_request, asked).front()->cycle;
+  env.run((u64)BUSY_WINDOW);
+  if (tb_failed()) return;
+  for (int channel : {(int)CH_RSP, (int)CH_DAT}) {
+    auto to_reader = [channel](const Flit& flit) { return tgt_of(channel, flit) == LATE_READER; };
+    auto sent = watch.find(true, channel, to_reader, arrived);
+    expect(sent.empty(), std::string("the home sent agent 21 ") + channel_name(channel) + " opcode " +
+                             (sent.empty() ? "" : std::to_string(opcode_of(channel, sent.front()->flit))) +
+                             " at cycle " + (sent.empty() ? "" : std::to_string(sent.front()->cycle)) +
+                             " for its RdShared of line " + hex(victim) + ", which must park behind the eviction");
+  }
+  auto snoop_of_victim = [victim](const Flit& flit) {
+    return opcode_of(CH_SNP, flit) < REC_INV && line_of(CH_SNP, flit) == victim;
+  };
+  size_t snoops = watch.find(true, CH_SNP, snoop_of_victim, started).size();
+  expect(snoops == 1, "the home sent " + std::to_string(snoops) + " snoops of line " + hex(victim) +
+                          ", the eviction's Inv alone expected");
+  expect(agent(env, LATE_READER).state(victim) == ST_I,
+         "agent 21 holds line " + hex(victim) + " " + std::to_string(BUSY_WINDOW) + " cycles after its RdShared");
+  drain_log(env);
+  expect_log(env, watch, quiet_from, {}, quiet_counts, "while agent 21's RdShared of line " + hex(victim) + " waited");
 }
 
 void run(Env& env, Variant variant, bool mirrored_run) {
@@ -268,8 +342,9 @@ void run(Env& env, Variant variant, bool mirrored_run) {
   env.ref.expect_error(HOME, ERR_RSP_UNEXPECTED, 0, 4);
   env.ref.expect_error(HOME, ERR_DAT_UNEXPECTED, 0, 8);
 
-  // The eviction's Inv never reaches agent 3, whose answers we send ourselves. Its other snoops queue
-  // behind that Inv in the fabric, so the one it must answer is handed to it directly.
+  // The fabric keeps agent 3's flits in order, so the stray beat and the writeback between can only go
+  // between beats that we queue. The eviction's Inv is therefore kept from agent 3 and answered by us. Its
+  // later snoops queue behind that Inv in the fabric, so the one it must answer is handed to it directly.
   env.fabric.hold(OWNER, home_node(), CH_DAT, true);
   env.fabric.hold(OWNER, home_node(), CH_RSP, true);
   auto eviction_inv = [victim](const Flit& flit) {
@@ -368,37 +443,8 @@ void run(Env& env, Variant variant, bool mirrored_run) {
     return;
   }
 
-  // Release agent 3's queues one flit at a time
-  u64 first = tb_cycle + 2;
-  size_t next[CHANNELS] = {};
-  std::vector<size_t> order[CHANNELS];
-  for (size_t i = 0; i < plan.size(); ++i) order[plan[i].channel].push_back(i);
-  u64 limit = first + 41 + 200;
-  auto done = [&] { return next[CH_DAT] == order[CH_DAT].size() && next[CH_RSP] == order[CH_RSP].size(); };
-  while (!tb_failed() && tb_cycle < limit && !done()) {
-    u64 now = tb_cycle;
-    hold_others(env, true);
-    for (int channel : {(int)CH_DAT, (int)CH_RSP}) {
-      bool due = next[channel] < order[channel].size() &&
-                 now >= first + (u64)plan[order[channel][next[channel]]].offset;
-      env.fabric.hold(OWNER, home_node(), channel, !due);
-    }
-    env.step();
-    for (auto each = watch.seen.rbegin(); each != watch.seen.rend() && each->cycle == now; ++each)
-      if (!each->out && (each->channel == CH_DAT || each->channel == CH_RSP) &&
-          src_of(each->channel, each->flit) == OWNER && next[each->channel] < order[each->channel].size())
-        plan[order[each->channel][next[each->channel]++]].arrived = now;
-  }
-  env.fabric.hold(OWNER, home_node(), CH_DAT, false);
-  env.fabric.hold(OWNER, home_node(), CH_RSP, false);
-  hold_others(env, false);
-  if (tb_failed()) return;
-  for (const Planned& item : plan)
-    if (item.arrived != first + (u64)item.offset) {
-      tb_fail("stimulus: agent 3's " + item.name + " reached the home at cycle " + std::to_string(item.arrived) +
-              ", planned " + std::to_string(first + (u64)item.offset));
-      return;
-    }
+  u64 first = release(env, watch, plan);
+  if (!first) return;
   std::string when = "after the stray beat 1 (eviction entry " + std::to_string(xid) + ")";
   printf("eviction entry %d of line %s: InvWB beat 0 in at cycle %llu, then", xid, hex(victim).c_str(),
          (unsigned long long)first);
@@ -455,40 +501,7 @@ void run(Env& env, Variant variant, bool mirrored_run) {
   }
   if (tb_failed()) return;
 
-  // S0 stays Busy: a later RdShared parks and gets nothing
-  size_t quiet_from = watch.log.size();
-  std::map<int, u32> quiet_counts = {{(int)ERR_RSP_UNEXPECTED, err_count(env, HOME, ERR_RSP_UNEXPECTED)},
-                                     {(int)ERR_DAT_UNEXPECTED, err_count(env, HOME, ERR_DAT_UNEXPECTED)}};
-  u64 asked = tb_cycle;
-  issue(env, LATE_READER, OP_LOAD, victim);
-  auto late_request = [victim](const Flit& flit) {
-    return src_of(CH_REQ, flit) == LATE_READER && line_of(CH_REQ, flit) == victim;
-  };
-  if (!wait_for(env, [&] { return !watch.find(false, CH_REQ, late_request, asked).empty(); }, 500)) {
-    tb_fail("agent 21's RdShared of line " + hex(victim) + " never reached the home");
-    return;
-  }
-  u64 arrived = watch.find(false, CH_REQ, late_request, asked).front()->cycle;
-  env.run((u64)BUSY_WINDOW);
-  if (tb_failed()) return;
-  for (int channel : {(int)CH_RSP, (int)CH_DAT}) {
-    auto to_reader = [channel](const Flit& flit) { return tgt_of(channel, flit) == LATE_READER; };
-    auto sent = watch.find(true, channel, to_reader, arrived);
-    expect(sent.empty(), std::string("the home sent agent 21 ") + channel_name(channel) + " opcode " +
-                             (sent.empty() ? "" : std::to_string(opcode_of(channel, sent.front()->flit))) +
-                             " at cycle " + (sent.empty() ? "" : std::to_string(sent.front()->cycle)) +
-                             " for its RdShared of line " + hex(victim) + ", which must park behind the eviction");
-  }
-  auto snoop_of_victim = [victim](const Flit& flit) {
-    return opcode_of(CH_SNP, flit) < REC_INV && line_of(CH_SNP, flit) == victim;
-  };
-  size_t snoops = watch.find(true, CH_SNP, snoop_of_victim, started).size();
-  expect(snoops == 1, "the home sent " + std::to_string(snoops) + " snoops of line " + hex(victim) +
-                          ", the eviction's Inv alone expected");
-  expect(agent(env, LATE_READER).state(victim) == ST_I,
-         "agent 21 holds line " + hex(victim) + " " + std::to_string(BUSY_WINDOW) + " cycles after its RdShared");
-  drain_log(env);
-  expect_log(env, watch, quiet_from, {}, quiet_counts, "while agent 21's RdShared of line " + hex(victim) + " waited");
+  expect_parked(env, watch, victim, started);
 
   // Memory of S0 was never written, at the home or in the mirror with a mixed line
   expect(watch.home_writes.empty(), "line " + hex(victim) + " was written to home memory at cycle " +
@@ -505,7 +518,9 @@ void run(Env& env, Variant variant, bool mirrored_run) {
   printf("line %s: no grant to agent 21 in %d cycles, no memory write, %zu mirror writes\n", hex(victim).c_str(),
          BUSY_WINDOW, watch.mirror_writes.size());
 
-  // Only a reset frees the line. Late MirrorAcks would reach a slice that no longer mirrors.
+  // Only a reset frees the line. Slice 0's records retire first, because a MirrorAck that reached it after the
+  // reset would be logged. The mirrored run mirrors slice 0's range alone, since the reset would also cut
+  // the record stream of slice 1.
   if (env.mirror_active[HOME])
     env.wait_until([&] { return env.stream[HOME].unretired_at_home == 0; }, 3000, "slice 0's records to retire");
   env.reset_slice(HOME, 20, false);
