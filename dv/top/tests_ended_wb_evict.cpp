@@ -163,34 +163,34 @@ void drain_log(Env& env) {
   env.run(50);
 }
 
-// The log from entry `from` on holds exactly these, and ERR_COUNT grew by as many of each code
+// The log from entry `from` on holds exactly these, and ERR_COUNT grew by as many of each code. Entries
+// with the same code, node, ID and address are told apart only by their count.
 void expect_log(Env& env, const Watch& watch, size_t from, const std::vector<Expected>& wanted,
                 const std::map<int, u32>& counts_before, const std::string& when) {
   if (tb_failed()) return;
+  std::map<std::string, int> seen;
+  std::map<std::string, std::vector<std::string>> reasons;
   for (size_t i = from; i < watch.log.size(); ++i) {
     const Watch::Entry& entry = watch.log[i];
-    printf("  logged %s\n", entry_text(entry.code, entry.node, entry.id, entry.addr).c_str());
+    std::string text = entry_text(entry.code, entry.node, entry.id, entry.addr);
+    printf("  logged %s\n", text.c_str());
+    seen[text]++;
   }
-  std::vector<bool> used(watch.log.size(), false);
-  for (const Expected& expected : wanted) {
-    bool found = false;
-    for (size_t i = from; i < watch.log.size() && !found; ++i) {
-      const Watch::Entry& entry = watch.log[i];
-      if (used[i] || entry.code != expected.code || entry.node != expected.node || entry.id != expected.id ||
-          entry.addr != expected.line << LINE_OFS_W)
-        continue;
-      used[i] = found = true;
-    }
-    if (!found) {
-      tb_fail("no " + entry_text(expected.code, expected.node, expected.id, expected.line << LINE_OFS_W) + " for " +
-              expected.what + " " + when);
-      return;
-    }
+  for (const Expected& expected : wanted)
+    reasons[entry_text(expected.code, expected.node, expected.id, expected.line << LINE_OFS_W)].push_back(expected.what);
+  for (auto& entry : reasons) {
+    int count = seen.count(entry.first) ? seen[entry.first] : 0;
+    if (count == (int)entry.second.size()) continue;
+    std::string list;
+    for (size_t i = 0; i < entry.second.size(); ++i)
+      list += (i == 0 ? "" : i + 1 == entry.second.size() ? " and " : ", ") + entry.second[i];
+    tb_fail(std::to_string(count) + " " + entry.first + " logged " + when + ", expected " +
+            std::to_string(entry.second.size()) + " (" + list + ")");
+    return;
   }
-  for (size_t i = from; i < watch.log.size(); ++i)
-    if (!used[i]) {
-      const Watch::Entry& entry = watch.log[i];
-      tb_fail(entry_text(entry.code, entry.node, entry.id, entry.addr) + " logged " + when + ", not expected");
+  for (auto& entry : seen)
+    if (!reasons.count(entry.first)) {
+      tb_fail(entry.first + " logged " + when + ", not expected");
       return;
     }
   for (auto& before : counts_before) {
@@ -198,7 +198,7 @@ void expect_log(Env& env, const Watch& watch, size_t from, const std::vector<Exp
     for (const Expected& expected : wanted) wanted_count += expected.code == before.first;
     u32 grown = err_count(env, HOME, before.first) - before.second;
     expect(grown == wanted_count, "ERR_COUNT[" + std::to_string(before.first) + "] grew by " + std::to_string(grown) +
-                                      " " + when + ", the log gave " + std::to_string(wanted_count));
+                                      " " + when + ", expected " + std::to_string(wanted_count));
   }
 }
 
@@ -453,8 +453,7 @@ void run(Env& env, Variant variant, bool mirrored_run) {
 
   // Log of the whole exchange
   drain_log(env);
-  std::vector<Expected> wanted = {{ERR_DAT_UNEXPECTED, OWNER, DAT_INV_WB, victim, "the beat 1 with XID " +
-                                                                                     std::to_string(stray_xid)}};
+  std::vector<Expected> wanted = {{ERR_DAT_UNEXPECTED, OWNER, DAT_INV_WB, victim, "the stray beat 1"}};
   if (variant == ACK_AFTER || variant == LEGIT_BETWEEN)
     wanted.push_back({ERR_RSP_UNEXPECTED, OWNER, xid, victim, "agent 3's InvAck"});
   if (variant == SECOND_WRITEBACK) {
