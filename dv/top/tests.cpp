@@ -629,5 +629,7 @@ const std::map<std::string, std::function<void(Env&)>>& test_table() {
   (void)beat_order;
   static bool ended_wb = (add_ended_wb_tests(table), true);
   (void)ended_wb;
+  static bool ended_evict = (add_ended_evict_tests(table), true);
+  (void)ended_evict;
   return table;
 }
