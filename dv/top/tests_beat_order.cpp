@@ -70,10 +70,12 @@ struct Watch {
   struct Entry {
     int code, node, id;
     u64 addr;
+    u64 cycle;
   };
   Env& env;
   std::vector<Seen> seen;
   std::vector<Entry> log;
+  std::map<u64, std::vector<u64>> writes;
 
   explicit Watch(Env& environment) : env(environment) {
     env.on_slice_in = [this](int s, int channel, const Flit& flit) {
@@ -83,13 +85,15 @@ struct Watch {
       if (s == HOME) seen.push_back({tb_cycle, true, channel, flit});
     };
     env.on_log_entry = [this](int s, int code, int node, int id, u64 addr) {
-      if (s == HOME) log.push_back({code, node, id, addr});
+      if (s == HOME) log.push_back({code, node, id, addr, tb_cycle});
     };
+    env.mem[HOME]->on_write = [this](u64 axi_line, bool, u64 cycle) { writes[axi_line].push_back(cycle); };
   }
   ~Watch() {
     env.on_slice_in = nullptr;
     env.on_slice_out = nullptr;
     env.on_log_entry = nullptr;
+    env.mem[HOME]->on_write = nullptr;
   }
 
   std::vector<const Seen*> all(bool out, int channel, const std::function<bool(const Flit&)>& fits,
@@ -113,6 +117,7 @@ struct Expected {
 std::string entry_text(int code, int node, int id, u64 addr) {
   std::string name = code == ERR_RSP_UNEXPECTED   ? "RSP_UNEXPECTED"
                      : code == ERR_DAT_UNEXPECTED ? "DAT_UNEXPECTED"
+                     : code == ERR_TRK_TIMEOUT    ? "TRK_TIMEOUT"
                                                   : "code " + std::to_string(code);
   return name + " (node " + std::to_string(node) + ", ID " + std::to_string(id) + ", address " + hex(addr) + ")";
 }
@@ -149,7 +154,7 @@ struct Bench {
       expect(used[i], entry_text(entry.code, entry.node, entry.id, entry.addr) + " logged " + when);
     }
     for (const Expected& expected : wanted) counted[expected.code]++;
-    for (int code : {(int)ERR_RSP_UNEXPECTED, (int)ERR_DAT_UNEXPECTED}) {
+    for (int code : {(int)ERR_RSP_UNEXPECTED, (int)ERR_DAT_UNEXPECTED, (int)ERR_TRK_TIMEOUT}) {
       u32 seen = err_count(env, HOME, code);
       expect(seen == counted[code], "ERR_COUNT[" + std::to_string(code) + "] is " + std::to_string(seen) + " " + when +
                                         ", expected " + std::to_string(counted[code]));
@@ -657,6 +662,7 @@ struct HeldSnoop {
   LineData data;
   int xid = -1;
   int hold = -1;
+  bool invalidate = false;  // the reader sends RdOwn, so the sender gets Inv (InvFwd)
 };
 
 void dirty_for_snoop(Bench& bench, int sender, HeldSnoop& snoop) {
@@ -670,14 +676,18 @@ void dirty_for_snoop(Bench& bench, int sender, HeldSnoop& snoop) {
 bool hold_snoop(Bench& bench, int sender, int reader, HeldSnoop& snoop, int cycles) {
   Env& env = bench.env;
   u64 line = snoop.line;
-  int opcode = bench.forward ? SNP_DGD_FWD : SNP_DGD;
+  int opcode = snoop.invalidate ? (bench.forward ? SNP_INV_FWD : SNP_INV) : (bench.forward ? SNP_DGD_FWD : SNP_DGD);
   snoop.hold = env.fabric.hold_one(home_node(), sender, CH_SNP, [line, opcode](const Flit& flit) {
     return snp_opcode(flit) == opcode && snp_line(flit) == line;
   }, cycles);
-  issue(env, reader, OP_LOAD, line, 16);
+  if (snoop.invalidate)
+    issue(env, reader, OP_RDOWN, line);
+  else
+    issue(env, reader, OP_LOAD, line, 16);
   if (!wait_for(env, [&] { return env.fabric.held_one(snoop.hold).taken; }, 3000)) {
-    tb_fail(std::string("no ") + (bench.forward ? "DgdFwd" : "Dgd") + " to agent " + std::to_string(sender) +
-            " for agent " + std::to_string(reader) + "'s RdShared of line " + hex(line));
+    std::string name = snoop.invalidate ? (bench.forward ? "InvFwd" : "Inv") : (bench.forward ? "DgdFwd" : "Dgd");
+    tb_fail("no " + name + " to agent " + std::to_string(sender) + " for agent " + std::to_string(reader) + "'s " +
+            (snoop.invalidate ? "RdOwn" : "RdShared") + " of line " + hex(line));
     return false;
   }
   snoop.xid = (int)env.fabric.held_one(snoop.hold).flit.get(SNP_XID_LSB, XID_W);
@@ -851,33 +861,196 @@ void case_beat1_of_other_opcode(Bench& bench, int sender, int reader) {
   next_messages(bench, sender, reader, "wvi", "after an InvWB beat 1 behind its IoWrData beat 0");
 }
 
-// Two readers snoop the sender for two lines. A DgdWB beat 0 for the first tracker is taken, and a beat 1 of
-// the same opcode naming the second tracker follows, which passes its own lookup but must be dropped. The
-// sender's own two DgdWBs then come whole and must be taken, the first one's beat 0 over the one taken before.
-void case_beat1_of_other_xid(Bench& bench, int sender, int first_reader, int second_reader) {
+// What follows the ended writeback in each case
+struct Ending {
+  bool invalidate = false;  // RdOwn, answered with InvWB
+  bool clean = false;       // the sender holds the first line Exclusive, so its own writeback is header-only
+  bool ack = false;         // an InvAck or DgdAck for the first tracker comes between the ending beat and the resend
+};
+
+// The first tracker never closes, so its TRK_TIMEOUT has to come well inside the agents' request bound
+const u32 PROGRESS_LIMIT = 4000;
+
+// Two readers snoop the sender for two lines. A writeback beat 0 for the first tracker is taken, and a beat 1 of
+// the same opcode naming the second tracker follows and is dropped, which ends the first writeback. That
+// writeback stays the first tracker's answer, so the sender's own writeback to it (and the ack before it, when
+// asked for) is logged and dropped, and the tracker grants nothing, writes nothing and logs TRK_TIMEOUT. The
+// second tracker takes the sender's own writeback as usual. The home is reset at the end, because nothing else
+// closes the first tracker.
+void case_ended_writeback(Bench& bench, int sender, int first_reader, int second_reader, const Ending& ending) {
   Env& env = bench.env;
+  if (env.mirror_active[HOME]) {
+    tb_fail("case not built: mirroring is on at slice 0, and the reset at the end needs it off (+mirror_on=0)");
+    return;
+  }
+  env.cfg.progress_timeout = (int)PROGRESS_LIMIT;
+  env.write_reg(HOME, REG_PROGRESS_TIMEOUT, PROGRESS_LIMIT);
+
+  // Sender's copies
+  const bool forward = bench.forward;
+  const int wb = ending.invalidate ? DAT_INV_WB : DAT_DGD_WB;
+  const std::string wb_name = ending.invalidate ? "InvWB" : "DgdWB";
+  const int first_own = ending.clean || (forward && ending.invalidate) ? 1 : BEATS;
+  const int second_own = forward && ending.invalidate ? 1 : BEATS;
   HeldSnoop first, second;
-  size_t log_from = bench.watch.log.size();
-  env.ref.expect_error(HOME, ERR_DAT_UNEXPECTED, 1, 1);
-  dirty_for_snoop(bench, sender, first);
+  first.invalidate = second.invalidate = ending.invalidate;
+  if (ending.clean) {
+    first.line = fresh_line(env, HOME);
+    issue(env, sender, OP_RDOWN, first.line);
+    wait_agent(env, sender);
+    expect_state(env, sender, first.line, ST_E);
+  } else {
+    dirty_for_snoop(bench, sender, first);
+  }
   dirty_for_snoop(bench, sender, second);
-  if (tb_failed() || !hold_snoop(bench, sender, first_reader, first, 300) ||
-      !hold_snoop(bench, sender, second_reader, second, 300))
+  wait_written(env);
+  if (tb_failed()) return;
+  const LineData first_memory = memory_of(env, first.line);
+
+  // Both snoops held, then our two beats
+  size_t from = bench.watch.seen.size();
+  size_t log_from = bench.watch.log.size();
+  env.ref.expect_error(HOME, ERR_DAT_UNEXPECTED, 1 + first_own, 1 + first_own);
+  env.ref.expect_error(HOME, ERR_RSP_UNEXPECTED, ending.ack, ending.ack);
+  env.ref.expect_error(HOME, ERR_TRK_TIMEOUT, 1, 1);
+  if (!hold_snoop(bench, sender, first_reader, first, 300) || !hold_snoop(bench, sender, second_reader, second, 300))
     return;
   if (first.xid == second.xid) {
     tb_fail("case not built: both snoops of agent " + std::to_string(sender) + " name tracker " +
             std::to_string(first.xid));
     return;
   }
-  size_t from = bench.watch.seen.size();
-  send_beats(env, sender, {beat_flit(DAT_DGD_WB, sender, first.line, first.xid, 0, 0, filled(0xb4)),
-                           beat_flit(DAT_DGD_WB, sender, second.line, second.xid, 0, 1, filled(0xe1))});
-  const std::string when = "after DgdWB beat 0 of agent " + std::to_string(sender) + " to tracker " +
-                           std::to_string(first.xid) + " and a DgdWB beat 1 to tracker " + std::to_string(second.xid);
-  expect_snooped(bench, sender, first_reader, first, from, when);
-  expect_snooped(bench, sender, second_reader, second, from, when);
-  bench.expect_entries(log_from, {{ERR_DAT_UNEXPECTED, sender, DAT_DGD_WB, second.line}}, when);
-  next_messages(bench, sender, first_reader, "wvi", "after a DgdWB beat 1 behind the beat 0 of another tracker");
+  send_beats(env, sender, {beat_flit(wb, sender, first.line, first.xid, 0, 0, filled(0xb4)),
+                           beat_flit(wb, sender, second.line, second.xid, 0, 1, filled(0xe1))});
+  auto ending_beat = [&](const Flit& flit) {
+    return dat_opcode(flit) == wb && dat_src(flit) == sender && dat_line(flit) == second.line && dat_beat(flit) == 1;
+  };
+  auto ack_in = [&](const Flit& flit) {
+    return rsp_src(flit) == sender && rsp_xid(flit) == first.xid && rsp_line(flit) == first.line;
+  };
+  if (ending.ack) {
+    if (!wait_for(env, [&] { return bench.watch.first_cycle(false, CH_DAT, ending_beat, from) != 0; }, 1000)) {
+      tb_fail("case not built: the " + wb_name + " beat 1 to tracker " + std::to_string(second.xid) +
+              " never reached the home");
+      return;
+    }
+    int ack_opcode = ending.invalidate ? RSP_INV_ACK : RSP_DGD_ACK;
+    env.fabric.inject(sender, home_node(), CH_RSP, ack_flit(ack_opcode, sender, first.line, first.xid), tb_cycle);
+  }
+
+  // Until the sender's own writebacks are in and the second reader is served
+  auto first_flits = [&] { return bench.beats_in(wb, sender, first.line, from); };
+  auto second_flits = [&] { return bench.beats_in(wb, sender, second.line, from); };
+  if (!wait_for(env, [&] {
+        return first_flits().size() >= (size_t)(1 + first_own) && second_flits().size() >= (size_t)(1 + second_own);
+      }, 3000)) {
+    tb_fail("agent " + std::to_string(sender) + "'s own " + wb_name + "s of lines " + hex(first.line) + " and " +
+            hex(second.line) + " never reached the home");
+    return;
+  }
+  wait_agent(env, second_reader);
+  if (forward) wait_agent(env, first_reader);
+  if (tb_failed()) return;
+
+  // The stimulus as it reached the home
+  u64 started = first_flits().front()->cycle;
+  u64 ended = bench.watch.first_cycle(false, CH_DAT, ending_beat, from);
+  u64 acked = ending.ack ? bench.watch.first_cycle(false, CH_RSP, ack_in, from) : ended;
+  u64 resent = first_flits()[1]->cycle;
+  if (!(started < ended && ended <= acked && acked < resent)) {
+    tb_fail("case not built: " + wb_name + " beat 0 to tracker " + std::to_string(first.xid) + " in at cycle " +
+            std::to_string(started) + ", beat 1 to tracker " + std::to_string(second.xid) + " at " +
+            std::to_string(ended) + (ending.ack ? ", ack at " + std::to_string(acked) : std::string()) +
+            ", own writeback at " + std::to_string(resent));
+    return;
+  }
+  u64 requested = bench.watch.first_cycle(false, CH_REQ, [&](const Flit& flit) {
+    return (int)flit.get(REQ_SRC_LSB, NODE_W) == first_reader &&
+           flit.get(REQ_ADDR_LSB, ADDR_W) >> LINE_OFS_W == first.line;
+  }, from);
+  if (!requested) {
+    tb_fail("agent " + std::to_string(first_reader) + "'s request of line " + hex(first.line) +
+            " was not seen at the home");
+    return;
+  }
+
+  std::string when = "after " + wb_name + " beat 0 of agent " + std::to_string(sender) + " to tracker " +
+                     std::to_string(first.xid) + " (cycle " + std::to_string(started) + ") and a beat 1 to tracker " +
+                     std::to_string(second.xid) + " (cycle " + std::to_string(ended) + ")";
+  auto timed_out = [&] {
+    for (size_t i = log_from; i < bench.watch.log.size(); ++i)
+      if (bench.watch.log[i].code == ERR_TRK_TIMEOUT) return true;
+    return false;
+  };
+  // The timer may restart on the tracker's last flit, so the bound counts from there
+  u64 deadline = first_flits().back()->cycle + PROGRESS_LIMIT + 1000;
+  wait_for(env, timed_out, deadline > tb_cycle ? deadline - tb_cycle : 0);
+
+  // Log, from the ending beat on
+  std::vector<Expected> wanted = {{ERR_DAT_UNEXPECTED, sender, wb, second.line}};
+  if (ending.ack) wanted.push_back({ERR_RSP_UNEXPECTED, sender, first.xid, first.line});
+  for (int flit = 0; flit < first_own; ++flit) wanted.push_back({ERR_DAT_UNEXPECTED, sender, wb, first.line});
+  wanted.push_back({ERR_TRK_TIMEOUT, first_reader, first.xid, first.line});
+  bench.expect_entries(log_from, wanted, when);
+  for (size_t i = log_from; i < bench.watch.log.size(); ++i) {
+    const Watch::Entry& entry = bench.watch.log[i];
+    if (entry.code != ERR_TRK_TIMEOUT) continue;
+    expect(entry.cycle >= requested + PROGRESS_LIMIT,
+           "TRK_TIMEOUT read out at cycle " + std::to_string(entry.cycle) + ", less than PROGRESS_TIMEOUT (" +
+               std::to_string(PROGRESS_LIMIT) + ") after agent " + std::to_string(first_reader) +
+               "'s request reached the home at " + std::to_string(requested));
+    expect(entry.cycle <= deadline, "TRK_TIMEOUT read out at cycle " + std::to_string(entry.cycle) +
+                                        ", after the window that ends at " + std::to_string(deadline));
+  }
+  if (tb_failed()) return;
+
+  // First tracker: no grant, no write, still open
+  auto grants = bench.grants_out(first_reader, first.line, from);
+  expect(grants.empty(), "the home sent agent " + std::to_string(first_reader) + " " +
+                             std::to_string(grants.size()) + " grant beats of line " + hex(first.line) +
+                             " by cycle " + std::to_string(tb_cycle) + " " + when);
+  auto written = bench.watch.writes.find(first.line);
+  if (written != bench.watch.writes.end())
+    tb_fail("memory of line " + hex(first.line) + " written " + std::to_string(written->second.size()) +
+            " times, first at cycle " + std::to_string(written->second.front()) + ", " + when);
+  expect_bytes(memory_of(env, first.line), first_memory, "memory of line " + hex(first.line) + " " + when);
+  int open = (int)((env.read_reg(HOME, REG_STATUS) >> STATUS_OPEN_TRACKERS_LSB) & 0x7f);
+  expect(open == 1, "STATUS.OPEN_TRACKERS is " + std::to_string(open) + " at cycle " + std::to_string(tb_cycle) +
+                        ", expected 1 (tracker " + std::to_string(first.xid) + ") " + when);
+
+  // Second tracker: the sender's own writeback
+  auto own = second_flits();
+  own.erase(own.begin(), own.end() - second_own);
+  std::string what = "agent " + std::to_string(sender) + "'s " + wb_name + " of line " + hex(second.line);
+  LineData sent;
+  if (second_own == BEATS) {
+    if (!whole(own, sent, what)) return;
+    expect_bytes(sent, second.data, what + " (as sent)");
+  }
+  grants = bench.grants_out(second_reader, second.line, from);
+  if (forward) {
+    expect(grants.empty(), "the home sent agent " + std::to_string(second_reader) + " " +
+                               std::to_string(grants.size()) + " grant beats of line " + hex(second.line) +
+                               " after the forward " + when);
+  } else {
+    LineData granted;
+    std::string grant = (ending.invalidate ? "OwnAck" : "DataAck") + std::string(" to agent ") +
+                        std::to_string(second_reader) + " of line " + hex(second.line) + " " + when;
+    if (whole(grants, granted, grant)) expect_bytes(granted, second.data, grant);
+  }
+  if (ending.invalidate) {
+    expect_state(env, sender, second.line, ST_I);
+    int held = agent(env, second_reader).state(second.line);
+    expect(held == ST_E || held == ST_M, "agent " + std::to_string(second_reader) + " holds line " +
+                                             hex(second.line) + " in " + state_name(held) + " after its RdOwn");
+  } else {
+    expect_bytes(memory_of(env, second.line), second.data, "memory of line " + hex(second.line) + " " + when);
+    expect_state(env, sender, second.line, ST_S);
+    expect_state(env, second_reader, second.line, ST_S);
+  }
+  if (tb_failed()) return;
+
+  env.reset_slice(HOME, 20, false);
 }
 
 // Beats dropped for other reasons than the order, each followed by the same agent's next messages.
@@ -903,10 +1076,31 @@ void test_beat_state_dropped_beats(Env& env) {
   }
 }
 
-// A beat 1 naming another tracker than its taken beat 0, alone because it is a listed known issue
+// Each case runs alone, because the first tracker never closes and the home is reset after it
 void test_beat_state_other_xid(Env& env) {
   Bench bench(env);
-  case_beat1_of_other_xid(bench, 5, 30, 31);
+  case_ended_writeback(bench, 5, 30, 31, Ending());
+}
+
+void test_beat_state_ended_hdr(Env& env) {
+  Bench bench(env);
+  Ending ending;
+  ending.clean = true;
+  case_ended_writeback(bench, 5, 30, 31, ending);
+}
+
+void test_beat_state_ended_inv(Env& env) {
+  Bench bench(env);
+  Ending ending;
+  ending.invalidate = true;
+  case_ended_writeback(bench, 5, 30, 31, ending);
+}
+
+void test_beat_state_ended_twice(Env& env) {
+  Bench bench(env);
+  Ending ending;
+  ending.ack = true;
+  case_ended_writeback(bench, 5, 30, 31, ending);
 }
 
 }  // namespace
@@ -915,4 +1109,7 @@ void add_beat_order_tests(std::map<std::string, std::function<void(Env&)>>& tabl
   table["beat_state_after_drop"] = test_beat_state_after_drop;
   table["beat_state_dropped_beats"] = test_beat_state_dropped_beats;
   table["beat_state_other_xid"] = test_beat_state_other_xid;
+  table["beat_state_ended_hdr"] = test_beat_state_ended_hdr;
+  table["beat_state_ended_inv"] = test_beat_state_ended_inv;
+  table["beat_state_ended_twice"] = test_beat_state_ended_twice;
 }
