@@ -682,14 +682,38 @@ Tests
        ``+case`` runs one case.
      - none
    * - ``beat_state_other_xid``, ``_def``
-     - Agent 5 holds two lines Modified and two readers send RdShared, so
-       that it owes trackers 0 and 1 a DgdWB, and both snoops are held. A
+     - Agent 5 holds two lines Modified and agents 30 and 31 send RdShared,
+       so that it owes trackers 0 and 1 a DgdWB, and both snoops are held. A
        DgdWB beat 0 to tracker 0 is taken, and a DgdWB beat 1 to tracker 1
-       follows, which passes its own lookup but must be logged once as
-       ``DAT_UNEXPECTED`` and write no byte. Agent 5's own two DgdWBs then
-       come whole and must both be taken, with each grant (none after a
-       DgdFwd) and memory holding agent 5's bytes and nothing else logged,
-       and its next writeback, VictimWB and IoWrData must be taken whole.
+       follows and must be logged once as ``DAT_UNEXPECTED``. It ends the
+       first message, which stays tracker 0's answer, so agent 5's own DgdWB
+       to tracker 0 must be logged as ``DAT_UNEXPECTED`` for each beat. Until
+       tracker 0 logs ``TRK_TIMEOUT`` (node 30, ID its XID), which must come no
+       sooner than ``PROGRESS_TIMEOUT`` after agent 30's request and no later
+       than 1,000 cycles past it counted from agent 5's last beat, the home
+       must send agent 30 no grant of the line and write no memory, and
+       ``STATUS.OPEN_TRACKERS`` must read 1. Tracker 1 must take agent 5's own
+       DgdWB whole, with the grant (none after a DgdFwd) and memory holding
+       agent 5's bytes. Nothing else may be logged. The test sets
+       ``PROGRESS_TIMEOUT`` to 4,000 and resets the home at the end, because
+       tracker 0 never closes, so ``_def`` runs with mirroring off.
+     - none
+   * - ``beat_state_ended_hdr``, ``_def``
+     - As ``beat_state_other_xid``, but agent 5 holds the first line
+       Exclusive, so its own answer to tracker 0 is a header-only DgdWB, which
+       must be logged once as ``DAT_UNEXPECTED``.
+     - none
+   * - ``beat_state_ended_inv``, ``_def``
+     - As ``beat_state_other_xid`` with RdOwn, Inv (InvFwd in ``def64``) and
+       InvWB. The home must grant agent 30 nothing. In ``def64`` agent 5's own
+       InvWBs are header-only, so one entry is logged for tracker 0 and agent
+       31 gets its line from agent 5's FwdData.
+     - none
+   * - ``beat_state_ended_twice``, ``_def``
+     - As ``beat_state_other_xid``, with a DgdAck of agent 5 for tracker 0
+       between the ending beat 1 and its own DgdWB. The DgdAck must be logged
+       as ``RSP_UNEXPECTED`` (node 5, ID its XID) and both beats of the DgdWB as
+       ``DAT_UNEXPECTED``.
      - none
    * - ``random_*``
      - Random loads, stores, evictions, RdIO and WrIO from 32 agents on fixed
