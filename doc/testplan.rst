@@ -715,6 +715,62 @@ Tests
        as ``RSP_UNEXPECTED`` (node 5, ID its XID) and both beats of the DgdWB as
        ``DAT_UNEXPECTED``.
      - none
+   * - ``ended_wb_dgd``, ``_def`` (mirroring off)
+     - Agent 5 holds line X Modified and agent 14 reads it, so agent 5 owes
+       tracker 0 a DgdWB (Dgd, or DgdFwd in ``def64``). Beat 0 with XID 0 is
+       taken in cycle n, a DgdWB beat 1 with XID 1 follows in n+1, a DgdAck
+       with XID 0 in n+4 and agent 5's own beat 1 in n+41. The XID 1 beat and
+       the late beat 1 must be logged as ``DAT_UNEXPECTED`` and the DgdAck as
+       ``RSP_UNEXPECTED`` (node 5, ID 0, X), and nothing else until tracker 0
+       logs ``TRK_TIMEOUT``, no sooner than ``PROGRESS_TIMEOUT`` (set to
+       1,000). Until then agent 14 must get no DataAck or OwnAck, X must not be
+       written to memory, and ``STATUS.OPEN_TRACKERS`` must read 1. The test
+       resets the home at the end. Every flit must reach the home in its
+       planned cycle, or the test fails.
+     - none
+   * - ``ended_wb_dgdfwd``, ``_mirror``
+     - As ``ended_wb_dgd`` in ``def64`` with DgdFwd, agent 5's FwdData to
+       agent 14 and agent 14's CompAck in n+12. Agent 14 must get no second
+       grant. ``_mirror`` runs with mirroring on and aborts the home's
+       mirroring before the reset, because a drain waits for the tracker
+       that never closes.
+     - none
+   * - ``ended_wb_inv``, ``_def``
+     - As ``ended_wb_dgd`` with RdOwn, Inv (InvFwd in ``def64``) and InvWB.
+       ``_def`` keeps mirroring on, because the InvWB that answers an InvFwd
+       of a line that is not mirrored is header-only.
+     - none
+   * - ``ended_wb_legit_between``, ``_def`` (mirroring off)
+     - Agent 5 owes tracker A a writeback of X and tracker B one of Y. After
+       beat 0 to A, a beat 1 with B's XID ends A's message, agent 5 then
+       sends its whole writeback to B, and then an ack to A. B's writeback
+       must be taken whole, B's requester served with agent 5's data and Y
+       written once. The ack to A must be logged as ``RSP_UNEXPECTED`` and A
+       must make no grant until its ``TRK_TIMEOUT``.
+     - none
+   * - ``ended_evict``, ``_def`` (mirroring off), ``_mirror``
+     - The eviction of ``second_answer_evict``, with agent 3 sending InvWB
+       beat 0 (XID 64) in cycle n, an InvWB beat 1 with XID 65 in n+1, the
+       InvAck (XID 64) in n+4 and its own beat 1 in n+41. The InvAck must be
+       logged as ``RSP_UNEXPECTED`` (node 3, ID 64, the victim line) and both
+       beat 1 flits as ``DAT_UNEXPECTED``, with ``ERR_COUNT`` to match. Agent
+       25 must get exactly one DataAck, the victim line must never be written
+       to memory, and a later RdShared of it from agent 21 must get nothing
+       (no grant, no Retry, no snoop) for 1,500 cycles, because the eviction
+       keeps it Busy. ``_mirror`` mirrors slice 0's range only, checks the
+       Inv's mirrored mark, the OwnerSnoop record and that every mirror write
+       of the line is one whole line. The test resets the home at the end.
+     - none
+   * - ``ended_evict_legit_between``, ``_def`` (mirroring off)
+     - As ``ended_evict``, with a whole, owed DgdWB of another line from agent
+       3 between the XID 65 beat and the InvAck. It must be taken, its read
+       completed and memory must hold agent 3's data for that line.
+     - none
+   * - ``ended_evict_second_wb``, ``ended_evict_second_hdr``, ``_def`` (mirroring off)
+     - As ``ended_evict``, with a whole second InvWB (XID 64), or a header-only
+       one, in place of the InvAck. It must be logged as ``DAT_UNEXPECTED``,
+       each beat or its header, and the eviction keeps waiting.
+     - none
    * - ``random_*``
      - Random loads, stores, evictions, RdIO and WrIO from 32 agents on fixed
        seeds: a 64-line pool, a hot 8-line pool (twice, once without IO),
