@@ -691,6 +691,30 @@ Tests
        DgdFwd) and memory holding agent 5's bytes and nothing else logged,
        and its next writeback, VictimWB and IoWrData must be taken whole.
      - none
+   * - ``ended_wb_random_s1`` to ``_s3``, ``ended_wb_random_def_s1`` to
+       ``_s3`` (mirroring off)
+     - 48 rounds from the seed (``+rounds``), each from a reset home. An
+       owner holds a line Modified (or Exclusive, so that its answer is
+       header-only), and another agent's RdShared, RdOwn or RdIO, or an SF
+       eviction of a full set, snoops it. The snoop is held and the test
+       sends the owner's answer: its writeback, then a beat 1 of another XID,
+       a header-only or whole writeback to a second tracker it owes, or
+       nothing, then an ack 0 to 12 cycles after beat 0, a whole or
+       header-only second writeback, or nothing, with its own beat 1 in
+       order, after the break or 41 cycles after beat 0. Some rounds keep the
+       rules (the writeback alone, or a VictimWB with a victim-sent ack), and
+       a third of them have jitter on DAT and RSP. A model of "Request
+       checks" gives the log entries (code, node, ID, address) and which
+       entries end with the writeback and which wait. A completed entry must
+       grant the owner's data (none after a forward) and write it to memory
+       when dirty. A waiting tracker must log ``TRK_TIMEOUT`` (the test sets
+       ``PROGRESS_TIMEOUT`` to 1,500) and send nothing, a waiting eviction
+       must leave a later RdShared of its line unanswered, and neither may
+       write the line. ``STATUS.OPEN_TRACKERS`` and ``ERR_COUNT`` must agree.
+       The counts of each kind of round are printed, and a kind that never
+       ran fails the test. ``+keep_going`` runs every round and counts the
+       failed ones.
+     - none
    * - ``random_*``
      - Random loads, stores, evictions, RdIO and WrIO from 32 agents on fixed
        seeds: a 64-line pool, a hot 8-line pool (twice, once without IO),

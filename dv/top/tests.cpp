@@ -627,5 +627,7 @@ const std::map<std::string, std::function<void(Env&)>>& test_table() {
   (void)second_answers;
   static bool beat_order = (add_beat_order_tests(table), true);
   (void)beat_order;
+  static bool ended_wb = (add_ended_wb_tests(table), true);
+  (void)ended_wb;
   return table;
 }

@@ -35,6 +35,9 @@ void test_second_answer_evict_sweep(Env& env);
 // Beat order of DAT in per sender around dropped and refused beats (tests_beat_order.cpp)
 void add_beat_order_tests(std::map<std::string, std::function<void(Env&)>>& table);
 
+// Seeded rounds of an owner that breaks the rules around its writeback (tests_ended_wb_random.cpp)
+void add_ended_wb_tests(std::map<std::string, std::function<void(Env&)>>& table);
+
 // Mirror copies of one home's lines against the model, all but the exempt lines, after the
 // traffic has drained. A settled line must not be exempt. Returns the number checked.
 int check_mirror_region(Env& env, int home, const std::set<u64>& exempt, const std::string& when,

@@ -13,7 +13,7 @@ TOP_TIMEOUT := 300
 TOP_CXX := tb_main.cpp env.cpp agent.cpp fabric.cpp axi_mem.cpp refmodel.cpp common.cpp tests.cpp tests_mirror.cpp \
   tests_mirror_modes.cpp tests_features.cpp tests_failover.cpp tests_soak.cpp tests_fill_abort.cpp tests_order.cpp \
   tests_errors.cpp tests_answers.cpp tests_common.cpp tests_second_answer.cpp tests_second_answer_evict.cpp \
-  tests_beat_order.cpp
+  tests_beat_order.cpp tests_ended_wb_random.cpp
 TOP_CXX_PATHS := $(abspath $(addprefix $(TOP_TB_DIR)/,$(TOP_CXX)))
 TOP_SV := $(TOP_TB_DIR)/tb_pair.sv $(TOP_TB_DIR)/sch_top_if_chk.sv
 TOP_INCLUDES := rtl/include/sch_params.vh rtl/include/sch_msg.vh rtl/include/sch_dir.vh rtl/include/sch_regs.vh
