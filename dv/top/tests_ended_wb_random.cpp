@@ -215,9 +215,9 @@ struct Plan {
   int extra = EXTRA_NONE;
   int beat1 = BEAT1_IN_ORDER;
   int ack_delay = 0;
-  bool other = false;        // a second tracker snoops the owner for another line
+  bool other = false;  // a second tracker snoops the owner for another line
   bool other_dirty = true;
-  int victim_ack = 0;        // ack offset from VictimWB beat 0
+  int victim_ack = 0;  // ack offset from VictimWB beat 0
 };
 
 // An entry that waits for the owner's answer, as the rule sees it
@@ -421,7 +421,8 @@ struct Test {
       return plan;
     }
     if (kind == 1) return plan;
-    plan.breaks = draw("break", {BREAK_NONE, BREAK_STRAY, BREAK_HEADER, BREAK_WHOLE, BREAK_STRAY_WHOLE, BREAK_STRAY_HEADER});
+    plan.breaks =
+        draw("break", {BREAK_NONE, BREAK_STRAY, BREAK_HEADER, BREAK_WHOLE, BREAK_STRAY_WHOLE, BREAK_STRAY_HEADER});
     plan.extra = draw("extra", {EXTRA_NONE, EXTRA_ACK, EXTRA_WHOLE, EXTRA_HEADER});
     plan.beat1 = draw("beat1", {BEAT1_IN_ORDER, BEAT1_AFTER_BREAK, BEAT1_LATE});
     if (plan.extra == EXTRA_ACK) {
@@ -432,9 +433,9 @@ struct Test {
     }
     bool other_writeback = plan.breaks != BREAK_NONE && plan.breaks != BREAK_STRAY;
     plan.other = other_writeback || rng.percent(40);
-    plan.other_dirty = plan.breaks == BREAK_WHOLE || plan.breaks == BREAK_STRAY_WHOLE ? true
-                    : plan.breaks == BREAK_HEADER || plan.breaks == BREAK_STRAY_HEADER ? false
-                                                                                  : !rng.percent(30);
+    bool other_whole = plan.breaks == BREAK_WHOLE || plan.breaks == BREAK_STRAY_WHOLE;
+    bool other_header = plan.breaks == BREAK_HEADER || plan.breaks == BREAK_STRAY_HEADER;
+    plan.other_dirty = other_whole || (!other_header && !rng.percent(30));
     return plan;
   }
 
@@ -781,14 +782,14 @@ void Test::run_round(int index) {
   for (Owed& entry : owed) {
     if (entry.state == Owed::ACKED && entry.victim_sent) {
       if (!model.victim_whole) {
-        tb_fail("round " + std::to_string(index) + ": the VictimWB was not taken whole, which the round does not judge");
+        tb_fail("round " + std::to_string(index) + ": VictimWB not taken whole, which the round can not judge");
         return;
       }
       entry.data = model.victim_header ? entry.old : model.victim;
       entry.header = model.victim_header;
     } else if (entry.state == Owed::ACKED) {
-      tb_fail("round " + std::to_string(index) + ": an ack without victim-sent became the answer, which the round "
-                                                 "does not judge");
+      tb_fail("round " + std::to_string(index) + ": an ack without victim-sent became the answer, a case the round "
+                                                 "can not judge");
       return;
     }
     bool stuck = entry.state == Owed::OPEN || entry.state == Owed::WAITING;
