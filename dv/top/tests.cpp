@@ -631,5 +631,7 @@ const std::map<std::string, std::function<void(Env&)>>& test_table() {
   (void)ended_wb;
   static bool ended_evict = (add_ended_evict_tests(table), true);
   (void)ended_evict;
+  static bool ended_wb_random = (add_ended_wb_random_tests(table), true);
+  (void)ended_wb_random;
   return table;
 }

@@ -41,6 +41,9 @@ void add_ended_wb_tests(std::map<std::string, std::function<void(Env&)>>& table)
 // An eviction owner's InvWB ended after beat 0 by a stray beat 1 (tests_ended_wb_evict.cpp)
 void add_ended_evict_tests(std::map<std::string, std::function<void(Env&)>>& table);
 
+// Seeded rounds of an owner that breaks the rules around its writeback (tests_ended_wb_random.cpp)
+void add_ended_wb_random_tests(std::map<std::string, std::function<void(Env&)>>& table);
+
 // Mirror copies of one home's lines against the model, all but the exempt lines, after the
 // traffic has drained. A settled line must not be exempt. Returns the number checked.
 int check_mirror_region(Env& env, int home, const std::set<u64>& exempt, const std::string& when,
