@@ -412,15 +412,22 @@ def command_prune(args):
 
 def baseline(chosen, hook, out, timeout):
     """Reason the named test fails on the unmutated design, or None."""
-    bench, name, plusargs = chosen
+    bench, name, options = chosen
+    if bench == "top":
+        tree = os.path.abspath(os.path.join(out, "baseline", "top", name))
+        status, detail = run_top(name, options, tree, timeout, 2)
+        return None if status == "SURVIVED" else detail
     unit_dir = os.path.join("dv", "unit", bench)
     work = os.path.join(out, "baseline", bench, name)
-    reason, _ = run_tests.build_unit(hook, unit_dir, bench, work, os.path.join(work, "build.log"), timeout,
-                                     os.getcwd())
-    if reason:
-        return reason
-    reason, _ = run_tests.run_test(hook, "sim", unit_dir, bench, work, name, plusargs,
-                                   os.path.join(work, f"{name}.log"), timeout, os.getcwd())
+    try:
+        reason, _ = run_tests.build_unit(hook, unit_dir, bench, work, os.path.join(work, "build.log"), timeout,
+                                         os.getcwd())
+        if reason:
+            return reason
+        reason, _ = run_tests.run_test(hook, "sim", unit_dir, bench, work, name, options,
+                                       os.path.join(work, f"{name}.log"), timeout, os.getcwd())
+    finally:
+        keep_logs(work)
     return f"{name}: {reason}" if reason else None
 
 
@@ -768,12 +775,92 @@ def run_proof(row, lines, index, out, timeout):
     return "EQUIVALENT", f"proved equal by induction ({spec})"
 
 
-def run_mutant(row, hook, out, timeout):
+def keep_logs(folder):
+    """Remove all but the logs under a finished copy. Each copy holds its own compiled model, 50 to
+    80 MB for a unit bench and some hundreds for a top-level testbench, which over a whole table
+    would fill the disk."""
+    for root, dirs, files in os.walk(folder, topdown=False):
+        for name in files:
+            if not name.endswith(".log"):
+                os.remove(os.path.join(root, name))
+        for name in dirs:
+            path = os.path.join(root, name)
+            if os.path.islink(path):
+                os.remove(path)
+            elif not os.listdir(path):
+                os.rmdir(path)
+
+
+# Top-level rows
+
+TOP_TESTS = os.path.join("dv", "top", "tests.txt")
+TOP_FILES = ("rtl", "dv", "tools", "Makefile")
+
+
+def top_test(row):
+    """(test name, testbench build) named by a top/<test> row, or a reason it names none."""
+    name = row["test"].partition("/")[2]
+    for test, plusargs in run_tests.read_tests(TOP_TESTS):
+        if test == name:
+            builds = [arg.split("=", 1)[1] for arg in plusargs if arg.startswith("+build=")]
+            return (name, builds[-1] if builds else "min64"), None
+    return None, f"{TOP_TESTS} has no test {name}"
+
+
+def run_top(name, build, tree, timeout, jobs, change=None):
+    """Build one top-level testbench from a copy, with the changed file (path, text) when one is given,
+    and run one test on it. A failure that the testbench reports, its cycle limit included, is a kill.
+    A wall-clock time-out or a run that printed no verdict is not."""
+    if os.path.isdir(tree):
+        shutil.rmtree(tree)
+    os.makedirs(tree)
+    for item in TOP_FILES:
+        copy = shutil.copytree if os.path.isdir(item) else shutil.copy
+        copy(item, os.path.join(tree, item))
+    if change:
+        with open(os.path.join(tree, change[0]), "w") as handle:
+            handle.write(change[1])
+    try:
+        code, _ = run_tests.run_command(["make", "--no-print-directory", "BUILD=build", f"TOP_BUILDS={build}",
+                                         f"TOP_JOBS={jobs}", "top-build"],
+                                        os.path.join(tree, "build", "top-build.log"), timeout, tree)
+        if code == "timeout":
+            return "NO-VERDICT", "testbench build wall-clock time-out"
+        if code != 0:
+            return "BUILD-ERROR", f"testbench build failed (exit {code})"
+        log = os.path.join(tree, "build", f"{name}.log")
+        code, _ = run_tests.run_command([sys.executable, os.path.join("dv", "top", "run_top.py"), "--tests", TOP_TESTS,
+                                         "--out", os.path.join("build", "top"), "--jobs", "1", "--timeout",
+                                         str(timeout), "--only", name], log, timeout + 60, tree)
+        if code == "timeout":
+            return "NO-VERDICT", f"{name}: wall-clock time-out"
+        with open(log, errors="replace") as handle:
+            verdicts = [m for m in (run_tests.RESULT_RE.match(line.strip()) for line in handle) if m]
+        if len(verdicts) != 1 or verdicts[0].group(2) != name:
+            return "NO-VERDICT", f"{name}: no single verdict line"
+        if verdicts[0].group(1) == "PASSED":
+            return "SURVIVED", f"{name} passed"
+        reason = verdicts[0].group(3) or "failed"
+        if reason.startswith(("wall-clock time-out", "testbench binary missing")) or "result lines" in reason:
+            return "NO-VERDICT", f"{name}: {reason}"
+        return "KILLED", f"{name}: {reason}"
+    finally:
+        keep_logs(tree)
+
+
+def run_mutant(row, hook, out, timeout, jobs=2):
     index, lines = locate(row)
     if index is None:
         return "LINE-GONE", f"{row['file']}:{row['line']} no longer reads the old text"
     if row["test"].startswith("proof/"):
         return run_proof(row, lines, index, out, timeout)
+    if row["test"].startswith("top/"):
+        chosen, why = top_test(row)
+        if chosen is None:
+            return "NO-TEST", why
+        tree = os.path.abspath(os.path.join(out, row["id"], "tree"))
+        text = "\n".join(mutated(lines, index, row["new"])) + "\n"
+        return run_top(*chosen, tree, timeout, jobs, (row["file"], text))
     chosen, why = bench_test(row)
     if chosen is None:
         return "NO-TEST", why
@@ -790,11 +877,15 @@ def run_mutant(row, hook, out, timeout):
 
     unit_dir = os.path.join("dv", "unit", bench)
     work = os.path.join(tree, "work")
-    reason, _ = run_tests.build_unit(hook, unit_dir, bench, work, os.path.join(work, "build.log"), timeout, tree)
-    if reason:
-        return "BUILD-ERROR", reason
-    reason, _ = run_tests.run_test(hook, "sim", unit_dir, bench, work, name, plusargs,
-                                   os.path.join(work, f"{name}.log"), timeout, tree)
+    try:
+        reason, _ = run_tests.build_unit(hook, unit_dir, bench, work, os.path.join(work, "build.log"), timeout,
+                                         tree)
+        if reason:
+            return "BUILD-ERROR", reason
+        reason, _ = run_tests.run_test(hook, "sim", unit_dir, bench, work, name, plusargs,
+                                       os.path.join(work, f"{name}.log"), timeout, tree)
+    finally:
+        keep_logs(tree)
     if reason is None:
         return "SURVIVED", f"{name} passed"
     # A run that gave no verdict is not a kill
@@ -821,7 +912,11 @@ def command_run(args):
     # Baseline first: a kill counts only against a test that passes unmutated
     chosen = {}
     for row in rows:
-        found, _ = bench_test(row)
+        if row["test"].startswith("top/"):
+            found, _ = top_test(row)
+            found = ("top",) + found if found else None
+        else:
+            found, _ = bench_test(row)
         if found:
             chosen[row["test"]] = found
     broken = {}
