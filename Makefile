@@ -18,7 +18,7 @@ endif
 VERILATOR_LINT := verilator --lint-only -Wall -Irtl/include rtl/waivers.vlt --top-module {top} {gparams} -f {filelist}
 SLANG_LINT := slang -Wextra -Werror -Irtl/include --top {top} {gparams} -f {filelist}
 
-.PHONY: all lint lint-format elab test mutants formal model synth synth-units pnr pnr-units equiv gate-sim clean
+.PHONY: all lint lint-format elab test mutants formal model synth synth-units pnr pnr-paths pnr-units equiv gate-sim clean
 
 all: lint elab test
 
@@ -84,6 +84,12 @@ PNR_SETS := 256
 pnr:
 	python3 syn/run_pnr.py --out $(BUILD)/pnr --top $(TOP) --threads $(PNR_CORES) \
 	  --synth '$(PNR_SYNTH)' --param '$(SYNTH_PARAM)' --flow '$(PNR_FLOW)' SF_SETS=$(PNR_SETS)
+
+# Worst paths of the answer checks, timed on the finished layout of make pnr
+pnr-paths:
+	python3 syn/run_pnr.py --out $(BUILD)/pnr --top $(TOP) --threads $(PNR_CORES) \
+	  --synth '$(PNR_SYNTH)' --param '$(SYNTH_PARAM)' --flow '$(PNR_FLOW)' --script syn/pnr/answer_paths.tcl \
+	  SF_SETS=$(PNR_SETS)
 
 # Layout of each unit in syn/pnr_units.txt, or of those named in PNR_UNITS
 PNR_UNITS ?=

@@ -46,8 +46,7 @@ def unit_folders(out, unit):
     }
 
 
-def synthesize(unit, params, extra, args, root, folders):
-    """Synthesis, skipped when the sources, parameters, constraints and libraries are unchanged."""
+def synth_key(unit, params, extra, args, root):
     sources = [
         os.path.join(root, line)
         for line in run_synth.build_file_list(args.build_list, extra, ".")
@@ -56,8 +55,12 @@ def synthesize(unit, params, extra, args, root, folders):
     include_dir = os.path.join(root, "rtl", "include")
     sources += sorted(os.path.join(include_dir, name) for name in os.listdir(include_dir))
     inputs = sources + [args.sdc, os.path.join(root, args.libs), os.path.join(root, "tools", "synth.tcl")]
-    key = digest_files(inputs, " ".join([unit] + params + [args.synth, args.param]))
+    return digest_files(inputs, " ".join([unit] + params + [args.synth, args.param]))
 
+
+def synthesize(unit, params, extra, args, root, folders):
+    """Synthesis, skipped when the sources, parameters, constraints and libraries are unchanged."""
+    key = synth_key(unit, params, extra, args, root)
     stamp = os.path.join(folders["syn"], "inputs.sha256")
     summary = os.path.join(folders["syn"], "summary.txt")
     netlist = os.path.join(folders["syn"], "netlist.v")
@@ -169,6 +172,30 @@ def run_flow(unit, args, root, folders):
         handle.write(key + "\n")
 
 
+def run_script(unit, params, args, root, folders):
+    """A script of layout commands on the finished layout, through the flow's run target."""
+    if not os.path.isfile(os.path.join(folders["results"], "6_final.odb")):
+        raise PnrError(f"{unit} has no finished layout in {folders['base']}")
+    stamps = (
+        (os.path.join(folders["syn"], "inputs.sha256"), synth_key(unit, params, [], args, root)),
+        (os.path.join(folders["base"], "flow.sha256"), flow_key(unit, args, root, folders)),
+    )
+    for stamp, key in stamps:
+        if not os.path.isfile(stamp) or open(stamp).read().strip() != key:
+            raise PnrError(f"the layout of {unit} is not of the current sources, constraints and settings")
+    script = os.path.join(root, args.script)
+    stem = os.path.splitext(os.path.basename(script))[0]
+    netlist = os.path.join(folders["syn"], "netlist.v")
+    command = args.flow.format(
+        vars=flow_variables(unit, args, root, folders, netlist),
+        target=f"run RUN_SCRIPT={shlex.quote(script)} RUN_LOG_NAME_STEM={shlex.quote(stem)}",
+    )
+    env = {k: v for k, v in os.environ.items() if k not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
+    result = subprocess.run(command, shell=True, env=env)
+    if result.returncode != 0:
+        raise PnrError(f"{args.script} exited with {result.returncode}, see {folders['logs']}/{stem}.log")
+
+
 def check(synth, folders, unit):
     try:
         values = pnr_check.check(folders["base"], unit, PLATFORM, FLOW_VARIANT)
@@ -221,6 +248,7 @@ def main():
     parser.add_argument("--build-list", default=os.path.join("rtl", "sch_default.f"))
     parser.add_argument("--libs", default=os.path.join("syn", "asap7.txt"))
     parser.add_argument("--sdc", default=os.path.join("syn", "sch_top.sdc"))
+    parser.add_argument("--script", help="run this script on the finished layout of --top instead of laying it out")
     parser.add_argument("params", nargs="*", help="NAME=VALUE parameters of --top")
     args = parser.parse_args()
     if bool(args.units) == bool(args.top):
@@ -229,9 +257,15 @@ def main():
     root = os.getcwd()
     args.sdc = os.path.join(root, args.sdc)
     args.out = os.path.join(root, args.out)
-    config_dir = os.path.dirname(os.path.join(root, args.config))
+    # Scripts beside the configuration that it names are flow inputs, others (path timing) are not
+    config_path = os.path.join(root, args.config)
+    config_dir = os.path.dirname(config_path)
+    with open(config_path) as handle:
+        config_text = handle.read()
     args.flow_inputs = sorted(
-        os.path.join(config_dir, name) for name in os.listdir(config_dir) if not name.startswith(".")
+        os.path.join(config_dir, name)
+        for name in os.listdir(config_dir)
+        if name.endswith(".mk") or re.search(rf"/{re.escape(name)}\b", config_text)
     )
 
     units = run_synth.read_units(args.units) if args.units else [(args.top, args.params, [])]
@@ -242,6 +276,16 @@ def main():
     if wanted:
         by_name = {u[0]: u for u in units}
         units = [by_name[name] for name in dict.fromkeys(wanted)]
+
+    if args.script:
+        if not args.top:
+            parser.error("--script takes --top")
+        try:
+            run_script(args.top, args.params, args, root, unit_folders(args.out, args.top))
+        except (PnrError, OSError) as error:
+            print(f"{args.top}: FAIL: {error}", file=sys.stderr)
+            return 1
+        return 0
 
     rows = []
     for unit, params, extra in units:
