@@ -57,6 +57,7 @@ make -k lint elab mutants test coverage formal
 | `make formal` | The SymbiYosys proofs under `dv/formal`, three at a time, one line each with result, engine, depth and time. A fail, a time-out (240 s a proof) or an undecided proof fails the target. The proofs and what they leave out are listed in the test plan ("Formal proofs"). |
 | `make synth` | Synthesis of `sch_top` at 2,048 sets in both shipped builds at the slow corner, with each build's cells, macros, worst slack and worst path (`make synth-units` does each unit). See `syn/README.rst`. Outside CI. |
 | `make pnr` | Layout of the whole slice (`sch_top`, default build, 256 snoop-filter sets, all 64 trackers) as one block at the slow and fast corners, from one configuration and one constraints file at 400 MHz, on 4 cores (`PNR_CORES`). Fails on negative setup or hold slack, a router DRC violation, an unrouted net or a report it cannot read. See `syn/README.rst`. Outside CI. |
+| `make pnr-paths` | Times the answer checks' paths (from the ingress DAT queue head, the writeback event register and the RSP register) on the finished layout of `make pnr`, with `syn/pnr/answer_paths.tcl`. See `syn/README.rst`. Outside CI. |
 | `make pnr-units` | The same flow on each unit of `sch_top` alone, every unit port with a 30% budget of the period. `PNR_UNITS="sch_ras sch_egress"` runs a subset. Outside CI. |
 | `make equiv` | Proves the netlist of each unit that layout takes equal to its RTL, default build at 256 sets. Synthesized netlists by default, `EQ_NETLISTS=routed` for the routed ones. See `syn/README.rst`. Outside CI. |
 | `make gate-sim` | Synthesizes `sch_top` (default build, 64 sets) and checks the netlist: every control output known after a reset from X, and the top-level tests of `GATE_TEST` (three by default) on two netlist slices. See `syn/README.rst`. Outside CI. |
@@ -92,20 +93,20 @@ Figures from the top-level tests at the harness fabric's nominal latency of 20 c
 | First data beat leaves within 3 cycles of the last memory beat | 3 cycles | `make test` (`top/mirror_latency`, `top/latency`) |
 | Mirror-on upgrade from the sole sharer at most 2 cycles slower | 9 cycles with mirroring on and 9 with it off, after the first MirrorAck that follows turn-on | `make test` (`top/mirror_upgrade_delta`) |
 | Poisoned read of a mirrored line corrected within 150 cycles, home copy rewritten | 116 cycles from the poisoned beat to beat 1 of the corrected grant, home copy rewritten | `make test` (`top/mirror_poison_time`) |
-| Each routed netlist proved equal to its RTL | Not met. The routed netlists of all 13 unit layouts of `make pnr-units` are proved equal to their RTL (default build, 256 sets), and so are the synthesized netlists of all 13 units. `sch_trk`, `sch_sf_evict` and `sch_ingress`, which the open-writeback flag changed, were checked again, the first two on commit bfcd349, whose RTL for them has not changed since, and `sch_ingress` on 0da1d47. `sch_snp`, `sch_egress`, `sch_ras` and `sch_dbuf` were checked on commits 4fc6ea1, 5adc52c and ec6d908, and the other six on earlier commits, whose RTL for them is the same. The routed netlist of the whole slice from `make pnr` (692,102 cells) gave no answer in one run with a budget of 2,400 s, so no netlist of the whole slice is proved (known issues). Figures in `syn/README.rst`, "Equivalence" | `make equiv`, `make equiv EQ_NETLISTS=routed` |
-| The synthesized netlist passes one top-level test and leaves reset from X with every control output known | `top/mirror_fill`, `top/second_answer_evict_mirror` and `top/beat_state_after_drop_def` pass on two netlist slices (default build, 64 sets, 587,598 cells and 88 macros a slice, commit bf29951). From X, all control outputs are known from the second cycle of reset through the 421 cycles checked, with a STATUS read. On the netlist of commit ec6d908, whose RTL lacks the open-writeback flag and the beat state changes, `top/apb_reset_release_def`, `top/wrio_full_poison_def`, `top/answer_owner_wb_wrong_src_def`, `top/rsv_timer_grant_wait_random_def`, `top/mirror_worked_timeline`, `top/dbuf_poison_recovery_burst` and `top/mirror_first_cycle` passed as well. Figures in `syn/README.rst`, "Gate-level simulation" | `make gate-sim` |
-| 400 MHz at the slow corner on ASAP7 | met by the synthesis tool's layout estimate, both builds at 2,048 sets: default +20.7 ps (592,480 cells, 273 macros), minimal +19.0 ps (418,134 cells, 54 macros). The default build's worst path runs from the trackers' victim write queue to the memory master's read address, and the minimal build's from the request pipeline's park list to the retry list RAM's read address in ingress. Run on commit bf29951 | `make synth` |
-| 400 MHz at the slow corner on ASAP7, laid out as one block | Met on commit bf29951, whose RTL is that of 0da1d47: 588,516 cells and 101 macros, every net routed with no router DRC violation and no wiring fault, setup met at WC (+57.1 ps) and BC (+1,069.4 ps), hold met at WC (+14.3 ps) and BC (+4.7 ps), every port with a minimum and maximum delay (14.3 minutes, 9.5 GB). The open-writeback flag's paths from the ingress DAT queue head, timed by hand on this layout at WC, meet with +101.7 ps at the least. Runs one to five missed and every later run passes. Figures in `syn/README.rst`, "Layout" | `make pnr` |
-| 400 MHz at the slow corner on ASAP7, laid out unit by unit | 12 of 13 units met. All 13 at 256 sets have every net routed with no router DRC violation, with a 30% budget at every unit port. `sch_trk` and `sch_sf_evict` were laid out again on commit bfcd349, whose RTL for them has not changed since, and `sch_ingress` on 0da1d47. `sch_trk` (178,474 cells) misses setup at WC by 15.2 ps on its port-to-port fast grant path, from `mem_trk_rd_tag` to `trk_egr_dat_hdr` (known issues), against 32.4 ps on commit 4fc6ea1. The other twelve meet setup and hold at WC and BC: `sch_sf_evict` (+274.9 ps setup at WC, down from +308.7 ps) and `sch_ingress` (+99.2 ps, down from +106.0 ps) from these runs, `sch_snp` and `sch_egress` on commit 4fc6ea1, `sch_ras` on 5adc52c, `sch_dbuf` on ec6d908, and `sch_min`, `sch_pipe`, `sch_mem`, `sch_sf`, `sch_amo` and `sch_mout` from earlier runs, each on RTL that is unchanged since. The least setup slack of those is +79.3 ps at WC (data buffer) and the least hold slack +4.2 ps (request pipeline and mirror receiver, BC). Figures in `syn/README.rst`, "Unit by unit" | `make pnr-units` |
+| Each routed netlist proved equal to its RTL | Not met. The routed netlists of all 13 unit layouts of `make pnr-units` are proved equal to their RTL (default build, 256 sets), and so are the synthesized netlists of all 13 units. `sch_ingress`, `sch_trk`, `sch_snp` and `sch_sf_evict`, which the answer check of an owner's writeback changed, were checked again on commit b850aaa, both netlists of each. `sch_egress`, `sch_ras` and `sch_dbuf` were checked on commits 4fc6ea1, 5adc52c and ec6d908, and the other six on earlier commits, whose RTL for them is the same. The routed netlist of the whole slice from `make pnr` (692,102 cells) gave no answer in one run with a budget of 2,400 s, so no netlist of the whole slice is proved (known issues). Figures in `syn/README.rst`, "Equivalence" | `make equiv`, `make equiv EQ_NETLISTS=routed` |
+| The synthesized netlist passes one top-level test and leaves reset from X with every control output known | `top/mirror_fill`, `top/second_answer_evict_mirror` and `top/beat_state_after_drop_def` pass on two netlist slices (default build, 64 sets, 600,929 cells and 88 macros a slice, commit b850aaa). From X, all control outputs are known from the second cycle of reset through the 421 cycles checked, with a STATUS read. On the netlist of commit ec6d908, whose RTL lacks the later answer checks of owner writebacks and the beat state changes, `top/apb_reset_release_def`, `top/wrio_full_poison_def`, `top/answer_owner_wb_wrong_src_def`, `top/rsv_timer_grant_wait_random_def`, `top/mirror_worked_timeline`, `top/dbuf_poison_recovery_burst` and `top/mirror_first_cycle` passed as well. Figures in `syn/README.rst`, "Gate-level simulation" | `make gate-sim` |
+| 400 MHz at the slow corner on ASAP7 | met by the synthesis tool's layout estimate, both builds at 2,048 sets: default +11.4 ps (606,842 cells, 273 macros), minimal +112.4 ps (435,427 cells, 54 macros). The default build's worst path runs from the mirror receiver's engine to the shadow directory RAM's write data, and the minimal build's from the request pipeline's park list to the retry list in ingress. Run on commit b850aaa | `make synth` |
+| 400 MHz at the slow corner on ASAP7, laid out as one block | Met on commit b850aaa: 602,814 cells and 101 macros, every net routed with no router DRC violation and no wiring fault, setup met at WC (+28.9 ps) and BC (+1,005.1 ps), hold met at WC (+19.9 ps) and BC (+6.7 ps), every port with a minimum and maximum delay (38.1 minutes, 9.9 GB). The answer checks' paths from the ingress DAT queue head, the writeback event register and the RSP register, timed on this layout at WC, meet with +91.0 ps at the least. Runs one to five missed and every later run passes. Figures in `syn/README.rst`, "Layout" | `make pnr`, `make pnr-paths` |
+| 400 MHz at the slow corner on ASAP7, laid out unit by unit | 12 of 13 units met. All 13 at 256 sets have every net routed with no router DRC violation, with a 30% budget at every unit port. `sch_ingress`, `sch_trk`, `sch_snp` and `sch_sf_evict` were laid out again on commit b850aaa. `sch_trk` (190,008 cells) misses setup at WC by 37.6 ps on its port-to-port fast grant path, from `mem_trk_rd_tag` to `trk_egr_dat_hdr` (known issues), against 15.2 ps on commit bfcd349. The other twelve meet setup and hold at WC and BC: `sch_ingress` (+173.6 ps setup at WC), `sch_sf_evict` (+274.8 ps) and `sch_snp` (+532.8 ps) from these runs, `sch_egress` on commit 4fc6ea1, `sch_ras` on 5adc52c, `sch_dbuf` on ec6d908, and `sch_min`, `sch_pipe`, `sch_mem`, `sch_sf`, `sch_amo` and `sch_mout` from earlier runs, each on RTL that is unchanged since. The least setup slack of those is +79.3 ps at WC (data buffer) and the least hold slack +4.2 ps (request pipeline and mirror receiver, BC). Figures in `syn/README.rst`, "Unit by unit" | `make pnr-units` |
 | 90% of the RTL's lines and branches in each shipped build | default build 99.0% of lines (3,678 of 3,714) and 98.5% of branches (2,367 of 2,403), minimal build 95.5% (2,525 of 2,645) and 94.1% (1,666 of 1,771), 60 of 60 required cover points hit over 230 runs (exclusions in `dv/coverage_waivers.txt`) | `make coverage` |
 
-The `make synth` figures are synthesis estimates with buffering assumed. Laid out as one block by `make pnr`, the slice first missed setup at WC by 69.7 ps on paths that cross the die between units and ports. Those paths were mended in the RTL, the router was brought to finish at the pins of the register-file macros, a hold margin in the repair closed two input ports that missed hold by 0.7 ps, and the data buffer's beat-poison paths were moved one stage later. Every run from the sixth on passes at both corners. On the current RTL the worst path at WC runs from the ingress DAT queue head into the data buffer's byte mask with +57.1 ps (table and paths in `syn/README.rst`, "Layout").
+The `make synth` figures are synthesis estimates with buffering assumed. Laid out as one block by `make pnr`, the slice first missed setup at WC by 69.7 ps on paths that cross the die between units and ports. Those paths were mended in the RTL, the router was brought to finish at the pins of the register-file macros, a hold margin in the repair closed two input ports that missed hold by 0.7 ps, and the data buffer's beat-poison paths were moved one stage later. Every run from the sixth on passes at both corners. On the current RTL the worst path at WC runs from the ingress DAT queue head into the data buffer's byte mask with +28.9 ps (table and paths in `syn/README.rst`, "Layout").
 
 ## Known issues
 
 - A mirroring drain hangs when its window fills with late HomeWrites before Stop leaves, because the sweep behind Stop only starts once Stop has reached the mirror. `top/mirror_off_window_full_32` (seed 1108) turns mirroring of slice 1 off while 32 AMOs of its range read memory for 3,000 cycles. Readers then snoop 80 lines that agents hold Modified with the mirrored mark, and from cycle 1,210 the 80 DgdWB copies keep slice 0's DAT input full with no record unretired. The HomeWrite records leave from cycle 3,970 to 4,153 and fill the window, and every HomeData waits in the fabric behind the copies, so the first record never retires and Stop never leaves. At cycle 20,919 an AMO's tracker logs `TRK_TIMEOUT` after `PROGRESS_TIMEOUT` (20,000 in the testbench) and the run stops, with slice 0's DAT input then 19,710 cycles without a credit. Seeds 2108 and 3108 and the 40-AMO row `top/mirror_off_window_full` (seeds 1107, 2107 and 3107, slice 0 the home, HomeData held in the fabric until the copies fill the pool) end the same way. Holding every transaction of a drain that snoops an owner until Stop has left the home would close this gap, and it is not built. `sch_min/drain_orphans_queue_full` builds the same case at the receiver alone. The case is written up in `dv/tests/cases/mirror_off_window_full.txt`.
 - The mirror receiver's sweep behind Stop ("Scilla-HN architecture", "Mirror receiver" and "Ordering engine") drops the copies that a mirroring drain's snoops send, but it keeps every copy of a line in the set of an Inv or Grant still ahead of Stop, and a drain hangs when such copies fill the data pool. `top/mirror_off_set_kept` (seeds 1109, 2109 and 3109) turns mirroring of slice 0 off behind a slow AMO and five slow RdOwns in five SF sets, while readers snoop 70 lines that agents hold Modified with the mirrored mark in those sets. Stop leaves behind the AMO's HomeWrite and the five Grant records, but the sweep keeps all 70 copies, the HomeData never gets in, and an AMO's tracker logs `TRK_TIMEOUT` at about cycle 20,900 with the 7 records unretired. The same test with the Grants in other sets (`top/mirror_off_set_apart`) passes, the drain ending about 100 cycles after Stop leaves. No bound has been proved either on the pool lines that the records behind the first one can hold, which was found by reasoning, and no test shows it. `sch_min/drain_orphans` and `top/failover_refused` check the case that the sweep covers. `sch_min/drain_orphans_same_set` builds the same case at the receiver alone. The case is written up in `dv/tests/cases/mirror_off_set_kept.txt`.
-- `sch_trk` laid out alone (`make pnr-units`) misses setup at WC by 15.2 ps on its fast grant path, from the port `mem_trk_rd_tag` to the port `trk_egr_dat_hdr` (commit bfcd349, 32.4 ps on commit 4fc6ea1). Alone, the unit gives that path only the 40% of the period that the two 30% port budgets leave, and its answer checks added 16,000 cells and a larger die. The whole slice, where the path runs from the memory master to egress, met setup with +57.1 ps at WC on commit bf29951 (`make pnr`), and the unit's routed netlist is proved equal to its RTL. Figures in `syn/README.rst`, "Unit by unit".
+- `sch_trk` laid out alone (`make pnr-units`) misses setup at WC by 37.6 ps on its fast grant path, from the port `mem_trk_rd_tag` to the port `trk_egr_dat_hdr` (commit b850aaa, 15.2 ps on commit bfcd349 and 32.4 ps on commit 4fc6ea1). Alone, the unit gives that path only the 40% of the period that the two 30% port budgets leave, and its answer checks added 27,500 cells and a larger die, none of them on that path. The whole slice, where the path runs from the memory master to egress, met setup with +28.9 ps at WC on commit b850aaa (`make pnr`), and the unit's routed netlist is proved equal to its RTL. Figures in `syn/README.rst`, "Unit by unit".
 - `top/mirror_soak_memory_starved` fails its request bound of 20,000 cycles, after two attempts to meet it. With every mirror-region write held 64 cycles at AW, each slice completes about one request per 50 cycles while up to 256 can be open at it, so the median request takes about 11,500 cycles. Run on commit 84baee3 with the bound lifted (`+request_bound`, seed 514, 88,697 cycles) and a per-request latency print in a local copy of the agent model, which the repository does not hold, 5 of 3,514 requests took longer than 20,000 cycles, the worst 26,543, the 99th percentile 17,869 and the median 11,533. These are the figures of the RTL before the data buffer's AR hold as well. The print gives each request's times at the slice's ports. About a third of the five late requests' time passed before a Retry, which three of them got 11,700 to 13,100 cycles after they reached the slice with no message in between, so they had been held in the retry list and then refused in the pipeline. The other two got no Retry, and the first memory read of their line came 8,900 and 16,500 cycles after they arrived. While it was open, each late request saw two other requests for its line answered before its own, and its own answer left 4,200 to 5,000 cycles after the one before it. A refused resend waits in its park entry under a resource claim, so no request is answered Retry twice outside a failover drain (`top/mirror_retry_once`).
 - `top/failover_random_mirror_stall` fails its request bound of 20,000 cycles from load, not from a hang. Home memory traffic now waits for at most one starved mirror write at a time, because the two classes take turns at the memory ("Scilla-HN interface", "Memory interface"), and slice 1 now hands over 3,977 to 6,612 cycles after its failover starts (seed 759664 took 19,214 cycles before). Seeds 759663 to 759666 still leave one request each open past the bound, at about cycle 20,120, and all four pass with the bound lifted, the longest run ending at 28,854 cycles (seed 759665). Seeds 789663 and 790663 fail in the same way, at cycles 20,113 and 20,128, and pass with the bound lifted (26,682 and 29,759 cycles). Traced with seed 789663, the late RdOwn was answered Retry by the new home 3,300 cycles after its redirect and had no RetryGrant by cycle 20,113, while that slice sent 170 RetryGrants to others. The other seeds were not traced.
 - A shadow row's owned bits are under SECDED, so a single fault there is corrected and two are detected ("Scilla-HN interface", "Shadow directory errors"). When two faults in the owned bits meet an uncorrectable owned entry of the same row, the lost way is counted as not owned, and Handover never retires, so the failover hangs with the old home answering Retry until the pair is reset. Three or more faults in the owned bits can let Handover retire early. The owned bits are corrected only when their row is read, so single faults can build up in a row that is not read. `sch_min/owned_two_faults` and `sch_min/owned_double_lost_owner` run the two-fault cases.
