@@ -38,7 +38,8 @@ void add_beat_order_tests(std::map<std::string, std::function<void(Env&)>>& tabl
 // An owner's writeback ended by a beat 1 of another message, then acked (tests_ended_wb.cpp)
 void add_ended_wb_tests(std::map<std::string, std::function<void(Env&)>>& table);
 
-// An eviction owner's InvWB ended after beat 0 by a stray beat 1 (tests_ended_wb_evict.cpp)
+// An eviction owner's InvWB ended after beat 0 by a stray beat 1, and two entries open at once
+// (tests_ended_wb_evict.cpp)
 void add_ended_evict_tests(std::map<std::string, std::function<void(Env&)>>& table);
 
 // Seeded rounds of an owner that breaks the rules around its writeback (tests_ended_wb_random.cpp)

@@ -1,4 +1,4 @@
-// An SF eviction's owner whose InvWB is ended after beat 0 by a stray beat 1, then answers again
+// SF evictions whose owner's InvWB is ended after beat 0 by a stray beat 1, and evictions open beside another entry
 #include "tests.h"
 
 namespace {
@@ -531,6 +531,324 @@ void run(Env& env, Variant variant, bool mirrored_run) {
   }
 }
 
+// Two eviction entries, or a tracker and an eviction entry, open at once on legal traffic. Every line of a
+// set gets the same holders, so that the test does not depend on which way the victim choice takes.
+const int SHARER = 4;
+const int SECOND_SHARER = 5;
+const int READER = 14;
+const int SECOND_REQUESTER = 26;
+const int FIRST_READER = 22;
+const int SECOND_SET = 27;
+
+enum Pair { TRACKER_AND_ENTRY, ENDED_IN_SECOND, OWNER_AND_SHARER };
+
+std::vector<u64> set_lines(Env& env, int set) {
+  std::vector<u64> lines;
+  for (int i = 0; i <= SF_WAYS; ++i) lines.push_back(env.line_in_set(HOME, set % env.sf_sets, i));
+  return lines;
+}
+
+// The sixteen held lines of a set loaded by each holder in turn, or stored in full by agent 3
+void hold_set(Env& env, const std::vector<u64>& lines, const std::vector<int>& holders, bool owned) {
+  for (int i = 0; i < SF_WAYS; ++i) {
+    if (owned)
+      store_line(env, lines[(size_t)i], 0x5a0f1e2d3c4b6978ULL + 0x0100000000000001ULL * (u64)i);
+    else
+      for (int id : holders) issue(env, id, OP_LOAD, lines[(size_t)i]);
+  }
+}
+
+bool in_lines(const std::vector<u64>& lines, u64 line) {
+  for (size_t i = 0; i < SF_WAYS; ++i)
+    if (lines[i] == line) return true;
+  return false;
+}
+
+// The eviction Inv that the home sent for one of the held lines, or null
+const Watch::Seen* eviction_of(const Watch& watch, const std::vector<u64>& lines, u64 after) {
+  auto fits = [&lines](const Flit& flit) {
+    return opcode_of(CH_SNP, flit) == SNP_INV && (int)flit.get(SNP_XID_LSB, XID_W) >= EVICT_XID_BASE &&
+           in_lines(lines, line_of(CH_SNP, flit));
+  };
+  auto found = watch.find(true, CH_SNP, fits, after);
+  return found.empty() ? nullptr : found.front();
+}
+
+// Flits of agent 3 to the home that wait in the fabric, ready to go
+int owner_waiting(Env& env, int channel) {
+  int ready = 0;
+  for (const Fabric::Message* message : env.fabric.waiting_for(home_node(), channel))
+    ready += src_of(channel, message->flit) == OWNER && message->ready <= tb_cycle;
+  return ready;
+}
+
+void expect_served(Env& env, int reader, u64 line, const std::string& why) {
+  if (tb_failed()) return;
+  issue(env, reader, OP_LOAD, line);
+  wait_agent(env, reader, 5000);
+  if (tb_failed()) return;
+  expect(agent(env, reader).state(line) == ST_S || agent(env, reader).state(line) == ST_E,
+         "agent " + std::to_string(reader) + " holds line " + hex(line) + " in " +
+             state_name(agent(env, reader).state(line)) + " after its RdShared, " + why);
+}
+
+std::map<int, u32> log_counts(Env& env) {
+  return {{(int)ERR_RSP_UNEXPECTED, err_count(env, HOME, ERR_RSP_UNEXPECTED)},
+          {(int)ERR_DAT_UNEXPECTED, err_count(env, HOME, ERR_DAT_UNEXPECTED)}};
+}
+
+bool wait_eviction(Env& env, const Watch& watch, const std::vector<u64>& lines, u64 after, const Watch::Seen*& inv) {
+  if (!wait_for(env, [&] { return eviction_of(watch, lines, after) != nullptr; }, 3000)) {
+    tb_fail("no eviction Inv in set of line " + hex(lines[SF_WAYS]) + " after the read of that line");
+    return false;
+  }
+  inv = eviction_of(watch, lines, after);
+  return true;
+}
+
+// Agent 3 answers both snoops itself. Its flits to the home are held until both answers wait in the
+// fabric, then let in as planned: the writeback's two beats in back-to-back cycles and the ack two cycles later.
+void run_pair_answers(Env& env, Pair pair) {
+  std::vector<u64> first = set_lines(env, VICTIM_SET);
+  std::vector<u64> second = set_lines(env, SECOND_SET);
+  u64 line_x = env.line_in_set(HOME, OTHER_SET % env.sf_sets, 0);
+  if (pair == TRACKER_AND_ENTRY) {
+    hold_set(env, first, {OWNER, SHARER}, false);
+    store_line(env, line_x, 0x0f1f2f3f4f5f6f7fULL);
+  } else {
+    hold_set(env, first, {}, true);
+    hold_set(env, second, {OWNER, SHARER}, false);
+  }
+  settle(env);
+  if (tb_failed()) return;
+
+  Watch watch(env, line_x);
+  size_t log_from = watch.log.size();
+  std::map<int, u32> counts_before = log_counts(env);
+  LineData x_data = env.ref.golden(line_x);
+  env.fabric.hold(OWNER, home_node(), CH_DAT, true);
+  env.fabric.hold(OWNER, home_node(), CH_RSP, true);
+  u64 started = tb_cycle;
+
+  // The tracker's snoop, or the first eviction, opens first and takes the lower id
+  int writeback_xid = -1, ack_xid = -1;
+  u64 writeback_line = 0, ack_line = 0;
+  const Watch::Seen* inv = nullptr;
+  if (pair == TRACKER_AND_ENTRY) {
+    issue(env, READER, OP_LOAD, line_x);
+    auto snoop_of_x = [line_x](const Flit& flit) {
+      int opcode = opcode_of(CH_SNP, flit);
+      return (opcode == SNP_DGD || opcode == SNP_DGD_FWD) && line_of(CH_SNP, flit) == line_x;
+    };
+    if (!wait_for(env, [&] { return !watch.find(true, CH_SNP, snoop_of_x, started).empty(); }, 3000)) {
+      tb_fail("no Dgd of line " + hex(line_x) + " to agent 3 after agent 14's RdShared");
+      return;
+    }
+    const Flit& snoop = watch.find(true, CH_SNP, snoop_of_x, started).front()->flit;
+    writeback_xid = (int)snoop.get(SNP_XID_LSB, XID_W);
+    if (opcode_of(CH_SNP, snoop) != (env.cfg.dct_en ? SNP_DGD_FWD : SNP_DGD)) {
+      tb_fail(std::string("the home snooped agent 3 with ") + (env.cfg.dct_en ? "Dgd, not DgdFwd" : "DgdFwd, not Dgd"));
+      return;
+    }
+    writeback_line = line_x;
+    issue(env, REQUESTER, OP_LOAD, first[SF_WAYS]);
+    if (!wait_eviction(env, watch, first, started, inv)) return;
+    ack_xid = (int)inv->flit.get(SNP_XID_LSB, XID_W);
+    ack_line = line_of(CH_SNP, inv->flit);
+  } else {
+    issue(env, REQUESTER, OP_LOAD, first[SF_WAYS]);
+    if (!wait_eviction(env, watch, first, started, inv)) return;
+    writeback_xid = (int)inv->flit.get(SNP_XID_LSB, XID_W);
+    writeback_line = line_of(CH_SNP, inv->flit);
+    issue(env, SECOND_REQUESTER, OP_LOAD, second[SF_WAYS]);
+    if (!wait_eviction(env, watch, second, started, inv)) return;
+    ack_xid = (int)inv->flit.get(SNP_XID_LSB, XID_W);
+    ack_line = line_of(CH_SNP, inv->flit);
+    watch.victim = writeback_line;
+  }
+  LineData owner_data = env.ref.golden(writeback_line);
+  printf("writeback to XID %d (line %s), InvAck to eviction XID %d (line %s)\n", writeback_xid,
+         hex(writeback_line).c_str(), ack_xid, hex(ack_line).c_str());
+
+  if (!wait_for(env, [&] { return owner_waiting(env, CH_DAT) == BEATS && owner_waiting(env, CH_RSP) == 1; }, 500)) {
+    tb_fail("stimulus: agent 3 has " + std::to_string(owner_waiting(env, CH_DAT)) + " DAT and " +
+            std::to_string(owner_waiting(env, CH_RSP)) + " RSP flits waiting, expected its writeback and one InvAck");
+    return;
+  }
+  std::string writeback_name = pair == TRACKER_AND_ENTRY ? "DgdWB" : "InvWB";
+  std::vector<Planned> plan = {{CH_DAT, 0, writeback_name + " beat 0"},
+                               {CH_DAT, 1, writeback_name + " beat 1"},
+                               {CH_RSP, 3, "InvAck to XID " + std::to_string(ack_xid)}};
+  if (!release(env, watch, plan)) return;
+
+  drain_log(env);
+  expect_log(env, watch, log_from, {}, counts_before, "after agent 3's writeback and InvAck");
+  wait_agent(env, REQUESTER, 5000);
+  if (pair == TRACKER_AND_ENTRY) wait_agent(env, READER, 5000);
+  if (pair != TRACKER_AND_ENTRY) wait_agent(env, SECOND_REQUESTER, 5000);
+  if (tb_failed()) return;
+
+  // Agent 14 got line X with agent 3's data, from the home only without direct transfer
+  if (pair == TRACKER_AND_ENTRY) {
+    expect_state(env, READER, line_x, ST_S);
+    expect_state(env, OWNER, line_x, ST_S);
+    auto beats_to_reader = watch.find(true, CH_DAT, [line_x](const Flit& flit) {
+      int opcode = opcode_of(CH_DAT, flit);
+      return (opcode == DAT_DATA_ACK || opcode == DAT_OWN_ACK) && tgt_of(CH_DAT, flit) == READER &&
+             line_of(CH_DAT, flit) == line_x;
+    }, started);
+    if (env.cfg.dct_en) {
+      expect(beats_to_reader.empty(), "the home sent agent 14 a grant of line " + hex(line_x) + " after the DgdFwd");
+    } else if (beats_to_reader.size() != (size_t)BEATS) {
+      tb_fail("the home sent agent 14 " + std::to_string(beats_to_reader.size()) + " grant beats of line " +
+              hex(line_x) + ", expected " + std::to_string(BEATS));
+    } else {
+      LineData granted;
+      for (const Watch::Seen* beat : beats_to_reader) get_beat(beat->flit, granted, (int)beat->flit.bit(DAT_BEAT_LSB));
+      expect(granted == x_data, "agent 14 was granted line " + hex(line_x) + " with " + hex_line(granted) +
+                                    ", not agent 3's " + hex_line(x_data));
+    }
+  }
+  if (tb_failed()) return;
+
+  // The written-back line reaches memory
+  LineData memory;
+  bool poison[2];
+  bool written = wait_for(env, [&] {
+    env.mem[HOME]->read_line(writeback_line, memory, poison);
+    return memory == owner_data;
+  }, 3000);
+  expect(written, "memory of line " + hex(writeback_line) + " holds " + hex_line(memory) + ", not agent 3's " +
+                      hex_line(owner_data));
+
+  // Both victims, or the one victim, are free again
+  if (pair == OWNER_AND_SHARER) expect_served(env, FIRST_READER, writeback_line, "the first eviction's victim");
+  expect_served(env, LATE_READER, ack_line, "the eviction's victim that agent 3 acked");
+  if (tb_failed()) return;
+  printf("both snoops answered, nothing logged, victims served again\n");
+}
+
+// Eviction entry 0 waits on its sharers' InvAcks while entry 1 meets an ended InvWB (the ended_evict case)
+void run_pair_ended(Env& env) {
+  if (env.mirror_active[HOME]) {
+    tb_fail("this test needs mirroring turned off");
+    return;
+  }
+  std::vector<u64> first = set_lines(env, VICTIM_SET);
+  std::vector<u64> second = set_lines(env, SECOND_SET);
+  hold_set(env, first, {SHARER, SECOND_SHARER}, false);
+  hold_set(env, second, {}, true);
+  settle(env);
+  if (tb_failed()) return;
+
+  Watch watch(env, second[0]);
+  size_t log_from = watch.log.size();
+  std::map<int, u32> counts_before = log_counts(env);
+  env.ref.expect_error(HOME, ERR_RSP_UNEXPECTED, 0, 4);
+  env.ref.expect_error(HOME, ERR_DAT_UNEXPECTED, 0, 8);
+
+  // Entry 0, its InvAcks kept back
+  env.fabric.hold(SHARER, home_node(), CH_RSP, true);
+  env.fabric.hold(SECOND_SHARER, home_node(), CH_RSP, true);
+  u64 started = tb_cycle;
+  const Watch::Seen* inv = nullptr;
+  issue(env, REQUESTER, OP_LOAD, first[SF_WAYS]);
+  if (!wait_eviction(env, watch, first, started, inv)) return;
+  int first_xid = (int)inv->flit.get(SNP_XID_LSB, XID_W);
+  u64 first_victim = line_of(CH_SNP, inv->flit);
+
+  // Entry 1, whose Inv we answer for agent 3
+  env.fabric.hold(OWNER, home_node(), CH_DAT, true);
+  env.fabric.hold(OWNER, home_node(), CH_RSP, true);
+  auto second_inv = [&second](const Flit& flit) {
+    return opcode_of(CH_SNP, flit) == SNP_INV && in_lines(second, line_of(CH_SNP, flit)) &&
+           (int)flit.get(SNP_XID_LSB, XID_W) >= EVICT_XID_BASE;
+  };
+  int inv_hold = env.fabric.hold_one(home_node(), OWNER, CH_SNP, second_inv, FOREVER);
+  issue(env, SECOND_REQUESTER, OP_LOAD, second[SF_WAYS]);
+  if (!wait_for(env, [&] { return env.fabric.held_one(inv_hold).taken; }, 3000)) {
+    tb_fail("no eviction Inv to agent 3 after agent 26's RdShared of " + hex(second[SF_WAYS]));
+    return;
+  }
+  const Flit held = env.fabric.held_one(inv_hold).flit;
+  int xid = (int)held.get(SNP_XID_LSB, XID_W);
+  u64 victim = line_of(CH_SNP, held);
+  watch.victim = victim;
+  if (xid == first_xid || xid + 1 >= EVICT_XID_BASE + EVICT_ENTRIES) {
+    tb_fail("stimulus: the second eviction took XID " + std::to_string(xid) + " beside XID " +
+            std::to_string(first_xid));
+    return;
+  }
+  int stray_xid = xid + 1;
+  LineData before;
+  bool poison[2];
+  env.mem[HOME]->read_line(victim, before, poison);
+  LineData owner_data = env.ref.golden(victim);
+  printf("eviction XID %d of line %s held open, ended InvWB in XID %d of line %s\n", first_xid,
+         hex(first_victim).c_str(), xid, hex(victim).c_str());
+
+  std::vector<Planned> plan;
+  auto queue = [&](int channel, const Flit& flit, int offset, const std::string& name) {
+    env.fabric.inject(OWNER, home_node(), channel, flit, tb_cycle);
+    plan.push_back({channel, offset, name});
+  };
+  queue(CH_DAT, writeback_beat(home_node(), victim, xid, 0, owner_data, false), 0, "InvWB beat 0");
+  queue(CH_DAT, writeback_beat(home_node(), victim, stray_xid, 1, filled(0xe5), false), 1,
+        "InvWB beat 1 with XID " + std::to_string(stray_xid));
+  queue(CH_RSP, inv_ack(victim, xid), 4, "InvAck");
+  queue(CH_DAT, writeback_beat(home_node(), victim, xid, 1, owner_data, false), 41, "own InvWB beat 1");
+  if (!wait_for(env, [&] { return owner_waiting(env, CH_DAT) + owner_waiting(env, CH_RSP) == (int)plan.size(); },
+                500)) {
+    tb_fail("stimulus: agent 3's flits never became ready in the fabric");
+    return;
+  }
+  if (!release(env, watch, plan)) return;
+  env.fabric.hold(SHARER, home_node(), CH_RSP, true);
+  env.fabric.hold(SECOND_SHARER, home_node(), CH_RSP, true);
+
+  auto sharer_ack = [](const Flit& flit) {
+    int source = src_of(CH_RSP, flit);
+    return source == SHARER || source == SECOND_SHARER;
+  };
+  expect(watch.find(false, CH_RSP, sharer_ack, started).empty(),
+         "an InvAck of agent 4 or 5 reached the home while eviction XID " + std::to_string(first_xid) +
+             " was to be held open");
+  drain_log(env);
+  expect_log(env, watch, log_from,
+             {{ERR_DAT_UNEXPECTED, OWNER, DAT_INV_WB, victim, "the stray beat 1"},
+              {ERR_RSP_UNEXPECTED, OWNER, xid, victim, "agent 3's InvAck"},
+              {ERR_DAT_UNEXPECTED, OWNER, DAT_INV_WB, victim, "agent 3's own beat 1"}},
+             counts_before, "after the stray beat 1 (eviction XID " + std::to_string(xid) + ")");
+  if (tb_failed()) return;
+
+  // Entry 0 completes once its InvAcks are let in
+  env.fabric.hold(SHARER, home_node(), CH_RSP, false);
+  env.fabric.hold(SECOND_SHARER, home_node(), CH_RSP, false);
+  wait_agent(env, REQUESTER, 5000);
+  expect_served(env, FIRST_READER, first_victim, "the victim of eviction XID " + std::to_string(first_xid));
+  if (tb_failed()) return;
+
+  expect_parked(env, watch, victim, started);
+  expect(watch.home_writes.empty(), "line " + hex(victim) + " was written to home memory at cycle " +
+                                        (watch.home_writes.empty() ? "" : std::to_string(watch.home_writes.front())));
+  LineData memory;
+  env.mem[HOME]->read_line(victim, memory, poison);
+  expect(memory == before, "memory of line " + hex(victim) + " holds " + hex_line(memory) + ", not the older " +
+                               hex_line(before));
+  if (tb_failed()) return;
+
+  // Only a reset frees the line
+  env.reset_slice(HOME, 20, false);
+  env.wait_until([&] { return bit_of(env.read_reg(HOME, REG_STATUS), STATUS_INIT_DONE_BIT); }, 5000,
+                 "STATUS.INIT_DONE after the reset");
+}
+
+bool enough_ways(Env& env) {
+  if (env.cfg.agent_ways > SF_WAYS + 1) return true;
+  tb_fail("this test needs +agent_ways above " + std::to_string(SF_WAYS + 1));
+  return false;
+}
+
 }  // namespace
 
 void add_ended_evict_tests(std::map<std::string, std::function<void(Env&)>>& table) {
@@ -539,4 +857,13 @@ void add_ended_evict_tests(std::map<std::string, std::function<void(Env&)>>& tab
   table["ended_evict_legit_between"] = [](Env& env) { run(env, LEGIT_BETWEEN, false); };
   table["ended_evict_second_wb"] = [](Env& env) { run(env, SECOND_WRITEBACK, false); };
   table["ended_evict_second_hdr"] = [](Env& env) { run(env, SECOND_HEADER, false); };
+  table["evict_pair_trk"] = [](Env& env) {
+    if (enough_ways(env)) run_pair_answers(env, TRACKER_AND_ENTRY);
+  };
+  table["evict_pair_ended"] = [](Env& env) {
+    if (enough_ways(env)) run_pair_ended(env);
+  };
+  table["evict_pair_owner_sharer"] = [](Env& env) {
+    if (enough_ways(env)) run_pair_answers(env, OWNER_AND_SHARER);
+  };
 }
