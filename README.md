@@ -113,7 +113,7 @@ The `make synth` figures are synthesis estimates with buffering assumed. Laid ou
 - Under load dominated by a few hot lines, their requests fill the 32-entry park list, each further one is refused, granted and resent, and up to 28 trackers sit reserved for RetryGrants in flight. An agent whose oldest request is such a refused one keeps its held misses behind it until a park entry is spare.
 - `top/stress_def_retry_grant_wait` fails its request bound of 20,000 cycles by load. It was found by a random sweep of the default build with mirroring off: 32 agents keep 8 requests open on 16 lines, 40 % of them RdIO, WrIO and AMOs, and memory reads take 80 to 480 cycles (seed 8309). A WrIO of agent 27 is answered Retry at cycle 6,415, 6,252 cycles after it was sent, and gets its RetryGrant only at cycle 20,002. Over the run the 1,024 RetryGrants come a median of 2,969 cycles after their Retry. "Scilla-HN interface" ("Retry") sends a RetryGrant only while a park entry is spare and gives no bound on that wait, so no rule is broken. No request is answered Retry twice, and the run passes with the bound at 60,000. It also passes with reads at a fixed 80 cycles or without the IO share.
 - Direct transfer: an RdOwn whose owner answers InvFwd with "victim already sent" and whose home read is then poisoned is granted with its poison, not repaired from the mirror, as "Scilla-HN interface" ("Poison recovery") gives it. `top/dct_fallback_poison` checks it.
-- Two mutant rows survive and are waived in `dv/known_issues.txt`, the most allowed. m007 is not equivalent at the data buffer port (explained there). m037 only changes the reset value of the pool's queued-line flag, but its equivalence proof has to be made at `sch_min` and does not finish within the runner's limit. m072, which rebuilds a shadow row's owned bit from the entry's owned field without its valid bit, is killed by `sch_min/handover_invalid_owned`. That test plants a good code word with the valid bit clear and the owned field and an owner set, and with the mutant Handover never retires. The two tests written for it earlier (`handover_lost_owned_field` and `handover_lost_valid_bit`) pass with and without it. m005, m031 and m047 are proved equivalent by induction proofs in `dv/mutants/proofs`. Rows m040, m041, m042, m045, m046 and m067 left the table because their lines are gone. The receiver's event flag was redundant, the shadow's hit-way encoder became a hit vector, the ordering engine was rewritten, and the memory master's read-side stale check changed with its new issue order. The rows of the answer check of an owner's writeback, m077 to m110, are described in `dv/mutants/README.md`. Three of them (m101, m102 and m108), each of which lets an eviction entry take another entry's writeback announcement, fail no unit test and none of the tests written for the check, and only `top/random_sf_evict` (seed 107) kills them.
+- Two mutant rows survive and are waived in `dv/known_issues.txt`, the most allowed. m007 is not equivalent at the data buffer port (explained there). m037 only changes the reset value of the pool's queued-line flag, but its equivalence proof has to be made at `sch_min` and does not finish within the runner's limit. m072, which rebuilds a shadow row's owned bit from the entry's owned field without its valid bit, is killed by `sch_min/handover_invalid_owned`. That test plants a good code word with the valid bit clear and the owned field and an owner set, and with the mutant Handover never retires. The two tests written for it earlier (`handover_lost_owned_field` and `handover_lost_valid_bit`) pass with and without it. m005, m031 and m047 are proved equivalent by induction proofs in `dv/mutants/proofs`. Rows m040, m041, m042, m045, m046 and m067 left the table because their lines are gone. The receiver's event flag was redundant, the shadow's hit-way encoder became a hit vector, the ordering engine was rewritten, and the memory master's read-side stale check changed with its new issue order. The rows of the answer check of an owner's writeback, m077 to m110, are described in `dv/mutants/README.md`. Four of them fail no unit test and name the top-level test that kills them. Three of these (m101, m102 and m108) let an eviction entry take another entry's writeback announcement and are killed by the directed tests `top/evict_pair_trk`, `top/evict_pair_ended` and `top/evict_pair_owner_sharer`, which keep two entries open at once.
 - The message model's runs are cut to fit five minutes, and the models leave features out (listed in "Scilla-HN protocol models"). The Stop and failover run is split into `msg_stop`, `msg_failover_abort` and `msg_failover_handover` with two agents, which took 61 s, 68 s and 19 s of their 300 s at a load of about 20 on 8 cores (`make -C model`). No run in `make model` takes Stop and failover together. `msg_chain` ran out of time on a heavily loaded machine and passed in 178 s alone. The pair model of failover at both slices passes (`pair_both`, `pair_abort`). Tainted sets, turn-on and the resource claim of waiting park entries are not model-checked.
 - Verilator runs no `sch_sf` unit test, because its bench takes minutes to build there. The team simulator runs all of them.
 - The equivalence checker gave no answer on the whole `sch_top` netlist, synthesized (one run, 2,400 s budget) or routed by `make pnr` on commit ec6d908 (one run, 2,400 s budget), so the top's own logic (the reset synchronizer, the build options' tie-offs and the wiring between units) is proved only through the units and checked by `make gate-sim` in simulation.

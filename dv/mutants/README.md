@@ -45,14 +45,14 @@ Each fault was run against every test of its unit bench on the team simulator, 3
 | m098 | `sch_trk_entry.v` | a tracker lookup never refuses a further beat 0 | 3 of 35 | `sch_trk/trk_ended_wb` |
 | m099 | `sch_trk_entry.v` | a tracker lookup refuses beat 1 instead of beat 0 | 3 of 35 | `sch_trk/trk_ended_wb` |
 | m100 | `sch_trk_entry.v` | a tracker's writeback bits are never set | 3 of 35 | `sch_trk/trk_ended_wb` |
-| m101 | `sch_sf_evict.v` | a tracker's announcement also reaches the eviction entry of the same low XID bits | none | `top/random_sf_evict` |
-| m102 | `sch_sf_evict.v` | every eviction announcement goes to eviction entry 0 | none | `top/random_sf_evict` |
+| m101 | `sch_sf_evict.v` | a tracker's announcement also reaches the eviction entry of the same low XID bits | none | `top/evict_pair_trk` |
+| m102 | `sch_sf_evict.v` | every eviction announcement goes to eviction entry 0 | none | `top/evict_pair_ended` |
 | m103 | `sch_sf_evict.v` | the eviction entries take agent 0 as the announced agent | 2 of 35 | `sch_trk/trk_ended_wb_evict` |
 | m104 | `sch_sf_evict.v` | an eviction takes an ack from an agent that owes it a writeback | 2 of 35 | `sch_trk/trk_ended_wb_evict` |
 | m105 | `sch_sf_evict.v` | an eviction ignores the ack flag from ingress | 1 of 35 | `sch_trk/trk_evict_second_answer` |
 | m106 | `sch_sf_evict.v` | an eviction lookup never refuses a further beat 0 | 2 of 35 | `sch_trk/trk_ended_wb_evict` |
 | m107 | `sch_sf_evict.v` | an eviction lookup refuses beat 1 instead of beat 0 | 2 of 35 | `sch_trk/trk_ended_wb_evict` |
-| m108 | `sch_sf_evict.v` | an eviction announcement reaches every eviction entry | none | `top/random_sf_evict` |
+| m108 | `sch_sf_evict.v` | an eviction announcement reaches every eviction entry | none | `top/evict_pair_owner_sharer` |
 | m109 | `sch_sf_evict.v` | an eviction's writeback bit is kept only where the agent is no longer pending | 3 of 35 | `sch_trk/trk_ended_wb_evict` |
 | m110 | `sch_sf_evict.v` | an eviction's writeback bit lasts only its announcement cycle | 2 of 35 | `sch_trk/trk_ended_wb_evict` |
 
@@ -60,16 +60,27 @@ The 30 rows that a unit test kills are enabled. With them, `make mutants JOBS=2`
 
 ### Faults that only the top level sees
 
-Four faults survive every unit test. Each lets an announcement reach the wrong entry, and none of the tests written for the check, unit or top level, showed three of them.
+Four faults survive every unit test. Each lets an announcement reach the wrong entry. Three of them showed in none of the tests first written for the check, unit or top level, and are now killed by directed top-level tests of two entries open at once.
 
 m089 lets an eviction's announcement (XID 64 to 71) set the writeback bit of the tracker whose XID has the same low bits. It passed the directed runs, which for this row were the versions before the verifiers' last change to `tests_ended_wb.cpp` and `tests_ended_wb_evict.cpp`, so `ended_wb_inv_def` and `ended_wb_dgdfwd_mirror` failed unmutated as well and do not count. It failed all six `ended_wb_random` runs, each in an eviction round on a `DAT_UNEXPECTED` that the test did not expect. In `ended_wb_random_s3` (round 2) the owner also owed tracker 0 a DgdWB. Tracker 0 took the announcement for XID 64 as its own, refused the DgdWB header when it came and logged `TRK_TIMEOUT` at the end of the round.
 
-m101, m102 and m108 passed all 25 directed runs and the six `ended_wb_random` runs. We then ran them against six eviction-heavy top-level tests of `min64` that predate the check (`random_sf_evict`, `stress_min_io_evict`, `stress_min_poison_evict`, `second_answer_evict_sweep`, `sf_evict_open` and `retry_evict_full`, all of which pass unmutated). Only `random_sf_evict` (seed 107) failed, on all three: m101 and m102 with an unexpected `RSP_UNEXPECTED` of an eviction (XID 65 and XID 64), and m108 on the checker's assertion that an eviction entry set a writeback bit without its own announcement. A single seed of one random test is all that catches them. Each fault shows on legal traffic with two entries open, and a directed case like these would show it:
+m101, m102 and m108 passed all 25 directed runs and the six `ended_wb_random` runs. Against six eviction-heavy top-level tests of `min64` that predate the check (`random_sf_evict`, `stress_min_io_evict`, `stress_min_poison_evict`, `second_answer_evict_sweep`, `sf_evict_open` and `retry_evict_full`, all of which pass unmutated), only `random_sf_evict` (seed 107) failed, on all three. Each fault needs two entries open at once, so the `evict_pair_*` tests were written for them. They run on legal traffic in `min64` and in `def64` with mirroring off. Every held line of a set gets the same holders, so the tests do not depend on the victim choice, and the runs give `+agent_ways=20` because one agent must hold all sixteen lines of a set.
 
-- m101 (a tracker's announcement reaches the eviction entry of the same low three XID bits). Agent 3 holds line X Modified and shares line S0 with agent 4, S0 being one of sixteen held lines of one SF set. Agent 14 reads X, so tracker 0 sends Dgd to agent 3, and agent 25 reads a seventeenth line of the set, so eviction entry 0 sends Inv to agents 3 and 4. Agent 3 answers with a whole DgdWB to XID 0 and then an InvAck to XID 64. Both must be taken. With the fault the InvAck is logged as `RSP_UNEXPECTED` and the eviction waits for good.
-- m102 (every eviction announcement goes to entry 0). Keep eviction entry 0 open with a Shared victim whose sharers hold their InvAcks, and build case c of the ended writeback in entry 1 (XID 65): InvWB beat 0, a stray InvWB beat 1 under XID 66, then an InvAck to XID 65. The InvAck must be logged as `RSP_UNEXPECTED` (NODE 3, ID 65). With the fault it is taken and the eviction ends without agent 3's data.
-- m108 (an eviction announcement reaches every eviction entry). Agent 3 owns victim S0 of eviction entry 0 and shares victim S1 of entry 1, in another full set. Agent 3 sends a whole InvWB to XID 64 and then an InvAck to XID 65. Both must be taken. With the fault the InvAck is logged as `RSP_UNEXPECTED` and S1 stays Busy.
+| Test | Traffic | Must hold |
+|---|---|---|
+| `evict_pair_trk` | Agent 3 holds X Modified and shares every line of a full set with agent 4. Agent 14 reads X (Dgd, or DgdFwd with direct transfer, from tracker 0), and agent 25 reads a seventeenth line of the set (Inv from eviction XID 64 to agents 3 and 4). Agent 3 sends its whole DgdWB and, two cycles after beat 1, its InvAck to XID 64. | Nothing is logged, agent 14 gets X with agent 3's data, memory holds that data and a later read of the victim is served. |
+| `evict_pair_ended` | Eviction XID 64 has a Shared victim whose sharers (agents 4 and 5) hold their InvAcks. Eviction XID 65 has a victim that agent 3 owns and receives the ended writeback of `ended_evict`: InvWB beat 0, a stray beat 1 under XID 66, the InvAck at +4 and agent 3's own beat 1 at +41. | The InvAck is logged as `RSP_UNEXPECTED` (NODE 3, ID 65, the victim), XID 65 keeps its line Busy and never writes it, and XID 64 completes once the InvAcks are let in. |
+| `evict_pair_owner_sharer` | Agent 3 owns every line of one full set and shares every line of a second with agent 4. Agents 25 and 26 read a seventeenth line of each (XID 64 and XID 65). Agent 3 sends its whole InvWB to XID 64 and, two cycles after beat 1, its InvAck to XID 65. | Nothing is logged, memory holds agent 3's data for the first victim and later reads of both victims are served. |
 
-The four rows name the top-level test that kills them and are not enabled. Each was run again through `scripts/mutants.py run --id` with the unmutated test passing first, and each was killed as above.
+All six runs pass on the RTL. Each fault was then planted in a copy of the tree and all three tests were run in both builds.
+
+| Fault | `evict_pair_trk` | `evict_pair_ended` | `evict_pair_owner_sharer` |
+|---|---|---|---|
+| m101 | fails in both builds, `RSP_UNEXPECTED` (node 3, ID 64) of agent 3's InvAck | passes | passes |
+| m102 | passes | fails in both builds, no `RSP_UNEXPECTED` for agent 3's InvAck to XID 65 | passes |
+| m108 | passes | passes | fails in both builds on the checker's assertion that an eviction entry set a writeback bit without its own announcement |
+
+With the checkers left out of the `min64` build, m108 fails `evict_pair_owner_sharer` at the ports as well, on an unexpected `RSP_UNEXPECTED` (node 3, ID 65) of agent 3's InvAck. The three rows now name these tests and, like m089, are not enabled.
+The three rows were also run through `scripts/mutants.py run --id m101 m102 m108` (`min64`). Each named test passed unmutated first, and each row was killed with the failure given above.
 
 Some one-line changes of this logic were not drawn, because we read them as equivalent. Loading `ing_wb_src` and `ing_wb_xid` on every cycle changes nothing, since every use is qualified by `ing_wb_valid`. Dropping the `& pending_next` clear of the writeback bits, or their clear at allocation, should change nothing either, because every use of a bit is qualified by the agent's pending bit, and an entry sets its pending bits only once, in the cycle after allocation, when the writeback bits are clear. That reading assumes that no entry closes with a pending bit set, which was not checked, and none of these changes was proved equivalent.
