@@ -771,6 +771,27 @@ Tests
        one, in place of the InvAck. It must be logged as ``DAT_UNEXPECTED``,
        each beat or its header, and the eviction keeps waiting.
      - none
+   * - ``evict_pair_trk``, ``_def`` (mirroring off)
+     - Two entries open at once, on legal traffic (``+agent_ways=20``, so
+       that agent 3 can hold all sixteen lines of a set). Agent 3 holds X
+       Modified and shares the lines of a full set with agent 4. Agent 14
+       reads X (Dgd, or DgdFwd in ``def64``) and agent 25 reads a seventeenth
+       line of the set (Inv, XID 64). Agent 3 sends a whole DgdWB to the
+       tracker and then an InvAck to XID 64. Both must be taken, nothing
+       logged, agent 14 served with agent 3's data and the eviction completed.
+     - none
+   * - ``evict_pair_ended``, ``_def`` (mirroring off)
+     - Eviction entry 0 is held open by sharers that hold their InvAcks, and
+       ``ended_evict`` is built in entry 1 (XID 65, the stray beat 1 under
+       XID 66). Exactly two ``DAT_UNEXPECTED`` and one ``RSP_UNEXPECTED``
+       (node 3, ID 65, the line) must be logged, and entry 1 keeps waiting.
+     - none
+   * - ``evict_pair_owner_sharer``, ``_def`` (mirroring off)
+     - Agent 3 owns the victim of eviction entry 0 and shares that of entry 1,
+       in two full sets. It sends a whole InvWB to XID 64 and then an InvAck to
+       XID 65. Both must be taken with nothing logged, memory must hold agent
+       3's data for the first victim, and both evictions must complete.
+     - none
    * - ``ended_wb_random_s1`` to ``_s3``, ``ended_wb_random_def_s1`` to
        ``_s3`` (mirroring off)
      - 48 rounds from the seed (``+rounds``), each from a reset home. An
