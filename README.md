@@ -77,13 +77,13 @@ A top-level test has 300 s of wall clock on the team simulator and 900 s in the 
 
 ### CI time
 
-`.ci/run` took about 12 minutes from a clean clone of commit bf29951 with an empty HOME on an 8-core machine that two other simulations kept busy, lcov installed by the script first. Its own timestamps give lint and elab 10 s, `make mutants` 30 s, `make test` 10.7 minutes (697 passed, 0 failed, the 12 `sch_sf` unit tests that Verilator does not run listed as skipped, and the twelve listed runs of the ten tests listed as known issues each failing with its listed text, two of them on both simulators), `make coverage` 3 s on the data that `make test` left, and `make formal` 33 s. An earlier run on a machine that other layout and simulation jobs kept busy failed `top/throughput_store` and `top/throughput_store_mirror` on the team simulator's wall clock of 300 s. Run alone on a quiet machine, each took 75 s.
+`.ci/run` took 11 minutes from a clean clone of commit 40c5641 with an empty HOME on an 8-core machine with little other load, lcov installed by the script first. Its own timestamps give lint and elab about 20 s with the install, `make mutants` 42 s (91 killed and 3 proved equivalent of 96 enabled rows, the two waived rows surviving), `make test` 9.4 minutes (744 passed, 0 failed, the 12 `sch_sf` unit tests that Verilator does not run listed as skipped, and the ten listed runs of the eight tests listed as known issues each failing with its listed text, two of them on both simulators), `make coverage` 6 s on the data that `make test` left, and `make formal` 28 s. An earlier run on a machine that other layout and simulation jobs kept busy failed `top/throughput_store` and `top/throughput_store_mirror` on the team simulator's wall clock of 300 s. Run alone on a quiet machine, each took 75 s.
 
 A unit testbench lives in `dv/unit/<unit>/` as `tb_<unit>.sv`, `files.f` and `tests.txt`, and the runner finds it by itself. A failing test that may land is listed in `dv/known_issues.txt` with the text that its failure line gives (for example `open past the bound of 20000 cycles`) and its reason. The runner takes a listed test as a known failure only when its failure line contains that text, and any other failure of it fails the run. A listed test that passes is reported as now passing and does not fail the run. Mutants are drawn once with `python3 scripts/mutants.py draw`, and a unit's rows are enabled when its own tests pass.
 
 ## Results
 
-Figures from the top-level tests at the harness fabric's nominal latency of 20 cycles and memory at 40 cycles, from one run of `.ci/run` on commit bf29951 (`make test`: 697 passed, 0 failed, 12 skipped, and the twelve listed runs failing with their listed text). The settled throughput figures were measured on commit 84baee3, whose RTL lacks the memory master's home turns, the sweep behind Stop, the pipe's change to the claim for record room and the changes of ec6d908 and later (answer checks, reservation timer, poison per beat, the APB wait in reset and the open-writeback flag), by running those tests alone with a longer warm-up on the command line. With the test list's warm-up, 84baee3 gave the same figures as ec6d908 in every row of `make test`, and bf29951 was not compared with it. The coverage row is from `make coverage` in the same run of `.ci/run`.
+Figures from the top-level tests at the harness fabric's nominal latency of 20 cycles and memory at 40 cycles, from one run of `.ci/run` on commit 40c5641 (`make test`: 744 passed, 0 failed, 12 skipped, and the ten listed runs failing with their listed text). The settled throughput figures were measured on commit 84baee3, whose RTL lacks the memory master's home turns, the sweep behind Stop, the pipe's change to the claim for record room and the changes of ec6d908 and later (answer checks and their later changes for owner writebacks, reservation timer, poison per beat and the APB wait in reset), by running those tests alone with a longer warm-up on the command line. With the test list's warm-up, 84baee3 gave the same figures as ec6d908 in every row of `make test`, and 40c5641 was not compared with it. The coverage row is from `make coverage` in the same run of `.ci/run`.
 
 | Target (from the requirements) | Result | Measured by |
 |---|---|---|
@@ -98,7 +98,7 @@ Figures from the top-level tests at the harness fabric's nominal latency of 20 c
 | 400 MHz at the slow corner on ASAP7 | met by the synthesis tool's layout estimate, both builds at 2,048 sets: default +11.4 ps (606,842 cells, 273 macros), minimal +112.4 ps (435,427 cells, 54 macros). The default build's worst path runs from the mirror receiver's engine to the shadow directory RAM's write data, and the minimal build's from the request pipeline's park list to the retry list in ingress. Run on commit b850aaa | `make synth` |
 | 400 MHz at the slow corner on ASAP7, laid out as one block | Met on commit b850aaa: 602,814 cells and 101 macros, every net routed with no router DRC violation and no wiring fault, setup met at WC (+28.9 ps) and BC (+1,005.1 ps), hold met at WC (+19.9 ps) and BC (+6.7 ps), every port with a minimum and maximum delay (38.1 minutes, 9.9 GB). The answer checks' paths from the ingress DAT queue head, the writeback event register and the RSP register, timed on this layout at WC, meet with +91.0 ps at the least. Runs one to five missed and every later run passes. Figures in `syn/README.rst`, "Layout" | `make pnr`, `make pnr-paths` |
 | 400 MHz at the slow corner on ASAP7, laid out unit by unit | 12 of 13 units met. All 13 at 256 sets have every net routed with no router DRC violation, with a 30% budget at every unit port. `sch_ingress`, `sch_trk`, `sch_snp` and `sch_sf_evict` were laid out again on commit b850aaa. `sch_trk` (190,008 cells) misses setup at WC by 37.6 ps on its port-to-port fast grant path, from `mem_trk_rd_tag` to `trk_egr_dat_hdr` (known issues), against 15.2 ps on commit bfcd349. The other twelve meet setup and hold at WC and BC: `sch_ingress` (+173.6 ps setup at WC), `sch_sf_evict` (+274.8 ps) and `sch_snp` (+532.8 ps) from these runs, `sch_egress` on commit 4fc6ea1, `sch_ras` on 5adc52c, `sch_dbuf` on ec6d908, and `sch_min`, `sch_pipe`, `sch_mem`, `sch_sf`, `sch_amo` and `sch_mout` from earlier runs, each on RTL that is unchanged since. The least setup slack of those is +79.3 ps at WC (data buffer) and the least hold slack +4.2 ps (request pipeline and mirror receiver, BC). Figures in `syn/README.rst`, "Unit by unit" | `make pnr-units` |
-| 90% of the RTL's lines and branches in each shipped build | default build 99.0% of lines (3,678 of 3,714) and 98.5% of branches (2,367 of 2,403), minimal build 95.5% (2,525 of 2,645) and 94.1% (1,666 of 1,771), 60 of 60 required cover points hit over 230 runs (exclusions in `dv/coverage_waivers.txt`) | `make coverage` |
+| 90% of the RTL's lines and branches in each shipped build | default build 99.0% of lines (3,692 of 3,728) and 98.6% of branches (2,373 of 2,407), minimal build 95.6% (2,541 of 2,659) and 94.3% (1,673 of 1,775), 60 of 60 required cover points hit over 265 runs (exclusions in `dv/coverage_waivers.txt`) | `make coverage` |
 
 The `make synth` figures are synthesis estimates with buffering assumed. Laid out as one block by `make pnr`, the slice first missed setup at WC by 69.7 ps on paths that cross the die between units and ports. Those paths were mended in the RTL, the router was brought to finish at the pins of the register-file macros, a hold margin in the repair closed two input ports that missed hold by 0.7 ps, and the data buffer's beat-poison paths were moved one stage later. Every run from the sixth on passes at both corners. On the current RTL the worst path at WC runs from the ingress DAT queue head into the data buffer's byte mask with +28.9 ps (table and paths in `syn/README.rst`, "Layout").
 
