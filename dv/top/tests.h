@@ -69,6 +69,11 @@ void wait_random(Env& env);
 // Steps until the condition holds, false when the limit passed first
 bool wait_for(Env& env, const std::function<bool()>& done, u64 limit);
 void expect_state(Env& env, int id, u64 line, int wanted);
+// Header fields of a flit by its channel (src_of and tgt_of of REQ, RSP and DAT only)
+int opcode_of(int channel, const Flit& flit);
+u64 line_of(int channel, const Flit& flit);
+int src_of(int channel, const Flit& flit);
+int tgt_of(int channel, const Flit& flit);
 
 bool bit_of(u32 word, int bit);
 int node_of(int slice);

@@ -18,29 +18,6 @@ enum Variant { ACK_AFTER, LEGIT_BETWEEN, SECOND_WRITEBACK, SECOND_HEADER };
 
 int home_node() { return node_of(HOME); }
 
-int opcode_of(int channel, const Flit& flit) {
-  if (channel == CH_SNP) return (int)flit.get(SNP_OPC_LSB, SNP_OPC_W);
-  if (channel == CH_RSP) return (int)flit.get(RSP_OPC_LSB, RSP_OPC_W);
-  if (channel == CH_REQ) return (int)flit.get(REQ_OPC_LSB, REQ_OPC_W);
-  return (int)flit.get(DAT_OPC_LSB, DAT_OPC_W);
-}
-
-u64 line_of(int channel, const Flit& flit) {
-  if (channel == CH_SNP) return flit.get(SNP_ADDR_LSB, ADDR_W) >> LINE_OFS_W;
-  if (channel == CH_RSP) return flit.get(RSP_ADDR_LSB, ADDR_W) >> LINE_OFS_W;
-  if (channel == CH_REQ) return flit.get(REQ_ADDR_LSB, ADDR_W) >> LINE_OFS_W;
-  return flit.get(DAT_ADDR_LSB, ADDR_W) >> LINE_OFS_W;
-}
-
-int src_of(int channel, const Flit& flit) {
-  if (channel == CH_REQ) return (int)flit.get(REQ_SRC_LSB, NODE_W);
-  return (int)flit.get(channel == CH_RSP ? RSP_SRC_LSB : DAT_SRC_LSB, NODE_W);
-}
-
-int tgt_of(int channel, const Flit& flit) {
-  return (int)flit.get(channel == CH_RSP ? RSP_TGT_LSB : DAT_TGT_LSB, NODE_W);
-}
-
 LineData filled(u8 value) {
   LineData data;
   data.b.fill(value);

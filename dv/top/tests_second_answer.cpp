@@ -11,26 +11,6 @@ const int BEAT0_HOLD = 8;
 
 int home_node() { return node_of(HOME); }
 
-int opcode_of(int channel, const Flit& flit) {
-  if (channel == CH_SNP) return (int)flit.get(SNP_OPC_LSB, SNP_OPC_W);
-  if (channel == CH_RSP) return (int)flit.get(RSP_OPC_LSB, RSP_OPC_W);
-  return (int)flit.get(DAT_OPC_LSB, DAT_OPC_W);
-}
-
-u64 line_of(int channel, const Flit& flit) {
-  if (channel == CH_SNP) return flit.get(SNP_ADDR_LSB, ADDR_W) >> LINE_OFS_W;
-  if (channel == CH_RSP) return flit.get(RSP_ADDR_LSB, ADDR_W) >> LINE_OFS_W;
-  return flit.get(DAT_ADDR_LSB, ADDR_W) >> LINE_OFS_W;
-}
-
-int src_of(int channel, const Flit& flit) {
-  return (int)flit.get(channel == CH_RSP ? RSP_SRC_LSB : DAT_SRC_LSB, NODE_W);
-}
-
-int tgt_of(int channel, const Flit& flit) {
-  return (int)flit.get(channel == CH_RSP ? RSP_TGT_LSB : DAT_TGT_LSB, NODE_W);
-}
-
 int beat_of(const Flit& flit) { return (int)flit.get(DAT_BEAT_LSB, 1); }
 
 const char* code_name(int code) { return code == ERR_RSP_UNEXPECTED ? "RSP_UNEXPECTED" : "DAT_UNEXPECTED"; }
