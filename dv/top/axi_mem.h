@@ -3,6 +3,12 @@
 
 #include "common.h"
 
+// AXI4 response codes. "Scilla-HN interface" names these responses but gives no values, so they are
+// the AXI4 protocol's own.
+constexpr int AXI_RESP_OKAY = 0;
+constexpr int AXI_RESP_SLVERR = 2;
+constexpr int AXI_RESP_DECERR = 3;
+
 class RefModel;
 class Coverage;
 

@@ -12,7 +12,7 @@
 #include <string>
 #include <vector>
 
-#include "sch_defs.h"
+#include "interface_defs.h"
 
 using u8 = uint8_t;
 using u32 = uint32_t;
