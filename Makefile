@@ -45,7 +45,7 @@ elab:
 TEST_BUILD_JOBS := $(shell echo $$(( $(JOBS) > 1 ? $(JOBS) / 2 : 1 )))
 TEST_BUILD_SLOTS := $(shell echo $$(( $(JOBS) > 3 ? $(JOBS) / 4 : 1 )))
 
-test: $(if $(wildcard dv/top/top.mk),$(TOP_OUT)/gen/sch_defs.h)
+test:
 	python3 scripts/run_tests.py --out $(BUILD)/test --jobs $(JOBS) --make '$(MAKE)' \
 	  --sim 'sim=$(SIM_SV)' --sim 'verilator=scripts/sim_verilator.sh' \
 	  $(if $(wildcard dv/verilator_tests.txt),--subset verilator=dv/verilator_tests.txt) \

@@ -10,7 +10,11 @@ transaction-level reference model, written from "Scilla-HN interface", checks
 every value that an agent observes and the memory images after the traffic has
 drained. Everything here follows that document; where it leaves a choice open,
 the harness takes the most natural reading and the choice is listed under
-`Open points`_.
+`Open points`_. The harness takes every port and register encoding from its own
+header (``dv/top/interface_defs.h``), written from "Scilla-HN interface" and not
+from the RTL's include files, so that a wrong value in those files shows at the
+ports. The AXI4 response codes, which that document names without values, are
+taken from the AXI4 protocol.
 
 ``make top-build`` builds the harness into ``build/top`` and ``make top-test``
 runs every test of ``dv/top/tests.txt``. Each test prints exactly one line,

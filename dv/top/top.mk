@@ -16,7 +16,6 @@ TOP_CXX := tb_main.cpp env.cpp agent.cpp fabric.cpp axi_mem.cpp refmodel.cpp com
   tests_beat_order.cpp tests_ended_wb.cpp tests_ended_wb_evict.cpp tests_ended_wb_random.cpp
 TOP_CXX_PATHS := $(abspath $(addprefix $(TOP_TB_DIR)/,$(TOP_CXX)))
 TOP_SV := $(TOP_TB_DIR)/tb_pair.sv $(TOP_TB_DIR)/sch_top_if_chk.sv
-TOP_INCLUDES := rtl/include/sch_params.vh rtl/include/sch_msg.vh rtl/include/sch_dir.vh rtl/include/sch_regs.vh
 
 # Minimal build at regression SF size, and a larger SF for the throughput test.
 # def64 and def256 are the default build (mirroring, atomics, direct transfer) at the same two sizes.
@@ -28,7 +27,7 @@ TOP_PARAMS_def256 := -GMIRROR_EN=1 -GAMO_EN=1 -GDCT_EN=1 -GSF_SETS=256
 
 TOP_VERILATE = --cc --exe --build -j $(TOP_JOBS) --top-module tb_pair \
   --assert --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style -Irtl/include
-TOP_CFLAGS = -std=c++17 -DVL_USER_STOP -I$(abspath $(TOP_OUT)/gen) -I$(abspath $(TOP_TB_DIR))
+TOP_CFLAGS = -std=c++17 -DVL_USER_STOP -I$(abspath $(TOP_TB_DIR))
 TOP_VFLAGS = $(TOP_VERILATE) -CFLAGS "$(TOP_CFLAGS) -O1"
 
 # The model's start-up code runs once but took minutes to compile at -O1, so it is built without optimization
@@ -36,11 +35,7 @@ COV_VFLAGS = $(TOP_VERILATE) -CFLAGS "$(TOP_CFLAGS)" -MAKEFLAGS "OPT_FAST=-O1 OP
 
 .PHONY: top-build top-test
 
-$(TOP_OUT)/gen/sch_defs.h: $(TOP_TB_DIR)/gen_defs.py $(TOP_INCLUDES)
-	@mkdir -p $(@D)
-	python3 $(TOP_TB_DIR)/gen_defs.py $@ $(TOP_INCLUDES)
-
-top-build: $(TOP_OUT)/gen/sch_defs.h
+top-build:
 	@test -n "$(SIM_CXX)" || { echo "SIM_CXX is not defined by tools/tools.mk" >&2; exit 1; }
 	@for build in $(TOP_BUILDS); do \
 	  case $$build in \
@@ -76,7 +71,7 @@ COV_FILELIST_min := rtl/sch_minimal.f
 COV_FILELIST_def := rtl/sch_default.f
 COV_LCOV := lcov --rc branch_coverage=1
 COV_SOURCES := $(wildcard rtl/*.f rtl/include/*.vh rtl/hn/*.v rtl/lib/*.v rtl/lib/syn/*.v dv/checkers/*.sv) \
-  $(wildcard $(TOP_TB_DIR)/*.cpp $(TOP_TB_DIR)/*.h) $(TOP_SV) $(TOP_TB_DIR)/tests.txt $(TOP_TB_DIR)/gen_defs.py $(COV_WAIVERS)
+  $(wildcard $(TOP_TB_DIR)/*.cpp $(TOP_TB_DIR)/*.h) $(TOP_SV) $(TOP_TB_DIR)/tests.txt $(COV_WAIVERS)
 
 COV_TARGETS := $(addprefix coverage-,min64 min256 def64 def256)
 COV_BUILD_TARGETS := $(addprefix coverage-build-,min64 min256 def64 def256)
@@ -88,7 +83,7 @@ coverage: $(addprefix coverage-,$(COV_BUILDS))
 	python3 scripts/coverage_check.py points --testplan doc/testplan.rst $(addprefix $(COV_OUT)/,$(COV_BUILDS))
 
 # A checker is bound only where its unit is part of the build
-$(COV_BUILD_TARGETS): coverage-build-%: $(TOP_OUT)/gen/sch_defs.h
+$(COV_BUILD_TARGETS): coverage-build-%:
 	@test -n "$(TOP_PARAMS_$*)" || { echo "unknown testbench build $*" >&2; exit 1; }
 	@rm -rf $(COV_OUT)/$* && mkdir -p $(COV_OUT)/$*
 	python3 scripts/coverage_check.py waivers --list $(COV_WAIVERS) --build $* --out $(COV_OUT)/$*/waivers.vlt
