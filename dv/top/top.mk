@@ -37,6 +37,7 @@ COV_VFLAGS = $(TOP_VERILATE) -CFLAGS "$(TOP_CFLAGS)" -MAKEFLAGS "OPT_FAST=-O1 OP
 
 top-build:
 	@test -n "$(SIM_CXX)" || { echo "SIM_CXX is not defined by tools/tools.mk" >&2; exit 1; }
+	@mkdir -p $(TOP_OUT)
 	@for build in $(TOP_BUILDS); do \
 	  case $$build in \
 	    min64) params="$(TOP_PARAMS_min64)"; dut="$(TOP_DUT_minimal)";; \
