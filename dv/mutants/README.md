@@ -84,3 +84,7 @@ With the checkers left out of the `min64` build, m108 fails `evict_pair_owner_sh
 The three rows were also run through `scripts/mutants.py run --id m101 m102 m108` (`min64`). Each named test passed unmutated first, and each row was killed with the failure given above.
 
 Some one-line changes of this logic were not drawn, because we read them as equivalent. Loading `ing_wb_src` and `ing_wb_xid` on every cycle changes nothing, since every use is qualified by `ing_wb_valid`. Dropping the `& pending_next` clear of the writeback bits, or their clear at allocation, should change nothing either, because every use of a bit is qualified by the agent's pending bit, and an entry sets its pending bits only once, in the cycle after allocation, when the writeback bits are clear. That reading assumes that no entry closes with a pending bit set, which was not checked, and none of these changes was proved equivalent.
+
+## Encodings of the shared include files (m111)
+
+The row changes the code of the Handover record in the RTL's message include file from 23 to 24, an unused code of the SNP table. Every unit uses the same file, so the two slices of the top-level testbench still understand each other, and the fault shows only where a message leaves a slice. It showed nowhere while the top-level testbench took its encodings from the same file. The testbench now has its own header, written from "Scilla-HN interface", and its record monitor refuses a record code that the document does not give. Run as above on the testbench's `def64` build, `failover_mid_traffic` fails with `slice 0: unknown record opcode`.
