@@ -120,3 +120,4 @@ The `make synth` figures are synthesis estimates with buffering assumed. Laid ou
 - Verilator runs no `sch_sf` unit test, because its bench takes minutes to build there. The team simulator runs all of them.
 - The equivalence checker gave no answer on the whole `sch_top` netlist, synthesized (one run, 2,400 s budget) or routed by `make pnr` on commit ec6d908 (one run, 2,400 s budget), so the top's own logic (the reset synchronizer, the build options' tie-offs and the wiring between units) is proved only through the units and checked by `make gate-sim` in simulation.
 - Coverage counts the top-level tests only, not the unit tests.
+- The top-level testbench takes its encodings from its own header, written from "Scilla-HN interface", so a wrong value in the RTL's include files shows at the ports (mutant m111). A probe planted one-line value faults of those files in copies of commit 8f3a8cc, whose RTL and testbench are those of this commit, and ran the `def64` and then `min64` tests on each, at most 40 a build, until one failed. Of 295 faults written, 98 were run before the time set for it ran out. 93 were killed, 3 broke the build and 2 were stopped undecided: `RSP_ERR_W` 3 to 4 passed the first 16 `def64` tests and some later ones, and `PARK_ENTRIES` 32 to 31 passed 40 `def64` tests and 14 `min64` tests. The other 197 were not run. Some kills came from the bound checkers, which take their values from the same include files, and not from a port check. By reading, and not by a run, no top-level test reads the FIRST_* registers or ERR_COUNT_CLEAR, the interrupt bits ERR_LOGGED, LOG_OVERFLOW and TRK_TIMEOUT, the COUNT field of ERRLOG_STATUS or the error code MEM_WRITE_ERROR, no test reads back PROGRESS_TIMEOUT, STARVE_BOUND or MIRROR_TIMEOUT or checks PSLVERR on a write, and the agent model answers an unknown snoop opcode as a Dgd. A wrong value of these would show at the ports with no top-level test looking. The interface checker and the testbench top take port widths and their own checks from the RTL's message include file.
