@@ -77,7 +77,7 @@ A top-level test has 300 s of wall clock on the team simulator and 900 s in the 
 
 ### CI time
 
-`.ci/run` took 11 minutes from a clean clone of commit 40c5641 with an empty HOME on an 8-core machine with little other load, lcov installed by the script first. Its own timestamps give lint and elab about 20 s with the install, `make mutants` 42 s (91 killed and 3 proved equivalent of 96 enabled rows, the two waived rows surviving), `make test` 9.4 minutes (744 passed, 0 failed, the 12 `sch_sf` unit tests that Verilator does not run listed as skipped, and the ten listed runs of the eight tests listed as known issues each failing with its listed text, two of them on both simulators), `make coverage` 6 s on the data that `make test` left, and `make formal` 28 s. An earlier run on a machine that other layout and simulation jobs kept busy failed `top/throughput_store` and `top/throughput_store_mirror` on the team simulator's wall clock of 300 s. Run alone on a quiet machine, each took 75 s.
+`.ci/run` took 21 minutes from a clean clone of commit 8c137b6 with an empty HOME on an 8-core machine, lcov installed by the script first, while fault-probe builds and runs of the top-level testbench kept two to six cores busy for its first six minutes. Its own timestamps give lint and elab about 25 s, `make mutants` 86 s (91 killed and 3 proved equivalent of 96 enabled rows, the two waived rows surviving), `make test` 17.4 minutes (744 passed, 0 failed, the 12 `sch_sf` unit tests that Verilator does not run listed as skipped, and the ten listed runs of the eight tests listed as known issues each failing with its listed text, two of them on both simulators), `make coverage` 8 s on the data that `make test` left (lines and branches 99.0% and 98.6% in `def64`, 95.6% and 94.3% in `min64`, 60 of 60 cover points over 265 runs), and `make formal` 66 s (11 of 11 proofs). An earlier run of commit 40c5641 on a quiet machine took 11 minutes. An earlier run on a machine that other layout and simulation jobs kept busy failed `top/throughput_store` and `top/throughput_store_mirror` on the team simulator's wall clock of 300 s. Run alone on a quiet machine, each took 75 s.
 
 A unit testbench lives in `dv/unit/<unit>/` as `tb_<unit>.sv`, `files.f` and `tests.txt`, and the runner finds it by itself. A failing test that may land is listed in `dv/known_issues.txt` with the text that its failure line gives (for example `open past the bound of 20000 cycles`) and its reason. The runner takes a listed test as a known failure only when its failure line contains that text, and any other failure of it fails the run. A listed test that passes is reported as now passing and does not fail the run. Mutants are drawn once with `python3 scripts/mutants.py draw`, and a unit's rows are enabled when its own tests pass.
 
